@@ -1,0 +1,269 @@
+Microarchitecture
+=================
+
+The engine renames up to four ops a cycle, tracks them in a reorder buffer of
+``ROB_DEPTH`` entries, issues them from three dependence-matrix issue queues to
+seven ports, and retires up to four a cycle. This note describes the engine as
+it is built now. Load-address prediction, hit speculation, the collapsed graph
+table, the verification issue queue, the speculation governor and the
+store-set predictor are not built yet. Their rules are in the replay protocol
+note, and the places where they will attach are named below.
+
+Block diagram
+-------------
+
+::
+
+   s_dispatch --> [decode buffer] --> [rename] --> [dispatch] --+--> [ROB / retire / CSR] --> m_trace
+                                        ^   RAT, free list,     |        |  flush, m_redirect
+                                        |   12 checkpoints      v        v
+                                        |            [IQ0 24]  [IQ1 24]  [MQ 20]   [scoreboard]
+                                        |             |   |    |  |  |    |   |
+                                        |           ALU0 MUL ALU1 ALU2 DIV LOAD STORE
+                                        |           +BRU  \___ register file + bypass ___/
+                                        +-- branch kill      |                 |
+                                                           [LSU: LQ 48, SQ 32] -- [L1D 32 KiB, MSHRs] == AXI4 ==>
+
+Units
+-----
+
+==========================  ======================================================
+module                      contents
+==========================  ======================================================
+``ooe_core``                top level, clock gate, wiring
+``ooe_front``               decode buffer, rename, free list, checkpoints, dispatch
+``ooe_issue_queue``         one module, three instances (IQ0, IQ1, MQ)
+``ooe_issue_release``       two-cycle release of issued rows
+``ooe_scoreboard``          readiness and latency counters per physical register
+``ooe_regfile``             160 x 64 in eight byte-wide slices
+``ooe_bypass``              register-read stage and operand bypass
+``ooe_int_cluster``         three ALUs, branch unit, multiplier, divider
+``ooe_lsu``                 load queue, store queue, load and store pipelines
+``ooe_dcache``              tags, data macros, MSHRs, writeback buffer, AXI master
+``ooe_commit``              reorder buffer, retire, CSRs, trace
+``ooe_sleep_ctrl``          WFI sleep and wake on the free-running clock
+``ooe_clock_gate``          clock-gate wrapper
+``ooe_ram_1r1w``            one-read one-write RAM wrapper (flops)
+``ooe_ram_1p``              one-port RAM wrapper (data-array macro)
+==========================  ======================================================
+
+Shared widths, op encodings and the two packed formats are in
+``rtl/include/ooe_defs.vh``. The decoded op (``OOE_DOP_*``) is what the front
+end sends. The micro-op (``OOE_MOP_*``) is what dispatch writes into an issue
+queue row and what travels down the execution pipes. The reorder-buffer entry
+(``OOE_ROBE_*``) is what dispatch writes into the reorder buffer.
+
+Pipeline
+--------
+
+The table follows an ALU op that is selected in cycle *t*.
+
+=========  ===========================================================  =====================
+cycle      stage                                                        unit
+=========  ===========================================================  =====================
+t-3        decode buffer holds the front end's group                    ``ooe_front``
+t-2        R: rename, resource check, index allocation                  ``ooe_front``
+t-1        D: reorder-buffer write, queue insert                        ``ooe_front``
+t          S: select, scoreboard update                                 issue queues
+t+1        RR: issue packet, register-file read                         ``ooe_bypass``
+t+2        EX: operand bypass, execute                                  execution units
+t+3        WB: result bus, register-file write, completion              execution units
+=========  ===========================================================  =====================
+
+A load has address generation (AG) in its EX cycle, reads the tag and data
+arrays in DC1 at *t+3*, selects the way, aligns and merges forwarded bytes in
+DC2 at *t+4*, and drives the load bus at *t+5*. The multiplier has three
+stages and drives the MUL/DIV bus at *t+5*. The divider is iterative.
+
+Result buses are ALU0, ALU1, ALU2, MUL/DIV and LOAD, in that order. Each bus is
+registered at its source and is also a register-file write port. Physical
+register 0 is hard zero.
+
+Wakeup and select
+-----------------
+
+A queue row holds one dependence bit per physical register for each source,
+and it requests when it is valid, its no-request bit is clear, and every
+register it depends on is ready in the scoreboard. Select is per port and takes
+the oldest requesting row bound to that port, using an age matrix. Selection
+sets the row's no-request bit, and a reissue clears it. A row is freed only by
+a remove. In this build ``ooe_issue_release`` removes every selected row two
+cycles after its select, and the verification issue queue will later drive the
+same remove and reissue inputs.
+
+The scoreboard keeps a ready bit and a latency counter per physical register.
+
+- Allocation in rename clears the ready bit and cancels any running counter.
+  An allocation wins over an expiry in the same cycle.
+- Selection of a producer with latency *L* makes its destination ready for
+  select in cycle *t+L*. ALU ports have latency 1 and the multiplier 3.
+- An announcement of a register in cycle *a* makes it ready from *a+1*, and
+  the producer's data must then be on its result bus in *a+2*. The divider and
+  the load-store unit announce. A dependent selected at *a+1* catches the data
+  in its register-read stage.
+- A flush makes every register ready and stops every counter.
+
+The bypass network covers the remaining window. Operand registers are loaded
+in RR, only when the issue is valid, from the register file or from a result
+bus that carries the register in that cycle. In EX the operand register is
+replaced by a result bus that carries the register in that cycle.
+
+Loads are not hit-speculated in this build. A load announces its data in DC1
+once the tag compare and the store-queue search show that the data will be on
+the load bus two cycles later, so a dependent of a hitting load is selected
+four cycles after the load. The three-cycle figure needs hit speculation.
+
+The wakeup, select and scoreboard update form one single-cycle loop, which is
+the tightest path in the engine.
+
+Rename and dispatch
+-------------------
+
+The decode buffer holds up to four ops. Its ready output to the front end is a
+prefix as long as the number of slots that will be free at the end of the
+cycle, so it depends only on the engine's own state.
+
+Rename takes an in-order prefix of the decode buffer each cycle. The prefix is
+limited by free physical registers, free reorder-buffer entries, free rows in
+each issue queue (less the rows that dispatch inserts in the same cycle), free
+load- and store-queue entries, and a free checkpoint for a control op. The
+prefix ends after its first control op, so a checkpoint is always the RAT's
+next state. x0 is physical register 0 and is never renamed.
+
+The free list is a circular list of the 128 registers that are not mapped at
+reset. It has a speculative head for allocation, a commit head that advances
+with each committed op that has a destination, and a tail where committed ops
+push the register they unmapped. A checkpoint holds the RAT and the speculative
+head. The retirement RAT is updated at commit.
+
+Every op carries a 12-bit branch mask with one bit for each checkpoint that
+was allocated and unresolved at its rename. Reorder-buffer, load-queue and
+store-queue indices are allocated in rename. The load-store unit keeps its
+queue tails and a copy of them for each checkpoint.
+
+Steering binds each op to a port at dispatch.
+
+=====================================  ==================
+op                                     port
+=====================================  ==================
+ALU                                    P0, P2 or P3, on the integer queue with more free rows
+BRANCH, JAL, JALR, CSR                 P0
+MUL                                    P1
+DIV                                    P4
+LOAD, LR                               P5
+STORE, SC, AMO                         P6
+FENCE, FENCE.I, SYSTEM, illegal        none
+=====================================  ==================
+
+Ops that go to no queue are written into the reorder buffer as done. CSR ops,
+LR, SC and AMOs are marked head-only: their row requests only when its
+reorder-buffer index is the head and the retire logic allows head execution.
+An AMO or SC goes to P6 as one op with the address in rs1 and the data in rs2,
+and its result returns on the load bus.
+
+Recovery
+--------
+
+Three events change the machine's state. All are registered at their source
+and act in the cycle they are broadcast.
+
+- Commit-time flush (``flush_valid``) from the retire logic. Everything in
+  flight is emptied except committed stores and the data cache's own
+  transactions. The RAT is copied from the retirement RAT, the free-list head
+  is set to the commit head, and every checkpoint is freed.
+- Branch kill (``kill_valid``, a one-hot ``kill_mask``, the checkpoint and the
+  branch's reorder-buffer index). Every op whose branch mask holds the bit
+  dies in that cycle, wherever it is. Rename restores the RAT and free-list
+  head from the checkpoint and frees it and every younger checkpoint. The
+  decode buffer, rename and dispatch stages are emptied, because every op in
+  them is younger than the branch.
+- Branch resolve (``resolve_mask``). Every holder of a branch mask clears these
+  bits in the same cycle, and the checkpoint is freed in that cycle.
+
+When a flush and a kill meet, the flush wins. A pipeline register that drives
+another unit gives its valid already qualified by the cycle's kill and flush,
+and its branch mask already cleared by the cycle's resolve mask. A killed op
+writes no register, raises no wakeup or announcement and sends no completion.
+
+The branch unit sits in ALU0 and resolves in EX. It compares the computed next
+pc with the predicted one kept in its 12-entry table, which dispatch writes
+for each checkpoint. A mismatch becomes a kill in the next cycle, together
+with ``m_redirect``. A taken target that is not 4-byte aligned raises
+instruction-address-misaligned and does not redirect. Each table entry keeps a
+resolved bit and a verified bit, and the redirect or the release of the
+checkpoint fires when both are set. In this build a branch is verified when it
+resolves. The verification issue queue will set the verified bit later, so a
+branch row can leave its queue by the normal removal rule.
+
+Commit
+------
+
+The reorder buffer retires up to four done ops a cycle from its head. It stops
+at the first op that is not done, that traps, or that needs handling at the
+head. Exceptions are precise and are taken at the head. Interrupts are taken at
+the head before a head-only op starts executing. Once the retire logic has
+allowed a head-only op to execute, it does not take an interrupt at that op.
+
+CSR ops execute on ALU0 while at the head. The CSR is read and written in ALU0's
+EX cycle, and the old value returns on the ALU0 bus. A CSR op that writes a CSR
+retires and then flushes with a redirect to pc + 4. FENCE waits for the store
+queue to drain. FENCE.I also asks the data cache to write back every dirty line
+and waits for the last write response before it retires and redirects. WFI
+waits for the store queue and the data cache to go idle, retires, flushes, and
+asks ``ooe_sleep_ctrl`` to stop the engine clock. The sleep controller runs on
+the free-running clock and restarts the clock when an interrupt is pending in
+``mip`` and ``mie``, or when ``rst_n`` is low. On wake the engine redirects to
+pc + 4 with the reason ``WAKE``. The data cache is idle before the clock stops,
+so no AXI transfer can be in flight while the engine sleeps.
+
+The trace is registered one cycle after retirement. The rd value is read from
+the register file through four trace read ports that are enabled only for
+valid slots. Memory fields come from the load-store unit, which shows its four
+oldest uncommitted load-queue and store-queue entries.
+
+Load-store unit
+---------------
+
+Loads and stores take load-queue and store-queue entries in program order in
+rename. A load computes its address in AG and searches the store queue in DC1
+for the youngest older store that overlaps it, including committed stores that
+have not drained. A store that covers the load forwards its bytes. A partial
+overlap holds the load in the load queue until that store has been written to
+the cache. In this build a load also waits until every older store has its
+address, so no memory-ordering violation can happen.
+
+The load pipeline takes, in priority order, a load selected by the memory
+queue, a replay from the load queue, and an atomic at the head. A replay
+reserves its slot by inhibiting the memory queue's load select for one cycle,
+and the data cache asks for an array cycle the same way. Misaligned accesses
+and addresses at or above 2^40 trap, misalignment first.
+
+Committed stores drain in order, one 64-bit word at a time, and consecutive
+committed stores to one word are merged before they drain. AMOs, LR and SC
+execute at the head once the store queue has drained.
+
+Data cache
+----------
+
+The cache is 32 KiB, 8-way, with 64-byte lines and 64 sets, tree PLRU,
+write-back and write-allocate. The data array is sixteen 256 x 64 one-port
+macros (eight ways in two word-interleaved banks) without a write mask, so a
+partial store reads and merges the word before writing it. Tags, valid, dirty
+and PLRU bits are in flops.
+
+A load reads every way's tag and addressed word in DC1 and selects the way in
+DC2. The response is a hit with the aligned 64-bit word, a miss that names the
+MSHR to wait for, full when every MSHR is busy, or retry when the word has a
+pending store write, the line is in the writeback buffer or the arrays are
+busy. Each MSHR holds one line address and a 64-byte fill buffer. Secondary
+misses merge onto the pending line, and a committed store that misses keeps its
+bytes in the MSHR until the fill arrives. The fill writes its whole line once
+all four beats are in. MSHRs and writeback entries are never touched by a kill
+or a flush.
+
+Power
+-----
+
+Every register group has an enable. Register-file reads and operand registers
+load only on a valid issue, and the trace reads only for valid slots. In WFI
+the engine clock is stopped by ``ooe_clock_gate``.

@@ -1,0 +1,767 @@
+// Top level of the Suncheon-OOE out-of-order execution engine.
+`include "ooe_defs.vh"
+
+module ooe_core #(
+    parameter ROB_DEPTH    = 128,
+    parameter INT_IQ_DEPTH = 24,
+    parameter MEM_IQ_DEPTH = 20,
+    /* verilator lint_off UNUSEDPARAM */
+    // Speculation tags are not built yet, so the tag count sizes nothing in this build.
+    parameter NUM_TAGS     = 16,
+    /* verilator lint_on UNUSEDPARAM */
+    parameter NUM_MSHRS    = 8
+) (
+    input  wire                                  clk,
+    input  wire                                  rst_n,
+
+    // DISPATCH
+    input  wire [`OOE_WIDTH-1:0]                 s_dispatch_valid,
+    input  wire [`OOE_WIDTH*`OOE_DOP_W-1:0]      s_dispatch_op,
+    output wire [`OOE_WIDTH-1:0]                 s_dispatch_ready,
+
+    // REDIRECT AND BRANCH TRAINING
+    output wire                                  m_redirect_valid,
+    output wire [`OOE_XLEN-1:0]                  m_redirect_pc,
+    output wire [`OOE_RDR_W-1:0]                 m_redirect_reason,
+    output wire                                  m_branch_valid,
+    output wire [`OOE_XLEN-1:0]                  m_branch_pc,
+    output wire                                  m_branch_taken,
+    output wire [`OOE_XLEN-1:0]                  m_branch_target,
+    output wire                                  m_branch_mispredict,
+    output wire [1:0]                            m_branch_kind,
+
+    // AXI4 MASTER
+    output wire                                  m_axi_arvalid,
+    input  wire                                  m_axi_arready,
+    output wire [`OOE_AXI_ID_W-1:0]              m_axi_arid,
+    output wire [`OOE_AXI_ADDR_W-1:0]            m_axi_araddr,
+    output wire [7:0]                            m_axi_arlen,
+    output wire [2:0]                            m_axi_arsize,
+    output wire [1:0]                            m_axi_arburst,
+    input  wire                                  m_axi_rvalid,
+    output wire                                  m_axi_rready,
+    input  wire [`OOE_AXI_ID_W-1:0]              m_axi_rid,
+    input  wire [`OOE_AXI_DATA_W-1:0]            m_axi_rdata,
+    input  wire [1:0]                            m_axi_rresp,
+    input  wire                                  m_axi_rlast,
+    output wire                                  m_axi_awvalid,
+    input  wire                                  m_axi_awready,
+    output wire [`OOE_AXI_ID_W-1:0]              m_axi_awid,
+    output wire [`OOE_AXI_ADDR_W-1:0]            m_axi_awaddr,
+    output wire [7:0]                            m_axi_awlen,
+    output wire [2:0]                            m_axi_awsize,
+    output wire [1:0]                            m_axi_awburst,
+    output wire                                  m_axi_wvalid,
+    input  wire                                  m_axi_wready,
+    output wire [`OOE_AXI_DATA_W-1:0]            m_axi_wdata,
+    output wire [`OOE_AXI_STRB_W-1:0]            m_axi_wstrb,
+    output wire                                  m_axi_wlast,
+    input  wire                                  m_axi_bvalid,
+    output wire                                  m_axi_bready,
+    input  wire [`OOE_AXI_ID_W-1:0]              m_axi_bid,
+    input  wire [1:0]                            m_axi_bresp,
+
+    // INTERRUPTS AND TIME
+    input  wire                                  irq_external,
+    input  wire                                  irq_timer,
+    input  wire                                  irq_software,
+    input  wire [`OOE_XLEN-1:0]                  mtime,
+
+    // RETIRE TRACE, slot 0 in the low bits of each field
+    output wire [`OOE_WIDTH-1:0]                 m_trace_valid,
+    output wire [`OOE_WIDTH*`OOE_XLEN-1:0]       m_trace_pc,
+    output wire [`OOE_WIDTH*`OOE_ILEN-1:0]       m_trace_insn,
+    output wire [`OOE_WIDTH*2-1:0]               m_trace_priv,
+    output wire [`OOE_WIDTH-1:0]                 m_trace_rd_valid,
+    output wire [`OOE_WIDTH*`OOE_AREG_W-1:0]     m_trace_rd,
+    output wire [`OOE_WIDTH*`OOE_XLEN-1:0]       m_trace_rd_value,
+    output wire [`OOE_WIDTH-1:0]                 m_trace_mem_valid,
+    output wire [`OOE_WIDTH-1:0]                 m_trace_mem_write,
+    output wire [`OOE_WIDTH*`OOE_XLEN-1:0]       m_trace_mem_addr,
+    output wire [`OOE_WIDTH*2-1:0]               m_trace_mem_size,
+    output wire [`OOE_WIDTH*`OOE_XLEN-1:0]       m_trace_mem_wdata,
+    output wire [`OOE_WIDTH-1:0]                 m_trace_trap_valid,
+    output wire [`OOE_WIDTH-1:0]                 m_trace_trap_interrupt,
+    output wire [`OOE_WIDTH*`OOE_CAUSE_W-1:0]    m_trace_trap_cause,
+    output wire [`OOE_WIDTH*`OOE_XLEN-1:0]       m_trace_trap_tval,
+
+    // POWER
+    output wire                                  sleep
+);
+
+  // ---------------------------------------------------------------------------
+  // CLOCKING
+  // ---------------------------------------------------------------------------
+  wire                                     engine_clock_enable;
+  wire                                     gclk;
+  wire                                     sleep_request;
+  wire [16:0]                              wake_mask;
+  wire                                     bus_error_pending;
+
+  ooe_sleep_ctrl u_sleep_ctrl (
+      .clk                (clk),
+      .rst_n              (rst_n),
+      .sleep_request      (sleep_request),
+      .wake_mask          (wake_mask),
+      .irq_external       (irq_external),
+      .irq_timer          (irq_timer),
+      .irq_software       (irq_software),
+      .bus_error_pending  (bus_error_pending),
+      .engine_clock_enable(engine_clock_enable),
+      .sleep              (sleep)
+  );
+
+  ooe_clock_gate u_engine_clock_gate (
+      .clk        (clk),
+      .enable     (engine_clock_enable),
+      .test_enable(1'b0),
+      .gated_clk  (gclk)
+  );
+
+  // ---------------------------------------------------------------------------
+  // RECOVERY BROADCASTS
+  // ---------------------------------------------------------------------------
+  wire                                     flush_valid;
+  wire                                     kill_valid;
+  wire [`OOE_BRMASK_W-1:0]                 kill_mask;
+  wire [`OOE_CKPT_W-1:0]                   kill_ckpt;
+  wire [`OOE_ROB_IDX_W-1:0]                kill_rob;
+  wire [`OOE_XLEN-1:0]                     kill_redirect_pc;
+  wire [`OOE_BRMASK_W-1:0]                 resolve_mask;
+
+  // ---------------------------------------------------------------------------
+  // FRONT TO BACK
+  // ---------------------------------------------------------------------------
+  wire [2:0]                               rob_alloc_count;
+  wire [`OOE_ROB_IDX_W-1:0]                rob_tail;
+  wire [`OOE_ROB_IDX_W-1:0]                rob_free_count;
+  wire [`OOE_WIDTH-1:0]                    rob_write_valid;
+  wire [`OOE_WIDTH*`OOE_ROB_IDX_W-1:0]     rob_write_idx;
+  wire [`OOE_WIDTH*`OOE_ROBE_W-1:0]        rob_write_entry;
+
+  wire [2:0]                               lq_alloc_count;
+  wire [2:0]                               sq_alloc_count;
+  wire [`OOE_LQ_IDX_W-1:0]                 lq_tail;
+  wire [`OOE_SQ_IDX_W-1:0]                 sq_tail;
+  wire [`OOE_LQ_IDX_W:0]                   lq_free_count;
+  wire [`OOE_SQ_IDX_W:0]                   sq_free_count;
+  wire                                     ckpt_take_valid;
+  wire [`OOE_CKPT_W-1:0]                   ckpt_take_id;
+
+  wire                                     bru_write_valid;
+  wire [`OOE_CKPT_W-1:0]                   bru_write_ckpt;
+  wire [`OOE_XLEN-1:0]                     bru_write_npc;
+
+  wire [`OOE_WIDTH-1:0]                    sb_alloc_valid;
+  wire [`OOE_WIDTH*`OOE_PREG_W-1:0]        sb_alloc_preg;
+
+  wire [`OOE_WIDTH-1:0]                    iq0_insert_valid;
+  wire [`OOE_WIDTH-1:0]                    iq1_insert_valid;
+  wire [`OOE_WIDTH-1:0]                    mq_insert_valid;
+  wire [`OOE_WIDTH*`OOE_MOP_W-1:0]         insert_mop;
+  wire [`OOE_WIDTH*`OOE_BRMASK_W-1:0]      insert_br_mask;
+  wire [`OOE_WIDTH*`OOE_IQ_PORT_W-1:0]     insert_port;
+  wire [5:0]                               iq0_free_count;
+  wire [5:0]                               iq1_free_count;
+  wire [5:0]                               mq_free_count;
+
+  // ---------------------------------------------------------------------------
+  // COMMIT
+  // ---------------------------------------------------------------------------
+  wire [`OOE_WIDTH-1:0]                    commit_valid;
+  wire [`OOE_WIDTH*`OOE_AREG_W-1:0]        commit_rd;
+  wire [`OOE_WIDTH-1:0]                    commit_dst_valid;
+  wire [`OOE_WIDTH*`OOE_PREG_W-1:0]        commit_dst_preg;
+  wire [`OOE_WIDTH*`OOE_PREG_W-1:0]        commit_stale_preg;
+  wire [2:0]                               commit_load_count;
+  wire [2:0]                               commit_store_count;
+  wire [`OOE_ROB_IDX_W-1:0]                rob_head;
+  wire                                     head_exec_enable;
+
+  // ---------------------------------------------------------------------------
+  // SCHEDULER
+  // ---------------------------------------------------------------------------
+  wire [`OOE_NUM_PREGS-1:0]                preg_ready;
+  wire [`OOE_NUM_PORTS-1:0]                select_valid;
+  wire [`OOE_NUM_PORTS*`OOE_PREG_W-1:0]    select_dst_preg;
+  wire [`OOE_NUM_PORTS-1:0]                issue_valid;
+  wire [`OOE_NUM_PORTS*`OOE_MOP_W-1:0]     issue_mop;
+  wire [`OOE_NUM_PORTS*`OOE_BRMASK_W-1:0]  issue_br_mask;
+  wire [INT_IQ_DEPTH-1:0]                  iq0_select_rows;
+  wire [INT_IQ_DEPTH-1:0]                  iq0_remove_rows;
+  wire [INT_IQ_DEPTH-1:0]                  iq1_select_rows;
+  wire [INT_IQ_DEPTH-1:0]                  iq1_remove_rows;
+  wire [MEM_IQ_DEPTH-1:0]                  mq_select_rows;
+  wire [MEM_IQ_DEPTH-1:0]                  mq_remove_rows;
+  wire                                     div_inhibit;
+  wire                                     load_select_inhibit;
+
+  // ---------------------------------------------------------------------------
+  // OPERANDS AND RESULTS
+  // ---------------------------------------------------------------------------
+  wire [`OOE_NUM_RF_READ-1:0]              rf_issue_read_en;
+  wire [`OOE_NUM_RF_READ*`OOE_PREG_W-1:0]  rf_issue_read_preg;
+  wire [`OOE_NUM_RF_TRACE-1:0]             trace_rf_read_en;
+  wire [`OOE_NUM_RF_TRACE*`OOE_PREG_W-1:0] trace_rf_read_preg;
+  wire [`OOE_NUM_RF_PORTS*`OOE_XLEN-1:0]   rf_read_data;
+
+  wire [`OOE_NUM_PORTS-1:0]                ex_valid;
+  wire [`OOE_NUM_PORTS*`OOE_MOP_W-1:0]     ex_mop;
+  wire [`OOE_NUM_PORTS*`OOE_BRMASK_W-1:0]  ex_br_mask;
+  wire [`OOE_NUM_PORTS*`OOE_XLEN-1:0]      ex_src1;
+  wire [`OOE_NUM_PORTS*`OOE_XLEN-1:0]      ex_src2;
+
+  wire [3:0]                               int_wb_valid;
+  wire [4*`OOE_PREG_W-1:0]                 int_wb_preg;
+  wire [4*`OOE_XLEN-1:0]                   int_wb_data;
+  wire                                     load_wb_valid;
+  wire [`OOE_PREG_W-1:0]                   load_wb_preg;
+  wire [`OOE_XLEN-1:0]                     load_wb_data;
+  wire [`OOE_NUM_WB-1:0]                   wb_valid;
+  wire [`OOE_NUM_WB*`OOE_PREG_W-1:0]       wb_preg;
+  wire [`OOE_NUM_WB*`OOE_XLEN-1:0]         wb_data;
+
+  wire [3:0]                               int_cmpl_valid;
+  wire [4*`OOE_ROB_IDX_W-1:0]              int_cmpl_rob;
+  wire [3:0]                               int_cmpl_exc;
+  wire [4*`OOE_CAUSE_W-1:0]                int_cmpl_cause;
+  wire [4*`OOE_XLEN-1:0]                   int_cmpl_tval;
+  wire [1:0]                               lsu_cmpl_valid;
+  wire [2*`OOE_ROB_IDX_W-1:0]              lsu_cmpl_rob;
+  wire [1:0]                               lsu_cmpl_exc;
+  wire [2*`OOE_CAUSE_W-1:0]                lsu_cmpl_cause;
+  wire [2*`OOE_XLEN-1:0]                   lsu_cmpl_tval;
+
+  wire                                     load_announce_valid;
+  wire [`OOE_PREG_W-1:0]                   load_announce_preg;
+  wire                                     div_announce_valid;
+  wire [`OOE_PREG_W-1:0]                   div_announce_preg;
+
+  wire                                     csr_req_valid;
+  wire [`OOE_CSR_ADDR_W-1:0]               csr_req_addr;
+  wire [`OOE_FUNC_W-1:0]                   csr_req_func;
+  wire [`OOE_XLEN-1:0]                     csr_req_wdata;
+  wire [`OOE_XLEN-1:0]                     csr_resp_rdata;
+  wire                                     csr_resp_illegal;
+  wire [7:0]                               spec_ctl;
+
+  // ---------------------------------------------------------------------------
+  // MEMORY SIDE
+  // ---------------------------------------------------------------------------
+  wire                                     sq_drained;
+  wire [`OOE_WIDTH*`OOE_PADDR_W-1:0]       lq_window_addr;
+  wire [`OOE_WIDTH*2-1:0]                  lq_window_size;
+  wire [`OOE_WIDTH*`OOE_PADDR_W-1:0]       sq_window_addr;
+  wire [`OOE_WIDTH*2-1:0]                  sq_window_size;
+  wire [`OOE_WIDTH*`OOE_XLEN-1:0]          sq_window_data;
+  wire [`OOE_WIDTH-1:0]                    sq_window_write;
+
+  wire                                     dc_load_valid;
+  wire [`OOE_PADDR_W-1:0]                  dc_load_addr;
+  wire                                     dc_load_dc1_hit;
+  wire                                     dc_load_resp_valid;
+  wire [`OOE_DC_STATUS_W-1:0]              dc_load_resp_status;
+  wire [`OOE_XLEN-1:0]                     dc_load_resp_data;
+  wire [3:0]                               dc_load_resp_mshr;
+  wire                                     dc_store_valid;
+  wire                                     dc_store_ready;
+  wire [`OOE_PADDR_W-1:0]                  dc_store_addr;
+  wire [`OOE_XLEN-1:0]                     dc_store_data;
+  wire [7:0]                               dc_store_mask;
+  wire                                     dc_fill_valid;
+  wire [3:0]                               dc_fill_mshr;
+  wire                                     dc_fill_error;
+  wire                                     dc_mshr_free;
+  wire                                     dc_starve;
+  wire                                     dcache_clean_req;
+  wire                                     dcache_clean_done;
+  wire                                     dcache_idle;
+  wire                                     write_error_event;
+  wire                                     fill_error_event;
+
+  // ---------------------------------------------------------------------------
+  // FRONT
+  // ---------------------------------------------------------------------------
+  ooe_front u_front (
+      .clk              (gclk),
+      .rst_n            (rst_n),
+      .s_dispatch_valid (s_dispatch_valid),
+      .s_dispatch_op    (s_dispatch_op),
+      .s_dispatch_ready (s_dispatch_ready),
+      .flush_valid      (flush_valid),
+      .kill_valid       (kill_valid),
+      .kill_mask        (kill_mask),
+      .kill_ckpt        (kill_ckpt),
+      .resolve_mask     (resolve_mask),
+      .commit_valid     (commit_valid),
+      .commit_rd        (commit_rd),
+      .commit_dst_valid (commit_dst_valid),
+      .commit_dst_preg  (commit_dst_preg),
+      .commit_stale_preg(commit_stale_preg),
+      .rob_alloc_count  (rob_alloc_count),
+      .rob_tail         (rob_tail),
+      .rob_free_count   (rob_free_count),
+      .rob_write_valid  (rob_write_valid),
+      .rob_write_idx    (rob_write_idx),
+      .rob_write_entry  (rob_write_entry),
+      .lq_alloc_count   (lq_alloc_count),
+      .sq_alloc_count   (sq_alloc_count),
+      .lq_tail          (lq_tail),
+      .sq_tail          (sq_tail),
+      .lq_free_count    (lq_free_count),
+      .sq_free_count    (sq_free_count),
+      .ckpt_take_valid  (ckpt_take_valid),
+      .ckpt_take_id     (ckpt_take_id),
+      .bru_write_valid  (bru_write_valid),
+      .bru_write_ckpt   (bru_write_ckpt),
+      .bru_write_npc    (bru_write_npc),
+      .sb_alloc_valid   (sb_alloc_valid),
+      .sb_alloc_preg    (sb_alloc_preg),
+      .iq0_insert_valid (iq0_insert_valid),
+      .iq1_insert_valid (iq1_insert_valid),
+      .mq_insert_valid  (mq_insert_valid),
+      .insert_mop       (insert_mop),
+      .insert_br_mask   (insert_br_mask),
+      .insert_port      (insert_port),
+      .iq0_free_count   (iq0_free_count),
+      .iq1_free_count   (iq1_free_count),
+      .mq_free_count    (mq_free_count)
+  );
+
+  // ---------------------------------------------------------------------------
+  // ISSUE QUEUES
+  // ---------------------------------------------------------------------------
+  ooe_issue_queue #(
+      .DEPTH    (INT_IQ_DEPTH),
+      .NUM_PORTS(2)
+  ) u_iq0 (
+      .clk             (gclk),
+      .rst_n           (rst_n),
+      .insert_valid    (iq0_insert_valid),
+      .insert_mop      (insert_mop),
+      .insert_br_mask  (insert_br_mask),
+      .insert_port     (insert_port),
+      .free_count      (iq0_free_count),
+      .preg_ready      (preg_ready),
+      .rob_head        (rob_head),
+      .head_exec_enable(head_exec_enable),
+      .select_inhibit  (2'b00),
+      .reserve_cap     (INT_IQ_DEPTH[5:0]),
+      .row_pending_tags({INT_IQ_DEPTH{1'b0}}),
+      .select_valid    (select_valid[1:0]),
+      .select_dst_preg (select_dst_preg[2*`OOE_PREG_W-1:0]),
+      .select_rows     (iq0_select_rows),
+      .issue_valid     (issue_valid[1:0]),
+      .issue_mop       (issue_mop[2*`OOE_MOP_W-1:0]),
+      .issue_br_mask   (issue_br_mask[2*`OOE_BRMASK_W-1:0]),
+      .remove_rows     (iq0_remove_rows),
+      .reissue_rows    ({INT_IQ_DEPTH{1'b0}}),
+      .flush_valid     (flush_valid),
+      .kill_valid      (kill_valid),
+      .kill_mask       (kill_mask),
+      .resolve_mask    (resolve_mask)
+  );
+
+  ooe_issue_queue #(
+      .DEPTH    (INT_IQ_DEPTH),
+      .NUM_PORTS(3)
+  ) u_iq1 (
+      .clk             (gclk),
+      .rst_n           (rst_n),
+      .insert_valid    (iq1_insert_valid),
+      .insert_mop      (insert_mop),
+      .insert_br_mask  (insert_br_mask),
+      .insert_port     (insert_port),
+      .free_count      (iq1_free_count),
+      .preg_ready      (preg_ready),
+      .rob_head        (rob_head),
+      .head_exec_enable(head_exec_enable),
+      .select_inhibit  ({div_inhibit, 2'b00}),
+      .reserve_cap     (INT_IQ_DEPTH[5:0]),
+      .row_pending_tags({INT_IQ_DEPTH{1'b0}}),
+      .select_valid    (select_valid[4:2]),
+      .select_dst_preg (select_dst_preg[5*`OOE_PREG_W-1:2*`OOE_PREG_W]),
+      .select_rows     (iq1_select_rows),
+      .issue_valid     (issue_valid[4:2]),
+      .issue_mop       (issue_mop[5*`OOE_MOP_W-1:2*`OOE_MOP_W]),
+      .issue_br_mask   (issue_br_mask[5*`OOE_BRMASK_W-1:2*`OOE_BRMASK_W]),
+      .remove_rows     (iq1_remove_rows),
+      .reissue_rows    ({INT_IQ_DEPTH{1'b0}}),
+      .flush_valid     (flush_valid),
+      .kill_valid      (kill_valid),
+      .kill_mask       (kill_mask),
+      .resolve_mask    (resolve_mask)
+  );
+
+  ooe_issue_queue #(
+      .DEPTH    (MEM_IQ_DEPTH),
+      .NUM_PORTS(2)
+  ) u_mq (
+      .clk             (gclk),
+      .rst_n           (rst_n),
+      .insert_valid    (mq_insert_valid),
+      .insert_mop      (insert_mop),
+      .insert_br_mask  (insert_br_mask),
+      .insert_port     (insert_port),
+      .free_count      (mq_free_count),
+      .preg_ready      (preg_ready),
+      .rob_head        (rob_head),
+      .head_exec_enable(head_exec_enable),
+      .select_inhibit  ({1'b0, load_select_inhibit}),
+      .reserve_cap     (MEM_IQ_DEPTH[5:0]),
+      .row_pending_tags({MEM_IQ_DEPTH{1'b0}}),
+      .select_valid    (select_valid[6:5]),
+      .select_dst_preg (select_dst_preg[7*`OOE_PREG_W-1:5*`OOE_PREG_W]),
+      .select_rows     (mq_select_rows),
+      .issue_valid     (issue_valid[6:5]),
+      .issue_mop       (issue_mop[7*`OOE_MOP_W-1:5*`OOE_MOP_W]),
+      .issue_br_mask   (issue_br_mask[7*`OOE_BRMASK_W-1:5*`OOE_BRMASK_W]),
+      .remove_rows     (mq_remove_rows),
+      .reissue_rows    ({MEM_IQ_DEPTH{1'b0}}),
+      .flush_valid     (flush_valid),
+      .kill_valid      (kill_valid),
+      .kill_mask       (kill_mask),
+      .resolve_mask    (resolve_mask)
+  );
+
+  // Every issued row leaves its queue two cycles after select.
+  ooe_issue_release #(
+      .DEPTH(INT_IQ_DEPTH)
+  ) u_iq0_release (
+      .clk        (gclk),
+      .rst_n      (rst_n),
+      .flush_valid(flush_valid),
+      .select_rows(iq0_select_rows),
+      .remove_rows(iq0_remove_rows)
+  );
+
+  ooe_issue_release #(
+      .DEPTH(INT_IQ_DEPTH)
+  ) u_iq1_release (
+      .clk        (gclk),
+      .rst_n      (rst_n),
+      .flush_valid(flush_valid),
+      .select_rows(iq1_select_rows),
+      .remove_rows(iq1_remove_rows)
+  );
+
+  ooe_issue_release #(
+      .DEPTH(MEM_IQ_DEPTH)
+  ) u_mq_release (
+      .clk        (gclk),
+      .rst_n      (rst_n),
+      .flush_valid(flush_valid),
+      .select_rows(mq_select_rows),
+      .remove_rows(mq_remove_rows)
+  );
+
+  ooe_scoreboard u_scoreboard (
+      .clk                (gclk),
+      .rst_n              (rst_n),
+      .flush_valid        (flush_valid),
+      .alloc_valid        (sb_alloc_valid),
+      .alloc_preg         (sb_alloc_preg),
+      .select_valid       (select_valid),
+      .select_preg        (select_dst_preg),
+      .load_announce_valid(load_announce_valid),
+      .load_announce_preg (load_announce_preg),
+      .div_announce_valid (div_announce_valid),
+      .div_announce_preg  (div_announce_preg),
+      .preg_ready         (preg_ready)
+  );
+
+  // ---------------------------------------------------------------------------
+  // REGISTER FILE AND BYPASS
+  // ---------------------------------------------------------------------------
+  ooe_regfile u_regfile (
+      .clk        (gclk),
+      .rst_n      (rst_n),
+      .read_en    ({trace_rf_read_en, rf_issue_read_en}),
+      .read_preg  ({trace_rf_read_preg, rf_issue_read_preg}),
+      .read_data  (rf_read_data),
+      .write_valid(wb_valid),
+      .write_preg (wb_preg),
+      .write_data (wb_data)
+  );
+
+  ooe_bypass u_bypass (
+      .clk          (gclk),
+      .rst_n        (rst_n),
+      .issue_valid  (issue_valid),
+      .issue_mop    (issue_mop),
+      .issue_br_mask(issue_br_mask),
+      .rf_read_en   (rf_issue_read_en),
+      .rf_read_preg (rf_issue_read_preg),
+      .rf_read_data (rf_read_data[`OOE_NUM_RF_READ*`OOE_XLEN-1:0]),
+      .wb_valid     (wb_valid),
+      .wb_preg      (wb_preg),
+      .wb_data      (wb_data),
+      .flush_valid  (flush_valid),
+      .kill_valid   (kill_valid),
+      .kill_mask    (kill_mask),
+      .resolve_mask (resolve_mask),
+      .ex_valid     (ex_valid),
+      .ex_mop       (ex_mop),
+      .ex_br_mask   (ex_br_mask),
+      .ex_src1      (ex_src1),
+      .ex_src2      (ex_src2)
+  );
+
+  assign wb_valid = {load_wb_valid, int_wb_valid};
+  assign wb_preg  = {load_wb_preg, int_wb_preg};
+  assign wb_data  = {load_wb_data, int_wb_data};
+
+  // ---------------------------------------------------------------------------
+  // INTEGER CLUSTER
+  // ---------------------------------------------------------------------------
+  ooe_int_cluster u_int_cluster (
+      .clk                (gclk),
+      .rst_n              (rst_n),
+      .ex_valid           (ex_valid[4:0]),
+      .ex_mop             (ex_mop[5*`OOE_MOP_W-1:0]),
+      .ex_br_mask         (ex_br_mask[5*`OOE_BRMASK_W-1:0]),
+      .ex_src1            (ex_src1[5*`OOE_XLEN-1:0]),
+      .ex_src2            (ex_src2[5*`OOE_XLEN-1:0]),
+      .flush_valid        (flush_valid),
+      .kill_valid         (kill_valid),
+      .kill_mask          (kill_mask),
+      .resolve_mask       (resolve_mask),
+      .wb_valid           (int_wb_valid),
+      .wb_preg            (int_wb_preg),
+      .wb_data            (int_wb_data),
+      .cmpl_valid         (int_cmpl_valid),
+      .cmpl_rob           (int_cmpl_rob),
+      .cmpl_exc           (int_cmpl_exc),
+      .cmpl_cause         (int_cmpl_cause),
+      .cmpl_tval          (int_cmpl_tval),
+      .div_select_valid   (select_valid[4]),
+      .div_inhibit        (div_inhibit),
+      .div_announce_valid (div_announce_valid),
+      .div_announce_preg  (div_announce_preg),
+      .csr_req_valid      (csr_req_valid),
+      .csr_req_addr       (csr_req_addr),
+      .csr_req_func       (csr_req_func),
+      .csr_req_wdata      (csr_req_wdata),
+      .csr_resp_rdata     (csr_resp_rdata),
+      .csr_resp_illegal   (csr_resp_illegal),
+      .bru_write_valid    (bru_write_valid),
+      .bru_write_ckpt     (bru_write_ckpt),
+      .bru_write_npc      (bru_write_npc),
+      .brk_kill_valid     (kill_valid),
+      .brk_kill_mask      (kill_mask),
+      .brk_kill_ckpt      (kill_ckpt),
+      .brk_kill_rob       (kill_rob),
+      .brk_redirect_pc    (kill_redirect_pc),
+      .brk_resolve_mask   (resolve_mask),
+      .m_branch_valid     (m_branch_valid),
+      .m_branch_pc        (m_branch_pc),
+      .m_branch_taken     (m_branch_taken),
+      .m_branch_target    (m_branch_target),
+      .m_branch_mispredict(m_branch_mispredict),
+      .m_branch_kind      (m_branch_kind)
+  );
+
+  // ---------------------------------------------------------------------------
+  // LOAD-STORE UNIT AND DATA CACHE
+  // ---------------------------------------------------------------------------
+  ooe_lsu u_lsu (
+      .clk                (gclk),
+      .rst_n              (rst_n),
+      .lq_alloc_count     (lq_alloc_count),
+      .sq_alloc_count     (sq_alloc_count),
+      .ckpt_take_valid    (ckpt_take_valid),
+      .ckpt_take_id       (ckpt_take_id),
+      .lq_tail            (lq_tail),
+      .sq_tail            (sq_tail),
+      .lq_free_count      (lq_free_count),
+      .sq_free_count      (sq_free_count),
+      .ex_valid           (ex_valid[6:5]),
+      .ex_mop             (ex_mop[7*`OOE_MOP_W-1:5*`OOE_MOP_W]),
+      .ex_br_mask         (ex_br_mask[7*`OOE_BRMASK_W-1:5*`OOE_BRMASK_W]),
+      .ex_src1            (ex_src1[7*`OOE_XLEN-1:5*`OOE_XLEN]),
+      .ex_src2            (ex_src2[7*`OOE_XLEN-1:5*`OOE_XLEN]),
+      .load_select_inhibit(load_select_inhibit),
+      .flush_valid        (flush_valid),
+      .kill_valid         (kill_valid),
+      .kill_mask          (kill_mask),
+      .kill_ckpt          (kill_ckpt),
+      .resolve_mask       (resolve_mask),
+      .wb_valid           (load_wb_valid),
+      .wb_preg            (load_wb_preg),
+      .wb_data            (load_wb_data),
+      .announce_valid     (load_announce_valid),
+      .announce_preg      (load_announce_preg),
+      .cmpl_valid         (lsu_cmpl_valid),
+      .cmpl_rob           (lsu_cmpl_rob),
+      .cmpl_exc           (lsu_cmpl_exc),
+      .cmpl_cause         (lsu_cmpl_cause),
+      .cmpl_tval          (lsu_cmpl_tval),
+      .commit_load_count  (commit_load_count),
+      .commit_store_count (commit_store_count),
+      .sq_drained         (sq_drained),
+      .lq_window_addr     (lq_window_addr),
+      .lq_window_size     (lq_window_size),
+      .sq_window_addr     (sq_window_addr),
+      .sq_window_size     (sq_window_size),
+      .sq_window_data     (sq_window_data),
+      .sq_window_write    (sq_window_write),
+      .dc_load_valid      (dc_load_valid),
+      .dc_load_addr       (dc_load_addr),
+      .dc_load_dc1_hit    (dc_load_dc1_hit),
+      .dc_load_resp_valid (dc_load_resp_valid),
+      .dc_load_resp_status(dc_load_resp_status),
+      .dc_load_resp_data  (dc_load_resp_data),
+      .dc_load_resp_mshr  (dc_load_resp_mshr),
+      .dc_store_valid     (dc_store_valid),
+      .dc_store_ready     (dc_store_ready),
+      .dc_store_addr      (dc_store_addr),
+      .dc_store_data      (dc_store_data),
+      .dc_store_mask      (dc_store_mask),
+      .dc_fill_valid      (dc_fill_valid),
+      .dc_fill_mshr       (dc_fill_mshr),
+      .dc_fill_error      (dc_fill_error),
+      .dc_mshr_free       (dc_mshr_free),
+      .dc_starve          (dc_starve)
+  );
+
+  ooe_dcache #(
+      .NUM_MSHRS(NUM_MSHRS)
+  ) u_dcache (
+      .clk              (gclk),
+      .rst_n            (rst_n),
+      .load_valid       (dc_load_valid),
+      .load_addr        (dc_load_addr),
+      .load_dc1_hit     (dc_load_dc1_hit),
+      .load_resp_valid  (dc_load_resp_valid),
+      .load_resp_status (dc_load_resp_status),
+      .load_resp_data   (dc_load_resp_data),
+      .load_resp_mshr   (dc_load_resp_mshr),
+      .store_valid      (dc_store_valid),
+      .store_ready      (dc_store_ready),
+      .store_addr       (dc_store_addr),
+      .store_data       (dc_store_data),
+      .store_mask       (dc_store_mask),
+      .fill_valid       (dc_fill_valid),
+      .fill_mshr        (dc_fill_mshr),
+      .fill_error       (dc_fill_error),
+      .mshr_free        (dc_mshr_free),
+      .starve           (dc_starve),
+      .clean_req        (dcache_clean_req),
+      .clean_done       (dcache_clean_done),
+      .idle             (dcache_idle),
+      .write_error_event(write_error_event),
+      .fill_error_event (fill_error_event),
+      .m_axi_arvalid    (m_axi_arvalid),
+      .m_axi_arready    (m_axi_arready),
+      .m_axi_arid       (m_axi_arid),
+      .m_axi_araddr     (m_axi_araddr),
+      .m_axi_arlen      (m_axi_arlen),
+      .m_axi_arsize     (m_axi_arsize),
+      .m_axi_arburst    (m_axi_arburst),
+      .m_axi_rvalid     (m_axi_rvalid),
+      .m_axi_rready     (m_axi_rready),
+      .m_axi_rid        (m_axi_rid),
+      .m_axi_rdata      (m_axi_rdata),
+      .m_axi_rresp      (m_axi_rresp),
+      .m_axi_rlast      (m_axi_rlast),
+      .m_axi_awvalid    (m_axi_awvalid),
+      .m_axi_awready    (m_axi_awready),
+      .m_axi_awid       (m_axi_awid),
+      .m_axi_awaddr     (m_axi_awaddr),
+      .m_axi_awlen      (m_axi_awlen),
+      .m_axi_awsize     (m_axi_awsize),
+      .m_axi_awburst    (m_axi_awburst),
+      .m_axi_wvalid     (m_axi_wvalid),
+      .m_axi_wready     (m_axi_wready),
+      .m_axi_wdata      (m_axi_wdata),
+      .m_axi_wstrb      (m_axi_wstrb),
+      .m_axi_wlast      (m_axi_wlast),
+      .m_axi_bvalid     (m_axi_bvalid),
+      .m_axi_bready     (m_axi_bready),
+      .m_axi_bid        (m_axi_bid),
+      .m_axi_bresp      (m_axi_bresp)
+  );
+
+  // ---------------------------------------------------------------------------
+  // REORDER BUFFER, RETIRE AND CSRS
+  // ---------------------------------------------------------------------------
+  ooe_commit #(
+      .ROB_DEPTH(ROB_DEPTH)
+  ) u_commit (
+      .clk                   (gclk),
+      .rst_n                 (rst_n),
+      .rob_alloc_count       (rob_alloc_count),
+      .rob_tail              (rob_tail),
+      .rob_free_count        (rob_free_count),
+      .rob_write_valid       (rob_write_valid),
+      .rob_write_idx         (rob_write_idx),
+      .rob_write_entry       (rob_write_entry),
+      .cmpl_valid            ({lsu_cmpl_valid, int_cmpl_valid}),
+      .cmpl_rob              ({lsu_cmpl_rob, int_cmpl_rob}),
+      .cmpl_exc              ({lsu_cmpl_exc, int_cmpl_exc}),
+      .cmpl_cause            ({lsu_cmpl_cause, int_cmpl_cause}),
+      .cmpl_tval             ({lsu_cmpl_tval, int_cmpl_tval}),
+      .kill_valid            (kill_valid),
+      .kill_rob              (kill_rob),
+      .kill_redirect_pc      (kill_redirect_pc),
+      .flush_valid           (flush_valid),
+      .m_redirect_valid      (m_redirect_valid),
+      .m_redirect_pc         (m_redirect_pc),
+      .m_redirect_reason     (m_redirect_reason),
+      .rob_head              (rob_head),
+      .head_exec_enable      (head_exec_enable),
+      .commit_valid          (commit_valid),
+      .commit_rd             (commit_rd),
+      .commit_dst_valid      (commit_dst_valid),
+      .commit_dst_preg       (commit_dst_preg),
+      .commit_stale_preg     (commit_stale_preg),
+      .commit_load_count     (commit_load_count),
+      .commit_store_count    (commit_store_count),
+      .csr_req_valid         (csr_req_valid),
+      .csr_req_addr          (csr_req_addr),
+      .csr_req_func          (csr_req_func),
+      .csr_req_wdata         (csr_req_wdata),
+      .csr_resp_rdata        (csr_resp_rdata),
+      .csr_resp_illegal      (csr_resp_illegal),
+      .spec_ctl              (spec_ctl),
+      .sq_drained            (sq_drained),
+      .dcache_idle           (dcache_idle),
+      .dcache_clean_req      (dcache_clean_req),
+      .dcache_clean_done     (dcache_clean_done),
+      .write_error_event     (write_error_event),
+      .fill_error_event      (fill_error_event),
+      .trace_rf_read_en      (trace_rf_read_en),
+      .trace_rf_read_preg    (trace_rf_read_preg),
+      .trace_rf_read_data    (rf_read_data[`OOE_NUM_RF_PORTS*`OOE_XLEN-1:`OOE_NUM_RF_READ*`OOE_XLEN]),
+      .lq_window_addr        (lq_window_addr),
+      .lq_window_size        (lq_window_size),
+      .sq_window_addr        (sq_window_addr),
+      .sq_window_size        (sq_window_size),
+      .sq_window_data        (sq_window_data),
+      .sq_window_write       (sq_window_write),
+      .irq_external          (irq_external),
+      .irq_timer             (irq_timer),
+      .irq_software          (irq_software),
+      .mtime                 (mtime),
+      .sleep_request         (sleep_request),
+      .wake_mask             (wake_mask),
+      .bus_error_pending     (bus_error_pending),
+      .m_trace_valid         (m_trace_valid),
+      .m_trace_pc            (m_trace_pc),
+      .m_trace_insn          (m_trace_insn),
+      .m_trace_priv          (m_trace_priv),
+      .m_trace_rd_valid      (m_trace_rd_valid),
+      .m_trace_rd            (m_trace_rd),
+      .m_trace_rd_value      (m_trace_rd_value),
+      .m_trace_mem_valid     (m_trace_mem_valid),
+      .m_trace_mem_write     (m_trace_mem_write),
+      .m_trace_mem_addr      (m_trace_mem_addr),
+      .m_trace_mem_size      (m_trace_mem_size),
+      .m_trace_mem_wdata     (m_trace_mem_wdata),
+      .m_trace_trap_valid    (m_trace_trap_valid),
+      .m_trace_trap_interrupt(m_trace_trap_interrupt),
+      .m_trace_trap_cause    (m_trace_trap_cause),
+      .m_trace_trap_tval     (m_trace_trap_tval)
+  );
+
+endmodule

@@ -1,0 +1,10 @@
++incdir+rtl/include
+-f rtl/common/common.f
+-f rtl/front/front.f
+-f rtl/commit/commit.f
+-f rtl/issue/issue.f
+-f rtl/regfile/regfile.f
+-f rtl/exec/exec.f
+-f rtl/lsu/lsu.f
+-f rtl/dcache/dcache.f
+rtl/core/ooe_core.v
