@@ -1,0 +1,1 @@
+rtl/dcache/ooe_dcache_checker.sv
