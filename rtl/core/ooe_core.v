@@ -89,6 +89,34 @@ module ooe_core #(
     output wire                                  sleep
 );
 
+
+  // ---------------------------------------------------------------------------
+  // OUTPUTS HELD LOW IN RESET
+  // ---------------------------------------------------------------------------
+  // Valid and ready outputs are gated by rst_n directly, because the flops
+  // behind them clear only at the first clock edge of a synchronous reset.
+  wire [`OOE_WIDTH-1:0]                    unit_s_dispatch_ready;
+  wire                                     unit_m_redirect_valid;
+  wire                                     unit_m_branch_valid;
+  wire [`OOE_WIDTH-1:0]                    unit_m_trace_valid;
+  wire                                     unit_m_axi_arvalid;
+  wire                                     unit_m_axi_awvalid;
+  wire                                     unit_m_axi_wvalid;
+  wire                                     unit_m_axi_rready;
+  wire                                     unit_m_axi_bready;
+  wire                                     unit_sleep;
+
+  assign s_dispatch_ready = unit_s_dispatch_ready & {`OOE_WIDTH{rst_n}};
+  assign m_redirect_valid = unit_m_redirect_valid & rst_n;
+  assign m_branch_valid = unit_m_branch_valid & rst_n;
+  assign m_trace_valid = unit_m_trace_valid & {`OOE_WIDTH{rst_n}};
+  assign m_axi_arvalid = unit_m_axi_arvalid & rst_n;
+  assign m_axi_awvalid = unit_m_axi_awvalid & rst_n;
+  assign m_axi_wvalid = unit_m_axi_wvalid & rst_n;
+  assign m_axi_rready = unit_m_axi_rready & rst_n;
+  assign m_axi_bready = unit_m_axi_bready & rst_n;
+  assign sleep = unit_sleep & rst_n;
+
   // ---------------------------------------------------------------------------
   // CLOCKING
   // ---------------------------------------------------------------------------
@@ -108,7 +136,7 @@ module ooe_core #(
       .irq_software       (irq_software),
       .bus_error_pending  (bus_error_pending),
       .engine_clock_enable(engine_clock_enable),
-      .sleep              (sleep)
+      .sleep              (unit_sleep)
   );
 
   ooe_clock_gate u_engine_clock_gate (
@@ -282,12 +310,14 @@ module ooe_core #(
   // ---------------------------------------------------------------------------
   // FRONT
   // ---------------------------------------------------------------------------
-  ooe_front u_front (
+  ooe_front #(
+      .ROB_DEPTH(ROB_DEPTH)
+  ) u_front (
       .clk              (gclk),
       .rst_n            (rst_n),
       .s_dispatch_valid (s_dispatch_valid),
       .s_dispatch_op    (s_dispatch_op),
-      .s_dispatch_ready (s_dispatch_ready),
+      .s_dispatch_ready (unit_s_dispatch_ready),
       .flush_valid      (flush_valid),
       .kill_valid       (kill_valid),
       .kill_mask        (kill_mask),
@@ -553,7 +583,7 @@ module ooe_core #(
       .brk_kill_rob       (kill_rob),
       .brk_redirect_pc    (kill_redirect_pc),
       .brk_resolve_mask   (resolve_mask),
-      .m_branch_valid     (m_branch_valid),
+      .m_branch_valid     (unit_m_branch_valid),
       .m_branch_pc        (m_branch_pc),
       .m_branch_taken     (m_branch_taken),
       .m_branch_target    (m_branch_target),
@@ -651,7 +681,7 @@ module ooe_core #(
       .idle             (dcache_idle),
       .write_error_event(write_error_event),
       .fill_error_event (fill_error_event),
-      .m_axi_arvalid    (m_axi_arvalid),
+      .m_axi_arvalid    (unit_m_axi_arvalid),
       .m_axi_arready    (m_axi_arready),
       .m_axi_arid       (m_axi_arid),
       .m_axi_araddr     (m_axi_araddr),
@@ -659,25 +689,25 @@ module ooe_core #(
       .m_axi_arsize     (m_axi_arsize),
       .m_axi_arburst    (m_axi_arburst),
       .m_axi_rvalid     (m_axi_rvalid),
-      .m_axi_rready     (m_axi_rready),
+      .m_axi_rready     (unit_m_axi_rready),
       .m_axi_rid        (m_axi_rid),
       .m_axi_rdata      (m_axi_rdata),
       .m_axi_rresp      (m_axi_rresp),
       .m_axi_rlast      (m_axi_rlast),
-      .m_axi_awvalid    (m_axi_awvalid),
+      .m_axi_awvalid    (unit_m_axi_awvalid),
       .m_axi_awready    (m_axi_awready),
       .m_axi_awid       (m_axi_awid),
       .m_axi_awaddr     (m_axi_awaddr),
       .m_axi_awlen      (m_axi_awlen),
       .m_axi_awsize     (m_axi_awsize),
       .m_axi_awburst    (m_axi_awburst),
-      .m_axi_wvalid     (m_axi_wvalid),
+      .m_axi_wvalid     (unit_m_axi_wvalid),
       .m_axi_wready     (m_axi_wready),
       .m_axi_wdata      (m_axi_wdata),
       .m_axi_wstrb      (m_axi_wstrb),
       .m_axi_wlast      (m_axi_wlast),
       .m_axi_bvalid     (m_axi_bvalid),
-      .m_axi_bready     (m_axi_bready),
+      .m_axi_bready     (unit_m_axi_bready),
       .m_axi_bid        (m_axi_bid),
       .m_axi_bresp      (m_axi_bresp)
   );
@@ -705,7 +735,7 @@ module ooe_core #(
       .kill_rob              (kill_rob),
       .kill_redirect_pc      (kill_redirect_pc),
       .flush_valid           (flush_valid),
-      .m_redirect_valid      (m_redirect_valid),
+      .m_redirect_valid      (unit_m_redirect_valid),
       .m_redirect_pc         (m_redirect_pc),
       .m_redirect_reason     (m_redirect_reason),
       .rob_head              (rob_head),
@@ -746,7 +776,7 @@ module ooe_core #(
       .sleep_request         (sleep_request),
       .wake_mask             (wake_mask),
       .bus_error_pending     (bus_error_pending),
-      .m_trace_valid         (m_trace_valid),
+      .m_trace_valid         (unit_m_trace_valid),
       .m_trace_pc            (m_trace_pc),
       .m_trace_insn          (m_trace_insn),
       .m_trace_priv          (m_trace_priv),

@@ -1,0 +1,49 @@
+# FRONT END
+# Lint, elaboration check and unit test of the decode buffer, rename and dispatch.
+
+BUILD_DIR ?= build
+FRONT_BUILD := $(BUILD_DIR)/front
+FRONT_RTL := $(shell cat rtl/front/front.f)
+FRONT_CHECKERS := $(shell cat rtl/front/checkers.f)
+FRONT_TB := dv/unit/front/ooe_front_tb.sv
+FRONT_VFLAGS := --binary --timing --assert --timescale 1ns/1ps -j 1 -Wno-fatal -Wno-WIDTH \
+	-Wno-UNUSED -Irtl/include --top-module ooe_front_tb
+
+FRONT_ELAB_SCRIPT := read_slang -Irtl/include $(FRONT_RTL) --top ooe_front; hierarchy -top ooe_front; \
+	proc; check -assert; select -assert-none t:$$dlatch t:$$adlatch t:$$dlatchsr t:$$sr; \
+	select -assert-none a:init
+
+.PHONY: test-front lint-front elab-front
+
+$(FRONT_BUILD)/rob%/ooe_front_tb: $(FRONT_RTL) $(FRONT_CHECKERS) $(FRONT_TB)
+	@mkdir -p $(@D)
+	$(VERILATOR) $(FRONT_VFLAGS) -GROB_DEPTH=$* $(FRONT_RTL) $(FRONT_CHECKERS) $(FRONT_TB) \
+		-Mdir $(@D) -o ooe_front_tb > $(@D)/build.log 2>&1 || (cat $(@D)/build.log; exit 1)
+
+# Every build runs. A binary that stops without reporting a failed test (an assertion or a crash)
+# counts as one more failure.
+test-front: $(FRONT_BUILD)/rob128/ooe_front_tb $(FRONT_BUILD)/rob192/ooe_front_tb
+	@passed=0; failed=0; for depth in 128 192; do \
+		log=$(FRONT_BUILD)/rob$$depth/run.log; \
+		echo "ROB_DEPTH=$$depth"; \
+		$(FRONT_BUILD)/rob$$depth/ooe_front_tb > $$log 2>&1; rc=$$?; \
+		grep -E "^(PASS|FAIL|ERROR)|Assertion failed" $$log; \
+		p=$$(grep -c "^PASS " $$log); f=$$(grep -c "^FAIL " $$log); \
+		if [ $$rc -ne 0 ] && [ $$f -eq 0 ]; then f=1; echo "ROB_DEPTH=$$depth stopped early"; fi; \
+		passed=$$((passed + p)); failed=$$((failed + f)); \
+	done; \
+	echo "$$passed passed, $$failed failed"; \
+	[ $$failed -eq 0 ] && [ $$passed -gt 0 ]
+
+lint-front:
+	$(VERILATOR) --lint-only -Wall -Irtl/include $(FRONT_RTL) --top-module ooe_front
+	$(VERILATOR) --lint-only -Wall -Irtl/include $(FRONT_RTL) $(FRONT_CHECKERS) --assert \
+		--top-module ooe_front
+	$(SLANG) -Irtl/include $(FRONT_RTL) --top ooe_front
+
+elab-front:
+	@mkdir -p $(FRONT_BUILD)
+	TMPDIR=/tmp $(YOSYS) -l $(FRONT_BUILD)/elab.log -p '$(FRONT_ELAB_SCRIPT)' > /dev/null
+	@! grep -E "^Warning: Latch inferred" $(FRONT_BUILD)/elab.log
+
+UNIT_TEST_TARGETS += test-front

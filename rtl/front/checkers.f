@@ -1,0 +1,1 @@
+rtl/front/ooe_front_checker.sv

@@ -1,0 +1,118 @@
+// Four-slot boundary register holding the front end's group until rename takes it.
+`include "ooe_defs.vh"
+
+module ooe_decode_buffer (
+    input wire clk,
+    input wire rst_n,
+
+    // DISPATCH PORT
+    input  wire [           `OOE_WIDTH-1:0] s_dispatch_valid,
+    input  wire [`OOE_WIDTH*`OOE_DOP_W-1:0] s_dispatch_op,
+    output wire [           `OOE_WIDTH-1:0] s_dispatch_ready,
+
+    // RECOVERY
+    input wire flush_valid,
+    input wire kill_valid,
+
+    // RENAME
+    input  wire [                      2:0] take_count,
+    output wire [           `OOE_WIDTH-1:0] slot_valid,
+    output wire [`OOE_WIDTH*`OOE_DOP_W-1:0] slot_op
+);
+
+  localparam COUNT_W = 3;
+
+  // STATE
+  reg  [   COUNT_W-1:0] count_reg;
+  reg  [   COUNT_W-1:0] count_next;
+  reg  [`OOE_DOP_W-1:0] op_reg       [0:`OOE_WIDTH-1];
+  reg  [`OOE_DOP_W-1:0] op_next      [0:`OOE_WIDTH-1];
+  reg  [`OOE_WIDTH-1:0] op_load;
+
+  wire [   COUNT_W-1:0] remain_count;
+  wire [   COUNT_W-1:0] ready_count;
+  reg  [   COUNT_W-1:0] accept_count;
+  reg  [`OOE_WIDTH-1:0] ready_prefix;
+
+  // FREE SLOTS AFTER RENAME
+  assign remain_count = count_reg - take_count;
+  assign ready_count  = `OOE_WIDTH - remain_count;
+
+  always @* begin : ready_prefix_logic
+    integer slot;
+    for (slot = 0; slot < `OOE_WIDTH; slot = slot + 1) begin
+      ready_prefix[slot] = (slot[COUNT_W-1:0] < ready_count);
+    end
+  end
+
+  // Ready is held low while reset is asserted so nothing is accepted into a buffer being cleared.
+  assign s_dispatch_ready = ready_prefix & {`OOE_WIDTH{rst_n}};
+
+  always @* begin : accept_count_logic
+    integer slot;
+    accept_count = 0;
+    for (slot = 0; slot < `OOE_WIDTH; slot = slot + 1) begin
+      if (s_dispatch_valid[slot] && ready_prefix[slot]) begin
+        accept_count = slot[COUNT_W-1:0] + 3'd1;
+      end
+    end
+  end
+
+  // SHIFT DOWN AND FILL
+  always @* begin : shift_logic
+    integer slot;
+    integer source;
+    source = 0;
+    for (slot = 0; slot < `OOE_WIDTH; slot = slot + 1) begin
+      op_next[slot] = op_reg[slot];
+      op_load[slot] = 1'b0;
+      if (slot[COUNT_W-1:0] < remain_count) begin
+        op_load[slot] = (take_count != 0);
+        for (source = 0; source < `OOE_WIDTH; source = source + 1) begin
+          if (source[COUNT_W-1:0] == slot[COUNT_W-1:0] + take_count) begin
+            op_next[slot] = op_reg[source];
+          end
+        end
+      end else if ({1'b0, slot[COUNT_W-1:0]} < {1'b0, remain_count} + {1'b0, accept_count}) begin
+        op_load[slot] = 1'b1;
+        for (source = 0; source < `OOE_WIDTH; source = source + 1) begin
+          if (source[COUNT_W-1:0] + remain_count == slot[COUNT_W-1:0]) begin
+            op_next[slot] = s_dispatch_op[source*`OOE_DOP_W+:`OOE_DOP_W];
+          end
+        end
+      end
+    end
+  end
+
+  always @* begin
+    if (flush_valid || kill_valid) begin
+      count_next = 0;
+    end else begin
+      count_next = remain_count + accept_count;
+    end
+  end
+
+  always @(posedge clk) begin
+    if (!rst_n) begin
+      count_reg <= 0;
+    end else begin
+      count_reg <= count_next;
+    end
+  end
+
+  // The payload has no reset because count_reg guards it.
+  genvar g;
+  generate
+    for (g = 0; g < `OOE_WIDTH; g = g + 1) begin : g_slot
+      always @(posedge clk) begin
+        if (op_load[g]) begin
+          op_reg[g] <= op_next[g];
+        end
+      end
+
+      assign slot_valid[g] = (g < count_reg);
+      assign slot_op[g*`OOE_DOP_W+:`OOE_DOP_W] = op_reg[g];
+    end
+  endgenerate
+
+endmodule

@@ -1,0 +1,237 @@
+// Decode buffer, rename and dispatch of the engine.
+`include "ooe_defs.vh"
+
+module ooe_front #(
+    parameter ROB_DEPTH = 128
+) (
+    input wire clk,
+    input wire rst_n,
+
+    // DISPATCH PORT
+    input  wire [           `OOE_WIDTH-1:0] s_dispatch_valid,
+    input  wire [`OOE_WIDTH*`OOE_DOP_W-1:0] s_dispatch_op,
+    output wire [           `OOE_WIDTH-1:0] s_dispatch_ready,
+
+    // RECOVERY
+    input wire                     flush_valid,
+    input wire                     kill_valid,
+    input wire [`OOE_BRMASK_W-1:0] kill_mask,
+    input wire [  `OOE_CKPT_W-1:0] kill_ckpt,
+    input wire [`OOE_BRMASK_W-1:0] resolve_mask,
+
+    // COMMIT, retirement RAT and free list
+    input wire [            `OOE_WIDTH-1:0] commit_valid,
+    input wire [`OOE_WIDTH*`OOE_AREG_W-1:0] commit_rd,
+    input wire [            `OOE_WIDTH-1:0] commit_dst_valid,
+    input wire [`OOE_WIDTH*`OOE_PREG_W-1:0] commit_dst_preg,
+    input wire [`OOE_WIDTH*`OOE_PREG_W-1:0] commit_stale_preg,
+
+    // REORDER BUFFER ALLOCATION, rename stage
+    output wire [               2:0] rob_alloc_count,
+    input  wire [`OOE_ROB_IDX_W-1:0] rob_tail,
+    input  wire [`OOE_ROB_IDX_W-1:0] rob_free_count,
+
+    // REORDER BUFFER WRITE, dispatch stage
+    output wire [               `OOE_WIDTH-1:0] rob_write_valid,
+    output wire [`OOE_WIDTH*`OOE_ROB_IDX_W-1:0] rob_write_idx,
+    output wire [   `OOE_WIDTH*`OOE_ROBE_W-1:0] rob_write_entry,
+
+    // LOAD AND STORE QUEUE ALLOCATION, rename stage
+    output wire [              2:0] lq_alloc_count,
+    output wire [              2:0] sq_alloc_count,
+    input  wire [`OOE_LQ_IDX_W-1:0] lq_tail,
+    input  wire [`OOE_SQ_IDX_W-1:0] sq_tail,
+    input  wire [  `OOE_LQ_IDX_W:0] lq_free_count,
+    input  wire [  `OOE_SQ_IDX_W:0] sq_free_count,
+
+    // CHECKPOINT TAKEN, rename stage
+    output wire                   ckpt_take_valid,
+    output wire [`OOE_CKPT_W-1:0] ckpt_take_id,
+
+    // BRANCH UNIT PREDICTION TABLE, dispatch stage
+    output wire                   bru_write_valid,
+    output wire [`OOE_CKPT_W-1:0] bru_write_ckpt,
+    output wire [  `OOE_XLEN-1:0] bru_write_npc,
+
+    // SCOREBOARD, rename stage
+    output wire [            `OOE_WIDTH-1:0] sb_alloc_valid,
+    output wire [`OOE_WIDTH*`OOE_PREG_W-1:0] sb_alloc_preg,
+
+    // ISSUE QUEUE INSERTS, dispatch stage
+    output wire [               `OOE_WIDTH-1:0] iq0_insert_valid,
+    output wire [               `OOE_WIDTH-1:0] iq1_insert_valid,
+    output wire [               `OOE_WIDTH-1:0] mq_insert_valid,
+    output wire [    `OOE_WIDTH*`OOE_MOP_W-1:0] insert_mop,
+    output wire [ `OOE_WIDTH*`OOE_BRMASK_W-1:0] insert_br_mask,
+    output wire [`OOE_WIDTH*`OOE_IQ_PORT_W-1:0] insert_port,
+    input  wire [                          5:0] iq0_free_count,
+    input  wire [                          5:0] iq1_free_count,
+    input  wire [                          5:0] mq_free_count
+);
+
+  localparam FL_INDEX_W = 7;
+  localparam FL_PTR_W = FL_INDEX_W + 1;
+
+  // DECODE BUFFER TO RENAME
+  wire [            `OOE_WIDTH-1:0] slot_valid;
+  wire [ `OOE_WIDTH*`OOE_DOP_W-1:0] slot_op;
+  wire [`OOE_WIDTH*`OOE_AREG_W-1:0] src1_areg;
+  wire [`OOE_WIDTH*`OOE_AREG_W-1:0] src2_areg;
+  wire [`OOE_WIDTH*`OOE_AREG_W-1:0] dst_areg;
+
+  // RENAME DECISION
+  wire [            `OOE_WIDTH-1:0] dst_alloc;
+  wire [            `OOE_WIDTH-1:0] take;
+  wire [                       2:0] take_count;
+  wire [                       2:0] pop_count;
+
+  // MAPPINGS
+  wire [`OOE_WIDTH*`OOE_PREG_W-1:0] src1_preg;
+  wire [`OOE_WIDTH*`OOE_PREG_W-1:0] src2_preg;
+  wire [`OOE_WIDTH*`OOE_PREG_W-1:0] dst_preg;
+  wire [`OOE_WIDTH*`OOE_PREG_W-1:0] stale_preg;
+  wire                              ckpt_available;
+  wire [           `OOE_CKPT_W-1:0] ckpt_id;
+  wire [         `OOE_BRMASK_W-1:0] branch_mask;
+
+  // FREE LIST
+  wire [`OOE_WIDTH*`OOE_PREG_W-1:0] pop_preg;
+  wire [              FL_PTR_W-1:0] preg_free_count;
+  wire [              FL_PTR_W-1:0] head_after_pop;
+  wire                              restore_valid;
+  wire [              FL_PTR_W-1:0] restore_head;
+
+  genvar g;
+  generate
+    for (g = 0; g < `OOE_WIDTH; g = g + 1) begin : g_areg
+      assign src1_areg[g*`OOE_AREG_W+:`OOE_AREG_W] =
+          slot_op[g*`OOE_DOP_W+`OOE_DOP_RS1_LSB+:`OOE_AREG_W];
+      assign src2_areg[g*`OOE_AREG_W+:`OOE_AREG_W] =
+          slot_op[g*`OOE_DOP_W+`OOE_DOP_RS2_LSB+:`OOE_AREG_W];
+      assign dst_areg[g*`OOE_AREG_W+:`OOE_AREG_W] =
+          slot_op[g*`OOE_DOP_W+`OOE_DOP_RD_LSB+:`OOE_AREG_W];
+    end
+  endgenerate
+
+  // DECODE BUFFER
+  ooe_decode_buffer u_decode_buffer (
+      .clk             (clk),
+      .rst_n           (rst_n),
+      .s_dispatch_valid(s_dispatch_valid),
+      .s_dispatch_op   (s_dispatch_op),
+      .s_dispatch_ready(s_dispatch_ready),
+      .flush_valid     (flush_valid),
+      .kill_valid      (kill_valid),
+      .take_count      (take_count),
+      .slot_valid      (slot_valid),
+      .slot_op         (slot_op)
+  );
+
+  // FREE LIST
+  wire [`OOE_WIDTH-1:0] push_valid = commit_valid & commit_dst_valid;
+
+  ooe_free_list #(
+      .INDEX_W(FL_INDEX_W)
+  ) u_free_list (
+      .clk           (clk),
+      .rst_n         (rst_n),
+      .pop_count     (pop_count),
+      .pop_preg      (pop_preg),
+      .free_count    (preg_free_count),
+      .head_after_pop(head_after_pop),
+      .push_valid    (push_valid),
+      .push_preg     (commit_stale_preg),
+      .flush_valid   (flush_valid),
+      .restore_valid (restore_valid),
+      .restore_head  (restore_head)
+  );
+
+  // RENAME
+  ooe_rename #(
+      .HEAD_W(FL_PTR_W)
+  ) u_rename (
+      .clk             (clk),
+      .rst_n           (rst_n),
+      .src1_areg       (src1_areg),
+      .src2_areg       (src2_areg),
+      .dst_areg        (dst_areg),
+      .dst_alloc       (dst_alloc),
+      .take            (take),
+      .ckpt_take       (ckpt_take_valid),
+      .src1_preg       (src1_preg),
+      .src2_preg       (src2_preg),
+      .dst_preg        (dst_preg),
+      .stale_preg      (stale_preg),
+      .ckpt_available  (ckpt_available),
+      .ckpt_id         (ckpt_id),
+      .branch_mask     (branch_mask),
+      .pop_preg        (pop_preg),
+      .head_after_pop  (head_after_pop),
+      .restore_valid   (restore_valid),
+      .restore_head    (restore_head),
+      .flush_valid     (flush_valid),
+      .kill_valid      (kill_valid),
+      .kill_mask       (kill_mask),
+      .kill_ckpt       (kill_ckpt),
+      .resolve_mask    (resolve_mask),
+      .commit_valid    (commit_valid),
+      .commit_rd       (commit_rd),
+      .commit_dst_valid(commit_dst_valid),
+      .commit_dst_preg (commit_dst_preg)
+  );
+
+  // DISPATCH
+  ooe_dispatch #(
+      .ROB_DEPTH(ROB_DEPTH),
+      .FREE_W   (FL_PTR_W)
+  ) u_dispatch (
+      .clk             (clk),
+      .rst_n           (rst_n),
+      .slot_valid      (slot_valid),
+      .slot_op         (slot_op),
+      .dst_alloc       (dst_alloc),
+      .take            (take),
+      .take_count      (take_count),
+      .pop_count       (pop_count),
+      .src1_preg       (src1_preg),
+      .src2_preg       (src2_preg),
+      .dst_preg        (dst_preg),
+      .stale_preg      (stale_preg),
+      .preg_free_count (preg_free_count),
+      .ckpt_available  (ckpt_available),
+      .ckpt_id         (ckpt_id),
+      .branch_mask     (branch_mask),
+      .flush_valid     (flush_valid),
+      .kill_valid      (kill_valid),
+      .resolve_mask    (resolve_mask),
+      .rob_alloc_count (rob_alloc_count),
+      .rob_tail        (rob_tail),
+      .rob_free_count  (rob_free_count),
+      .rob_write_valid (rob_write_valid),
+      .rob_write_idx   (rob_write_idx),
+      .rob_write_entry (rob_write_entry),
+      .lq_alloc_count  (lq_alloc_count),
+      .sq_alloc_count  (sq_alloc_count),
+      .lq_tail         (lq_tail),
+      .sq_tail         (sq_tail),
+      .lq_free_count   (lq_free_count),
+      .sq_free_count   (sq_free_count),
+      .ckpt_take_valid (ckpt_take_valid),
+      .ckpt_take_id    (ckpt_take_id),
+      .bru_write_valid (bru_write_valid),
+      .bru_write_ckpt  (bru_write_ckpt),
+      .bru_write_npc   (bru_write_npc),
+      .sb_alloc_valid  (sb_alloc_valid),
+      .sb_alloc_preg   (sb_alloc_preg),
+      .iq0_insert_valid(iq0_insert_valid),
+      .iq1_insert_valid(iq1_insert_valid),
+      .mq_insert_valid (mq_insert_valid),
+      .insert_mop      (insert_mop),
+      .insert_br_mask  (insert_br_mask),
+      .insert_port     (insert_port),
+      .iq0_free_count  (iq0_free_count),
+      .iq1_free_count  (iq1_free_count),
+      .mq_free_count   (mq_free_count)
+  );
+
+endmodule
