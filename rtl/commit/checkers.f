@@ -1,0 +1,2 @@
+rtl/commit/ooe_commit_checker.sv
+rtl/commit/ooe_sleep_ctrl_checker.sv

@@ -1,0 +1,471 @@
+// Reorder buffer: entry status, banked entry fields and the registered head window.
+`include "ooe_defs.vh"
+
+module ooe_rob #(
+    parameter ROB_DEPTH = 128
+) (
+    input wire clk,
+    input wire rst_n,
+
+    // ALLOCATION
+    input  wire [               2:0] rob_alloc_count,
+    output wire [`OOE_ROB_IDX_W-1:0] rob_tail,
+    output wire [`OOE_ROB_IDX_W-1:0] rob_free_count,
+
+    // WRITE
+    input wire [               `OOE_WIDTH-1:0] rob_write_valid,
+    input wire [`OOE_WIDTH*`OOE_ROB_IDX_W-1:0] rob_write_idx,
+    input wire [   `OOE_WIDTH*`OOE_ROBE_W-1:0] rob_write_entry,
+
+    // COMPLETION
+    input wire [               `OOE_NUM_CMPL-1:0] cmpl_valid,
+    input wire [`OOE_NUM_CMPL*`OOE_ROB_IDX_W-1:0] cmpl_rob,
+    input wire [               `OOE_NUM_CMPL-1:0] cmpl_exc,
+    input wire [  `OOE_NUM_CMPL*`OOE_CAUSE_W-1:0] cmpl_cause,
+    input wire [     `OOE_NUM_CMPL*`OOE_XLEN-1:0] cmpl_tval,
+
+    // RECOVERY
+    input wire                      kill_valid,
+    input wire [`OOE_ROB_IDX_W-1:0] kill_rob,
+    input wire                      flush_valid,
+
+    // RETIRE
+    input  wire [                       2:0] retire_count,
+    output wire [        `OOE_ROB_IDX_W-1:0] rob_head,
+    output wire [            `OOE_WIDTH-1:0] head_valid,
+    output wire [`OOE_WIDTH*`OOE_ROBE_W-1:0] head_entry,
+    output wire [             `OOE_XLEN-1:0] exc_tval
+);
+
+  localparam IDX_W = `OOE_ROB_IDX_W;
+  localparam ROWS = ROB_DEPTH / `OOE_WIDTH;
+  localparam ROW_W = $clog2(ROWS);
+  localparam CAND = 2 * `OOE_WIDTH;  // head entries seen before the retire shift
+  localparam META_LSB = `OOE_ROBE_INSN_LSB;
+  localparam META_W = `OOE_ROBE_IS_STORE - `OOE_ROBE_INSN_LSB + 2;
+  localparam CAUSE_W = `OOE_CAUSE_W;
+
+  // ---------------------------------------------------------------------------
+  // INDEX ARITHMETIC
+  // ---------------------------------------------------------------------------
+  function [IDX_W-1:0] wrap_add;
+    input [IDX_W-1:0] base;
+    input [IDX_W-1:0] offset;
+    reg [IDX_W:0] sum;
+    begin
+      sum = {1'b0, base} + {1'b0, offset};
+      if (sum >= ROB_DEPTH[IDX_W:0]) begin
+        sum = sum - ROB_DEPTH[IDX_W:0];
+      end
+      wrap_add = sum[IDX_W-1:0];
+    end
+  endfunction
+
+  // distance from older to newer, both valid indices
+  function [IDX_W-1:0] wrap_dist;
+    input [IDX_W-1:0] newer;
+    input [IDX_W-1:0] older;
+    /* verilator lint_off UNUSEDSIGNAL */
+    // the borrow bit is always clear for indices below ROB_DEPTH
+    reg [IDX_W:0] diff;
+    /* verilator lint_on UNUSEDSIGNAL */
+    begin
+      if (newer >= older) begin
+        diff = {1'b0, newer} - {1'b0, older};
+      end else begin
+        diff = {1'b0, newer} + ROB_DEPTH[IDX_W:0] - {1'b0, older};
+      end
+      wrap_dist = diff[IDX_W-1:0];
+    end
+  endfunction
+
+  // ---------------------------------------------------------------------------
+  // POINTERS
+  // ---------------------------------------------------------------------------
+  reg  [IDX_W-1:0] head_reg;
+  reg  [IDX_W-1:0] head_next;
+  reg  [IDX_W-1:0] tail_reg;
+  reg  [IDX_W-1:0] tail_next;
+  reg  [  IDX_W:0] count_reg;
+  reg  [  IDX_W:0] count_next;
+  reg  [IDX_W-1:0] free_count_reg;
+  reg  [IDX_W-1:0] free_count_next;
+  wire [      2:0] alloc_count;
+  wire [IDX_W-1:0] kill_age;
+
+  assign alloc_count = (kill_valid | flush_valid) ? 3'd0 : rob_alloc_count;
+  assign kill_age    = wrap_dist(kill_rob, head_reg);
+
+  always @(*) begin
+    head_next = wrap_add(head_reg, {{(IDX_W - 3) {1'b0}}, retire_count});
+    tail_next = wrap_add(tail_reg, {{(IDX_W - 3) {1'b0}}, alloc_count});
+    count_next = count_reg + {{(IDX_W - 2) {1'b0}}, alloc_count} -
+        {{(IDX_W - 2) {1'b0}}, retire_count};
+    if (flush_valid) begin
+      head_next  = tail_reg;
+      tail_next  = tail_reg;
+      count_next = {(IDX_W + 1) {1'b0}};
+    end else if (kill_valid) begin
+      tail_next  = wrap_add(kill_rob, {{(IDX_W - 1) {1'b0}}, 1'b1});
+      count_next = {1'b0, kill_age} + 1'b1 - {{(IDX_W - 2) {1'b0}}, retire_count};
+    end
+    free_count_next = ROB_DEPTH[IDX_W-1:0] - count_next[IDX_W-1:0];
+  end
+
+  always @(posedge clk) begin
+    if (!rst_n) begin
+      head_reg       <= {IDX_W{1'b0}};
+      tail_reg       <= {IDX_W{1'b0}};
+      count_reg      <= {(IDX_W + 1) {1'b0}};
+      free_count_reg <= ROB_DEPTH[IDX_W-1:0];
+    end else begin
+      head_reg       <= head_next;
+      tail_reg       <= tail_next;
+      count_reg      <= count_next;
+      free_count_reg <= free_count_next;
+    end
+  end
+
+  assign rob_head       = head_reg;
+  assign rob_tail       = tail_reg;
+  assign rob_free_count = free_count_reg;
+
+  // ---------------------------------------------------------------------------
+  // ENTRY STATUS
+  // ---------------------------------------------------------------------------
+  reg [ROB_DEPTH-1:0] written_reg;
+  reg [ROB_DEPTH-1:0] written_next;
+  reg [ROB_DEPTH-1:0] done_reg;
+  reg [ROB_DEPTH-1:0] done_next;
+  reg [ROB_DEPTH-1:0] exc_reg;
+  reg [ROB_DEPTH-1:0] exc_next;
+  reg [ROB_DEPTH*CAUSE_W-1:0] cause_reg;
+  reg [ROB_DEPTH*CAUSE_W-1:0] cause_next;
+  reg [`OOE_WIDTH*IDX_W-1:0] alloc_idx;
+
+  integer entry;
+  integer slot;
+  integer port;
+  reg [2:0] shift;
+
+  always @(*) begin
+    for (slot = 0; slot < `OOE_WIDTH; slot = slot + 1) begin
+      alloc_idx[slot*IDX_W+:IDX_W] = wrap_add(tail_reg, slot[IDX_W-1:0]);
+    end
+  end
+
+  // A freshly allocated entry is marked unwritten, so a stale bit from a
+  // killed occupant never makes it look dispatched.
+  always @(*) begin
+    written_next = written_reg;
+    done_next    = done_reg;
+    exc_next     = exc_reg;
+    cause_next   = cause_reg;
+    for (entry = 0; entry < ROB_DEPTH; entry = entry + 1) begin
+      for (slot = 0; slot < `OOE_WIDTH; slot = slot + 1) begin
+        if (({1'b0, slot[1:0]} < alloc_count) &&
+            (alloc_idx[slot*IDX_W+:IDX_W] == entry[IDX_W-1:0])) begin
+          written_next[entry] = 1'b0;
+        end
+      end
+      for (slot = 0; slot < `OOE_WIDTH; slot = slot + 1) begin
+        if (rob_write_valid[slot] && !flush_valid &&
+            (rob_write_idx[slot*IDX_W+:IDX_W] == entry[IDX_W-1:0])) begin
+          written_next[entry] = 1'b1;
+          done_next[entry] = rob_write_entry[slot*`OOE_ROBE_W+`OOE_ROBE_DONE];
+          exc_next[entry] = rob_write_entry[slot*`OOE_ROBE_W+`OOE_ROBE_EXC];
+          cause_next[entry*CAUSE_W+:CAUSE_W] =
+              rob_write_entry[slot*`OOE_ROBE_W+`OOE_ROBE_CAUSE_LSB+:CAUSE_W];
+        end
+      end
+      for (port = 0; port < `OOE_NUM_CMPL; port = port + 1) begin
+        if (cmpl_valid[port] && (cmpl_rob[port*IDX_W+:IDX_W] == entry[IDX_W-1:0])) begin
+          done_next[entry] = 1'b1;
+          exc_next[entry] = cmpl_exc[port];
+          cause_next[entry*CAUSE_W+:CAUSE_W] = cmpl_cause[port*CAUSE_W+:CAUSE_W];
+        end
+      end
+    end
+  end
+
+  always @(posedge clk) begin
+    if (!rst_n) begin
+      written_reg <= {ROB_DEPTH{1'b0}};
+      done_reg    <= {ROB_DEPTH{1'b0}};
+      exc_reg     <= {ROB_DEPTH{1'b0}};
+      cause_reg   <= {(ROB_DEPTH * CAUSE_W) {1'b0}};
+    end else begin
+      written_reg <= written_next;
+      done_reg    <= done_next;
+      exc_reg     <= exc_next;
+      cause_reg   <= cause_next;
+    end
+  end
+
+  // ---------------------------------------------------------------------------
+  // OLDEST EXCEPTION VALUE
+  // ---------------------------------------------------------------------------
+  reg                 exc_track_valid_reg;
+  reg [    IDX_W-1:0] exc_track_age;
+  reg [    IDX_W-1:0] exc_track_idx_reg;
+  reg [`OOE_XLEN-1:0] exc_tval_reg;
+  reg                 best_valid;
+  reg [    IDX_W-1:0] best_age;
+  reg [    IDX_W-1:0] best_idx;
+  reg [`OOE_XLEN-1:0] best_tval;
+  reg [    IDX_W-1:0] port_age;
+
+  always @(*) begin
+    exc_track_age = wrap_dist(exc_track_idx_reg, head_reg);
+    best_valid    = exc_track_valid_reg;
+    best_age      = exc_track_age;
+    best_idx      = exc_track_idx_reg;
+    best_tval     = exc_tval_reg;
+    for (port = 0; port < `OOE_NUM_CMPL; port = port + 1) begin
+      port_age = wrap_dist(cmpl_rob[port*IDX_W+:IDX_W], head_reg);
+      if (cmpl_valid[port] && cmpl_exc[port] && (!best_valid || (port_age < best_age))) begin
+        best_valid = 1'b1;
+        best_age   = port_age;
+        best_idx   = cmpl_rob[port*IDX_W+:IDX_W];
+        best_tval  = cmpl_tval[port*`OOE_XLEN+:`OOE_XLEN];
+      end
+    end
+    if (flush_valid || (kill_valid && (best_age > kill_age))) begin
+      best_valid = 1'b0;
+    end
+  end
+
+  always @(posedge clk) begin
+    if (!rst_n) begin
+      exc_track_valid_reg <= 1'b0;
+      exc_track_idx_reg   <= {IDX_W{1'b0}};
+    end else begin
+      exc_track_valid_reg <= best_valid;
+      exc_track_idx_reg   <= best_idx;
+    end
+  end
+
+  always @(posedge clk) begin
+    if (best_valid) begin
+      exc_tval_reg <= best_tval;
+    end
+  end
+
+  assign exc_tval = exc_tval_reg;
+
+  // ---------------------------------------------------------------------------
+  // HEAD WINDOW
+  // ---------------------------------------------------------------------------
+  // The status of head+0..7 is read from the registered head and merged with
+  // this cycle's writes and completions, then shifted by the retire count, so
+  // the retire decision never feeds a read of the status array.
+  reg [        CAND-1:0] cand_valid;
+  reg [        CAND-1:0] cand_done;
+  reg [        CAND-1:0] cand_exc;
+  reg [CAND*CAUSE_W-1:0] cand_cause;
+  reg [       IDX_W-1:0] cand_entry;
+
+  // status arrays padded to the full index range for the head reads
+  localparam PAD = (1 << IDX_W) - ROB_DEPTH;
+  wire [        (1<<IDX_W)-1:0] written_wide = {{PAD{1'b0}}, written_reg};
+  wire [        (1<<IDX_W)-1:0] done_wide = {{PAD{1'b0}}, done_reg};
+  wire [        (1<<IDX_W)-1:0] exc_wide = {{PAD{1'b0}}, exc_reg};
+  wire [(1<<IDX_W)*CAUSE_W-1:0] cause_wide = {{(PAD * CAUSE_W) {1'b0}}, cause_reg};
+  wire [           CAUSE_W-1:0] cause_of_entry                                     [0:(1<<IDX_W)-1];
+  wire [           CAUSE_W-1:0] cand_cause_of                                      [      0:CAND-1];
+
+  genvar gentry;
+  generate
+    for (gentry = 0; gentry < (1 << IDX_W); gentry = gentry + 1) begin : g_cause_view
+      assign cause_of_entry[gentry] = cause_wide[gentry*CAUSE_W+:CAUSE_W];
+    end
+    for (gentry = 0; gentry < CAND; gentry = gentry + 1) begin : g_cand_view
+      assign cand_cause_of[gentry] = cand_cause[gentry*CAUSE_W+:CAUSE_W];
+    end
+  endgenerate
+
+  always @(*) begin
+    for (slot = 0; slot < CAND; slot = slot + 1) begin
+      cand_entry = wrap_add(head_reg, slot[IDX_W-1:0]);
+      cand_valid[slot] = written_wide[cand_entry];
+      cand_done[slot] = done_wide[cand_entry];
+      cand_exc[slot] = exc_wide[cand_entry];
+      cand_cause[slot*CAUSE_W+:CAUSE_W] = cause_of_entry[cand_entry];
+      for (port = 0; port < `OOE_WIDTH; port = port + 1) begin
+        if (rob_write_valid[port] && (rob_write_idx[port*IDX_W+:IDX_W] == cand_entry)) begin
+          cand_valid[slot] = 1'b1;
+          cand_done[slot] = rob_write_entry[port*`OOE_ROBE_W+`OOE_ROBE_DONE];
+          cand_exc[slot] = rob_write_entry[port*`OOE_ROBE_W+`OOE_ROBE_EXC];
+          cand_cause[slot*CAUSE_W+:CAUSE_W] =
+              rob_write_entry[port*`OOE_ROBE_W+`OOE_ROBE_CAUSE_LSB+:CAUSE_W];
+        end
+      end
+      for (port = 0; port < `OOE_NUM_CMPL; port = port + 1) begin
+        if (cmpl_valid[port] && (cmpl_rob[port*IDX_W+:IDX_W] == cand_entry)) begin
+          cand_done[slot] = 1'b1;
+          cand_exc[slot] = cmpl_exc[port];
+          cand_cause[slot*CAUSE_W+:CAUSE_W] = cmpl_cause[port*CAUSE_W+:CAUSE_W];
+        end
+      end
+      // entries allocated this cycle cannot be written yet
+      if (({{(IDX_W - 2) {1'b0}}, slot[2:0]} >= count_reg) ||
+          (kill_valid && ({{(IDX_W - 3) {1'b0}}, slot[2:0]} > kill_age)) || flush_valid) begin
+        cand_valid[slot] = 1'b0;
+      end
+    end
+  end
+
+  reg [        `OOE_WIDTH-1:0] window_valid_reg;
+  reg [        `OOE_WIDTH-1:0] window_done_reg;
+  reg [        `OOE_WIDTH-1:0] window_exc_reg;
+  reg [`OOE_WIDTH*CAUSE_W-1:0] window_cause_reg;
+  reg [        `OOE_WIDTH-1:0] window_valid_next;
+  reg [        `OOE_WIDTH-1:0] window_done_next;
+  reg [        `OOE_WIDTH-1:0] window_exc_next;
+  reg [`OOE_WIDTH*CAUSE_W-1:0] window_cause_next;
+
+  always @(*) begin
+    for (slot = 0; slot < `OOE_WIDTH; slot = slot + 1) begin
+      shift = {1'b0, slot[1:0]} + retire_count;
+      window_valid_next[slot] = cand_valid[shift];
+      window_done_next[slot] = cand_done[shift];
+      window_exc_next[slot] = cand_exc[shift];
+      window_cause_next[slot*CAUSE_W+:CAUSE_W] = cand_cause_of[shift];
+    end
+  end
+
+  always @(posedge clk) begin
+    if (!rst_n) begin
+      window_valid_reg <= {`OOE_WIDTH{1'b0}};
+      window_done_reg  <= {`OOE_WIDTH{1'b0}};
+      window_exc_reg   <= {`OOE_WIDTH{1'b0}};
+      window_cause_reg <= {(`OOE_WIDTH * CAUSE_W) {1'b0}};
+    end else begin
+      window_valid_reg <= window_valid_next;
+      window_done_reg  <= window_done_next;
+      window_exc_reg   <= window_exc_next;
+      window_cause_reg <= window_cause_next;
+    end
+  end
+
+  // ---------------------------------------------------------------------------
+  // ENTRY BANKS
+  // ---------------------------------------------------------------------------
+  // Bank b holds the entries whose index is b modulo 4, so the four head
+  // entries and the four dispatch writes each touch every bank at most once.
+  wire [`OOE_WIDTH*`OOE_XLEN-1:0] bank_pc;
+  wire [   `OOE_WIDTH*META_W-1:0] bank_meta;
+  reg  [    `OOE_WIDTH*ROW_W-1:0] bank_read_row;
+  reg  [    `OOE_WIDTH*ROW_W-1:0] bank_write_row;
+  reg  [          `OOE_WIDTH-1:0] bank_write_en;
+  reg  [`OOE_WIDTH*`OOE_XLEN-1:0] bank_write_pc;
+  reg  [   `OOE_WIDTH*META_W-1:0] bank_write_meta;
+  reg  [                 ROW_W:0] row_step;
+  wire [               ROW_W-1:0] head_row;
+  wire [                     1:0] head_bank;
+
+  // Rows use index bits above the bank bits, so the upper index bit stays
+  // unused for the smaller depths.
+  /* verilator lint_off UNUSEDSIGNAL */
+  wire [               IDX_W-1:0] head_idx_bits = head_reg;
+  /* verilator lint_on UNUSEDSIGNAL */
+
+  assign head_row  = head_idx_bits[2+:ROW_W];
+  assign head_bank = head_idx_bits[1:0];
+
+  integer bank;
+
+  always @(*) begin
+    for (bank = 0; bank < `OOE_WIDTH; bank = bank + 1) begin
+      row_step = {1'b0, head_row};
+      if (bank[1:0] < head_bank) begin
+        row_step = row_step + 1'b1;
+        if (row_step == ROWS[ROW_W:0]) begin
+          row_step = {(ROW_W + 1) {1'b0}};
+        end
+      end
+      bank_read_row[bank*ROW_W+:ROW_W] = row_step[ROW_W-1:0];
+
+      bank_write_en[bank] = 1'b0;
+      bank_write_row[bank*ROW_W+:ROW_W] = {ROW_W{1'b0}};
+      bank_write_pc[bank*`OOE_XLEN+:`OOE_XLEN] = {`OOE_XLEN{1'b0}};
+      bank_write_meta[bank*META_W+:META_W] = {META_W{1'b0}};
+      for (slot = 0; slot < `OOE_WIDTH; slot = slot + 1) begin
+        if (rob_write_valid[slot] && (rob_write_idx[slot*IDX_W+:2] == bank[1:0])) begin
+          bank_write_en[bank] = 1'b1;
+          bank_write_row[bank*ROW_W+:ROW_W] = rob_write_idx[slot*IDX_W+2+:ROW_W];
+          bank_write_pc[bank*`OOE_XLEN+:`OOE_XLEN] =
+              rob_write_entry[slot*`OOE_ROBE_W+`OOE_ROBE_PC_LSB+:`OOE_XLEN];
+          bank_write_meta[bank*META_W+:META_W] = {
+            rob_write_entry[slot*`OOE_ROBE_W+`OOE_ROBE_SERIALIZE],
+            rob_write_entry[slot*`OOE_ROBE_W+META_LSB+:META_W-1]
+          };
+        end
+      end
+    end
+  end
+
+  genvar gbank;
+  generate
+    for (gbank = 0; gbank < `OOE_WIDTH; gbank = gbank + 1) begin : g_bank
+      ooe_ram_1r1w #(
+          .DEPTH (ROWS),
+          .WIDTH (`OOE_XLEN),
+          .ADDR_W(ROW_W)
+      ) u_pc_ram (
+          .clk       (clk),
+          .write_en  (bank_write_en[gbank]),
+          .write_addr(bank_write_row[gbank*ROW_W+:ROW_W]),
+          .write_data(bank_write_pc[gbank*`OOE_XLEN+:`OOE_XLEN]),
+          .read_addr (bank_read_row[gbank*ROW_W+:ROW_W]),
+          .read_data (bank_pc[gbank*`OOE_XLEN+:`OOE_XLEN])
+      );
+
+      ooe_ram_1r1w #(
+          .DEPTH (ROWS),
+          .WIDTH (META_W),
+          .ADDR_W(ROW_W)
+      ) u_meta_ram (
+          .clk       (clk),
+          .write_en  (bank_write_en[gbank]),
+          .write_addr(bank_write_row[gbank*ROW_W+:ROW_W]),
+          .write_data(bank_write_meta[gbank*META_W+:META_W]),
+          .read_addr (bank_read_row[gbank*ROW_W+:ROW_W]),
+          .read_data (bank_meta[gbank*META_W+:META_W])
+      );
+    end
+  endgenerate
+
+  // ---------------------------------------------------------------------------
+  // HEAD ENTRIES
+  // ---------------------------------------------------------------------------
+  reg [`OOE_WIDTH*`OOE_ROBE_W-1:0] head_entry_mux;
+  reg [1:0] slot_bank;
+  wire [`OOE_XLEN-1:0] pc_of_bank[0:`OOE_WIDTH-1];
+  wire [META_W-1:0] meta_of_bank[0:`OOE_WIDTH-1];
+
+  generate
+    for (gbank = 0; gbank < `OOE_WIDTH; gbank = gbank + 1) begin : g_bank_view
+      assign pc_of_bank[gbank]   = bank_pc[gbank*`OOE_XLEN+:`OOE_XLEN];
+      assign meta_of_bank[gbank] = bank_meta[gbank*META_W+:META_W];
+    end
+  endgenerate
+
+  always @(*) begin
+    for (slot = 0; slot < `OOE_WIDTH; slot = slot + 1) begin
+      slot_bank = head_bank + slot[1:0];
+      head_entry_mux[slot*`OOE_ROBE_W+:`OOE_ROBE_W] = {
+        meta_of_bank[slot_bank][META_W-1],
+        window_cause_reg[slot*CAUSE_W+:CAUSE_W],
+        window_exc_reg[slot],
+        window_done_reg[slot],
+        meta_of_bank[slot_bank][META_W-2:0],
+        pc_of_bank[slot_bank]
+      };
+    end
+  end
+
+  assign head_valid = window_valid_reg;
+  assign head_entry = head_entry_mux;
+
+endmodule
