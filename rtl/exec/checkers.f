@@ -1,0 +1,1 @@
+rtl/exec/ooe_int_cluster_checker.sv

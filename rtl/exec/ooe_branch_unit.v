@@ -1,0 +1,190 @@
+// Branch resolution on ALU0 with the per-checkpoint predicted next-pc table.
+`include "ooe_defs.vh"
+
+module ooe_branch_unit (
+    input wire clk,
+    input wire rst_n,
+
+    // EXECUTE STAGE, a control op on ALU0
+    input wire                  ex_valid,
+    /* verilator lint_off UNUSEDSIGNAL */
+    // Only the control fields of the micro-op are read here.
+    input wire [`OOE_MOP_W-1:0] ex_mop,
+    /* verilator lint_on UNUSEDSIGNAL */
+    input wire [ `OOE_XLEN-1:0] ex_src1,
+    input wire [ `OOE_XLEN-1:0] ex_src2,
+
+    // RESULT IN EXECUTE
+    output wire [`OOE_XLEN-1:0] ex_link,
+    output wire                 ex_misaligned,
+    output wire [`OOE_XLEN-1:0] ex_target,
+
+    // RECOVERY
+    input wire flush_valid,
+
+    // PREDICTION TABLE, dispatch stage
+    input wire                   bru_write_valid,
+    input wire [`OOE_CKPT_W-1:0] bru_write_ckpt,
+    input wire [  `OOE_XLEN-1:0] bru_write_npc,
+
+    // KILL AND RESOLVE BROADCAST
+    output wire                      brk_kill_valid,
+    output wire [ `OOE_BRMASK_W-1:0] brk_kill_mask,
+    output wire [   `OOE_CKPT_W-1:0] brk_kill_ckpt,
+    output wire [`OOE_ROB_IDX_W-1:0] brk_kill_rob,
+    output wire [     `OOE_XLEN-1:0] brk_redirect_pc,
+    output wire [ `OOE_BRMASK_W-1:0] brk_resolve_mask,
+
+    // BRANCH TRAINING
+    output wire                 m_branch_valid,
+    output wire [`OOE_XLEN-1:0] m_branch_pc,
+    output wire                 m_branch_taken,
+    output wire [`OOE_XLEN-1:0] m_branch_target,
+    output wire                 m_branch_mispredict,
+    output wire [          1:0] m_branch_kind
+);
+
+  localparam [1:0] KIND_BRANCH = 2'd0;
+  localparam [1:0] KIND_JAL = 2'd1;
+  localparam [1:0] KIND_JALR = 2'd2;
+
+  // Verification is not built, so every branch counts as verified when it resolves.
+  localparam VERIFY_AT_RESOLVE = 1'b1;
+
+  // MOP FIELDS
+  wire [`OOE_OPC_W-1:0] opc = ex_mop[`OOE_MOP_OPC_MSB:`OOE_MOP_OPC_LSB];
+  wire [`OOE_FUNC_W-1:0] func = ex_mop[`OOE_MOP_FUNC_MSB:`OOE_MOP_FUNC_LSB];
+  wire [31:0] imm = ex_mop[`OOE_MOP_IMM_MSB:`OOE_MOP_IMM_LSB];
+  wire [`OOE_XLEN-1:0] pc = ex_mop[`OOE_MOP_PC_MSB:`OOE_MOP_PC_LSB];
+  wire [`OOE_ROB_IDX_W-1:0] rob = ex_mop[`OOE_MOP_ROB_MSB:`OOE_MOP_ROB_LSB];
+  wire [`OOE_CKPT_W-1:0] ckpt = ex_mop[`OOE_MOP_CKPT_MSB:`OOE_MOP_CKPT_LSB];
+  wire [`OOE_XLEN-1:0] imm_ext = {{32{imm[31]}}, imm};
+
+  wire is_jal = (opc == `OOE_OPC_JAL);
+  wire is_jalr = (opc == `OOE_OPC_JALR);
+
+  // PREDICTION TABLE AND CHECKPOINT STATE
+  reg [`OOE_XLEN-1:0] pred_npc_reg[0:`OOE_NUM_CKPT-1];
+  /* verilator lint_off UNUSEDSIGNAL */
+  // Read by the bound checker only until verification drives the fire condition.
+  reg [`OOE_NUM_CKPT-1:0] resolved_reg;
+  /* verilator lint_on UNUSEDSIGNAL */
+  reg [`OOE_NUM_CKPT-1:0] verified_reg;
+
+  // DIRECTION
+  wire equal = (ex_src1 == ex_src2);
+  wire less_signed = $signed(ex_src1) < $signed(ex_src2);
+  wire less_unsigned = ex_src1 < ex_src2;
+  reg condition;
+
+  always @(*) begin
+    case (func)
+      `OOE_BR_BEQ:  condition = equal;
+      `OOE_BR_BNE:  condition = !equal;
+      `OOE_BR_BLT:  condition = less_signed;
+      `OOE_BR_BGE:  condition = !less_signed;
+      `OOE_BR_BLTU: condition = less_unsigned;
+      `OOE_BR_BGEU: condition = !less_unsigned;
+      default:      condition = 1'b0;
+    endcase
+  end
+
+  wire taken = is_jal || is_jalr || condition;
+
+  // TARGET AND NEXT PC
+  wire [`OOE_XLEN-1:0] target_sum = (is_jalr ? ex_src1 : pc) + imm_ext;
+  wire [`OOE_XLEN-1:0] target = {target_sum[`OOE_XLEN-1:1], target_sum[0] & !is_jalr};
+  wire [`OOE_XLEN-1:0] link = pc + 64'd4;
+  wire [`OOE_XLEN-1:0] predicted = pred_npc_reg[ckpt];
+  wire miss_taken = (target != predicted);
+  wire miss_fallthrough = (link != predicted);
+  wire mispredict = taken ? miss_taken : miss_fallthrough;
+  wire misaligned = taken && (target[1:0] != 2'b00);
+
+  // A target fault takes no redirect, and its checkpoint is released as if predicted right
+  // because the trap at the head flushes the younger ops anyway.
+  wire fire = ex_valid && (verified_reg[ckpt] || VERIFY_AT_RESOLVE);
+  wire kill_next = fire && mispredict && !misaligned;
+  wire resolve_next = fire && !kill_next;
+
+  integer entry;
+
+  always @(posedge clk) begin
+    if (bru_write_valid) pred_npc_reg[bru_write_ckpt] <= bru_write_npc;
+  end
+
+  always @(posedge clk) begin
+    if (!rst_n || flush_valid) begin
+      resolved_reg <= {`OOE_NUM_CKPT{1'b0}};
+      verified_reg <= {`OOE_NUM_CKPT{1'b0}};
+    end else begin
+      for (entry = 0; entry < `OOE_NUM_CKPT; entry = entry + 1) begin
+        if (bru_write_valid && (bru_write_ckpt == entry[`OOE_CKPT_W-1:0])) begin
+          resolved_reg[entry] <= 1'b0;
+          verified_reg[entry] <= 1'b0;
+        end else if (ex_valid && (ckpt == entry[`OOE_CKPT_W-1:0])) begin
+          resolved_reg[entry] <= 1'b1;
+          verified_reg[entry] <= verified_reg[entry] | VERIFY_AT_RESOLVE;
+        end
+      end
+    end
+  end
+
+  // BROADCAST REGISTERS
+  reg kill_valid_reg;
+  reg resolve_valid_reg;
+  reg [`OOE_CKPT_W-1:0] ckpt_reg;
+  reg [`OOE_ROB_IDX_W-1:0] rob_reg;
+  reg [`OOE_XLEN-1:0] redirect_pc_reg;
+  reg branch_valid_reg;
+  reg [`OOE_XLEN-1:0] branch_pc_reg;
+  reg branch_taken_reg;
+  reg [`OOE_XLEN-1:0] branch_target_reg;
+  reg branch_mispredict_reg;
+  reg [1:0] branch_kind_reg;
+
+  always @(posedge clk) begin
+    if (!rst_n) begin
+      kill_valid_reg <= 1'b0;
+      resolve_valid_reg <= 1'b0;
+      branch_valid_reg <= 1'b0;
+    end else begin
+      kill_valid_reg <= kill_next;
+      resolve_valid_reg <= resolve_next;
+      branch_valid_reg <= fire;
+    end
+  end
+
+  always @(posedge clk) begin
+    if (fire) begin
+      ckpt_reg <= ckpt;
+      rob_reg <= rob;
+      redirect_pc_reg <= taken ? target : link;
+      branch_pc_reg <= pc;
+      branch_taken_reg <= taken;
+      branch_target_reg <= target;
+      branch_mispredict_reg <= mispredict;
+      branch_kind_reg <= is_jal ? KIND_JAL : (is_jalr ? KIND_JALR : KIND_BRANCH);
+    end
+  end
+
+  // OUTPUTS, the commit-time flush wins over a branch broadcast
+  wire [`OOE_BRMASK_W-1:0] ckpt_onehot = {{(`OOE_BRMASK_W - 1) {1'b0}}, 1'b1} << ckpt_reg;
+
+  assign ex_link = link;
+  assign ex_misaligned = misaligned;
+  assign ex_target = target;
+  assign brk_kill_valid = kill_valid_reg && !flush_valid;
+  assign brk_kill_mask = ckpt_onehot & {`OOE_BRMASK_W{brk_kill_valid}};
+  assign brk_kill_ckpt = ckpt_reg;
+  assign brk_kill_rob = rob_reg;
+  assign brk_redirect_pc = redirect_pc_reg;
+  assign brk_resolve_mask = ckpt_onehot & {`OOE_BRMASK_W{resolve_valid_reg && !flush_valid}};
+  assign m_branch_valid = branch_valid_reg && !flush_valid;
+  assign m_branch_pc = branch_pc_reg;
+  assign m_branch_taken = branch_taken_reg;
+  assign m_branch_target = branch_target_reg;
+  assign m_branch_mispredict = branch_mispredict_reg;
+  assign m_branch_kind = branch_kind_reg;
+
+endmodule

@@ -1,0 +1,139 @@
+// Invariants of the integer cluster, bound into ooe_int_cluster.
+`include "ooe_defs.vh"
+
+module ooe_int_cluster_checker (
+    input logic                       clk,
+    input logic                       rst_n,
+    input logic                       div_ex_valid,
+    input logic                       flush_valid,
+    input logic                       kill_valid,
+    input logic [  `OOE_BRMASK_W-1:0] kill_mask,
+    input logic [  `OOE_BRMASK_W-1:0] resolve_mask,
+    input logic [                3:0] wb_valid,
+    input logic [                3:0] cmpl_valid,
+    input logic [3*`OOE_BRMASK_W-1:0] alu_mask,
+    input logic                       mul_out_valid,
+    input logic                       mul_out_raw,
+    input logic [  `OOE_BRMASK_W-1:0] mul_out_mask,
+    input logic                       div_out_valid,
+    input logic                       div_out_raw,
+    input logic [  `OOE_BRMASK_W-1:0] div_out_mask,
+    input logic                       div_busy,
+    input logic                       div_abandon,
+    input logic                       div_inhibit,
+    input logic                       div_announce_valid,
+    input logic                       branch_fire,
+    input logic [    `OOE_CKPT_W-1:0] branch_ckpt,
+    input logic [  `OOE_NUM_CKPT-1:0] branch_resolved,
+    input logic                       brk_kill_valid,
+    input logic [  `OOE_BRMASK_W-1:0] brk_kill_mask,
+    input logic [  `OOE_BRMASK_W-1:0] brk_resolve_mask
+);
+
+  default clocking @(posedge clk);
+  endclocking
+  default disable iff (!rst_n);
+
+  function automatic logic hit(input logic [`OOE_BRMASK_W-1:0] mask);
+    return flush_valid || (kill_valid && |(mask & kill_mask));
+  endfunction
+
+  // DIVIDER OCCUPANCY
+  a_div_single :
+  assert property (div_ex_valid |-> !div_busy)
+  else $error("divide entered execute while the divider is busy");
+
+  a_div_inhibit :
+  assert property (div_busy |-> div_inhibit)
+  else $error("divider busy without div_inhibit");
+
+  // MUL/DIV BUS
+  a_bus_exclusive :
+  assert property (!(mul_out_raw && div_out_raw))
+  else $error("multiplier and divider both drive the MUL/DIV bus");
+
+  a_announce_write :
+  assert property (div_announce_valid ##1 !div_abandon |=> (div_out_valid || div_abandon))
+  else $error("divider announcement not followed by its bus write two cycles later");
+
+  // KILLED OPS
+  genvar alu;
+  generate
+    for (alu = 0; alu < 3; alu = alu + 1) begin : g_alu
+      a_alu_killed :
+      assert property (cmpl_valid[alu] |-> !hit(alu_mask[alu*`OOE_BRMASK_W+:`OOE_BRMASK_W]))
+      else $error("ALU%0d completes a killed op", alu);
+    end
+  endgenerate
+
+  a_mul_killed :
+  assert property (mul_out_valid |-> !hit(mul_out_mask))
+  else $error("multiplier completes a killed op");
+
+  a_div_killed :
+  assert property (div_out_valid |-> !hit(div_out_mask))
+  else $error("divider completes a killed op");
+
+  a_write_completes :
+  assert property ((wb_valid & ~cmpl_valid) == 4'b0)
+  else $error("register write without completion");
+
+  // RECOVERY BROADCASTS
+  a_kill_onehot :
+  assert property (brk_kill_valid |-> $onehot(brk_kill_mask))
+  else $error("kill mask not one-hot");
+
+  a_kill_idle_mask :
+  assert property (!brk_kill_valid |-> (brk_kill_mask == '0))
+  else $error("kill mask set without kill");
+
+  a_resolve_kill_disjoint :
+  assert property ((brk_resolve_mask & brk_kill_mask) == '0)
+  else $error("one checkpoint resolved and killed in the same cycle");
+
+  a_recovery_inputs_disjoint :
+  assert property (kill_valid |-> ((resolve_mask & kill_mask) == '0))
+  else $error("resolve and kill of one checkpoint arrive together");
+
+  a_resolve_onehot :
+  assert property ($onehot0(brk_resolve_mask))
+  else $error("more than one checkpoint resolved in a cycle");
+
+  a_resolve_once :
+  assert property (branch_fire |-> !branch_resolved[branch_ckpt])
+  else $error("checkpoint resolved twice without a new prediction");
+
+  a_known_valids :
+  assert property (!$isunknown({wb_valid, cmpl_valid, div_announce_valid, brk_kill_valid}))
+  else $error("unknown valid after reset");
+
+endmodule
+
+bind ooe_int_cluster ooe_int_cluster_checker u_int_cluster_checker (
+    .clk               (clk),
+    .rst_n             (rst_n),
+    .div_ex_valid      (ex_valid[4]),
+    .flush_valid       (flush_valid),
+    .kill_valid        (kill_valid),
+    .kill_mask         (kill_mask),
+    .resolve_mask      (resolve_mask),
+    .wb_valid          (wb_valid),
+    .cmpl_valid        (cmpl_valid),
+    .alu_mask          ({alu_mask_reg[2], alu_mask_reg[1], alu_mask_reg[0]}),
+    .mul_out_valid     (mul_out_valid),
+    .mul_out_raw       (u_multiplier.out_valid_reg),
+    .mul_out_mask      (mul_out_mask),
+    .div_out_valid     (div_out_valid),
+    .div_out_raw       (u_divider.slot2_reg),
+    .div_out_mask      (div_out_mask),
+    .div_busy          (div_busy),
+    .div_abandon       (div_abandon),
+    .div_inhibit       (div_inhibit),
+    .div_announce_valid(div_announce_valid),
+    .branch_fire       (u_branch.fire),
+    .branch_ckpt       (u_branch.ckpt),
+    .branch_resolved   (u_branch.resolved_reg),
+    .brk_kill_valid    (brk_kill_valid),
+    .brk_kill_mask     (brk_kill_mask),
+    .brk_resolve_mask  (brk_resolve_mask)
+);

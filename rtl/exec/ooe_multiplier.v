@@ -1,0 +1,199 @@
+// Three-stage 64x64 multiplier for MUL, MULH, MULHSU, MULHU and MULW.
+`include "ooe_defs.vh"
+
+module ooe_multiplier (
+    input wire clk,
+    input wire rst_n,
+
+    // EXECUTE STAGE
+    input wire                     ex_valid,
+    /* verilator lint_off UNUSEDSIGNAL */
+    // Only the function, word and destination fields are read here.
+    input wire [   `OOE_MOP_W-1:0] ex_mop,
+    /* verilator lint_on UNUSEDSIGNAL */
+    input wire [`OOE_BRMASK_W-1:0] ex_br_mask,
+    input wire [    `OOE_XLEN-1:0] ex_src1,
+    input wire [    `OOE_XLEN-1:0] ex_src2,
+
+    // RECOVERY
+    input wire                     flush_valid,
+    input wire                     kill_valid,
+    input wire [`OOE_BRMASK_W-1:0] kill_mask,
+    input wire [`OOE_BRMASK_W-1:0] resolve_mask,
+
+    // RESULT STAGE, qualified by this cycle's kill and flush
+    output wire                      out_valid,
+    output wire                      out_dst_valid,
+    output wire [   `OOE_PREG_W-1:0] out_dst_preg,
+    output wire [`OOE_ROB_IDX_W-1:0] out_rob,
+    output wire [ `OOE_BRMASK_W-1:0] out_br_mask,
+    output wire [     `OOE_XLEN-1:0] out_data
+);
+
+  localparam TAG_W = 1 + `OOE_PREG_W + `OOE_ROB_IDX_W;  // dst valid, dst, rob
+  localparam SEL_W = 2;  // high half, word
+  localparam PP_W = 32;
+
+  // 3:2 COMPRESSOR on 128-bit rows
+  function [255:0] csa;
+    input [127:0] x;
+    input [127:0] y;
+    input [127:0] z;
+    reg [126:0] carry;
+    begin
+      carry = (x[126:0] & y[126:0]) | (x[126:0] & z[126:0]) | (y[126:0] & z[126:0]);
+      csa   = {carry, 1'b0, x ^ y ^ z};
+    end
+  endfunction
+
+  // STAGE CONTROL
+  reg stage2_valid_reg;
+  reg stage3_valid_reg;
+  reg out_valid_reg;
+  reg [`OOE_BRMASK_W-1:0] stage2_mask_reg;
+  reg [`OOE_BRMASK_W-1:0] stage3_mask_reg;
+  reg [`OOE_BRMASK_W-1:0] out_mask_reg;
+
+  wire stage2_live = stage2_valid_reg && !flush_valid &&
+                     !(kill_valid && |(stage2_mask_reg & kill_mask));
+  wire stage3_live = stage3_valid_reg && !flush_valid &&
+                     !(kill_valid && |(stage3_mask_reg & kill_mask));
+  wire out_live = out_valid_reg && !flush_valid && !(kill_valid && |(out_mask_reg & kill_mask));
+
+  always @(posedge clk) begin
+    if (!rst_n) begin
+      stage2_valid_reg <= 1'b0;
+      stage3_valid_reg <= 1'b0;
+      out_valid_reg    <= 1'b0;
+      stage2_mask_reg  <= {`OOE_BRMASK_W{1'b0}};
+      stage3_mask_reg  <= {`OOE_BRMASK_W{1'b0}};
+      out_mask_reg     <= {`OOE_BRMASK_W{1'b0}};
+    end else begin
+      stage2_valid_reg <= ex_valid;
+      stage3_valid_reg <= stage2_live;
+      out_valid_reg    <= stage3_live;
+      stage2_mask_reg  <= ex_br_mask & ~resolve_mask;
+      stage3_mask_reg  <= stage2_mask_reg & ~resolve_mask;
+      out_mask_reg     <= stage3_mask_reg & ~resolve_mask;
+    end
+  end
+
+  // EXECUTE: operand signs and 16x16 partial products
+  wire [`OOE_FUNC_W-1:0] func = ex_mop[`OOE_MOP_FUNC_MSB:`OOE_MOP_FUNC_LSB];
+  wire a_signed = (func == `OOE_MUL_MULH) || (func == `OOE_MUL_MULHSU);
+  wire b_signed = (func == `OOE_MUL_MULH);
+  wire a_negative = a_signed && ex_src1[63];
+  wire b_negative = b_signed && ex_src2[63];
+
+  // Signed operands are multiplied as unsigned, and the high half is corrected by subtracting
+  // the other operand for each negative one.
+  wire [`OOE_XLEN-1:0] correction = {`OOE_XLEN{1'b0}} - (a_negative ? ex_src2 : {`OOE_XLEN{1'b0}}) -
+                                    (b_negative ? ex_src1 : {`OOE_XLEN{1'b0}});
+
+  wire [16*PP_W-1:0] partial;
+
+  genvar i;
+  genvar j;
+  generate
+    for (i = 0; i < 4; i = i + 1) begin : g_a
+      for (j = 0; j < 4; j = j + 1) begin : g_b
+        assign partial[(4*j+i)*PP_W+:PP_W] = ex_src1[16*i+:16] * ex_src2[16*j+:16];
+      end
+    end
+  endgenerate
+
+  reg [16*PP_W-1:0] stage2_partial_reg;
+  reg [`OOE_XLEN-1:0] stage2_correction_reg;
+  reg [TAG_W-1:0] stage2_tag_reg;
+  reg [SEL_W-1:0] stage2_sel_reg;
+
+  always @(posedge clk) begin
+    if (ex_valid) begin
+      stage2_partial_reg <= partial;
+      stage2_correction_reg <= correction;
+      stage2_tag_reg <= {
+        ex_mop[`OOE_MOP_DST_VALID],
+        ex_mop[`OOE_MOP_DST_MSB:`OOE_MOP_DST_LSB],
+        ex_mop[`OOE_MOP_ROB_MSB:`OOE_MOP_ROB_LSB]
+      };
+      stage2_sel_reg <= {func != `OOE_MUL_MUL, ex_mop[`OOE_MOP_WORD]};
+    end
+  end
+
+  // M2: rows of a x b[31:0] and a x b[63:32]
+  // Within one 16-bit column of b, products of even and odd a chunks do not overlap, so they
+  // concatenate into two words and only one add per column is needed.
+  wire [127:0] column_even[0:3];
+  wire [127:0] column_odd [0:3];
+
+  generate
+    for (j = 0; j < 4; j = j + 1) begin : g_column
+      assign column_even[j] = {
+        64'b0, stage2_partial_reg[(4*j+2)*PP_W+:PP_W], stage2_partial_reg[(4*j+0)*PP_W+:PP_W]
+      } << (16 * j);
+      assign column_odd[j] = {
+        48'b0, stage2_partial_reg[(4*j+3)*PP_W+:PP_W], stage2_partial_reg[(4*j+1)*PP_W+:PP_W], 16'b0
+      } << (16 * j);
+    end
+  endgenerate
+
+  // low row: columns 0 and 1, high row: columns 2 and 3 (both still at full weight)
+  wire [255:0] low_csa1 = csa(column_even[0], column_odd[0], column_even[1]);
+  wire [255:0] low_csa2 = csa(low_csa1[127:0], low_csa1[255:128], column_odd[1]);
+  /* verilator lint_off UNUSEDSIGNAL */
+  // The low row is below 2^96 and the high row has no bits below 32.
+  wire [127:0] low_row = low_csa2[127:0] + low_csa2[255:128];
+  wire [255:0] high_csa1 = csa(column_even[2], column_odd[2], column_even[3]);
+  wire [255:0] high_csa2 = csa(high_csa1[127:0], high_csa1[255:128], column_odd[3]);
+  wire [127:0] high_row = high_csa2[127:0] + high_csa2[255:128];
+  /* verilator lint_on UNUSEDSIGNAL */
+
+  reg [95:0] stage3_low_reg;
+  reg [95:0] stage3_high_reg;  // bits 127:32 of the high row
+  reg [`OOE_XLEN-1:0] stage3_correction_reg;
+  reg [TAG_W-1:0] stage3_tag_reg;
+  reg [SEL_W-1:0] stage3_sel_reg;
+
+  always @(posedge clk) begin
+    if (stage2_valid_reg) begin
+      stage3_low_reg <= low_row[95:0];
+      stage3_high_reg <= high_row[127:32];
+      stage3_correction_reg <= stage2_correction_reg;
+      stage3_tag_reg <= stage2_tag_reg;
+      stage3_sel_reg <= stage2_sel_reg;
+    end
+  end
+
+  // M3: final sum and result select
+  wire [255:0] final_csa = csa(
+      {32'b0, stage3_low_reg}, {stage3_high_reg, 32'b0}, {stage3_correction_reg, 64'b0}
+  );
+  wire [127:0] product = final_csa[127:0] + final_csa[255:128];
+
+  reg [`OOE_XLEN-1:0] result;
+
+  always @(*) begin
+    if (stage3_sel_reg[0]) result = {{32{product[31]}}, product[31:0]};
+    else if (stage3_sel_reg[1]) result = product[127:64];
+    else result = product[63:0];
+  end
+
+  reg [`OOE_XLEN-1:0] out_data_reg;
+  reg [TAG_W-1:0] out_tag_reg;
+
+  always @(posedge clk) begin
+    if (stage3_valid_reg) begin
+      out_data_reg <= result;
+      out_tag_reg  <= stage3_tag_reg;
+    end
+  end
+
+  // OUTPUTS
+  assign out_valid = out_live;
+  assign out_dst_valid = out_tag_reg[TAG_W-1];
+  assign out_dst_preg = out_tag_reg[`OOE_ROB_IDX_W+:`OOE_PREG_W];
+  assign out_rob = out_tag_reg[`OOE_ROB_IDX_W-1:0];
+  assign out_br_mask = out_mask_reg;
+  assign out_data = out_data_reg;
+
+endmodule
