@@ -106,7 +106,9 @@ module ooe_core #(
   wire                                     unit_m_axi_bready;
   wire                                     unit_sleep;
 
-  assign s_dispatch_ready = unit_s_dispatch_ready & {`OOE_WIDTH{rst_n}};
+  // Ready is also held low while the engine clock is stopped, because the frozen
+  // decode buffer would otherwise appear to accept ops.
+  assign s_dispatch_ready = unit_s_dispatch_ready & {`OOE_WIDTH{rst_n & ~unit_sleep}};
   assign m_redirect_valid = unit_m_redirect_valid & rst_n;
   assign m_branch_valid = unit_m_branch_valid & rst_n;
   assign m_trace_valid = unit_m_trace_valid & {`OOE_WIDTH{rst_n}};
@@ -271,7 +273,10 @@ module ooe_core #(
   wire [`OOE_XLEN-1:0]                     csr_req_wdata;
   wire [`OOE_XLEN-1:0]                     csr_resp_rdata;
   wire                                     csr_resp_illegal;
+  // The speculation controls have no consumer until prediction and hit speculation are built.
+  /* verilator lint_off UNUSEDSIGNAL */
   wire [7:0]                               spec_ctl;
+  /* verilator lint_on UNUSEDSIGNAL */
 
   // ---------------------------------------------------------------------------
   // MEMORY SIDE
