@@ -65,6 +65,10 @@ rising edge. During reset the engine drives ``s_dispatch_ready``,
 ``m_redirect_valid``, ``m_branch_valid``, ``m_trace_valid``, ``m_axi_arvalid``,
 ``m_axi_awvalid``, ``m_axi_wvalid``, ``m_axi_rready`` and ``m_axi_bready`` low,
 so no transfer happens on any port while the logic behind it is in reset.
+These outputs are gated by ``rst_n`` itself, so they are low from the first
+cycle in which ``rst_n`` is low, before any clock edge has cleared the flops
+behind them. Every other output is defined from the first rising edge with
+``rst_n`` low.
 ``sleep`` is low during reset, and reset restarts the engine clock even if WFI
 had stopped it, because the clock-gate enable is forced on by ``rst_n`` low
 directly. One cycle of reset is enough.
@@ -344,8 +348,8 @@ to the implementation, or that verification needs.
   cause 3.
 - LR sets a reservation on its address. SC succeeds, writes memory and returns
   0 when the reservation is valid for its address and size, and otherwise
-  returns 1 and writes nothing. Any SC, any trap and MRET clear the
-  reservation. AMOs, LR and SC execute at the head of the reorder buffer after
+  returns 1 and writes nothing. Any SC and any commit-time flush clear the
+  reservation, which covers traps, MRET, CSR writes, FENCE.I and WFI. AMOs, LR and SC execute at the head of the reorder buffer after
   every older store has been written to the data cache.
 - ``minstret`` counts retired ops. A trap is not a retired op. ``mcycle``
   counts cycles in which the engine clock runs. A CSR read of ``minstret``

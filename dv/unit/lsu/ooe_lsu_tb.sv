@@ -1,0 +1,1330 @@
+// Directed self-checking testbench of the load-store unit.
+`include "ooe_defs.vh"
+
+module ooe_lsu_tb;
+
+  localparam NUM_MSHRS = 2;
+  localparam MEM_BYTES = 4096;
+  localparam ROB_DEPTH = 128;
+  localparam logic [63:0] BASE = 64'h0000_0000_8000_0000;
+  localparam logic [63:0] FAR = 64'h0000_0100_0000_0000;  // bit 40 set
+
+  typedef enum int {
+    K_LD,
+    K_ST,
+    K_LR,
+    K_SC,
+    K_AMO,
+    K_BR
+  } kind_e;
+
+  typedef struct {
+    kind_e kind;
+    logic [5:0] func;
+    bit word;
+    logic [63:0] addr;
+    logic [31:0] imm;
+    logic [63:0] data;
+    bit rd_valid;
+    bit wrong;
+    int wrong_len;
+    bit mispredict;
+    int resolve_delay;
+    bit flush_before;
+    bit exp_exc;
+    logic [4:0] exp_cause;
+    logic [63:0] exp_result;
+    bit exp_write;
+    logic [63:0] exp_wdata;
+    int gen;
+    bit alloc;
+    bit issued;
+    bit done;
+    bit committed;
+    bit dead;
+    bit announced;
+    int rob;
+    int lq;
+    int sq;
+    logic [11:0] mask;
+    int preg;
+    int alloc_cycle;
+    int ckpt;
+    int ready_cycle;
+    bit shadow;
+  } op_t;
+
+  typedef struct {
+    bit valid;
+    int op;
+    int gen;
+  } slot_t;
+
+  // ---------------------------------------------------------------------------
+  // DUT AND CACHE MODEL
+  // ---------------------------------------------------------------------------
+  logic clk = 1'b0;
+  logic rst_n = 1'b0;
+  always #5 clk = ~clk;
+
+  logic [2:0] lq_alloc_count, sq_alloc_count;
+  logic ckpt_take_valid;
+  logic [3:0] ckpt_take_id;
+  wire [5:0] lq_tail;
+  wire [4:0] sq_tail;
+  wire [6:0] lq_free_count;
+  wire [5:0] sq_free_count;
+  logic [1:0] ex_valid;
+  logic [2*`OOE_MOP_W-1:0] ex_mop;
+  logic [23:0] ex_br_mask;
+  logic [127:0] ex_src1, ex_src2;
+  wire load_select_inhibit;
+  logic flush_valid, kill_valid;
+  logic [11:0] kill_mask, resolve_mask;
+  logic [3:0] kill_ckpt;
+  wire wb_valid;
+  wire [7:0] wb_preg;
+  wire [63:0] wb_data;
+  wire announce_valid;
+  wire [7:0] announce_preg;
+  wire [1:0] cmpl_valid;
+  wire [15:0] cmpl_rob;
+  wire [1:0] cmpl_exc;
+  wire [9:0] cmpl_cause;
+  wire [127:0] cmpl_tval;
+  logic [2:0] commit_load_count, commit_store_count;
+  wire sq_drained;
+  wire [4*40-1:0] lq_window_addr, sq_window_addr;
+  wire [7:0] lq_window_size, sq_window_size;
+  wire [255:0] sq_window_data;
+  wire [  3:0] sq_window_write;
+  wire dc_load_valid, dc_load_dc1_hit, dc_load_resp_valid;
+  wire [39:0] dc_load_addr, dc_store_addr;
+  wire [1:0] dc_load_resp_status;
+  wire [63:0] dc_load_resp_data, dc_store_data;
+  wire [3:0] dc_load_resp_mshr, dc_fill_mshr;
+  wire dc_store_valid, dc_store_ready;
+  wire [7:0] dc_store_mask;
+  wire dc_fill_valid, dc_fill_error, dc_mshr_free, dc_starve;
+
+  ooe_lsu u_dut (
+      .clk                (clk),
+      .rst_n              (rst_n),
+      .lq_alloc_count     (lq_alloc_count),
+      .sq_alloc_count     (sq_alloc_count),
+      .ckpt_take_valid    (ckpt_take_valid),
+      .ckpt_take_id       (ckpt_take_id),
+      .lq_tail            (lq_tail),
+      .sq_tail            (sq_tail),
+      .lq_free_count      (lq_free_count),
+      .sq_free_count      (sq_free_count),
+      .ex_valid           (ex_valid),
+      .ex_mop             (ex_mop),
+      .ex_br_mask         (ex_br_mask),
+      .ex_src1            (ex_src1),
+      .ex_src2            (ex_src2),
+      .load_select_inhibit(load_select_inhibit),
+      .flush_valid        (flush_valid),
+      .kill_valid         (kill_valid),
+      .kill_mask          (kill_mask),
+      .kill_ckpt          (kill_ckpt),
+      .resolve_mask       (resolve_mask),
+      .wb_valid           (wb_valid),
+      .wb_preg            (wb_preg),
+      .wb_data            (wb_data),
+      .announce_valid     (announce_valid),
+      .announce_preg      (announce_preg),
+      .cmpl_valid         (cmpl_valid),
+      .cmpl_rob           (cmpl_rob),
+      .cmpl_exc           (cmpl_exc),
+      .cmpl_cause         (cmpl_cause),
+      .cmpl_tval          (cmpl_tval),
+      .commit_load_count  (commit_load_count),
+      .commit_store_count (commit_store_count),
+      .sq_drained         (sq_drained),
+      .lq_window_addr     (lq_window_addr),
+      .lq_window_size     (lq_window_size),
+      .sq_window_addr     (sq_window_addr),
+      .sq_window_size     (sq_window_size),
+      .sq_window_data     (sq_window_data),
+      .sq_window_write    (sq_window_write),
+      .dc_load_valid      (dc_load_valid),
+      .dc_load_addr       (dc_load_addr),
+      .dc_load_dc1_hit    (dc_load_dc1_hit),
+      .dc_load_resp_valid (dc_load_resp_valid),
+      .dc_load_resp_status(dc_load_resp_status),
+      .dc_load_resp_data  (dc_load_resp_data),
+      .dc_load_resp_mshr  (dc_load_resp_mshr),
+      .dc_store_valid     (dc_store_valid),
+      .dc_store_ready     (dc_store_ready),
+      .dc_store_addr      (dc_store_addr),
+      .dc_store_data      (dc_store_data),
+      .dc_store_mask      (dc_store_mask),
+      .dc_fill_valid      (dc_fill_valid),
+      .dc_fill_mshr       (dc_fill_mshr),
+      .dc_fill_error      (dc_fill_error),
+      .dc_mshr_free       (dc_mshr_free),
+      .dc_starve          (dc_starve)
+  );
+
+  ooe_lsu_tb_dcache #(
+      .NUM_MSHRS(NUM_MSHRS),
+      .MEM_BYTES(MEM_BYTES)
+  ) u_cache (
+      .clk             (clk),
+      .rst_n           (rst_n),
+      .load_valid      (dc_load_valid),
+      .load_addr       (dc_load_addr),
+      .load_dc1_hit    (dc_load_dc1_hit),
+      .load_resp_valid (dc_load_resp_valid),
+      .load_resp_status(dc_load_resp_status),
+      .load_resp_data  (dc_load_resp_data),
+      .load_resp_mshr  (dc_load_resp_mshr),
+      .store_valid     (dc_store_valid),
+      .store_ready     (dc_store_ready),
+      .store_addr      (dc_store_addr),
+      .store_data      (dc_store_data),
+      .store_mask      (dc_store_mask),
+      .fill_valid      (dc_fill_valid),
+      .fill_mshr       (dc_fill_mshr),
+      .fill_error      (dc_fill_error),
+      .mshr_free       (dc_mshr_free),
+      .starve          (dc_starve)
+  );
+
+  // ---------------------------------------------------------------------------
+  // TEST STATE
+  // ---------------------------------------------------------------------------
+  op_t prog[$];
+  byte unsigned init_mem[MEM_BYTES];
+  byte unsigned ref_mem[MEM_BYTES];
+  int errors;
+  int passed;
+  int failed;
+  string test_name;
+  int cycle;
+
+  // issue knobs
+  int in_order_percent;
+  int store_delay_max;
+  int load_delay_max;
+
+  // run state
+  int rename_ptr;
+  int commit_ptr;
+  int rob_tail;
+  int preg_next;
+  bit [11:0] ckpt_busy;
+  bit [11:0] ckpt_mispredict;  // held by a branch that will redirect
+  int rob_map[ROB_DEPTH];
+  int preg_map[`OOE_NUM_PREGS];
+  bit preg_busy[`OOE_NUM_PREGS];
+  slot_t load_line[2];
+  slot_t store_line[2];
+  bit flush_pending;
+  int flush_restart;
+  int last_progress;
+  int announce_at[$];
+  int announce_preg_at[$];
+  bit store_prev_stall;
+  logic [39:0] store_prev_addr;
+  logic [63:0] store_prev_data;
+  logic [7:0] store_prev_mask;
+
+  task automatic fail(input string msg);
+    errors++;
+    if (errors <= 10) $display("[%0d] %s: ERROR %s", cycle, test_name, msg);
+  endtask
+
+  // ---------------------------------------------------------------------------
+  // PROGRAM BUILDING
+  // ---------------------------------------------------------------------------
+  function automatic op_t blank_op(input kind_e kind);
+    op_t op;
+    op = '{kind: K_LD, default: 0};
+    op.kind = kind;
+    op.rd_valid = 1'b1;
+    op.imm = 32'($urandom_range(64)) - 32'd32;
+    return op;
+  endfunction
+
+  task automatic push_ld(input logic [5:0] func, input logic [63:0] addr);
+    op_t op = blank_op(K_LD);
+    op.func = func;
+    op.addr = addr;
+    prog.push_back(op);
+  endtask
+
+  task automatic push_st(input logic [5:0] func, input logic [63:0] addr, input logic [63:0] data);
+    op_t op = blank_op(K_ST);
+    op.func = func;
+    op.addr = addr;
+    op.data = data;
+    op.rd_valid = 1'b0;
+    prog.push_back(op);
+  endtask
+
+  task automatic push_atomic(input kind_e kind, input logic [5:0] func, input bit word,
+                             input logic [63:0] addr, input logic [63:0] data);
+    op_t op = blank_op(kind);
+    op.func = func;
+    op.word = word;
+    op.addr = addr;
+    op.data = data;
+    op.imm  = 32'd0;
+    prog.push_back(op);
+  endtask
+
+  task automatic push_br(input bit mispredict, input int delay);
+    op_t op = blank_op(K_BR);
+    op.mispredict = mispredict;
+    op.resolve_delay = delay;
+    op.rd_valid = 1'b0;
+    prog.push_back(op);
+  endtask
+
+  // mark the last count ops as the wrong path of the branch before them
+  task automatic mark_wrong(input int count);
+    int first = prog.size() - count;
+    prog[first-1].wrong_len = count;
+    for (int i = first; i < prog.size(); i++) prog[i].wrong = 1'b1;
+  endtask
+
+  function automatic logic [63:0] rand64();
+    return {$urandom(), $urandom()};
+  endfunction
+
+  function automatic logic [63:0] rand_addr(input int size_log2, input int span);
+    int offset = $urandom_range(span - 1);
+    offset = offset & ~((1 << size_log2) - 1);
+    return BASE + 64'(offset);
+  endfunction
+
+  // ---------------------------------------------------------------------------
+  // REFERENCE MODEL, program order
+  // ---------------------------------------------------------------------------
+  function automatic int size_of(input op_t op);
+    if (op.kind == K_LD || op.kind == K_ST) return int'(op.func[1:0]);
+    return op.word ? 2 : 3;
+  endfunction
+
+  function automatic logic [63:0] ref_read(input logic [63:0] addr, input int size_log2);
+    logic [63:0] value = 0;
+    for (int b = 0; b < (1 << size_log2); b++) value[b*8+:8] = ref_mem[int'(addr[11:0])+b];
+    return value;
+  endfunction
+
+  task automatic ref_write(input logic [63:0] addr, input int size_log2, input logic [63:0] value);
+    for (int b = 0; b < (1 << size_log2); b++) ref_mem[int'(addr[11:0])+b] = value[b*8+:8];
+  endtask
+
+  function automatic logic [63:0] extend(input logic [63:0] value, input int size_log2,
+                                         input bit unsigned_load);
+    case (size_log2)
+      0: return unsigned_load ? {56'd0, value[7:0]} : {{56{value[7]}}, value[7:0]};
+      1: return unsigned_load ? {48'd0, value[15:0]} : {{48{value[15]}}, value[15:0]};
+      2: return unsigned_load ? {32'd0, value[31:0]} : {{32{value[31]}}, value[31:0]};
+      default: return value;
+    endcase
+  endfunction
+
+  task automatic run_reference();
+    bit resv_valid = 0;
+    logic [63:0] resv_addr = 0;
+    bit resv_word = 0;
+    for (int i = 0; i < MEM_BYTES; i++) ref_mem[i] = init_mem[i];
+    for (int i = 0; i < prog.size(); i++) begin
+      op_t op = prog[i];
+      int  size_log2;
+      bit misaligned, far, bad;
+      logic [63:0] old_value, new_value, a, b;
+      if (op.wrong || op.kind == K_BR) continue;
+      if (op.flush_before) resv_valid = 0;
+      size_log2 = size_of(op);
+      misaligned = (op.addr & ((64'd1 << size_log2) - 1)) != 0;
+      far = op.addr[63:40] != 0;
+      bad = u_cache.bad_line[op.addr[11:6]];
+      op.exp_exc = misaligned || far || (bad && op.kind != K_ST && op.kind != K_SC);
+      if (op.kind == K_LD || op.kind == K_LR)
+        op.exp_cause = misaligned ? `OOE_EXC_LOAD_MISALIGNED : `OOE_EXC_LOAD_ACCESS;
+      else op.exp_cause = misaligned ? `OOE_EXC_STORE_MISALIGNED : `OOE_EXC_STORE_ACCESS;
+      if (op.exp_exc) begin
+        resv_valid = 0;
+        prog[i] = op;
+        continue;
+      end
+      old_value = ref_read(op.addr, size_log2);
+      case (op.kind)
+        K_LD: op.exp_result = extend(old_value, size_log2, op.func[2]);
+        K_ST: begin
+          ref_write(op.addr, size_log2, op.data);
+          op.exp_write = 1;
+          op.exp_wdata = extend(op.data, size_log2, 1);
+        end
+        K_LR: begin
+          op.exp_result = extend(old_value, size_log2, 0);
+          resv_valid = 1;
+          resv_addr = op.addr;
+          resv_word = op.word;
+        end
+        K_SC: begin
+          op.exp_write  = resv_valid && resv_addr == op.addr && resv_word == op.word;
+          op.exp_result = op.exp_write ? 0 : 1;
+          op.exp_wdata  = extend(op.data, size_log2, 1);
+          if (op.exp_write) ref_write(op.addr, size_log2, op.data);
+          resv_valid = 0;
+        end
+        K_AMO: begin
+          a = extend(old_value, size_log2, 0);
+          b = extend(op.data, size_log2, 0);
+          op.exp_result = a;
+          case (op.func)
+            `OOE_AMO_ADD: new_value = a + b;
+            `OOE_AMO_SWAP: new_value = b;
+            `OOE_AMO_XOR: new_value = a ^ b;
+            `OOE_AMO_OR: new_value = a | b;
+            `OOE_AMO_AND: new_value = a & b;
+            `OOE_AMO_MIN: new_value = $signed(a) < $signed(b) ? a : b;
+            `OOE_AMO_MAX: new_value = $signed(a) < $signed(b) ? b : a;
+            `OOE_AMO_MINU: new_value = extend(a, size_log2, 1) < extend(b, size_log2, 1) ? a : b;
+            default: new_value = extend(a, size_log2, 1) < extend(b, size_log2, 1) ? b : a;
+          endcase
+          op.exp_write = 1;
+          op.exp_wdata = extend(new_value, size_log2, 1);
+          ref_write(op.addr, size_log2, new_value);
+        end
+        default: ;
+      endcase
+      prog[i] = op;
+    end
+  endtask
+
+  // ---------------------------------------------------------------------------
+  // MICRO-OP ENCODING
+  // ---------------------------------------------------------------------------
+  function automatic logic [`OOE_MOP_W-1:0] encode(input int index);
+    logic [`OOE_MOP_W-1:0] mop = 0;
+    op_t op = prog[index];
+    case (op.kind)
+      K_LD: mop[`OOE_MOP_OPC_MSB:`OOE_MOP_OPC_LSB] = `OOE_OPC_LOAD;
+      K_ST: mop[`OOE_MOP_OPC_MSB:`OOE_MOP_OPC_LSB] = `OOE_OPC_STORE;
+      default: mop[`OOE_MOP_OPC_MSB:`OOE_MOP_OPC_LSB] = `OOE_OPC_AMO;
+    endcase
+    mop[`OOE_MOP_FUNC_MSB:`OOE_MOP_FUNC_LSB] = op.func;
+    mop[`OOE_MOP_WORD] = op.word;
+    mop[`OOE_MOP_IMM_MSB:`OOE_MOP_IMM_LSB] = op.imm;
+    mop[`OOE_MOP_DST_MSB:`OOE_MOP_DST_LSB] = 8'(op.preg);
+    mop[`OOE_MOP_DST_VALID] = op.rd_valid;
+    mop[`OOE_MOP_ROB_MSB:`OOE_MOP_ROB_LSB] = 8'(op.rob);
+    mop[`OOE_MOP_LQ_MSB:`OOE_MOP_LQ_LSB] = 6'(op.lq);
+    mop[`OOE_MOP_SQ_MSB:`OOE_MOP_SQ_LSB] = 5'(op.sq);
+    mop[`OOE_MOP_HEAD_ONLY] = op.kind == K_LR || op.kind == K_SC || op.kind == K_AMO;
+    return mop;
+  endfunction
+
+  function automatic bit is_load(input kind_e kind);
+    return kind == K_LD || kind == K_LR;
+  endfunction
+
+  function automatic bit is_store(input kind_e kind);
+    return kind == K_ST || kind == K_SC || kind == K_AMO;
+  endfunction
+
+  // ---------------------------------------------------------------------------
+  // RECOVERY BOOKKEEPING
+  // ---------------------------------------------------------------------------
+  task automatic squash(input int index);
+    if (prog[index].alloc && !prog[index].committed) begin
+      prog[index].dead = 1'b1;
+      if (prog[index].preg != 0) preg_busy[prog[index].preg] = 1'b0;
+      if (prog[index].kind == K_BR && !prog[index].done) ckpt_busy[prog[index].ckpt] = 1'b0;
+    end
+  endtask
+
+  task automatic reopen(input int index);
+    if (!prog[index].committed) begin
+      prog[index].alloc = 1'b0;
+      prog[index].issued = 1'b0;
+      prog[index].done = 1'b0;
+      prog[index].dead = 1'b0;
+      prog[index].announced = 1'b0;
+      prog[index].gen++;
+    end
+  endtask
+
+  // ---------------------------------------------------------------------------
+  // ONE CYCLE
+  // ---------------------------------------------------------------------------
+  task automatic drive_cycle();
+    int loads, stores, taken, slot_op;
+    bit kill_now;
+    int kill_branch;
+    int candidates  [$];
+    int choice;
+
+    lq_alloc_count = 0;
+    sq_alloc_count = 0;
+    ckpt_take_valid = 0;
+    ckpt_take_id = 0;
+    ex_valid = 0;
+    ex_mop = 0;
+    ex_br_mask = 0;
+    ex_src1 = 0;
+    ex_src2 = 0;
+    flush_valid = 0;
+    kill_valid = 0;
+    kill_mask = 0;
+    kill_ckpt = 0;
+    resolve_mask = 0;
+    commit_load_count = 0;
+    commit_store_count = 0;
+
+    // flush decided last cycle
+    if (flush_pending) begin
+      flush_valid   = 1'b1;
+      flush_pending = 1'b0;
+      for (int i = commit_ptr; i < prog.size(); i++) squash(i);
+      for (int i = commit_ptr; i < prog.size(); i++) reopen(i);
+      rename_ptr = flush_restart;
+      ckpt_busy  = 0;
+    end
+
+    // branch resolution, one a cycle
+    kill_now = 1'b0;
+    kill_branch = -1;
+    if (!flush_valid) begin
+      for (int i = commit_ptr; i < rename_ptr && kill_branch < 0; i++) begin
+        if (prog[i].kind == K_BR && prog[i].alloc && !prog[i].dead && !prog[i].done &&
+            cycle >= prog[i].alloc_cycle + prog[i].resolve_delay)
+          kill_branch = i;
+      end
+    end
+    if (kill_branch >= 0) begin
+      int k = prog[kill_branch].ckpt;
+      prog[kill_branch].done = 1'b1;
+      if (prog[kill_branch].mispredict) begin
+        kill_now   = 1'b1;
+        kill_valid = 1'b1;
+        kill_mask  = 12'(1 << k);
+        kill_ckpt  = 4'(k);
+        for (int i = kill_branch + 1; i < rename_ptr; i++) begin
+          if (prog[i].alloc && prog[i].mask[k]) begin
+            squash(i);
+            reopen(i);
+          end
+        end
+        rename_ptr = kill_branch + 1 + prog[kill_branch].wrong_len;
+        rob_tail   = (prog[kill_branch].rob + 1) % ROB_DEPTH;
+      end else begin
+        resolve_mask = 12'(1 << k);
+        for (int i = 0; i < prog.size(); i++) prog[i].mask[k] = 1'b0;
+      end
+      ckpt_busy[k] = 1'b0;
+    end
+
+    // commit in order
+    if (!flush_valid && !flush_pending) begin
+      int retired = 0;
+      loads  = 0;
+      stores = 0;
+      while (commit_ptr < prog.size() && retired < 4) begin
+        op_t op = prog[commit_ptr];
+        if (op.wrong) begin
+          commit_ptr++;
+          continue;
+        end
+        if (!op.alloc || op.dead) break;
+        if (op.flush_before) begin
+          prog[commit_ptr].flush_before = 1'b0;
+          flush_pending = 1'b1;
+          flush_restart = commit_ptr;
+          break;
+        end
+        if (!op.done) break;
+        if (op.kind != K_BR && op.exp_exc) begin
+          flush_pending = 1'b1;
+          flush_restart = commit_ptr + 1;
+          prog[commit_ptr].committed = 1'b1;
+          if (op.preg != 0) preg_busy[op.preg] = 1'b0;
+          commit_ptr++;
+          last_progress = cycle;
+          break;
+        end
+        if (is_load(op.kind)) begin
+          if (lq_window_addr[loads*40+:40] !== op.addr[39:0] ||
+              lq_window_size[loads*2+:2] !== 2'(size_of(
+                  op
+              )))
+            fail($sformatf(
+                 "load window slot %0d: %h/%0d, expected %h/%0d",
+                 loads,
+                 lq_window_addr[loads*40+:40],
+                 lq_window_size[loads*2+:2],
+                 op.addr[39:0],
+                 size_of(
+                     op
+                 )
+                 ));
+          loads++;
+        end
+        if (is_store(op.kind)) begin
+          if (sq_window_addr[stores*40+:40] !== op.addr[39:0] ||
+              sq_window_size[stores*2+:2] !== 2'(size_of(
+                  op
+              )) || sq_window_write[stores] !== op.exp_write ||
+                  (op.exp_write && sq_window_data[stores*64+:64] !== op.exp_wdata))
+            fail($sformatf(
+                 "store window slot %0d: %h/%0d/%b/%h, expected %h/%0d/%b/%h",
+                 stores,
+                 sq_window_addr[stores*40+:40],
+                 sq_window_size[stores*2+:2],
+                 sq_window_write[stores],
+                 sq_window_data[stores*64+:64],
+                 op.addr[39:0],
+                 size_of(
+                     op
+                 ),
+                 op.exp_write,
+                 op.exp_wdata
+                 ));
+          stores++;
+        end
+        prog[commit_ptr].committed = 1'b1;
+        if (op.preg != 0) preg_busy[op.preg] = 1'b0;
+        commit_ptr++;
+        retired++;
+        last_progress = cycle;
+      end
+      commit_load_count  = 3'(loads);
+      commit_store_count = 3'(stores);
+    end
+
+    // address stage of ops selected two cycles ago
+    for (int port = 0; port < 2; port++) begin
+      slot_t slot = port == 0 ? load_line[1] : store_line[1];
+      if (slot.valid && prog[slot.op].gen == slot.gen && !prog[slot.op].dead && !flush_valid) begin
+        op_t op = prog[slot.op];
+        logic [63:0] base = op.addr - {{32{op.imm[31]}}, op.imm};
+        ex_valid[port] = 1'b1;
+        ex_mop[port*`OOE_MOP_W+:`OOE_MOP_W] = encode(slot.op);
+        ex_br_mask[port*12+:12] = op.mask;
+        ex_src1[port*64+:64] = (op.kind == K_LD || op.kind == K_ST) ? base : op.addr;
+        ex_src2[port*64+:64] = op.data;
+      end
+    end
+    load_line[1] = load_line[0];
+    store_line[1] = store_line[0];
+    load_line[0].valid = 1'b0;
+    store_line[0].valid = 1'b0;
+
+    // select
+    for (int port = 0; port < 2; port++) begin
+      if (port == 0 && load_select_inhibit) continue;
+      candidates.delete();
+      for (int i = commit_ptr; i < rename_ptr; i++) begin
+        op_t op = prog[i];
+        bit head_only = op.kind == K_LR || op.kind == K_SC || op.kind == K_AMO;
+        bit on_port = port == 0 ? (op.kind == K_LD || op.kind == K_LR) :
+            (op.kind == K_ST || op.kind == K_SC || op.kind == K_AMO);
+        if (!on_port || !op.alloc || op.issued || op.dead) continue;
+        if (cycle < op.ready_cycle) continue;
+        if (head_only && (i != commit_ptr || flush_pending)) continue;
+        candidates.push_back(i);
+      end
+      if (candidates.size() == 0) continue;
+      choice = ($urandom_range(99) < in_order_percent) ? 0 : $urandom_range(candidates.size() - 1);
+      slot_op = candidates[choice];
+      prog[slot_op].issued = 1'b1;
+      if (port == 0) load_line[0] = '{1'b1, slot_op, prog[slot_op].gen};
+      else store_line[0] = '{1'b1, slot_op, prog[slot_op].gen};
+    end
+
+    // rename
+    if (!flush_valid && !kill_now) begin
+      loads  = 0;
+      stores = 0;
+      taken  = 0;
+      while (rename_ptr < prog.size() && taken < 4) begin
+        op_t op = prog[rename_ptr];
+        if (is_load(op.kind) && int'(lq_free_count) <= loads) break;
+        if (is_store(op.kind) && int'(sq_free_count) <= stores) break;
+        if (op.kind == K_BR && ckpt_busy == 12'hfff) break;
+        if (rename_ptr - commit_ptr >= 100) break;
+        op.alloc = 1'b1;
+        op.issued = 1'b0;
+        op.done = 1'b0;
+        op.dead = 1'b0;
+        op.alloc_cycle = cycle;
+        op.rob = rob_tail;
+        rob_map[rob_tail] = rename_ptr;
+        rob_tail = (rob_tail + 1) % ROB_DEPTH;
+        op.lq = (int'(lq_tail) + loads) % 48;
+        op.sq = (int'(sq_tail) + stores) % 32;
+        op.mask = ckpt_busy;
+        op.shadow = op.wrong || ((ckpt_busy & ckpt_mispredict) != 0);
+        op.ready_cycle = cycle + 2 +
+            $urandom_range(is_store(op.kind) ? store_delay_max : load_delay_max);
+        op.preg = 0;
+        if (op.rd_valid && op.kind != K_ST && op.kind != K_BR) begin
+          while (preg_busy[preg_next])
+          preg_next = preg_next == `OOE_NUM_PREGS - 1 ? 1 : preg_next + 1;
+          op.preg = preg_next;
+          preg_map[preg_next] = rename_ptr;
+          preg_busy[preg_next] = 1'b1;
+          preg_next = preg_next == `OOE_NUM_PREGS - 1 ? 1 : preg_next + 1;
+        end
+        if (is_load(op.kind)) loads++;
+        if (is_store(op.kind)) stores++;
+        prog[rename_ptr] = op;
+        rename_ptr++;
+        taken++;
+        if (op.kind == K_BR) begin
+          for (int k = `OOE_NUM_CKPT - 1; k >= 0; k--)
+          if (!ckpt_busy[k]) prog[rename_ptr-1].ckpt = k;
+          ckpt_busy[prog[rename_ptr-1].ckpt] = 1'b1;
+          ckpt_mispredict[prog[rename_ptr-1].ckpt] = op.mispredict;
+          ckpt_take_valid = 1'b1;
+          ckpt_take_id = 4'(prog[rename_ptr-1].ckpt);
+          break;
+        end
+      end
+      lq_alloc_count = 3'(loads);
+      sq_alloc_count = 3'(stores);
+    end
+  endtask
+
+  task automatic observe_cycle();
+    // announcements
+    if (announce_valid) begin
+      int i = preg_map[announce_preg];
+      if (prog[i].dead || !prog[i].alloc || prog[i].preg != int'(announce_preg))
+        fail($sformatf("announcement of preg %0d with no live load", announce_preg));
+      announce_at.push_back(cycle);
+      announce_preg_at.push_back(int'(announce_preg));
+    end
+    while (announce_at.size() > 0 && announce_at[0] < cycle - 2) begin
+      void'(announce_at.pop_front());
+      void'(announce_preg_at.pop_front());
+    end
+
+    // result bus
+    if (wb_valid) begin
+      int i = preg_map[wb_preg];
+      bit found = 0;
+      foreach (announce_at[j])
+      if (announce_at[j] == cycle - 2 && announce_preg_at[j] == int'(wb_preg)) found = 1;
+      if (!found) fail($sformatf("load bus write of preg %0d without an announcement", wb_preg));
+      if (prog[i].dead || !prog[i].alloc)
+        fail($sformatf("load bus write of dead preg %0d", wb_preg));
+      else if (!prog[i].shadow && wb_data !== prog[i].exp_result) begin
+        fail($sformatf(
+             "op %0d (%s %h): data %h, expected %h",
+             i,
+             prog[i].kind.name(),
+             prog[i].addr,
+             wb_data,
+             prog[i].exp_result
+             ));
+        if ($test$plusargs("debug")) begin
+          for (int j = 0; j < i + 30 && j < prog.size(); j++)
+          if (prog[j].addr[39:3] == prog[i].addr[39:3])
+            $display(
+                "   op %0d %s wrong %0d dead %0d alloc %0d sq %0d data %h committed %0d gen %0d",
+                j,
+                prog[j].kind.name(),
+                prog[j].wrong,
+                prog[j].dead,
+                prog[j].alloc,
+                prog[j].sq,
+                prog[j].data,
+                prog[j].committed,
+                prog[j].gen
+            );
+          $display("   load lq %0d sq %0d sqfull %0d; sq head %0d tail %0d", prog[i].lq,
+                   prog[i].sq, u_dut.u_load_queue.sq_full_reg[prog[i].lq],
+                   u_dut.u_store_queue.head_reg, u_dut.u_store_queue.tail_reg);
+        end
+      end
+    end
+
+    // completions
+    for (int port = 0; port < 2; port++) begin
+      if (cmpl_valid[port]) begin
+        int i = rob_map[cmpl_rob[port*8+:8]];
+        if (prog[i].dead || !prog[i].alloc) fail($sformatf("completion of dead op %0d", i));
+        else if (prog[i].done) fail($sformatf("op %0d completed twice", i));
+        else begin
+          prog[i].done = 1'b1;
+          if (!prog[i].shadow) begin
+            if (cmpl_exc[port] !== prog[i].exp_exc)
+              fail($sformatf(
+                   "op %0d (%s %h): exc %b, expected %b",
+                   i,
+                   prog[i].kind.name(),
+                   prog[i].addr,
+                   cmpl_exc[port],
+                   prog[i].exp_exc
+                   ));
+            else if (prog[i].exp_exc && (cmpl_cause[port*5+:5] !== prog[i].exp_cause ||
+                                         cmpl_tval[port*64+:64] !== prog[i].addr))
+              fail($sformatf(
+                   "op %0d: cause %0d tval %h, expected %0d %h",
+                   i,
+                   cmpl_cause[port*5+:5],
+                   cmpl_tval[port*64+:64],
+                   prog[i].exp_cause,
+                   prog[i].addr
+                   ));
+          end
+        end
+      end
+    end
+
+    // store port holds its payload until accepted
+    if (store_prev_stall && (!dc_store_valid || dc_store_addr !== store_prev_addr ||
+                             dc_store_data !== store_prev_data || dc_store_mask !== store_prev_mask))
+      fail("store port payload changed before ready");
+    store_prev_stall = dc_store_valid && !dc_store_ready;
+    store_prev_addr  = dc_store_addr;
+    store_prev_data  = dc_store_data;
+    store_prev_mask  = dc_store_mask;
+  endtask
+
+  // ---------------------------------------------------------------------------
+  // TEST RUNNER
+  // ---------------------------------------------------------------------------
+  task automatic run_test(input string name);
+    int limit;
+    test_name = name;
+    errors = 0;
+    for (int i = 0; i < MEM_BYTES; i++) u_cache.mem[i] = init_mem[i];
+    run_reference();
+    rename_ptr = 0;
+    commit_ptr = 0;
+    ckpt_busy = 0;
+    flush_pending = 0;
+    load_line[0].valid = 0;
+    load_line[1].valid = 0;
+    store_line[0].valid = 0;
+    store_line[1].valid = 0;
+    last_progress = cycle;
+    limit = 0;
+    for (int i = 0; i < `OOE_NUM_PREGS; i++) preg_busy[i] = 1'b0;
+    @(negedge clk);
+    rst_n = 1'b0;
+    repeat (2) @(negedge clk);
+    rst_n = 1'b1;
+    cycle += 3;
+    while (commit_ptr < prog.size() || flush_pending) begin
+      @(negedge clk);
+      cycle++;
+      drive_cycle();
+      #1;
+      observe_cycle();
+      while (commit_ptr < prog.size() && prog[commit_ptr].wrong) commit_ptr++;
+      if (cycle - last_progress > 3000) begin
+        fail($sformatf(
+             "no commit for 3000 cycles at op %0d (%s)",
+             commit_ptr,
+             commit_ptr < prog.size() ? prog[commit_ptr].kind.name() : "end"
+             ));
+        if (commit_ptr < prog.size()) begin
+          op_t op = prog[commit_ptr];
+          $display("  op alloc %0d issued %0d done %0d lq %0d sq %0d addr %h rob %0d", op.alloc,
+                   op.issued, op.done, op.lq, op.sq, op.addr, op.rob);
+          $display("  lq state %0d, sq head %0d tail %0d commit %0d noaddr %0d",
+                   u_dut.u_load_queue.state_reg[op.lq], u_dut.u_store_queue.head_reg,
+                   u_dut.u_store_queue.tail_reg, u_dut.u_store_queue.commit_reg,
+                   u_dut.u_store_queue.first_noaddr);
+        end
+        break;
+      end
+    end
+
+    // drain and compare memory
+    u_cache.store_hold = 1'b0;
+    u_cache.ready_percent = 100;
+    repeat (200) begin
+      @(negedge clk);
+      cycle++;
+      drive_cycle();
+      #1;
+      observe_cycle();
+      if (sq_drained && !dc_store_valid) limit++;
+      if (limit > 4) break;
+    end
+    if (!sq_drained) fail("store queue did not drain");
+    if (lq_free_count != 48 || sq_free_count != 32)
+      fail($sformatf(
+           "queues not empty at the end: lq free %0d, sq free %0d", lq_free_count, sq_free_count));
+    for (int i = 0; i < MEM_BYTES; i++) begin
+      if (u_cache.mem[i] != ref_mem[i]) begin
+        fail($sformatf("memory byte %h is %h, expected %h", i, u_cache.mem[i], ref_mem[i]));
+        break;
+      end
+    end
+    for (int i = 0; i < MEM_BYTES; i++) init_mem[i] = ref_mem[i];
+
+    if (errors == 0) begin
+      passed++;
+      $display("PASS %s (%0d ops)", name, prog.size());
+    end else begin
+      failed++;
+      $display("FAIL %s (%0d errors)", name, errors);
+    end
+    prog.delete();
+  endtask
+
+  task automatic default_knobs();
+    in_order_percent = 60;
+    store_delay_max = 0;
+    load_delay_max = 0;
+    u_cache.retry_percent = 0;
+    u_cache.ready_percent = 100;
+    u_cache.starve_percent = 0;
+    u_cache.fill_delay_min = 4;
+    u_cache.fill_delay_max = 12;
+    u_cache.store_hold = 1'b0;
+    u_cache.all_resident = 1'b1;
+    u_cache.clear_lines();
+  endtask
+
+  // ---------------------------------------------------------------------------
+  // TESTS
+  // ---------------------------------------------------------------------------
+  task automatic test_widths();
+    default_knobs();
+    for (int w = 0; w < 8; w++) push_st(`OOE_MEM_D, BASE + 64'(w * 8), rand64());
+    for (int w = 0; w < 8; w++) begin
+      for (int off = 0; off < 8; off++) push_ld(`OOE_MEM_B, BASE + 64'(w * 8 + off));
+      for (int off = 0; off < 8; off++) push_ld(`OOE_MEM_BU, BASE + 64'(w * 8 + off));
+      for (int off = 0; off < 8; off += 2) push_ld(`OOE_MEM_H, BASE + 64'(w * 8 + off));
+      for (int off = 0; off < 8; off += 2) push_ld(`OOE_MEM_HU, BASE + 64'(w * 8 + off));
+      for (int off = 0; off < 8; off += 4) push_ld(`OOE_MEM_W, BASE + 64'(w * 8 + off));
+      for (int off = 0; off < 8; off += 4) push_ld(`OOE_MEM_WU, BASE + 64'(w * 8 + off));
+      push_ld(`OOE_MEM_D, BASE + 64'(w * 8));
+    end
+    for (int i = 0; i < 64; i++) begin
+      int size_log2 = $urandom_range(3);
+      push_st(6'(size_log2), rand_addr(size_log2, 64), rand64());
+    end
+    for (int i = 0; i < 64; i++) begin
+      int size_log2 = $urandom_range(3);
+      push_ld(6'(size_log2) | (size_log2 < 3 && $urandom_range(1) ? 6'd4 : 6'd0), rand_addr(
+              size_log2, 64));
+    end
+    run_test("widths_and_signs");
+  endtask
+
+  task automatic test_traps();
+    default_knobs();
+    push_ld(`OOE_MEM_H, BASE + 1);
+    push_ld(`OOE_MEM_W, BASE + 2);
+    push_ld(`OOE_MEM_D, BASE + 4);
+    push_ld(`OOE_MEM_B, BASE + 7);
+    push_st(`OOE_MEM_H, BASE + 3, 64'h1111);
+    push_st(`OOE_MEM_W, BASE + 6, 64'h2222);
+    push_st(`OOE_MEM_D, BASE + 12, 64'h3333);
+    push_ld(`OOE_MEM_D, FAR + BASE);
+    push_st(`OOE_MEM_B, FAR + BASE + 1, 64'h44);
+    push_ld(`OOE_MEM_W, FAR + BASE + 2);  // misaligned wins
+    push_st(`OOE_MEM_D, FAR + BASE + 4, 64'h55);  // misaligned wins
+    push_ld(`OOE_MEM_BU, 64'hffff_ffff_ffff_fff0);
+    push_atomic(K_LR, `OOE_AMO_LR, 1'b1, BASE + 2, 0);
+    push_atomic(K_SC, `OOE_AMO_SC, 1'b0, BASE + 4, 1);
+    push_atomic(K_AMO, `OOE_AMO_ADD, 1'b1, BASE + 6, 1);
+    push_atomic(K_AMO, `OOE_AMO_SWAP, 1'b0, FAR + BASE, 1);
+    push_atomic(K_LR, `OOE_AMO_LR, 1'b0, FAR + BASE, 0);
+    push_ld(`OOE_MEM_D, BASE + 8);
+    push_st(`OOE_MEM_D, BASE + 8, rand64());
+    push_ld(`OOE_MEM_D, BASE + 8);
+    run_test("misaligned_and_access_traps");
+  endtask
+
+  task automatic test_forwarding();
+    default_knobs();
+    u_cache.ready_percent = 20;
+    for (int i = 0; i < 40; i++) begin
+      logic [63:0] addr = rand_addr(3, 256);
+      push_st(`OOE_MEM_D, addr, rand64());
+      push_ld(`OOE_MEM_D, addr);  // full cover
+      push_ld(`OOE_MEM_W, addr + 4);  // narrower, inside
+      push_st(`OOE_MEM_B, addr + 1, rand64());
+      push_ld(`OOE_MEM_H, addr);  // partial: older bytes in another store
+      push_ld(`OOE_MEM_BU, addr + 1);
+      push_st(`OOE_MEM_W, addr, rand64());
+      push_ld(`OOE_MEM_D, addr);  // wider than the youngest store
+    end
+    run_test("forwarding_full_partial");
+
+    default_knobs();
+    u_cache.store_hold = 1'b1;
+    load_delay_max = 40;
+    for (int i = 0; i < 12; i++) push_st(`OOE_MEM_D, BASE + 64'(512 + i * 8), rand64());
+    for (int i = 0; i < 12; i++) push_ld(`OOE_MEM_D, BASE + 64'(512 + i * 8));
+    for (int i = 0; i < 12; i++) push_ld(`OOE_MEM_W, BASE + 64'(512 + i * 8 + 4));
+    fork
+      begin
+        repeat (120) @(negedge clk);
+        u_cache.store_hold = 1'b0;
+      end
+    join_none
+    run_test("forwarding_from_committed_stores");
+
+    default_knobs();
+    u_cache.store_hold = 1'b1;
+    for (int i = 0; i < 8; i++) push_st(`OOE_MEM_B, BASE + 64'(640 + i * 8 + 2), rand64());
+    for (int i = 0; i < 8; i++) push_ld(`OOE_MEM_D, BASE + 64'(640 + i * 8));
+    fork
+      begin
+        repeat (150) @(negedge clk);
+        u_cache.store_hold = 1'b0;
+      end
+    join_none
+    run_test("partial_overlap_waits_for_drain");
+  endtask
+
+  task automatic test_store_address_wait();
+    default_knobs();
+    store_delay_max  = 20;
+    in_order_percent = 20;
+    for (int i = 0; i < 60; i++) begin
+      logic [63:0] addr = rand_addr(3, 128);
+      push_st(`OOE_MEM_D, addr, rand64());
+      push_ld(`OOE_MEM_D, rand_addr(3, 128));
+      push_ld(`OOE_MEM_W, addr);
+    end
+    run_test("loads_wait_for_older_store_addresses");
+  endtask
+
+  task automatic test_merge();
+    int writes_before;
+    default_knobs();
+    u_cache.store_hold = 1'b1;
+    for (int i = 0; i < 8; i++) push_st(`OOE_MEM_B, BASE + 64'(1024 + i), 64'(8'h10 + i));
+    push_st(`OOE_MEM_H, BASE + 1032, 64'hbeef);
+    push_st(`OOE_MEM_H, BASE + 1034, 64'hcafe);
+    push_st(`OOE_MEM_W, BASE + 1036, 64'h1234_5678);
+    push_st(`OOE_MEM_B, BASE + 1036, 64'h99);
+    writes_before = u_cache.store_count;
+    fork
+      begin
+        repeat (80) @(negedge clk);
+        u_cache.store_hold = 1'b0;
+      end
+    join_none
+    run_test("store_drain_merging");
+    if (u_cache.store_count - writes_before > 4) begin
+      $display("FAIL store_drain_merging: %0d cache writes for 12 stores, expected at most 4",
+               u_cache.store_count - writes_before);
+      passed--;
+      failed++;
+    end
+  endtask
+
+  task automatic test_misses();
+    default_knobs();
+    u_cache.all_resident = 1'b0;
+    u_cache.clear_lines();
+    u_cache.retry_percent = 10;
+    u_cache.starve_percent = 5;
+    u_cache.fill_delay_min = 10;
+    u_cache.fill_delay_max = 40;
+    in_order_percent = 30;
+    for (int i = 0; i < 200; i++) begin
+      int size_log2 = $urandom_range(3);
+      if ($urandom_range(3) == 0) push_st(6'(size_log2), rand_addr(size_log2, 4096), rand64());
+      else push_ld(6'(size_log2), rand_addr(size_log2, 4096));
+    end
+    run_test("misses_full_retry_starve");
+  endtask
+
+  task automatic test_fill_error();
+    default_knobs();
+    u_cache.all_resident = 1'b0;
+    u_cache.clear_lines();
+    u_cache.bad_line[40] = 1'b1;
+    push_ld(`OOE_MEM_D, BASE + 40 * 64 + 8);
+    push_ld(`OOE_MEM_W, BASE + 40 * 64 + 12);
+    push_ld(`OOE_MEM_D, BASE + 41 * 64);
+    push_atomic(K_AMO, `OOE_AMO_OR, 1'b0, BASE + 40 * 64 + 16, 64'h1);
+    push_atomic(K_LR, `OOE_AMO_LR, 1'b0, BASE + 40 * 64 + 24, 0);
+    push_ld(`OOE_MEM_D, BASE + 41 * 64 + 8);
+    run_test("fill_error_access_fault");
+    u_cache.bad_line[40] = 1'b0;
+  endtask
+
+  task automatic test_kill();
+    default_knobs();
+    u_cache.all_resident = 1'b0;
+    u_cache.clear_lines();
+    u_cache.retry_percent = 5;
+    in_order_percent = 40;
+    for (int i = 0; i < 30; i++) begin
+      push_st(`OOE_MEM_D, rand_addr(3, 512), rand64());
+      push_ld(`OOE_MEM_D, rand_addr(3, 512));
+      push_br(1'b1, $urandom_range(3, 30));
+      for (int j = 0; j < 6; j++) begin
+        if (j % 2 == 0) push_st(`OOE_MEM_D, rand_addr(3, 512), rand64());
+        else push_ld(`OOE_MEM_D, rand_addr(3, 2048));
+      end
+      mark_wrong(6);
+      push_br(1'b0, $urandom_range(3, 20));
+      push_ld(`OOE_MEM_W, rand_addr(2, 512));
+    end
+    run_test("branch_kill_mid_flight");
+  endtask
+
+  task automatic test_flush();
+    default_knobs();
+    u_cache.all_resident = 1'b0;
+    u_cache.clear_lines();
+    u_cache.ready_percent = 30;
+    in_order_percent = 40;
+    for (int i = 0; i < 120; i++) begin
+      int size_log2 = $urandom_range(3);
+      if ($urandom_range(2) == 0) push_st(6'(size_log2), rand_addr(size_log2, 1024), rand64());
+      else push_ld(6'(size_log2), rand_addr(size_log2, 1024));
+      if (i % 15 == 14) prog[prog.size()-1].flush_before = 1'b1;
+    end
+    run_test("flush_mid_flight");
+  endtask
+
+  task automatic test_atomics();
+    logic [5:0] funcs[9];
+    funcs[0] = `OOE_AMO_ADD;
+    funcs[1] = `OOE_AMO_SWAP;
+    funcs[2] = `OOE_AMO_XOR;
+    funcs[3] = `OOE_AMO_OR;
+    funcs[4] = `OOE_AMO_AND;
+    funcs[5] = `OOE_AMO_MIN;
+    funcs[6] = `OOE_AMO_MAX;
+    funcs[7] = `OOE_AMO_MINU;
+    funcs[8] = `OOE_AMO_MAXU;
+    default_knobs();
+    u_cache.all_resident = 1'b0;
+    u_cache.clear_lines();
+    for (int f = 0; f < 9; f++) begin
+      for (int word = 0; word < 2; word++) begin
+        logic [63:0] addr = rand_addr(word ? 2 : 3, 256);
+        push_st(`OOE_MEM_D, addr & ~64'h7, rand64());
+        push_atomic(K_AMO, funcs[f], word[0], addr, rand64());
+        push_ld(word ? `OOE_MEM_W : `OOE_MEM_D, addr);
+      end
+    end
+    // reservation
+    push_atomic(K_LR, `OOE_AMO_LR, 1'b0, BASE + 256, 0);
+    push_atomic(K_SC, `OOE_AMO_SC, 1'b0, BASE + 256, rand64());
+    push_atomic(K_SC, `OOE_AMO_SC, 1'b0, BASE + 256, rand64());
+    push_atomic(K_LR, `OOE_AMO_LR, 1'b1, BASE + 264, 0);
+    push_atomic(K_SC, `OOE_AMO_SC, 1'b1, BASE + 268, rand64());
+    push_atomic(K_LR, `OOE_AMO_LR, 1'b1, BASE + 264, 0);
+    push_st(`OOE_MEM_D, BASE + 264, rand64());
+    push_atomic(K_SC, `OOE_AMO_SC, 1'b1, BASE + 264, rand64());
+    push_ld(`OOE_MEM_D, BASE + 264);
+    push_atomic(K_LR, `OOE_AMO_LR, 1'b0, BASE + 272, 0);
+    push_atomic(K_SC, `OOE_AMO_SC, 1'b1, BASE + 272, rand64());
+    push_atomic(K_LR, `OOE_AMO_LR, 1'b0, BASE + 280, 0);
+    push_ld(`OOE_MEM_D, BASE + 280);
+    push_atomic(K_SC, `OOE_AMO_SC, 1'b0, BASE + 280, rand64());
+    push_ld(`OOE_MEM_D, BASE + 280);
+    push_atomic(K_LR, `OOE_AMO_LR, 1'b0, BASE + 288, 0);
+    push_ld(`OOE_MEM_D, BASE + 8);
+    prog[prog.size()-1].flush_before = 1'b1;
+    push_atomic(K_SC, `OOE_AMO_SC, 1'b0, BASE + 288, rand64());
+    push_atomic(K_AMO, `OOE_AMO_ADD, 1'b0, BASE + 296, 64'h5);
+    prog[prog.size()-1].rd_valid = 1'b0;
+    push_ld(`OOE_MEM_D, BASE + 296);
+    run_test("amo_lr_sc");
+  endtask
+
+  task automatic test_queue_full();
+    default_knobs();
+    u_cache.ready_percent = 4;
+    store_delay_max = 6;
+    in_order_percent = 50;
+    for (int i = 0; i < 300; i++) begin
+      int size_log2 = $urandom_range(3);
+      if ($urandom_range(99) < 60) push_st(6'(size_log2), rand_addr(size_log2, 256), rand64());
+      else push_ld(6'(size_log2), rand_addr(size_log2, 256));
+    end
+    run_test("store_queue_full");
+
+    // a load renamed behind a full store queue has all 32 entries older
+    default_knobs();
+    u_cache.store_hold = 1'b1;
+    for (int i = 0; i < 32; i++) push_st(`OOE_MEM_D, BASE + 64'(1536 + i * 8), rand64());
+    push_ld(`OOE_MEM_D, BASE + 1536);
+    push_ld(`OOE_MEM_W, BASE + 1536 + 31 * 8 + 4);
+    push_st(`OOE_MEM_D, BASE + 1536, rand64());
+    push_ld(`OOE_MEM_D, BASE + 1536);
+    fork
+      begin
+        repeat (100) @(negedge clk);
+        u_cache.store_hold = 1'b0;
+      end
+    join_none
+    run_test("load_behind_full_store_queue");
+
+    default_knobs();
+    u_cache.all_resident = 1'b0;
+    u_cache.clear_lines();
+    u_cache.fill_delay_min = 60;
+    u_cache.fill_delay_max = 90;
+    for (int i = 0; i < 200; i++) push_ld(`OOE_MEM_D, rand_addr(3, 4096));
+    run_test("load_queue_full");
+  endtask
+
+  task automatic test_random(input int seed_index);
+    default_knobs();
+    u_cache.all_resident = 1'b0;
+    u_cache.clear_lines();
+    u_cache.retry_percent = $urandom_range(10);
+    u_cache.starve_percent = $urandom_range(5);
+    u_cache.ready_percent = $urandom_range(30, 100);
+    store_delay_max = $urandom_range(10);
+    load_delay_max = $urandom_range(4);
+    in_order_percent = $urandom_range(20, 80);
+    for (int i = 0; i < 400; i++) begin
+      int size_log2 = $urandom_range(3);
+      int pick = $urandom_range(99);
+      if (pick < 35) push_st(6'(size_log2), rand_addr(size_log2, 512), rand64());
+      else if (pick < 85)
+        push_ld(6'(size_log2) | (size_log2 < 3 && $urandom_range(1) ? 6'd4 : 6'd0), rand_addr(
+                size_log2, 512));
+      else if (pick < 89)
+        push_atomic(K_AMO, `OOE_AMO_ADD, $urandom_range(1), rand_addr(3, 512), rand64());
+      else if (pick < 92) begin
+        logic [63:0] addr = rand_addr(3, 512);
+        push_atomic(K_LR, `OOE_AMO_LR, 1'b0, addr, 0);
+        push_atomic(K_SC, `OOE_AMO_SC, 1'b0, $urandom_range(1) ? addr : addr + 8, rand64());
+      end else if (pick < 97) begin
+        push_br(1'b1, $urandom_range(3, 25));
+        for (int j = 0; j < 4; j++) push_ld(`OOE_MEM_D, rand_addr(3, 512));
+        push_st(`OOE_MEM_W, rand_addr(2, 512), rand64());
+        mark_wrong(5);
+      end else begin
+        push_ld(`OOE_MEM_D, rand_addr(3, 512));
+        prog[prog.size()-1].flush_before = 1'b1;
+      end
+    end
+    run_test($sformatf("random_%0d", seed_index));
+  endtask
+
+  // ---------------------------------------------------------------------------
+  // MAIN
+  // ---------------------------------------------------------------------------
+  // EVENT COUNTS, each feature must be reached
+  int count_forward, count_drain_wait, count_sta_wait, count_fill_wait, count_mshr_wait;
+  int count_replay, count_merge, count_kill, count_flush, count_atomic, count_starve;
+  int count_sq_full, count_lq_full;
+  always @(posedge clk) begin
+    if (rst_n) begin
+      if (u_dut.u_load_pipe.d1_valid_reg && u_dut.u_load_pipe.d1_forward) count_forward++;
+      if (u_dut.update_valid && u_dut.update_drain) count_drain_wait++;
+      if (u_dut.update_valid && u_dut.update_sta) count_sta_wait++;
+      if (u_dut.update_valid && u_dut.update_fill) count_fill_wait++;
+      if (u_dut.update_valid && u_dut.update_mshr_wait) count_mshr_wait++;
+      if (u_dut.replay_take) count_replay++;
+      if (u_dut.u_store_queue.group_send && u_dut.u_store_queue.group_size > 1) count_merge++;
+      if (kill_valid) count_kill++;
+      if (flush_valid) count_flush++;
+      if (u_dut.request_take) count_atomic++;
+      if (u_dut.u_load_pipe.resv2_reg == 2'd1) count_starve++;
+      if (sq_free_count == 0) count_sq_full++;
+      if (lq_free_count == 0) count_lq_full++;
+    end
+  end
+
+  task automatic check_events();
+    int counts[13] = '{
+        count_forward,
+        count_drain_wait,
+        count_sta_wait,
+        count_fill_wait,
+        count_mshr_wait,
+        count_replay,
+        count_merge,
+        count_kill,
+        count_flush,
+        count_atomic,
+        count_starve,
+        count_sq_full,
+        count_lq_full
+    };
+    string names[13] = '{
+        "forward",
+        "drain wait",
+        "store-address wait",
+        "fill wait",
+        "MSHR wait",
+        "replay",
+        "merged drain",
+        "kill",
+        "flush",
+        "atomic",
+        "starve slot",
+        "store queue full",
+        "load queue full"
+    };
+    int missing = 0;
+    foreach (counts[i]) begin
+      $display("  %-20s %0d", names[i], counts[i]);
+      if (counts[i] == 0) missing++;
+    end
+    if (missing == 0) begin
+      passed++;
+      $display("PASS feature_events");
+    end else begin
+      failed++;
+      $display("FAIL feature_events (%0d never reached)", missing);
+    end
+  endtask
+
+  initial begin
+    int randoms;
+    int seed;
+    if (!$value$plusargs("seed=%d", seed)) seed = 20260101;
+    if (!$value$plusargs("randoms=%d", randoms)) randoms = 4;
+    void'($urandom(seed));
+    passed = 0;
+    failed = 0;
+    cycle = 0;
+    rob_tail = 0;
+    preg_next = 1;
+    store_prev_stall = 0;
+    for (int i = 0; i < MEM_BYTES; i++) init_mem[i] = 8'($urandom());
+    u_cache.all_resident = 1'b1;
+    u_cache.clear_lines();
+    flush_valid = 0;
+    kill_valid = 0;
+    resolve_mask = 0;
+    lq_alloc_count = 0;
+    sq_alloc_count = 0;
+    ckpt_take_valid = 0;
+    ex_valid = 0;
+    commit_load_count = 0;
+    commit_store_count = 0;
+    repeat (3) @(negedge clk);
+    rst_n = 1'b1;
+
+    test_widths();
+    test_traps();
+    test_forwarding();
+    test_store_address_wait();
+    test_merge();
+    test_misses();
+    test_fill_error();
+    test_kill();
+    test_flush();
+    test_atomics();
+    test_queue_full();
+    for (int s = 0; s < randoms; s++) test_random(s);
+    check_events();
+
+    $display("%0d passed, %0d failed", passed, failed);
+    if (failed != 0) $fatal(1, "lsu unit test failed");
+    $finish;
+  end
+
+endmodule

@@ -1,0 +1,31 @@
+BUILD_DIR ?= build
+
+LSU_BUILD    := $(BUILD_DIR)/lsu
+LSU_RTL      := $(shell cat rtl/lsu/lsu.f)
+LSU_CHECKERS := $(shell cat rtl/lsu/checkers.f)
+LSU_TB       := dv/unit/lsu/ooe_lsu_tb_dcache.sv dv/unit/lsu/ooe_lsu_tb.sv
+LSU_BIN      := $(LSU_BUILD)/obj/ooe_lsu_tb
+
+.PHONY: test-lsu lint-lsu
+
+$(LSU_BIN): $(LSU_RTL) $(LSU_CHECKERS) $(LSU_TB) rtl/include/ooe_defs.vh
+	@mkdir -p $(LSU_BUILD)
+	$(VERILATOR) --binary --timing --assert -j 2 -Wno-fatal -Wno-lint -Wno-style \
+	    -Irtl/include $(LSU_RTL) $(LSU_CHECKERS) $(LSU_TB) --top-module ooe_lsu_tb \
+	    -Mdir $(LSU_BUILD)/obj -o ooe_lsu_tb > $(LSU_BUILD)/build.log 2>&1 \
+	    || { cat $(LSU_BUILD)/build.log; echo "0 passed, 1 failed"; exit 1; }
+
+test-lsu: $(LSU_BIN)
+	@$(LSU_BIN) +verilator+quiet > $(LSU_BUILD)/test.log 2>&1; rc=$$?; \
+	grep -v -E '^[0-9]+ passed, [0-9]+ failed$$' $(LSU_BUILD)/test.log; \
+	line=$$(grep -E '^[0-9]+ passed, [0-9]+ failed$$' $(LSU_BUILD)/test.log | tail -1); \
+	if [ -z "$$line" ]; then echo "0 passed, 1 failed"; exit 1; fi; \
+	echo "$$line"; \
+	case "$$line" in *" 0 failed") exit $$rc ;; *) exit 1 ;; esac
+
+lint-lsu:
+	$(VERILATOR) --lint-only -Wall -Irtl/include $(LSU_RTL) --top-module ooe_lsu
+	$(VERILATOR) --lint-only -Wall --assert -Irtl/include $(LSU_RTL) $(LSU_CHECKERS) --top-module ooe_lsu
+	$(SLANG) -Irtl/include $(LSU_RTL) --top ooe_lsu -Weverything
+
+UNIT_TEST_TARGETS += test-lsu

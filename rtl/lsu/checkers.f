@@ -1,0 +1,1 @@
+rtl/lsu/ooe_lsu_checker.sv

@@ -1,0 +1,346 @@
+// Load queue: circular entries with wait states and an oldest-first replay pick.
+`include "ooe_defs.vh"
+
+module ooe_load_queue (
+    input wire clk,
+    input wire rst_n,
+
+    // ALLOCATION AND CHECKPOINTS
+    input  wire [              2:0] alloc_count,
+    input  wire                     ckpt_take_valid,
+    input  wire [  `OOE_CKPT_W-1:0] ckpt_take_id,
+    output wire [`OOE_LQ_IDX_W-1:0] tail,
+    output wire [  `OOE_LQ_IDX_W:0] free_count,
+
+    // RECOVERY AND COMMIT
+    input wire                     flush_valid,
+    input wire                     kill_valid,
+    input wire [  `OOE_CKPT_W-1:0] kill_ckpt,
+    input wire [`OOE_BRMASK_W-1:0] resolve_mask,
+    input wire [              2:0] commit_count,
+
+    // ADDRESS-STAGE WRITE, queue-issued loads and LR
+    input  wire                      ag_write_valid,
+    input  wire [ `OOE_LQ_IDX_W-1:0] ag_write_idx,
+    input  wire                      ag_write_atomic,
+    input  wire [`OOE_ROB_IDX_W-1:0] ag_write_rob,
+    input  wire [   `OOE_PREG_W-1:0] ag_write_dst,
+    input  wire                      ag_write_dst_valid,
+    input  wire [               2:0] ag_write_func,
+    input  wire [ `OOE_SQ_IDX_W-1:0] ag_write_sq,
+    input  wire [  `OOE_PADDR_W-1:0] ag_write_addr,
+    input  wire [ `OOE_BRMASK_W-1:0] ag_write_br_mask,
+    output wire [ `OOE_LQ_DEPTH-1:0] sq_full_flags,
+
+    // REPLAY PICK
+    output wire                      pick_valid,
+    output wire [ `OOE_LQ_IDX_W-1:0] pick_idx,
+    output wire [`OOE_ROB_IDX_W-1:0] pick_rob,
+    output wire [   `OOE_PREG_W-1:0] pick_dst,
+    output wire                      pick_dst_valid,
+    output wire [               2:0] pick_func,
+    output wire [ `OOE_SQ_IDX_W-1:0] pick_sq,
+    output wire                      pick_sq_full,
+    output wire [  `OOE_PADDR_W-1:0] pick_addr,
+    output wire [ `OOE_BRMASK_W-1:0] pick_br_mask,
+    output wire                      pick_fault,
+    input  wire                      replay_take,
+
+    // OUTCOME FROM DC2
+    input wire                     update_valid,
+    input wire [`OOE_LQ_IDX_W-1:0] update_idx,
+    input wire                     update_done,
+    input wire                     update_sta,
+    input wire                     update_fill,
+    input wire                     update_mshr_wait,
+    input wire                     update_drain,
+    input wire [              3:0] update_mshr,
+    input wire [`OOE_SQ_IDX_W-1:0] update_store,
+
+    // WAKEUP EVENTS
+    input wire                     fill_valid,
+    input wire [              3:0] fill_mshr,
+    input wire                     fill_error,
+    input wire                     mshr_free,
+    input wire [`OOE_SQ_IDX_W-1:0] sq_head,
+    input wire [  `OOE_SQ_IDX_W:0] sq_first_noaddr,
+    input wire [`OOE_SQ_DEPTH-1:0] sq_entry_valid,
+    input wire                     sq_release,
+    input wire                     sq_full_next,
+
+    // TRACE WINDOW
+    output wire [`OOE_WIDTH*`OOE_PADDR_W-1:0] lq_window_addr,
+    output wire [           `OOE_WIDTH*2-1:0] lq_window_size
+);
+
+  localparam DEPTH = `OOE_LQ_DEPTH;
+  localparam IDX_W = `OOE_LQ_IDX_W;
+  localparam PTR_W = `OOE_LQ_IDX_W + 1;
+
+  // entry states
+  localparam [3:0] ST_FREE = 4'd0;
+  localparam [3:0] ST_ALLOC = 4'd1;
+  localparam [3:0] ST_PIPE = 4'd2;
+  localparam [3:0] ST_STA = 4'd3;
+  localparam [3:0] ST_FILL = 4'd4;
+  localparam [3:0] ST_MSHR = 4'd5;
+  localparam [3:0] ST_DRAIN = 4'd6;
+  localparam [3:0] ST_READY = 4'd7;
+  localparam [3:0] ST_DONE = 4'd8;
+  localparam [3:0] ST_ATOMIC = 4'd9;
+
+  // POINTER ARITHMETIC, index with a wrap bit, modulo DEPTH
+  function automatic [PTR_W-1:0] ptr_add;
+    input [PTR_W-1:0] ptr;
+    input [2:0] amount;
+    reg [IDX_W:0] sum;
+    begin
+      sum = {1'b0, ptr[IDX_W-1:0]} + {{(IDX_W - 2) {1'b0}}, amount};
+      if (sum >= DEPTH[IDX_W:0]) ptr_add = {~ptr[IDX_W], sum[IDX_W-1:0] - DEPTH[IDX_W-1:0]};
+      else ptr_add = {ptr[IDX_W], sum[IDX_W-1:0]};
+    end
+  endfunction
+
+  function automatic [IDX_W:0] ptr_dist;
+    input [PTR_W-1:0] newer;
+    input [PTR_W-1:0] older;
+    begin
+      if (newer[IDX_W] == older[IDX_W])
+        ptr_dist = {1'b0, newer[IDX_W-1:0]} - {1'b0, older[IDX_W-1:0]};
+      else ptr_dist = {1'b0, newer[IDX_W-1:0]} + DEPTH[IDX_W:0] - {1'b0, older[IDX_W-1:0]};
+    end
+  endfunction
+
+  function automatic [IDX_W-1:0] idx_rel;
+    input [IDX_W-1:0] idx;
+    input [IDX_W-1:0] base;
+    begin
+      if (idx >= base) idx_rel = idx - base;
+      else idx_rel = idx + DEPTH[IDX_W-1:0] - base;
+    end
+  endfunction
+
+  function automatic [IDX_W-1:0] idx_wrap;
+    input [IDX_W:0] sum;
+    begin
+      if (sum >= DEPTH[IDX_W:0]) idx_wrap = sum[IDX_W-1:0] - DEPTH[IDX_W-1:0];
+      else idx_wrap = sum[IDX_W-1:0];
+    end
+  endfunction
+
+  // STATE
+  reg  [         PTR_W-1:0] head_reg;
+  reg  [         PTR_W-1:0] tail_reg;
+  reg  [         PTR_W-1:0] snap_reg                                      [`OOE_NUM_CKPT];
+
+  reg  [               3:0] state_reg                                     [        DEPTH];
+  reg  [         DEPTH-1:0] sq_full_reg;
+  reg  [         DEPTH-1:0] fault_reg;
+
+  // payload, written at the address stage
+  reg  [`OOE_ROB_IDX_W-1:0] rob_reg                                       [        DEPTH];
+  reg  [   `OOE_PREG_W-1:0] dst_reg                                       [        DEPTH];
+  reg  [         DEPTH-1:0] dst_valid_reg;
+  reg  [               2:0] func_reg                                      [        DEPTH];
+  reg  [ `OOE_SQ_IDX_W-1:0] sq_reg                                        [        DEPTH];
+  reg  [  `OOE_PADDR_W-1:0] addr_reg                                      [        DEPTH];
+  reg  [ `OOE_BRMASK_W-1:0] br_mask_reg                                   [        DEPTH];
+  reg  [               3:0] mshr_reg                                      [        DEPTH];
+  reg  [ `OOE_SQ_IDX_W-1:0] store_reg                                     [        DEPTH];
+
+  reg                       pick_valid_reg;
+  reg  [         IDX_W-1:0] pick_idx_reg;
+
+  // POINTERS
+  wire [           IDX_W:0] count_now = ptr_dist(tail_reg, head_reg);
+  wire [         PTR_W-1:0] tail_alloc = ptr_add(tail_reg, alloc_count);
+  wire [         PTR_W-1:0] head_commit = ptr_add(head_reg, commit_count);
+  wire [         PTR_W-1:0] kill_tail = snap_reg[kill_ckpt];
+  wire [           IDX_W:0] kill_keep = ptr_dist(kill_tail, head_reg);
+  wire                      alloc_live = !flush_valid && !kill_valid;
+
+  reg  [         PTR_W-1:0] tail_next;
+  always @(*) begin
+    if (flush_valid) tail_next = head_commit;
+    else if (kill_valid) tail_next = kill_tail;
+    else tail_next = tail_alloc;
+  end
+
+  always @(posedge clk) begin
+    if (!rst_n) begin
+      head_reg <= {PTR_W{1'b0}};
+      tail_reg <= {PTR_W{1'b0}};
+    end else begin
+      head_reg <= head_commit;
+      tail_reg <= tail_next;
+    end
+  end
+
+  // checkpoint snapshots of the tail after this cycle's allocation
+  integer c;
+  always @(posedge clk) begin
+    if (!rst_n) begin
+      for (c = 0; c < `OOE_NUM_CKPT; c = c + 1) snap_reg[c] <= {PTR_W{1'b0}};
+    end else if (ckpt_take_valid && alloc_live) begin
+      snap_reg[ckpt_take_id] <= tail_alloc;
+    end
+  end
+
+  assign tail       = tail_reg[IDX_W-1:0];
+  assign free_count = DEPTH[IDX_W:0] - count_now;
+
+  // PER-ENTRY POSITION
+  reg     [        IDX_W-1:0] rel          [DEPTH];
+  reg     [        DEPTH-1:0] in_queue;
+  reg     [        DEPTH-1:0] is_alloc;
+  reg     [        DEPTH-1:0] is_commit;
+  reg     [        DEPTH-1:0] is_killed;
+  reg     [        DEPTH-1:0] sta_clear;
+  reg     [        DEPTH-1:0] ready_vec;
+  reg     [  `OOE_SQ_IDX_W:0] older_stores;
+  reg     [`OOE_SQ_IDX_W-1:0] sq_gap;
+  integer                     e;
+  integer                     s;
+  integer                     q;
+  always @(*) begin
+    for (e = 0; e < DEPTH; e = e + 1) begin
+      rel[e] = idx_rel(e[IDX_W-1:0], head_reg[IDX_W-1:0]);
+      in_queue[e] = {1'b0, rel[e]} < count_now;
+      is_alloc[e] = alloc_live && ({1'b0, idx_rel(e[IDX_W-1:0], tail_reg[IDX_W-1:0])} <
+                                   {{(IDX_W - 2) {1'b0}}, alloc_count});
+      is_commit[e] = {1'b0, rel[e]} < {{(IDX_W - 2) {1'b0}}, commit_count};
+      is_killed[e] = flush_valid || (kill_valid && ({1'b0, rel[e]} >= kill_keep));
+
+      // every older store has its address
+      sq_gap = sq_reg[e] - sq_head;
+      if (sq_full_reg[e] && sq_gap == {`OOE_SQ_IDX_W{1'b0}}) older_stores = `OOE_SQ_DEPTH;
+      else older_stores = {1'b0, sq_gap};
+      sta_clear[e] = sq_first_noaddr >= older_stores;
+
+      ready_vec[e] = in_queue[e] && (state_reg[e] == ST_READY);
+    end
+  end
+
+  // ENTRY STATE
+  always @(posedge clk) begin
+    if (!rst_n) begin
+      for (s = 0; s < DEPTH; s = s + 1) state_reg[s] <= ST_FREE;
+      sq_full_reg <= {DEPTH{1'b0}};
+      fault_reg   <= {DEPTH{1'b0}};
+    end else begin
+      for (s = 0; s < DEPTH; s = s + 1) begin
+        if (is_alloc[s]) begin
+          state_reg[s]   <= ST_ALLOC;
+          sq_full_reg[s] <= sq_full_next;
+          fault_reg[s]   <= 1'b0;
+        end else if (is_killed[s] || (in_queue[s] && is_commit[s])) begin
+          state_reg[s] <= ST_FREE;
+        end else begin
+          if (sq_release) sq_full_reg[s] <= 1'b0;
+
+          if (ag_write_valid && ag_write_idx == s[IDX_W-1:0]) begin
+            state_reg[s] <= ag_write_atomic ? ST_ATOMIC : ST_PIPE;
+          end else if (replay_take && pick_idx_reg == s[IDX_W-1:0]) begin
+            state_reg[s] <= ST_PIPE;
+          end else if (update_valid && update_idx == s[IDX_W-1:0]) begin
+            if (update_done) state_reg[s] <= ST_DONE;
+            else if (update_sta) state_reg[s] <= ST_STA;
+            else if (update_fill) state_reg[s] <= ST_FILL;
+            else if (update_mshr_wait) state_reg[s] <= ST_MSHR;
+            else if (update_drain) state_reg[s] <= ST_DRAIN;
+            else state_reg[s] <= ST_READY;
+          end else begin
+            case (state_reg[s])
+              ST_STA:   if (sta_clear[s]) state_reg[s] <= ST_READY;
+              ST_FILL: begin
+                if (fill_valid && fill_mshr == mshr_reg[s]) begin
+                  state_reg[s] <= ST_READY;
+                  fault_reg[s] <= fill_error;
+                end
+              end
+              ST_MSHR:  if (mshr_free) state_reg[s] <= ST_READY;
+              ST_DRAIN: if (!sq_entry_valid[store_reg[s]]) state_reg[s] <= ST_READY;
+              default:  ;
+            endcase
+          end
+        end
+      end
+    end
+  end
+
+  // PAYLOAD
+  always @(posedge clk) begin
+    for (q = 0; q < DEPTH; q = q + 1) begin
+      if (ag_write_valid && ag_write_idx == q[IDX_W-1:0]) begin
+        rob_reg[q]       <= ag_write_rob;
+        dst_reg[q]       <= ag_write_dst;
+        dst_valid_reg[q] <= ag_write_dst_valid;
+        func_reg[q]      <= ag_write_func;
+        sq_reg[q]        <= ag_write_sq;
+        addr_reg[q]      <= ag_write_addr;
+      end
+      if (ag_write_valid && ag_write_idx == q[IDX_W-1:0])
+        br_mask_reg[q] <= ag_write_br_mask & ~resolve_mask;
+      else br_mask_reg[q] <= br_mask_reg[q] & ~resolve_mask;
+      if (update_valid && update_idx == q[IDX_W-1:0]) begin
+        mshr_reg[q]  <= update_mshr;
+        store_reg[q] <= update_store;
+      end
+    end
+  end
+
+  // REPLAY PICK, oldest ready entry, registered
+  reg [DEPTH-1:0] ready_rot;
+  reg pick_found;
+  reg [IDX_W-1:0] pick_offset;
+  reg [IDX_W-1:0] pick_next;
+  integer k;
+  always @(*) begin
+    for (k = 0; k < DEPTH; k = k + 1) begin
+      ready_rot[k] = ready_vec[idx_wrap({1'b0, head_reg[IDX_W-1:0]}+k[IDX_W:0])];
+    end
+    pick_found  = 1'b0;
+    pick_offset = {IDX_W{1'b0}};
+    for (k = DEPTH - 1; k >= 0; k = k - 1) begin
+      if (ready_rot[k]) begin
+        pick_found  = 1'b1;
+        pick_offset = k[IDX_W-1:0];
+      end
+    end
+    pick_next = idx_wrap({1'b0, head_reg[IDX_W-1:0]} + {1'b0, pick_offset});
+  end
+
+  always @(posedge clk) begin
+    if (!rst_n) begin
+      pick_valid_reg <= 1'b0;
+      pick_idx_reg   <= {IDX_W{1'b0}};
+    end else begin
+      pick_valid_reg <= pick_found && !flush_valid && !kill_valid;
+      pick_idx_reg   <= pick_next;
+    end
+  end
+
+  assign pick_valid     = pick_valid_reg && in_queue[pick_idx_reg] && (state_reg[pick_idx_reg] == ST_READY);
+  assign pick_idx = pick_idx_reg;
+  assign pick_rob = rob_reg[pick_idx_reg];
+  assign pick_dst = dst_reg[pick_idx_reg];
+  assign pick_dst_valid = dst_valid_reg[pick_idx_reg];
+  assign pick_func = func_reg[pick_idx_reg];
+  assign pick_sq = sq_reg[pick_idx_reg];
+  assign pick_sq_full = sq_full_reg[pick_idx_reg];
+  assign pick_addr = addr_reg[pick_idx_reg];
+  assign pick_br_mask = br_mask_reg[pick_idx_reg];
+  assign pick_fault = fault_reg[pick_idx_reg];
+  assign sq_full_flags = sq_full_reg;
+
+  // TRACE WINDOW, oldest uncommitted entries
+  genvar w;
+  generate
+    for (w = 0; w < `OOE_WIDTH; w = w + 1) begin : g_window
+      wire [IDX_W-1:0] slot = idx_wrap({1'b0, head_reg[IDX_W-1:0]} + w);
+      assign lq_window_addr[w*`OOE_PADDR_W+:`OOE_PADDR_W] = addr_reg[slot];
+      assign lq_window_size[w*2+:2] = func_reg[slot][1:0];
+    end
+  endgenerate
+
+endmodule

@@ -1,0 +1,230 @@
+// Bound assertions of the load-store unit: queues, drain order, load ordering and handshakes.
+`include "ooe_defs.vh"
+
+module ooe_lsu_checker (
+    input wire clk,
+    input wire rst_n,
+
+    // PORTS OF THE UNIT
+    input wire [  `OOE_LQ_IDX_W:0] lq_free_count,
+    input wire [  `OOE_SQ_IDX_W:0] sq_free_count,
+    input wire                     load_issue,
+    input wire                     queue_in_pipe,
+    input wire                     load_select_inhibit,
+    input wire                     flush_valid,
+    input wire                     kill_valid,
+    input wire [`OOE_BRMASK_W-1:0] kill_mask,
+    input wire                     wb_valid,
+    input wire                     announce_valid,
+    input wire                     dc_load_valid,
+    input wire                     dc_load_dc1_hit,
+    input wire                     dc_load_resp_valid,
+    input wire [              1:0] dc_load_resp_status,
+    input wire                     dc_store_valid,
+    input wire                     dc_store_ready,
+    input wire [ `OOE_PADDR_W-1:0] dc_store_addr,
+    input wire [    `OOE_XLEN-1:0] dc_store_data,
+    input wire [              7:0] dc_store_mask,
+
+    // LOAD QUEUE
+    input wire [`OOE_LQ_IDX_W:0] lq_head_ptr,
+    input wire [`OOE_LQ_IDX_W:0] lq_tail_ptr,
+
+    // STORE QUEUE
+    input wire [  `OOE_SQ_IDX_W:0] sq_head_ptr,
+    input wire [  `OOE_SQ_IDX_W:0] sq_sent_ptr,
+    input wire [  `OOE_SQ_IDX_W:0] sq_pick_ptr,
+    input wire [  `OOE_SQ_IDX_W:0] sq_commit_ptr,
+    input wire [  `OOE_SQ_IDX_W:0] sq_tail_ptr,
+    input wire [  `OOE_SQ_IDX_W:0] sq_kill_ptr,
+    input wire [`OOE_SQ_DEPTH-1:0] sq_addr_valid,
+    input wire [`OOE_SQ_DEPTH-1:0] sq_entry_valid,
+    input wire [ `OOE_PADDR_W-4:0] sq_drain_first_word,
+
+    // LOAD PIPE, DC1 and result stage
+    input wire                     d1_valid,
+    input wire                     d1_atomic,
+    input wire                     d1_forward,
+    input wire                     d1_deliver,
+    input wire [`OOE_BRMASK_W-1:0] d1_br_mask,
+    input wire [`OOE_SQ_IDX_W-1:0] d1_sq,
+    input wire                     d1_sq_full,
+    input wire [`OOE_SQ_IDX_W-1:0] search_idx,
+    input wire [`OOE_BRMASK_W-1:0] wb_br_mask,
+    input wire                     take_replay,
+    input wire                     take_atomic,
+    input wire                     starve_slot
+);
+
+  localparam LQ_DEPTH = `OOE_LQ_DEPTH;
+  localparam SQ_DEPTH = `OOE_SQ_DEPTH;
+  localparam SQ_IDX_W = `OOE_SQ_IDX_W;
+
+  // LOAD QUEUE POINTERS
+  function automatic int lq_distance(input logic [`OOE_LQ_IDX_W:0] newer,
+                                     input logic [`OOE_LQ_IDX_W:0] older);
+    int n = int'(newer[`OOE_LQ_IDX_W-1:0]);
+    int o = int'(older[`OOE_LQ_IDX_W-1:0]);
+    if (newer[`OOE_LQ_IDX_W] == older[`OOE_LQ_IDX_W]) return n - o;
+    return n + LQ_DEPTH - o;
+  endfunction
+
+  wire [`OOE_SQ_IDX_W:0] sq_count = sq_tail_ptr - sq_head_ptr;
+
+  lq_count_in_range :
+  assert property (@(posedge clk) disable iff (!rst_n) lq_distance(
+      lq_tail_ptr, lq_head_ptr
+  ) >= 0 && lq_distance(
+      lq_tail_ptr, lq_head_ptr
+  ) <= LQ_DEPTH);
+
+  lq_free_count_matches :
+  assert property (@(posedge clk) disable iff (!rst_n)
+    int'(lq_free_count) == LQ_DEPTH - lq_distance(
+      lq_tail_ptr, lq_head_ptr
+  ));
+
+  lq_index_in_range :
+  assert property (@(posedge clk) disable iff (!rst_n)
+    int'(lq_head_ptr[`OOE_LQ_IDX_W-1:0]) < LQ_DEPTH && int'(lq_tail_ptr[`OOE_LQ_IDX_W-1:0]) < LQ_DEPTH);
+
+  // STORE QUEUE POINTERS: release <= sent <= picked <= commit <= tail
+  sq_pointers_ordered :
+  assert property (@(posedge clk) disable iff (!rst_n)
+    (sq_sent_ptr - sq_head_ptr) <= (sq_pick_ptr - sq_head_ptr) &&
+    (sq_pick_ptr - sq_head_ptr) <= (sq_commit_ptr - sq_head_ptr) &&
+    (sq_commit_ptr - sq_head_ptr) <= sq_count && sq_count <= SQ_DEPTH);
+
+  sq_free_count_matches :
+  assert property (@(posedge clk) disable iff (!rst_n)
+    {1'b0, sq_free_count} == 7'(SQ_DEPTH) - {1'b0, sq_count});
+
+  // a branch kill never removes a committed store
+  sq_kill_keeps_committed :
+  assert property (@(posedge clk) disable iff (!rst_n)
+    kill_valid && !flush_valid |-> (sq_kill_ptr - sq_commit_ptr) <= (sq_tail_ptr - sq_commit_ptr));
+
+  // DRAIN ORDER: the word at the cache port is the oldest committed store not yet sent
+  drain_in_order :
+  assert property (@(posedge clk) disable iff (!rst_n)
+    dc_store_valid |-> sq_sent_ptr != sq_pick_ptr &&
+    dc_store_addr[`OOE_PADDR_W-1:3] == sq_drain_first_word);
+
+  store_port_held :
+  assert property (@(posedge clk) disable iff (!rst_n)
+    dc_store_valid && !dc_store_ready |=> dc_store_valid && $stable(
+      dc_store_addr
+  ) && $stable(
+      dc_store_data
+  ) && $stable(
+      dc_store_mask
+  ));
+
+  // LOAD ORDERING: every older store has its address when a load delivers
+  function automatic bit older_addresses_known(
+      input logic [SQ_IDX_W-1:0] load_sq, input bit full, input logic [SQ_IDX_W-1:0] head,
+      input logic [SQ_DEPTH-1:0] valid, input logic [SQ_DEPTH-1:0] known);
+    int older = int'(5'(load_sq - head));
+    if (full && older == 0) older = SQ_DEPTH;
+    for (int i = 0; i < older; i++) begin
+      logic [SQ_IDX_W-1:0] e = head + SQ_IDX_W'(i);
+      if (!valid[e] || !known[e]) return 1'b0;
+    end
+    return 1'b1;
+  endfunction
+
+  function automatic bit store_is_older(input logic [SQ_IDX_W-1:0] load_sq, input bit full,
+                                        input logic [SQ_IDX_W-1:0] head,
+                                        input logic [SQ_IDX_W-1:0] store);
+    int older = int'(5'(load_sq - head));
+    int position = int'(5'(store - head));
+    if (full && older == 0) older = SQ_DEPTH;
+    return position < older;
+  endfunction
+
+  load_waits_for_store_addresses :
+  assert property (@(posedge clk) disable iff (!rst_n)
+    d1_valid && d1_deliver && !d1_atomic |->
+    older_addresses_known(
+      d1_sq, d1_sq_full, sq_head_ptr[SQ_IDX_W-1:0], sq_entry_valid, sq_addr_valid
+  ));
+
+  forwarding_store_is_older :
+  assert property (@(posedge clk) disable iff (!rst_n) d1_valid && d1_forward |-> store_is_older(
+      d1_sq, d1_sq_full, sq_head_ptr[SQ_IDX_W-1:0], search_idx
+  ) && sq_entry_valid[search_idx]);
+
+  // KILLED LOADS stay silent
+  no_announce_when_killed :
+  assert property (@(posedge clk) disable iff (!rst_n)
+    announce_valid |-> !flush_valid && !(kill_valid && (d1_br_mask & kill_mask) != 0));
+
+  no_result_when_killed :
+  assert property (@(posedge clk) disable iff (!rst_n)
+    wb_valid |-> !flush_valid && !(kill_valid && (wb_br_mask & kill_mask) != 0));
+
+  // SLOT RESERVATION
+  one_source_per_slot :
+  assert property (@(posedge clk) disable iff (!rst_n)
+    !(take_replay && take_atomic) && !(take_replay && queue_in_pipe) &&
+    !(take_atomic && queue_in_pipe));
+
+  starve_slot_left_free :
+  assert property (@(posedge clk) disable iff (!rst_n) starve_slot |-> !dc_load_valid);
+
+  // NEIGHBOUR BEHAVIOUR relied on here
+  inhibit_honoured :
+  assert property (@(posedge clk) disable iff (!rst_n) load_select_inhibit |-> ##2 !load_issue);
+
+  dc1_hit_means_hit :
+  assert property (@(posedge clk) disable iff (!rst_n)
+    dc_load_dc1_hit |=> dc_load_resp_valid && dc_load_resp_status == `OOE_DC_HIT);
+
+endmodule
+
+bind ooe_lsu ooe_lsu_checker u_lsu_checker (
+    .clk                (clk),
+    .rst_n              (rst_n),
+    .lq_free_count      (lq_free_count),
+    .sq_free_count      (sq_free_count),
+    .load_issue         (ex_valid[0]),
+    .queue_in_pipe      (u_load_pipe.ex_in_pipe),
+    .load_select_inhibit(load_select_inhibit),
+    .flush_valid        (flush_valid),
+    .kill_valid         (kill_valid),
+    .kill_mask          (kill_mask),
+    .wb_valid           (wb_valid),
+    .announce_valid     (announce_valid),
+    .dc_load_valid      (dc_load_valid),
+    .dc_load_dc1_hit    (dc_load_dc1_hit),
+    .dc_load_resp_valid (dc_load_resp_valid),
+    .dc_load_resp_status(dc_load_resp_status),
+    .dc_store_valid     (dc_store_valid),
+    .dc_store_ready     (dc_store_ready),
+    .dc_store_addr      (dc_store_addr),
+    .dc_store_data      (dc_store_data),
+    .dc_store_mask      (dc_store_mask),
+    .lq_head_ptr        (u_load_queue.head_reg),
+    .lq_tail_ptr        (u_load_queue.tail_reg),
+    .sq_head_ptr        (u_store_queue.head_reg),
+    .sq_sent_ptr        (u_store_queue.sent_reg),
+    .sq_pick_ptr        (u_store_queue.pick_reg),
+    .sq_commit_ptr      (u_store_queue.commit_reg),
+    .sq_tail_ptr        (u_store_queue.tail_reg),
+    .sq_kill_ptr        (u_store_queue.snap_reg[kill_ckpt]),
+    .sq_addr_valid      (u_store_queue.addr_valid_reg),
+    .sq_entry_valid     (u_store_queue.valid_vec),
+    .sq_drain_first_word(u_store_queue.word_reg[u_store_queue.sent_reg[`OOE_SQ_IDX_W-1:0]]),
+    .d1_valid           (u_load_pipe.d1_valid_reg),
+    .d1_atomic          (u_load_pipe.d1_atomic_reg),
+    .d1_forward         (u_load_pipe.d1_forward),
+    .d1_deliver         (u_load_pipe.d1_deliver),
+    .d1_br_mask         (u_load_pipe.d1_br_mask_reg),
+    .d1_sq              (u_load_pipe.d1_sq_reg),
+    .d1_sq_full         (u_load_pipe.d1_sq_full_reg),
+    .search_idx         (u_load_pipe.search_idx),
+    .wb_br_mask         (u_load_pipe.wb_br_mask_reg),
+    .take_replay        (u_load_pipe.take_replay),
+    .take_atomic        (u_load_pipe.take_atomic),
+    .starve_slot        (u_load_pipe.resv2_reg == 2'd1)
+);

@@ -1,0 +1,315 @@
+// Store queue: circular entries, load search, in-order drain with word merging.
+`include "ooe_defs.vh"
+
+module ooe_store_queue (
+    input wire clk,
+    input wire rst_n,
+
+    // ALLOCATION AND CHECKPOINTS
+    input  wire [              2:0] alloc_count,
+    input  wire                     ckpt_take_valid,
+    input  wire [  `OOE_CKPT_W-1:0] ckpt_take_id,
+    output wire [`OOE_SQ_IDX_W-1:0] tail,
+    output wire [  `OOE_SQ_IDX_W:0] free_count,
+
+    // RECOVERY AND COMMIT
+    input  wire                   flush_valid,
+    input  wire                   kill_valid,
+    input  wire [`OOE_CKPT_W-1:0] kill_ckpt,
+    input  wire [            2:0] commit_count,
+    output wire                   sq_drained,
+
+    // WRITE PORTS, store pipe then atomic unit
+    input wire [                1:0] write_valid,
+    input wire [2*`OOE_SQ_IDX_W-1:0] write_idx,
+    input wire [ 2*`OOE_PADDR_W-1:0] write_addr,
+    input wire [    2*`OOE_XLEN-1:0] write_data,
+    input wire [               15:0] write_mask,
+    input wire [                3:0] write_size,
+    input wire [                1:0] write_write,
+
+    // LOAD SEARCH, DC1
+    input  wire [ `OOE_PADDR_W-4:0] search_word,
+    input  wire [              7:0] search_mask,
+    input  wire [`OOE_SQ_IDX_W-1:0] search_sq,
+    input  wire                     search_sq_full,
+    input  wire                     search_none,
+    output wire                     search_older_known,
+    output wire                     search_hit,
+    output wire                     search_full,
+    output wire [`OOE_SQ_IDX_W-1:0] search_idx,
+    output wire [    `OOE_XLEN-1:0] search_data,
+
+    // STATE FOR LOAD-QUEUE WAKEUP
+    output wire [`OOE_SQ_IDX_W-1:0] head,
+    output wire [  `OOE_SQ_IDX_W:0] first_noaddr,
+    output wire [`OOE_SQ_DEPTH-1:0] entry_valid,
+    output wire                     release_event,
+    output wire                     full_next,
+
+    // DATA CACHE STORE PORT
+    output wire                    dc_store_valid,
+    input  wire                    dc_store_ready,
+    output wire [`OOE_PADDR_W-1:0] dc_store_addr,
+    output wire [   `OOE_XLEN-1:0] dc_store_data,
+    output wire [             7:0] dc_store_mask,
+
+    // TRACE WINDOW
+    output wire [`OOE_WIDTH*`OOE_PADDR_W-1:0] sq_window_addr,
+    output wire [           `OOE_WIDTH*2-1:0] sq_window_size,
+    output wire [   `OOE_WIDTH*`OOE_XLEN-1:0] sq_window_data,
+    output wire [             `OOE_WIDTH-1:0] sq_window_write
+);
+
+  localparam DEPTH = `OOE_SQ_DEPTH;
+  localparam IDX_W = `OOE_SQ_IDX_W;
+  localparam PTR_W = `OOE_SQ_IDX_W + 1;
+  localparam WORD_W = `OOE_PADDR_W - 3;
+  localparam MERGE = 4;  // entries looked at for one drained word
+
+  // POINTERS, each with a wrap bit: release <= sent <= picked <= commit <= tail
+  reg [PTR_W-1:0] head_reg;
+  reg [PTR_W-1:0] sent_reg;
+  reg [PTR_W-1:0] pick_reg;
+  reg [PTR_W-1:0] commit_reg;
+  reg [PTR_W-1:0] tail_reg;
+  reg [PTR_W-1:0] snap_reg[`OOE_NUM_CKPT];
+
+  // ENTRIES
+  reg [DEPTH-1:0] addr_valid_reg;
+  reg [DEPTH-1:0] write_reg;
+  reg [WORD_W-1:0] word_reg[DEPTH];
+  reg [2:0] offset_reg[DEPTH];
+  reg [`OOE_XLEN-1:0] data_reg[DEPTH];  // byte lanes of the 64-bit word
+  reg [7:0] mask_reg[DEPTH];
+  reg [1:0] size_reg[DEPTH];
+
+  // DRAIN REGISTER
+  reg drain_valid_reg;
+  reg [WORD_W-1:0] drain_word_reg;
+  reg [`OOE_XLEN-1:0] drain_data_reg;
+  reg [7:0] drain_mask_reg;
+
+  wire alloc_live = !flush_valid && !kill_valid;
+  wire [PTR_W-1:0] tail_alloc = tail_reg + {{(PTR_W - 3) {1'b0}}, alloc_count};
+  wire [PTR_W-1:0] commit_next = commit_reg + {{(PTR_W - 3) {1'b0}}, commit_count};
+  wire [IDX_W:0] count_now = tail_reg - head_reg;
+
+  // DRAIN GROUP, consecutive committed stores to the word at the pick pointer
+  wire [IDX_W:0] committed_left = commit_reg - pick_reg;
+  reg [MERGE-1:0] in_group;
+  reg [IDX_W-1:0] member[MERGE];
+  reg [2:0] group_size;
+  reg [`OOE_XLEN-1:0] group_data;
+  reg [7:0] group_mask;
+  integer k, b;
+  always @(*) begin
+    group_size = 3'd0;
+    group_data = {`OOE_XLEN{1'b0}};
+    group_mask = 8'd0;
+    for (k = 0; k < MERGE; k = k + 1) begin
+      member[k] = pick_reg[IDX_W-1:0] + k[IDX_W-1:0];
+    end
+    in_group[0] = committed_left != {(IDX_W + 1) {1'b0}};
+    for (k = 1; k < MERGE; k = k + 1) begin
+      in_group[k] = in_group[k-1] && ({{(IDX_W - 2) {1'b0}}, k[2:0]} < committed_left) &&
+          (word_reg[member[k]] == word_reg[member[0]]);
+    end
+    for (k = 0; k < MERGE; k = k + 1) begin
+      if (in_group[k]) group_size = k[2:0] + 3'd1;
+      for (b = 0; b < 8; b = b + 1) begin
+        if (in_group[k] && mask_reg[member[k]][b]) group_data[b*8+:8] = data_reg[member[k]][b*8+:8];
+      end
+      if (in_group[k]) group_mask = group_mask | mask_reg[member[k]];
+    end
+  end
+
+  wire load_slot = !drain_valid_reg || dc_store_ready;
+  wire group_take = load_slot && (group_size != 3'd0);
+  wire group_send = group_take && (group_mask != 8'd0);
+  wire [PTR_W-1:0] pick_next = group_take ? pick_reg + {{(PTR_W - 3) {1'b0}}, group_size} : pick_reg;
+
+  // failed SCs carry no bytes and are retired without a cache write
+  reg [PTR_W-1:0] sent_next;
+  always @(*) begin
+    sent_next = sent_reg;
+    if (load_slot) sent_next = pick_reg;
+    if (group_take && !group_send) sent_next = pick_next;
+  end
+
+  reg [PTR_W-1:0] tail_next;
+  always @(*) begin
+    if (flush_valid) tail_next = commit_next;
+    else if (kill_valid) tail_next = snap_reg[kill_ckpt];
+    else tail_next = tail_alloc;
+  end
+
+  always @(posedge clk) begin
+    if (!rst_n) begin
+      head_reg   <= {PTR_W{1'b0}};
+      sent_reg   <= {PTR_W{1'b0}};
+      pick_reg   <= {PTR_W{1'b0}};
+      commit_reg <= {PTR_W{1'b0}};
+      tail_reg   <= {PTR_W{1'b0}};
+    end else begin
+      head_reg   <= sent_reg;
+      sent_reg   <= sent_next;
+      pick_reg   <= pick_next;
+      commit_reg <= commit_next;
+      tail_reg   <= tail_next;
+    end
+  end
+
+  integer c;
+  always @(posedge clk) begin
+    if (!rst_n) begin
+      for (c = 0; c < `OOE_NUM_CKPT; c = c + 1) snap_reg[c] <= {PTR_W{1'b0}};
+    end else if (ckpt_take_valid && alloc_live) begin
+      snap_reg[ckpt_take_id] <= tail_alloc;
+    end
+  end
+
+  // drain register holds its word until the cache takes it
+  always @(posedge clk) begin
+    if (!rst_n) begin
+      drain_valid_reg <= 1'b0;
+    end else if (load_slot) begin
+      drain_valid_reg <= group_send;
+    end
+  end
+
+  always @(posedge clk) begin
+    if (group_send) begin
+      drain_word_reg <= word_reg[member[0]];
+      drain_data_reg <= group_data;
+      drain_mask_reg <= group_mask;
+    end
+  end
+
+  assign dc_store_valid = drain_valid_reg;
+  assign dc_store_addr  = {drain_word_reg, 3'b000};
+  assign dc_store_data  = drain_data_reg;
+  assign dc_store_mask  = drain_mask_reg;
+
+  // ENTRY WRITES
+  integer e, p, v, x, r, n, h;
+  reg [DEPTH-1:0] is_alloc;
+  always @(*) begin
+    for (e = 0; e < DEPTH; e = e + 1) begin
+      is_alloc[e] = alloc_live &&
+          ({1'b0, e[IDX_W-1:0] - tail_reg[IDX_W-1:0]} < {{(IDX_W - 2) {1'b0}}, alloc_count});
+    end
+  end
+
+  always @(posedge clk) begin
+    if (!rst_n) begin
+      addr_valid_reg <= {DEPTH{1'b0}};
+    end else begin
+      for (v = 0; v < DEPTH; v = v + 1) begin
+        if (is_alloc[v]) addr_valid_reg[v] <= 1'b0;
+        else if (write_valid[0] && write_idx[0+:IDX_W] == v[IDX_W-1:0]) addr_valid_reg[v] <= 1'b1;
+        else if (write_valid[1] && write_idx[IDX_W+:IDX_W] == v[IDX_W-1:0])
+          addr_valid_reg[v] <= 1'b1;
+      end
+    end
+  end
+
+  always @(posedge clk) begin
+    for (x = 0; x < DEPTH; x = x + 1) begin
+      for (p = 0; p < 2; p = p + 1) begin
+        if (write_valid[p] && write_idx[p*IDX_W+:IDX_W] == x[IDX_W-1:0]) begin
+          word_reg[x]   <= write_addr[p*`OOE_PADDR_W+3+:WORD_W];
+          offset_reg[x] <= write_addr[p*`OOE_PADDR_W+:3];
+          data_reg[x]   <= write_data[p*`OOE_XLEN+:`OOE_XLEN];
+          mask_reg[x]   <= write_mask[p*8+:8];
+          size_reg[x]   <= write_size[p*2+:2];
+          write_reg[x]  <= write_write[p];
+        end
+      end
+    end
+  end
+
+  // POSITIONS RELATIVE TO THE RELEASE HEAD
+  reg [DEPTH-1:0] valid_vec;
+  reg [DEPTH-1:0] noaddr_vec;
+  reg [DEPTH-1:0] overlap_vec;
+  always @(*) begin
+    for (e = 0; e < DEPTH; e = e + 1) begin
+      valid_vec[e] = {1'b0, e[IDX_W-1:0] - head_reg[IDX_W-1:0]} < count_now;
+      noaddr_vec[e] = valid_vec[e] && !addr_valid_reg[e];
+      overlap_vec[e] = valid_vec[e] && addr_valid_reg[e] && (word_reg[e] == search_word) &&
+          ((mask_reg[e] & search_mask) != 8'd0);
+    end
+  end
+
+  // rotate so that bit 0 is the oldest entry
+  reg [DEPTH-1:0] noaddr_rot;
+  reg [DEPTH-1:0] overlap_rot;
+  reg [IDX_W-1:0] rot_idx;
+  always @(*) begin
+    for (r = 0; r < DEPTH; r = r + 1) begin
+      rot_idx = head_reg[IDX_W-1:0] + r[IDX_W-1:0];
+      noaddr_rot[r] = noaddr_vec[rot_idx];
+      overlap_rot[r] = overlap_vec[rot_idx];
+    end
+  end
+
+  reg [IDX_W:0] noaddr_pos;
+  always @(*) begin
+    noaddr_pos = DEPTH[IDX_W:0];
+    for (n = DEPTH - 1; n >= 0; n = n - 1) begin
+      if (noaddr_rot[n]) noaddr_pos = n[IDX_W:0];
+    end
+  end
+
+  // SEARCH, youngest older overlapping store
+  wire [IDX_W-1:0] search_gap = search_sq - head_reg[IDX_W-1:0];
+  wire [IDX_W:0] older_count = search_none ? {(IDX_W + 1) {1'b0}} :
+      (search_sq_full && search_gap == {IDX_W{1'b0}}) ? DEPTH[IDX_W:0] : {1'b0, search_gap};
+
+  reg hit_found;
+  reg [IDX_W-1:0] hit_pos;
+  always @(*) begin
+    hit_found = 1'b0;
+    hit_pos   = {IDX_W{1'b0}};
+    for (h = 0; h < DEPTH; h = h + 1) begin
+      if (overlap_rot[h] && ({1'b0, h[IDX_W-1:0]} < older_count)) begin
+        hit_found = 1'b1;
+        hit_pos   = h[IDX_W-1:0];
+      end
+    end
+  end
+
+  wire [IDX_W-1:0] hit_idx = head_reg[IDX_W-1:0] + hit_pos;
+
+  assign search_older_known = noaddr_pos >= older_count;
+  assign search_hit = hit_found;
+  assign search_full = (mask_reg[hit_idx] & search_mask) == search_mask;
+  assign search_idx = hit_idx;
+  assign search_data = data_reg[hit_idx];
+
+  // STATE OUTPUTS
+  wire [IDX_W:0] count_next = tail_next - sent_reg;
+
+  assign tail          = tail_reg[IDX_W-1:0];
+  assign free_count    = DEPTH[IDX_W:0] - count_now;
+  assign head          = head_reg[IDX_W-1:0];
+  assign first_noaddr  = noaddr_pos;
+  assign entry_valid   = valid_vec;
+  assign release_event = sent_reg != head_reg;
+  assign full_next     = count_next == DEPTH[IDX_W:0];
+  assign sq_drained    = head_reg == commit_reg;
+
+  // TRACE WINDOW, oldest uncommitted entries
+  genvar w;
+  generate
+    for (w = 0; w < `OOE_WIDTH; w = w + 1) begin : g_window
+      wire [IDX_W-1:0] slot = commit_reg[IDX_W-1:0] + w;
+      assign sq_window_addr[w*`OOE_PADDR_W+:`OOE_PADDR_W] = {word_reg[slot], offset_reg[slot]};
+      assign sq_window_size[w*2+:2] = size_reg[slot];
+      assign sq_window_data[w*`OOE_XLEN+:`OOE_XLEN] = data_reg[slot] >> {offset_reg[slot], 3'b000};
+      assign sq_window_write[w] = write_reg[slot];
+    end
+  endgenerate
+
+endmodule
