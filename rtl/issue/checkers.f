@@ -1,0 +1,3 @@
+rtl/issue/ooe_issue_queue_checker.sv
+rtl/issue/ooe_issue_release_checker.sv
+rtl/issue/ooe_scoreboard_checker.sv

@@ -1,0 +1,3 @@
+rtl/issue/ooe_issue_queue.v
+rtl/issue/ooe_issue_release.v
+rtl/issue/ooe_scoreboard.v

@@ -1,0 +1,1 @@
+rtl/regfile/ooe_bypass_checker.sv

@@ -1,0 +1,3 @@
+rtl/regfile/ooe_regfile_slice.v
+rtl/regfile/ooe_regfile.v
+rtl/regfile/ooe_bypass.v
