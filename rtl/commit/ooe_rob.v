@@ -48,7 +48,7 @@ module ooe_rob #(
   // ---------------------------------------------------------------------------
   // INDEX ARITHMETIC
   // ---------------------------------------------------------------------------
-  function [IDX_W-1:0] wrap_add;
+  function automatic [IDX_W-1:0] wrap_add;
     input [IDX_W-1:0] base;
     input [IDX_W-1:0] offset;
     reg [IDX_W:0] sum;
@@ -62,7 +62,7 @@ module ooe_rob #(
   endfunction
 
   // distance from older to newer, both valid indices
-  function [IDX_W-1:0] wrap_dist;
+  function automatic [IDX_W-1:0] wrap_dist;
     input [IDX_W-1:0] newer;
     input [IDX_W-1:0] older;
     /* verilator lint_off UNUSEDSIGNAL */

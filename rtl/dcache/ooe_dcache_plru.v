@@ -46,7 +46,7 @@ module ooe_dcache_plru (
   assign victim_way = {victim_b2, victim_b1, victim_b0};
 
   // TOUCH
-  function [NODES-1:0] touched;
+  function automatic [NODES-1:0] touched;
     input [NODES-1:0] tree;
     input [2:0] way;
     reg [NODES-1:0] result;

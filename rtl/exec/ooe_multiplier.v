@@ -35,7 +35,7 @@ module ooe_multiplier (
   localparam PP_W = 32;
 
   // 3:2 COMPRESSOR on 128-bit rows
-  function [255:0] csa;
+  function automatic [255:0] csa;
     input [127:0] x;
     input [127:0] y;
     input [127:0] z;
