@@ -1,0 +1,86 @@
+`include "ooe_defs.vh"
+
+module ooe_tb_irq (
+    input  logic        clk,
+    input  logic        rst_n,
+    output logic        irq_external,
+    output logic        irq_timer,
+    output logic        irq_software,
+    output logic [63:0] mtime
+);
+  import ooe_tb_pkg::*;
+
+  // MODES
+  int unsigned random_interval;  // mean cycles between random interrupts, 0 for none
+  int unsigned time_divider;
+
+  initial begin
+    if (!$value$plusargs("irq_random=%d", random_interval)) random_interval = 0;
+    if (!$value$plusargs("mtime_div=%d", time_divider)) time_divider = 4;
+  end
+
+  // STATE
+  logic [2:0]  levels;  // MEIP, MTIP, MSIP set through the mailbox
+  logic [2:0]  random_levels;
+  logic [2:0]  pending_levels;
+  longint      pending_delay;
+  logic [63:0] mtimecmp;
+  int unsigned divider_count;
+  logic [2:0]  lines_reg;
+
+  assign irq_software = lines_reg[0];
+  assign irq_timer = lines_reg[1];
+  assign irq_external = lines_reg[2];
+
+  // The trace monitor calls this for every retired 8-byte store to the
+  // mailbox, in program order. Writing the level word replaces the mailbox
+  // levels and clears the random ones, so the standard handler can
+  // acknowledge either.
+  function automatic void mailbox_store(logic [63:0] addr, logic [63:0] data);
+    if (addr == MAILBOX_ADDR) begin
+      pending_levels = data[2:0];
+      pending_delay = longint'(data[31:16]);
+      random_levels = '0;
+      if (data[31:16] == 0) begin
+        levels = data[2:0];
+        pending_delay = -1;
+      end
+    end
+    if (addr == MTIMECMP_ADDR) mtimecmp = data;
+  endfunction
+
+  always @(posedge clk) begin
+    logic [2:0] lines;
+    if (!rst_n) begin
+      levels = '0;
+      random_levels = '0;
+      pending_delay = -1;
+      mtimecmp = '1;
+      mtime <= '0;
+      divider_count = 0;
+    end else begin
+      divider_count++;
+      if (divider_count >= time_divider) begin
+        divider_count = 0;
+        mtime <= mtime + 1;
+      end
+
+      if (pending_delay == 0) begin
+        levels = pending_levels;
+        pending_delay = -1;
+      end else if (pending_delay > 0) begin
+        pending_delay--;
+      end
+
+      if (random_interval != 0 && ($urandom % random_interval) == 0)
+        random_levels[$urandom % 3] = 1;
+    end
+
+    lines = rst_n ? (levels | random_levels | {1'b0, mtime >= mtimecmp, 1'b0}) : 3'b0;
+    for (int i = 0; i < 3; i++) if (lines[i] && !lines_reg[i]) irq_rise_cycle[i] = tb_cycle;
+    lines_reg <= lines;
+    irq_lines = lines_reg;
+    irq_mtime = mtime;
+  end
+
+endmodule

@@ -1,0 +1,420 @@
+`include "ooe_defs.vh"
+
+module ooe_tb_top #(
+    parameter int ROB_DEPTH = 128,
+    parameter int INT_IQ_DEPTH = 24,
+    parameter int MEM_IQ_DEPTH = 20,
+    parameter int NUM_TAGS = 16,
+    parameter int NUM_MSHRS = 8
+);
+  import ooe_tb_pkg::*;
+
+  // CLOCK AND RESET
+  logic clk = 0;
+  logic rst_n = 0;
+  always #5 clk = ~clk;
+
+  // CORE PORTS
+  logic [`OOE_WIDTH-1:0]             dispatch_valid;
+  logic [`OOE_WIDTH*`OOE_DOP_W-1:0]  dispatch_op;
+  logic [`OOE_WIDTH-1:0]             dispatch_ready;
+  logic                              redirect_valid;
+  logic [63:0]                       redirect_pc;
+  logic [`OOE_RDR_W-1:0]             redirect_reason;
+  logic                              branch_valid;
+  logic [63:0]                       branch_pc;
+  logic                              branch_taken;
+  logic [63:0]                       branch_target;
+  logic                              branch_mispredict;
+  logic [1:0]                        branch_kind;
+  logic                              axi_arvalid;
+  logic                              axi_arready;
+  logic [`OOE_AXI_ID_W-1:0]          axi_arid;
+  logic [`OOE_AXI_ADDR_W-1:0]        axi_araddr;
+  logic [7:0]                        axi_arlen;
+  logic [2:0]                        axi_arsize;
+  logic [1:0]                        axi_arburst;
+  logic                              axi_rvalid;
+  logic                              axi_rready;
+  logic [`OOE_AXI_ID_W-1:0]          axi_rid;
+  logic [`OOE_AXI_DATA_W-1:0]        axi_rdata;
+  logic [1:0]                        axi_rresp;
+  logic                              axi_rlast;
+  logic                              axi_awvalid;
+  logic                              axi_awready;
+  logic [`OOE_AXI_ID_W-1:0]          axi_awid;
+  logic [`OOE_AXI_ADDR_W-1:0]        axi_awaddr;
+  logic [7:0]                        axi_awlen;
+  logic [2:0]                        axi_awsize;
+  logic [1:0]                        axi_awburst;
+  logic                              axi_wvalid;
+  logic                              axi_wready;
+  logic [`OOE_AXI_DATA_W-1:0]        axi_wdata;
+  logic [`OOE_AXI_STRB_W-1:0]        axi_wstrb;
+  logic                              axi_wlast;
+  logic                              axi_bvalid;
+  logic                              axi_bready;
+  logic [`OOE_AXI_ID_W-1:0]          axi_bid;
+  logic [1:0]                        axi_bresp;
+  logic                              irq_external;
+  logic                              irq_timer;
+  logic                              irq_software;
+  logic [63:0]                       mtime;
+  logic [`OOE_WIDTH-1:0]             trace_valid;
+  logic [`OOE_WIDTH*64-1:0]          trace_pc;
+  logic [`OOE_WIDTH*32-1:0]          trace_insn;
+  logic [`OOE_WIDTH*2-1:0]           trace_priv;
+  logic [`OOE_WIDTH-1:0]             trace_rd_valid;
+  logic [`OOE_WIDTH*5-1:0]           trace_rd;
+  logic [`OOE_WIDTH*64-1:0]          trace_rd_value;
+  logic [`OOE_WIDTH-1:0]             trace_mem_valid;
+  logic [`OOE_WIDTH-1:0]             trace_mem_write;
+  logic [`OOE_WIDTH*64-1:0]          trace_mem_addr;
+  logic [`OOE_WIDTH*2-1:0]           trace_mem_size;
+  logic [`OOE_WIDTH*64-1:0]          trace_mem_wdata;
+  logic [`OOE_WIDTH-1:0]             trace_trap_valid;
+  logic [`OOE_WIDTH-1:0]             trace_trap_interrupt;
+  logic [`OOE_WIDTH*5-1:0]           trace_trap_cause;
+  logic [`OOE_WIDTH*64-1:0]          trace_trap_tval;
+  logic                              sleep;
+
+  // ENGINE
+  ooe_core #(
+      .ROB_DEPTH   (ROB_DEPTH),
+      .INT_IQ_DEPTH(INT_IQ_DEPTH),
+      .MEM_IQ_DEPTH(MEM_IQ_DEPTH),
+      .NUM_TAGS    (NUM_TAGS),
+      .NUM_MSHRS   (NUM_MSHRS)
+  ) u_core (
+      .clk                   (clk),
+      .rst_n                 (rst_n),
+      .s_dispatch_valid      (dispatch_valid),
+      .s_dispatch_op         (dispatch_op),
+      .s_dispatch_ready      (dispatch_ready),
+      .m_redirect_valid      (redirect_valid),
+      .m_redirect_pc         (redirect_pc),
+      .m_redirect_reason     (redirect_reason),
+      .m_branch_valid        (branch_valid),
+      .m_branch_pc           (branch_pc),
+      .m_branch_taken        (branch_taken),
+      .m_branch_target       (branch_target),
+      .m_branch_mispredict   (branch_mispredict),
+      .m_branch_kind         (branch_kind),
+      .m_axi_arvalid         (axi_arvalid),
+      .m_axi_arready         (axi_arready),
+      .m_axi_arid            (axi_arid),
+      .m_axi_araddr          (axi_araddr),
+      .m_axi_arlen           (axi_arlen),
+      .m_axi_arsize          (axi_arsize),
+      .m_axi_arburst         (axi_arburst),
+      .m_axi_rvalid          (axi_rvalid),
+      .m_axi_rready          (axi_rready),
+      .m_axi_rid             (axi_rid),
+      .m_axi_rdata           (axi_rdata),
+      .m_axi_rresp           (axi_rresp),
+      .m_axi_rlast           (axi_rlast),
+      .m_axi_awvalid         (axi_awvalid),
+      .m_axi_awready         (axi_awready),
+      .m_axi_awid            (axi_awid),
+      .m_axi_awaddr          (axi_awaddr),
+      .m_axi_awlen           (axi_awlen),
+      .m_axi_awsize          (axi_awsize),
+      .m_axi_awburst         (axi_awburst),
+      .m_axi_wvalid          (axi_wvalid),
+      .m_axi_wready          (axi_wready),
+      .m_axi_wdata           (axi_wdata),
+      .m_axi_wstrb           (axi_wstrb),
+      .m_axi_wlast           (axi_wlast),
+      .m_axi_bvalid          (axi_bvalid),
+      .m_axi_bready          (axi_bready),
+      .m_axi_bid             (axi_bid),
+      .m_axi_bresp           (axi_bresp),
+      .irq_external          (irq_external),
+      .irq_timer             (irq_timer),
+      .irq_software          (irq_software),
+      .mtime                 (mtime),
+      .m_trace_valid         (trace_valid),
+      .m_trace_pc            (trace_pc),
+      .m_trace_insn          (trace_insn),
+      .m_trace_priv          (trace_priv),
+      .m_trace_rd_valid      (trace_rd_valid),
+      .m_trace_rd            (trace_rd),
+      .m_trace_rd_value      (trace_rd_value),
+      .m_trace_mem_valid     (trace_mem_valid),
+      .m_trace_mem_write     (trace_mem_write),
+      .m_trace_mem_addr      (trace_mem_addr),
+      .m_trace_mem_size      (trace_mem_size),
+      .m_trace_mem_wdata     (trace_mem_wdata),
+      .m_trace_trap_valid    (trace_trap_valid),
+      .m_trace_trap_interrupt(trace_trap_interrupt),
+      .m_trace_trap_cause    (trace_trap_cause),
+      .m_trace_trap_tval     (trace_trap_tval),
+      .sleep                 (sleep)
+  );
+
+  // BUS-FUNCTIONAL MODELS
+  ooe_tb_frontend u_frontend (
+      .clk              (clk),
+      .rst_n            (rst_n),
+      .m_dispatch_valid (dispatch_valid),
+      .m_dispatch_op    (dispatch_op),
+      .m_dispatch_ready (dispatch_ready),
+      .s_redirect_valid (redirect_valid),
+      .s_redirect_pc    (redirect_pc),
+      .s_redirect_reason(redirect_reason),
+      .s_branch_valid   (branch_valid),
+      .s_branch_pc      (branch_pc),
+      .s_branch_taken   (branch_taken),
+      .s_branch_target  (branch_target),
+      .s_branch_kind    (branch_kind)
+  );
+
+  ooe_tb_axi_l2 #(
+      .NUM_MSHRS(NUM_MSHRS)
+  ) u_l2 (
+      .clk          (clk),
+      .rst_n        (rst_n),
+      .s_axi_arvalid(axi_arvalid),
+      .s_axi_arready(axi_arready),
+      .s_axi_arid   (axi_arid),
+      .s_axi_araddr (axi_araddr),
+      .s_axi_arlen  (axi_arlen),
+      .s_axi_arsize (axi_arsize),
+      .s_axi_arburst(axi_arburst),
+      .s_axi_rvalid (axi_rvalid),
+      .s_axi_rready (axi_rready),
+      .s_axi_rid    (axi_rid),
+      .s_axi_rdata  (axi_rdata),
+      .s_axi_rresp  (axi_rresp),
+      .s_axi_rlast  (axi_rlast),
+      .s_axi_awvalid(axi_awvalid),
+      .s_axi_awready(axi_awready),
+      .s_axi_awid   (axi_awid),
+      .s_axi_awaddr (axi_awaddr),
+      .s_axi_awlen  (axi_awlen),
+      .s_axi_awsize (axi_awsize),
+      .s_axi_awburst(axi_awburst),
+      .s_axi_wvalid (axi_wvalid),
+      .s_axi_wready (axi_wready),
+      .s_axi_wdata  (axi_wdata),
+      .s_axi_wstrb  (axi_wstrb),
+      .s_axi_wlast  (axi_wlast),
+      .s_axi_bvalid (axi_bvalid),
+      .s_axi_bready (axi_bready),
+      .s_axi_bid    (axi_bid),
+      .s_axi_bresp  (axi_bresp)
+  );
+
+  ooe_tb_irq u_irq (
+      .clk          (clk),
+      .rst_n        (rst_n),
+      .irq_external (irq_external),
+      .irq_timer    (irq_timer),
+      .irq_software (irq_software),
+      .mtime        (mtime)
+  );
+
+  ooe_tb_isa_model u_model ();
+
+  bind ooe_core ooe_tb_checkers u_checkers (
+      .clk               (clk),
+      .rst_n             (rst_n),
+      .s_dispatch_valid  (s_dispatch_valid),
+      .s_dispatch_ready  (s_dispatch_ready),
+      .m_redirect_valid  (m_redirect_valid),
+      .m_branch_valid    (m_branch_valid),
+      .m_axi_arvalid     (m_axi_arvalid),
+      .m_axi_arready     (m_axi_arready),
+      .m_axi_arid        (m_axi_arid),
+      .m_axi_araddr      (m_axi_araddr),
+      .m_axi_rvalid      (m_axi_rvalid),
+      .m_axi_rready      (m_axi_rready),
+      .m_axi_awvalid     (m_axi_awvalid),
+      .m_axi_awready     (m_axi_awready),
+      .m_axi_awid        (m_axi_awid),
+      .m_axi_awaddr      (m_axi_awaddr),
+      .m_axi_wvalid      (m_axi_wvalid),
+      .m_axi_wready      (m_axi_wready),
+      .m_axi_wdata       (m_axi_wdata),
+      .m_axi_wlast       (m_axi_wlast),
+      .m_axi_bvalid      (m_axi_bvalid),
+      .m_axi_bready      (m_axi_bready),
+      .m_trace_valid     (m_trace_valid),
+      .m_trace_trap_valid(m_trace_trap_valid),
+      .sleep             (sleep)
+  );
+
+  // RUN CONTROL
+  string       image;
+  string       log_name;
+  int          log_file;
+  int unsigned seed;
+  longint      watchdog_limit;
+  longint      max_cycles;
+  longint      reset_at;  // mid-traffic reset at or after this cycle, 0 for none
+  bit          reset_in_sleep;
+  int unsigned reset_cycles;
+  longint      last_retire_cycle;
+  longint      sleep_cycles;
+  longint      trace_slots;
+  int          resets_done;
+  bit          finished;
+  logic [63:0] tohost_value;
+
+  function automatic void open_log();
+    if (log_file != 0) $fclose(log_file);
+    log_file = $fopen(log_name, "w");
+  endfunction
+
+  // Reloads both memory images and restarts the model; the engine, front
+  // end, L2 and interrupt source are reset through rst_n.
+  function automatic void restart(bit reload);
+    if (reload) begin
+      load_l2_image(image);
+      u_model.load(image);
+    end
+    l2_error_lines.delete();
+    l2_read_errors = 0;
+    l2_write_errors = 0;
+    u_model.standalone = 0;
+    u_model.reset_state(RAM_BASE);
+    open_log();
+    last_retire_cycle = tb_cycle;
+  endfunction
+
+  initial begin
+    if (!$value$plusargs("image=%s", image)) begin
+      $display("TEST FAILED: no +image");
+      $finish;
+    end
+    if (!$value$plusargs("commit_log=%s", log_name)) log_name = "commits.log";
+    if (!$value$plusargs("seed=%d", seed)) seed = 1;
+    if (!$value$plusargs("watchdog=%d", watchdog_limit)) watchdog_limit = 20000;
+    if (!$value$plusargs("max_cycles=%d", max_cycles)) max_cycles = 3000000;
+    if (!$value$plusargs("reset_at=%d", reset_at)) reset_at = 0;
+    if (!$value$plusargs("reset_cycles=%d", reset_cycles)) reset_cycles = 5;
+    reset_in_sleep = $test$plusargs("reset_in_sleep");
+    void'($urandom(seed));
+    tb_cycle = 0;
+    log_file = 0;
+    restart(1);
+    repeat (reset_cycles) @(posedge clk);
+    #1 rst_n = 1;
+  end
+
+  // TRACE CHECK
+  function automatic commit_t trace_slot(int i);
+    commit_t c;
+    c.pc = trace_pc[64*i+:64];
+    c.insn = trace_insn[32*i+:32];
+    c.priv = trace_priv[2*i+:2];
+    c.rd_valid = trace_rd_valid[i];
+    c.rd = trace_rd[5*i+:5];
+    c.rd_value = trace_rd_value[64*i+:64];
+    c.mem_valid = trace_mem_valid[i];
+    c.mem_write = trace_mem_write[i];
+    c.mem_addr = trace_mem_addr[64*i+:64];
+    c.mem_size = trace_mem_size[2*i+:2];
+    c.mem_wdata = trace_mem_wdata[64*i+:64];
+    c.trap_valid = trace_trap_valid[i];
+    c.trap_interrupt = trace_trap_interrupt[i];
+    c.trap_cause = trace_trap_cause[5*i+:5];
+    c.trap_tval = trace_trap_tval[64*i+:64];
+    return c;
+  endfunction
+
+  always @(posedge clk) begin
+    commit_t tr;
+    commit_t expected;
+    tb_cycle++;
+    if (rst_n && !finished) begin
+      for (int i = 0; i < `OOE_WIDTH; i++) begin
+        if (!trace_valid[i] || finished) continue;
+        tr = trace_slot(i);
+        trace_slots++;
+        last_retire_cycle = tb_cycle;
+        expected = u_model.step(1, tr);
+        u_model.check_slot(tr, expected);
+        if (!tr.trap_valid) begin
+          // A failed SC is logged without memory, as Spike does.
+          if (u_model.last_is_sc && !tr.mem_write) tr.mem_valid = 0;
+          $fdisplay(log_file, "%s", commit_line(tr, u_model.last_is_sc));
+          if (tr.mem_valid && tr.mem_write && tr.mem_size == 2'd3 &&
+              (tr.mem_addr == MAILBOX_ADDR || tr.mem_addr == MTIMECMP_ADDR))
+            u_irq.mailbox_store(tr.mem_addr, tr.mem_wdata);
+          if (tr.mem_valid && tr.mem_write && tr.mem_addr == TOHOST_ADDR) begin
+            finished = 1;
+            tohost_value = tr.mem_wdata;
+          end
+        end
+      end
+    end
+
+    // end of test
+    if (finished) begin
+      $fclose(log_file);
+      log_file = 0;
+      $display("tb: %0d cycles, %0d trace slots, %0d ops dispatched, %0d redirects, %0d AXI reads, %0d AXI writes, %0d interrupts",
+               tb_cycle, trace_slots, u_frontend.ops_sent, u_frontend.redirects, u_l2.read_count,
+               u_l2.write_count, u_model.interrupts);
+      if (tb_errors != 0) $display("TEST FAILED: %0d errors", tb_errors);
+      else if (tohost_value != 1)
+        $display("TEST FAILED: tohost %0d (case %0d)", tohost_value, tohost_value >> 1);
+      else if (reset_at != 0 && resets_done == 0)
+        $display("TEST FAILED: the mid-traffic reset was never applied");
+      else if (reset_in_sleep && resets_done == 0)
+        $display("TEST FAILED: the engine never slept, so no reset in sleep");
+      else $display("TEST PASSED");
+      $finish;
+    end
+
+    // watchdog
+    if (rst_n && sleep) sleep_cycles++;
+    else sleep_cycles = 0;
+    if (rst_n && tb_cycle - last_retire_cycle > watchdog_limit) begin
+      $display("TEST FAILED: watchdog, no trace slot for %0d cycles (cycle %0d, model pc %h)",
+               watchdog_limit, tb_cycle, u_model.pc);
+      $display("tb: dispatch valid %b ready %b, sleep %0d", dispatch_valid, dispatch_ready, sleep);
+      u_l2.dump();
+      $finish;
+    end
+    if (tb_cycle > max_cycles) begin
+      $display("TEST FAILED: no tohost write within %0d cycles", max_cycles);
+      $finish;
+    end
+  end
+
+  // RESETS UNDER TRAFFIC
+  initial begin
+    if (reset_at != 0) begin
+      wait (tb_cycle >= reset_at);
+      // wait for misses and writebacks to be in flight
+      while (!(u_l2.reads.size() != 0 && u_l2.writes_done.size() + u_l2.writes_waiting_data.size() != 0)
+             && tb_cycle < reset_at + 200000)
+        @(posedge clk);
+      $display("tb: reset at cycle %0d with %0d reads and %0d writes outstanding", tb_cycle,
+               u_l2.reads.size(), u_l2.writes_done.size() + u_l2.writes_waiting_data.size());
+      #1 rst_n = 0;
+      restart(1);
+      repeat (1 + $urandom % 3) @(posedge clk);
+      #1 rst_n = 1;
+      resets_done++;
+    end
+  end
+
+  initial begin
+    if (reset_in_sleep) begin
+      wait (sleep_cycles >= 100);
+      // One cycle of reset is enough. Memory is kept, since the program wrote
+      // its state back before sleeping.
+      $display("tb: one-cycle reset in WFI sleep at cycle %0d", tb_cycle);
+      @(negedge clk);
+      rst_n = 0;
+      restart(0);
+      @(negedge clk);
+      rst_n = 1;
+      resets_done++;
+    end
+  end
+
+endmodule

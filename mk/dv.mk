@@ -1,0 +1,107 @@
+# VERIFICATION
+# Programs, the standalone ISA model, the engine testbench and the test runs.
+# The top Makefile provides RTL_FILES and includes this file.
+
+BUILD_DIR ?= build
+DV_BUILD := $(BUILD_DIR)/dv
+DV_JOBS ?= 3
+DV_RANDOM_SEEDS := 1 2 3 4 5 6 7 8
+DV_LONG_SEEDS := 101 102 103 104
+
+RISCV_PREFIX ?= riscv64-unknown-elf-
+DV_CC := $(RISCV_PREFIX)gcc
+DV_OBJCOPY := $(RISCV_PREFIX)objcopy
+DV_ARCH_FLAGS := -march=rv64ima_zicsr_zifencei_zba_zbb -mabi=lp64 -nostdlib -ffreestanding
+DV_LINK_FLAGS := -T dv/tests/common/ooe_link.ld -Wl,--no-warn-rwx-segments
+DV_COMMON := dv/tests/common/ooe_crt0.S dv/tests/common/ooe_test.h dv/tests/common/ooe_link.ld
+
+DV_CASES := $(patsubst dv/tests/cases/%.S,%,$(wildcard dv/tests/cases/*.S))
+DV_RANDOM := $(foreach seed,$(DV_RANDOM_SEEDS),rand_$(seed)) $(foreach seed,$(DV_LONG_SEEDS),rand_long_$(seed))
+DV_PROGRAMS := $(DV_CASES) $(DV_RANDOM)
+DV_HEX := $(foreach prog,$(DV_PROGRAMS),$(DV_BUILD)/progs/$(prog).hex)
+
+VERILATOR ?= verilator
+DV_VFLAGS := --binary --timing -j $(DV_JOBS) -O2 -CFLAGS -O2 --output-split 20000 \
+	--output-split-cfuncs 2000 --x-initial unique --x-assign unique --assert -Wno-fatal -Wno-WIDTH \
+	-Wno-UNUSED -Wno-DECLFILENAME -Wno-VARHIDDEN
+
+# bound RTL checkers of every unit that has them
+DV_RTL_CHECKERS := $(foreach list,$(wildcard rtl/*/checkers.f),-f $(list))
+
+DV_TB_FILES := dv/tb/ooe_tb_pkg.sv dv/tb/ooe_tb_isa_model.sv dv/tb/ooe_tb_frontend.sv \
+	dv/tb/ooe_tb_axi_l2.sv dv/tb/ooe_tb_irq.sv dv/tb/ooe_tb_checkers.sv dv/tb/ooe_tb_top.sv
+DV_MODEL_FILES := dv/tb/ooe_tb_pkg.sv dv/tb/ooe_tb_isa_model.sv dv/tb/ooe_tb_model_top.sv
+
+# Parameter end points, one build each: name and -G flags
+DV_PARAM_SETS := rob64 rob192 intiq16 intiq32 memiq16 memiq32 tags8 tags32 mshrs4 mshrs16
+DV_G_rob64 := -GROB_DEPTH=64
+DV_G_rob192 := -GROB_DEPTH=192
+DV_G_intiq16 := -GINT_IQ_DEPTH=16
+DV_G_intiq32 := -GINT_IQ_DEPTH=32
+DV_G_memiq16 := -GMEM_IQ_DEPTH=16
+DV_G_memiq32 := -GMEM_IQ_DEPTH=32
+DV_G_tags8 := -GNUM_TAGS=8
+DV_G_tags32 := -GNUM_TAGS=32
+DV_G_mshrs4 := -GNUM_MSHRS=4
+DV_G_mshrs16 := -GNUM_MSHRS=16
+
+DV_RUN := python3 dv/scripts/ooe_run_tests.py --build $(DV_BUILD) --list dv/tests/ooe_tests.txt \
+	--known dv/known_issues.txt -j $(DV_JOBS)
+
+.PHONY: dv-programs dv-model dv-tb dv-model-selftest test-top test-top-params test-long
+
+# PROGRAMS
+dv-programs: $(DV_HEX)
+
+$(DV_BUILD)/progs/%.elf: dv/tests/cases/%.S $(DV_COMMON)
+	@mkdir -p $(dir $@)
+	$(DV_CC) $(DV_ARCH_FLAGS) -Idv/tests/common $(DV_LINK_FLAGS) dv/tests/common/ooe_crt0.S $< -o $@
+
+$(DV_BUILD)/progs/rand_long_%.S: dv/scripts/ooe_gen_random.py
+	@mkdir -p $(dir $@)
+	python3 $< --seed $* --blocks 400 -o $@
+
+$(DV_BUILD)/progs/rand_%.S: dv/scripts/ooe_gen_random.py
+	@mkdir -p $(dir $@)
+	python3 $< --seed $* -o $@
+
+$(DV_BUILD)/progs/rand_%.elf: $(DV_BUILD)/progs/rand_%.S $(DV_COMMON)
+	$(DV_CC) $(DV_ARCH_FLAGS) -Idv/tests/common $(DV_LINK_FLAGS) dv/tests/common/ooe_crt0.S $< -o $@
+
+$(DV_BUILD)/progs/%.hex: $(DV_BUILD)/progs/%.elf
+	$(DV_OBJCOPY) -O verilog --change-addresses -0x80000000 $< $@
+
+.PRECIOUS: $(DV_BUILD)/progs/%.elf $(DV_BUILD)/progs/rand_%.elf $(DV_BUILD)/progs/rand_%.S $(DV_BUILD)/progs/rand_long_%.S
+
+# SIMULATORS
+dv-model: $(DV_BUILD)/model/ooe_model
+
+$(DV_BUILD)/model/ooe_model: $(DV_MODEL_FILES)
+	@mkdir -p $(dir $@)
+	$(VERILATOR) $(DV_VFLAGS) --top-module ooe_tb_model_top -Mdir $(DV_BUILD)/model/obj \
+		-o ../ooe_model $(DV_MODEL_FILES)
+
+dv-tb: $(DV_BUILD)/tb_default/ooe_tb
+
+$(DV_BUILD)/tb_default/ooe_tb: $(DV_TB_FILES) $(RTL_FILES)
+	@mkdir -p $(dir $@)
+	$(VERILATOR) $(DV_VFLAGS) +incdir+rtl/include -f rtl/ooe_core.f $(DV_RTL_CHECKERS) \
+		--top-module ooe_tb_top -Mdir $(DV_BUILD)/tb_default/obj -o ../ooe_tb $(DV_TB_FILES)
+
+$(DV_BUILD)/tb_%/ooe_tb: $(DV_TB_FILES) $(RTL_FILES)
+	@mkdir -p $(dir $@)
+	$(VERILATOR) $(DV_VFLAGS) +incdir+rtl/include -f rtl/ooe_core.f $(DV_RTL_CHECKERS) \
+		--top-module ooe_tb_top $(DV_G_$*) -Mdir $(DV_BUILD)/tb_$*/obj -o ../ooe_tb $(DV_TB_FILES)
+
+# RUNS
+dv-model-selftest: dv-programs dv-model
+	$(DV_RUN) --mode model --group model
+
+test-top: dv-programs dv-tb
+	$(DV_RUN) --mode top --group top
+
+test-top-params: dv-programs $(foreach set,$(DV_PARAM_SETS),$(DV_BUILD)/tb_$(set)/ooe_tb)
+	$(DV_RUN) --mode top --group params --params "$(DV_PARAM_SETS)"
+
+test-long: dv-programs dv-tb
+	$(DV_RUN) --mode top --group long
