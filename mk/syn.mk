@@ -1,0 +1,82 @@
+BUILD_DIR ?= build
+FLOW_HOME ?= /opt/orfs/flow
+SYN_BUILD := $(abspath $(BUILD_DIR))/syn
+SYN_CORES ?= 2
+SYN_CONFIG := $(CURDIR)/syn/ooe_config.mk
+SYN_UNITS := $(shell awk '!/^\#/ && NF { print $$1 }' syn/units.txt)
+
+# Units run one after another, whatever -j is given, to bound memory.
+.NOTPARALLEL: synth pnr
+
+.PHONY: synth pnr synth-core $(addprefix synth-,$(SYN_UNITS)) $(addprefix pnr-,$(SYN_UNITS))
+
+# UNIT FIELDS
+syn_top = $(shell awk '$$1 == "$(1)" { print $$2 }' syn/units.txt)
+syn_lists = rtl/common/common.f $(addprefix rtl/,$(shell awk '$$1 == "$(1)" { print $$3 }' syn/units.txt))
+syn_params = $(shell awk '$$1 == "$(1)" { for (i = 4; i <= NF; i++) if ($$i != "-") { sub("=", " ", $$i); printf "%s ", $$i } }' syn/units.txt)
+
+# A run at reduced size gives SYN_PARAMS (NAME=VALUE ...) in place of the
+# unit's parameters, and its folder and design name carry them.
+ifneq ($(SYN_PARAMS),)
+syn_params = $(subst =, ,$(SYN_PARAMS))
+syn_name = $(1)_$(subst $(space),_,$(subst =,,$(SYN_PARAMS)))
+else
+syn_name = $(1)
+endif
+empty :=
+space := $(empty) $(empty)
+
+# The flow runs in the unit's build folder. MAKEFLAGS is cleared so that a -j
+# given to this make does not reach the flow's own make.
+syn_flow = mkdir -p $(SYN_BUILD)/$(1) && cd $(SYN_BUILD)/$(1) && \
+  env -u MAKEFLAGS -u MAKELEVEL TMPDIR=/tmp $(MAKE) --no-print-directory -f $(FLOW_HOME)/Makefile \
+  DESIGN_CONFIG=$(SYN_CONFIG) NUM_CORES=$(SYN_CORES) \
+  OOE_ROOT=$(CURDIR) OOE_UNIT=$(1) OOE_TOP=$(2) \
+  OOE_FILES="$(shell syn/ooe_flist.sh $(CURDIR) $(3))" \
+  OOE_PARAMS="$(4)"
+
+# ---------------------------------------------------------------------------
+# SYNTHESIS
+# ---------------------------------------------------------------------------
+# Each unit is synthesized by the flow's own synthesis step and then timed at
+# the slow corner by OpenSTA, which writes sta.rpt beside the flow folders.
+synth: $(addprefix synth-,$(SYN_UNITS)) synth-core
+	@syn/ooe_summary.sh $(SYN_BUILD) $(SYN_UNITS) core
+
+$(addprefix synth-,$(SYN_UNITS)): synth-%:
+	$(call syn_flow,$(call syn_name,$*),$(call syn_top,$*),$(call syn_lists,$*),$(call syn_params,$*)) synth > $(SYN_BUILD)/$(call syn_name,$*).synth.log 2>&1 \
+	  || { tail -n 30 $(SYN_BUILD)/$(call syn_name,$*).synth.log; exit 1; }
+	$(call syn_flow,$(call syn_name,$*),$(call syn_top,$*),$(call syn_lists,$*),$(call syn_params,$*)) \
+	  OOE_PRE_PLACEMENT=1 OOE_STA_REPORT=$(SYN_BUILD)/$(call syn_name,$*)/sta.rpt \
+	  RUN_SCRIPT=$(CURDIR)/syn/ooe_sta.tcl RUN_LOG_NAME_STEM=sta run > $(SYN_BUILD)/$(call syn_name,$*).sta.log 2>&1 \
+	  || { tail -n 30 $(SYN_BUILD)/$(call syn_name,$*).sta.log; exit 1; }
+	@head -n 3 $(SYN_BUILD)/$(call syn_name,$*)/sta.rpt
+
+synth-core:
+	$(call syn_flow,core,ooe_core,rtl/ooe_core.f,) synth > $(SYN_BUILD)/core.synth.log 2>&1 \
+	  || { tail -n 30 $(SYN_BUILD)/core.synth.log; exit 1; }
+	$(call syn_flow,core,ooe_core,rtl/ooe_core.f,) \
+	  OOE_PRE_PLACEMENT=1 OOE_STA_REPORT=$(SYN_BUILD)/core/sta.rpt \
+	  RUN_SCRIPT=$(CURDIR)/syn/ooe_sta.tcl RUN_LOG_NAME_STEM=sta run > $(SYN_BUILD)/core.sta.log 2>&1 \
+	  || { tail -n 30 $(SYN_BUILD)/core.sta.log; exit 1; }
+	@head -n 3 $(SYN_BUILD)/core/sta.rpt
+
+# ---------------------------------------------------------------------------
+# PLACE AND ROUTE
+# ---------------------------------------------------------------------------
+# One unit at a time, each to a routed layout, then the sign-off checks on the
+# final database: every net routed, no router DRC violation, and no negative
+# setup or hold slack at WC and BC.
+pnr:
+	@for unit in $(SYN_UNITS); do \
+	  $(MAKE) --no-print-directory pnr-$$unit || exit 1; \
+	done
+
+$(addprefix pnr-,$(SYN_UNITS)): pnr-%:
+	$(call syn_flow,$(call syn_name,$*),$(call syn_top,$*),$(call syn_lists,$*),$(call syn_params,$*)) finish > $(SYN_BUILD)/$(call syn_name,$*).pnr.log 2>&1 \
+	  || { tail -n 30 $(SYN_BUILD)/$(call syn_name,$*).pnr.log; exit 1; }
+	$(call syn_flow,$(call syn_name,$*),$(call syn_top,$*),$(call syn_lists,$*),$(call syn_params,$*)) \
+	  OOE_SIGNOFF_REPORT=$(SYN_BUILD)/$(call syn_name,$*)/signoff.rpt \
+	  RUN_SCRIPT=$(CURDIR)/syn/ooe_signoff.tcl RUN_LOG_NAME_STEM=signoff run > $(SYN_BUILD)/$(call syn_name,$*).signoff.log 2>&1 \
+	  || { tail -n 30 $(SYN_BUILD)/$(call syn_name,$*).signoff.log; exit 1; }
+	@cat $(SYN_BUILD)/$(call syn_name,$*)/signoff.rpt

@@ -1,0 +1,36 @@
+# CLOCK
+set clock_period 3125
+set clock_port [get_ports clk]
+create_clock -name clk -period $clock_period $clock_port
+
+# PORT BUDGETS
+# A unit port faces a register in the neighbouring unit, so each side of the
+# boundary gets a fifth of the cycle for its logic and wiring.
+set input_max  [expr {0.2 * $clock_period}]
+set output_max [expr {0.2 * $clock_period}]
+
+# The earliest input change is the clock-to-output of a fast-corner flop, and
+# a receiving flop needs its data held past the edge.
+set input_min  50
+set output_min 0
+
+set data_inputs [all_inputs -no_clocks]
+set data_outputs [all_outputs]
+
+set_input_delay  -max $input_max  -clock clk $data_inputs
+set_input_delay  -min $input_min  -clock clk $data_inputs
+set_output_delay -max $output_max -clock clk $data_outputs
+set_output_delay -min $output_min -clock clk $data_outputs
+
+# DRIVE AND LOAD
+set_driving_cell -lib_cell BUFx2_ASAP7_75t_R -pin Y $data_inputs
+set_load 2.0 $data_outputs
+
+# EXCEPTIONS
+# Before placement the synchronous reset is one unbuffered net to every flop,
+# so its delay means nothing and only the data pins are timed. The layout
+# flow leaves OOE_PRE_PLACEMENT unset and times the reset once it is buffered.
+set reset_port [get_ports -quiet rst_n]
+if {[info exists ::env(OOE_PRE_PLACEMENT)] && $::env(OOE_PRE_PLACEMENT) && [llength $reset_port]} {
+  set_false_path -from $reset_port
+}
