@@ -125,6 +125,35 @@ module ooe_dcache_checker #(
   assert property (@(posedge clk) disable iff (!rst_n)
       m_axi_rvalid && m_axi_rready && int'(m_axi_rid) < NUM_MSHRS |-> m_axi_rlast == final_beat);
 
+  // READ IDS
+  // An ID is outstanding from its address handshake to its final beat. The
+  // slave may take a new address with that ID in the cycle of the final beat.
+  logic [15:0] read_outstanding;
+  logic        read_retire;
+
+  assign read_retire = m_axi_rvalid && m_axi_rready && final_beat;
+
+  always_ff @(posedge clk) begin
+    if (!rst_n) begin
+      read_outstanding <= '0;
+    end else begin
+      if (read_retire) read_outstanding[m_axi_rid[3:0]] <= 1'b0;
+      if (m_axi_arvalid && m_axi_arready && int'(m_axi_arid) < NUM_MSHRS) begin
+        read_outstanding[m_axi_arid[3:0]] <= 1'b1;
+      end
+    end
+  end
+
+  a_arid_free :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      m_axi_arvalid && m_axi_arready && int'(m_axi_arid) < NUM_MSHRS |->
+      !read_outstanding[m_axi_arid[3:0]] || (read_retire && m_axi_rid == m_axi_arid));
+
+  a_rid_outstanding :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      m_axi_rvalid && m_axi_rready && int'(m_axi_rid) < NUM_MSHRS |->
+      read_outstanding[m_axi_rid[3:0]]);
+
   // WRITE BEATS
   logic [1:0] w_count;
 
