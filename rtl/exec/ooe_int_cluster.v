@@ -250,6 +250,8 @@ module ooe_int_cluster (
   );
 
   // DIVIDER
+  wire divider_ex_valid = ex_valid[PORT_DIV] && mop[PORT_DIV][`OOE_MOP_DST_VALID];
+  wire divider_inhibit;
   wire div_out_valid;
   wire div_out_dst_valid;
   wire [`OOE_PREG_W-1:0] div_out_preg;
@@ -266,7 +268,7 @@ module ooe_int_cluster (
       .clk           (clk),
       .rst_n         (rst_n),
       .select_valid  (div_select_valid),
-      .ex_valid      (ex_valid[PORT_DIV]),
+      .ex_valid      (divider_ex_valid),
       .ex_mop        (mop[PORT_DIV]),
       .ex_br_mask    (br_mask[PORT_DIV]),
       .ex_src1       (src1[PORT_DIV]),
@@ -276,7 +278,7 @@ module ooe_int_cluster (
       .kill_mask     (kill_mask),
       .resolve_mask  (resolve_mask),
       .mul_ex_valid  (ex_valid[PORT_MUL]),
-      .inhibit       (div_inhibit),
+      .inhibit       (divider_inhibit),
       .announce_valid(div_announce_valid),
       .announce_preg (div_announce_preg),
       .out_valid     (div_out_valid),
@@ -289,14 +291,88 @@ module ooe_int_cluster (
       .abandon       (div_abandon)
   );
 
+  // DIVIDES WITHOUT A DESTINATION
+  // A divide to x0 gets no select report from the issue queue, so another divide can be
+  // selected right behind it. It skips the divider and completes from a two-entry queue when
+  // the port is free, and div_inhibit is held while the queue is in use.
+  wire skip_enter = ex_valid[PORT_DIV] && !mop[PORT_DIV][`OOE_MOP_DST_VALID];
+  reg [1:0] skip_valid_reg;
+  reg [1:0] skip_valid_next;
+  reg [`OOE_ROB_IDX_W-1:0] skip_rob_reg[0:1];
+  reg [`OOE_ROB_IDX_W-1:0] skip_rob_next[0:1];
+  reg [`OOE_BRMASK_W-1:0] skip_mask_reg[0:1];
+  reg [`OOE_BRMASK_W-1:0] skip_mask_next[0:1];
+  wire [1:0] skip_live;
+  wire skip_take;
+  wire [`OOE_ROB_IDX_W-1:0] enter_rob = mop[PORT_DIV][`OOE_MOP_ROB_MSB:`OOE_MOP_ROB_LSB];
+  wire [`OOE_BRMASK_W-1:0] enter_mask = br_mask[PORT_DIV] & ~resolve_mask;
+
+  assign skip_live[0] = skip_valid_reg[0] && !flush_valid &&
+                        !(kill_valid && |(skip_mask_reg[0] & kill_mask));
+  assign skip_live[1] = skip_valid_reg[1] && !flush_valid &&
+                        !(kill_valid && |(skip_mask_reg[1] & kill_mask));
+  assign skip_take = skip_live[0] && !mul_out_valid && !div_out_valid;
+
+  // surviving entries move to the head, the new one goes behind them
+  always @(*) begin
+    skip_valid_next   = 2'b00;
+    skip_rob_next[0]  = skip_rob_reg[0];
+    skip_rob_next[1]  = skip_rob_reg[1];
+    skip_mask_next[0] = skip_mask_reg[0] & ~resolve_mask;
+    skip_mask_next[1] = skip_mask_reg[1] & ~resolve_mask;
+    if (skip_live[0] && !skip_take) begin
+      skip_valid_next[0] = 1'b1;
+      if (skip_live[1]) begin
+        skip_valid_next[1] = 1'b1;
+      end else if (skip_enter) begin
+        skip_valid_next[1] = 1'b1;
+        skip_rob_next[1]   = enter_rob;
+        skip_mask_next[1]  = enter_mask;
+      end
+    end else if (skip_live[1]) begin
+      skip_valid_next[0] = 1'b1;
+      skip_rob_next[0]   = skip_rob_reg[1];
+      skip_mask_next[0]  = skip_mask_reg[1] & ~resolve_mask;
+      if (skip_enter) begin
+        skip_valid_next[1] = 1'b1;
+        skip_rob_next[1]   = enter_rob;
+        skip_mask_next[1]  = enter_mask;
+      end
+    end else if (skip_enter) begin
+      skip_valid_next[0] = 1'b1;
+      skip_rob_next[0]   = enter_rob;
+      skip_mask_next[0]  = enter_mask;
+    end
+  end
+
+  always @(posedge clk) begin
+    if (!rst_n) begin
+      skip_valid_reg   <= 2'b00;
+      skip_mask_reg[0] <= {`OOE_BRMASK_W{1'b0}};
+      skip_mask_reg[1] <= {`OOE_BRMASK_W{1'b0}};
+    end else begin
+      skip_valid_reg   <= skip_valid_next;
+      skip_mask_reg[0] <= skip_mask_next[0];
+      skip_mask_reg[1] <= skip_mask_next[1];
+    end
+  end
+
+  always @(posedge clk) begin
+    skip_rob_reg[0] <= skip_rob_next[0];
+    skip_rob_reg[1] <= skip_rob_next[1];
+  end
+
+  assign div_inhibit = divider_inhibit || skip_enter || (|skip_valid_reg);
+
   // MUL/DIV BUS, the multiplier always has the slot
   assign wb_valid[BUS_MULDIV] = mul_out_valid ? mul_out_dst_valid :
                                 (div_out_valid && div_out_dst_valid);
   assign wb_preg[BUS_MULDIV*`OOE_PREG_W+:`OOE_PREG_W] = mul_out_valid ? mul_out_preg : div_out_preg;
   assign wb_data[BUS_MULDIV*`OOE_XLEN+:`OOE_XLEN] = mul_out_valid ? mul_out_data : div_out_data;
-  assign cmpl_valid[BUS_MULDIV] = mul_out_valid || div_out_valid;
+  assign cmpl_valid[BUS_MULDIV] = mul_out_valid || div_out_valid || skip_take;
   assign cmpl_rob[BUS_MULDIV*`OOE_ROB_IDX_W+:`OOE_ROB_IDX_W] = mul_out_valid ? mul_out_rob :
-                                                               div_out_rob;
+                                                               div_out_valid ? div_out_rob :
+                                                               skip_rob_reg[0];
   assign cmpl_exc[BUS_MULDIV] = 1'b0;
   assign cmpl_cause[BUS_MULDIV*`OOE_CAUSE_W+:`OOE_CAUSE_W] = {`OOE_CAUSE_W{1'b0}};
   assign cmpl_tval[BUS_MULDIV*`OOE_XLEN+:`OOE_XLEN] = {`OOE_XLEN{1'b0}};

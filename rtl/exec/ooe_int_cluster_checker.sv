@@ -22,6 +22,10 @@ module ooe_int_cluster_checker (
     input logic                       div_abandon,
     input logic                       div_inhibit,
     input logic                       div_announce_valid,
+    input logic                       skip_enter,
+    input logic [                1:0] skip_valid,
+    input logic                       skip_take,
+    input logic [  `OOE_BRMASK_W-1:0] skip_head_mask,
     input logic                       branch_fire,
     input logic [    `OOE_CKPT_W-1:0] branch_ckpt,
     input logic [  `OOE_NUM_CKPT-1:0] branch_resolved,
@@ -46,6 +50,19 @@ module ooe_int_cluster_checker (
   a_div_inhibit :
   assert property (div_busy |-> div_inhibit)
   else $error("divider busy without div_inhibit");
+
+  // DIVIDES WITHOUT A DESTINATION
+  a_skip_room :
+  assert property (skip_enter |-> !(&skip_valid))
+  else $error("divide without a destination finds its queue full");
+
+  a_skip_killed :
+  assert property (skip_take |-> !hit(skip_head_mask))
+  else $error("killed divide without a destination completes");
+
+  a_skip_inhibit :
+  assert property ((|skip_valid) |-> div_inhibit)
+  else $error("divide queue occupied without div_inhibit");
 
   // MUL/DIV BUS
   a_bus_exclusive :
@@ -130,6 +147,10 @@ bind ooe_int_cluster ooe_int_cluster_checker u_int_cluster_checker (
     .div_abandon       (div_abandon),
     .div_inhibit       (div_inhibit),
     .div_announce_valid(div_announce_valid),
+    .skip_enter        (skip_enter),
+    .skip_valid        (skip_valid_reg),
+    .skip_take         (skip_take),
+    .skip_head_mask    (skip_mask_reg[0]),
     .branch_fire       (u_branch.fire),
     .branch_ckpt       (u_branch.ckpt),
     .branch_resolved   (u_branch.resolved_reg),

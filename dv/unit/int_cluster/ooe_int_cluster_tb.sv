@@ -284,6 +284,7 @@ module ooe_int_cluster_tb;
   // coverage of the corner events
   int cov_div_by_zero, cov_div_overflow, cov_div_killed, cov_div_deferred, cov_mispredict;
   int cov_predicted, cov_misaligned, cov_csr_illegal, cov_flush, cov_word_div, cov_reset;
+  int cov_div_no_dst, cov_div_behind_no_dst;
 
   function automatic void check(input int group, input bit ok, input string what);
     checks[group]++;
@@ -489,8 +490,9 @@ module ooe_int_cluster_tb;
   int alu_queue_func[$];
   bit alu_queue_word[$];
   word_t div_queue_a[$], div_queue_b[$];
-  int div_queue_func[$];
-  bit div_queue_word[$];
+  int div_queue_func  [$];
+  bit div_queue_word  [$];
+  bit div_queue_no_dst[$];
 
   task automatic drive_cycle();
     int free_ckpt;
@@ -590,7 +592,10 @@ module ooe_int_cluster_tb;
       raw_src2[1] = pick_operand();
     end
 
-    // divider: present the op selected two cycles ago, then maybe select another
+    // Divider: present the op selected two cycles ago, then maybe select another. The select
+    // is reported only for a divide with a destination, as the issue queue does. div_inhibit
+    // holds it back, and raw_valid[4] stands in for the part of div_inhibit that follows this
+    // cycle's execute input, which has not settled yet at this point.
     if (div_rr_valid[1]) begin
       raw_valid[4] = 1'b1;
       raw_mop[4]   = div_rr_mop[1];
@@ -604,17 +609,20 @@ module ooe_int_cluster_tb;
     div_rr_src1[1]  = div_rr_src1[0];
     div_rr_src2[1]  = div_rr_src2[0];
     div_rr_valid[0] = 1'b0;
-    if (!div_inhibit && !div_rr_valid[1] && !raw_valid[4] && !flush_valid &&
-        p_div > 0 && (div_queue_a.size() > 0 || $urandom_range(
+    if (!div_inhibit && !raw_valid[4] && !flush_valid && p_div > 0 &&
+        (div_queue_a.size() > 0 || $urandom_range(
             0, 99
         ) < p_div)) begin
       int func;
       bit word;
+      bit no_dst;
       word_t a;
       word_t b;
+      no_dst = 1'b0;
       if (div_queue_a.size() > 0) begin
         func = div_queue_func.pop_front();
         word = div_queue_word.pop_front();
+        no_dst = div_queue_no_dst.pop_front();
         a = div_queue_a.pop_front();
         b = div_queue_b.pop_front();
       end else begin
@@ -623,13 +631,15 @@ module ooe_int_cluster_tb;
         a = pick_operand();
         b = ($urandom_range(0, 5) == 0) ? word_t'(0) : pick_operand();
       end
-      div_select_valid = 1'b1;
-      div_rr_valid[0] = 1'b1;
       div_rr_mop[0] =
           make_mop(`OOE_OPC_DIV, func, word, `OOE_SRC1_REG, `OOE_SRC2_REG, 32'b0, random_pc());
-      div_rr_mask[0] = random_mask();
-      div_rr_src1[0] = a;
-      div_rr_src2[0] = b;
+      if (no_dst) div_rr_mop[0][`OOE_MOP_DST_VALID] = 1'b0;
+      div_select_valid = div_rr_mop[0][`OOE_MOP_DST_VALID];
+      if (div_rr_valid[1] && !div_rr_mop[1][`OOE_MOP_DST_VALID]) cov_div_behind_no_dst++;
+      div_rr_valid[0] = 1'b1;
+      div_rr_mask[0]  = random_mask();
+      div_rr_src1[0]  = a;
+      div_rr_src2[0]  = b;
     end
 
     // checkpoint allocation at dispatch, not in a recovery cycle
@@ -698,6 +708,7 @@ module ooe_int_cluster_tb;
               cov_div_overflow++;
           end
           if (word) cov_word_div++;
+          if (!e.dst) cov_div_no_dst++;
           div_outstanding = 1'b1;
         end
         `OOE_OPC_CSR: begin
@@ -797,7 +808,7 @@ module ooe_int_cluster_tb;
     if (div_announce_valid) begin
       bit found = 0;
       foreach (pending[i]) begin
-        if (pending[i].due < 0 && pending[i].announced < 0) begin
+        if (pending[i].due < 0 && pending[i].dst && pending[i].announced < 0) begin
           found = 1;
           pending[i].announced = cycle;
           check(G_BUS, pending[i].dst && pending[i].preg == div_announce_preg, "announced preg");
@@ -1006,6 +1017,7 @@ module ooe_int_cluster_tb;
             if ($urandom_range(0, 3) != 0 && j > 3) continue;
             div_queue_func.push_back(func);
             div_queue_word.push_back(word);
+            div_queue_no_dst.push_back(1'b0);
             div_queue_a.push_back(corners[i]);
             div_queue_b.push_back(corners[j]);
           end
@@ -1019,6 +1031,25 @@ module ooe_int_cluster_tb;
     set_mode(0, 50, 100, 0, 0, 0, 0, 0);
     while (div_queue_a.size() > 0) run_cycles(1);
     drain();
+
+    // a divide to x0 with a divide selected right behind it, also under dense multiplies
+    for (int mul = 0; mul <= 90; mul += 45) begin
+      for (int i = 0; i < 20; i++) begin
+        div_queue_func.push_back(`OOE_DIV_DIVU);
+        div_queue_word.push_back(1'b0);
+        div_queue_no_dst.push_back(1'b1);
+        div_queue_a.push_back(64'h8000_0000);
+        div_queue_b.push_back(64'd13);
+        div_queue_func.push_back(`OOE_DIV_REM);
+        div_queue_word.push_back(1'b0);
+        div_queue_no_dst.push_back(1'b0);
+        div_queue_a.push_back(64'h7fff_ffff);
+        div_queue_b.push_back(64'h1_0000_0000);
+      end
+      set_mode(0, mul, 100, 0, 0, 0, 0, 0);
+      while (div_queue_a.size() > 0) run_cycles(1);
+      drain();
+    end
 
     // branches with right and wrong predictions, no other traffic
     set_mode(0, 0, 0, 60, 0, 50, 0, 0);
@@ -1051,12 +1082,16 @@ module ooe_int_cluster_tb;
     check(G_RECOVERY, cov_flush > 0, "no flush");
     check(G_RECOVERY, cov_reset > 0, "no reset in traffic");
     check(G_BUS, cov_div_deferred > 0, "divider never yielded to the multiplier");
+    check(G_BUS, cov_div_no_dst > 0 && cov_div_behind_no_dst > 0,
+          "no divide selected right behind a divide to x0");
     check(G_BRANCH, cov_mispredict > 0 && cov_predicted > 0 && cov_misaligned > 0,
           "branch outcomes not all seen");
     check(G_CSR, cov_csr_illegal > 0, "no illegal CSR access");
 
     $display("coverage: div_by_zero %0d overflow %0d word %0d killed %0d deferred %0d",
              cov_div_by_zero, cov_div_overflow, cov_word_div, cov_div_killed, cov_div_deferred);
+    $display("coverage: div_no_dst %0d div_behind_no_dst %0d", cov_div_no_dst,
+             cov_div_behind_no_dst);
     $display("coverage: predicted %0d mispredicted %0d misaligned %0d csr_illegal %0d flush %0d",
              cov_predicted, cov_mispredict, cov_misaligned, cov_csr_illegal, cov_flush);
     total_passed = 0;
