@@ -5,23 +5,25 @@ JOBS        ?= $(shell nproc)
 TOP         := ooe_core
 RTL_F       := rtl/ooe_core.f
 CHECKERS_F  := $(wildcard rtl/*/checkers.f)
+RTL_FILES   := $(wildcard rtl/*/*.v rtl/*/*.sv rtl/include/*.vh rtl/*.f rtl/*/*.f)
 VERILATOR   ?= verilator
 SLANG       ?= slang
 YOSYS       ?= yosys
 
 UNIT_TEST_TARGETS :=
-TOP_TEST_TARGETS  :=
+TOP_TEST_TARGETS  := test-top test-top-params
 
 .PHONY: all ci lint lint-verilator lint-slang elab test unit-tests clean help
 
 all: lint elab test
 
-ci: lint elab test
+ci: lint elab test mutants
 
 help:
 	@echo "make lint    Verilator -Wall and slang on the default build"
 	@echo "make elab    Yosys elaboration: no latch, loop, undriven or multiply driven net"
 	@echo "make test    unit and top-level tests"
+	@echo "make mutants one-line RTL faults against the tests of the units listed in dv/mutants/ci_units.txt"
 	@echo "make model   Murphi models of the replay protocol (outside CI)"
 
 # ---------------------------------------------------------------------------
@@ -34,7 +36,8 @@ lint-verilator:
 	$(VERILATOR) --lint-only -Wall -f $(RTL_F) $(addprefix -f ,$(CHECKERS_F)) --top-module $(TOP) -Wno-fatal --assert > /dev/null
 
 lint-slang:
-	$(SLANG) -f $(RTL_F) --top $(TOP) -Weverything -Wno-unused-but-set-variable --error-limit=50
+	$(SLANG) -f $(RTL_F) --top $(TOP) -Werror
+	$(SLANG) -f $(RTL_F) $(addprefix -f ,$(CHECKERS_F)) --top $(TOP) > /dev/null
 
 # ---------------------------------------------------------------------------
 # ELABORATION
@@ -55,3 +58,15 @@ test: unit-tests $(TOP_TEST_TARGETS)
 
 clean:
 	rm -rf $(BUILD_DIR)
+
+# ---------------------------------------------------------------------------
+# MUTANTS
+# ---------------------------------------------------------------------------
+.PHONY: mutants mutants-draw
+
+# Draws new rows into the committed table; run only to extend the table.
+mutants-draw:
+	python3 dv/mutants/ooe_draw_mutants.py
+
+mutants:
+	python3 dv/mutants/ooe_run_mutants.py --jobs $(JOBS) --work $(BUILD_DIR)/mutants

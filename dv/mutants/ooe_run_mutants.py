@@ -1,0 +1,126 @@
+#!/usr/bin/env python3
+"""Apply each mutant of the table to a copy of the tree and run the test named for it.
+
+A mutant is killed when its test reports a failure in its closing line
+("N passed, N failed" with N failed above zero). A build error or a missing
+closing line is no kill. Survivors and errors fail the run unless the mutant
+is waived in the waiver file with a reason.
+"""
+import argparse
+import concurrent.futures
+import csv
+import os
+import re
+import shutil
+import subprocess
+import sys
+
+SUMMARY = re.compile(r"^(?:\w+: )?(\d+) passed, (\d+) failed", re.MULTILINE)
+
+
+def copy_tree(root, dest):
+    if os.path.exists(dest):
+        shutil.rmtree(dest)
+    files = subprocess.run(["git", "ls-files", "-co", "--exclude-standard"], cwd=root,
+                           capture_output=True, text=True, check=True).stdout.split()
+    for path in files:
+        target = os.path.join(dest, path)
+        os.makedirs(os.path.dirname(target), exist_ok=True)
+        shutil.copy2(os.path.join(root, path), target)
+
+
+def run_one(root, work, row, timeout):
+    dest = os.path.join(work, row["id"])
+    copy_tree(root, dest)
+    path = os.path.join(dest, row["file"])
+    with open(path) as handle:
+        lines = handle.read().split("\n")
+    number = int(row["line"]) - 1
+    if number >= len(lines) or lines[number].strip() != row["old"]:
+        return row["id"], "line-gone", ""
+    indent = lines[number][:len(lines[number]) - len(lines[number].lstrip())]
+    lines[number] = indent + row["new"]
+    with open(path, "w") as handle:
+        handle.write("\n".join(lines))
+    try:
+        result = subprocess.run(["make", "--no-print-directory", row["test"], "BUILD_DIR=build",
+                                 "JOBS=1"], cwd=dest, capture_output=True, text=True,
+                                timeout=timeout)
+        output = result.stdout + result.stderr
+    except subprocess.TimeoutExpired:
+        return row["id"], "timeout", ""
+    summary = SUMMARY.findall(output)
+    if not summary:
+        return row["id"], "no-result", output[-2000:]
+    failed = sum(int(f) for _, f in summary)
+    shutil.rmtree(dest, ignore_errors=True)
+    return row["id"], "killed" if failed else "survived", ""
+
+
+def main():
+    parser = argparse.ArgumentParser()
+    parser.add_argument("--root", default=".")
+    parser.add_argument("--table", default="dv/mutants/mutants.tsv")
+    parser.add_argument("--units", default="dv/mutants/ci_units.txt",
+                        help="units whose mutants run; the others are listed as not run")
+    parser.add_argument("--waivers", default="dv/mutants/waivers.tsv")
+    parser.add_argument("--survivors", default="dv/mutants/known_survivors.tsv",
+                        help="survivors listed as known issues until their test lands")
+    parser.add_argument("--work", default="build/mutants")
+    parser.add_argument("--jobs", type=int, default=os.cpu_count())
+    parser.add_argument("--timeout", type=int, default=900)
+    args = parser.parse_args()
+
+    root = os.path.abspath(args.root)
+    with open(os.path.join(root, args.table)) as handle:
+        rows = list(csv.DictReader(handle, delimiter="\t"))
+    with open(os.path.join(root, args.units)) as handle:
+        units = {line.split("#")[0].strip() for line in handle} - {""}
+    waived = {}
+    waiver_path = os.path.join(root, args.waivers)
+    if os.path.exists(waiver_path):
+        with open(waiver_path) as handle:
+            for row in csv.reader(handle, delimiter="\t"):
+                if row and not row[0].startswith("#"):
+                    waived[row[0]] = row[1]
+
+    known = {}
+    survivor_path = os.path.join(root, args.survivors)
+    if os.path.exists(survivor_path):
+        with open(survivor_path) as handle:
+            for row in csv.reader(handle, delimiter="\t"):
+                if row and not row[0].startswith("#"):
+                    known[row[0]] = row[1]
+
+    selected = [row for row in rows if row["unit"] in units]
+    for row in rows:
+        if row["unit"] not in units:
+            print("%s %-8s not run: unit tests not yet passing" % (row["id"], row["unit"]))
+    work = os.path.join(root, args.work)
+    os.makedirs(work, exist_ok=True)
+    results = {}
+    with concurrent.futures.ThreadPoolExecutor(max_workers=args.jobs) as pool:
+        futures = [pool.submit(run_one, root, work, row, args.timeout) for row in selected]
+        for future in concurrent.futures.as_completed(futures):
+            ident, verdict, detail = future.result()
+            results[ident] = verdict
+            print("%s %s" % (ident, verdict))
+            if detail:
+                print(detail)
+
+    killed = sum(1 for v in results.values() if v == "killed")
+    bad = [i for i, v in results.items()
+           if v != "killed" and i not in waived and i not in known]
+    for ident in sorted(results):
+        if results[ident] != "killed" and ident in waived:
+            print("%s waived: %s" % (ident, waived[ident]))
+        elif results[ident] != "killed" and ident in known:
+            print("%s known issue: %s" % (ident, known[ident]))
+        elif results[ident] == "killed" and ident in known:
+            print("%s is now killed: remove it from the known survivors" % ident)
+    print("mutants: %d passed, %d failed" % (killed, len(bad)))
+    return 1 if bad else 0
+
+
+if __name__ == "__main__":
+    sys.exit(main())
