@@ -17,7 +17,12 @@ TOP_TEST_TARGETS  := test-top test-top-params
 
 all: lint elab test
 
-ci: lint elab test mutants
+# The test targets build several simulators each, so they run in parallel.
+ci:
+	$(MAKE) lint
+	$(MAKE) elab
+	$(MAKE) -j3 test
+	$(MAKE) mutants
 
 help:
 	@echo "make lint    Verilator -Wall and slang on the default build"

@@ -1,0 +1,153 @@
+# Suncheon-OOE
+
+Suncheon-OOE is the out-of-order execution engine of an RV64IMA application
+core (Zicsr, Zifencei, Zba, Zbb, machine and user mode, bare addressing). A
+front end outside the block delivers up to four decoded ops a cycle. The engine
+renames them, tracks them in a reorder buffer, issues them from three
+dependence-matrix issue queues to seven ports, executes them on three ALUs, a
+pipelined multiplier, an iterative divider and a load-store unit with a
+non-blocking 32 KiB L1 data cache, and retires up to four a cycle with precise
+exceptions and a commit trace. The L2 is reached over a 128-bit AXI4 port.
+
+```
+ front end --4 ops--> [decode buffer]-[rename: RAT, free list, 12 checkpoints]-[dispatch]--+--> [ROB 128 / retire / CSRs] --> m_trace
+                                                                                          |        |  m_redirect
+                                              [IQ0 24]      [IQ1 24]         [MQ 20]  <---+    [scoreboard]
+                                               |    |       |    |    |      |     |
+                                             ALU0  MUL    ALU1 ALU2  DIV    LOAD  STORE
+                                             +BRU  \_____ register file 160 x 64 + bypass _____/
+                                                                             [LSU: LQ 48, SQ 32] -- [L1D 32 KiB 8-way, MSHRs] == AXI4 128 ==> L2
+```
+
+## Status
+
+This build runs the main path end to end without data speculation.
+Load-address prediction, hit speculation, the speculation tags with the
+collapsed graph table, the verification issue queue, the speculation governor,
+the store-set predictor and memory-ordering speculation are not built yet.
+Their protocol is specified in `doc/replay_protocol.rst` and model-checked by
+`make model`. In this build every issued op leaves its issue queue two cycles
+after its select, and a load waits for every older store address, so the
+acceptance targets that depend on speculation cannot be measured yet (see the
+known issues).
+
+## Features
+
+- 4-wide rename with in-group dependences, 160 physical registers, 12 branch
+  checkpoints and a retirement RAT.
+- Reorder buffer of `ROB_DEPTH` entries (64 to 192, default 128), precise
+  exceptions, interrupts (MEI, MSI, MTI, local 16), CSR serialization, WFI with
+  the engine clock gated, FENCE.I with a data-cache clean.
+- Two integer issue queues of `INT_IQ_DEPTH` rows (16 to 32, default 24) and a
+  memory queue of `MEM_IQ_DEPTH` rows (16 to 32, default 20), each with a
+  dependence matrix, an age matrix, age-ordered select per port, a no-request
+  bit per row and a row-reserve cap.
+- Scoreboard with latency counters for speculative wakeup and two-cycle-ahead
+  data announcements.
+- Register file of eight byte-wide slices with 13 issue and 4 trace read ports
+  and 5 write ports, operand bypass from every result bus, reads gated on valid
+  issue.
+- Three ALUs with Zba and Zbb, a branch unit with per-checkpoint resolved and
+  verified bits, a three-stage multiplier and a radix-2 divider with early exit.
+- Load queue of 48 and store queue of 32 entries, store-to-load forwarding
+  (including from committed stores), merging of committed stores before they
+  drain, AMO, LR and SC at the head.
+- Data cache of 32 KiB, 8 ways, 64-byte lines, tree PLRU, `NUM_MSHRS` MSHRs
+  (4 to 16, default 8) with secondary misses, a writeback buffer, AXI4 WRAP
+  fills and INCR writebacks, error handling as `doc/interface.rst` states.
+- Machine and user mode CSRs, the speculation-control CSR `mspecctl` (it reads
+  back but has no effect in this build) and the sticky bus-error CSR
+  `mooestatus`. Software sees them through `sw/include/ooe_csr.h`.
+- `NUM_TAGS` (8 to 32, default 16) is accepted and sizes nothing in this build.
+
+## Repository
+
+| folder | contents |
+|---|---|
+| `rtl/` | Verilog-2005 RTL, one folder per unit, file lists `rtl/ooe_core.f` and `rtl/*/*.f`, bound SystemVerilog checkers (`rtl/*/checkers.f`) |
+| `dv/` | top-level testbench, ISA reference model, unit testbenches (`dv/unit`), test programs (`dv/tests/cases`), mutant table (`dv/mutants`) |
+| `doc/` | interface specification, microarchitecture, replay protocol, design review, verification, physical build |
+| `model/` | Murphi models of the replay protocol |
+| `formal/` | SymbiYosys proofs |
+| `syn/` | elaboration check, synthesis and place-and-route configuration and constraints |
+| `sw/` | C register header |
+
+## Build and test
+
+The tools are Verilator 5.052, slang, Yosys with read_slang, SymbiYosys,
+OpenROAD-flow-scripts, gcc-riscv64-unknown-elf and Spike. Spike comes from the
+PyPI package `spike` (0.0.5.dev20), the nearest served package to a Spike
+build, and needs Debian's `device-tree-compiler`. `.ci/run` installs the
+packages that the tests use and runs the test command:
+
+```
+make ci
+```
+
+| target | what it does | in `make ci` |
+|---|---|---|
+| `make lint` | Verilator `-Wall` and slang on the default build, and the bound checkers compiled | yes |
+| `make elab` | Yosys reads the whole design and fails on a latch, combinational loop, undriven or multiply driven net | yes |
+| `make test` | unit testbenches, top-level programs at the default build and at each parameter end point, assertions on, random initial state | yes |
+| `make mutants` | the 30 one-line RTL faults of `dv/mutants/mutants.tsv`, each against the test named for it | yes |
+| `make model` | Murphi models of the replay protocol | no |
+| `make formal` | SymbiYosys proofs at small sizes | no |
+| `make coverage` | line and branch coverage over the tests | no |
+| `make synth`, `make pnr` | ASAP7 synthesis and place and route, unit by unit, from `syn/ooe_config.mk` and `syn/ooe_constraints.sdc` | no |
+| `make test-long` | long random programs | no |
+
+The mutant table lists deliberate test bugs. Each is applied to a copy of the
+tree, never to the product.
+
+## Measured results
+
+| result | figure | measured by |
+|---|---|---|
+| top-level programs, default build | 48 of 48 pass, each checked against the ISA model and, where marked, Spike | `make test-top` |
+| ISA model against Spike | 36 programs, 29 compared line by line | `make dv-model-selftest` |
+| unit tests | front 16, commit 2,040 checks, issue queue 9, integer cluster 27, LSU 20, data cache 6, all pass | `make test-front` and the other `test-*` targets |
+| replay protocol | messages model 6,866 states, pipeline model 6,964 states, no error; each review fix removed gives an error trace | `make model`, `make model-faults` |
+| pre-placement timing at 3,125 ps (slow corner) | all synthesized units meet it, worst slack +237 ps (front) | `make synth` |
+| unit sizes after ASAP7 synthesis | register-file slice 51,479 cells, front 50,209, integer cluster 57,621, issue queue 82,985, store queue 78,137, commit 134,146 | `make synth` |
+
+The acceptance targets on removal latency, selective recovery, replay energy
+and speedup depend on speculation, which is not built, and have not been
+measured. The flop-hold figure in WFI and on a miss has not been measured.
+
+## Known issues
+
+- Not built: speculation tags and the collapsed graph table, the verification
+  issue queue, the load-address predictor, hit speculation, the speculation
+  governor, the store-set predictor, memory-ordering speculation and the
+  performance counters `mhpmcounter3` to `mhpmcounter7`. `mspecctl` has no
+  effect.
+- Not measured, because speculation is not built: the removal-latency,
+  selective-recovery, replay-energy and speedup targets, and the 16-cycle
+  dispatch bound with every other row issued and unverified.
+- Not measured: the 90% flop-hold figure in WFI and on a miss.
+- A dependent of a hitting load is selected four cycles after the load, not
+  three, because the three-cycle load-to-use needs hit speculation.
+- `make pnr` has not passed. A reduced one-bit register-file slice placed and
+  routed to global route with positive slack, and detailed routing did not
+  converge. No full-size unit has been placed.
+- Four units are over the 50,000-cell place-and-route budget after synthesis:
+  issue queue, store queue, commit and (narrowly) the integer cluster. The
+  register-file slice is 51,479 cells against an estimate of about 30,000.
+- The data-cache tag array is inferred as one 14,336-bit memory with 16 read
+  ports, which the synthesis flow refuses above 4,096 bits, so the data cache
+  has not been synthesized.
+- The full engine has not been synthesized (`make synth-core`), and the
+  gate-level run from X in Icarus has not been done.
+- The data cache on the gated engine clock: the AXI interface stops with the
+  engine in WFI. It is idle before the clock stops, so no transfer is lost,
+  but the interface is not on the free-running clock.
+- The data cache serializes fills, store writes, evictions and clean steps in
+  one sequencer, and a busy divider takes about 70 cycles for a full 64-bit
+  divide.
+- The random-interrupt tests never enable interrupts in their programs, so no
+  interrupt is taken in them, and no test takes an interrupt while reissues are
+  pending (there are no reissues in this build).
+- Coverage and formal results are in `doc/coverage.rst` and `doc/formal.rst`;
+  neither target is in `make ci` yet.
+- Tests that fail and are kept are listed in `dv/known_issues.txt`, surviving
+  mutants in `dv/mutants/known_survivors.tsv`.
