@@ -1,0 +1,176 @@
+Design review
+=============
+
+The architecture was reviewed before design work by reviewers who had no part
+in it and who had only the requirements and the plan. They worked concrete
+cases through the plan and reported the faults they could show. A second
+reading of the plan added the cases S1 to S6. Each row gives the failing case,
+its severity, the fix now in the architecture, and the test or run that covers
+it. "Not yet covered" means that no test in the repository shows the case
+today.
+
+Findings
+--------
+
+.. list-table::
+   :header-rows: 1
+   :widths: 5 40 8 30 17
+
+   * - id
+     - failing case
+     - severity
+     - fix
+     - covered by
+   * - R1
+     - A hit-speculated or predicted load fails its check. Its consumer is
+       invalidated and the tag is cleared, but the load's own destination stays
+       available, so the consumer reissues at once on the unwritten register and
+       retires a wrong value.
+     - high
+     - On fail, the load's destination is marked unavailable in the
+       misspeculate cycle until the load-store unit announces the real data.
+     - ``make model``. Not yet covered in RTL: hit speculation is not built.
+   * - R2
+     - In a pointer chase the second load is invalidated, but its first
+       execution with a garbage base goes on, reports pass and verifies its own
+       tag. An invalidated divide or untagged load still announces its data.
+     - high
+     - Every in-flight op carries its tag vector, and a misspeculate kills the
+       ops that hold the tag.
+     - ``make model``. Not yet covered in RTL.
+   * - R3
+     - A tag verifies in the cycle that a branch takes a checkpoint holding it,
+       or that a mispredicted branch restores the graph from such a checkpoint.
+       The freed tag survives in a vector, is reallocated, and a load waits on
+       itself forever.
+     - high
+     - The clear mask applies to every vector written in the resolve cycle.
+     - ``make model``. Not yet covered in RTL.
+   * - R4
+     - ``sd a0,0(sp)`` then ``ld a1,0(sp)``, with the load issued a cycle before
+       the store. Neither search sees the other and the load returns stale
+       memory.
+     - high
+     - The store's search also covers younger loads in DC1 and DC2. In this
+       build a load also waits for every older store address, so the case
+       cannot arise.
+     - Not yet covered: ordering speculation is not built.
+   * - R5
+     - A branch with no tags is removed before it resolves, so its held
+       redirect never fires and the wrong path retires.
+     - high
+     - Resolved and verified bits per checkpoint in the branch unit. The
+       redirect or checkpoint release fires when both are set, and the branch
+       row leaves its queue by the normal removal rule (see S6).
+     - ``make model``. Branch recovery at the top level: ``branch_mispredict``,
+       ``branch_chain`` and ``branch_checkpoints`` in ``make test-top``.
+   * - R6
+     - A flush empties an MSHR with a read outstanding and a writeback halfway
+       through its burst. The dirty line is lost and a reused ID receives old
+       data.
+     - high
+     - MSHRs and writeback entries ignore kills and flushes and finish their
+       transactions.
+     - ``make test-dcache`` (resets and errors in traffic), ``flush_under_misses``
+       and ``slow_l2_flush`` in ``make test-top``.
+   * - R7
+     - IQ1 has three ports. With 21 of 22 capped rows used, all three ports
+       grant rows with pending tags in one cycle, the queue fills and a divide
+       waits past the 16-cycle bound.
+     - high
+     - A row with pending tags is not selected when the count plus the queue's
+       port count could pass the cap.
+     - ``make test-issue`` (cap blocks with every port selecting), ``make model``.
+   * - R8
+     - A row wins the load port before its predicted access. Its check fails
+       and frees the tag, and the predicted access then writes the register
+       from the wrong address and wakes consumers that no longer carry the tag.
+     - high
+     - A predicted access is sent only when the base was not ready at dispatch
+       and is cancelled with its write and wakeup once the row is selected.
+     - ``make model``. Not yet covered in RTL: prediction is not built.
+   * - R9
+     - A 160 x 64 register file with 17 read and 5 write ports is about 214,000
+       cells and does not place on this machine.
+     - high
+     - Eight byte-wide slices, each with its own decoders, each a
+       place-and-route unit.
+     - ``make synth``: one slice is 51,479 cells after ASAP7 synthesis, above
+       the estimate, so the fix is only partly met (see the README's known
+       issues).
+   * - R10
+     - The context component of the address predictor needs a second table read
+       after rename, and a one-port bank looked up every cycle never trains.
+     - high
+     - The entry holds the context component's next prediction, and banks have
+       one read and one write port.
+     - Not yet covered: the predictor is not built.
+   * - R11
+     - With a one-port data array, prediction doubles the array reads of a
+       strided loop and makes speculation slower than none. Byte stores each
+       take a read and a write.
+     - high
+     - Predicted accesses only for loads whose base was not ready, a verifying
+       issue with a matching address skips the array read, and committed stores
+       to one word merge before they drain.
+     - Store merging: ``make test-lsu``. The rest is not yet covered.
+   * - R12
+     - Rename with graph checkpoints and the load-store unit are near the
+       placement memory limit.
+     - medium
+     - The graph table with its checkpoints, the load queue, the store queue
+       and the store-set predictor are separate place-and-route units.
+     - Not yet covered: ``make pnr`` has not been run.
+   * - S1
+     - A store holding tag T1 forwards wrong data to a younger untagged load,
+       which passes and is removed. T1 then misspeculates, the store reissues
+       with the right data, and the load retires the wrong value because the
+       ordering search skips loads that took data from the store itself.
+     - high
+     - A store forwards only while its own tag vector is empty. Until then an
+       overlapping load waits as a blocked forward. A reissued store clears its
+       address and data valid bits.
+     - ``make model``. Not yet covered in RTL: tags are not built.
+   * - S2
+     - A predicted load whose data comes from its real access wakes a consumer
+       that lacks the base's tags. The base's tag later misspeculates, the load
+       reissues, and the consumer has already left with a wrong value.
+     - high
+     - When a predicted load's data comes from its real access, its consumers
+       are woken only once the load's own vector is empty.
+     - ``make model``. Not yet covered in RTL.
+   * - S3
+     - A program stores a new instruction, runs FENCE.I and jumps to it. The
+       store sits in the store queue or a dirty line, and the front end fetches
+       the old instruction from memory.
+     - high
+     - FENCE.I drains the store queue, writes back every dirty line and waits
+       for every write response before its redirect, as the interface
+       specification states.
+     - ``fence_i`` in ``make test-top`` (self-modifying code), ``make
+       test-dcache`` (clean).
+   * - S4
+     - A committed store misses, and its line fill returns an error. No load
+       waits on the line and the store cannot trap, so it either retries
+       forever or installs bad data.
+     - high
+     - The line is not installed, the store is dropped, ``FILL_ERROR`` is set
+       and local interrupt 16 becomes pending.
+     - ``make test-dcache`` (read error on a line with committed store bytes).
+   * - S5
+     - The engine sleeps in WFI with its clock stopped and a one-cycle reset
+       arrives. No engine flop sees an edge, so the engine resumes with its old
+       state.
+     - high
+     - The clock-gate enable is forced on while ``rst_n`` is low, directly from
+       the reset pin.
+     - ``wfi_sleep_reset`` in ``make test-top``, and the sleep-control checker
+       on the clock-gate enable.
+   * - S6
+     - An untagged branch issued at *t* resolves at *t+3*, so a removal that
+       waits for resolution misses the two-cycle removal target.
+     - medium
+     - Branch rows leave by the normal rule. The branch unit keeps resolved and
+       verified bits per checkpoint and fires the redirect or frees the
+       checkpoint when both are set.
+     - ``make model``. In RTL the branch unit keeps both bits.
