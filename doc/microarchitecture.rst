@@ -185,6 +185,11 @@ another unit gives its valid already qualified by the cycle's kill and flush,
 and its branch mask already cleared by the cycle's resolve mask. A killed op
 writes no register, raises no wakeup or announcement and sends no completion.
 
+A divide that writes x0 has no destination, so it raises no select toward the
+scoreboard and never enters the divider. It completes through a two-entry
+queue that uses the MUL/DIV completion slot when neither unit needs it, and
+``div_inhibit`` stays high while that queue holds an op.
+
 The branch unit sits in ALU0 and resolves in EX. It compares the computed next
 pc with the predicted one kept in its 12-entry table, which dispatch writes
 for each checkpoint. A mismatch becomes a kill in the next cycle, together
@@ -260,6 +265,19 @@ misses merge onto the pending line, and a committed store that misses keeps its
 bytes in the MSHR until the fill arrives. The fill writes its whole line once
 all four beats are in. MSHRs and writeback entries are never touched by a kill
 or a flush.
+
+The cache's side signals to the load-store unit behave as follows.
+
+- ``load_dc1_hit`` is high in DC1 exactly when the DC2 status will be a hit.
+- ``fill_valid`` for an MSHR always follows every miss answer that named it. A
+  load that meets its line being installed gets a retry.
+- ``mshr_free`` is a level, high while any MSHR is idle.
+- ``starve`` pulses once a fill, store write, eviction or clean step has waited
+  eight cycles behind loads, and again every eight cycles while it waits.
+- ``clean_done`` stays high until ``clean_req`` drops. The clean first waits for
+  the store buffer and for every MSHR that holds store bytes.
+- ``store_ready`` is registered. One store is buffered, a full-word store hit
+  takes one free array cycle and a partial one takes a read and a write.
 
 Power
 -----
