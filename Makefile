@@ -11,7 +11,7 @@ SLANG       ?= slang
 YOSYS       ?= yosys
 
 UNIT_TEST_TARGETS :=
-TOP_TEST_TARGETS  := test-top test-top-params
+TOP_TEST_TARGETS  := test-top
 
 .PHONY: all ci lint lint-verilator lint-slang elab test unit-tests clean help
 

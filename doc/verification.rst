@@ -63,7 +63,10 @@ set probability, and each burst gets a random latency. The model returns read
 bursts in any order across IDs and picks a burst at random for every beat, so
 beats of different IDs interleave. Write data is accepted before, with or after
 its address. An access outside the image gets DECERR, a scripted line gets
-SLVERR, and a rate of random errors can be set.
+SLVERR on reads and writes (``+l2_error_line``), a second scripted line gets
+SLVERR on writebacks only (``+l2_write_error_line``), and a rate of random
+errors can be set. A writeback that gets an error response leaves the image
+unchanged, so a program must not read that line back.
 
 It checks the master side of the protocol: burst length, size and type, the
 WRAP start alignment and the line alignment of writes, full write strobes,
@@ -107,6 +110,11 @@ slot reports, and compares pc, instruction word, privilege, destination and
 value, memory address, size, store data and trap cause and value. A trap slot
 must not report a register or memory write.
 
+The model clears the LR reservation on every trap, MRET, FENCE.I, WFI and
+CSR write, since each of them flushes the engine at commit. Spike keeps the
+reservation across a CSR write and FENCE.I, so the programs compared with
+Spike never place one between LR and SC.
+
 Some values depend on timing and are taken from the trace: reads of
 ``cycle``, ``mcycle``, ``time``, ``mip`` and ``mooestatus``. An interrupt in
 the trace is accepted only when its line is high in the interrupt source, it
@@ -133,10 +141,24 @@ Port checkers
 
 ``ooe_tb_checkers`` is bound into ``ooe_core`` and carries concurrent
 assertions: dispatch valid and ready are prefixes, trace valid is a prefix and
-a trap is its last valid slot, AXI valids on both sides hold with stable
-payload until ready, and while ``rst_n`` is low every ready, valid and
-``sleep`` output of the engine is low. The independence of dispatch ready from
+a trap is its last valid slot, and AXI valids on both sides hold with stable
+payload until ready. While ``rst_n`` is low every ready and valid output of
+the engine must be low, from the first cycle of reset on, and ``sleep`` must
+be low from the second cycle on. The independence of dispatch ready from
 dispatch valid cannot be seen from the ports and is not checked.
+
+The trace monitor in ``ooe_tb_top`` also checks the branch port. Every
+``m_branch`` report is kept in a queue for its pc. When a jump or branch
+retires without a trap, the model computes its kind, direction and target from
+the state before it executes, and one queued report for that pc must carry
+exactly these values. The target of a conditional branch is pc + imm whether or
+not it is taken. Reports that no retired op claims came from wrong paths and
+are dropped after 200,000 cycles. ``m_branch_mispredict`` is not checked.
+
+After every reset the testbench records whether ops were on the dispatch port
+in the first cycle with ``rst_n`` high, and whether the engine took any. The
+front end never stalls in that cycle, and a test fails if it presented
+nothing.
 
 Spike comparison
 ----------------
@@ -177,6 +199,9 @@ the build folder. It executes each instruction it emits on its own evaluator
 and ends the program with checks of every register and data word. Its programs
 mix ALU, Zba, Zbb, multiply and divide ops with loads and stores of every width
 on a 1 KiB region, data-dependent forward branches, short loops and calls.
+With ``--interrupts`` a program first enables MSI, MTI and MEI, and the
+standard handler takes random interrupts without disturbing the checks
+(``rand_irq_*``).
 
 The list in ``dv/tests/ooe_tests.txt`` names each test, its program, whether
 Spike is compared, its groups and its testbench options.
@@ -199,29 +224,40 @@ user_mode               ecall, CSR access, mret, WFI, ebreak and faults in user 
 csr_serial              every CSR form, CSR chains, WARL fields, CSR ops among loads      model and Spike
 branch_mispredict       LFSR-driven branches with faulting ops on wrong paths             model and Spike
 branch_chain            19 branches waiting on one divide (checkpoint exhaustion)         model and Spike
+branch_checkpoints      14 branches on a divide between 14 that mispredict, a call and    model and Spike
+                        return among them, the oldest one taken every other iteration
+flush_under_misses      CSR write, ecall, illegal op and misaligned load flushing at      model and Spike
+                        commit while fills, dirty writebacks and younger misses are out
 rob_fill                divide chains at the head with independent work behind            model and Spike
 kernel_stride           strided sums over 64 KiB at three strides                         model and Spike
 kernel_pointer_chase    3,000-step chase over 1,024 lines                                 model and Spike
 kernel_hash             open-addressing hash table, 2,000 lookups                         model and Spike
 rand_1 to rand_8        random programs, 60 blocks each                                   model and Spike
-rand_long_101 to 104    random programs, 400 blocks each                                  model and Spike
+rand_long_101 to 104    random programs, 20,000 blocks each (``test-long``)               model and Spike
 irq_basic               MSI, MTI, MEI, their priority, masking by mie, vectored mode      model
 irq_mem_burst           interrupts during a copy loop                                     model
 irq_in_handler          an interrupt inside an exception handler                          model
 wfi_wake                WFI wake with MIE clear and set, WFI with an interrupt pending    model
 bus_error               committed store to an unmapped line, FILL_ERROR, interrupt 16     model
-csr_engine              mspecctl, mooestatus, mie bit 16, mcause, minstret, LR/SC rules   model
+csr_engine              mspecctl, mooestatus, mie bit 16, mcause, minstret, LR/SC rules,  model
+                        reservation cleared by a CSR write and FENCE.I
 user_wfi                WFI in user mode with TW clear                                    model
 l2_read_error           SLVERR on a fill gives a precise load access fault                engine only
 wfi_sleep_reset         one-cycle reset while the engine sleeps in WFI                    engine only
-irq_random_*            random interrupts on a strided kernel and a random program        engine only
+write_error             SLVERR on a scripted writeback, WRITE_ERROR, mip bit 16 with the  engine only
+                        interrupt masked, then local interrupt 16
+irq_random_*            random interrupts on a strided kernel and on a random program     engine only
+                        that enables them
 noisy_*, *_l2_*         noisy prediction, dispatch stalls, slow and fast L2               engine
 reset_only              50 cycles of reset before the first dispatch                      engine
 reset_mid_*             reset with fills and writebacks in flight, L2 reset too           engine
 ======================  ================================================================  ==================
 
-Every run of the engine also dispatches in the first cycle after reset, since
-the front end presents ops as soon as ``rst_n`` rises.
+Every run of the engine also presents ops in the first cycle after each reset
+and checks that they are executed correctly, and every run checks the branch
+port. ``flush_under_misses`` covers the flush case of the design review (R6).
+``noisy_checkpoints`` and ``slow_l2_flush`` run the two new programs with
+noisy prediction and with a slow L2.
 
 Make targets
 ------------
@@ -237,25 +273,52 @@ target                 runs
 ``test-long``          long random runs, outside CI
 =====================  ===============================================================
 
-``ooe_run_tests.py`` runs the list with ``-j`` parallel jobs and ends with the
-line ``N passed, N failed``. A test listed in ``dv/known_issues.txt`` still runs
-and is reported as a known failure without failing the exit code, and a listed
-test that passes is reported as well. Logs go to ``build/dv/runs``.
+``ooe_run_tests.py`` runs the list with ``-j`` parallel jobs. It prints one
+``PASS`` or ``FAIL`` line per test, then a line with the number of known and
+new failures and the run time, and closes with exactly ``N passed, N failed``.
+Every test of the group runs, and nothing is skipped. A failure of a test that
+is not in ``dv/known_issues.txt`` makes the exit code 1. A listed test still
+runs and counts as failed, but it does not change the exit code, and a listed
+test that passes is reported as such. Every line of the known-issues list must
+give a reason, or the runner stops. A simulation that does not end within 600 s,
+a missing binary, image or Spike, and an exception in the runner itself are
+failures. A known issue can name one parameter build as ``test@rob64``. Logs go
+to ``build/dv/runs``.
+
+``make test-top-params`` builds ten engines. With ``DV_JOBS=1`` and
+``make -j2`` two of them build at a time. Each of the first two builds took
+more than 35 minutes on a loaded machine, so the ten builds take hours and
+do not fit the ten-minute CI budget.
 
 Runs so far
 -----------
 
-- ``dv-model-selftest``: 36 programs on the standalone model, 29 of them
-  compared with Spike line by line. All pass.
-- ``test-top`` on an early full build of the engine: the ALU, bit
-  manipulation, exception, user-mode, CSR, branch, ROB-fill, access-fault,
-  misalignment, AMO, hash-table and random programs match the model and Spike.
-  The failures are listed in ``dv/known_issues.txt``. That run used an L2
-  model whose response selection kept stale entries between cycles, so the
-  failures that involve the AXI port must be run again.
-- ``test-top-params`` and ``test-long`` have not been run. A build of the
-  engine testbench takes five to twenty-five minutes on three jobs, depending
-  on the load, so the ten parameter builds do not fit a CI run.
+The table gives the latest run of each target on the current testbench. The
+default engine build predates the latest changes to the commit and integer
+cluster RTL, and a build of the engine
+testbench takes 25 to 30 minutes on a loaded machine. Most of that time goes
+into one generated C++ function that holds the register-file read mux, which
+Verilator does not split.
+
+=======================  ==================  ======================  =========================================
+target                   build               result                  notes
+=======================  ==================  ======================  =========================================
+``dv-model-selftest``    standalone model    38 passed, 0 failed     31 compared with Spike
+``test-top``             default             48 passed, 0 failed     410 s on one job
+``test-long``            default             5 passed, 2 failed      ``rand_long_102``, ``long_irq_102``
+``test-top-params``      ten end points      not run                 builds were still in progress
+=======================  ==================  ======================  =========================================
+
+The ``isa_muldiv`` failure that was listed before (a remainder that never
+completed) no longer occurs. The new branch-port check matched every retired
+jump and branch to a report in every run, and every reset, including the
+mid-traffic ones, had ops accepted in the first cycle after it.
+``irq_random_rand`` was moved to ``rand_irq_3`` after the run above and
+passes on the same build with three interrupts taken.
+
+``rand_long_102`` hangs on a load, and ``long_irq_102`` failed on a fault of
+the random interrupt source, since fixed. Both are listed in
+``dv/known_issues.txt`` with their reasons.
 
 What is not covered yet
 -----------------------
@@ -269,7 +332,18 @@ What is not covered yet
   create the conditions (``kernel_pointer_chase``, ``mem_misaligned``,
   ``irq_mem_burst``), but nothing checks from the ports that the condition
   occurred.
+- ``irq_random_stride`` runs ``kernel_stride``, which never enables
+  interrupts, so it checks only that random interrupt lines do not disturb a
+  program that masks them.
 - Coverage is not collected.
-- A write error response is injected only at random rates, not on a scripted
-  line.
-- ``m_branch`` reports are used for training only and are not checked.
+- ``m_branch_mispredict`` is not checked, and a wrong-path report is never
+  checked against anything.
+- Whether more than 12 branches were in flight in ``branch_checkpoints``, or
+  a flush met outstanding misses in ``flush_under_misses``, is not seen from
+  the ports. The programs are built so that these occur for any reasonable
+  timing, and the AXI counts in the run log show the traffic.
+- A WFI between LR and SC is not tested, because the program would need an
+  interrupt to wake it between the two.
+- The engine is not checked to accept dispatch in the first cycle after reset,
+  since the interface specification allows it to wait. Every run so far has
+  accepted ops in that cycle.

@@ -7,6 +7,7 @@ DV_BUILD := $(BUILD_DIR)/dv
 DV_JOBS ?= 3
 DV_RANDOM_SEEDS := 1 2 3 4 5 6 7 8
 DV_LONG_SEEDS := 101 102 103 104
+DV_LONG_BLOCKS := 20000
 
 RISCV_PREFIX ?= riscv64-unknown-elf-
 DV_CC := $(RISCV_PREFIX)gcc
@@ -16,12 +17,15 @@ DV_LINK_FLAGS := -T dv/tests/common/ooe_link.ld -Wl,--no-warn-rwx-segments
 DV_COMMON := dv/tests/common/ooe_crt0.S dv/tests/common/ooe_test.h dv/tests/common/ooe_link.ld
 
 DV_CASES := $(patsubst dv/tests/cases/%.S,%,$(wildcard dv/tests/cases/*.S))
-DV_RANDOM := $(foreach seed,$(DV_RANDOM_SEEDS),rand_$(seed)) $(foreach seed,$(DV_LONG_SEEDS),rand_long_$(seed))
+DV_IRQ_SEEDS := 3
+DV_LONG_IRQ_SEEDS := 102
+DV_RANDOM := $(foreach seed,$(DV_RANDOM_SEEDS),rand_$(seed)) $(foreach seed,$(DV_LONG_SEEDS),rand_long_$(seed)) \
+	$(foreach seed,$(DV_IRQ_SEEDS),rand_irq_$(seed)) $(foreach seed,$(DV_LONG_IRQ_SEEDS),rand_long_irq_$(seed))
 DV_PROGRAMS := $(DV_CASES) $(DV_RANDOM)
 DV_HEX := $(foreach prog,$(DV_PROGRAMS),$(DV_BUILD)/progs/$(prog).hex)
 
 VERILATOR ?= verilator
-DV_VFLAGS := --binary --timing -j $(DV_JOBS) -O2 -CFLAGS -O2 --output-split 20000 \
+DV_VFLAGS := --binary --timing -j $(DV_JOBS) -O2 -CFLAGS -O1 --output-split 20000 \
 	--output-split-cfuncs 2000 --x-initial unique --x-assign unique --assert -Wno-fatal -Wno-WIDTH \
 	-Wno-UNUSED -Wno-DECLFILENAME -Wno-VARHIDDEN
 
@@ -57,9 +61,17 @@ $(DV_BUILD)/progs/%.elf: dv/tests/cases/%.S $(DV_COMMON)
 	@mkdir -p $(dir $@)
 	$(DV_CC) $(DV_ARCH_FLAGS) -Idv/tests/common $(DV_LINK_FLAGS) dv/tests/common/ooe_crt0.S $< -o $@
 
-$(DV_BUILD)/progs/rand_long_%.S: dv/scripts/ooe_gen_random.py
+$(DV_BUILD)/progs/rand_long_irq_%.S: dv/scripts/ooe_gen_random.py mk/dv.mk
 	@mkdir -p $(dir $@)
-	python3 $< --seed $* --blocks 400 -o $@
+	python3 $< --seed $* --blocks $(DV_LONG_BLOCKS) --interrupts -o $@
+
+$(DV_BUILD)/progs/rand_long_%.S: dv/scripts/ooe_gen_random.py mk/dv.mk
+	@mkdir -p $(dir $@)
+	python3 $< --seed $* --blocks $(DV_LONG_BLOCKS) -o $@
+
+$(DV_BUILD)/progs/rand_irq_%.S: dv/scripts/ooe_gen_random.py
+	@mkdir -p $(dir $@)
+	python3 $< --seed $* --interrupts -o $@
 
 $(DV_BUILD)/progs/rand_%.S: dv/scripts/ooe_gen_random.py
 	@mkdir -p $(dir $@)
@@ -71,7 +83,8 @@ $(DV_BUILD)/progs/rand_%.elf: $(DV_BUILD)/progs/rand_%.S $(DV_COMMON)
 $(DV_BUILD)/progs/%.hex: $(DV_BUILD)/progs/%.elf
 	$(DV_OBJCOPY) -O verilog --change-addresses -0x80000000 $< $@
 
-.PRECIOUS: $(DV_BUILD)/progs/%.elf $(DV_BUILD)/progs/rand_%.elf $(DV_BUILD)/progs/rand_%.S $(DV_BUILD)/progs/rand_long_%.S
+.PRECIOUS: $(DV_BUILD)/progs/%.elf $(DV_BUILD)/progs/rand_%.elf $(DV_BUILD)/progs/rand_%.S $(DV_BUILD)/progs/rand_long_%.S \
+	$(DV_BUILD)/progs/rand_irq_%.S $(DV_BUILD)/progs/rand_long_irq_%.S
 
 # SIMULATORS
 dv-model: $(DV_BUILD)/model/ooe_model

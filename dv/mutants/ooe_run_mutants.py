@@ -95,7 +95,7 @@ def main():
     selected = [row for row in rows if row["unit"] in units]
     for row in rows:
         if row["unit"] not in units:
-            print("%s %-8s not run: unit tests not yet passing" % (row["id"], row["unit"]))
+            print("%s %-8s not run: its unit is not in the unit list" % (row["id"], row["unit"]))
     work = os.path.join(root, args.work)
     os.makedirs(work, exist_ok=True)
     results = {}

@@ -6,6 +6,7 @@ import concurrent.futures
 import os
 import subprocess
 import sys
+import time
 import zlib
 
 HERE = os.path.dirname(os.path.abspath(__file__))
@@ -29,13 +30,16 @@ def read_list(path):
 
 def read_known(path):
     known = {}
-    if path and os.path.exists(path):
-        with open(path) as handle:
-            for line in handle:
-                line = line.strip()
-                if line and not line.startswith("#"):
-                    name, _, reason = line.partition(" ")
-                    known[name] = reason.strip()
+    if not path:
+        return known
+    with open(path) as handle:
+        for number, line in enumerate(handle, 1):
+            line = line.strip()
+            if line and not line.startswith("#"):
+                name, _, reason = line.partition(" ")
+                if not reason.strip():
+                    sys.exit(f"{path}:{number}: known issue {name} has no reason")
+                known[name] = reason.strip()
     return known
 
 
@@ -63,6 +67,13 @@ def simulation_passed(code, output):
 
 def run_test(test, args, binary, variant):
     name = test["name"] + (f"@{variant}" if variant else "")
+    try:
+        return run_checks(test, args, binary, variant, name)
+    except Exception as error:  # a crash of the runner itself fails the test
+        return name, False, f"runner error: {error!r}"[:200]
+
+
+def run_checks(test, args, binary, variant, name):
     folder = os.path.join(args.build, "runs", args.mode, name)
     os.makedirs(folder, exist_ok=True)
     log = os.path.join(folder, "run.log")
@@ -106,10 +117,15 @@ def main():
     parser.add_argument("-j", type=int, default=3)
     args = parser.parse_args()
 
-    tests = [t for t in read_list(args.list) if args.group in t["groups"]]
+    all_tests = read_list(args.list)
+    tests = [t for t in all_tests if args.group in t["groups"]]
     if args.only:
         tests = [t for t in tests if args.only in t["name"]]
     known = read_known(args.known)
+    names = {t["name"] for t in all_tests}
+    for entry in known:
+        if entry.split("@")[0] not in names:
+            print(f"note  known issue {entry} names no test in {args.list}")
 
     jobs = []
     if args.mode == "model":
@@ -122,7 +138,8 @@ def main():
         jobs = [(t, os.path.join(args.build, "tb_default", "ooe_tb"), "") for t in tests]
 
     passed = failed = 0
-    hard_failures = 0
+    hard_failures = known_failures = 0
+    start = time.monotonic()
     with concurrent.futures.ThreadPoolExecutor(max_workers=args.j) as pool:
         futures = [pool.submit(run_test, t, args, b, v) for t, b, v in jobs]
         for future in concurrent.futures.as_completed(futures):
@@ -136,14 +153,18 @@ def main():
             else:
                 failed += 1
                 if expected_fail:
-                    print(f"FAIL  {name}  known failure: {known.get(name, known.get(base))}",
-                          flush=True)
+                    known_failures += 1
+                    print(f"FAIL  {name}  known failure: {known.get(name, known.get(base))}"
+                          f"  [{reason}]", flush=True)
                 else:
                     hard_failures += 1
                     print(f"FAIL  {name}  {reason}", flush=True)
     if not jobs:
-        print(f"no tests in group {args.group}")
+        print(f"FAIL  no tests in group {args.group}")
+        failed += 1
         hard_failures += 1
+    print(f"{known_failures} of the failures are known issues, {hard_failures} are not, "
+          f"{time.monotonic() - start:.0f} s")
     print(f"{passed} passed, {failed} failed")
     return 1 if hard_failures else 0
 

@@ -62,6 +62,7 @@ module ooe_tb_axi_l2 #(
   int unsigned error_permille;  // random error responses per transaction
   bit          log_transfers;
   logic [63:0] error_line;  // scripted error line, all ones for none
+  logic [63:0] write_error_line;  // scripted for writebacks only
 
   initial begin
     if (!$value$plusargs("l2_lat_min=%d", latency_min)) latency_min = 2;
@@ -69,6 +70,7 @@ module ooe_tb_axi_l2 #(
     if (!$value$plusargs("l2_ready=%d", ready_percent)) ready_percent = 70;
     if (!$value$plusargs("l2_error_rate=%d", error_permille)) error_permille = 0;
     if (!$value$plusargs("l2_error_line=%h", error_line)) error_line = '1;
+    if (!$value$plusargs("l2_write_error_line=%h", write_error_line)) write_error_line = '1;
     log_transfers = $test$plusargs("axi_log");
   end
 
@@ -217,7 +219,7 @@ module ooe_tb_axi_l2 #(
           tb_error($sformatf("AXI write of line %h with a read outstanding", line));
         write.id = s_axi_awid;
         write.addr = line;
-        write.error = pick_error(line);
+        write.error = pick_error(line) || line == {write_error_line[63:6], 6'b0};
         writes_waiting_data.push_back(write);
         if (log_transfers) $display("axi %0d: AW id %0d addr %h", tb_cycle, write.id, write.addr);
         write_count++;

@@ -82,20 +82,20 @@ module ooe_tb_checkers (
 
   // QUIET IN RESET
   // From the second cycle of reset every flop is cleared, so the outputs must
-  // be low. In the first cycle they must already be low as well, because no
-  // transfer may happen while rst_n is low; that check counts as a test error
-  // instead of stopping, so that the rest of the run still checks.
+  // be low. In the first cycle the transfer outputs are gated by rst_n and
+  // must already be low, while sleep is still allowed to show its old value.
+  // The first-cycle check counts as a test error instead of stopping, so that
+  // the rest of the run still checks.
   function automatic bit outputs_quiet();
     return s_dispatch_ready == 0 && !m_redirect_valid && !m_branch_valid && m_trace_valid == 0 &&
-           !m_axi_arvalid && !m_axi_awvalid && !m_axi_wvalid && !m_axi_rready && !m_axi_bready &&
-           !sleep;
+           !m_axi_arvalid && !m_axi_awvalid && !m_axi_wvalid && !m_axi_rready && !m_axi_bready;
   endfunction
 
   logic in_reset_reg = 1'b0;
 
   always @(posedge clk) in_reset_reg <= !rst_n;
 
-  reset_quiet: assert property (@(posedge clk) !rst_n && in_reset_reg |-> outputs_quiet())
+  reset_quiet: assert property (@(posedge clk) !rst_n && in_reset_reg |-> outputs_quiet() && !sleep)
     else $error("an output is active in the second or a later cycle of reset");
 
   always @(posedge clk) begin

@@ -338,7 +338,7 @@ module ooe_tb_frontend (
       // The first cycle after reset presents ops, so the engine can be
       // checked for dispatch right out of reset.
       fetch(`OOE_WIDTH);
-      present();
+      present(0);
     end else begin
       accepted = 0;
       for (int i = 0; i < `OOE_WIDTH; i++)
@@ -369,16 +369,19 @@ module ooe_tb_frontend (
         redirects++;
       end
       fetch(`OOE_WIDTH);
-      present();
+      present(1);
     end
   end
 
-  // Presents the queue head as a prefix, or nothing on a stall cycle.
-  task automatic present();
+  // Presents the queue head as a prefix, or fewer ops on a stall cycle. The
+  // last reset cycle never stalls, so the first cycle after reset always has
+  // ops on the port.
+  task automatic present(bit allow_stall);
     logic [`OOE_WIDTH-1:0] valid = '0;
     logic [`OOE_WIDTH*`OOE_DOP_W-1:0] ops = '0;
     int count = (queue.size() < `OOE_WIDTH) ? queue.size() : `OOE_WIDTH;
-    if (stall_percent != 0 && ($urandom % 100) < stall_percent) count = $urandom % (count + 1);
+    if (allow_stall && stall_percent != 0 && ($urandom % 100) < stall_percent)
+      count = $urandom % (count + 1);
     for (int i = 0; i < count; i++) begin
       valid[i] = 1;
       ops[i*`OOE_DOP_W+:`OOE_DOP_W] = queue[i];

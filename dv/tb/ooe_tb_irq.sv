@@ -27,6 +27,9 @@ module ooe_tb_irq (
   logic [63:0] mtimecmp;
   int unsigned divider_count;
   logic [2:0]  lines_reg;
+  longint      quiet_cycles;  // since the last mailbox store
+
+  localparam longint RANDOM_HOLDOFF = 200;
 
   assign irq_software = lines_reg[0];
   assign irq_timer = lines_reg[1];
@@ -38,6 +41,7 @@ module ooe_tb_irq (
   // acknowledge either.
   function automatic void mailbox_store(logic [63:0] addr, logic [63:0] data);
     if (addr == MAILBOX_ADDR) begin
+      quiet_cycles = 0;
       pending_levels = data[2:0];
       pending_delay = longint'(data[31:16]);
       random_levels = '0;
@@ -56,6 +60,7 @@ module ooe_tb_irq (
       random_levels = '0;
       pending_delay = -1;
       mtimecmp = '1;
+      quiet_cycles = 0;
       mtime <= '0;
       divider_count = 0;
     end else begin
@@ -72,7 +77,12 @@ module ooe_tb_irq (
         pending_delay--;
       end
 
-      if (random_interval != 0 && ($urandom % random_interval) == 0)
+      // Raise a random line only while none is pending and the handler has had
+      // time to see its mailbox store take effect. A line raised inside the
+      // handler's wait for mip to drop would never be acknowledged.
+      quiet_cycles++;
+      if (random_interval != 0 && random_levels == 0 && quiet_cycles > RANDOM_HOLDOFF &&
+          ($urandom % random_interval) == 0)
         random_levels[$urandom % 3] = 1;
     end
 

@@ -689,6 +689,7 @@ module ooe_tb_isa_model;
       // FENCES
       7'h0F: begin
         if (f3 > 1) illegal = 1;
+        else if (f3 == 3'd1) resv_valid = 0;
       end
 
       // SYSTEM
@@ -709,6 +710,7 @@ module ooe_tb_isa_model;
             if (priv != OOE_PRIV_M_T) mstatus_mprv = 0;
             resv_valid = 0;
           end else if (insn == 32'h1050_0073 && priv == OOE_PRIV_M_T) begin
+            resv_valid = 0;
             if (standalone) sa_wait_for_interrupt();
           end else illegal = 1;
         end else if (f3 == 3'd4) illegal = 1;
@@ -732,7 +734,11 @@ module ooe_tb_isa_model;
               2'd2: value = old | source;
               default: value = old & ~source;
             endcase
-            if (writes) no_count = csr_write(csr, value);
+            // The SERIAL flush after a CSR write clears the reservation.
+            if (writes) begin
+              no_count = csr_write(csr, value);
+              resv_valid = 0;
+            end
             result = old;
             write_rd = 1;
           end
@@ -760,6 +766,50 @@ module ooe_tb_isa_model;
     retired++;
     if (standalone) sa_tick();
     return c;
+  endfunction
+
+  // Outcome of the control op at pc, from the state before it executes.
+  // Returns 0 when the op there is not a jump or branch.
+  function automatic bit control_outcome(output bit taken, output logic [63:0] target,
+                                         output logic [1:0] kind);
+    logic [31:0] insn;
+    logic [63:0] a;
+    logic [63:0] b;
+    taken = 0;
+    target = '0;
+    kind = 0;
+    if (pc[63:40] != 0 || !in_ram(pc, 4)) return 0;
+    insn = 32'(mem_read(pc, 4));
+    a = xreg[insn[19:15]];
+    b = xreg[insn[24:20]];
+    case (insn[6:0])
+      7'h6F: begin
+        kind = 2'd1;
+        taken = 1;
+        target = pc + {{43{insn[31]}}, insn[31], insn[19:12], insn[20], insn[30:21], 1'b0};
+      end
+      7'h67: begin
+        if (insn[14:12] != 0) return 0;
+        kind = 2'd2;
+        taken = 1;
+        target = (a + {{52{insn[31]}}, insn[31:20]}) & ~64'b1;
+      end
+      7'h63: begin
+        kind = 2'd0;
+        target = pc + {{51{insn[31]}}, insn[31], insn[7], insn[30:25], insn[11:8], 1'b0};
+        case (insn[14:12])
+          3'd0: taken = a == b;
+          3'd1: taken = a != b;
+          3'd4: taken = $signed(a) < $signed(b);
+          3'd5: taken = $signed(a) >= $signed(b);
+          3'd6: taken = a < b;
+          3'd7: taken = a >= b;
+          default: return 0;
+        endcase
+      end
+      default: return 0;
+    endcase
+    return 1;
   endfunction
 
   // Misalignment first, then the 40-bit physical range, then the L2.

@@ -261,6 +261,25 @@ module ooe_tb_top #(
   bit          finished;
   logic [63:0] tohost_value;
 
+  // BRANCH PORT AND FIRST CYCLE COVERAGE
+  typedef struct packed {
+    logic        taken;
+    logic [63:0] target;
+    logic [1:0]  kind;
+    longint      cycle;
+  } branch_report_t;
+
+  localparam int BRANCH_QUEUE_LIMIT = 256;  // reports kept per pc
+  localparam longint BRANCH_REPORT_AGE = 200000;
+
+  branch_report_t branch_reports [logic [63:0]][$];
+  longint      branch_reports_seen;
+  longint      branch_checks;
+  logic        rst_n_last;
+  int          reset_releases;
+  int          first_cycle_presented;
+  int          first_cycle_accepted;
+
   function automatic void open_log();
     if (log_file != 0) $fclose(log_file);
     log_file = $fopen(log_name, "w");
@@ -278,6 +297,7 @@ module ooe_tb_top #(
     l2_write_errors = 0;
     u_model.standalone = 0;
     u_model.reset_state(RAM_BASE);
+    branch_reports.delete();
     open_log();
     last_retire_cycle = tb_cycle;
   endfunction
@@ -297,6 +317,16 @@ module ooe_tb_top #(
     void'($urandom(seed));
     tb_cycle = 0;
     log_file = 0;
+    finished = 0;
+    resets_done = 0;
+    trace_slots = 0;
+    sleep_cycles = 0;
+    branch_reports_seen = 0;
+    branch_checks = 0;
+    rst_n_last = 0;
+    reset_releases = 0;
+    first_cycle_presented = 0;
+    first_cycle_accepted = 0;
     restart(1);
     repeat (reset_cycles) @(posedge clk);
     #1 rst_n = 1;
@@ -323,18 +353,75 @@ module ooe_tb_top #(
     return c;
   endfunction
 
+  // Reports may come from wrong paths, so each retired control op only needs
+  // one matching report for its pc. Unmatched reports age out.
+  function automatic void record_branch();
+    branch_report_t report;
+    report.taken = branch_taken;
+    report.target = branch_target;
+    report.kind = branch_kind;
+    report.cycle = tb_cycle;
+    branch_reports[branch_pc].push_back(report);
+    if (branch_reports[branch_pc].size() > BRANCH_QUEUE_LIMIT)
+      void'(branch_reports[branch_pc].pop_front());
+    branch_reports_seen++;
+  endfunction
+
+  function automatic void check_branch(logic [63:0] pc, bit taken, logic [63:0] target,
+                                       logic [1:0] kind);
+    int found = -1;
+    if (branch_reports.exists(pc)) begin
+      while (branch_reports[pc].size() != 0 &&
+             branch_reports[pc][0].cycle + BRANCH_REPORT_AGE < tb_cycle)
+        void'(branch_reports[pc].pop_front());
+      foreach (branch_reports[pc][i]) begin
+        if (branch_reports[pc][i].taken == taken && branch_reports[pc][i].target == target &&
+            branch_reports[pc][i].kind == kind) begin
+          found = i;
+          break;
+        end
+      end
+    end
+    if (found < 0) begin
+      tb_error($sformatf("control op at pc %h retired (kind %0d taken %0d target %h) with no matching m_branch report (%0d other reports for this pc)",
+                         pc, kind, taken, target,
+                         branch_reports.exists(pc) ? branch_reports[pc].size() : 0));
+      return;
+    end
+    branch_reports[pc].delete(found);
+    branch_checks++;
+  endfunction
+
   always @(posedge clk) begin
     commit_t tr;
     commit_t expected;
+    bit is_control;
+    bit control_taken;
+    logic [63:0] control_target;
+    logic [1:0] control_kind;
     tb_cycle++;
+
+    // first cycle after reset
+    if (rst_n && !rst_n_last) begin
+      reset_releases++;
+      if (dispatch_valid != 0) first_cycle_presented++;
+      if ((dispatch_valid & dispatch_ready) != 0) first_cycle_accepted++;
+    end
+    rst_n_last = rst_n;
+
+    if (rst_n && !finished && branch_valid) record_branch();
     if (rst_n && !finished) begin
       for (int i = 0; i < `OOE_WIDTH; i++) begin
         if (!trace_valid[i] || finished) continue;
         tr = trace_slot(i);
         trace_slots++;
         last_retire_cycle = tb_cycle;
+        is_control = !tr.trap_valid &&
+                     u_model.control_outcome(control_taken, control_target, control_kind);
         expected = u_model.step(1, tr);
         u_model.check_slot(tr, expected);
+        if (is_control && !expected.trap_valid)
+          check_branch(tr.pc, control_taken, control_target, control_kind);
         if (!tr.trap_valid) begin
           // A failed SC is logged without memory, as Spike does.
           if (u_model.last_is_sc && !tr.mem_write) tr.mem_valid = 0;
@@ -357,7 +444,13 @@ module ooe_tb_top #(
       $display("tb: %0d cycles, %0d trace slots, %0d ops dispatched, %0d redirects, %0d AXI reads, %0d AXI writes, %0d interrupts",
                tb_cycle, trace_slots, u_frontend.ops_sent, u_frontend.redirects, u_l2.read_count,
                u_l2.write_count, u_model.interrupts);
+      $display("tb: %0d m_branch reports, %0d retired control ops matched",
+               branch_reports_seen, branch_checks);
+      $display("tb: first cycle after reset: %0d releases, ops presented after %0d, accepted after %0d",
+               reset_releases, first_cycle_presented, first_cycle_accepted);
       if (tb_errors != 0) $display("TEST FAILED: %0d errors", tb_errors);
+      else if (first_cycle_presented != reset_releases)
+        $display("TEST FAILED: the front end presented nothing in a first cycle after reset");
       else if (tohost_value != 1)
         $display("TEST FAILED: tohost %0d (case %0d)", tohost_value, tohost_value >> 1);
       else if (reset_at != 0 && resets_done == 0)

@@ -28,6 +28,12 @@ ooe_main:
   TEST_CASE(30, a2, 1, lr.d a3, (s0); sc.w a2, a3, (s0))
   TEST_CASE(31, a2, 1, lr.d a3, (s0); ecall; sc.d a2, a3, (s0))
   TEST_CASE(32, a2, 1, la t1, 1f; csrw mepc, t1; li t1, MSTATUS_MPP; csrs mstatus, t1; lr.d a3, (s0); mret; 1: sc.d a2, a3, (s0))
+
+  // the flush after a CSR write or FENCE.I clears the reservation, a CSR
+  // read does not
+  TEST_CASE(33, a2, 1, lr.d a3, (s0); csrw mscratch, a3; sc.d a2, a3, (s0))
+  TEST_CASE(34, a2, 1, lr.d a3, (s0); fence.i; sc.d a2, a3, (s0))
+  TEST_CASE(35, a2, 0, lr.d a3, (s0); csrr a4, mscratch; sc.d a2, a3, (s0))
   OOE_CLEAR_HOOK
   ret
 
