@@ -1,0 +1,17 @@
+`include "ooe_defs.vh"
+
+// SMALL RENAME CONFIGURATION
+`undef OOE_AREG_W
+`undef OOE_NUM_PREGS
+`undef OOE_PREG_W
+`undef OOE_NUM_FREE_PREGS
+`undef OOE_NUM_CKPT
+`undef OOE_CKPT_W
+`undef OOE_BRMASK_W
+`define OOE_AREG_W          3
+`define OOE_NUM_PREGS       16
+`define OOE_PREG_W          4
+`define OOE_NUM_FREE_PREGS  8
+`define OOE_NUM_CKPT        3
+`define OOE_CKPT_W          2
+`define OOE_BRMASK_W        3
