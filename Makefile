@@ -22,6 +22,7 @@ ci:
 	$(MAKE) lint
 	$(MAKE) elab
 	$(MAKE) -j3 test
+	$(MAKE) formal
 	$(MAKE) mutants
 
 help:

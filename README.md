@@ -91,7 +91,7 @@ make ci
 | `make test` | unit testbenches, top-level programs at the default build and at each parameter end point, assertions on, random initial state | yes |
 | `make mutants` | the 30 one-line RTL faults of `dv/mutants/mutants.tsv`, each against the test named for it | yes |
 | `make model` | Murphi models of the replay protocol | no |
-| `make formal` | SymbiYosys proofs at small sizes | no |
+| `make formal` | SymbiYosys proofs at small sizes, each property also run as SVA in Verilator | yes |
 | `make coverage` | line and branch coverage over the tests | no |
 | `make synth`, `make pnr` | ASAP7 synthesis and place and route, unit by unit, from `syn/ooe_config.mk` and `syn/ooe_constraints.sdc` | no |
 | `make test-long` | long random programs | no |
@@ -106,6 +106,7 @@ tree, never to the product.
 | top-level programs, default build | 48 of 48 pass, each checked against the ISA model and, where marked, Spike | `make test-top` |
 | ISA model against Spike | 36 programs, 29 compared line by line | `make dv-model-selftest` |
 | unit tests | front 16, commit 2,040 checks, issue queue 9, integer cluster 27, LSU 20, data cache 6, all pass | `make test-front` and the other `test-*` targets |
+| formal proofs | issue queue (4 and 6 rows) and MSHRs proved with abc pdr, rename bounded at depth 4, 9 runs pass | `make formal` |
 | replay protocol | messages model 6,866 states, pipeline model 6,964 states, no error; each review fix removed gives an error trace | `make model`, `make model-faults` |
 | pre-placement timing at 3,125 ps (slow corner) | all synthesized units meet it, worst slack +237 ps (front) | `make synth` |
 | unit sizes after ASAP7 synthesis | register-file slice 51,479 cells, front 50,209, integer cluster 57,621, issue queue 82,985, store queue 78,137, commit 134,146 | `make synth` |
@@ -147,7 +148,7 @@ measured. The flop-hold figure in WFI and on a miss has not been measured.
 - The random-interrupt tests never enable interrupts in their programs, so no
   interrupt is taken in them, and no test takes an interrupt while reissues are
   pending (there are no reissues in this build).
-- Coverage and formal results are in `doc/coverage.rst` and `doc/formal.rst`;
-  neither target is in `make ci` yet.
+- The rename proof is bounded at depth 4, which is too shallow for a kill of
+  nested checkpoints. That case is caught only in simulation.
 - Tests that fail and are kept are listed in `dv/known_issues.txt`, surviving
   mutants in `dv/mutants/known_survivors.tsv`.
