@@ -90,7 +90,7 @@ make ci
 | `make elab` | Yosys reads the whole design and fails on a latch, combinational loop, undriven or multiply driven net | yes |
 | `make test` | unit testbenches and top-level programs at the default build, assertions on, random initial state | yes |
 | `make test-top-params` | the top-level programs at the ten parameter end points | no |
-| `make mutants` | the 30 one-line RTL faults of `dv/mutants/mutants.tsv`, each against the test named for it | yes |
+| `make mutants` | the one-line RTL faults of `dv/mutants/mutants.tsv` for the units in `dv/mutants/ci_units.txt`, each against the test named for it | yes |
 | `make model` | Murphi models of the replay protocol | no |
 | `make formal` | SymbiYosys proofs at small sizes, each property also run as SVA in Verilator | yes |
 | `make coverage` | line and branch coverage of the RTL over the unit and top-level tests | no |
@@ -108,6 +108,7 @@ tree, never to the product.
 | ISA model against Spike | 36 programs, 29 compared line by line | `make dv-model-selftest` |
 | unit tests | front 16, commit 2,040 checks, issue queue 9, integer cluster 27, LSU 20, data cache 6, all pass | `make test-front` and the other `test-*` targets |
 | RTL coverage | 638 of 639 line points and 1,099 of 1,100 branch points over the top-level and five unit sets (issue-queue set not run) | `make coverage` |
+| mutants (front, integer cluster, data cache, LSU) | 11 of 16 killed, 5 survivors listed with reasons | `make mutants` |
 | formal proofs | issue queue (4 and 6 rows) and MSHRs proved with abc pdr, rename bounded at depth 4, 9 runs pass | `make formal` |
 | replay protocol | messages model 6,866 states, pipeline model 6,964 states, no error; each review fix removed gives an error trace | `make model`, `make model-faults` |
 | pre-placement timing at 3,125 ps (slow corner) | all synthesized units meet it, worst slack +237 ps (front) | `make synth` |
@@ -160,5 +161,10 @@ measured. The flop-hold figure in WFI and on a miss has not been measured.
   completion, so it is outside `make test` for now.
 - `rand_long_102` in `make test-long` hangs on a load (see
   `dv/known_issues.txt`).
+- Mutants M08, M09, M10 (data cache), M12 (branch unit) and M25 (LSU) survive. Each
+  needs a new test or an equivalence proof, and the reason for each is in
+  `dv/mutants/known_survivors.tsv`. The mutants of the commit unit, issue
+  queue, register file and common wrappers have not been run yet, so they
+  are not in `make ci`.
 - Tests that fail and are kept are listed in `dv/known_issues.txt`, surviving
   mutants in `dv/mutants/known_survivors.tsv`.
