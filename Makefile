@@ -75,4 +75,4 @@ mutants-draw:
 	python3 dv/mutants/ooe_draw_mutants.py
 
 mutants:
-	python3 dv/mutants/ooe_run_mutants.py --jobs $(JOBS) --work $(BUILD_DIR)/mutants
+	python3 dv/mutants/ooe_run_mutants.py --jobs 4 --timeout 2400 --work $(BUILD_DIR)/mutants
