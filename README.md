@@ -105,7 +105,7 @@ tree, never to the product.
 | result | figure | measured by |
 |---|---|---|
 | top-level programs, default build | 48 of 48 pass, each checked against the ISA model and, where marked, Spike | `make test-top` |
-| ISA model against Spike | 36 programs, 29 compared line by line | `make dv-model-selftest` |
+| ISA model against Spike | 38 programs, 31 compared line by line | `make dv-model-selftest` |
 | unit tests | front 16, commit 2,040 checks, issue queue 9, integer cluster 27, LSU 20, data cache 6, all pass | `make test-front` and the other `test-*` targets |
 | RTL coverage | 638 of 639 line points and 1,099 of 1,100 branch points over the top-level and five unit sets (issue-queue set not run) | `make coverage` |
 | mutants (front, integer cluster, data cache, LSU) | 11 of 16 killed, 5 survivors listed with reasons | `make mutants` |
@@ -142,15 +142,15 @@ measured. The flop-hold figure in WFI and on a miss has not been measured.
   has not been synthesized.
 - The full engine has not been synthesized (`make synth-core`), and the
   gate-level run from X in Icarus has not been done.
-- The data cache on the gated engine clock: the AXI interface stops with the
-  engine in WFI. It is idle before the clock stops, so no transfer is lost,
-  but the interface is not on the free-running clock.
+- The data cache and its AXI interface run on the gated engine clock and stop
+  with the engine in WFI. The cache is idle before the clock stops, so no
+  transfer is lost, but the interface is not on the free-running clock.
 - The data cache serializes fills, store writes, evictions and clean steps in
   one sequencer, and a busy divider takes about 70 cycles for a full 64-bit
   divide.
-- The random-interrupt tests never enable interrupts in their programs, so no
-  interrupt is taken in them, and no test takes an interrupt while reissues are
-  pending (there are no reissues in this build).
+- The program of `irq_random_stride` masks interrupts, so it takes none, and no
+  test takes an interrupt while reissues are pending, because there are no
+  reissues in this build.
 - The rename proof is bounded at depth 4, which is too shallow for a kill of
   nested checkpoints. That case is caught only in simulation.
 - `make coverage` fails: the test plan has no cover points yet, and the
