@@ -215,6 +215,8 @@ isa_muldiv              every M op, divide by zero and signed overflow, W forms 
 mem_loadstore           loads and stores of every width and sign, forwarding whole,       model and Spike
                         partial and from committed stores, write-back of 512 lines
 mem_misaligned          misaligned loads, stores, LR, SC and AMOs, mtval, no write        model and Spike
+mem_drain_reuse         a load held by a partly overlapping store that leaves a full      model and Spike
+                        store queue in the load's DC2 cycle, its entry reused at once
 mem_access_fault        addresses at and above 2^40, unmapped loads, order of checks      model and Spike
 amo_lrsc                every AMO in both widths, LR/SC success and failure               model and Spike
 fence_i                 self-modifying code rewritten between fence.i                     model and Spike

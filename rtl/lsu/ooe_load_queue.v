@@ -64,7 +64,6 @@ module ooe_load_queue (
     input wire                     mshr_free,
     input wire [`OOE_SQ_IDX_W-1:0] sq_head,
     input wire [  `OOE_SQ_IDX_W:0] sq_first_noaddr,
-    input wire [`OOE_SQ_DEPTH-1:0] sq_entry_valid,
     input wire                     sq_release,
     input wire                     sq_full_next,
 
@@ -196,6 +195,7 @@ module ooe_load_queue (
   reg     [        DEPTH-1:0] is_commit;
   reg     [        DEPTH-1:0] is_killed;
   reg     [        DEPTH-1:0] sta_clear;
+  reg     [        DEPTH-1:0] store_gone;
   reg     [        DEPTH-1:0] ready_vec;
   reg     [  `OOE_SQ_IDX_W:0] older_stores;
   reg     [`OOE_SQ_IDX_W-1:0] sq_gap;
@@ -215,9 +215,14 @@ module ooe_load_queue (
       sq_gap = sq_reg[e] - sq_head;
       if (sq_full_reg[e] && sq_gap == {`OOE_SQ_IDX_W{1'b0}}) older_stores = `OOE_SQ_DEPTH;
       else older_stores = {1'b0, sq_gap};
-      sta_clear[e] = sq_first_noaddr >= older_stores;
+      sta_clear[e]  = sq_first_noaddr >= older_stores;
 
-      ready_vec[e] = in_queue[e] && (state_reg[e] == ST_READY);
+      // A drain wait compares the store's age with the head, not its entry
+      // valid bit, because a store released in the load's DC2 cycle can have
+      // its entry reused by a younger store in the next cycle.
+      store_gone[e] = {1'b0, store_reg[e] - sq_head} >= older_stores;
+
+      ready_vec[e]  = in_queue[e] && (state_reg[e] == ST_READY);
     end
   end
 
@@ -259,7 +264,7 @@ module ooe_load_queue (
                 end
               end
               ST_MSHR:  if (mshr_free) state_reg[s] <= ST_READY;
-              ST_DRAIN: if (!sq_entry_valid[store_reg[s]]) state_reg[s] <= ST_READY;
+              ST_DRAIN: if (store_gone[s]) state_reg[s] <= ST_READY;
               default:  ;
             endcase
           end

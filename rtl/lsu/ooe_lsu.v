@@ -141,7 +141,6 @@ module ooe_lsu (
 
   wire [`OOE_SQ_IDX_W-1:0] sq_head;
   wire [`OOE_SQ_IDX_W:0] sq_first_noaddr;
-  wire [`OOE_SQ_DEPTH-1:0] sq_entry_valid;
   wire sq_release;
   wire sq_full_next;
 
@@ -257,7 +256,6 @@ module ooe_lsu (
       .mshr_free         (dc_mshr_free),
       .sq_head           (sq_head),
       .sq_first_noaddr   (sq_first_noaddr),
-      .sq_entry_valid    (sq_entry_valid),
       .sq_release        (sq_release),
       .sq_full_next      (sq_full_next),
       .lq_window_addr    (lq_window_addr),
@@ -297,7 +295,6 @@ module ooe_lsu (
       .search_data       (search_data),
       .head              (sq_head),
       .first_noaddr      (sq_first_noaddr),
-      .entry_valid       (sq_entry_valid),
       .release_event     (sq_release),
       .full_next         (sq_full_next),
       .dc_store_valid    (dc_store_valid),

@@ -27,8 +27,13 @@ module ooe_lsu_checker (
     input wire [              7:0] dc_store_mask,
 
     // LOAD QUEUE
-    input wire [`OOE_LQ_IDX_W:0] lq_head_ptr,
-    input wire [`OOE_LQ_IDX_W:0] lq_tail_ptr,
+    input wire [  `OOE_LQ_IDX_W:0] lq_head_ptr,
+    input wire [  `OOE_LQ_IDX_W:0] lq_tail_ptr,
+    input wire [`OOE_LQ_DEPTH-1:0] lq_in_queue,
+    input wire [              3:0] lq_state   [`OOE_LQ_DEPTH],
+    input wire [`OOE_SQ_IDX_W-1:0] lq_sq      [`OOE_LQ_DEPTH],
+    input wire [`OOE_LQ_DEPTH-1:0] lq_sq_full,
+    input wire [`OOE_SQ_IDX_W-1:0] lq_store   [`OOE_LQ_DEPTH],
 
     // STORE QUEUE
     input wire [  `OOE_SQ_IDX_W:0] sq_head_ptr,
@@ -59,6 +64,7 @@ module ooe_lsu_checker (
   localparam LQ_DEPTH = `OOE_LQ_DEPTH;
   localparam SQ_DEPTH = `OOE_SQ_DEPTH;
   localparam SQ_IDX_W = `OOE_SQ_IDX_W;
+  localparam [3:0] LQ_ST_DRAIN = 4'd6;  // load-queue state encoding
 
   // LOAD QUEUE POINTERS
   function automatic int lq_distance(input logic [`OOE_LQ_IDX_W:0] newer,
@@ -154,6 +160,23 @@ module ooe_lsu_checker (
       d1_sq, d1_sq_full, sq_head_ptr[SQ_IDX_W-1:0], search_idx
   ) && sq_entry_valid[search_idx]);
 
+  // DRAIN WAIT
+  // A load held by a partly overlapping store leaves the wait in the cycle
+  // after that store stops being older than it. A longer wait means that it
+  // watches a younger store that took the same entry.
+  logic [LQ_DEPTH-1:0] drain_store_gone;
+  always_comb begin
+    for (int e = 0; e < LQ_DEPTH; e++) begin
+      drain_store_gone[e] = lq_in_queue[e] && lq_state[e] == LQ_ST_DRAIN &&
+          !store_is_older(lq_sq[e], lq_sq_full[e], sq_head_ptr[SQ_IDX_W-1:0], lq_store[e]);
+    end
+  end
+
+  drain_wait_ends :
+  assert property (@(posedge clk) disable iff (!rst_n) (drain_store_gone & $past(
+      drain_store_gone
+  )) == '0);
+
   // KILLED LOADS stay silent
   no_announce_when_killed :
   assert property (@(posedge clk) disable iff (!rst_n)
@@ -206,6 +229,11 @@ bind ooe_lsu ooe_lsu_checker u_lsu_checker (
     .dc_store_mask      (dc_store_mask),
     .lq_head_ptr        (u_load_queue.head_reg),
     .lq_tail_ptr        (u_load_queue.tail_reg),
+    .lq_in_queue        (u_load_queue.in_queue),
+    .lq_state           (u_load_queue.state_reg),
+    .lq_sq              (u_load_queue.sq_reg),
+    .lq_sq_full         (u_load_queue.sq_full_reg),
+    .lq_store           (u_load_queue.store_reg),
     .sq_head_ptr        (u_store_queue.head_reg),
     .sq_sent_ptr        (u_store_queue.sent_reg),
     .sq_pick_ptr        (u_store_queue.pick_reg),

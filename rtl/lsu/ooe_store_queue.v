@@ -43,7 +43,6 @@ module ooe_store_queue (
     // STATE FOR LOAD-QUEUE WAKEUP
     output wire [`OOE_SQ_IDX_W-1:0] head,
     output wire [  `OOE_SQ_IDX_W:0] first_noaddr,
-    output wire [`OOE_SQ_DEPTH-1:0] entry_valid,
     output wire                     release_event,
     output wire                     full_next,
 
@@ -295,7 +294,6 @@ module ooe_store_queue (
   assign free_count    = DEPTH[IDX_W:0] - count_now;
   assign head          = head_reg[IDX_W-1:0];
   assign first_noaddr  = noaddr_pos;
-  assign entry_valid   = valid_vec;
   assign release_event = sent_reg != head_reg;
   assign full_next     = count_next == DEPTH[IDX_W:0];
   assign sq_drained    = head_reg == commit_reg;
