@@ -238,13 +238,12 @@ the cache. In this build a load also waits until every older store has its
 address, so no memory-ordering violation can happen.
 
 A load held by a partial overlap keeps the store's entry number and is woken
-when the store-queue head has passed that entry, which is an age comparison
-like the one for older store addresses. It does not watch the entry's valid
-bit. A store can leave the queue in the load's DC2 cycle, while the load-queue
-entry takes its outcome and ignores wakeups, and its entry can go to a younger
-store in the next cycle, so the valid bit would never drop in the cycles the
-load watches it. Once woken, the load replays and gets a retry from the cache
-until the store buffer has written the word.
+once the store-queue head has passed that entry, by the same age comparison as
+the wait for older store addresses. The entry's valid bit cannot be used,
+because a store can leave the queue in the load's DC2 cycle, when the
+load-queue entry takes its outcome and ignores wakeups, and a full queue gives
+the entry to a younger store in the next cycle. Once woken, the load replays
+and gets a retry from the cache until the store buffer has written the word.
 
 The load pipeline takes, in priority order, a load selected by the memory
 queue, a replay from the load queue, and an atomic at the head. A replay
