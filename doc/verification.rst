@@ -295,19 +295,18 @@ do not fit the ten-minute CI budget.
 Runs so far
 -----------
 
-The table gives the latest run of each target on the current testbench. The
-default engine build predates the latest changes to the commit and integer
-cluster RTL, and a build of the engine
-testbench takes 25 to 30 minutes on a loaded machine. Most of that time goes
+The table gives the latest run of each target on the current testbench and
+RTL. A build of the engine testbench takes 25 to 30 minutes on a loaded
+machine. Most of that time goes
 into one generated C++ function that holds the register-file read mux, which
 Verilator does not split.
 
 =======================  ==================  ======================  =========================================
 target                   build               result                  notes
 =======================  ==================  ======================  =========================================
-``dv-model-selftest``    standalone model    38 passed, 0 failed     31 compared with Spike
-``test-top``             default             48 passed, 0 failed     410 s on one job
-``test-long``            default             5 passed, 2 failed      ``rand_long_102``, ``long_irq_102``
+``dv-model-selftest``    standalone model    39 passed, 0 failed     32 compared with Spike
+``test-top``             default             49 passed, 0 failed     248 s on two jobs
+``test-long``            default             7 passed, 0 failed      260 s on two jobs
 ``test-top-params``      ten end points      not run                 builds were still in progress
 =======================  ==================  ======================  =========================================
 
@@ -318,9 +317,12 @@ mid-traffic ones, had ops accepted in the first cycle after it.
 ``irq_random_rand`` was moved to ``rand_irq_3`` after the run above and
 passes on the same build with three interrupts taken.
 
-``rand_long_102`` hangs on a load, and ``long_irq_102`` failed on a fault of
-the random interrupt source, since fixed. Both are listed in
-``dv/known_issues.txt`` with their reasons.
+``rand_long_102`` hung on a load held by a partly overlapping store, because
+the store left a full store queue in the load's DC2 cycle and its entry went to
+a younger store (Microarchitecture, section Load-store unit). ``mem_drain_reuse``
+reaches the same state about 60 cycles after reset and hung there before the
+fix. ``long_irq_102`` failed on a fault of the random interrupt source, which
+was fixed earlier, and it now passes. Neither is a known issue any longer.
 
 What is not covered yet
 -----------------------
