@@ -200,8 +200,7 @@ writes so that a lookup is one read. A 1,024-entry context table, indexed by a
 hash of the recent addresses of the load, holds the address that followed
 that history. Banks are one-read one-write arrays. The exact entry fields,
 update rules, chooser and the way several in-flight instances of one load get
-their own addresses are given in the predictor's own section, which the
-predictor's design adds below.
+their own addresses are given in the next section.
 
 ====================================  ====  ===================  ===================================================
 port                                  dir   width                meaning
@@ -216,3 +215,175 @@ port                                  dir   width                meaning
 ``train_addr``                        in    40                   its address
 ``flush_valid``                       in    1                    commit-time flush (in-flight instance state)
 ====================================  ====  ===================  ===================================================
+
+Predictor operation
+-------------------
+
+A lookup reads one entry in the cycle of ``lookup_valid`` and answers in the
+next cycle, which we call the predict cycle. A training reads its entry, reads
+the context table and writes both back over three cycles. Each bank is a
+one-read one-write array with a registered read. Its one read port serves
+either one lookup or the training, and its write port serves the training.
+
+Entry
+~~~~~
+
+An entry is found by bank ``pc[3:2]`` and index ``pc[11:4]``, and hits when
+its valid bit is set and its tag equals ``pc[19:12]``. Below, *A* is
+``train_addr``, *E* the entry before the training and sext() a sign extension
+to 40 bits. All address arithmetic is modulo 2^40.
+
+=================  =====  ===========================================================
+field              bits   contents
+=================  =====  ===========================================================
+valid              1      entry holds a load (flop, the rest is in the array)
+tag                8      ``pc[19:12]``
+last               40     address of the last trained instance
+stride             16     signed stride, in bytes
+stride_conf        2      stride confidence
+history            10     hash of the recent addresses of the load
+ctx_valid          1      ``ctx_addr`` came from a written context slot
+ctx_addr           40     context component's next prediction
+ctx_conf           2      context confidence
+chooser            2      2 or 3 prefers the context component
+=================  =====  ===========================================================
+
+The array holds the 120 bits after the valid bit. The context table has 1,024
+slots of a 40-bit address, each with a valid bit in a flop. Two functions of 10
+bits are used:
+
+- fold(*A*) = *A*\[11:2] ^ *A*\[21:12] ^ *A*\[31:22] ^ {2'b00, *A*\[39:32]}
+- slot(*H*, pc) = *H* ^ pc[11:2], the context table slot for history *H*
+
+Lookup
+~~~~~~
+
+In the predict cycle a slot that was granted its bank read and hits its entry
+forms the stride address and, when allowed, the context address.
+
+- The stride base and stride come from the slot's in-flight record (below) if
+  one matches ``pc[19:2]``, and otherwise from *E*.last and *E*.stride. The
+  stride address is base + sext(stride).
+- The stride component is ready when *E*.stride_conf >= 2.
+- The context component is ready when *E*.ctx_valid is set, *E*.ctx_conf >= 2
+  and no in-flight record matches, because the entry's context prediction is
+  only for the instance after the last trained one.
+- The context address is chosen when the context component is ready and
+  either *E*.chooser >= 2 or the stride component is not ready.
+
+``predict_valid`` is raised when the slot was granted, hits, and one component
+is ready. ``predict_addr`` is the chosen address. It is meaningful only with
+``predict_valid``.
+
+Bank grants in the lookup cycle:
+
+- A training whose ``train_pc[3:2]`` selects the bank takes the read port, so a
+  training never waits. Lookups of that bank get no prediction.
+- Otherwise the lowest slot with ``lookup_valid`` in the bank is granted and
+  later slots in the same bank get no prediction. A repeated pc in the group
+  therefore predicts only in its first slot.
+- A lookup made in a flush cycle gives no prediction.
+
+In-flight instances
+~~~~~~~~~~~~~~~~~~~
+
+Eight in-flight records in flops give each instance of a load in flight its
+own address. A record holds a valid bit, the key ``pc[19:2]`` (18 bits), the
+speculative last address (40 bits) and the stride (16 bits). Rename raises
+``lookup_accept`` in the predict cycle for every looked-up slot that it
+renames, whether or not it takes the prediction, so that every instance is
+counted. An accept for a slot whose ``lookup_valid`` was low is ignored.
+
+For an accepted slot, the instance address is the address the slot predicted
+or would have predicted (the chosen address above, also when
+``predict_valid`` is low). At the end of the predict cycle:
+
+- If a record matches the slot's key, its speculative last address becomes the
+  instance address. A slot that was not granted its bank read uses the
+  record's speculative last address plus its stride. Only the lowest accepted
+  slot that matches a record updates it, because rename never renames two
+  instances of one load in a cycle.
+- If no record matches and the slot was granted and hit, a record is
+  allocated with the key, the instance address and *E*.stride. Allocations take
+  records in ring order from a pointer that advances by one for each, in slot
+  order. An allocation replaces whatever the record held, and wins over an
+  update or a free of that record in the same cycle.
+- A granted slot that missed its entry and has no record changes nothing.
+
+A training frees the record that matches ``train_pc[19:2]`` in its write cycle
+(T2 below) when:
+
+- the training does not follow the stride (the entry missed, or *A* differs
+  from *E*.last + sext(*E*.stride)), or
+- *A* equals the record's speculative last address, so every counted instance
+  has trained, unless an accept updates that record in the same cycle.
+
+A flush clears every record and sets the ring pointer to 0 at the end of its
+cycle. Accepts in a flush cycle are ignored. The predictor sees no branch kill.
+An accepted instance that is killed leaves its record one stride ahead, so
+later instances of that load are predicted one stride too far until a
+training frees the record.
+
+Training
+~~~~~~~~
+
+``train_valid`` can be raised in every cycle, and trainings are taken in
+order without backpressure. Trainings of one load are expected in program
+order, because an out-of-order pair looks like a broken stride.
+
+======  ==============================================================================
+cycle   action
+======  ==============================================================================
+T0      ``train_*`` arrive. The entry's bank read port reads the entry.
+T1      The entry is known. The new entry is formed except its context fields, and
+        the context table's read port reads slot(new history, pc).
+T2      The context slot is known. The entry is written, its valid bit is set, the
+        context table slot(*E*.history, pc) is written with *A*, and in-flight
+        records are freed.
+======  ==============================================================================
+
+A training whose T0 is cycle *t* is seen by lookups made in cycle *t*\+2 or
+later, whose predictions come out in *t*\+3. Every training sees the complete
+result of every earlier training, whatever the gap between them, through
+bypasses from T2 and from the write of the cycle before. The result is the
+same as applying trainings one at a time in order.
+
+New entry on a hit:
+
+=================  =============================================================================
+field              new value
+=================  =============================================================================
+last               *A*
+stride             kept when the stride holds (*A* = *E*.last + sext(*E*.stride)), else
+                   *A* - *E*.last when that fits in 16 signed bits, else 0
+stride_conf        *E*.stride_conf + 1 (saturating at 3) when the stride holds, else 0
+history            {*E*.history[7:0], 2'b00} ^ fold(*A*)
+ctx_valid          valid bit of context slot slot(new history, pc)
+ctx_addr           that slot's address, or 0 when it is not valid
+ctx_conf           0 when that slot is not valid, else *E*.ctx_conf + 1 (saturating) when
+                   *E*.ctx_valid is set and *E*.ctx_addr = *A*, else 0
+chooser            +1 (saturating at 3) when only the context address was right, -1
+                   (saturating at 0) when only the stride address was right, else kept
+=================  =============================================================================
+
+Here "the context address was right" means *E*.ctx_valid is set and
+*E*.ctx_addr = *A*, and "the stride address was right" means the stride holds.
+On a hit the context table slot slot(*E*.history, pc) is written with *A*
+and marked valid before the new context fields are read, so a training whose
+old and new slots are the same reads *A*.
+
+On a miss the entry is replaced: tag from ``train_pc``, last *A*, stride 0,
+stride_conf 0, history fold(*A*), the context fields read from slot(fold(*A*),
+pc) as above with ctx_conf 0, and chooser 1. The context table is not written
+on a miss.
+
+Reset and flush
+~~~~~~~~~~~~~~~
+
+Reset clears every entry valid bit, every context slot valid bit, every
+in-flight record, the ring pointer and the lookup and training pipeline
+registers. Array contents are not reset and are only used under a valid bit.
+The first lookup after reset gives no prediction, and a training in the first
+cycle after reset is taken. ``flush_valid`` clears only the in-flight records,
+the ring pointer and the lookup in its cycle. It does not stop a training in
+progress.
