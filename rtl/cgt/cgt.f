@@ -1,0 +1,1 @@
+rtl/cgt/ooe_cgt.v

@@ -1,0 +1,2 @@
+-f rtl/cgt/cgt.f
+rtl/cgt/ooe_cgt_checker.sv
