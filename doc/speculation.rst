@@ -248,7 +248,7 @@ ctx_conf           2      context confidence
 chooser            2      2 or 3 prefers the context component
 =================  =====  ===========================================================
 
-The array holds the 120 bits after the valid bit. The context table has 1,024
+The array holds the 121 bits after the valid bit. The context table has 1,024
 slots of a 40-bit address, each with a valid bit in a flop. Two functions of 10
 bits are used:
 
@@ -299,10 +299,11 @@ or would have predicted (the chosen address above, also when
 ``predict_valid`` is low). At the end of the predict cycle:
 
 - If a record matches the slot's key, its speculative last address becomes the
-  instance address. A slot that was not granted its bank read uses the
-  record's speculative last address plus its stride. Only the lowest accepted
-  slot that matches a record updates it, because rename never renames two
-  instances of one load in a cycle.
+  instance address. For such a slot the instance address is always the
+  record's speculative last address plus its stride, whether or not the slot
+  was granted or hit. Only the lowest accepted slot that matches a record
+  updates it, because rename never renames two instances of one load in a
+  cycle.
 - If no record matches and the slot was granted and hit, a record is
   allocated with the key, the instance address and *E*.stride. Allocations take
   records in ring order from a pointer that advances by one for each, in slot

@@ -1,0 +1,2 @@
+rtl/predict/ooe_lap_train.v
+rtl/predict/ooe_lap.v
