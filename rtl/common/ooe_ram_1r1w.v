@@ -1,8 +1,8 @@
 // One-read one-write RAM wrapper, flops or, with a registered read, macros.
 module ooe_ram_1r1w #(
-    parameter DEPTH    = 32,
-    parameter WIDTH    = 64,
-    parameter ADDR_W   = (DEPTH > 1) ? $clog2(DEPTH) : 1,
+    parameter DEPTH = 32,
+    parameter WIDTH = 64,
+    parameter ADDR_W = (DEPTH > 1) ? $clog2(DEPTH) : 1,
     parameter READ_REG = 0  // 1: read_data is for the read_addr of the cycle before
 ) (
     input  wire              clk,
@@ -25,8 +25,8 @@ module ooe_ram_1r1w #(
 
       assign read_data = mem[read_addr];
 
+    end else begin : g_registered
 `ifdef OOE_ASAP7
-    end else begin : g_macro
       // Tiles of 128 x 64 register-file macros. A read in the cycle of a write
       // to the same word is not used, because the callers bypass it.
       localparam TILE_DEPTH = 128;
@@ -37,11 +37,11 @@ module ooe_ram_1r1w #(
       localparam ROW_W = (ROWS > 1) ? $clog2(ROWS) : 1;
       localparam PAD_W = COLUMNS * TILE_WIDTH;
 
-      wire [     PAD_W-1:0] pad_data = {{(PAD_W - WIDTH) {1'b0}}, write_data};
-      wire [     PAD_W-1:0] row_data     [0:ROWS-1];
-      reg  [     ROW_W-1:0] read_row_reg;
-      wire [     ROW_W-1:0] read_row;
-      wire [     ROW_W-1:0] write_row;
+      wire [PAD_W-1:0] pad_data = {{(PAD_W - WIDTH) {1'b0}}, write_data};
+      wire [PAD_W-1:0] row_data                                          [0:ROWS-1];
+      reg  [ROW_W-1:0] read_row_reg;
+      wire [ROW_W-1:0] read_row;
+      wire [ROW_W-1:0] write_row;
 
       if (ROWS > 1) begin : g_rows
         assign read_row  = read_addr[ADDR_W-1:TILE_ADDR_W];
@@ -75,10 +75,9 @@ module ooe_ram_1r1w #(
 
       assign read_data = row_data[read_row_reg][WIDTH-1:0];
 `else
-    end else begin : g_registered
       // SIMULATION MODEL
       // A read in the cycle of a write to the same word returns the old word.
-      reg [WIDTH-1:0] mem     [0:DEPTH-1];
+      reg [WIDTH-1:0] mem      [0:DEPTH-1];
       reg [WIDTH-1:0] read_reg;
 
       always @(posedge clk) begin
