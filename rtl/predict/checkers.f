@@ -1,0 +1,2 @@
+-f rtl/predict/predict.f
+rtl/predict/ooe_lap_checker.sv

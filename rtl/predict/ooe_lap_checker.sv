@@ -1,0 +1,139 @@
+// Bank grants, training priority and in-flight records of the load-address predictor.
+`include "ooe_lap_defs.vh"
+
+module ooe_lap_checker (
+    input wire          clk,
+    input wire          rst_n,
+    input wire [   3:0] lookup_valid,
+    input wire [ 255:0] lookup_pc,
+    input wire [   3:0] predict_valid,
+    input wire          train_valid,
+    input wire [   1:0] train_bank,
+    input wire          flush_valid,
+    input wire [   3:0] lookup_grant,
+    input wire [   7:0] record_valid,
+    input wire [ 143:0] record_keys,
+    input wire          entry_write_valid,
+    input wire [   9:0] entry_write_slot,
+    input wire [1023:0] entry_valid
+);
+
+  localparam NUM_RECORDS = `OOE_LAP_RECORDS;
+  localparam KEY_W = `OOE_LAP_KEY_W;
+
+  // SAME-BANK GRANTS
+  reg [3:0] bank_grants   [0:3];
+  reg       training_lost;
+  reg       duplicate_key;
+
+  always @* begin : grant_logic
+    integer slot;
+    integer bank;
+    integer other;
+    reg [1:0] slot_bank;
+    for (bank = 0; bank < 4; bank = bank + 1) begin
+      bank_grants[bank] = 4'd0;
+    end
+    training_lost = 1'b0;
+    for (slot = 0; slot < 4; slot = slot + 1) begin
+      slot_bank = lookup_pc[slot*64+2+:2];
+      if (lookup_grant[slot]) begin
+        bank_grants[slot_bank][slot] = 1'b1;
+        if (train_valid && (train_bank == slot_bank)) begin
+          training_lost = 1'b1;
+        end
+      end
+    end
+
+    duplicate_key = 1'b0;
+    for (slot = 0; slot < NUM_RECORDS; slot = slot + 1) begin
+      for (other = slot + 1; other < NUM_RECORDS; other = other + 1) begin
+        if (record_valid[slot] && record_valid[other] &&
+            (record_keys[slot*KEY_W+:KEY_W] == record_keys[other*KEY_W+:KEY_W])) begin
+          duplicate_key = 1'b1;
+        end
+      end
+    end
+  end
+
+  // BANK READ PORT
+  a_training_wins :
+  assert property (@(posedge clk) disable iff (!rst_n) !training_lost)
+  else $error("lookup granted the read port of a bank that a training reads");
+
+  a_grant_one_per_bank :
+  assert property (@(posedge clk) disable iff (!rst_n) $onehot0(
+      bank_grants[0]
+  ) && $onehot0(
+      bank_grants[1]
+  ) && $onehot0(
+      bank_grants[2]
+  ) && $onehot0(
+      bank_grants[3]
+  ))
+  else $error("two lookups granted one bank read port");
+
+  a_grant_needs_lookup :
+  assert property (@(posedge clk) disable iff (!rst_n) (lookup_grant & ~lookup_valid) == 4'd0)
+  else $error("grant without a lookup");
+
+  // PREDICTIONS
+  a_predict_after_lookup :
+  assert property (@(posedge clk) disable iff (!rst_n) $past(
+      rst_n
+  ) |-> (predict_valid & ~$past(
+      lookup_valid &{4{!flush_valid}}
+  )) == 4'd0)
+  else $error("prediction without a lookup in the cycle before");
+
+  a_predict_after_grant :
+  assert property (@(posedge clk) disable iff (!rst_n) $past(
+      rst_n
+  ) |-> (predict_valid & ~$past(
+      lookup_grant
+  )) == 4'd0)
+  else $error("prediction for a slot that had no bank read");
+
+  // IN-FLIGHT RECORDS
+  a_record_keys_unique :
+  assert property (@(posedge clk) disable iff (!rst_n) !duplicate_key)
+  else $error("two in-flight records hold one load");
+
+  a_records_flushed :
+  assert property (@(posedge clk) disable iff (!rst_n) flush_valid |=> record_valid == 8'd0)
+  else $error("in-flight record survives a flush");
+
+  // TRAINING WRITE
+  a_entry_valid_after_write :
+  assert property (@(posedge clk) disable iff (!rst_n) entry_write_valid |=> entry_valid[$past(
+      entry_write_slot
+  )])
+  else $error("trained entry not marked valid");
+
+endmodule
+
+bind ooe_lap ooe_lap_checker u_lap_checker (
+    .clk(clk),
+    .rst_n(rst_n),
+    .lookup_valid(lookup_valid),
+    .lookup_pc(lookup_pc),
+    .predict_valid(predict_valid),
+    .train_valid(train_valid),
+    .train_bank(train_pc[3:2]),
+    .flush_valid(flush_valid),
+    .lookup_grant(lookup_grant),
+    .record_valid(record_valid_reg),
+    .record_keys({
+      record_key_reg[7],
+      record_key_reg[6],
+      record_key_reg[5],
+      record_key_reg[4],
+      record_key_reg[3],
+      record_key_reg[2],
+      record_key_reg[1],
+      record_key_reg[0]
+    }),
+    .entry_write_valid(entry_write_valid),
+    .entry_write_slot({entry_write_bank, entry_write_index}),
+    .entry_valid(entry_valid_reg)
+);
