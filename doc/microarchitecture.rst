@@ -4,10 +4,11 @@ Microarchitecture
 The engine renames up to four ops a cycle, tracks them in a reorder buffer of
 ``ROB_DEPTH`` entries, issues them from three dependence-matrix issue queues to
 seven ports, and retires up to four a cycle. This note describes the engine as
-it is built now. Load-address prediction, hit speculation, the collapsed graph
-table, the verification issue queue, the speculation governor and the
-store-set predictor are not built yet. Their rules are in the replay protocol
-note, and the places where they will attach are named below.
+it is built now. The collapsed graph table and the load-address predictor are
+built as units but are not yet instantiated in the engine. Hit speculation,
+the verification issue queue, the speculation governor and the store-set
+predictor are not built yet. Their rules are in the replay protocol note, and
+the places where they will attach are named below.
 
 Block diagram
 -------------
@@ -41,9 +42,11 @@ module                      contents
 ``ooe_lsu``                 load queue, store queue, load and store pipelines
 ``ooe_dcache``              tags, data macros, MSHRs, writeback buffer, AXI master
 ``ooe_commit``              reorder buffer, retire, CSRs, trace
+``ooe_cgt``                 collapsed graph table and its checkpoint copies
+``ooe_lap``                 load-address predictor, with ``ooe_lap_train``
 ``ooe_sleep_ctrl``          WFI sleep and wake on the free-running clock
 ``ooe_clock_gate``          clock-gate wrapper
-``ooe_ram_1r1w``            one-read one-write RAM wrapper (flops)
+``ooe_ram_1r1w``            one-read one-write RAM wrapper (flops, or macros with a registered read)
 ``ooe_ram_1p``              one-port RAM wrapper (data-array macro)
 ==========================  ======================================================
 
@@ -278,6 +281,78 @@ The cache's side signals to the load-store unit behave as follows.
   the store buffer and for every MSHR that holds store bytes.
 - ``store_ready`` is registered. One store is buffered, a full-word store hit
   takes one free array cycle and a partial one takes a read and a write.
+
+Collapsed graph table
+---------------------
+
+``ooe_cgt`` keeps one ``NUM_TAGS``-bit vector for each of x1 to x31 and a
+copy of all 31 for each of the 12 checkpoints. x0 has no storage and reads as
+empty. Its ports and rules are in the speculation units note.
+
+The four slots of a group are resolved in one pass. Each slot reads its
+sources from the table and then replaces them with the write vector of the
+youngest older slot that writes the same register, so a group behaves as if
+its slots wrote the table one after another. The clear mask is applied to
+every source and write vector as it is formed, so the next table, a
+checkpoint capture and the outputs never see a resolving column.
+
+A copy is written only when it is captured, with the table as it is after the
+group's writes and the cycle's clear. Beside each copy a ``NUM_TAGS``-bit mask
+collects the columns cleared since its capture. A kill restores the table from
+the named copy less its mask and less the clear of the kill cycle, which is
+the same as clearing every copy in place but needs no clear gate or enable
+term on the 6,000 copy bits. Capture zeroes the mask, and a flush or reset
+sets every mask, which empties every copy. The copy bits are not reset,
+because their mask guards them.
+
+Each table entry, each copy and each mask has its own register enable. An
+entry loads when a slot writes it, on a kill or flush, or when it holds a
+column that is being cleared. A copy loads only on its capture, and a mask on
+a capture, a flush or any clear.
+
+Load-address predictor
+----------------------
+
+``ooe_lap`` looks up four slots a cycle and answers in the next cycle, and
+``ooe_lap_train`` trains one completed load a cycle in three stages. The rules
+that a model needs are in the speculation units note. This section covers how
+they are built.
+
+==========================  =========================================================
+structure                   implementation
+==========================  =========================================================
+four entry banks            256 x 121 each, ``ooe_ram_1r1w`` with a registered read,
+                            four 128 x 64 register-file macros a bank
+context table               1,024 x 40, the same wrapper, eight macros
+entry valid bits            1,024 flops, read by the lookups and the training
+context valid bits          1,024 flops
+in-flight records           eight records of 75 bits in flops, a 3-bit ring pointer
+pipeline registers          lookup keys, training stages T1 and T2, and the two
+                            bypass registers
+==========================  =========================================================
+
+The banks and the context table use the wrapper's registered-read option. In
+the ASAP7 build it places ``fakeregfile_128x64`` macros, which have one read
+and one write port and a registered read. A second read port is not needed,
+because the training takes its bank's read port in its first cycle and the
+lookups of that bank give no prediction in that cycle.
+
+A macro read in the cycle of a write to the same word is never used. The
+training bypasses the entry from its own T2 stage and from a register that
+holds the write of the cycle before, and the lookups use that register too.
+The context table read has the same register, and a training whose old and
+new context slots are the same takes its own address. The bypasses make
+trainings behave as if each was applied alone and in order.
+
+The slowest path is in the predict cycle. It runs from the bank macro's
+output through the bypass multiplexer, the tag compare and the in-flight
+record match, to the 40-bit stride add and the output multiplexer. The
+training's slowest path runs from the context macro through the T2 bypass
+into the next training's 40-bit subtract and counter update.
+
+The predictor does not see branch kills. An accepted instance that is killed
+leaves its in-flight record one stride ahead until a training of that load
+breaks the stride, catches up with the record, or a flush clears it.
 
 Power
 -----

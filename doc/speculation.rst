@@ -113,7 +113,8 @@ port                                  dir   width                meaning
 ====================================  ====  ===================  ===================================================
 
 ``source_vector`` of a slot depends on the slot's own fields and earlier
-slots only. In a kill or flush cycle the rename stage accepts nothing.
+slots only. In a kill or flush cycle the rename stage accepts nothing, and the
+table ignores ``rename_valid`` and ``checkpoint_valid`` in such a cycle.
 
 Verification issue queue
 ------------------------

@@ -131,7 +131,7 @@ module ooe_cgt #(
       wire [NUM_TAGS-1:0] vector_next;
       wire                vector_enable;
 
-      assign vector_next = kill_restore ? (restore_value[g*NUM_TAGS+:NUM_TAGS] & ~tag_clear) :
+      assign vector_next = kill_restore ? restore_value[g*NUM_TAGS+:NUM_TAGS] :
           table_next[g*NUM_TAGS+:NUM_TAGS];
       assign vector_enable = flush_valid || kill_valid || entry_written[g] || |(vector_reg & tag_clear);
 
@@ -148,41 +148,44 @@ module ooe_cgt #(
   endgenerate
 
   // CHECKPOINT COPIES
-  wire [`OOE_NUM_CKPT*TABLE_W-1:0] checkpoint_value;
+  // A copy is written only when it is captured. The columns cleared since the
+  // capture are kept in a mask beside it and removed on restore, which saves
+  // a clear gate and an enable on every copy bit.
+  wire [`OOE_NUM_CKPT*TABLE_W-1:0] checkpoint_copy;
+  wire [`OOE_NUM_CKPT*NUM_TAGS-1:0] checkpoint_mask;
   wire capture_valid = checkpoint_valid && group_update;
 
   generate
     for (g = 0; g < `OOE_NUM_CKPT; g = g + 1) begin : g_checkpoint
-      reg  [ TABLE_W-1:0] copy_reg;
-      reg  [NUM_TAGS-1:0] column_any;
-      wire                capture;
-      wire                copy_enable;
-
-      // columns held anywhere in the copy, to enable it only for a clear it holds
-      always @* begin : column_logic
-        integer entry;
-        column_any = {NUM_TAGS{1'b0}};
-        for (entry = 0; entry < NUM_ENTRIES; entry = entry + 1) begin
-          column_any = column_any | copy_reg[entry*NUM_TAGS+:NUM_TAGS];
-        end
-      end
-
-      assign capture = capture_valid && (checkpoint_id == g);
-      assign copy_enable = capture || |(column_any & tag_clear);
+      reg  [ TABLE_W-1:0] copy_reg;  // guarded by the mask, not reset
+      reg  [NUM_TAGS-1:0] mask_reg;
+      wire                capture = capture_valid && (checkpoint_id == g);
 
       always @(posedge clk) begin
-        if (!rst_n || flush_valid) begin
-          copy_reg <= {TABLE_W{1'b0}};
-        end else if (copy_enable) begin
-          copy_reg <= capture ? table_next : (copy_reg & ~{NUM_ENTRIES{tag_clear}});
+        if (capture) begin
+          copy_reg <= table_next;
         end
       end
 
-      assign checkpoint_value[g*TABLE_W+:TABLE_W] = copy_reg;
+      // A flush or reset masks every column, which empties the copy.
+      always @(posedge clk) begin
+        if (!rst_n || flush_valid) begin
+          mask_reg <= {NUM_TAGS{1'b1}};
+        end else if (capture) begin
+          mask_reg <= {NUM_TAGS{1'b0}};
+        end else if (|tag_clear) begin
+          mask_reg <= mask_reg | tag_clear;
+        end
+      end
+
+      assign checkpoint_copy[g*TABLE_W+:TABLE_W]   = copy_reg;
+      assign checkpoint_mask[g*NUM_TAGS+:NUM_TAGS] = mask_reg;
     end
   endgenerate
 
   // RESTORE MUX
-  assign restore_value = checkpoint_value[kill_checkpoint*TABLE_W+:TABLE_W];
+  wire [NUM_TAGS-1:0] restore_mask = checkpoint_mask[kill_checkpoint*NUM_TAGS+:NUM_TAGS] | tag_clear;
+  assign restore_value = checkpoint_copy[kill_checkpoint*TABLE_W+:TABLE_W] &
+      ~{NUM_ENTRIES{restore_mask}};
 
 endmodule

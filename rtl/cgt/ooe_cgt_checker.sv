@@ -18,15 +18,27 @@ module ooe_cgt_checker #(
     input wire                                 flush_valid,
     input wire [                 NUM_TAGS-1:0] tag_clear,
     input wire [              32*NUM_TAGS-1:0] read_value,
-    input wire [`OOE_NUM_CKPT*31*NUM_TAGS-1:0] checkpoint_value
+    input wire [`OOE_NUM_CKPT*31*NUM_TAGS-1:0] checkpoint_copy,
+    input wire [   `OOE_NUM_CKPT*NUM_TAGS-1:0] checkpoint_mask
 );
 
   localparam TABLE_W = 31 * NUM_TAGS;
 
   wire [TABLE_W-1:0] table_value = read_value[32*NUM_TAGS-1:NUM_TAGS];
   wire [TABLE_W-1:0] clear_mask = {31{tag_clear}};
-  wire [TABLE_W-1:0] restore_expect = checkpoint_value[kill_checkpoint*TABLE_W+:TABLE_W] & ~clear_mask;
+  // a copy's contents less the columns masked since its capture
+  reg [`OOE_NUM_CKPT*TABLE_W-1:0] checkpoint_value;
+
+  always @* begin : value_logic
+    integer copy;
+    for (copy = 0; copy < `OOE_NUM_CKPT; copy = copy + 1) begin
+      checkpoint_value[copy*TABLE_W+:TABLE_W] = checkpoint_copy[copy*TABLE_W+:TABLE_W] &
+          ~{31{checkpoint_mask[copy*NUM_TAGS+:NUM_TAGS]}};
+    end
+  end
+
   wire checkpoint_any = |checkpoint_value;
+  wire [TABLE_W-1:0] restore_expect = checkpoint_value[kill_checkpoint*TABLE_W+:TABLE_W] & ~clear_mask;
 
   reg [NUM_TAGS-1:0] clear_before_reg;  // tag_clear of the cycle before
   reg [NUM_TAGS-1:0] checkpoint_columns;
@@ -140,5 +152,6 @@ bind ooe_cgt ooe_cgt_checker #(
     .flush_valid     (flush_valid),
     .tag_clear       (tag_clear),
     .read_value      (read_value),
-    .checkpoint_value(checkpoint_value)
+    .checkpoint_copy (checkpoint_copy),
+    .checkpoint_mask (checkpoint_mask)
 );
