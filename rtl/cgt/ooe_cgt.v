@@ -149,8 +149,8 @@ module ooe_cgt #(
 
   // CHECKPOINT COPIES
   // A copy is written only when it is captured. The columns cleared since the
-  // capture are kept in a mask beside it and removed on restore, which saves
-  // a clear gate and an enable on every copy bit.
+  // capture are kept in a mask beside it and removed on restore, so the copy
+  // bits need no clear gate and load only through their own clock gate.
   wire [`OOE_NUM_CKPT*TABLE_W-1:0] checkpoint_copy;
   wire [`OOE_NUM_CKPT*NUM_TAGS-1:0] checkpoint_mask;
   wire capture_valid = checkpoint_valid && group_update;
@@ -160,11 +160,17 @@ module ooe_cgt #(
       reg  [ TABLE_W-1:0] copy_reg;  // guarded by the mask, not reset
       reg  [NUM_TAGS-1:0] mask_reg;
       wire                capture = capture_valid && (checkpoint_id == g);
+      wire                copy_clk;
 
-      always @(posedge clk) begin
-        if (capture) begin
-          copy_reg <= table_next;
-        end
+      ooe_clock_gate u_copy_gate (
+          .clk        (clk),
+          .enable     (capture),
+          .test_enable(1'b0),
+          .gated_clk  (copy_clk)
+      );
+
+      always @(posedge copy_clk) begin
+        copy_reg <= table_next;
       end
 
       // A flush or reset masks every column, which empties the copy.
