@@ -300,15 +300,15 @@ A copy is written only when it is captured, with the table as it is after the
 group's writes and the cycle's clear. Beside each copy a ``NUM_TAGS``-bit mask
 collects the columns cleared since its capture. A kill restores the table from
 the named copy less its mask and less the clear of the kill cycle, which is
-the same as clearing every copy in place but needs no clear gate or enable
-term on the 6,000 copy bits. Capture zeroes the mask, and a flush or reset
-sets every mask, which empties every copy. The copy bits are not reset,
-because their mask guards them.
+the same as clearing every copy in place. Capture zeroes the mask, and a flush
+or reset sets every mask, which empties every copy. The copy bits are not
+reset, because their mask guards them.
 
-Each table entry, each copy and each mask has its own register enable. An
-entry loads when a slot writes it, on a kill or flush, or when it holds a
-column that is being cleared. A copy loads only on its capture, and a mask on
-a capture, a flush or any clear.
+Each copy is clocked through its own ``ooe_clock_gate``, enabled by its
+capture, so its bits need neither a clear gate nor an enable multiplexer.
+Each table entry and each mask has a register enable. An entry loads when a
+slot writes it, on a kill or flush, or when it holds a column that is being
+cleared, and a mask loads on a capture, a flush or any clear.
 
 Load-address predictor
 ----------------------

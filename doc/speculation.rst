@@ -56,7 +56,7 @@ port                                  dir   width                meaning
 ``alloc_br_mask``                     in    4 x 12               branch mask of each slot
 ``alloc_grant``                       out   4                    slot was given a tag this cycle
 ``alloc_tag``                         out   4 x ``TAG_W``        tag given to each granted slot
-``free_count``                        out   ``TAG_W``\ +1       free tags at the start of the cycle
+``free_count``                        out   ``TAG_W``\ +1        free tags at the start of the cycle
 ``verify_request``                    in    ``NUM_TAGS``         OR of the VIQ slices' verify requests
 ``misspeculate_request``              in    ``NUM_TAGS``         OR of the VIQ slices' misspeculate requests
 ``tag_clear``                         out   ``NUM_TAGS``         registered, tags resolving this cycle
