@@ -310,6 +310,12 @@ Each table entry and each mask has a register enable. An entry loads when a
 slot writes it, on a kill or flush, or when it holds a column that is being
 cleared, and a mask loads on a capture, a flush or any clear.
 
+``make synth-cgt`` synthesizes the table alone with 16 tags at 3,125 ps. It
+gives 35,206 cells, of which 6,640 are flops and 12 are clock gates, and a
+worst setup slack of +1,150 ps before placement. The worst path runs from
+``rename_rs1`` through the in-group forwarding to ``source_vector``. Place and
+route has not been run.
+
 Load-address predictor
 ----------------------
 
@@ -349,6 +355,12 @@ output through the bypass multiplexer, the tag compare and the in-flight
 record match, to the 40-bit stride add and the output multiplexer. The
 training's slowest path runs from the context macro through the T2 bypass
 into the next training's 40-bit subtract and counter update.
+
+``make synth-lap`` gives 41,659 cells, of which 3,094 are flops, and 24
+``fakeregfile_128x64`` macros, with a worst setup slack of +1,338 ps before
+placement. The worst path is the predict-cycle path above, ending at
+``predict_addr``. Most of the cells are the 2,048 valid bits with their
+per-bit enables and read multiplexers. Place and route has not been run.
 
 The predictor does not see branch kills. An accepted instance that is killed
 leaves its in-flight record one stride ahead until a training of that load
