@@ -359,8 +359,7 @@ into the next training's 40-bit subtract and counter update.
 ``make synth-lap`` gives 41,659 cells, of which 3,094 are flops, and 24
 ``fakeregfile_128x64`` macros, with a worst setup slack of +1,338 ps before
 placement. The worst path is the predict-cycle path above, ending at
-``predict_addr``. Most of the cells are the 2,048 valid bits with their
-per-bit enables and read multiplexers. Place and route has not been run.
+``predict_addr``. Place and route has not been run.
 
 The predictor does not see branch kills. An accepted instance that is killed
 leaves its in-flight record one stride ahead until a training of that load
