@@ -10,7 +10,8 @@ PREDICT_DV_MAKEFILE := $(firstword $(MAKEFILE_LIST))
 PREDICT_RTL_ROOT ?= .
 
 CGT_DV_RTL = $(addprefix $(PREDICT_RTL_ROOT)/,$(shell cat $(PREDICT_RTL_ROOT)/rtl/cgt/cgt.f 2>/dev/null))
-LAP_DV_RTL = $(addprefix $(PREDICT_RTL_ROOT)/,$(shell cat $(PREDICT_RTL_ROOT)/rtl/predict/predict.f 2>/dev/null))
+LAP_DV_RTL = $(addprefix $(PREDICT_RTL_ROOT)/,$(shell cat $(PREDICT_RTL_ROOT)/rtl/common/common.f \
+	$(PREDICT_RTL_ROOT)/rtl/predict/predict.f 2>/dev/null | sort -u))
 CGT_DV_TB := dv/unit/cgt/ooe_cgt_model.sv dv/unit/cgt/ooe_cgt_tb.sv
 LAP_DV_TB := dv/unit/lap/ooe_lap_model.sv dv/unit/lap/ooe_lap_tb.sv
 
@@ -23,7 +24,7 @@ LAP_DV_CYCLES ?= 40000
 
 PREDICT_DV_VFLAGS := --binary --timing --assert -j 2 --timescale 1ns/1ps \
 	--x-assign unique --x-initial unique -Wno-fatal -Wno-lint -Wno-style \
-	-Irtl/include -I$(PREDICT_RTL_ROOT)/rtl/include
+	-I$(PREDICT_RTL_ROOT)/rtl/include -Irtl/include
 
 UNIT_TEST_TARGETS += test-cgt test-lap
 

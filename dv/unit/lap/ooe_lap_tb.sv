@@ -1,0 +1,656 @@
+// Address-stream testbench of the load-address predictor against its model.
+`timescale 1ns / 1ps
+
+module ooe_lap_tb;
+  import ooe_lap_model_pkg::*;
+
+  localparam PC_W = 64;
+  localparam STREAM_TYPES = 5;
+  localparam MAX_STREAMS = 24;
+  localparam MAX_PENDING = 96;
+
+  // stream types
+  localparam CONSTANT = 0;
+  localparam MULTI_STRIDE = 1;
+  localparam IRREGULAR = 2;
+  localparam ALIASED = 3;
+  localparam RANDOM = 4;
+
+  // ---------------------------------------------------------------------------
+  // DUT
+  // ---------------------------------------------------------------------------
+  logic                    clk = 1'b0;
+  logic                    rst_n;
+  logic [       SLOTS-1:0] lookup_valid;
+  logic [  SLOTS*PC_W-1:0] lookup_pc;
+  wire  [       SLOTS-1:0] predict_valid;
+  wire  [SLOTS*ADDR_W-1:0] predict_addr;
+  logic [       SLOTS-1:0] lookup_accept;
+  logic                    train_valid;
+  logic [        PC_W-1:0] train_pc;
+  logic [      ADDR_W-1:0] train_addr;
+  logic                    flush_valid;
+
+  always #5 clk = ~clk;
+
+  ooe_lap dut (
+      .clk          (clk),
+      .rst_n        (rst_n),
+      .lookup_valid (lookup_valid),
+      .lookup_pc    (lookup_pc),
+      .predict_valid(predict_valid),
+      .predict_addr (predict_addr),
+      .lookup_accept(lookup_accept),
+      .train_valid  (train_valid),
+      .train_pc     (train_pc),
+      .train_addr   (train_addr),
+      .flush_valid  (flush_valid)
+  );
+
+  // ---------------------------------------------------------------------------
+  // MODEL AND STREAMS
+  // ---------------------------------------------------------------------------
+  ooe_lap_model model;
+
+  // One load: its pc and the address of its n-th instance.
+  typedef struct {
+    int        kind;
+    bit [63:0] pc;
+    addr_t     base;
+    addr_t     stride;
+    addr_t     jump;
+    int        run;
+    addr_t     pattern[16];
+    int        length;
+    int        next_instance;
+  } stream_t;
+
+  typedef struct {
+    int stream;
+    int number;
+    int ready;
+  } pending_t;
+
+  stream_t stream[MAX_STREAMS];
+  int stream_count;
+  int loop_order[$];  // streams in program order of the loop body
+  int loop_position;
+  pending_t pending[MAX_STREAMS][$];
+  bit [9:0] used_index[$];
+
+  // lookup group driven last cycle, waiting for its accept
+  bit group_valid[SLOTS];
+  int group_stream[SLOTS];
+  bit group_accept[SLOTS];
+
+  // predictions seen by the last cycle
+  bit actual_valid[SLOTS];
+  addr_t actual_addr[SLOTS];
+
+  // driven this cycle
+  bit lookup_in[SLOTS];
+  bit [63:0] lookup_pc_in[SLOTS];
+  bit accept_in[SLOTS];
+  lap_train_t train_in;
+  bit flush_in;
+
+  // phase controls
+  int train_every_cycle;  // always train when anything is pending
+  int same_bank_groups;  // groups drawn from one or two banks
+  int latency_max;
+  int stall_percent;
+
+  int cycle;
+  int trace_from;
+  int trace_to;
+  int test_errors;
+  int checks;
+  int passed;
+  int failed;
+
+  // statistics per stream type
+  int stat_instances[STREAM_TYPES];
+  int stat_predicted[STREAM_TYPES];
+  int stat_correct[STREAM_TYPES];
+  int stat_context[STREAM_TYPES];
+  int stat_context_correct[STREAM_TYPES];
+  int trainings;
+  int train_bank_conflicts;
+  int lookup_bank_conflicts;
+  int flushes;
+  int flush_accepts;
+  int resets;
+
+  // ---------------------------------------------------------------------------
+  // HELPERS
+  // ---------------------------------------------------------------------------
+  function automatic int rand_below(int limit);
+    return (limit <= 0) ? 0 : int'($urandom % limit);
+  endfunction
+
+  function automatic bit chance(int percent);
+    return rand_below(100) < percent;
+  endfunction
+
+  function automatic addr_t random_addr();
+    return addr_t'({$urandom, $urandom}) & 40'h00_ffff_fff8 | 40'h00_8000_0000;
+  endfunction
+
+  task automatic report_error(string what);
+    test_errors++;
+    if (test_errors <= 20) $display("ERROR cycle %0d: %s", cycle, what);
+  endtask
+
+  task automatic close_test(string name);
+    if (test_errors == 0) begin
+      passed++;
+      $display("PASS lap %s", name);
+    end else begin
+      failed++;
+      $display("FAIL lap %s (%0d errors)", name, test_errors);
+    end
+    test_errors = 0;
+  endtask
+
+  function automatic addr_t instance_addr(int index, int number);
+    stream_t load = stream[index];
+    case (load.kind)
+      CONSTANT, ALIASED: return load.base + addr_t'(number) * load.stride;
+      MULTI_STRIDE:
+      return load.base + addr_t'(number / load.run) * load.jump +
+          addr_t'(number % load.run) * load.stride;
+      IRREGULAR: return load.pattern[number%load.length];
+      default: return load.base ^ (addr_t'(32'(number + 1) * 32'h9e37_79b9) << 3);
+    endcase
+  endfunction
+
+  // A pc whose bank and index no other load uses, unless an alias is wanted.
+  function automatic bit [63:0] make_pc(int bank, int alias_of);
+    bit [63:0] pc;
+    bit [9:0] index;
+    bit taken;
+    if (alias_of >= 0) begin
+      pc = stream[alias_of].pc;
+      pc[19:12] = pc[19:12] + 8'(1 + rand_below(255));
+      return pc;
+    end
+    do begin
+      pc = 64'h0000_0000_8000_0000 | (64'(rand_below(256)) << 12) | (64'(rand_below(256)) << 4);
+      pc[3:2] = (bank >= 0) ? 2'(bank) : 2'(rand_below(4));
+      index = pc[11:2];
+      taken = 1'b0;
+      foreach (used_index[position]) if (used_index[position] == index) taken = 1'b1;
+    end while (taken);
+    used_index.push_back(index);
+    return pc;
+  endfunction
+
+  function automatic int add_stream(int kind, int bank, int alias_of);
+    int index = stream_count++;
+    stream[index].kind = kind;
+    stream[index].pc = make_pc(bank, alias_of);
+    stream[index].base = random_addr();
+    stream[index].next_instance = 0;
+    stream[index].run = 1;
+    stream[index].jump = '0;
+    stream[index].length = 1;
+    case (rand_below(6))
+      0: stream[index].stride = 40'd8;
+      1: stream[index].stride = 40'd4;
+      2: stream[index].stride = 40'd64;
+      3: stream[index].stride = -40'd16;
+      4: stream[index].stride = 40'd4104;
+      default: stream[index].stride = addr_t'(8 * (1 + rand_below(32)));
+    endcase
+    if (kind == MULTI_STRIDE) begin
+      stream[index].run = 4 + rand_below(29);
+      stream[index].jump = chance(50) ? addr_t'(4096 + 8 * rand_below(512)) :
+          addr_t'(1 << (16 + rand_below(4)));
+    end
+    if (kind == IRREGULAR) begin
+      stream[index].length = 3 + rand_below(12);
+      for (int position = 0; position < 16; position++) begin
+        stream[index].pattern[position] = random_addr();
+      end
+    end
+    return index;
+  endfunction
+
+  task automatic clear_streams();
+    stream_count = 0;
+    used_index.delete();
+    loop_order.delete();
+    loop_position = 0;
+    for (int index = 0; index < MAX_STREAMS; index++) pending[index].delete();
+    foreach (group_valid[slot]) group_valid[slot] = 1'b0;
+  endtask
+
+  function automatic int pending_total();
+    int total = 0;
+    for (int index = 0; index < stream_count; index++) total += pending[index].size();
+    return total;
+  endfunction
+
+  // Killed instances are executed again, so each load restarts at its oldest.
+  task automatic drop_pending();
+    for (int index = 0; index < stream_count; index++) begin
+      if (pending[index].size() != 0) begin
+        stream[index].next_instance = pending[index][0].number;
+        pending[index].delete();
+      end
+    end
+    foreach (group_valid[slot]) group_valid[slot] = 1'b0;
+  endtask
+
+  task automatic drive_pins();
+    for (int slot = 0; slot < SLOTS; slot++) begin
+      lookup_valid[slot] = lookup_in[slot];
+      lookup_pc[slot*PC_W+:PC_W] = lookup_pc_in[slot];
+      lookup_accept[slot] = accept_in[slot];
+    end
+    train_valid = train_in.valid;
+    train_pc = train_in.pc;
+    train_addr = train_in.addr;
+    flush_valid = flush_in;
+  endtask
+
+  task automatic idle_inputs();
+    foreach (lookup_in[slot]) begin
+      lookup_in[slot] = 1'b0;
+      lookup_pc_in[slot] = '0;
+      accept_in[slot] = 1'b0;
+    end
+    train_in.valid = 1'b0;
+    train_in.pc = '0;
+    train_in.addr = '0;
+    flush_in = 1'b0;
+  endtask
+
+  task automatic trace_cycle();
+    string line = $sformatf("TRACE %0d", cycle);
+    for (int slot = 0; slot < SLOTS; slot++) begin
+      if (lookup_in[slot]) line = {line, $sformatf(" L%0d=%h", slot, lookup_pc_in[slot][19:0])};
+      if (accept_in[slot]) line = {line, $sformatf(" A%0d", slot)};
+      if (predict_valid[slot])
+        line = {line, $sformatf(" P%0d=%h", slot, predict_addr[slot*ADDR_W+:ADDR_W])};
+    end
+    if (train_in.valid) line = {line, $sformatf(" T=%h:%h", train_in.pc[19:0], train_in.addr)};
+    if (flush_in) line = {line, " FLUSH"};
+    for (int index = 0; index < RECORDS; index++) begin
+      if (model.record[index].valid)
+        line = {line, $sformatf(" R%0d=%h:%h", index, model.record[index].key,
+                                model.record[index].speculative_last)};
+    end
+    $display("%s ring %0d", line, model.ring_pointer);
+  endtask
+
+  // Drives one cycle and compares the predictions with the model.
+  task automatic run_cycle(output lap_prediction_t expected[SLOTS]);
+    drive_pins();
+    #1;
+    if (cycle >= trace_from && cycle <= trace_to) trace_cycle();
+    model.step(lookup_in, lookup_pc_in, accept_in, train_in, flush_in, expected);
+    for (int slot = 0; slot < SLOTS; slot++) begin
+      actual_valid[slot] = predict_valid[slot];
+      actual_addr[slot] = predict_addr[slot*ADDR_W+:ADDR_W];
+      checks++;
+      if (actual_valid[slot] !== expected[slot].valid) begin
+        report_error($sformatf("slot %0d predict_valid %b, model %b (addr model %h)", slot,
+                               actual_valid[slot], expected[slot].valid, expected[slot].addr));
+      end else if (expected[slot].valid && actual_addr[slot] !== expected[slot].addr) begin
+        report_error($sformatf("slot %0d predict_addr %h, model %h (context %0b record %0b)",
+                               slot, actual_addr[slot], expected[slot].addr,
+                               expected[slot].from_context, expected[slot].from_record));
+      end
+    end
+    @(posedge clk);
+    #1;
+    cycle++;
+    idle_inputs();
+    drive_pins();
+  endtask
+
+  task automatic apply_reset(int cycles);
+    idle_inputs();
+    drive_pins();
+    rst_n = 1'b0;
+    repeat (cycles) @(posedge clk);
+    #1;
+    rst_n = 1'b1;
+    cycle += cycles;
+    model.reset();
+    drop_pending();
+    resets++;
+  endtask
+
+  // ---------------------------------------------------------------------------
+  // STREAM DRIVER
+  // ---------------------------------------------------------------------------
+
+  // Records the instances that rename took from last cycle's group.
+  task automatic accept_group(int group_index[SLOTS], bit group_taken[SLOTS],
+                              lap_prediction_t expected[SLOTS]);
+    for (int slot = 0; slot < SLOTS; slot++) begin
+      int index;
+      int number;
+      int kind;
+      addr_t actual;
+      if (!group_taken[slot]) continue;
+      index = group_index[slot];
+      kind = stream[index].kind;
+      number = stream[index].next_instance++;
+      actual = instance_addr(index, number);
+      pending[index].push_back('{index, number, cycle + 1 + rand_below(latency_max)});
+      stat_instances[kind]++;
+      if (!actual_valid[slot]) continue;
+      stat_predicted[kind]++;
+      if (actual_addr[slot] == actual) stat_correct[kind]++;
+      if (expected[slot].from_context) begin
+        stat_context[kind]++;
+        if (actual_addr[slot] == actual) stat_context_correct[kind]++;
+      end
+    end
+  endtask
+
+  // Presents the next loads of the loop. Rename takes a prefix of them and
+  // never two instances of one load, and the rest are looked up again.
+  task automatic next_group();
+    int position = loop_position;
+    int taken = 0;
+    int wanted;
+    bit stop = 1'b0;
+    bit [3:0] banks_seen = '0;
+    int slot_order[$];
+    foreach (group_valid[slot]) group_valid[slot] = 1'b0;
+    if (loop_order.size() == 0 || chance(stall_percent)) return;
+    if (pending_total() > MAX_PENDING) return;
+
+    // loads in random slots, in program order
+    wanted = 1 + rand_below(SLOTS);
+    for (int slot = 0; slot < SLOTS; slot++) slot_order.push_back(slot);
+    while (slot_order.size() > wanted) slot_order.delete(rand_below(slot_order.size()));
+    foreach (slot_order[order]) begin
+      int slot = slot_order[order];
+      int index = loop_order[position];
+      group_valid[slot] = 1'b1;
+      group_stream[slot] = index;
+      lookup_in[slot] = 1'b1;
+      lookup_pc_in[slot] = stream[index].pc;
+      if (banks_seen[stream[index].pc[3:2]]) lookup_bank_conflicts++;
+      banks_seen[stream[index].pc[3:2]] = 1'b1;
+      for (int earlier = 0; earlier < order; earlier++) begin
+        if (group_stream[slot_order[earlier]] == index) stop = 1'b1;
+      end
+      if (chance(8)) stop = 1'b1;
+      group_accept[slot] = !stop;
+      if (!stop) taken++;
+      position = (position + 1) % loop_order.size();
+    end
+    loop_position = (loop_position + taken) % loop_order.size();
+  endtask
+
+  // One training a cycle, in program order within each load.
+  task automatic next_training();
+    int ready[$];
+    int choice;
+    pending_t head;
+    for (int index = 0; index < stream_count; index++) begin
+      if (pending[index].size() == 0) continue;
+      if (train_every_cycle != 0 || pending[index][0].ready <= cycle) ready.push_back(index);
+    end
+    if (ready.size() == 0) return;
+
+    // prefer a load whose bank a lookup of this cycle uses
+    choice = ready[rand_below(ready.size())];
+    if (same_bank_groups != 0) begin
+      foreach (ready[position]) begin
+        for (int slot = 0; slot < SLOTS; slot++) begin
+          if (lookup_in[slot] && lookup_pc_in[slot][3:2] == stream[ready[position]].pc[3:2])
+            choice = ready[position];
+        end
+      end
+    end
+    head = pending[choice].pop_front();
+    train_in.valid = 1'b1;
+    train_in.pc = stream[choice].pc;
+    train_in.addr = instance_addr(choice, head.number);
+    trainings++;
+    for (int slot = 0; slot < SLOTS; slot++) begin
+      if (lookup_in[slot] && lookup_pc_in[slot][3:2] == train_in.pc[3:2]) begin
+        train_bank_conflicts++;
+        break;
+      end
+    end
+  endtask
+
+  task automatic run_streams(int cycles, int flush_permille);
+    lap_prediction_t expected[SLOTS];
+    for (int step = 0; step < cycles; step++) begin
+      int previous_stream[SLOTS];
+      bit previous_taken[SLOTS];
+      int position;
+      idle_inputs();
+      flush_in = rand_below(1000) < flush_permille;
+
+      // last cycle's group is accepted now, and ignored in a flush cycle
+      for (int slot = 0; slot < SLOTS; slot++) begin
+        accept_in[slot] = group_valid[slot] && group_accept[slot];
+        previous_stream[slot] = group_stream[slot];
+        previous_taken[slot] = accept_in[slot] && !flush_in;
+      end
+      if (flush_in) begin
+        flushes++;
+        foreach (accept_in[slot]) if (accept_in[slot]) flush_accepts++;
+      end
+
+      // a group looked up in a flush cycle is never accepted
+      position = loop_position;
+      next_group();
+      if (flush_in) begin
+        foreach (group_valid[slot]) group_valid[slot] = 1'b0;
+        loop_position = position;
+      end
+      next_training();
+      run_cycle(expected);
+      accept_group(previous_stream, previous_taken, expected);
+      if (flush_in) drop_pending();
+    end
+  endtask
+
+  // ---------------------------------------------------------------------------
+  // DIRECTED TESTS
+  // ---------------------------------------------------------------------------
+  task automatic train_once(bit [63:0] pc, addr_t addr);
+    lap_prediction_t expected[SLOTS];
+    idle_inputs();
+    train_in.valid = 1'b1;
+    train_in.pc = pc;
+    train_in.addr = addr;
+    run_cycle(expected);
+  endtask
+
+  task automatic idle_cycles(int cycles);
+    lap_prediction_t expected[SLOTS];
+    repeat (cycles) begin
+      idle_inputs();
+      run_cycle(expected);
+    end
+  endtask
+
+  // Looks up one pc in slot 0 without accepting it and checks the prediction.
+  task automatic expect_prediction(bit [63:0] pc, bit valid, addr_t addr, string what);
+    lap_prediction_t expected[SLOTS];
+    idle_inputs();
+    lookup_in[0] = 1'b1;
+    lookup_pc_in[0] = pc;
+    run_cycle(expected);
+    checks++;
+    if (predict_valid[0] !== valid || (valid && predict_addr[ADDR_W-1:0] !== addr)) begin
+      report_error($sformatf("%s: predict %b %h, expected %b %h", what, predict_valid[0],
+                             predict_addr[ADDR_W-1:0], valid, addr));
+    end
+    idle_inputs();
+    run_cycle(expected);
+  endtask
+
+  // A stride is learned after four trainings and predicts last plus stride.
+  task automatic test_stride_learn();
+    bit [63:0] pc = 64'h8000_1234 & ~64'h3;
+    addr_t base = 40'h00_8000_1000;
+    apply_reset(2);
+    expect_prediction(pc, 1'b0, '0, "first lookup after reset");
+    for (int number = 0; number < 4; number++) begin
+      train_once(pc, base + addr_t'(24 * number));
+      if (number == 2) begin
+        idle_cycles(2);
+        expect_prediction(pc, 1'b0, '0, "stride confidence 1");
+      end
+    end
+    idle_cycles(2);
+    expect_prediction(pc, 1'b1, base + addr_t'(24 * 4), "stride confidence 2");
+    close_test("stride_learn");
+  endtask
+
+  // An irregular repeating pattern is learned by the context component.
+  task automatic test_context_learn();
+    bit [63:0] pc = 64'h8000_5678 & ~64'h3;
+    addr_t pattern[7];
+    foreach (pattern[position]) pattern[position] = random_addr();
+    apply_reset(2);
+    for (int number = 0; number < 7 * 6; number++) begin
+      train_once(pc, pattern[number%7]);
+    end
+    idle_cycles(2);
+    expect_prediction(pc, 1'b1, pattern[0], "context after six rounds");
+    train_once(pc, pattern[0]);
+    idle_cycles(2);
+    expect_prediction(pc, 1'b1, pattern[1], "context after one more");
+    close_test("context_learn");
+  endtask
+
+  // Trainings every cycle to the bank that lookups also use every cycle.
+  task automatic test_train_bank_every_cycle();
+    lap_prediction_t expected[SLOTS];
+    bit [63:0] trained_pc = 64'h8000_2340;
+    bit [63:0] other_pc = 64'h8003_5670;
+    addr_t base = 40'h00_9000_0000;
+    int count = 60;
+    apply_reset(2);
+    for (int number = 0; number < count; number++) begin
+      idle_inputs();
+      train_in.valid = 1'b1;
+      train_in.pc = trained_pc;
+      train_in.addr = base + addr_t'(16 * number);
+      lookup_in[0] = 1'b1;
+      lookup_pc_in[0] = other_pc;
+      lookup_in[1] = 1'b1;
+      lookup_pc_in[1] = trained_pc;
+      run_cycle(expected);
+      if (predict_valid[1:0] != 2'b00) report_error("lookup granted a bank held by a training");
+    end
+    idle_cycles(2);
+    expect_prediction(trained_pc, 1'b1, base + addr_t'(16 * count), "every training kept");
+    close_test("train_bank_every_cycle");
+  endtask
+
+  // ---------------------------------------------------------------------------
+  // RANDOM PHASES
+  // ---------------------------------------------------------------------------
+  task automatic build_mix(int loads);
+    clear_streams();
+    for (int load = 0; load < loads; load++) begin
+      int kind = rand_below(STREAM_TYPES);
+      int index;
+      if (kind == ALIASED) begin
+        index = add_stream(ALIASED, NONE, NONE);
+        loop_order.push_back(index);
+        index = add_stream(ALIASED, NONE, index);
+        load++;
+      end else begin
+        index = add_stream(kind, NONE, NONE);
+      end
+      loop_order.push_back(index);
+    end
+    loop_order.shuffle();
+  endtask
+
+  task automatic build_conflicts();
+    int bank = rand_below(4);
+    clear_streams();
+    for (int load = 0; load < 8; load++) begin
+      int kind = (load < 4) ? CONSTANT : (load < 6) ? IRREGULAR : MULTI_STRIDE;
+      loop_order.push_back(add_stream(kind, (load % 3 == 2) ? (bank + 1) % 4 : bank, NONE));
+    end
+    loop_order.shuffle();
+  endtask
+
+  task automatic test_random(int cycles);
+    int phase_cycles = cycles / 8;
+    apply_reset(2);
+    for (int phase = 0; phase < 8; phase++) begin
+      train_every_cycle = 0;
+      same_bank_groups = 0;
+      latency_max = 12;
+      stall_percent = 10;
+      case (phase % 4)
+        0: build_mix(10);
+        1: begin
+          build_conflicts();
+          same_bank_groups = 1;
+        end
+        2: begin
+          build_mix(6);
+          train_every_cycle = 1;
+          same_bank_groups = 1;
+          stall_percent = 30;
+        end
+        default: begin
+          build_mix(14);
+          latency_max = 40;
+        end
+      endcase
+      if (phase == 5) apply_reset(1);
+      run_streams(phase_cycles, (phase == 3) ? 20 : 2);
+    end
+    close_test($sformatf("random_%0d", cycles));
+  endtask
+
+  // ---------------------------------------------------------------------------
+  // MAIN
+  // ---------------------------------------------------------------------------
+  initial begin
+    int seed;
+    int cycles;
+    string names[STREAM_TYPES] = '{"constant", "multi-stride", "irregular", "aliased", "random"};
+    if (!$value$plusargs("seed=%d", seed)) seed = 1;
+    if (!$value$plusargs("cycles=%d", cycles)) cycles = 40000;
+    if (!$value$plusargs("trace_from=%d", trace_from)) trace_from = -1;
+    if (!$value$plusargs("trace_to=%d", trace_to)) trace_to = -2;
+    void'($urandom(seed));
+    model = new();
+    rst_n = 1'b0;
+    clear_streams();
+    idle_inputs();
+    drive_pins();
+
+    test_stride_learn();
+    test_context_learn();
+    test_train_bank_every_cycle();
+    test_random(cycles);
+
+    $display("lap seed %0d: %0d cycles, %0d checks, %0d trainings (%0d on a looked-up bank), %0d lookups on a bank already in the group, %0d flushes (%0d accepts in them), %0d resets, %0d records allocated, %0d freed",
+             seed, cycle, checks, trainings, train_bank_conflicts, lookup_bank_conflicts,
+             flushes, flush_accepts, resets, model.records_allocated, model.records_freed);
+    for (int kind = 0; kind < STREAM_TYPES; kind++) begin
+      $display("  %-12s instances %6d  coverage %5.1f%%  accuracy %5.1f%%  context %5.1f%% of predictions, %5.1f%% right",
+               names[kind], stat_instances[kind],
+               100.0 * stat_predicted[kind] / ((stat_instances[kind] == 0) ? 1 : stat_instances[kind]),
+               100.0 * stat_correct[kind] / ((stat_predicted[kind] == 0) ? 1 : stat_predicted[kind]),
+               100.0 * stat_context[kind] / ((stat_predicted[kind] == 0) ? 1 : stat_predicted[kind]),
+               100.0 * stat_context_correct[kind] / ((stat_context[kind] == 0) ? 1 : stat_context[kind]));
+    end
+    $display("%0d passed, %0d failed", passed, failed);
+    $finish;
+  end
+
+endmodule
