@@ -20,7 +20,7 @@ CGT_DV_CONFIGS := 8_11 16_12 16_14 32_13
 CGT_DV_CYCLES ?= 50000
 # seed
 LAP_DV_CONFIGS := 21 22
-LAP_DV_CYCLES ?= 40000
+LAP_DV_CYCLES ?= 80000
 
 PREDICT_DV_VFLAGS := --binary --timing --assert -j 2 --timescale 1ns/1ps \
 	--x-assign unique --x-initial unique -Wno-fatal -Wno-lint -Wno-style \

@@ -5,9 +5,8 @@ module ooe_lap_tb;
   import ooe_lap_model_pkg::*;
 
   localparam PC_W = 64;
-  localparam STREAM_TYPES = 5;
+  localparam STREAM_TYPES = 6;
   localparam MAX_STREAMS = 24;
-  localparam MAX_PENDING = 96;
 
   // stream types
   localparam CONSTANT = 0;
@@ -15,6 +14,7 @@ module ooe_lap_tb;
   localparam IRREGULAR = 2;
   localparam ALIASED = 3;
   localparam RANDOM = 4;
+  localparam WRAPPING = 5;  // a small table walked again and again
 
   // ---------------------------------------------------------------------------
   // DUT
@@ -99,6 +99,8 @@ module ooe_lap_tb;
   int same_bank_groups;  // groups drawn from one or two banks
   int latency_max;
   int stall_percent;
+  int pending_limit;  // loads in flight before the front end stalls
+  bit full_groups;
 
   int cycle;
   int trace_from;
@@ -108,12 +110,13 @@ module ooe_lap_tb;
   int passed;
   int failed;
 
-  // statistics per stream type
-  int stat_instances[STREAM_TYPES];
-  int stat_predicted[STREAM_TYPES];
-  int stat_correct[STREAM_TYPES];
-  int stat_context[STREAM_TYPES];
-  int stat_context_correct[STREAM_TYPES];
+  // statistics per traffic level (light, saturated) and stream type
+  int traffic;
+  int stat_instances[2][STREAM_TYPES];
+  int stat_predicted[2][STREAM_TYPES];
+  int stat_correct[2][STREAM_TYPES];
+  int stat_context[2][STREAM_TYPES];
+  int stat_context_correct[2][STREAM_TYPES];
   int trainings;
   int train_bank_conflicts;
   int lookup_bank_conflicts;
@@ -134,6 +137,10 @@ module ooe_lap_tb;
 
   function automatic addr_t random_addr();
     return addr_t'({$urandom, $urandom}) & 40'h00_ffff_fff8 | 40'h00_8000_0000;
+  endfunction
+
+  function automatic real percent(int part, int whole);
+    return (whole == 0) ? 0.0 : 100.0 * part / whole;
   endfunction
 
   task automatic report_error(string what);
@@ -160,6 +167,7 @@ module ooe_lap_tb;
       return load.base + addr_t'(number / load.run) * load.jump +
           addr_t'(number % load.run) * load.stride;
       IRREGULAR: return load.pattern[number%load.length];
+      WRAPPING: return load.base + addr_t'(number % load.run) * load.stride;
       default: return load.base ^ (addr_t'(32'(number + 1) * 32'h9e37_79b9) << 3);
     endcase
   endfunction
@@ -207,6 +215,7 @@ module ooe_lap_tb;
       stream[index].jump = chance(50) ? addr_t'(4096 + 8 * rand_below(512)) :
           addr_t'(1 << (16 + rand_below(4)));
     end
+    if (kind == WRAPPING) stream[index].run = 3 + rand_below(10);
     if (kind == IRREGULAR) begin
       stream[index].length = 3 + rand_below(12);
       for (int position = 0; position < 16; position++) begin
@@ -341,13 +350,13 @@ module ooe_lap_tb;
       number = stream[index].next_instance++;
       actual = instance_addr(index, number);
       pending[index].push_back('{index, number, cycle + 1 + rand_below(latency_max)});
-      stat_instances[kind]++;
+      stat_instances[traffic][kind]++;
       if (!actual_valid[slot]) continue;
-      stat_predicted[kind]++;
-      if (actual_addr[slot] == actual) stat_correct[kind]++;
+      stat_predicted[traffic][kind]++;
+      if (actual_addr[slot] == actual) stat_correct[traffic][kind]++;
       if (expected[slot].from_context) begin
-        stat_context[kind]++;
-        if (actual_addr[slot] == actual) stat_context_correct[kind]++;
+        stat_context[traffic][kind]++;
+        if (actual_addr[slot] == actual) stat_context_correct[traffic][kind]++;
       end
     end
   endtask
@@ -363,10 +372,10 @@ module ooe_lap_tb;
     int slot_order[$];
     foreach (group_valid[slot]) group_valid[slot] = 1'b0;
     if (loop_order.size() == 0 || chance(stall_percent)) return;
-    if (pending_total() > MAX_PENDING) return;
+    if (pending_total() >= pending_limit) return;
 
     // loads in random slots, in program order
-    wanted = 1 + rand_below(SLOTS);
+    wanted = full_groups ? SLOTS : 1 + rand_below(SLOTS);
     for (int slot = 0; slot < SLOTS; slot++) slot_order.push_back(slot);
     while (slot_order.size() > wanted) slot_order.delete(rand_below(slot_order.size()));
     foreach (slot_order[order]) begin
@@ -528,6 +537,24 @@ module ooe_lap_tb;
     close_test("context_learn");
   endtask
 
+  // A table walked repeatedly: both components agree inside a run, and the
+  // chooser picks the context address at the wrap.
+  task automatic test_chooser();
+    bit [63:0] pc = 64'h8000_9ab8;
+    addr_t base = 40'h00_a000_0100;
+    int run = 6;
+    apply_reset(2);
+    for (int number = 0; number < run * 8; number++) begin
+      train_once(pc, base + addr_t'(8 * (number % run)));
+    end
+    idle_cycles(2);
+    expect_prediction(pc, 1'b1, base, "wrap predicted by the context component");
+    for (int number = 0; number < 3; number++) train_once(pc, base + addr_t'(8 * number));
+    idle_cycles(2);
+    expect_prediction(pc, 1'b1, base + addr_t'(24), "inside the run");
+    close_test("chooser");
+  endtask
+
   // Trainings every cycle to the bank that lookups also use every cycle.
   task automatic test_train_bank_every_cycle();
     lap_prediction_t expected[SLOTS];
@@ -557,19 +584,13 @@ module ooe_lap_tb;
   // RANDOM PHASES
   // ---------------------------------------------------------------------------
   task automatic build_mix(int loads);
+    int first_kind = rand_below(STREAM_TYPES);
     clear_streams();
     for (int load = 0; load < loads; load++) begin
-      int kind = rand_below(STREAM_TYPES);
-      int index;
-      if (kind == ALIASED) begin
-        index = add_stream(ALIASED, NONE, NONE);
-        loop_order.push_back(index);
-        index = add_stream(ALIASED, NONE, index);
-        load++;
-      end else begin
-        index = add_stream(kind, NONE, NONE);
-      end
+      int kind = (first_kind + load) % STREAM_TYPES;
+      int index = add_stream(kind, NONE, NONE);
       loop_order.push_back(index);
+      if (kind == ALIASED) loop_order.push_back(add_stream(ALIASED, NONE, index));
     end
     loop_order.shuffle();
   endtask
@@ -584,33 +605,47 @@ module ooe_lap_tb;
     loop_order.shuffle();
   endtask
 
+  // Light phases present about one load in three cycles, as a program would
+  // with one load port. Saturated phases train in nearly every cycle.
   task automatic test_random(int cycles);
     int phase_cycles = cycles / 8;
     apply_reset(2);
     for (int phase = 0; phase < 8; phase++) begin
       train_every_cycle = 0;
       same_bank_groups = 0;
+      full_groups = 0;
       latency_max = 12;
-      stall_percent = 10;
-      case (phase % 4)
-        0: build_mix(10);
-        1: begin
+      stall_percent = 80;
+      pending_limit = 12;
+      traffic = 0;
+      case (phase)
+        0, 4: build_mix(8);
+        1, 5: begin
           build_conflicts();
           same_bank_groups = 1;
+          full_groups = 1;
+          stall_percent = 10;
+          pending_limit = 16;
+          traffic = 1;
         end
-        2: begin
+        2, 6: begin
           build_mix(6);
           train_every_cycle = 1;
           same_bank_groups = 1;
           stall_percent = 30;
+          pending_limit = 48;
+          traffic = 1;
         end
         default: begin
           build_mix(14);
           latency_max = 40;
+          stall_percent = 10;
+          pending_limit = 32;
+          traffic = 1;
         end
       endcase
       if (phase == 5) apply_reset(1);
-      run_streams(phase_cycles, (phase == 3) ? 20 : 2);
+      run_streams(phase_cycles, (phase == 3 || phase == 4) ? 20 : 2);
     end
     close_test($sformatf("random_%0d", cycles));
   endtask
@@ -621,7 +656,9 @@ module ooe_lap_tb;
   initial begin
     int seed;
     int cycles;
-    string names[STREAM_TYPES] = '{"constant", "multi-stride", "irregular", "aliased", "random"};
+    string names[STREAM_TYPES] = '{
+        "constant", "multi-stride", "irregular", "aliased", "random", "wrapping"
+    };
     if (!$value$plusargs("seed=%d", seed)) seed = 1;
     if (!$value$plusargs("cycles=%d", cycles)) cycles = 40000;
     if (!$value$plusargs("trace_from=%d", trace_from)) trace_from = -1;
@@ -635,19 +672,21 @@ module ooe_lap_tb;
 
     test_stride_learn();
     test_context_learn();
+    test_chooser();
     test_train_bank_every_cycle();
     test_random(cycles);
 
     $display("lap seed %0d: %0d cycles, %0d checks, %0d trainings (%0d on a looked-up bank), %0d lookups on a bank already in the group, %0d flushes (%0d accepts in them), %0d resets, %0d records allocated, %0d freed",
              seed, cycle, checks, trainings, train_bank_conflicts, lookup_bank_conflicts,
              flushes, flush_accepts, resets, model.records_allocated, model.records_freed);
-    for (int kind = 0; kind < STREAM_TYPES; kind++) begin
-      $display("  %-12s instances %6d  coverage %5.1f%%  accuracy %5.1f%%  context %5.1f%% of predictions, %5.1f%% right",
-               names[kind], stat_instances[kind],
-               100.0 * stat_predicted[kind] / ((stat_instances[kind] == 0) ? 1 : stat_instances[kind]),
-               100.0 * stat_correct[kind] / ((stat_predicted[kind] == 0) ? 1 : stat_predicted[kind]),
-               100.0 * stat_context[kind] / ((stat_predicted[kind] == 0) ? 1 : stat_predicted[kind]),
-               100.0 * stat_context_correct[kind] / ((stat_context[kind] == 0) ? 1 : stat_context[kind]));
+    for (int level = 0; level < 2; level++) begin
+      for (int kind = 0; kind < STREAM_TYPES; kind++) begin
+        $display("  %-9s %-12s instances %6d  coverage %5.1f%%  accuracy %5.1f%%  by context %5.1f%%",
+                 level ? "saturated" : "light", names[kind], stat_instances[level][kind],
+                 percent(stat_predicted[level][kind], stat_instances[level][kind]),
+                 percent(stat_correct[level][kind], stat_predicted[level][kind]),
+                 percent(stat_context[level][kind], stat_predicted[level][kind]));
+      end
     end
     $display("%0d passed, %0d failed", passed, failed);
     $finish;
