@@ -52,6 +52,7 @@ package ooe_lap_model_pkg;
     addr_t addr;
     bit    from_context;
     bit    from_record;
+    bit    granted_hit;
   } lap_prediction_t;
 
   function automatic addr_t sext(stride_t stride);
@@ -209,6 +210,7 @@ package ooe_lap_model_pkg;
           stride_addr = lookup.entry.last + sext(lookup.entry.stride);
         end
         if (!lookup.valid) continue;
+        prediction[slot].from_record = (matched[slot] != NONE);
         if (!lookup.granted || !lookup.hit) begin
           instance_addr[slot] = stride_addr;
           continue;
@@ -224,7 +226,7 @@ package ooe_lap_model_pkg;
         end
         prediction[slot].valid = stride_ready || context_ready;
         prediction[slot].addr = instance_addr[slot];
-        prediction[slot].from_record = (matched[slot] != NONE);
+        prediction[slot].granted_hit = 1'b1;
       end
 
       // TRAINING WRITE (T2)

@@ -117,6 +117,8 @@ module ooe_lap_tb;
   int stat_correct[2][STREAM_TYPES];
   int stat_context[2][STREAM_TYPES];
   int stat_context_correct[2][STREAM_TYPES];
+  int stat_uncounted[2];  // accepted with no record and no entry read
+  int stat_behind[2];  // allocated from the entry with older instances in flight
   int trainings;
   int train_bank_conflicts;
   int lookup_bank_conflicts;
@@ -351,6 +353,10 @@ module ooe_lap_tb;
       actual = instance_addr(index, number);
       pending[index].push_back('{index, number, cycle + 1 + rand_below(latency_max)});
       stat_instances[traffic][kind]++;
+      if (!expected[slot].from_record) begin
+        if (!expected[slot].granted_hit) stat_uncounted[traffic]++;
+        else if (pending[index].size() > 1) stat_behind[traffic]++;
+      end
       if (!actual_valid[slot]) continue;
       stat_predicted[traffic][kind]++;
       if (actual_addr[slot] == actual) stat_correct[traffic][kind]++;
@@ -680,6 +686,8 @@ module ooe_lap_tb;
              seed, cycle, checks, trainings, train_bank_conflicts, lookup_bank_conflicts,
              flushes, flush_accepts, resets, model.records_allocated, model.records_freed);
     for (int level = 0; level < 2; level++) begin
+      $display("  %-9s instances not counted (no grant or miss, no record) %0d, records allocated behind older instances %0d",
+               level ? "saturated" : "light", stat_uncounted[level], stat_behind[level]);
       for (int kind = 0; kind < STREAM_TYPES; kind++) begin
         $display("  %-9s %-12s instances %6d  coverage %5.1f%%  accuracy %5.1f%%  by context %5.1f%%",
                  level ? "saturated" : "light", names[kind], stat_instances[level][kind],
