@@ -90,6 +90,7 @@ module ooe_cgt_tb;
   int hit_seen;
   int x0_writes_seen;
   int exhausted_seen;
+  int ignored_inputs_seen;
 
   cgt_slot_t slot_in[SLOTS];
   bit ckpt_valid_in;
@@ -537,6 +538,21 @@ module ooe_cgt_tb;
     end
   endtask
 
+  // Rename and capture inputs that a kill or flush cycle must ignore.
+  task automatic ignored_group();
+    if (!chance(30)) return;
+    for (int index = 0; index < SLOTS; index++) begin
+      slot_in[index] = alu_slot(pick_register(), pick_register(), pick_register());
+      slot_in[index].valid = chance(70);
+      slot_in[index].own_valid = chance(40);
+      slot_in[index].own_tag = rand_below(NUM_TAGS);
+      slot_in[index].predicted = chance(50);
+    end
+    ckpt_valid_in = chance(50);
+    ckpt_id_in = rand_below(CHECKPOINTS);
+    ignored_inputs_seen++;
+  endtask
+
   // Reads every register without writing, so that a wrong entry shows at once.
   task automatic scan_table();
     vector_t expected[SLOTS];
@@ -578,8 +594,10 @@ module ooe_cgt_tb;
         end
         checkpoint_order.delete();
         flushes_seen++;
+        ignored_group();
       end else if (checkpoint_order.size() != 0 && chance(4)) begin
         random_kill();
+        ignored_group();
       end else begin
         if (checkpoint_order.size() != 0 && chance(8)) random_resolve();
         random_clear(clear_percent, '0);
@@ -613,10 +631,10 @@ module ooe_cgt_tb;
     test_random(cycles);
 
     $display(
-        "cgt NUM_TAGS %0d seed %0d: %0d cycles, %0d checks, %0d kills (%0d with a clear), %0d captures with a clear, %0d flushes, %0d resets, %0d forwards, %0d predicted and %0d hit loads, %0d x0 writes, %0d loads without a free tag",
+        "cgt NUM_TAGS %0d seed %0d: %0d cycles, %0d checks, %0d kills (%0d with a clear), %0d captures with a clear, %0d flushes, %0d resets, %0d forwards, %0d predicted and %0d hit loads, %0d x0 writes, %0d loads without a free tag, %0d kill or flush cycles with rename inputs",
         NUM_TAGS, seed, cycle, checks, kills_seen, kill_clears_seen, capture_clears_seen,
         flushes_seen, resets_seen, forwards_seen, predicted_seen, hit_seen, x0_writes_seen,
-        exhausted_seen);
+        exhausted_seen, ignored_inputs_seen);
     $display("%0d passed, %0d failed", passed, failed);
     $finish;
   end
