@@ -512,9 +512,20 @@ module ooe_lap_tb;
   task automatic test_stride_learn();
     bit [63:0] pc = 64'h8000_1234 & ~64'h3;
     addr_t base = 40'h00_8000_1000;
+    lap_prediction_t expected[SLOTS];
     apply_reset(2);
-    expect_prediction(pc, 1'b0, '0, "first lookup after reset");
-    for (int number = 0; number < 4; number++) begin
+
+    // lookup and training in the first cycle after reset
+    idle_inputs();
+    lookup_in[0] = 1'b1;
+    lookup_pc_in[0] = pc + 64'h4;
+    train_in.valid = 1'b1;
+    train_in.pc = pc;
+    train_in.addr = base;
+    run_cycle(expected);
+    checks++;
+    if (predict_valid[0] !== 1'b0) report_error("prediction for the first lookup after reset");
+    for (int number = 1; number < 4; number++) begin
       train_once(pc, base + addr_t'(24 * number));
       if (number == 2) begin
         idle_cycles(2);
