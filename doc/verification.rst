@@ -271,6 +271,8 @@ target                 runs
 ``test-top``           every program of group ``top`` on the default build
 ``test-top-params``    the group ``params`` on each of the ten parameter end points
 ``test-long``          long random runs, outside CI
+``test-cgt``           the collapsed graph table testbench at 8, 16 and 32 tags
+``test-lap``           the load-address predictor testbench on two seeds
 =====================  ===============================================================
 
 ``ooe_run_tests.py`` runs the list with ``-j`` parallel jobs. It prints one
@@ -289,6 +291,185 @@ to ``build/dv/runs``.
 ``make -j2`` two of them build at a time. Each of the first two builds took
 more than 35 minutes on a loaded machine, so the ten builds take hours and
 do not fit the ten-minute CI budget.
+
+Speculation unit testbenches
+----------------------------
+
+The collapsed graph table and the load-address predictor each have a
+transaction-level model and a unit testbench of their own. Both were written
+from the speculation units note and the replay protocol note, without
+reference to the RTL. The testbench drives the unit's ports, steps the model
+once a cycle with the same inputs, and compares every output of every cycle.
+Both run from random initial state (``--x-initial unique``) with assertions
+on, and a mid-traffic reset is part of every random run.
+
+=======================================  ===================================================
+file                                     contents
+=======================================  ===================================================
+``dv/unit/cgt/ooe_cgt_model.sv``         table, 12 checkpoint copies, group rename, clears
+``dv/unit/cgt/ooe_cgt_tb.sv``            tag pool and checkpoint stand-ins, directed and
+                                         random tests
+``dv/unit/lap/ooe_lap_model.sv``         entries, context table, in-flight records, lookup
+                                         register and training stages
+``dv/unit/lap/ooe_lap_tb.sv``            address streams, a rename and completion stand-in,
+                                         directed and random tests, accuracy figures
+=======================================  ===================================================
+
+Collapsed graph table
+~~~~~~~~~~~~~~~~~~~~~
+
+The model applies a group slot by slot, so each slot sees the writes of the
+earlier accepted slots, and the cycle's clear is applied to every source vector,
+entry, copy, capture and restore. ``source_vector`` is compared for every
+accepted slot in every cycle.
+
+The stimulus keeps the pool's rules, so the unit never sees a tag that no
+rule could give it. A tag is granted only while free and no earlier than the
+cycle after its clear. Each tag carries the mask of the live checkpoints older
+than its load, a kill frees the tags and checkpoints younger than the killed
+one, and a kill cycle never clears a killed tag. Groups hold up to four ops
+with holes, sources drawn mostly from x1 to x7 so that in-group dependences
+are common, x0 as source and destination, loads of both kinds, and control
+ops that end the group and take a free checkpoint. Random tag clears come in
+rename, capture, kill and flush cycles, with phases of long-lived tags, fast
+turnover and tag exhaustion. Kill and flush cycles also carry rename and
+capture inputs, which the table must ignore. After every kill, and now and
+then at random, four cycles of reads cover all 32 registers, so a wrong entry
+or copy shows at once.
+
+==========================  =============================================================
+directed test               case
+==========================  =============================================================
+``kill_restore_clear``      a kill restores a copy holding tag A in the cycle A verifies,
+                            a copy that lost tag D to a clear since its capture, then A is
+                            granted again; the restored entries hold neither A nor D
+``capture_clear``           a capture in the cycle a tag verifies, then a kill to it
+``chain_four``              a predicted load, an ALU op on it, a hit-speculated load on
+                            that and an ALU op on both in one group, then three writes
+                            of one register in one group with a clear in the cycle
+==========================  =============================================================
+
+The directed tests also compare the model with vectors worked out by hand.
+``make test-cgt`` builds the testbench at ``NUM_TAGS`` 8, 16 and 32 and runs
+50,000 random cycles per seed.
+
+==========  ====  ==========  ===========  =====  ======================  ===========  =======
+NUM_TAGS    seed  cycles      checks       kills  captures with a clear   forwards     result
+==========  ====  ==========  ===========  =====  ======================  ===========  =======
+8           11    52,075      105,301      1,880  3,181                   6,504        4 pass
+16          12    52,087      105,389      1,840  2,930                   6,514        4 pass
+16          14    52,071      105,667      1,858  3,251                   6,609        4 pass
+32          13    52,052      105,549      1,820  3,326                   6,578        4 pass
+==========  ====  ==========  ===========  =====  ======================  ===========  =======
+
+Load-address predictor
+~~~~~~~~~~~~~~~~~~~~~~
+
+The model follows the predictor operation section cycle by cycle. It holds the
+entries, the context table and the eight in-flight records, and keeps the
+lookup register and two training stages. A training is applied whole in its
+T2 cycle, ahead of the lookups of that cycle, which gives the stated
+visibility (a training whose T0 is cycle *t* is seen by lookups from *t*\+2).
+``predict_valid`` is compared for every slot in every cycle, and
+``predict_addr`` wherever the model predicts.
+
+The testbench runs loops of loads over these streams:
+
+==================  =====================================================================
+stream              addresses
+==================  =====================================================================
+constant            base plus n times a stride of 4 to 4,104 bytes, or -16
+multi-stride        runs of 4 to 32 at one stride, each run moved by a jump of 4 KiB to
+                    512 KiB
+irregular           a repeating list of 3 to 14 random addresses, which only the context
+                    component can learn
+wrapping            a table of 3 to 12 elements walked again and again, where both
+                    components are confident and the chooser decides at the wrap
+aliased             two pcs with the same bank and index and different tags
+random              no pattern, which must give no prediction
+==================  =====================================================================
+
+The rename stand-in accepts a prefix of each lookup group, never two instances
+of one load, and looks up the rest again in the next cycle. Each accepted
+instance trains after a random latency, in program order for each load and at
+most one training a cycle. Flushes drop every instance not yet trained, and
+the front end then restarts each load at its oldest dropped instance. Lookup
+groups are also driven in flush cycles, and the accepts of the previous group
+are raised in them too, so that both are shown to be ignored.
+
+The random run has eight phases. Light phases present about one load every
+three cycles with at most 12 loads in flight, as a program would with one load
+port. Saturated phases fill every group with loads from one or two banks, or
+train in every cycle with lookups of the trained bank in the same cycle, or
+run 14 loads with up to 40 cycles of latency, which is more loads than there
+are records.
+
+==========================  =============================================================
+directed test               case
+==========================  =============================================================
+``stride_learn``            a lookup and a training in the first cycle after reset, then
+                            no prediction at stride confidence 1 and last plus stride at 2
+``context_learn``           a 7-address list trained six times round is predicted by the
+                            context component
+``chooser``                 a 6-element table walked eight times is predicted at the wrap
+                            by the context component and inside the run by the stride
+``train_bank_every_cycle``  60 trainings in consecutive cycles to the bank looked up in
+                            the same cycles; no lookup of that bank predicts, and the
+                            next lookup predicts from all 60 trainings
+==========================  =============================================================
+
+``make test-lap`` runs seeds 21 and 22 for 80,000 random cycles each. Both
+passed every test, with 320,752 compared slots a run, about 68,000 trainings
+of which about 22,000 met a lookup of their bank, and about 500 flushes.
+
+Accuracy is the share of predictions whose address was that of the instance,
+and coverage the share of accepted instances that were predicted. Both are
+measured at the predictor's ports and summed over seeds 21 and 22.
+
+==================  ==============  ==============  ==============  ==============
+stream              light coverage  light accuracy  saturated cov.  saturated acc.
+==================  ==============  ==============  ==============  ==============
+constant            69.4%           96.4%           28.5%           24.5%
+multi-stride        47.0%           88.0%           21.3%           22.9%
+irregular           63.2%           93.1%           29.3%           26.8%
+wrapping            69.8%           83.9%           35.4%           38.0%
+aliased             0.0%            no prediction   1.2%            32.5%
+random              0.0%            no prediction   0.0%            no prediction
+==================  ==============  ==============  ==============  ==============
+
+In light traffic the context component made every prediction of the irregular
+streams and most of the wrapping ones. The aliased pair replaces its shared
+entry at every training, so it is never predicted. The saturated figures are
+low for a reason in the specified design, not a mismatch. An accepted instance
+whose lookup got no bank read, or missed, and that has no record is not
+counted anywhere, and a record allocated later starts from the entry's last
+trained address while older instances are still in flight. Both put later
+predictions one or more strides behind. In the saturated phases about 34,000
+accepted instances a run were not counted and about 10,500 records were
+allocated behind older instances, against about 3,200 and 80 in the light
+phases.
+
+Where the notes are silent, the model takes these choices:
+
+- After reset the table and every checkpoint copy read as empty, as after a
+  flush.
+- ``source_vector`` of a slot without ``rename_valid`` is not compared.
+- A training that breaks the stride frees its record even when an accept
+  updates that record in the same cycle, because only the second free
+  condition has the exception for an update.
+- A stride fits in 16 signed bits when the 40-bit difference, read as signed,
+  lies between -32,768 and 32,767.
+- Predictions in a flush cycle come from the lookup of the cycle before, as
+  usual, since the flush clears only the lookup made in its own cycle.
+
+Not covered by these testbenches:
+
+- The bound checkers of both units are not compiled into the unit builds.
+- Rename never accepts two instances of one load in a cycle, so the rule
+  that only the lowest one updates its record is not exercised.
+- A lookup made in a flush cycle is never accepted in the next cycle.
+- The figures come from synthetic streams at the predictor's ports, not from
+  programs on the engine, and say nothing yet of the speedup target.
 
 Runs so far
 -----------
