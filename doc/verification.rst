@@ -356,10 +356,10 @@ The directed tests also compare the model with vectors worked out by hand.
 ==========  ====  ==========  ===========  =====  ======================  ===========  =======
 NUM_TAGS    seed  cycles      checks       kills  captures with a clear   forwards     result
 ==========  ====  ==========  ===========  =====  ======================  ===========  =======
-8           11    52,075      105,301      1,880  3,181                   6,504        4 pass
-16          12    52,087      105,389      1,840  2,930                   6,514        4 pass
-16          14    52,071      105,667      1,858  3,251                   6,609        4 pass
-32          13    52,052      105,549      1,820  3,326                   6,578        4 pass
+8           11    52,074      105,973      1,830  2,325                   6,618        4 pass
+16          12    52,019      105,688      1,898  3,412                   6,719        4 pass
+16          14    52,113      105,883      1,949  3,099                   6,397        4 pass
+32          13    52,029      105,522      1,861  3,219                   6,503        4 pass
 ==========  ====  ==========  ===========  =====  ======================  ===========  =======
 
 Load-address predictor
@@ -429,11 +429,11 @@ measured at the predictor's ports and summed over seeds 21 and 22.
 ==================  ==============  ==============  ==============  ==============
 stream              light coverage  light accuracy  saturated cov.  saturated acc.
 ==================  ==============  ==============  ==============  ==============
-constant            69.4%           96.4%           28.5%           24.5%
-multi-stride        47.0%           88.0%           21.3%           22.9%
-irregular           63.2%           93.1%           29.3%           26.8%
-wrapping            69.8%           83.9%           35.4%           38.0%
-aliased             0.0%            no prediction   1.2%            32.5%
+constant            75.0%           97.8%           32.3%           25.4%
+multi-stride        48.9%           89.3%           23.5%           23.2%
+irregular           54.0%           91.9%           29.4%           18.5%
+wrapping            61.1%           91.1%           30.1%           19.3%
+aliased             0.0%            no prediction   0.8%            37.3%
 random              0.0%            no prediction   0.0%            no prediction
 ==================  ==============  ==============  ==============  ==============
 
@@ -444,10 +444,11 @@ low for a reason in the specified design, not a mismatch. An accepted instance
 whose lookup got no bank read, or missed, and that has no record is not
 counted anywhere, and a record allocated later starts from the entry's last
 trained address while older instances are still in flight. Both put later
-predictions one or more strides behind. In the saturated phases about 34,000
-accepted instances a run were not counted and about 10,500 records were
-allocated behind older instances, against about 3,200 and 80 in the light
-phases.
+predictions one or more strides behind. In the saturated phases 32,000 to 36,000
+accepted instances a run were not counted and about 11,500 records were
+allocated behind older instances, against about 2,900 and 100 in the light
+phases. The uncounted figure includes lookups that missed because the load
+was not yet trained.
 
 Where the notes are silent, the model takes these choices:
 

@@ -39,7 +39,7 @@ package ooe_cgt_model_pkg;
     // Sources of a slot see earlier slots of the same group and this cycle's clear.
     function void rename_group(input cgt_slot_t slot[SLOTS], input vector_t clear,
                                output vector_t source_vector[SLOTS]);
-      vector_t working[AREGS];
+      vector_t working [AREGS];
       vector_t written;
       working = table_entry;
       for (int index = 0; index < SLOTS; index++) begin

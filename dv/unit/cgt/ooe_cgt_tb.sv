@@ -154,7 +154,7 @@ module ooe_cgt_tb;
   function automatic cgt_slot_t load_slot(int rd, int rs1, int tag, bit predicted);
     cgt_slot_t slot = alu_slot(rd, rs1, NONE);
     slot.own_valid = (tag >= 0);
-    slot.own_tag = (tag >= 0) ? tag : 0;
+    slot.own_tag   = (tag >= 0) ? tag : 0;
     slot.predicted = predicted;
     return slot;
   endfunction
@@ -212,9 +212,21 @@ module ooe_cgt_tb;
         if (actual !== expected[index]) begin
           report_error($sformatf(
                        "slot %0d source_vector %s, model %s (rs1 x%0d/%0b rs2 x%0d/%0b clear %s)",
-                       index, vector_text(actual), vector_text(expected[index]),
-                       slot_in[index].rs1, slot_in[index].rs1_valid, slot_in[index].rs2,
-                       slot_in[index].rs2_valid, vector_text(clear_in)));
+                       index,
+                       vector_text(
+                           actual
+                       ),
+                       vector_text(
+                           expected[index]
+                       ),
+                       slot_in[index].rs1,
+                       slot_in[index].rs1_valid,
+                       slot_in[index].rs2,
+                       slot_in[index].rs2_valid,
+                       vector_text(
+                           clear_in
+                       )
+                       ));
         end
       end
     end
@@ -228,8 +240,9 @@ module ooe_cgt_tb;
   task automatic expect_vector(vector_t actual, vector_t wanted, string what);
     checks++;
     if (actual !== wanted)
-      report_error($sformatf("%s: expected %s, model gives %s", what, vector_text(wanted),
-                             vector_text(actual)));
+      report_error($sformatf(
+                   "%s: expected %s, model gives %s", what, vector_text(wanted), vector_text(actual)
+                   ));
   endtask
 
   task automatic reset_stimulus();
@@ -289,12 +302,13 @@ module ooe_cgt_tb;
     ckpt_id_in = 3;
     run_cycle(expected);
     expect_vector(expected[1], tag_bit(tag_a), "hit load on predicted load");
-    expect_vector(expected[3], tag_bit(tag_a) | tag_bit(tag_b) | tag_bit(tag_d), "branch on r6 and r4");
+    expect_vector(expected[3], tag_bit(tag_a) | tag_bit(tag_b) | tag_bit(tag_d),
+                  "branch on r6 and r4");
 
     // younger op overwrites r5 with a third tag while D verifies
     clear_inputs();
     slot_in[0] = load_slot(5, 6, tag_c, 1'b0);
-    clear_in = tag_bit(tag_d);
+    clear_in   = tag_bit(tag_d);
     run_cycle(expected);
 
     // kill checkpoint 3 while A verifies
@@ -396,7 +410,7 @@ module ooe_cgt_tb;
     slot_in[1] = load_slot(1, 1, tag_d, 1'b1);
     slot_in[2] = alu_slot(1, 1, 2);
     slot_in[3] = alu_slot(0, 1, NONE);
-    clear_in = tag_bit(tag_b);
+    clear_in   = tag_bit(tag_b);
     run_cycle(expected);
     expect_vector(expected[0], tag_bit(tag_a) | tag_bit(tag_c), "rewrite slot 0");
     expect_vector(expected[1], tag_bit(tag_a) | tag_bit(tag_c), "rewrite slot 1");
@@ -504,9 +518,10 @@ module ooe_cgt_tb;
 
       // loads of both kinds
       if (kind < 40) begin
-        int tag = chance(tag_percent) ? grant_tag() : NONE;
+        bit wants_tag = chance(tag_percent);
+        int tag = wants_tag ? grant_tag() : NONE;
         slot_in[index].rs2_valid = 1'b0;
-        if (tag == NONE && chance(tag_percent)) exhausted_seen++;
+        if (wants_tag && tag == NONE) exhausted_seen++;
         if (tag != NONE) begin
           slot_in[index].own_valid = 1'b1;
           slot_in[index].own_tag = tag;
@@ -578,7 +593,7 @@ module ooe_cgt_tb;
       if (step % 2000 == 0) begin
         int phase = rand_below(3);
         clear_percent = (phase == 0) ? 3 : (phase == 1) ? 25 : 1;
-        tag_percent = (phase == 2) ? 100 : 70;
+        tag_percent   = (phase == 2) ? 100 : 70;
       end
 
       if (step % 1500 == 777) begin

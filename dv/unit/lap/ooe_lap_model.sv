@@ -204,8 +204,7 @@ package ooe_lap_model_pkg;
         matched[slot] = lookup.valid ? record_match(lookup.pc) : NONE;
         instance_addr[slot] = '0;
         if (matched[slot] != NONE) begin
-          stride_addr = record[matched[slot]].speculative_last +
-              sext(record[matched[slot]].stride);
+          stride_addr = record[matched[slot]].speculative_last + sext(record[matched[slot]].stride);
         end else begin
           stride_addr = lookup.entry.last + sext(lookup.entry.stride);
         end
@@ -236,7 +235,7 @@ package ooe_lap_model_pkg;
       // IN-FLIGHT RECORDS
       next_record = record;
       foreach (updated[index]) begin
-        updated[index] = 1'b0;
+        updated[index]   = 1'b0;
         allocated[index] = 1'b0;
       end
       if (flush_valid) begin
@@ -254,8 +253,7 @@ package ooe_lap_model_pkg;
         // an allocation replaces the record whatever else happens to it
         for (int slot = 0; slot < SLOTS; slot++) begin
           if (!lookup_accept[slot] || !lookup_reg[slot].valid) continue;
-          if (matched[slot] != NONE || !lookup_reg[slot].granted || !lookup_reg[slot].hit)
-            continue;
+          if (matched[slot] != NONE || !lookup_reg[slot].granted || !lookup_reg[slot].hit) continue;
           allocated[ring_pointer] = 1'b1;
           next_record[ring_pointer].valid = 1'b1;
           next_record[ring_pointer].key = lookup_reg[slot].pc[19:2];

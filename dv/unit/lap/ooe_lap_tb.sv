@@ -197,6 +197,7 @@ module ooe_lap_tb;
 
   function automatic int add_stream(int kind, int bank, int alias_of);
     int index = stream_count++;
+    int stride_choice = rand_below(6);
     stream[index].kind = kind;
     stream[index].pc = make_pc(bank, alias_of);
     stream[index].base = random_addr();
@@ -204,7 +205,7 @@ module ooe_lap_tb;
     stream[index].run = 1;
     stream[index].jump = '0;
     stream[index].length = 1;
-    case (rand_below(6))
+    case (stride_choice)
       0: stream[index].stride = 40'd8;
       1: stream[index].stride = 40'd4;
       2: stream[index].stride = 40'd64;
@@ -289,8 +290,12 @@ module ooe_lap_tb;
     if (flush_in) line = {line, " FLUSH"};
     for (int index = 0; index < RECORDS; index++) begin
       if (model.record[index].valid)
-        line = {line, $sformatf(" R%0d=%h:%h", index, model.record[index].key,
-                                model.record[index].speculative_last)};
+        line = {
+          line,
+          $sformatf(
+              " R%0d=%h:%h", index, model.record[index].key, model.record[index].speculative_last
+          )
+        };
     end
     $display("%s ring %0d", line, model.ring_pointer);
   endtask
@@ -303,15 +308,25 @@ module ooe_lap_tb;
     model.step(lookup_in, lookup_pc_in, accept_in, train_in, flush_in, expected);
     for (int slot = 0; slot < SLOTS; slot++) begin
       actual_valid[slot] = predict_valid[slot];
-      actual_addr[slot] = predict_addr[slot*ADDR_W+:ADDR_W];
+      actual_addr[slot]  = predict_addr[slot*ADDR_W+:ADDR_W];
       checks++;
       if (actual_valid[slot] !== expected[slot].valid) begin
-        report_error($sformatf("slot %0d predict_valid %b, model %b (addr model %h)", slot,
-                               actual_valid[slot], expected[slot].valid, expected[slot].addr));
+        report_error($sformatf(
+                     "slot %0d predict_valid %b, model %b (addr model %h)",
+                     slot,
+                     actual_valid[slot],
+                     expected[slot].valid,
+                     expected[slot].addr
+                     ));
       end else if (expected[slot].valid && actual_addr[slot] !== expected[slot].addr) begin
-        report_error($sformatf("slot %0d predict_addr %h, model %h (context %0b record %0b)",
-                               slot, actual_addr[slot], expected[slot].addr,
-                               expected[slot].from_context, expected[slot].from_record));
+        report_error($sformatf(
+                     "slot %0d predict_addr %h, model %h (context %0b record %0b)",
+                     slot,
+                     actual_addr[slot],
+                     expected[slot].addr,
+                     expected[slot].from_context,
+                     expected[slot].from_record
+                     ));
       end
     end
     @(posedge clk);
@@ -347,8 +362,8 @@ module ooe_lap_tb;
       int kind;
       addr_t actual;
       if (!group_taken[slot]) continue;
-      index = group_index[slot];
-      kind = stream[index].kind;
+      index  = group_index[slot];
+      kind   = stream[index].kind;
       number = stream[index].next_instance++;
       actual = instance_addr(index, number);
       pending[index].push_back('{index, number, cycle + 1 + rand_below(latency_max)});
@@ -442,7 +457,7 @@ module ooe_lap_tb;
     lap_prediction_t expected[SLOTS];
     for (int step = 0; step < cycles; step++) begin
       int previous_stream[SLOTS];
-      bit previous_taken[SLOTS];
+      bit previous_taken [SLOTS];
       int position;
       idle_inputs();
       flush_in = rand_below(1000) < flush_permille;
@@ -501,8 +516,14 @@ module ooe_lap_tb;
     run_cycle(expected);
     checks++;
     if (predict_valid[0] !== valid || (valid && predict_addr[ADDR_W-1:0] !== addr)) begin
-      report_error($sformatf("%s: predict %b %h, expected %b %h", what, predict_valid[0],
-                             predict_addr[ADDR_W-1:0], valid, addr));
+      report_error($sformatf(
+                   "%s: predict %b %h, expected %b %h",
+                   what,
+                   predict_valid[0],
+                   predict_addr[ADDR_W-1:0],
+                   valid,
+                   addr
+                   ));
     end
     idle_inputs();
     run_cycle(expected);
@@ -674,7 +695,12 @@ module ooe_lap_tb;
     int seed;
     int cycles;
     string names[STREAM_TYPES] = '{
-        "constant", "multi-stride", "irregular", "aliased", "random", "wrapping"
+        "constant",
+        "multi-stride",
+        "irregular",
+        "aliased",
+        "random",
+        "wrapping"
     };
     if (!$value$plusargs("seed=%d", seed)) seed = 1;
     if (!$value$plusargs("cycles=%d", cycles)) cycles = 40000;
@@ -693,18 +719,21 @@ module ooe_lap_tb;
     test_train_bank_every_cycle();
     test_random(cycles);
 
-    $display("lap seed %0d: %0d cycles, %0d checks, %0d trainings (%0d on a looked-up bank), %0d lookups on a bank already in the group, %0d flushes (%0d accepts in them), %0d resets, %0d records allocated, %0d freed",
-             seed, cycle, checks, trainings, train_bank_conflicts, lookup_bank_conflicts,
-             flushes, flush_accepts, resets, model.records_allocated, model.records_freed);
+    $display(
+        "lap seed %0d: %0d cycles, %0d checks, %0d trainings (%0d on a looked-up bank), %0d lookups on a bank already in the group, %0d flushes (%0d accepts in them), %0d resets, %0d records allocated, %0d freed",
+        seed, cycle, checks, trainings, train_bank_conflicts, lookup_bank_conflicts, flushes,
+        flush_accepts, resets, model.records_allocated, model.records_freed);
     for (int level = 0; level < 2; level++) begin
-      $display("  %-9s instances not counted (no grant or miss, no record) %0d, records allocated behind older instances %0d",
-               level ? "saturated" : "light", stat_uncounted[level], stat_behind[level]);
+      $display(
+          "  %-9s instances not counted (no grant or miss, no record) %0d, records allocated behind older instances %0d",
+          level ? "saturated" : "light", stat_uncounted[level], stat_behind[level]);
       for (int kind = 0; kind < STREAM_TYPES; kind++) begin
-        $display("  %-9s %-12s instances %6d  coverage %5.1f%%  accuracy %5.1f%%  by context %5.1f%%",
-                 level ? "saturated" : "light", names[kind], stat_instances[level][kind],
-                 percent(stat_predicted[level][kind], stat_instances[level][kind]),
-                 percent(stat_correct[level][kind], stat_predicted[level][kind]),
-                 percent(stat_context[level][kind], stat_predicted[level][kind]));
+        $display(
+            "  %-9s %-12s instances %6d  coverage %5.1f%%  accuracy %5.1f%%  by context %5.1f%%",
+            level ? "saturated" : "light", names[kind], stat_instances[level][kind], percent(
+            stat_predicted[level][kind], stat_instances[level][kind]), percent(
+            stat_correct[level][kind], stat_predicted[level][kind]), percent(
+            stat_context[level][kind], stat_predicted[level][kind]));
       end
     end
     $display("%0d passed, %0d failed", passed, failed);
