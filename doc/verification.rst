@@ -420,7 +420,12 @@ directed test               case
 
 ``make test-lap`` runs seeds 21 and 22 for 80,000 random cycles each. Both
 passed every test, with 320,752 compared slots a run, about 68,000 trainings
-of which about 22,000 met a lookup of their bank, and about 500 flushes.
+of which about 22,000 met a lookup of their bank, and about 500 flushes. The
+record rules met each other in every way the note orders them. Over the two
+runs an allocation replaced a record updated in the same cycle 1,074 times and
+a record that a training would have freed 363 times, a broken stride freed a
+record updated in the same cycle 1,063 times, and an update kept a caught-up
+record 1,229 times.
 
 Accuracy is the share of predictions whose address was that of the instance,
 and coverage the share of accepted instances that were predicted. Both are

@@ -90,6 +90,10 @@ package ooe_lap_model_pkg;
     int trainings_applied;
     int records_allocated;
     int records_freed;
+    int allocations_over_update;  // an allocation replaced a record updated in its cycle
+    int allocations_over_free;  // an allocation replaced a record a training would free
+    int broken_frees_with_update;  // a broken stride freed a record updated in its cycle
+    int frees_held_by_update;  // a caught-up record kept because an accept moved it
 
     function new();
       reset();
@@ -254,6 +258,7 @@ package ooe_lap_model_pkg;
         for (int slot = 0; slot < SLOTS; slot++) begin
           if (!lookup_accept[slot] || !lookup_reg[slot].valid) continue;
           if (matched[slot] != NONE || !lookup_reg[slot].granted || !lookup_reg[slot].hit) continue;
+          if (updated[ring_pointer]) allocations_over_update++;
           allocated[ring_pointer] = 1'b1;
           next_record[ring_pointer].valid = 1'b1;
           next_record[ring_pointer].key = lookup_reg[slot].pc[19:2];
@@ -264,9 +269,13 @@ package ooe_lap_model_pkg;
         end
         if (train_t2.valid) begin
           int index = record_match(train_t2.pc);
+          bit caught_up = index != NONE && train_t2.addr == record[index].speculative_last;
+          if (index != NONE && allocated[index] && (!follows_stride || caught_up))
+            allocations_over_free++;
           if (index != NONE && !allocated[index]) begin
-            if (!follows_stride ||
-                (train_t2.addr == record[index].speculative_last && !updated[index])) begin
+            if (!follows_stride && updated[index]) broken_frees_with_update++;
+            if (follows_stride && caught_up && updated[index]) frees_held_by_update++;
+            if (!follows_stride || (caught_up && !updated[index])) begin
               next_record[index].valid = 1'b0;
               records_freed++;
             end

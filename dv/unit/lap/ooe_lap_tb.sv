@@ -723,6 +723,10 @@ module ooe_lap_tb;
         "lap seed %0d: %0d cycles, %0d checks, %0d trainings (%0d on a looked-up bank), %0d lookups on a bank already in the group, %0d flushes (%0d accepts in them), %0d resets, %0d records allocated, %0d freed",
         seed, cycle, checks, trainings, train_bank_conflicts, lookup_bank_conflicts, flushes,
         flush_accepts, resets, model.records_allocated, model.records_freed);
+    $display(
+        "  record corners: %0d allocations over an update, %0d over a free, %0d broken-stride frees with an update, %0d caught-up frees held by an update",
+        model.allocations_over_update, model.allocations_over_free, model.broken_frees_with_update,
+        model.frees_held_by_update);
     for (int level = 0; level < 2; level++) begin
       $display(
           "  %-9s instances not counted (no grant or miss, no record) %0d, records allocated behind older instances %0d",
