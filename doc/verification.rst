@@ -300,8 +300,8 @@ transaction-level model and a unit testbench of their own. Both were written
 from the speculation units note and the replay protocol note, without
 reference to the RTL. The testbench drives the unit's ports, steps the model
 once a cycle with the same inputs, and compares every output of every cycle.
-Both run from random initial state (``--x-initial unique``) with assertions
-on, and a mid-traffic reset is part of every random run.
+Both are built with ``--assert`` and run from random initial state
+(``--x-initial unique``), and a mid-traffic reset is part of every random run.
 
 =======================================  ===================================================
 file                                     contents
@@ -340,9 +340,9 @@ or copy shows at once.
 ==========================  =============================================================
 directed test               case
 ==========================  =============================================================
-``kill_restore_clear``      a kill restores a copy holding tag A in the cycle A verifies,
-                            a copy that lost tag D to a clear since its capture, then A is
-                            granted again; the restored entries hold neither A nor D
+``kill_restore_clear``      a kill restores, in the cycle tag A verifies, a copy that holds
+                            A and lost tag D to a clear after its capture, and A is then
+                            granted again. The restored entries hold neither A nor D.
 ``capture_clear``           a capture in the cycle a tag verifies, then a kill to it
 ``chain_four``              a predicted load, an ALU op on it, a hit-speculated load on
                             that and an ALU op on both in one group, then three writes
@@ -426,6 +426,9 @@ runs an allocation replaced a record updated in the same cycle 1,074 times and
 a record that a training would have freed 363 times, a broken stride freed a
 record updated in the same cycle 1,063 times, and an update kept a caught-up
 record 1,229 times.
+
+The two targets took 3 minutes 53 seconds together on this machine, nearly all
+of it in the four Verilator builds.
 
 Accuracy is the share of predictions whose address was that of the instance,
 and coverage the share of accepted instances that were predicted. Both are

@@ -9,7 +9,8 @@ PREDICT_DV_MAKEFILE := $(firstword $(MAKEFILE_LIST))
 # Tree whose .f lists give the RTL under test; the repository itself by default.
 PREDICT_RTL_ROOT ?= .
 
-CGT_DV_RTL = $(addprefix $(PREDICT_RTL_ROOT)/,$(shell cat $(PREDICT_RTL_ROOT)/rtl/cgt/cgt.f 2>/dev/null))
+CGT_DV_RTL = $(addprefix $(PREDICT_RTL_ROOT)/,$(shell cat $(PREDICT_RTL_ROOT)/rtl/common/common.f \
+	$(PREDICT_RTL_ROOT)/rtl/cgt/cgt.f 2>/dev/null | sort -u))
 LAP_DV_RTL = $(addprefix $(PREDICT_RTL_ROOT)/,$(shell cat $(PREDICT_RTL_ROOT)/rtl/common/common.f \
 	$(PREDICT_RTL_ROOT)/rtl/predict/predict.f 2>/dev/null | sort -u))
 CGT_DV_TB := dv/unit/cgt/ooe_cgt_model.sv dv/unit/cgt/ooe_cgt_tb.sv
@@ -22,6 +23,8 @@ CGT_DV_CYCLES ?= 50000
 LAP_DV_CONFIGS := 21 22
 LAP_DV_CYCLES ?= 80000
 
+PREDICT_DV_HEADERS = $(wildcard $(PREDICT_RTL_ROOT)/rtl/include/*.vh rtl/include/*.vh)
+
 PREDICT_DV_VFLAGS := --binary --timing --assert -j 2 --timescale 1ns/1ps \
 	--x-assign unique --x-initial unique -Wno-fatal -Wno-lint -Wno-style \
 	-I$(PREDICT_RTL_ROOT)/rtl/include -Irtl/include
@@ -30,13 +33,13 @@ UNIT_TEST_TARGETS += test-cgt test-lap
 
 .PHONY: test-cgt test-lap
 
-$(PREDICT_DV_BUILD)/cgt_tags%/Vooe_cgt_tb: $(CGT_DV_TB) $(CGT_DV_RTL) rtl/include/ooe_defs.vh
+$(PREDICT_DV_BUILD)/cgt_tags%/Vooe_cgt_tb: $(CGT_DV_TB) $(CGT_DV_RTL) $(PREDICT_DV_HEADERS)
 	@mkdir -p $(@D)
 	@$(VERILATOR) $(PREDICT_DV_VFLAGS) --top-module ooe_cgt_tb -GNUM_TAGS=$* \
 	  --Mdir $(@D)/obj -o ../Vooe_cgt_tb $(CGT_DV_TB) $(CGT_DV_RTL) > $(@D)/build.log 2>&1 \
 	  || (tail -20 $(@D)/build.log; exit 1)
 
-$(PREDICT_DV_BUILD)/lap/Vooe_lap_tb: $(LAP_DV_TB) $(LAP_DV_RTL) rtl/include/ooe_defs.vh
+$(PREDICT_DV_BUILD)/lap/Vooe_lap_tb: $(LAP_DV_TB) $(LAP_DV_RTL) $(PREDICT_DV_HEADERS)
 	@mkdir -p $(@D)
 	@$(VERILATOR) $(PREDICT_DV_VFLAGS) --top-module ooe_lap_tb \
 	  --Mdir $(@D)/obj -o ../Vooe_lap_tb $(LAP_DV_TB) $(LAP_DV_RTL) > $(@D)/build.log 2>&1 \
