@@ -413,13 +413,16 @@ directed test               case
                             context component
 ``chooser``                 a 6-element table walked eight times is predicted at the wrap
                             by the context component and inside the run by the stride
+``in_flight``               four instances accepted in consecutive cycles get four
+                            addresses, the last is never trained and leaves its record a
+                            stride ahead, and a flush returns the lookup to the entry
 ``train_bank_every_cycle``  60 trainings in consecutive cycles to the bank looked up in
                             the same cycles; no lookup of that bank predicts, and the
                             next lookup predicts from all 60 trainings
 ==========================  =============================================================
 
 ``make test-lap`` runs seeds 21 and 22 for 80,000 random cycles each. Both
-passed every test, with 320,752 compared slots a run, about 68,000 trainings
+passed every test, with 320,863 checks a run, about 68,000 trainings
 of which about 22,000 met a lookup of their bank, and about 500 flushes. The
 record rules met each other in every way the note orders them. Over the two
 runs an allocation replaced a record updated in the same cycle 1,074 times and

@@ -575,6 +575,45 @@ module ooe_lap_tb;
     close_test("context_learn");
   endtask
 
+  // Instances in flight get their own addresses from a record. The last one is
+  // killed and never trains, so the record stays a stride ahead until a flush.
+  task automatic test_in_flight();
+    lap_prediction_t expected[SLOTS];
+    bit [63:0] pc = 64'h8000_4444;
+    addr_t base = 40'h00_b000_0000;
+    apply_reset(2);
+    for (int number = 0; number < 4; number++) train_once(pc, base + addr_t'(8 * number));
+    idle_cycles(2);
+
+    for (int number = 0; number < 5; number++) begin
+      idle_inputs();
+      lookup_in[0] = (number < 4);
+      lookup_pc_in[0] = pc;
+      accept_in[0] = (number > 0);
+      run_cycle(expected);
+      if (number > 0) begin
+        checks++;
+        if (!actual_valid[0] || actual_addr[0] !== base + addr_t'(8 * (3 + number)))
+          report_error(
+              $sformatf(
+              "instance %0d in flight: predict %b %h", number, actual_valid[0], actual_addr[0]));
+      end
+    end
+
+    for (int number = 4; number < 7; number++) train_once(pc, base + addr_t'(8 * number));
+    idle_cycles(2);
+    expect_prediction(pc, 1'b1, base + addr_t'(8 * 8), "record ahead of a killed instance");
+
+    idle_inputs();
+    flush_in = 1'b1;
+    run_cycle(expected);
+    expect_prediction(pc, 1'b1, base + addr_t'(8 * 7), "entry after the flush");
+    train_once(pc, base + addr_t'(8 * 7));
+    idle_cycles(2);
+    expect_prediction(pc, 1'b1, base + addr_t'(8 * 8), "entry after the instance trains");
+    close_test("in_flight");
+  endtask
+
   // A table walked repeatedly: both components agree inside a run, and the
   // chooser picks the context address at the wrap.
   task automatic test_chooser();
@@ -716,6 +755,7 @@ module ooe_lap_tb;
     test_stride_learn();
     test_context_learn();
     test_chooser();
+    test_in_flight();
     test_train_bank_every_cycle();
     test_random(cycles);
 
