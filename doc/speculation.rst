@@ -67,9 +67,18 @@ port                                  dir   width                meaning
 ``flush_valid``                       in    1                    commit-time flush: frees every tag
 ====================================  ====  ===================  ===================================================
 
-A request for a tag that is not owned, or both requests for one tag in one
-cycle, is an assertion failure. A freed tag is given out no earlier than the
-cycle after ``tag_clear`` carried it.
+The *k*-th requesting slot of a cycle gets the *k*-th lowest free tag, and
+the slots past the number of free tags get none. In a kill or flush cycle the
+pool grants nothing. A tag is owned from the end of its grant cycle to the end
+of the cycle in which ``tag_clear`` carries it, its owner is killed, or a flush
+comes. A flush drops every tag from ``tag_clear`` and ``tag_misspeculate`` in
+its cycle, as a kill drops the tags of killed owners.
+
+A request for a tag that is not owned, for a tag that ``tag_clear`` carries in
+the same cycle, or both requests for one tag in one cycle, is an assertion
+failure. The pool drops a request for a tag that is not owned, that resolves in
+that cycle, or whose owner is killed or flushed in that cycle. A freed tag is
+given out no earlier than the cycle after ``tag_clear`` carried it.
 
 Collapsed graph table
 ---------------------
@@ -184,6 +193,29 @@ Row rules, for a row that is valid and not killed in the cycle:
   reissued by its own failure, because the load-store unit completes the load.
 - Branch. Removal of a branch row raises its checkpoint in
   ``branch_verified``, and a reissue raises it in ``branch_reissued``.
+
+Reports and the memorization bit:
+
+- A report acts on the valid, issued row that holds ``report_tag`` as its
+  own tag with the own-tag valid bit set. It is dropped when that row is
+  killed in the cycle or is reissued in the cycle, because the load-store unit
+  drops the report of an execution that a misspeculate kills.
+- "Empty" in the check-pass and memorization rules means the row vector after
+  this cycle's clear. A row that is reissued in the cycle raises no
+  ``verify_request``.
+- A row raises ``verify_request`` or ``misspeculate_request`` for its own tag
+  at most once. The load-store unit sends one report per tag-owning
+  execution, and a second report for one execution is an assertion failure.
+
+Other outputs:
+
+- ``pending_rows`` is the row state at the start of the cycle and is not
+  gated by ``row_kill``.
+- ``unavailable_pregs`` has bit *p* set for each reissued row and for the row
+  of a failing report whose destination is valid and is *p*.
+- ``insert_valid`` is already qualified by the cycle's kill and flush, and an
+  insert always writes its row. ``row_kill`` acts on the rows that are valid
+  at the start of the cycle.
 
 A report for a tag that no valid row owns is dropped, because the load-store
 unit drops the reports of killed executions. ``remove_rows`` and
