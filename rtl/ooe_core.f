@@ -7,4 +7,5 @@
 -f rtl/exec/exec.f
 -f rtl/lsu/lsu.f
 -f rtl/dcache/dcache.f
+-f rtl/viq/viq.f
 rtl/core/ooe_core.v

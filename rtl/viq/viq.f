@@ -1,0 +1,2 @@
+rtl/viq/ooe_tag_pool.v
+rtl/viq/ooe_viq.v
