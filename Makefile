@@ -58,6 +58,9 @@ elab:
 # ---------------------------------------------------------------------------
 -include mk/*.mk
 
+# unit lint targets that the included files add
+lint: $(LINT_TARGETS)
+
 unit-tests: $(UNIT_TEST_TARGETS)
 
 test: unit-tests $(TOP_TEST_TARGETS)

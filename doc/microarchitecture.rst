@@ -5,9 +5,10 @@ The engine renames up to four ops a cycle, tracks them in a reorder buffer of
 ``ROB_DEPTH`` entries, issues them from three dependence-matrix issue queues to
 seven ports, and retires up to four a cycle. This note describes the engine as
 it is built now. Load-address prediction, hit speculation, the collapsed graph
-table, the verification issue queue, the speculation governor and the
-store-set predictor are not built yet. Their rules are in the replay protocol
-note, and the places where they will attach are named below.
+table, the speculation governor and the store-set predictor are not built yet.
+The verification issue queue and the tag pool are built and proved as units
+but are not yet instantiated in ``ooe_core``. Their rules are in the replay
+protocol note, and the places where they will attach are named below.
 
 Block diagram
 -------------
@@ -34,6 +35,8 @@ module                      contents
 ``ooe_front``               decode buffer, rename, free list, checkpoints, dispatch
 ``ooe_issue_queue``         one module, three instances (IQ0, IQ1, MQ)
 ``ooe_issue_release``       two-cycle release of issued rows
+``ooe_tag_pool``            speculation tags, grants and the resolve broadcast
+``ooe_viq``                 verification issue queue slice, one per issue queue
 ``ooe_scoreboard``          readiness and latency counters per physical register
 ``ooe_regfile``             160 x 64 in eight byte-wide slices
 ``ooe_bypass``              register-read stage and operand bypass
@@ -278,6 +281,135 @@ The cache's side signals to the load-store unit behave as follows.
   the store buffer and for every MSHR that holds store bytes.
 - ``store_ready`` is registered. One store is buffered, a full-word store hit
   takes one free array cycle and a partial one takes a read and a write.
+
+Tag pool
+--------
+
+``ooe_tag_pool`` holds an owned bit and the owner's 12-bit branch mask for
+each of the ``NUM_TAGS`` tags. Its ports and rules are in the speculation
+units note.
+
+Grants are made from registers. At the end of every cycle in which the owned
+bits change, the pool computes the four lowest free tags and the free count
+from the next owned bits and registers them. In rename the *k*-th requesting
+slot takes the *k*-th registered pick, when *k* is below the free count, so the
+grant path is a prefix count of four requests and a 4:1 mux. A kill or flush
+cycle grants nothing.
+
+The VIQ slices' requests are ORed outside the pool and registered. A request is
+registered only for a tag that is owned, is not resolving in this cycle and
+whose owner is not killed or flushed in this cycle, so the next cycle's
+``tag_clear`` never names a free tag. ``tag_clear`` and ``tag_misspeculate``
+are these registers with the tags of owners killed in the current cycle
+masked off. A tag becomes free at the end of the cycle in which it is cleared,
+killed or flushed, and the picks registered at that edge can give it out in
+the following cycle.
+
+Power. The owned bits, picks and free count load only when an owned bit
+changes. The broadcast registers load only when a request arrives or a
+broadcast ends. An owner mask loads on its grant and on a resolve that
+touches it.
+
+Verification issue queue
+------------------------
+
+``ooe_viq`` is one slice per issue queue with one row for each queue row. The
+queue tells the slice where each op went, which rows were selected and which
+were killed, so the slice keeps no branch masks.
+
+=====================  =========  ===================================================
+field                  bits       meaning
+=====================  =========  ===================================================
+``valid_reg``          1          row holds an op (reset)
+``issued_reg``         1          op selected and not reissued, equal to the no-request bit (reset)
+``own_valid_reg``      1          op owns a tag that has not resolved (reset)
+``memo_reg``           1          memorization bit: check passed while the vector was not empty (reset)
+``vector_reg``         NUM_TAGS   tags the op depends on
+``own_tag_reg``        TAG_W      the op's own tag
+``dst_valid_reg``      1          op writes a physical register
+``dst_preg_reg``       8          that register
+``branch_reg``         1          op is a control op with a checkpoint
+``checkpoint_reg``     4          its checkpoint
+=====================  =========  ===================================================
+
+Verify and invalidate. Each row ANDs its vector with ``tag_misspeculate``
+and reduces it (invalidate) and reduces its vector alone (empty). Both inputs
+come from flops of the tag pool, and every output to the queue is a row flop
+ANDed with one of these reductions and with ``row_kill``:
+
+- ``remove_rows``: valid, issued, empty vector and no own tag;
+- ``reissue_rows``: valid, issued and invalidated;
+- ``select_inhibit_rows``: valid and invalidated;
+- ``pending_rows``: valid and not empty.
+
+A report from the load-store unit never reaches these outputs, so the queue's
+select loop sees only early signals.
+
+Decision logic. A report is compared with the own tag of every row. It acts
+only on a valid, issued row with an unresolved own tag that is neither killed
+nor invalidated in the cycle. A failing report raises ``misspeculate_request``
+for the tag and marks the row's destination unavailable. A passing report
+raises ``verify_request`` when the row's vector is empty after this cycle's
+``tag_clear``, and otherwise sets the memorization bit. A row with the bit set
+raises ``verify_request`` in the first cycle in which its vector empties
+after the clear, unless it is invalidated in that cycle, and then clears the
+bit. A reissue clears it. At most one row fails in a cycle, so its
+destination is muxed out and decoded once. Reissued rows decode their own
+destinations.
+
+Removal waits for the own tag to resolve, so a tag-owning load leaves its
+queue one cycle after ``tag_clear`` carries its tag. Every other row leaves
+one cycle after its select or after the clear of its last vector tag,
+whichever is later. That gives at most two cycles from a verify request to
+removal.
+
+The tables follow a hit-speculated load L that owns tag T and an issued
+consumer C whose vector is {T}. The load-store unit reports L's check in
+cycle *p*, and L's vector is empty.
+
+.. list-table:: One verify
+   :header-rows: 1
+   :widths: 12 88
+
+   * - cycle
+     - events
+   * - *p*
+     - Report pass for T. L's slice raises ``verify_request`` for T. The pool
+       registers it.
+   * - *p+1*
+     - ``tag_clear`` carries T. Every holder clears column T at the end of the
+       cycle. L loses its own-tag valid bit. The pool frees T.
+   * - *p+2*
+     - L and C raise ``remove_rows``. T can be granted again.
+
+.. list-table:: One misspeculate
+   :header-rows: 1
+   :widths: 12 88
+
+   * - cycle
+     - events
+   * - *p*
+     - Report fail for T. L's slice raises ``misspeculate_request`` for T
+       and puts L's destination in ``unavailable_pregs``.
+   * - *p+1*
+     - ``tag_clear`` and ``tag_misspeculate`` carry T. C raises
+       ``reissue_rows`` and ``select_inhibit_rows`` and puts its
+       destination in ``unavailable_pregs``. A waiting row that holds T
+       raises ``select_inhibit_rows`` only. Column T clears everywhere, and C's
+       issued bit clears.
+   * - *p+2*
+     - L is removed. C requests again once L's real data is announced.
+
+If a branch kill in *p+1* kills L, T is dropped from both broadcasts in
+that cycle, and C, which is younger than L, is killed too.
+
+Power. A row's control bits load only on an insert or, while the row is
+valid, on a kill, select, remove, reissue, report, own-tag resolve or a set
+memorization bit. The vector loads only on an insert or when a column it
+holds clears, so a waiting row whose tags do not resolve holds its vector
+with the enable low. The payload fields load only on an insert. An idle row,
+an issued row with nothing pending and every invalid row therefore hold all
+their flops.
 
 Power
 -----

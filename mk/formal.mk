@@ -18,15 +18,17 @@ FORMAL_PROOFS := \
 	issue_queue.depth6_pdr \
 	issue_queue.depth4_progress_pdr \
 	dcache_mshr.mshr4_pdr \
-	rename.bmc4
+	rename.bmc4 \
+	viq.rows4_tags4_pdr
 
 # simulation runs of the wrappers
-FORMAL_SIMS := issue_queue_depth6 issue_queue_depth4_noreissue dcache_mshr rename
+FORMAL_SIMS := issue_queue_depth6 issue_queue_depth4_noreissue dcache_mshr rename viq
 
 FORMAL_SIM_TOP_issue_queue_depth6 := ooe_issue_queue_formal \#(.DEPTH(6), .REISSUE(1))
 FORMAL_SIM_TOP_issue_queue_depth4_noreissue := ooe_issue_queue_formal \#(.DEPTH(4), .REISSUE(0))
 FORMAL_SIM_TOP_dcache_mshr := ooe_dcache_mshr_formal
 FORMAL_SIM_TOP_rename := ooe_rename_formal
+FORMAL_SIM_TOP_viq := ooe_viq_formal
 
 FORMAL_ISSUE_FILES := formal/ooe_issue_queue_formal.sv rtl/issue/ooe_issue_queue.v \
 	rtl/issue/ooe_issue_release.v
@@ -36,6 +38,8 @@ FORMAL_SIM_FILES_dcache_mshr := formal/ooe_dcache_mshr_formal.sv rtl/dcache/ooe_
 # The size header goes first so that its macros outlive the guarded defaults.
 FORMAL_SIM_FILES_rename := formal/ooe_rename_sizes.vh formal/ooe_rename_formal.sv \
 	rtl/front/ooe_free_list.v rtl/front/ooe_rename_checkpoint.v rtl/front/ooe_rename.v
+# The VIQ run also carries the bound checkers of both units.
+FORMAL_SIM_FILES_viq := formal/ooe_viq_formal.sv $(shell cat rtl/viq/viq.f rtl/viq/checkers.f)
 
 FORMAL_VFLAGS := --binary --timing --assert -j 1 -O2 -CFLAGS -O2 -Irtl/include -Wno-fatal \
 	-Wno-WIDTH -Wno-UNUSED -Wno-DECLFILENAME -Wno-PINMISSING
