@@ -139,6 +139,7 @@ module ooe_viq_formal #(
   reg [   DEPTH*TAG_W-1:0] shadow_tag_reg;
   reg [         DEPTH-1:0] reported_reg;  // a report since the last select
   reg [         DEPTH-1:0] checked_reg;  // a report taken and not dropped
+  reg [         DEPTH-1:0] passed_reg;  // a passing report among them
   reg [         DEPTH-1:0] poisoned_reg;  // a held tag misspeculated since select
   reg [        WAIT_W-1:0] wait_reg         [0:DEPTH-1];
 
@@ -327,12 +328,14 @@ module ooe_viq_formal #(
         shadow_own_reg[row] <= 1'b0;
         reported_reg[row] <= 1'b0;
         checked_reg[row] <= 1'b0;
+        passed_reg[row] <= 1'b0;
         poisoned_reg[row] <= 1'b0;
       end else if (insert_rows_any(row)) begin
         shadow_valid_reg[row] <= 1'b1;
         shadow_issued_reg[row] <= 1'b0;
         reported_reg[row] <= 1'b0;
         checked_reg[row] <= 1'b0;
+        passed_reg[row] <= 1'b0;
         poisoned_reg[row] <= 1'b0;
         for (slot = 0; slot < SLOTS; slot = slot + 1) begin
           if (insert_rows[slot*DEPTH+row]) begin
@@ -351,16 +354,19 @@ module ooe_viq_formal #(
         end else if (reissue_rows[row]) begin
           shadow_issued_reg[row] <= 1'b0;
           checked_reg[row] <= 1'b0;
+          passed_reg[row] <= 1'b0;
         end
         if (shadow_issued_reg[row] && held_missed[row]) begin
           poisoned_reg[row] <= 1'b1;
           checked_reg[row] <= 1'b0;
+          passed_reg[row] <= 1'b0;
         end
         if (report_valid && report_rows[row]) begin
           reported_reg[row] <= 1'b1;
         end
         if (report_taken[row]) begin
           checked_reg[row] <= 1'b1;
+          passed_reg[row] <= pass_raw;
         end
         if (shadow_own_reg[row] && tag_clear[shadow_tag_reg[row*TAG_W+:TAG_W]]) begin
           shadow_own_reg[row] <= 1'b0;
@@ -411,6 +417,10 @@ module ooe_viq_formal #(
   reg ok_resolve_progress;
   reg ok_pool_state;
   reg ok_owner_masks;
+  reg ok_verify_sound;
+  reg ok_misspeculate_exact;
+  reg [NUM_TAGS-1:0] sound_verifies;
+  reg [NUM_TAGS-1:0] failed_checks;
   reg [NUM_TAGS-1:0] live_owners;
   reg [NUM_TAGS-1:0] free_scan;
   reg [NUM_TAGS-1:0] lowest_free;
@@ -504,6 +514,26 @@ module ooe_viq_formal #(
       end
     end
 
+    // A tag verifies only from its owner's passing check in the current
+    // issue, with the owner's vector empty after this cycle's clear and
+    // nothing it holds misspeculating. A tag misspeculates exactly when its
+    // owner's check fails.
+    sound_verifies = {NUM_TAGS{1'b0}};
+    failed_checks  = {NUM_TAGS{1'b0}};
+    for (row = 0; row < DEPTH; row = row + 1) begin
+      if (shadow_valid_reg[row] && shadow_issued_reg[row] && shadow_own_reg[row] &&
+          !row_kill[row] && !held_missed[row] &&
+          (passed_reg[row] || (report_taken[row] && pass_raw)) &&
+          (shadow_vector_reg[row*NUM_TAGS+:NUM_TAGS] & ~tag_clear) == {NUM_TAGS{1'b0}}) begin
+        sound_verifies[shadow_tag_reg[row*TAG_W+:TAG_W]] = 1'b1;
+      end
+      if (report_taken[row] && !pass_raw && !row_kill[row]) begin
+        failed_checks[shadow_tag_reg[row*TAG_W+:TAG_W]] = 1'b1;
+      end
+    end
+    ok_verify_sound       = (verify_request & ~sound_verifies) == {NUM_TAGS{1'b0}};
+    ok_misspeculate_exact = misspeculate_request == failed_checks;
+
     ok_requests = (verify_request & misspeculate_request) == {NUM_TAGS{1'b0}} &&
         ((verify_request | misspeculate_request) & ~(owned & ~tag_clear & ~u_pool.dropped)) ==
         {NUM_TAGS{1'b0}};
@@ -524,6 +554,8 @@ module ooe_viq_formal #(
       assert (ok_resolve_progress);
       assert (ok_pool_state);
       assert (ok_owner_masks);
+      assert (ok_verify_sound);
+      assert (ok_misspeculate_exact);
     end
   end
 `else
@@ -551,6 +583,10 @@ module ooe_viq_formal #(
   assert property (@(posedge clk) disable iff (!checking) ok_pool_state);
   a_owner_masks :
   assert property (@(posedge clk) disable iff (!checking) ok_owner_masks);
+  a_verify_sound :
+  assert property (@(posedge clk) disable iff (!checking) ok_verify_sound);
+  a_misspeculate_exact :
+  assert property (@(posedge clk) disable iff (!checking) ok_misspeculate_exact);
 
   // event counts, so that a passing run shows what it exercised
   integer removes = 0;
