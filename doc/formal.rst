@@ -1,9 +1,10 @@
 Formal verification
 ===================
 
-We prove at small sizes the invariants of three units that random simulation
+We prove at small sizes the invariants of four units that random simulation
 reaches least often: the rename tables with their free list and checkpoints,
-the issue queue with its release pipeline, and the data-cache MSHRs. Every
+the issue queue with its release pipeline, the data-cache MSHRs, and a
+verification issue queue slice with its tag pool. Every
 proof runs a wrapper of our own (``formal/ooe_<unit>_formal.sv``) that
 instantiates the unmodified RTL, builds legal inputs from free ones, keeps a
 small reference model where the property needs one, and checks the
@@ -54,6 +55,23 @@ buffers) start with free values.
        the line, which is the check the cache controller makes. AXI read
        responses, install and release requests, merges and the writeback
        buffer are free.
+   * - VIQ and tag pool
+     - The wrapper stands in for rename, dispatch, the issue queue and the
+       load-store unit around one slice of 4 rows and a pool of 4 tags.
+       Up to four inserts a cycle take the free rows in slot order, and none
+       come in a kill or flush cycle. An insert that wants a tag asks the pool
+       in the same cycle and takes the grant as its own tag. Its vector is
+       free but may hold only tags owned at the start of the cycle whose
+       owner's branch mask lies within the insert's mask, so every holder is
+       younger than the owner (a tag that resolves in that cycle may be held).
+       Branch masks use two checkpoints. ``kill_mask`` is one-hot and never
+       overlaps ``resolve_mask``, and a flush may come at any time. Any subset
+       of the valid, unissued rows that are neither inhibited nor killed is
+       selected. A report carries a free tag and result. When the tag is the
+       own tag of a valid row, that row must be issued, not killed and not yet
+       reported since its select, which is the load-store unit's one report
+       per execution. A report that matches no row is allowed and must be
+       dropped.
 
 Properties
 ----------
@@ -143,6 +161,69 @@ Properties
    * - MSHRs
      - ``ok_beats_bounded``
      - A busy MSHR never counts more than four beats.
+   * - VIQ
+     - ``ok_shadow``
+     - The valid, issued and own-tag bits, the own tags and the vectors of the
+       slice equal the wrapper's shadow rows, which apply the clear mask to
+       every held and inserted vector.
+   * - VIQ
+     - ``ok_remove_once``
+     - A remove names only a valid, issued row that is not killed, and never a
+       row that is reissued in the same cycle. The shadow row then leaves, so
+       an issued op is removed once or reissued, never both.
+   * - VIQ
+     - ``ok_reissue_exact``
+     - A row is reissued exactly when it is valid, issued, not killed and its
+       shadow vector holds a tag in ``tag_misspeculate``.
+   * - VIQ
+     - ``ok_no_poison``
+     - A row that held a tag while it misspeculated since its select is never
+       removed and is no longer issued, so no op is removed having used an
+       invalidated operand.
+   * - VIQ
+     - ``ok_verify_sound``
+     - A tag is verified only by its owner, while the owner is issued and not
+       killed, after a passing check of the current issue, with the owner's
+       vector empty after the clear and nothing it holds misspeculating. This
+       is the pairing that the memorization bit makes.
+   * - VIQ
+     - ``ok_misspeculate_exact``
+     - ``misspeculate_request`` is exactly the tag of a row whose check fails
+       in the cycle.
+   * - tag pool
+     - ``ok_owners``
+     - The owned bits equal the own tags of the live shadow rows, and no two
+       live rows own one tag, so no tag is lost or duplicated.
+   * - tag pool
+     - ``ok_no_double_grant``
+     - No slot is granted an owned tag, and no two slots one tag.
+   * - tag pool
+     - ``ok_free_not_held``
+     - No valid row's vector holds a free tag and ``tag_clear`` names only
+       owned tags, so a tag is freed only after every holder is verified or
+       squashed.
+   * - tag pool
+     - ``ok_requests``
+     - No tag gets both requests in one cycle, and requests name only owned
+       tags that are not resolving and whose owner is not being killed.
+   * - tag pool
+     - ``ok_pool_state``, ``ok_owner_masks``
+     - Lemmas. The free count and the registered picks follow the owned bits,
+       the broadcast registers hold owned tags, every owner mask equals its
+       row's mask, and a set memorization bit belongs to an issued row with
+       an unresolved own tag. Without them ``ok_owners`` did not converge in
+       ten minutes.
+   * - VIQ
+     - ``ok_remove_progress``
+     - A valid, issued row with an empty vector and no own tag that is not
+       killed is removed in that cycle, which is one cycle after the later of
+       its select and its last clear and within the two-cycle bound.
+   * - VIQ
+     - ``ok_resolve_progress``
+     - A row whose check was taken, whose vector is empty and whose own tag
+       is unresolved does not stay so for two cycles: ``tag_clear`` carries the
+       tag at most one cycle after the later of the report and the cycle its
+       vector empties.
 
 Sizes and engines
 -----------------
@@ -175,6 +256,10 @@ Sizes and engines
      - see below
      - smtbmc yices
      - bounded, 4 cycles from reset
+   * - ``viq.rows4_tags4_pdr``
+     - 4 rows, 4 tags, 4 insert slots, 2 checkpoints
+     - abc pdr
+     - full proof
 
 The issue queue keeps the full MOP, branch mask and 160 physical registers,
 because only the row count and port count are parameters. The MSHR line
@@ -222,6 +307,9 @@ passes. The list is empty today.
    * - ``rename.bmc4``
      - PASS
      - 29
+   * - ``viq.rows4_tags4_pdr``
+     - PASS
+     - 64 to 199
    * - Verilator, issue queue, 6 rows with reissue
      - PASS
      - 45
@@ -234,6 +322,9 @@ passes. The list is empty today.
    * - Verilator, rename
      - PASS
      - 29
+   * - Verilator, VIQ and tag pool with their bound checkers
+     - PASS
+     - 73
 
 Checks of the checks
 --------------------
@@ -246,7 +337,22 @@ show that the properties are not vacuous:
   ``ok_age_order`` at step 3;
 - ending an MSHR fill after three beats fails ``ok_filled_beats`` at step 7;
 - dropping the in-group forwarding of the last rename slot fails
-  ``ok_flight_order`` at step 3.
+  ``ok_flight_order`` at step 3;
+- letting the memorization bit verify its tag in the cycle the row is
+  invalidated fails ``ok_verify_sound`` at step 10;
+- removing a tag-owning row before its own tag resolves fails ``ok_shadow``
+  and ``ok_owners`` at step 5.
+
+The VIQ wrapper in Verilator also carries the bound checkers of both units,
+and one-line faults in a copy of the RTL were caught there as follows:
+removal before the own tag resolves by ``a_remove_resolved``, an insert
+vector without the clear by ``a_shadow``, picks not reloaded after a grant by
+``a_owners``, a memorization bit kept across a reissue by ``a_verify_sound``,
+and killed owners kept in ``tag_clear`` by the pool checker's
+``a_killed_quiet``. Two faults were not caught, and both are unobservable in
+a legal environment: taking a report for a row that is not issued (the
+load-store unit reports only issued rows) and taking a request for a tag that
+is resolving (a row requests its own tag once).
 
 A kill that frees only its own checkpoint and not the younger ones passes
 ``rename.bmc4``, because two nested checkpoints and a kill need five cycles.
@@ -279,3 +385,11 @@ What is not proved
 - The issue-queue proofs cover 4 and 6 rows with 2 ports. The three-port
   queue (IQ1) and the full depths are covered only by ``test-issue``.
 - Payload values (MOP fields, fill data) are free and are not checked.
+- The VIQ proof ties the destinations, branch flags and checkpoints of the
+  inserts to zero, so ``unavailable_pregs``, ``branch_verified`` and
+  ``branch_reissued`` are not proved. A vector can hold only tags owned at
+  the start of the cycle, so a consumer in the same dispatch group as its
+  load is not covered, and the wrapper grants and inserts in one cycle where
+  the engine has a rename stage between them.
+- The slice is proved alone with its pool. Three slices sharing one pool, and
+  the wiring into ``ooe_core``, are not proved.

@@ -1,15 +1,11 @@
 [tasks]
 rows4_tags4_pdr
-rows4_tags4_bmc
 
 [options]
-rows4_tags4_pdr: mode prove
-rows4_tags4_bmc: mode bmc
-rows4_tags4_bmc: depth 24
+mode prove
 
 [engines]
-rows4_tags4_pdr: abc pdr
-rows4_tags4_bmc: smtbmc yices
+abc pdr
 
 [script]
 read_slang -D FORMAL -I . ooe_tag_pool.v ooe_viq.v ooe_viq_formal.sv --top ooe_viq_formal -G DEPTH=4 -G NUM_TAGS=4
