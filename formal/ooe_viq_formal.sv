@@ -5,19 +5,19 @@ module ooe_viq_formal #(
     parameter DEPTH    = 4,
     parameter NUM_TAGS = 4
 ) (
-    input wire                          clk,
-    input wire [      `OOE_WIDTH-1:0]   insert_in,
-    input wire [      `OOE_WIDTH-1:0]   want_tag_in,
+    input wire                           clk,
+    input wire [         `OOE_WIDTH-1:0] insert_in,
+    input wire [         `OOE_WIDTH-1:0] want_tag_in,
     input wire [`OOE_WIDTH*NUM_TAGS-1:0] vector_in,
-    input wire [    `OOE_WIDTH*2-1:0]   mask_in,
-    input wire [           DEPTH-1:0]   select_in,
-    input wire                          report_in,
-    input wire                          pass_in,
-    input wire [$clog2(NUM_TAGS)-1:0]   report_tag_in,
-    input wire                          kill_in,
-    input wire [                 1:0]   kill_mask_in,
-    input wire [                 1:0]   resolve_in,
-    input wire                          flush_in
+    input wire [       `OOE_WIDTH*2-1:0] mask_in,
+    input wire [              DEPTH-1:0] select_in,
+    input wire                           report_in,
+    input wire                           pass_in,
+    input wire [   $clog2(NUM_TAGS)-1:0] report_tag_in,
+    input wire                           kill_in,
+    input wire [                    1:0] kill_mask_in,
+    input wire [                    1:0] resolve_in,
+    input wire                           flush_in
 );
 
   localparam SLOTS = `OOE_WIDTH;
@@ -27,27 +27,27 @@ module ooe_viq_formal #(
   localparam WAIT_W = 2;
   localparam [WAIT_W-1:0] WAIT_LIMIT = 2;  // cycles from check and empty vector to resolve
 
-  integer row;
-  integer slot;
-  integer tag;
+  integer                      row;
+  integer                      slot;
+  integer                      tag;
 
   // ---------------------------------------------------------------------------
   // RESET AND FREE INPUTS
   // ---------------------------------------------------------------------------
-  wire                      rst_n;
-  wire                      checking;
-  wire [         SLOTS-1:0] insert_raw;
-  wire [         SLOTS-1:0] want_tag_raw;
-  wire [SLOTS*NUM_TAGS-1:0] vector_raw;
-  wire [  SLOTS*LIVE_W-1:0] mask_raw;
-  wire [         DEPTH-1:0] select_raw;
-  wire                      report_raw;
-  wire                      pass_raw;
-  wire [         TAG_W-1:0] report_tag_raw;
-  wire                      kill_raw;
-  wire [        LIVE_W-1:0] kill_mask_raw;
-  wire [        LIVE_W-1:0] resolve_raw;
-  wire                      flush_raw;
+  wire                         rst_n;
+  wire                         checking;
+  wire    [         SLOTS-1:0] insert_raw;
+  wire    [         SLOTS-1:0] want_tag_raw;
+  wire    [SLOTS*NUM_TAGS-1:0] vector_raw;
+  wire    [  SLOTS*LIVE_W-1:0] mask_raw;
+  wire    [         DEPTH-1:0] select_raw;
+  wire                         report_raw;
+  wire                         pass_raw;
+  wire    [         TAG_W-1:0] report_tag_raw;
+  wire                         kill_raw;
+  wire    [        LIVE_W-1:0] kill_mask_raw;
+  wire    [        LIVE_W-1:0] resolve_raw;
+  wire                         flush_raw;
 
 `ifdef FORMAL
   reg [1:0] cycle_reg = 2'd0;
@@ -131,17 +131,17 @@ module ooe_viq_formal #(
   // ---------------------------------------------------------------------------
   // The environment keeps its own copy of each row, as the issue queue and
   // the load-store unit would see it, and checks the slice against it.
-  reg [         DEPTH-1:0] shadow_valid_reg;
-  reg [         DEPTH-1:0] shadow_issued_reg;
-  reg [  DEPTH*LIVE_W-1:0] shadow_mask_reg;
-  reg [DEPTH*NUM_TAGS-1:0] shadow_vector_reg;
-  reg [         DEPTH-1:0] shadow_own_reg;
-  reg [   DEPTH*TAG_W-1:0] shadow_tag_reg;
-  reg [         DEPTH-1:0] reported_reg;  // a report since the last select
-  reg [         DEPTH-1:0] checked_reg;  // a report taken and not dropped
-  reg [         DEPTH-1:0] passed_reg;  // a passing report among them
-  reg [         DEPTH-1:0] poisoned_reg;  // a held tag misspeculated since select
-  reg [        WAIT_W-1:0] wait_reg         [0:DEPTH-1];
+  reg  [         DEPTH-1:0] shadow_valid_reg;
+  reg  [         DEPTH-1:0] shadow_issued_reg;
+  reg  [  DEPTH*LIVE_W-1:0] shadow_mask_reg;
+  reg  [DEPTH*NUM_TAGS-1:0] shadow_vector_reg;
+  reg  [         DEPTH-1:0] shadow_own_reg;
+  reg  [   DEPTH*TAG_W-1:0] shadow_tag_reg;
+  reg  [         DEPTH-1:0] reported_reg;  // a report since the last select
+  reg  [         DEPTH-1:0] checked_reg;  // a report taken and not dropped
+  reg  [         DEPTH-1:0] passed_reg;  // a passing report among them
+  reg  [         DEPTH-1:0] poisoned_reg;  // a held tag misspeculated since select
+  reg  [        WAIT_W-1:0] wait_reg                                               [0:DEPTH-1];
 
   // ---------------------------------------------------------------------------
   // LEGAL INPUTS
@@ -238,7 +238,7 @@ module ooe_viq_formal #(
   // ---------------------------------------------------------------------------
   wire [MASK_W-1:0] kill_mask_full = {{(MASK_W - LIVE_W) {1'b0}}, kill_mask};
   wire [MASK_W-1:0] resolve_mask_full = {{(MASK_W - LIVE_W) {1'b0}}, resolve_mask};
-  reg  [SLOTS*MASK_W-1:0] alloc_br_mask;
+  reg [SLOTS*MASK_W-1:0] alloc_br_mask;
 
   always @* begin
     alloc_br_mask = {SLOTS * MASK_W{1'b0}};
@@ -358,15 +358,15 @@ module ooe_viq_formal #(
         end
         if (shadow_issued_reg[row] && held_missed[row]) begin
           poisoned_reg[row] <= 1'b1;
-          checked_reg[row] <= 1'b0;
-          passed_reg[row] <= 1'b0;
+          checked_reg[row]  <= 1'b0;
+          passed_reg[row]   <= 1'b0;
         end
         if (report_valid && report_rows[row]) begin
           reported_reg[row] <= 1'b1;
         end
         if (report_taken[row]) begin
           checked_reg[row] <= 1'b1;
-          passed_reg[row] <= pass_raw;
+          passed_reg[row]  <= pass_raw;
         end
         if (shadow_own_reg[row] && tag_clear[shadow_tag_reg[row*TAG_W+:TAG_W]]) begin
           shadow_own_reg[row] <= 1'b0;
@@ -432,14 +432,14 @@ module ooe_viq_formal #(
         (u_viq.issued_reg == shadow_issued_reg) && (u_viq.own_valid_reg == shadow_own_reg);
     ok_remove_once      = (remove_rows & ~(shadow_valid_reg & shadow_issued_reg & ~row_kill)) ==
         {DEPTH{1'b0}} && (remove_rows & reissue_rows) == {DEPTH{1'b0}};
-    ok_reissue_exact    = 1'b1;
+    ok_reissue_exact = 1'b1;
     ok_no_poison        = (remove_rows & poisoned_reg) == {DEPTH{1'b0}} &&
         (poisoned_reg & shadow_issued_reg) == {DEPTH{1'b0}};
-    ok_owners           = 1'b1;
-    ok_free_not_held    = (tag_clear & ~owned) == {NUM_TAGS{1'b0}};
-    ok_remove_progress  = (settled & ~row_kill & ~remove_rows) == {DEPTH{1'b0}};
+    ok_owners = 1'b1;
+    ok_free_not_held = (tag_clear & ~owned) == {NUM_TAGS{1'b0}};
+    ok_remove_progress = (settled & ~row_kill & ~remove_rows) == {DEPTH{1'b0}};
     ok_resolve_progress = 1'b1;
-    live_owners         = {NUM_TAGS{1'b0}};
+    live_owners = {NUM_TAGS{1'b0}};
     for (row = 0; row < DEPTH; row = row + 1) begin
       if (shadow_valid_reg[row] &&
           (u_viq.vector_reg[row*NUM_TAGS+:NUM_TAGS] != shadow_vector_reg[row*NUM_TAGS+:NUM_TAGS] ||
@@ -484,9 +484,8 @@ module ooe_viq_formal #(
     free_scan = ~owned;
     for (slot = 0; slot < SLOTS; slot = slot + 1) begin
       lowest_free = free_scan & (~free_scan + {{(NUM_TAGS - 1) {1'b0}}, 1'b1});
-      free_scan = free_scan & ~lowest_free;
-      if (lowest_free != {NUM_TAGS{1'b0}} &&
-          !lowest_free[u_pool.pick_reg[slot*TAG_W+:TAG_W]]) begin
+      free_scan   = free_scan & ~lowest_free;
+      if (lowest_free != {NUM_TAGS{1'b0}} && !lowest_free[u_pool.pick_reg[slot*TAG_W+:TAG_W]]) begin
         ok_pool_state = 1'b0;
       end
     end
@@ -531,7 +530,7 @@ module ooe_viq_formal #(
         failed_checks[shadow_tag_reg[row*TAG_W+:TAG_W]] = 1'b1;
       end
     end
-    ok_verify_sound       = (verify_request & ~sound_verifies) == {NUM_TAGS{1'b0}};
+    ok_verify_sound = (verify_request & ~sound_verifies) == {NUM_TAGS{1'b0}};
     ok_misspeculate_exact = misspeculate_request == failed_checks;
 
     ok_requests = (verify_request & misspeculate_request) == {NUM_TAGS{1'b0}} &&
@@ -610,8 +609,9 @@ module ooe_viq_formal #(
   end
 
   final begin
-    $display("events: %0d removes, %0d reissues, %0d verifies, %0d misspeculates, %0d memorized, %0d grants, %0d killed rows",
-             removes, reissues, verifies, misspeculates, memorized, grants, kills);
+    $display(
+        "events: %0d removes, %0d reissues, %0d verifies, %0d misspeculates, %0d memorized, %0d grants, %0d killed rows",
+        removes, reissues, verifies, misspeculates, memorized, grants, kills);
   end
 `endif
 

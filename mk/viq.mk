@@ -1,5 +1,5 @@
 # VERIFICATION ISSUE QUEUE AND TAG POOL
-# Lint over the tag-count and depth end points, and a generic unit synthesis.
+# Lint over the tag-count and depth end points.
 
 BUILD_DIR ?= build
 VIQ_BUILD := $(BUILD_DIR)/viq
@@ -47,20 +47,5 @@ lint-viq:
 LINT_TARGETS += lint-viq
 
 # UNIT SYNTHESIS
-# The flow's synthesis and pre-placement timing of one default slice and the
-# pool run as units of syn/units.txt (make synth-viq_int, synth-tag_pool).
-# This target is a quick generic Yosys cell count of both.
-.PHONY: synth-viq-generic
-synth-viq-generic:
-	@mkdir -p $(VIQ_BUILD)
-	TMPDIR=/tmp $(YOSYS) -q -l $(VIQ_BUILD)/synth_viq.log \
-		-p "read_verilog -sv -Irtl/include $(VIQ_RTL); chparam -set DEPTH 24 -set NUM_TAGS 16 ooe_viq; \
-		    synth -flatten -top ooe_viq; tee -o $(VIQ_BUILD)/viq.stat stat"
-	TMPDIR=/tmp $(YOSYS) -q -l $(VIQ_BUILD)/synth_tag_pool.log \
-		-p "read_verilog -sv -Irtl/include $(VIQ_RTL); chparam -set NUM_TAGS 16 ooe_tag_pool; \
-		    synth -flatten -top ooe_tag_pool; tee -o $(VIQ_BUILD)/tag_pool.stat stat"
-	@for unit in viq tag_pool; do \
-	  cells=$$(grep -E '^ +[0-9]+ +cells$$|Number of cells:' $(VIQ_BUILD)/$$unit.stat | tail -1 | grep -oE '[0-9]+' | head -1); \
-	  test -n "$$cells" || { echo "no cell count for $$unit"; exit 1; }; \
-	  echo "$$unit: $$cells cells"; \
-	done
+# The default slice and the pool are units of syn/units.txt, so mk/syn.mk
+# synthesizes and times them: make synth-viq_int synth-tag_pool.

@@ -12,8 +12,8 @@ module ooe_tag_pool #(
     input  wire [              `OOE_WIDTH-1:0] alloc_request,
     input  wire [`OOE_WIDTH*`OOE_BRMASK_W-1:0] alloc_br_mask,
     output wire [              `OOE_WIDTH-1:0] alloc_grant,
-    output wire [       `OOE_WIDTH*TAG_W-1:0] alloc_tag,
-    output wire [                   TAG_W:0] free_count,
+    output wire [        `OOE_WIDTH*TAG_W-1:0] alloc_tag,
+    output wire [                     TAG_W:0] free_count,
 
     // RESOLUTION
     input  wire [NUM_TAGS-1:0] verify_request,
@@ -35,30 +35,30 @@ module ooe_tag_pool #(
   localparam POS_W = 3;  // 0 to SLOTS
   localparam [COUNT_W-1:0] TAG_COUNT = NUM_TAGS[COUNT_W-1:0];
 
-  integer slot;
-  integer tag;
+  integer                       slot;
+  integer                       tag;
 
   // ---------------------------------------------------------------------------
   // STATE
   // ---------------------------------------------------------------------------
-  reg [       NUM_TAGS-1:0] owned_reg;
-  reg [NUM_TAGS*MASK_W-1:0] owner_mask_reg;
-  reg [       NUM_TAGS-1:0] clear_reg;
-  reg [       NUM_TAGS-1:0] misspeculate_reg;
-  reg [        COUNT_W-1:0] free_count_reg;
-  reg [    SLOTS*TAG_W-1:0] pick_reg;  // k-th lowest free tag for the k-th request
+  reg     [       NUM_TAGS-1:0] owned_reg;
+  reg     [NUM_TAGS*MASK_W-1:0] owner_mask_reg;
+  reg     [       NUM_TAGS-1:0] clear_reg;
+  reg     [       NUM_TAGS-1:0] misspeculate_reg;
+  reg     [        COUNT_W-1:0] free_count_reg;
+  reg     [    SLOTS*TAG_W-1:0] pick_reg;  // k-th lowest free tag for the k-th request
 
-  reg [       NUM_TAGS-1:0] owned_next;
-  reg [NUM_TAGS*MASK_W-1:0] owner_mask_next;
-  reg [       NUM_TAGS-1:0] clear_next;
-  reg [       NUM_TAGS-1:0] misspeculate_next;
-  reg [        COUNT_W-1:0] free_count_next;
-  reg [    SLOTS*TAG_W-1:0] pick_next;
+  reg     [       NUM_TAGS-1:0] owned_next;
+  reg     [NUM_TAGS*MASK_W-1:0] owner_mask_next;
+  reg     [       NUM_TAGS-1:0] clear_next;
+  reg     [       NUM_TAGS-1:0] misspeculate_next;
+  reg     [        COUNT_W-1:0] free_count_next;
+  reg     [    SLOTS*TAG_W-1:0] pick_next;
 
   // ---------------------------------------------------------------------------
   // KILL AND FLUSH
   // ---------------------------------------------------------------------------
-  reg [NUM_TAGS-1:0] dropped;  // owners killed or flushed this cycle
+  reg     [       NUM_TAGS-1:0] dropped;  // owners killed or flushed this cycle
 
   always @* begin
     for (tag = 0; tag < NUM_TAGS; tag = tag + 1) begin
@@ -74,11 +74,11 @@ module ooe_tag_pool #(
   // ---------------------------------------------------------------------------
   // GRANT
   // ---------------------------------------------------------------------------
-  reg [     SLOTS-1:0] grant;
+  reg [      SLOTS-1:0] grant;
   reg [SLOTS*TAG_W-1:0] grant_tag;
-  reg [  NUM_TAGS-1:0] granted;
-  reg [     POS_W-1:0] position;
-  reg [   COUNT_W-1:0] position_wide;
+  reg [   NUM_TAGS-1:0] granted;
+  reg [      POS_W-1:0] position;
+  reg [    COUNT_W-1:0] position_wide;
 
   always @* begin
     grant     = {SLOTS{1'b0}};
@@ -115,8 +115,7 @@ module ooe_tag_pool #(
       owner_mask_next[tag*MASK_W+:MASK_W] = owner_mask_reg[tag*MASK_W+:MASK_W] & ~resolve_mask;
       for (slot = 0; slot < SLOTS; slot = slot + 1) begin
         if (grant[slot] && (grant_tag[slot*TAG_W+:TAG_W] == tag[TAG_W-1:0])) begin
-          owner_mask_next[tag*MASK_W+:MASK_W] =
-              alloc_br_mask[slot*MASK_W+:MASK_W] & ~resolve_mask;
+          owner_mask_next[tag*MASK_W+:MASK_W] = alloc_br_mask[slot*MASK_W+:MASK_W] & ~resolve_mask;
         end
       end
       mask_write[tag] = granted[tag] ||
@@ -182,9 +181,9 @@ module ooe_tag_pool #(
   // ---------------------------------------------------------------------------
   // REGISTERS
   // ---------------------------------------------------------------------------
-  reg [SLOTS*TAG_W-1:0] pick_reset;
-  wire                  pool_enable;
-  wire                  broadcast_enable;
+  reg  [SLOTS*TAG_W-1:0] pick_reset;
+  wire                   pool_enable;
+  wire                   broadcast_enable;
 
   always @* begin
     for (slot = 0; slot < SLOTS; slot = slot + 1) begin

@@ -10,7 +10,7 @@ module ooe_tag_pool_checker #(
     input wire [      `OOE_WIDTH-1:0] alloc_request,
     input wire [      `OOE_WIDTH-1:0] alloc_grant,
     input wire [`OOE_WIDTH*TAG_W-1:0] alloc_tag,
-    input wire [           TAG_W:0] free_count,
+    input wire [             TAG_W:0] free_count,
     input wire [        NUM_TAGS-1:0] verify_request,
     input wire [        NUM_TAGS-1:0] misspeculate_request,
     input wire [        NUM_TAGS-1:0] tag_clear,
@@ -45,8 +45,9 @@ module ooe_tag_pool_checker #(
         granted[alloc_tag[slot*TAG_W+:TAG_W]] = 1'b1;
       end
       // a slot is refused only when every free tag went to an earlier slot
-      if (alloc_request[slot] && !alloc_grant[slot] && !kill_valid && !flush_valid &&
-          $countones(granted) < free_count) begin
+      if (alloc_request[slot] && !alloc_grant[slot] && !kill_valid && !flush_valid && $countones(
+              granted
+          ) < free_count) begin
         grants_ordered = 1'b0;
       end
       if (alloc_grant[slot] && !alloc_request[slot]) begin
@@ -84,8 +85,11 @@ module ooe_tag_pool_checker #(
   else $error("grant in a kill or flush cycle");
 
   a_free_count :
-  assert property (@(posedge clk) disable iff (!rst_n)
-      free_count == ($bits(free_count))'(NUM_TAGS - $countones(owned)))
+  assert property (@(posedge clk) disable iff (!rst_n) free_count == ($bits(
+      free_count
+  ))'(NUM_TAGS - $countones(
+      owned
+  )))
   else $error("free count differs from the owned bits");
 
   a_request_owned :

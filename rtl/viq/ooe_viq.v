@@ -10,15 +10,15 @@ module ooe_viq #(
     input wire rst_n,
 
     // INSERT, dispatch stage
-    input wire [              `OOE_WIDTH-1:0] insert_valid,
-    input wire [        `OOE_WIDTH*DEPTH-1:0] insert_rows,
-    input wire [     `OOE_WIDTH*NUM_TAGS-1:0] insert_vector,
-    input wire [              `OOE_WIDTH-1:0] insert_own_valid,
-    input wire [        `OOE_WIDTH*TAG_W-1:0] insert_own_tag,
-    input wire [              `OOE_WIDTH-1:0] insert_dst_valid,
-    input wire [  `OOE_WIDTH*`OOE_PREG_W-1:0] insert_dst_preg,
-    input wire [              `OOE_WIDTH-1:0] insert_branch,
-    input wire [  `OOE_WIDTH*`OOE_CKPT_W-1:0] insert_checkpoint,
+    input wire [            `OOE_WIDTH-1:0] insert_valid,
+    input wire [      `OOE_WIDTH*DEPTH-1:0] insert_rows,
+    input wire [   `OOE_WIDTH*NUM_TAGS-1:0] insert_vector,
+    input wire [            `OOE_WIDTH-1:0] insert_own_valid,
+    input wire [      `OOE_WIDTH*TAG_W-1:0] insert_own_tag,
+    input wire [            `OOE_WIDTH-1:0] insert_dst_valid,
+    input wire [`OOE_WIDTH*`OOE_PREG_W-1:0] insert_dst_preg,
+    input wire [            `OOE_WIDTH-1:0] insert_branch,
+    input wire [`OOE_WIDTH*`OOE_CKPT_W-1:0] insert_checkpoint,
 
     // QUEUE EVENTS
     input wire [DEPTH-1:0] select_rows,
@@ -41,8 +41,8 @@ module ooe_viq #(
     output wire [`OOE_NUM_PREGS-1:0] unavailable_pregs,
 
     // TO THE TAG POOL AND BRANCH UNIT
-    output wire [      NUM_TAGS-1:0] verify_request,
-    output wire [      NUM_TAGS-1:0] misspeculate_request,
+    output wire [     NUM_TAGS-1:0] verify_request,
+    output wire [     NUM_TAGS-1:0] misspeculate_request,
     output wire [`OOE_NUM_CKPT-1:0] branch_verified,
     output wire [`OOE_NUM_CKPT-1:0] branch_reissued
 );
@@ -53,38 +53,38 @@ module ooe_viq #(
   localparam CKPTS = `OOE_NUM_CKPT;
   localparam CKPT_W = `OOE_CKPT_W;
 
-  integer row;
-  integer slot;
+  integer                      row;
+  integer                      slot;
 
   // ---------------------------------------------------------------------------
   // ROW STATE
   // ---------------------------------------------------------------------------
-  reg [         DEPTH-1:0] valid_reg;
-  reg [         DEPTH-1:0] issued_reg;
-  reg [         DEPTH-1:0] own_valid_reg;
-  reg [         DEPTH-1:0] memo_reg;  // check passed, waiting for the vector
-  reg [DEPTH*NUM_TAGS-1:0] vector_reg;
-  reg [   DEPTH*TAG_W-1:0] own_tag_reg;
-  reg [         DEPTH-1:0] dst_valid_reg;
-  reg [  DEPTH*PREG_W-1:0] dst_preg_reg;
-  reg [         DEPTH-1:0] branch_reg;
-  reg [  DEPTH*CKPT_W-1:0] checkpoint_reg;
+  reg     [         DEPTH-1:0] valid_reg;
+  reg     [         DEPTH-1:0] issued_reg;
+  reg     [         DEPTH-1:0] own_valid_reg;
+  reg     [         DEPTH-1:0] memo_reg;  // check passed, waiting for the vector
+  reg     [DEPTH*NUM_TAGS-1:0] vector_reg;
+  reg     [   DEPTH*TAG_W-1:0] own_tag_reg;
+  reg     [         DEPTH-1:0] dst_valid_reg;
+  reg     [  DEPTH*PREG_W-1:0] dst_preg_reg;
+  reg     [         DEPTH-1:0] branch_reg;
+  reg     [  DEPTH*CKPT_W-1:0] checkpoint_reg;
 
-  reg [         DEPTH-1:0] valid_next;
-  reg [         DEPTH-1:0] issued_next;
-  reg [         DEPTH-1:0] own_valid_next;
-  reg [         DEPTH-1:0] memo_next;
-  reg [DEPTH*NUM_TAGS-1:0] vector_next;
-  reg [   DEPTH*TAG_W-1:0] own_tag_next;
-  reg [         DEPTH-1:0] dst_valid_next;
-  reg [  DEPTH*PREG_W-1:0] dst_preg_next;
-  reg [         DEPTH-1:0] branch_next;
-  reg [  DEPTH*CKPT_W-1:0] checkpoint_next;
+  reg     [         DEPTH-1:0] valid_next;
+  reg     [         DEPTH-1:0] issued_next;
+  reg     [         DEPTH-1:0] own_valid_next;
+  reg     [         DEPTH-1:0] memo_next;
+  reg     [DEPTH*NUM_TAGS-1:0] vector_next;
+  reg     [   DEPTH*TAG_W-1:0] own_tag_next;
+  reg     [         DEPTH-1:0] dst_valid_next;
+  reg     [  DEPTH*PREG_W-1:0] dst_preg_next;
+  reg     [         DEPTH-1:0] branch_next;
+  reg     [  DEPTH*CKPT_W-1:0] checkpoint_next;
 
   // ---------------------------------------------------------------------------
   // INSERT
   // ---------------------------------------------------------------------------
-  reg [DEPTH-1:0] insert_any;
+  reg     [         DEPTH-1:0] insert_any;
 
   always @* begin
     insert_any = {DEPTH{1'b0}};
@@ -168,7 +168,7 @@ module ooe_viq #(
   // decoded once. Reissued rows decode their own registers.
   reg [ PREGS-1:0] unavailable;
   reg [PREG_W-1:0] fail_preg;
-  reg            fail_dst;
+  reg              fail_dst;
   reg [ CKPTS-1:0] verified_ckpts;
   reg [ CKPTS-1:0] reissued_ckpts;
 
@@ -216,7 +216,7 @@ module ooe_viq #(
     branch_next     = branch_reg;
     checkpoint_next = checkpoint_reg;
     for (row = 0; row < DEPTH; row = row + 1) begin
-      valid_next[row]     = live[row] && !remove[row];
+      valid_next[row] = live[row] && !remove[row];
       issued_next[row]    = live[row] && !remove[row] && !reissue[row] &&
           (issued_reg[row] || select_rows[row]);
       own_valid_next[row] = live[row] && own_valid_reg[row] && !own_resolving[row];
@@ -231,8 +231,7 @@ module ooe_viq #(
           memo_next[row] = 1'b0;
           own_valid_next[row] = insert_own_valid[slot] &&
               !tag_clear[insert_own_tag[slot*TAG_W+:TAG_W]];
-          vector_next[row*NUM_TAGS+:NUM_TAGS] =
-              insert_vector[slot*NUM_TAGS+:NUM_TAGS] & ~tag_clear;
+          vector_next[row*NUM_TAGS+:NUM_TAGS] = insert_vector[slot*NUM_TAGS+:NUM_TAGS] & ~tag_clear;
           own_tag_next[row*TAG_W+:TAG_W] = insert_own_tag[slot*TAG_W+:TAG_W];
           dst_valid_next[row] = insert_dst_valid[slot];
           dst_preg_next[row*PREG_W+:PREG_W] = insert_dst_preg[slot*PREG_W+:PREG_W];
@@ -280,11 +279,11 @@ module ooe_viq #(
       // payload changes only on insert
       always @(posedge clk) begin
         if (insert_any[row_index]) begin
-          own_tag_reg[row_index*TAG_W+:TAG_W]       <= own_tag_next[row_index*TAG_W+:TAG_W];
-          dst_valid_reg[row_index]                  <= dst_valid_next[row_index];
-          dst_preg_reg[row_index*PREG_W+:PREG_W]    <= dst_preg_next[row_index*PREG_W+:PREG_W];
-          branch_reg[row_index]                     <= branch_next[row_index];
-          checkpoint_reg[row_index*CKPT_W+:CKPT_W]  <= checkpoint_next[row_index*CKPT_W+:CKPT_W];
+          own_tag_reg[row_index*TAG_W+:TAG_W]      <= own_tag_next[row_index*TAG_W+:TAG_W];
+          dst_valid_reg[row_index]                 <= dst_valid_next[row_index];
+          dst_preg_reg[row_index*PREG_W+:PREG_W]   <= dst_preg_next[row_index*PREG_W+:PREG_W];
+          branch_reg[row_index]                    <= branch_next[row_index];
+          checkpoint_reg[row_index*CKPT_W+:CKPT_W] <= checkpoint_next[row_index*CKPT_W+:CKPT_W];
         end
       end
     end

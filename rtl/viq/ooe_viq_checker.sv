@@ -42,7 +42,7 @@ module ooe_viq_checker #(
   logic                own_tags_unique;
   logic                inserts_disjoint;
   logic [NUM_TAGS-1:0] clear_seen_reg;  // tags freed by last cycle's clear
-  logic [         1:0] since_reg        [DEPTH];
+  logic [         1:0] since_reg                                           [DEPTH];
   logic                started_reg;
 
   always_comb begin
@@ -100,11 +100,10 @@ module ooe_viq_checker #(
     return 1'b0;
   endfunction
 
-  function automatic logic holds_freed(input logic [DEPTH-1:0] valid,
-                                       input logic [DEPTH-1:0] own_valid,
-                                       input logic [DEPTH*NUM_TAGS-1:0] vectors,
-                                       input logic [DEPTH*TAG_W-1:0] own_tags,
-                                       input logic [NUM_TAGS-1:0] freed);
+  function automatic logic holds_freed(
+      input logic [DEPTH-1:0] valid, input logic [DEPTH-1:0] own_valid,
+      input logic [DEPTH*NUM_TAGS-1:0] vectors, input logic [DEPTH*TAG_W-1:0] own_tags,
+      input logic [NUM_TAGS-1:0] freed);
     for (int row = 0; row < DEPTH; row++) begin
       if (valid[row] && (vectors[row*NUM_TAGS+:NUM_TAGS] & freed) != '0) return 1'b1;
       if (valid[row] && own_valid[row] && freed[own_tags[row*TAG_W+:TAG_W]]) return 1'b1;
@@ -138,8 +137,7 @@ module ooe_viq_checker #(
   else $error("reissue of a row that is not issued");
 
   a_settled_removed :
-  assert property (@(posedge clk) disable iff (!rst_n)
-      (settled & ~row_kill & ~remove_rows) == '0)
+  assert property (@(posedge clk) disable iff (!rst_n) (settled & ~row_kill & ~remove_rows) == '0)
   else $error("settled row not removed");
 
   a_remove_latency :
@@ -155,8 +153,9 @@ module ooe_viq_checker #(
   // TAGS
   // ---------------------------------------------------------------------------
   a_no_freed_tag_held :
-  assert property (@(posedge clk) disable iff (!rst_n)
-      !holds_freed(valid_reg, own_valid_reg, vector_reg, own_tag_reg, clear_seen_reg))
+  assert property (@(posedge clk) disable iff (!rst_n) !holds_freed(
+      valid_reg, own_valid_reg, vector_reg, own_tag_reg, clear_seen_reg
+  ))
   else $error("row holds a tag freed by the last clear");
 
   a_request_exclusive :
@@ -174,8 +173,9 @@ module ooe_viq_checker #(
   else $error("two rows own one tag");
 
   a_report_owner :
-  assert property (@(posedge clk) disable iff (!rst_n)
-      report_valid |-> $countones(owns_report) <= 1)
+  assert property (@(posedge clk) disable iff (!rst_n) report_valid |-> $countones(
+      owns_report
+  ) <= 1)
   else $error("report matches more than one row");
 
   a_memo_owned :
@@ -197,8 +197,7 @@ module ooe_viq_checker #(
   else $error("select of an issued, empty, inhibited or killed row");
 
   a_inhibit_clear :
-  assert property (@(posedge clk) disable iff (!rst_n)
-      (tag_misspeculate & ~tag_clear) == '0)
+  assert property (@(posedge clk) disable iff (!rst_n) (tag_misspeculate & ~tag_clear) == '0)
   else $error("misspeculate broadcast outside the clear mask");
 
 endmodule
