@@ -130,9 +130,10 @@ Verification issue queue
 ``ooe_viq`` is one slice per issue queue, with one row for each row of its
 queue. A row holds a valid bit, an issued bit, the op's vector, the
 destination register, and for a tag-owning load its tag, an own-tag valid bit
-and the memorization bit. For a branch it holds the checkpoint. Rows that are
-not issued, or that are issued with an empty vector and no own tag, do not
-evaluate their verify and invalidate logic.
+and the memorization bit. For a branch it holds the checkpoint. A row that is
+not issued evaluates only its invalidate term (for ``select_inhibit_rows``)
+and the clear of its vector. An issued row with an empty vector and no own tag
+evaluates nothing and is removed. An invalid row holds every flop.
 
 The slice is written in the same cycle as its queue. The queue tells it which
 row each slot went to (``insert_rows``), which rows were selected, and which
