@@ -277,7 +277,9 @@ Run times
 ---------
 
 The times below are wall-clock seconds measured by ``make formal`` with two
-jobs in parallel, about two and a quarter minutes in all. A simulation time
+jobs in parallel, about two and a quarter minutes in all before the VIQ proof
+was added. The VIQ rows come from a later full run on a busier machine, which
+took 462 s in all. A simulation time
 includes its Verilator build and three seeds of 50,000 cycles. A proof is
 limited to ``FORMAL_TIMEOUT`` (600 s), and a time out, an error or an
 undecided result counts as a failure. ``make formal`` prints one line per run
@@ -309,7 +311,7 @@ passes. The list is empty today.
      - 29
    * - ``viq.rows4_tags4_pdr``
      - PASS
-     - 64 to 199
+     - 194
    * - Verilator, issue queue, 6 rows with reissue
      - PASS
      - 45
@@ -324,7 +326,7 @@ passes. The list is empty today.
      - 29
    * - Verilator, VIQ and tag pool with their bound checkers
      - PASS
-     - 73
+     - 37
 
 Checks of the checks
 --------------------
