@@ -80,6 +80,8 @@ store_queue       ooe_store_queue      lsu/lsu.f
 dcache            ooe_dcache           dcache/dcache.f       NUM_MSHRS=8
 commit            ooe_commit           commit/commit.f       ROB_DEPTH=128
 front             ooe_front            front/front.f         ROB_DEPTH=128
+viq_int           ooe_viq              viq/viq.f             DEPTH=24, NUM_TAGS=16
+tag_pool          ooe_tag_pool         viq/viq.f             NUM_TAGS=16
 ================  ===================  ====================  ======================
 
 Results after synthesis
@@ -100,6 +102,8 @@ front          50,209    6,268     6,630   +237.3 ps     ``make synth-front``
 iq_int0        82,985    13,498    9,117   +893.3 ps     ``make synth-iq_int0``
 commit         134,146   16,800    19,578  +501.3 ps     ``make synth-commit``
 int_cluster    57,621    4,566     2,665   +960.3 ps     ``make synth-int_cluster``
+viq_int        16,053    2,312     912     +1,312.6 ps   ``make synth-viq_int``
+tag_pool       3,575     500       261     +1,509.8 ps   ``make synth-tag_pool``
 =============  ========  ========  ======  ============  ==============================
 
 Buffers are the BUFx2 cells that ABC inserts, which the floorplan step
@@ -108,6 +112,12 @@ removes. These units have no timing result:
 * dcache, stopped in synthesis (see below);
 * iq_int1, stopped after 7 minutes to make room for the other units;
 * iq_mem, load_queue and ``ooe_core``, not started.
+
+The VIQ slice's worst path runs from ``report_tag`` through the tag compare
+and the failing row's destination mux to ``unavailable_pregs``, both ports
+carrying the fifth-of-a-cycle port budget. Its remove, reissue and inhibit
+outputs start at flops. The integer slice stands for all three, because the
+memory slice (20 rows) is smaller and the rows are identical.
 
 Every slack is measured before placement, with no wire delay. A path with
 less than about a quarter of the cycle to spare is at risk after placement,
@@ -229,6 +239,8 @@ Run:
 
 * ``make synth-<unit>`` for regfile_slice, store_queue, front, iq_int0,
   commit (twice), dcache and int_cluster, two at a time on two cores;
+* ``make synth-viq_int`` and ``make synth-tag_pool``, one after the other on
+  two cores;
 * ``make pnr-regfile_slice SYN_PARAMS="SLICE_W=1"`` through clock-tree
   synthesis and global routing, with detailed routing stopped in its second
   pass.
