@@ -71,7 +71,8 @@ buffers) start with free values.
        own tag of a valid row, that row must be issued, not killed and not yet
        reported since its select, which is the load-store unit's one report
        per execution. A report that matches no row is allowed and must be
-       dropped.
+       dropped. Destination valid and branch flags are free, and the
+       destination register and checkpoint are free in their two low bits.
 
 Properties
 ----------
@@ -190,6 +191,12 @@ Properties
      - ``ok_misspeculate_exact``
      - ``misspeculate_request`` is exactly the tag of a row whose check fails
        in the cycle.
+   * - VIQ
+     - ``ok_side_outputs``
+     - ``unavailable_pregs`` holds exactly the destinations of the reissued
+       rows and of a row whose check fails, and ``branch_verified`` and
+       ``branch_reissued`` hold exactly the checkpoints of removed and
+       reissued branch rows.
    * - tag pool
      - ``ok_owners``
      - The owned bits equal the own tags of the live shadow rows, and no two
@@ -278,8 +285,9 @@ Run times
 
 The times below are wall-clock seconds measured by ``make formal`` with two
 jobs in parallel, about two and a quarter minutes in all before the VIQ proof
-was added. The VIQ rows come from a later full run on a busier machine, which
-took 462 s in all. A simulation time
+was added. A full run with the VIQ proof, on a busier machine, took 462 s in
+all. The VIQ proof time shown is its last run alone, after the destination
+and checkpoint checks were added. A simulation time
 includes its Verilator build and three seeds of 50,000 cycles. A proof is
 limited to ``FORMAL_TIMEOUT`` (600 s), and a time out, an error or an
 undecided result counts as a failure. ``make formal`` prints one line per run
@@ -311,7 +319,7 @@ passes. The list is empty today.
      - 29
    * - ``viq.rows4_tags4_pdr``
      - PASS
-     - 194
+     - 112
    * - Verilator, issue queue, 6 rows with reissue
      - PASS
      - 45
@@ -387,9 +395,9 @@ What is not proved
 - The issue-queue proofs cover 4 and 6 rows with 2 ports. The three-port
   queue (IQ1) and the full depths are covered only by ``test-issue``.
 - Payload values (MOP fields, fill data) are free and are not checked.
-- The VIQ proof ties the destinations, branch flags and checkpoints of the
-  inserts to zero, so ``unavailable_pregs``, ``branch_verified`` and
-  ``branch_reissued`` are not proved. A vector can hold only tags owned at
+- The VIQ proof gives destinations and checkpoints two bits each, so the
+  other bits of ``unavailable_pregs``, ``branch_verified`` and
+  ``branch_reissued`` are proved only to stay low. A vector can hold only tags owned at
   the start of the cycle, so a consumer in the same dispatch group as its
   load is not covered, and the wrapper grants and inserts in one cycle where
   the engine has a rename stage between them.

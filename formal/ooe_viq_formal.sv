@@ -17,7 +17,8 @@ module ooe_viq_formal #(
     input wire                           kill_in,
     input wire [                    1:0] kill_mask_in,
     input wire [                    1:0] resolve_in,
-    input wire                           flush_in
+    input wire                           flush_in,
+    input wire [       `OOE_WIDTH*6-1:0] side_in
 );
 
   localparam SLOTS = `OOE_WIDTH;
@@ -26,6 +27,12 @@ module ooe_viq_formal #(
   localparam LIVE_W = 2;  // checkpoints used by the environment
   localparam WAIT_W = 2;
   localparam [WAIT_W-1:0] WAIT_LIMIT = 2;  // cycles from check and empty vector to resolve
+  localparam SIDE_W = 6;  // destination valid, register, branch, checkpoint
+  localparam SMALL_W = 2;  // register and checkpoint bits used by the environment
+  localparam SIDE_DST_VALID = 0;
+  localparam SIDE_DST_LSB = 1;
+  localparam SIDE_BRANCH = 3;
+  localparam SIDE_CKPT_LSB = 4;
 
   integer                      row;
   integer                      slot;
@@ -48,6 +55,7 @@ module ooe_viq_formal #(
   wire    [        LIVE_W-1:0] kill_mask_raw;
   wire    [        LIVE_W-1:0] resolve_raw;
   wire                         flush_raw;
+  wire    [  SLOTS*SIDE_W-1:0] side_raw;
 
 `ifdef FORMAL
   reg [1:0] cycle_reg = 2'd0;
@@ -72,6 +80,7 @@ module ooe_viq_formal #(
   assign kill_mask_raw  = kill_mask_in;
   assign resolve_raw    = resolve_in;
   assign flush_raw      = flush_in;
+  assign side_raw       = side_in;
 `else
   // random stimulus for the simulation run
   reg [               3:0] cycle_reg = 4'd0;
@@ -87,6 +96,7 @@ module ooe_viq_formal #(
   reg [        LIVE_W-1:0] kill_mask_sim;
   reg [        LIVE_W-1:0] resolve_sim;
   reg                      flush_sim;
+  reg [  SLOTS*SIDE_W-1:0] side_sim;
 
   always @(posedge clk) begin
     if (cycle_reg != 4'd15) begin
@@ -110,6 +120,7 @@ module ooe_viq_formal #(
     kill_mask_sim  = LIVE_W'($urandom);
     resolve_sim    = LIVE_W'($urandom % 8 == 0 ? $urandom : 0);
     flush_sim      = $urandom % 128 == 0;
+    side_sim       = (SLOTS * SIDE_W)'($urandom);
   end
 
   assign insert_raw     = insert_sim;
@@ -124,6 +135,7 @@ module ooe_viq_formal #(
   assign kill_mask_raw  = kill_mask_sim;
   assign resolve_raw    = resolve_sim;
   assign flush_raw      = flush_sim;
+  assign side_raw       = side_sim;
 `endif
 
   // ---------------------------------------------------------------------------
@@ -141,6 +153,7 @@ module ooe_viq_formal #(
   reg  [         DEPTH-1:0] checked_reg;  // a report taken and not dropped
   reg  [         DEPTH-1:0] passed_reg;  // a passing report among them
   reg  [         DEPTH-1:0] poisoned_reg;  // a held tag misspeculated since select
+  reg  [  DEPTH*SIDE_W-1:0] shadow_side_reg;
   reg  [        WAIT_W-1:0] wait_reg                                               [0:DEPTH-1];
 
   // ---------------------------------------------------------------------------
@@ -247,6 +260,26 @@ module ooe_viq_formal #(
     end
   end
 
+  // destinations and checkpoints use two bits each
+  wire [`OOE_NUM_PREGS-1:0] unavailable_pregs;
+  wire [`OOE_NUM_CKPT-1:0] branch_verified;
+  wire [`OOE_NUM_CKPT-1:0] branch_reissued;
+  reg [SLOTS-1:0] insert_dst_valid;
+  reg [SLOTS*`OOE_PREG_W-1:0] insert_dst_preg;
+  reg [SLOTS-1:0] insert_branch;
+  reg [SLOTS*`OOE_CKPT_W-1:0] insert_checkpoint;
+
+  always @* begin
+    insert_dst_preg   = {SLOTS * `OOE_PREG_W{1'b0}};
+    insert_checkpoint = {SLOTS * `OOE_CKPT_W{1'b0}};
+    for (slot = 0; slot < SLOTS; slot = slot + 1) begin
+      insert_dst_valid[slot] = side_raw[slot*SIDE_W+SIDE_DST_VALID];
+      insert_branch[slot] = side_raw[slot*SIDE_W+SIDE_BRANCH];
+      insert_dst_preg[slot*`OOE_PREG_W+:SMALL_W] = side_raw[slot*SIDE_W+SIDE_DST_LSB+:SMALL_W];
+      insert_checkpoint[slot*`OOE_CKPT_W+:SMALL_W] = side_raw[slot*SIDE_W+SIDE_CKPT_LSB+:SMALL_W];
+    end
+  end
+
   ooe_tag_pool #(
       .NUM_TAGS(NUM_TAGS)
   ) u_pool (
@@ -279,10 +312,10 @@ module ooe_viq_formal #(
       .insert_vector       (insert_vector),
       .insert_own_valid    (alloc_grant),
       .insert_own_tag      (alloc_tag),
-      .insert_dst_valid    ({SLOTS{1'b0}}),
-      .insert_dst_preg     ({SLOTS * `OOE_PREG_W{1'b0}}),
-      .insert_branch       ({SLOTS{1'b0}}),
-      .insert_checkpoint   ({SLOTS * `OOE_CKPT_W{1'b0}}),
+      .insert_dst_valid    (insert_dst_valid),
+      .insert_dst_preg     (insert_dst_preg),
+      .insert_branch       (insert_branch),
+      .insert_checkpoint   (insert_checkpoint),
       .select_rows         (select_rows),
       .row_kill            (row_kill),
       .tag_clear           (tag_clear),
@@ -294,11 +327,11 @@ module ooe_viq_formal #(
       .reissue_rows        (reissue_rows),
       .select_inhibit_rows (select_inhibit_rows),
       .pending_rows        (pending_rows),
-      .unavailable_pregs   (),
+      .unavailable_pregs   (unavailable_pregs),
       .verify_request      (verify_request),
       .misspeculate_request(misspeculate_request),
-      .branch_verified     (),
-      .branch_reissued     ()
+      .branch_verified     (branch_verified),
+      .branch_reissued     (branch_reissued)
   );
 
   // ---------------------------------------------------------------------------
@@ -341,6 +374,7 @@ module ooe_viq_formal #(
           if (insert_rows[slot*DEPTH+row]) begin
             shadow_own_reg[row] <= alloc_grant[slot];
             shadow_tag_reg[row*TAG_W+:TAG_W] <= alloc_tag[slot*TAG_W+:TAG_W];
+            shadow_side_reg[row*SIDE_W+:SIDE_W] <= side_raw[slot*SIDE_W+:SIDE_W];
             shadow_mask_reg[row*LIVE_W+:LIVE_W] <= insert_mask[slot*LIVE_W+:LIVE_W] & ~resolve_mask;
             shadow_vector_reg[row*NUM_TAGS+:NUM_TAGS] <=
                 insert_vector[slot*NUM_TAGS+:NUM_TAGS] & ~tag_clear;
@@ -419,6 +453,10 @@ module ooe_viq_formal #(
   reg ok_owner_masks;
   reg ok_verify_sound;
   reg ok_misspeculate_exact;
+  reg ok_side_outputs;
+  reg [`OOE_NUM_PREGS-1:0] expect_unavailable;
+  reg [`OOE_NUM_CKPT-1:0] expect_verified;
+  reg [`OOE_NUM_CKPT-1:0] expect_reissued;
   reg [NUM_TAGS-1:0] sound_verifies;
   reg [NUM_TAGS-1:0] failed_checks;
   reg [NUM_TAGS-1:0] live_owners;
@@ -533,6 +571,27 @@ module ooe_viq_formal #(
     ok_verify_sound = (verify_request & ~sound_verifies) == {NUM_TAGS{1'b0}};
     ok_misspeculate_exact = misspeculate_request == failed_checks;
 
+    // Reissued rows and a failing check make their destinations
+    // unavailable, and removed or reissued branches name their checkpoints.
+    expect_unavailable = {`OOE_NUM_PREGS{1'b0}};
+    expect_verified    = {`OOE_NUM_CKPT{1'b0}};
+    expect_reissued    = {`OOE_NUM_CKPT{1'b0}};
+    for (row = 0; row < DEPTH; row = row + 1) begin
+      if (shadow_side_reg[row*SIDE_W+SIDE_DST_VALID] &&
+          ((shadow_valid_reg[row] && shadow_issued_reg[row] && !row_kill[row] && held_missed[row]) ||
+           (report_taken[row] && !pass_raw && !row_kill[row]))) begin
+        expect_unavailable[shadow_side_reg[row*SIDE_W+SIDE_DST_LSB+:SMALL_W]] = 1'b1;
+      end
+      if (shadow_side_reg[row*SIDE_W+SIDE_BRANCH] && remove_rows[row]) begin
+        expect_verified[shadow_side_reg[row*SIDE_W+SIDE_CKPT_LSB+:SMALL_W]] = 1'b1;
+      end
+      if (shadow_side_reg[row*SIDE_W+SIDE_BRANCH] && reissue_rows[row]) begin
+        expect_reissued[shadow_side_reg[row*SIDE_W+SIDE_CKPT_LSB+:SMALL_W]] = 1'b1;
+      end
+    end
+    ok_side_outputs = unavailable_pregs == expect_unavailable &&
+        branch_verified == expect_verified && branch_reissued == expect_reissued;
+
     ok_requests = (verify_request & misspeculate_request) == {NUM_TAGS{1'b0}} &&
         ((verify_request | misspeculate_request) & ~(owned & ~tag_clear & ~u_pool.dropped)) ==
         {NUM_TAGS{1'b0}};
@@ -555,6 +614,7 @@ module ooe_viq_formal #(
       assert (ok_owner_masks);
       assert (ok_verify_sound);
       assert (ok_misspeculate_exact);
+      assert (ok_side_outputs);
     end
   end
 `else
@@ -586,6 +646,8 @@ module ooe_viq_formal #(
   assert property (@(posedge clk) disable iff (!checking) ok_verify_sound);
   a_misspeculate_exact :
   assert property (@(posedge clk) disable iff (!checking) ok_misspeculate_exact);
+  a_side_outputs :
+  assert property (@(posedge clk) disable iff (!checking) ok_side_outputs);
 
   // event counts, so that a passing run shows what it exercised
   integer removes = 0;
