@@ -358,8 +358,9 @@ and one-line faults in a copy of the RTL were caught there as follows:
 removal before the own tag resolves by ``a_remove_resolved``, an insert
 vector without the clear by ``a_shadow``, picks not reloaded after a grant by
 ``a_owners``, a memorization bit kept across a reissue by ``a_verify_sound``,
-and killed owners kept in ``tag_clear`` by the pool checker's
-``a_killed_quiet``. Two faults were not caught, and both are unobservable in
+killed owners kept in ``tag_clear`` by the pool checker's
+``a_killed_quiet``, and a failing load's destination left out of
+``unavailable_pregs`` by ``a_side_outputs``. Two faults were not caught, and both are unobservable in
 a legal environment: taking a report for a row that is not issued (the
 load-store unit reports only issued rows) and taking a request for a tag that
 is resolving (a row requests its own tag once).
