@@ -29,7 +29,10 @@ Findings
      - high
      - On fail, the load's destination is marked unavailable in the
        misspeculate cycle until the load-store unit announces the real data.
-     - ``make model``. Not yet covered in RTL: hit speculation is not built.
+     - ``make model``. The VIQ slice's part (the failing load's destination
+       in ``unavailable_pregs`` in the misspeculate cycle) is proved by
+       ``viq.rows4_tags4_pdr`` in ``make formal``. Not yet covered at the top
+       level: hit speculation is not built.
    * - R2
      - In a pointer chase the second load is invalidated, but its first
        execution with a garbage base goes on, reports pass and verifies its own
@@ -45,7 +48,9 @@ Findings
        itself forever.
      - high
      - The clear mask applies to every vector written in the resolve cycle.
-     - ``make model``. Not yet covered in RTL.
+     - ``make model``. For VIQ rows written in the resolve cycle,
+       ``viq.rows4_tags4_pdr`` in ``make formal``. The graph table and its
+       checkpoints are not built.
    * - R4
      - ``sd a0,0(sp)`` then ``ld a1,0(sp)``, with the load issued a cycle before
        the store. Neither search sees the other and the load returns stale
