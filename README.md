@@ -22,9 +22,11 @@ exceptions and a commit trace. The L2 is reached over a 128-bit AXI4 port.
 ## Status
 
 This build runs the main path end to end without data speculation.
-Load-address prediction, hit speculation, the speculation tags with the
-collapsed graph table, the verification issue queue, the speculation governor,
-the store-set predictor and memory-ordering speculation are not built yet.
+Load-address prediction, hit speculation, the collapsed graph table, the
+speculation governor, the store-set predictor and memory-ordering speculation
+are not built yet. The verification issue queue and the speculation tag pool
+are built, linted and proved as units but are not yet instantiated in the
+engine.
 Their protocol is specified in `doc/replay_protocol.rst` and model-checked by
 `make model`. In this build every issued op leaves its issue queue two cycles
 after its select, and a load waits for every older store address, so the
@@ -110,10 +112,10 @@ tree, never to the product.
 | top-level programs at parameter end points | ROB_DEPTH 64 and 192 and NUM_MSHRS 4: 36 pass, 5 fail (`branch_checkpoints`, `flush_under_misses`); INT_IQ_DEPTH and MEM_IQ_DEPTH 16 and 32: 30 pass, the rest unfinished; NUM_TAGS 8 and 32 and NUM_MSHRS 16 not run | `make test-top-params` |
 | RTL coverage | 638 of 639 line points and 1,099 of 1,100 branch points over the top-level and five unit sets (issue-queue set not run) | `make coverage` |
 | mutants (front, integer cluster, data cache, LSU) | 11 of 16 killed, 5 survivors listed with reasons | `make mutants` |
-| formal proofs | issue queue (4 and 6 rows) and MSHRs proved with abc pdr, rename bounded at depth 4, 9 runs pass | `make formal` |
+| formal proofs | issue queue (4 and 6 rows), MSHRs, and a VIQ slice of 4 rows with a pool of 4 tags proved with abc pdr, rename bounded at depth 4, 11 runs pass | `make formal` |
 | replay protocol | messages model 6,866 states, pipeline model 6,964 states, no error; each review fix removed gives an error trace | `make model`, `make model-faults` |
 | pre-placement timing at 3,125 ps (slow corner) | all synthesized units meet it, worst slack +237 ps (front) | `make synth` |
-| unit sizes after ASAP7 synthesis | register-file slice 51,479 cells, front 50,209, integer cluster 57,621, issue queue 82,985, store queue 78,137, commit 134,146 | `make synth` |
+| unit sizes after ASAP7 synthesis | register-file slice 51,479 cells, front 50,209, integer cluster 57,621, issue queue 82,985, store queue 78,137, commit 134,146, VIQ slice 16,053, tag pool 3,575 | `make synth` |
 
 The acceptance targets on removal latency, selective recovery, replay energy
 and speedup depend on speculation, which is not built, and have not been
