@@ -285,9 +285,9 @@ Run times
 
 The times below are wall-clock seconds measured by ``make formal`` with two
 jobs in parallel, about two and a quarter minutes in all before the VIQ proof
-was added. A full run with the VIQ proof, on a busier machine, took 462 s in
-all. The VIQ proof time shown is its last run alone, after the destination
-and checkpoint checks were added. A simulation time
+was added. The VIQ rows come from the last full run, which took 202 s in all
+on a shared machine, with the Verilator builds of the other wrappers already
+up to date. A simulation time
 includes its Verilator build and three seeds of 50,000 cycles. A proof is
 limited to ``FORMAL_TIMEOUT`` (600 s), and a time out, an error or an
 undecided result counts as a failure. ``make formal`` prints one line per run
@@ -319,7 +319,7 @@ passes. The list is empty today.
      - 29
    * - ``viq.rows4_tags4_pdr``
      - PASS
-     - 112
+     - 132
    * - Verilator, issue queue, 6 rows with reissue
      - PASS
      - 45
@@ -334,7 +334,7 @@ passes. The list is empty today.
      - 29
    * - Verilator, VIQ and tag pool with their bound checkers
      - PASS
-     - 37
+     - 67
 
 Checks of the checks
 --------------------
