@@ -59,6 +59,7 @@ elab:
 # ---------------------------------------------------------------------------
 -include mk/*.mk
 
+# unit lint targets that the included files add
 lint: $(LINT_TARGETS)
 
 unit-tests: $(UNIT_TEST_TARGETS)
