@@ -303,6 +303,36 @@ module ooe_viq_tb;
       error($sformatf("branch_reissued is %h, model %h", branch_reissued, model.branch_reissued));
   endfunction
 
+  // corner cases reached, counted from the model
+  longint memorized_checks;
+  longint memorized_verifies;
+  longint dropped_reports;
+  longint kills_with_misspeculate;
+  longint killed_broadcasts;
+  longint inserts_on_clear;
+  longint waiting_rows_inhibited;
+
+  function automatic void clear_corner_cases();
+    memorized_checks = 0;
+    memorized_verifies = 0;
+    dropped_reports = 0;
+    kills_with_misspeculate = 0;
+    killed_broadcasts = 0;
+    inserts_on_clear = 0;
+    waiting_rows_inhibited = 0;
+  endfunction
+
+  function automatic void count_corner_cases();
+    if (model.report_memorizes) memorized_checks++;
+    if (model.memo_verify_rows != '0) memorized_verifies++;
+    if (model.report_valid && model.report_row < 0) dropped_reports++;
+    if (model.kill_valid && model.tag_misspeculate != '0) kills_with_misspeculate++;
+    if (|(model.killed_tags & model.clear_reg)) killed_broadcasts++;
+    for (int s = 0; s < SLOTS; s++)
+      if (model.insert_valid[s] && |(model.insert_vector[s] & model.tag_clear)) inserts_on_clear++;
+    if (|(model.select_inhibit_rows & ~model.issued_reg)) waiting_rows_inhibited++;
+  endfunction
+
   task automatic slice_step();
     model.evaluate_slice();
     if (model.stimulus_errors != 0) begin
@@ -312,6 +342,7 @@ module ooe_viq_tb;
     drive_slice();
     #1;
     compare_outputs();
+    count_corner_cases();
 
     for (int r = 0; r < DEPTH; r++) begin
       if (model.remove_rows[r]) row_removals[r]++;
@@ -1118,10 +1149,14 @@ module ooe_viq_tb;
     random_kills = 0;
     random_flushes = 0;
     random_untagged_loads = 0;
+    clear_corner_cases();
     random_cycles(RANDOM_CYCLES);
     $display("%s: %0d cycles, %0d inserts, %0d selects, %0d reports, %0d kills, %0d flushes, %0d untagged loads",
              test_name, RANDOM_CYCLES, random_inserts, random_selects, random_reports, random_kills,
              random_flushes, random_untagged_loads);
+    $display("%s: %0d memorized checks, %0d memorized verifies, %0d reports dropped by the slice, %0d kills with a misspeculate, %0d broadcasts dropped by a kill, %0d inserts on a clearing tag, %0d cycles with a waiting row inhibited",
+             test_name, memorized_checks, memorized_verifies, dropped_reports, kills_with_misspeculate,
+             killed_broadcasts, inserts_on_clear, waiting_rows_inhibited);
     finish_test();
   endtask
 
