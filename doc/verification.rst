@@ -320,6 +320,137 @@ passes on the same build with three interrupts taken.
 the random interrupt source, since fixed. Both are listed in
 ``dv/known_issues.txt`` with their reasons.
 
+Verification issue queue unit testbench
+---------------------------------------
+
+``ooe_viq_tb`` (``dv/unit/viq``) holds one ``ooe_viq`` slice and the
+``ooe_tag_pool``, wired as the speculation units note places them. The
+slice's ``verify_request`` and ``misspeculate_request``, ORed with the
+requests of a stand-in for the other slices, drive the pool, and the pool's
+``tag_clear`` and ``tag_misspeculate`` drive the slice. The testbench, its
+model and its monitors were written from the speculation units note and the
+replay protocol note without reference to the RTL.
+
+The reference model is a class, ``ooe_viq_model``, that holds the pool and
+one slice at the level of their ports. A cycle is evaluated in three steps:
+the broadcast (the registered requests less the tags of owners killed or
+flushed in the cycle), the grants (the *k*-th requesting slot gets the *k*-th
+lowest free tag, and none in a kill or flush cycle) and the slice outputs.
+The state is then updated as at the clock edge. Every output of both units is
+compared with the model in every cycle in which ``rst_n`` is high, and a
+grant must carry the model's tag.
+
+==========================  ==================================================================
+stand-in                    behaviour
+==========================  ==================================================================
+rename and dispatch         0 to 4 ops a cycle: ALU ops, loads and branches of this slice,
+                            loads and branches of other slices. Loads request a tag, and a
+                            load with no grant is inserted untagged in the same cycle.
+issue queue                 inserts into rows free at the start of the cycle, selects any
+                            valid, unissued row that is not inhibited or killed (40% a row
+                            a cycle), frees rows on ``remove_rows``
+load-store unit             reports pass (75%) or fail 2 to 6 cycles after the select of a
+                            tag-owning execution, one report a cycle. It drops the report
+                            when a ``tag_misspeculate`` column meets the execution's vector
+                            or on a flush, and delivers half of the reports due in the
+                            cycle their row is killed.
+other slices                request each of their tags once, 3 to 40 cycles after its grant,
+                            verify (80%) or misspeculate
+branch unit                 12 checkpoints. A checkpoint is resolved or killed at random,
+                            and one whose branch is in this slice only after the branch
+                            row was removed. A flush comes about every 3,000 cycles.
+==========================  ==================================================================
+
+The stimulus keeps the rules of the ports. Rename accepts nothing in a kill
+or flush cycle and ends a group at its branch. Every op takes the mask of the
+live checkpoints less those resolving in the same cycle, and its vector holds
+only tags owned by older loads or granted to earlier slots of its group,
+never its own. ``row_kill`` holds exactly the rows whose mask meets
+``kill_mask``, or every valid row on a flush. The model also checks the rules
+it can see (a select of an inhibited or issued row, an insert into a valid
+row, a request for a tag that is not owned or is being cleared) and fails the
+test on any of them.
+
+The monitors take only VIQ ports and can be bound at the top level.
+
+===============================  ===================================================================
+monitor                          checks
+===============================  ===================================================================
+``ooe_viq_removal_monitor``      every removal comes at most 2 cycles after the later of the
+                                 row's select and the last ``tag_clear`` of a column it held or
+                                 of its own tag, and no row with nothing pending waits longer.
+                                 It keeps the worst latency and a histogram.
+``ooe_viq_recovery_monitor``     in every cycle, ``reissue_rows`` is exactly the set of issued
+                                 rows, not killed, whose vector holds a ``tag_misspeculate``
+                                 column. It counts the events and the issued rows kept.
+===============================  ===================================================================
+
+A tag-owning load is timed from the clear of its own tag as well, because its
+removal waits for the load-store unit's report, which can come any number of
+cycles after its vector empties.
+
+Directed tests run before the random test in every run:
+
+=============================  ===================================================================
+test                           case
+=============================  ===================================================================
+viq_double_invalidate          a consumer of two loads is invalidated by each failure in turn,
+                               reissued twice and removed once, and neither load reissues
+viq_kill_report                the report of a load on a failing base is dropped in the
+                               misspeculate cycle, a report in its kill cycle is ignored, and
+                               a report for a freed tag is dropped
+viq_reissue_without_tag        a load fails, then its base fails, and it runs untagged, sends
+                               no request and is removed the cycle after its select
+viq_clear_same_cycle           an op is inserted on a tag in its ``tag_clear`` cycle with the
+                               pool empty, the tag is not granted in that cycle, is granted in
+                               the next, and the new owner verifies at once
+viq_branch_early_remove        an untagged branch is removed the cycle after its select, raises
+                               ``branch_verified`` once, and its later kill empties the younger row
+viq_branch_remove_latency      untagged and tagged branches are removed one cycle after their
+                               select or the verification of their tag
+viq_kill_with_misspeculate     a kill in the cycle of a misspeculate reissues the surviving
+                               consumer and drops the killed owner's tag from both broadcasts
+viq_tag_exhaustion             four loads a cycle until no tag is free: no grant then, every
+                               load inserted in its cycle, and the pool refills
+viq_flush_mid_traffic          flush with rows and tags in flight, then traffic again
+viq_reset_mid_traffic          reset with rows and tags in flight, then grants and inserts in
+                               the first cycle after reset
+=============================  ===================================================================
+
+``make test-viq`` builds the testbench at five configurations and runs each
+with seeds 1, 2 and 3. Each run is the ten directed tests and 20,000 random
+cycles, and it passes when every test passes. A configuration that does not
+build fails all its runs. The target closes with ``N passed, N failed``
+over the runs.
+
+Results of the latest run, with the RTL's bound checkers compiled in:
+
+====================  =========================  ===============  ===================
+configuration         runs                       worst removal    recovery errors
+====================  =========================  ===============  ===================
+DEPTH 24, 8 tags      RESULT_24_8
+DEPTH 24, 16 tags     RESULT_24_16
+DEPTH 24, 32 tags     RESULT_24_32
+DEPTH 16, 16 tags     RESULT_16_16
+DEPTH 32, 16 tags     RESULT_32_16
+====================  =========================  ===============  ===================
+
+FIGURES
+
+Points the testbench decides:
+
+- Removal latency is measured with the own tag counted as one of the row's
+  tags. By the rules, a load whose check was memorized raises its verify
+  request in the cycle its last vector tag clears, so it leaves two cycles
+  after that clear, within the target.
+- Outputs are not compared while ``rst_n`` is low, because the speculation
+  units note does not state them during reset.
+- Rename removes the checkpoints that resolve in a cycle from every mask it
+  writes in that cycle, including ``alloc_br_mask``, because the note does not
+  say whether ``resolve_mask`` also clears an owner mask written in its cycle.
+- A row is never selected in its insert cycle, and an op is never inserted
+  into a row that is removed or killed in the same cycle.
+
 What is not covered yet
 -----------------------
 

@@ -10,6 +10,13 @@ module ooe_viq_tb;
   localparam int TAG_W = $clog2(NUM_TAGS);
   localparam int NO_ROW = -1;
 
+  // op kinds of the rename stand-in
+  localparam int KIND_ALU = 0;
+  localparam int KIND_LOAD = 1;
+  localparam int KIND_BRANCH = 2;
+  localparam int KIND_OTHER_LOAD = 3;  // load of another slice
+  localparam int KIND_OTHER_BRANCH = 4;
+
   typedef bit [NUM_TAGS-1:0] tags_t;
   typedef bit [DEPTH-1:0] rows_t;
   typedef bit [NUM_CKPT-1:0] ckpt_mask_t;
@@ -998,8 +1005,7 @@ module ooe_viq_tb;
       model.resolve_mask = resolving;
     end
 
-    // rename group: 0 alu, 1 load, 2 branch, 3 load of another slice,
-    // 4 branch of another slice
+    // rename group
     group_size = 0;
     live_mask = active_checkpoints & ~resolving;
     if (!model.kill_valid && !model.flush_valid) begin
@@ -1010,20 +1016,22 @@ module ooe_viq_tb;
         int pick;
         if (chance(15)) break;
         pick = $urandom_range(99);
-        kind = pick < 40 ? 0 : pick < 65 ? 1 : pick < 75 ? 2 : pick < 92 ? 3 : 4;
-        if ((kind == 2 || kind == 4) && (active_checkpoints | resolving) == '1) kind = 0;
+        kind = pick < 40 ? KIND_ALU : pick < 65 ? KIND_LOAD : pick < 75 ? KIND_BRANCH :
+            pick < 92 ? KIND_OTHER_LOAD : KIND_OTHER_BRANCH;
+        if ((kind == KIND_BRANCH || kind == KIND_OTHER_BRANCH) && active_checkpoints == '1)
+          kind = KIND_ALU;
         slot_row[s] = NO_ROW;
-        if (kind <= 2) begin
+        if (kind == KIND_ALU || kind == KIND_LOAD || kind == KIND_BRANCH) begin
           if (free_rows == '0) break;
           do slot_row[s] = $urandom_range(DEPTH - 1); while (!free_rows[slot_row[s]]);
           free_rows[slot_row[s]] = 1'b0;
         end
         slot_kind[s] = kind;
-        if (kind == 1 || kind == 3) begin
+        if (kind == KIND_LOAD || kind == KIND_OTHER_LOAD) begin
           model.alloc_request[s] = 1'b1;
           model.alloc_br_mask[s] = live_mask;
         end
-        if (kind == 2 || kind == 4) ended = 1'b1;
+        if (kind == KIND_BRANCH || kind == KIND_OTHER_BRANCH) ended = 1'b1;
         group_size++;
       end
     end
@@ -1037,28 +1045,28 @@ module ooe_viq_tb;
       if (!chance(empty_percent)) begin
         for (int t = 0; t < NUM_TAGS; t++) if (candidates[t] && chance(20)) vector[t] = 1'b1;
       end
-      if (slot_kind[s] == 3) begin
+      if (slot_kind[s] == KIND_OTHER_LOAD) begin
         if (model.alloc_grant[s]) begin
           external_owned[model.alloc_tag[s]] = 1'b1;
           external_mask[model.alloc_tag[s]] = live_mask;
           external_due[model.alloc_tag[s]] = cycle + $urandom_range(3, 40);
           candidates[model.alloc_tag[s]] = 1'b1;
         end
-      end else if (slot_kind[s] == 4 || slot_kind[s] == 2) begin
+      end else if (slot_kind[s] == KIND_OTHER_BRANCH || slot_kind[s] == KIND_BRANCH) begin
         int checkpoint;
         do checkpoint = $urandom_range(NUM_CKPT - 1); while (active_checkpoints[checkpoint] || resolving[checkpoint]);
         checkpoint_mask[checkpoint] = live_mask;
-        checkpoint_in_slice[checkpoint] = (slot_kind[s] == 2);
+        checkpoint_in_slice[checkpoint] = (slot_kind[s] == KIND_BRANCH);
         checkpoint_removed[checkpoint] = 1'b0;
         checkpoint_cycle[checkpoint] = cycle;
         active_checkpoints[checkpoint] = 1'b1;
-        if (slot_kind[s] == 2) begin
+        if (slot_kind[s] == KIND_BRANCH) begin
           put(s, slot_row[s], vector, 1'b0, 0, chance(20), $urandom_range(NUM_PREGS - 1), 1'b1, checkpoint);
           row_mask[slot_row[s]] = live_mask;
         end
       end else begin
-        bit owns = slot_kind[s] == 1 && model.alloc_grant[s];
-        if (slot_kind[s] == 1 && !owns) random_untagged_loads++;
+        bit owns = slot_kind[s] == KIND_LOAD && model.alloc_grant[s];
+        if (slot_kind[s] == KIND_LOAD && !owns) random_untagged_loads++;
         put(s, slot_row[s], vector, owns, owns ? model.alloc_tag[s] : 0, chance(90),
             $urandom_range(NUM_PREGS - 1));
         row_mask[slot_row[s]] = live_mask;
