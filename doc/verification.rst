@@ -423,19 +423,47 @@ cycles, and it passes when every test passes. A configuration that does not
 build fails all its runs. The target closes with ``N passed, N failed``
 over the runs.
 
-Results of the latest run, with the RTL's bound checkers compiled in:
+Results of the latest run, with the RTL's bound checkers compiled in. The
+figures are summed over the three random runs of each configuration, and the
+recovery monitor found no error in any of them.
 
-====================  =========================  ===============  ===================
-configuration         runs                       worst removal    recovery errors
-====================  =========================  ===============  ===================
-DEPTH 24, 8 tags      RESULT_24_8
-DEPTH 24, 16 tags     RESULT_24_16
-DEPTH 24, 32 tags     RESULT_24_32
-DEPTH 16, 16 tags     RESULT_16_16
-DEPTH 32, 16 tags     RESULT_32_16
-====================  =========================  ===============  ===================
+===================  ======  =========  ==============  ============  ===========  ===========
+configuration        runs    removals   worst removal   misspeculate  rows         issued rows
+                     passed             (cycles)        cycles        reissued     kept
+===================  ======  =========  ==============  ============  ===========  ===========
+DEPTH 24, 8 tags     3 of 3  73,005     1               5,516         10,528       49,220
+DEPTH 24, 16 tags    3 of 3  65,851     1               8,197         14,998       95,782
+DEPTH 24, 32 tags    3 of 3  65,384     1               8,803         16,047       106,952
+DEPTH 16, 16 tags    3 of 3  54,372     1               7,506         11,050       65,803
+DEPTH 32, 16 tags    3 of 3  71,379     1               8,211         17,036       109,522
+===================  ======  =========  ==============  ============  ===========  ===========
 
-FIGURES
+Every removal came one cycle after the later of the row's select and its last
+tag clear, so the two-cycle target held with one cycle to spare, as the replay
+protocol note expects. Over the 15 random runs (300,000 cycles) the corner
+cases below were reached, counted from the model:
+
+==========================================================  ==========
+case                                                        count
+==========================================================  ==========
+check passed with tags pending (memorization bit set)       33,279
+verify request from a memorization bit                      17,515
+report dropped by the slice (row killed or invalidated)     1,285
+kill in a cycle with a misspeculate                         805
+broadcast tag dropped by a kill or flush                    1,630
+insert on a tag that ``tag_clear`` carries in that cycle    27,350
+waiting row inhibited by a misspeculate                     14,363
+load inserted untagged for want of a free tag               16,705
+==========================================================  ==========
+
+With 32 tags the random traffic never ran out of tags, so exhaustion at that
+size is covered by ``viq_tag_exhaustion`` alone. The whole target took about
+seven minutes, nearly all of it in the five builds.
+
+To check that the comparison is sharp, three copies of the model were each
+given one wrong rule (memorization tested on the vector at the start of the
+cycle, kills not dropping tags from ``tag_clear``, ``pending_rows`` gated by
+``row_kill``). Each failed against the RTL at DEPTH 24 with 16 tags.
 
 Points the testbench decides:
 
@@ -450,6 +478,17 @@ Points the testbench decides:
   say whether ``resolve_mask`` also clears an owner mask written in its cycle.
 - A row is never selected in its insert cycle, and an op is never inserted
   into a row that is removed or killed in the same cycle.
+
+Not covered by this testbench:
+
+- The monitors are not yet bound at the top level, because ``ooe_core`` does
+  not instantiate the VIQ. The acceptance targets are so far measured only
+  on this unit stimulus, not on programs.
+- Only one slice is real. The other slices are a stand-in that requests its
+  own tags, so the OR of several real slices' requests is not exercised.
+- The queue stand-in selects rows in any order, with no wakeup or latency, and
+  the load-store unit's delay is limited to 2 to 6 cycles.
+- Line and branch coverage of the two units is not collected.
 
 What is not covered yet
 -----------------------
