@@ -89,7 +89,6 @@ package ooe_viq_model_pkg;
 
     // row matched by the report, and what it does
     int          report_row;
-    bit          report_verifies;
     bit          report_memorizes;
     rows_t       memo_verify_rows;
 
@@ -245,7 +244,6 @@ package ooe_viq_model_pkg;
 
       // lsu report
       report_row = -1;
-      report_verifies = 1'b0;
       report_memorizes = 1'b0;
       if (report_valid) begin
         // a row killed or invalidated in the cycle drops the report
@@ -257,7 +255,6 @@ package ooe_viq_model_pkg;
         if (report_row >= 0) begin
           if (report_pass) begin
             if ((vector_reg[report_row] & ~verified_now) == '0) begin
-              report_verifies = 1'b1;
               verify_request[report_tag] = 1'b1;
             end else begin
               report_memorizes = 1'b1;

@@ -182,7 +182,6 @@ module ooe_viq_tb;
   rows_t last_remove;
   rows_t last_reissue;
   ckpt_mask_t last_branch_verified;
-  ckpt_mask_t last_branch_reissued;
   tags_t last_tag_clear;
 
   // per-test event counts taken from the model
@@ -327,11 +326,15 @@ module ooe_viq_tb;
     killed_broadcasts = 0;
     inserts_on_clear = 0;
     waiting_rows_inhibited = 0;
+    branch_verifies = 0;
+    branch_reissues = 0;
   endfunction
 
   function automatic void count_corner_cases();
     if (model.report_memorizes) memorized_checks++;
     if (model.memo_verify_rows != '0) memorized_verifies++;
+    branch_verifies += $countones(model.branch_verified);
+    branch_reissues += $countones(model.branch_reissued);
     if (model.report_valid && model.report_row < 0) dropped_reports++;
     if (model.kill_valid && model.tag_misspeculate != '0) kills_with_misspeculate++;
     if (|(model.killed_tags & model.clear_reg)) killed_broadcasts++;
@@ -363,7 +366,6 @@ module ooe_viq_tb;
     last_remove = model.remove_rows;
     last_reissue = model.reissue_rows;
     last_branch_verified = model.branch_verified;
-    last_branch_reissued = model.branch_reissued;
     last_tag_clear = model.tag_clear;
 
     @(posedge clk);
@@ -570,7 +572,6 @@ module ooe_viq_tb;
   // misspeculate cycle, a kill of B's row in the report cycle ignores it, and
   // a report for a tag no row owns any longer is dropped.
   task automatic test_kill_report();
-    int unsigned tags[SLOTS];
     int unsigned a, b;
     ckpt_mask_t younger;
     start_test("viq_kill_report");
@@ -798,7 +799,6 @@ module ooe_viq_tb;
   // Kill in the cycle of a misspeculate: A's failure reissues the surviving
   // consumer, and B, owned by a killed load of another slice, is dropped.
   task automatic test_kill_with_misspeculate();
-    int unsigned tags[SLOTS];
     int unsigned a, b;
     ckpt_mask_t younger;
     start_test("viq_kill_with_misspeculate");
@@ -939,6 +939,8 @@ module ooe_viq_tb;
   longint random_kills;
   longint random_flushes;
   longint random_untagged_loads;
+  longint branch_verifies;
+  longint branch_reissues;
 
   function automatic void environment_reset();
     active_checkpoints = '0;
@@ -1148,8 +1150,20 @@ module ooe_viq_tb;
     repeat (count) random_cycle(allow_flush);
   endtask
 
-  task automatic test_random();
-    start_test($sformatf("viq_random_seed%0d", seed));
+  // The dense profile selects most ready rows, fails half the checks and
+  // kills often, so that chains invalidate while their rows are issued.
+  function automatic void set_profile(bit dense);
+    kill_odds = dense ? 15 : 40;
+    resolve_odds = dense ? 4 : 6;
+    flush_odds = dense ? 1000 : 3000;
+    pass_percent = dense ? 50 : 75;
+    select_percent = dense ? 80 : 40;
+    empty_percent = dense ? 10 : 25;
+  endfunction
+
+  task automatic test_random(string profile);
+    start_test($sformatf("viq_random_%s_seed%0d", profile, seed));
+    set_profile(profile == "dense");
     reset_dut(2);
     random_inserts = 0;
     random_selects = 0;
@@ -1162,9 +1176,10 @@ module ooe_viq_tb;
     $display("%s: %0d cycles, %0d inserts, %0d selects, %0d reports, %0d kills, %0d flushes, %0d untagged loads",
              test_name, RANDOM_CYCLES, random_inserts, random_selects, random_reports, random_kills,
              random_flushes, random_untagged_loads);
-    $display("%s: %0d memorized checks, %0d memorized verifies, %0d reports dropped by the slice, %0d kills with a misspeculate, %0d broadcasts dropped by a kill, %0d inserts on a clearing tag, %0d cycles with a waiting row inhibited",
+    $display("%s: %0d memorized checks, %0d memorized verifies, %0d reports dropped by the slice, %0d kills with a misspeculate, %0d broadcasts dropped by a kill, %0d inserts on a clearing tag, %0d cycles with a waiting row inhibited, %0d branches verified, %0d branches reissued",
              test_name, memorized_checks, memorized_verifies, dropped_reports, kills_with_misspeculate,
-             killed_broadcasts, inserts_on_clear, waiting_rows_inhibited);
+             killed_broadcasts, inserts_on_clear, waiting_rows_inhibited, branch_verifies,
+             branch_reissues);
     finish_test();
   endtask
 
@@ -1242,7 +1257,8 @@ module ooe_viq_tb;
     test_tag_exhaustion();
     test_flush_mid_traffic();
     test_reset_mid_traffic();
-    test_random();
+    test_random("normal");
+    test_random("dense");
 
     removal_monitor.report("viq");
     recovery_monitor.report("viq");
