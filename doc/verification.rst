@@ -418,47 +418,53 @@ viq_reset_mid_traffic          reset with rows and tags in flight, then grants a
 =============================  ===================================================================
 
 ``make test-viq`` builds the testbench at five configurations and runs each
-with seeds 1, 2 and 3. Each run is the ten directed tests and 20,000 random
-cycles, and it passes when every test passes. A configuration that does not
+with seeds 1, 2 and 3. Each run is the ten directed tests and two random tests
+of 20,000 cycles, and it passes when all twelve pass. The second random test
+is dense: it selects 80% of the ready rows, passes half of the checks, and
+kills and flushes about three times as often, so that chains are invalidated
+while their rows are issued. A configuration that does not
 build fails all its runs. The target closes with ``N passed, N failed``
 over the runs.
 
 Results of the latest run, with the RTL's bound checkers compiled in. The
-figures are summed over the three random runs of each configuration, and the
-recovery monitor found no error in any of them.
+monitor figures are summed over the three runs of each configuration, directed
+and random tests together, and the recovery monitor found no error in any run.
 
 ===================  ======  =========  ==============  ============  ===========  ===========
 configuration        runs    removals   worst removal   misspeculate  rows         issued rows
                      passed             (cycles)        cycles        reissued     kept
 ===================  ======  =========  ==============  ============  ===========  ===========
-DEPTH 24, 8 tags     3 of 3  73,005     1               5,516         10,528       49,220
-DEPTH 24, 16 tags    3 of 3  65,851     1               8,197         14,998       95,782
-DEPTH 24, 32 tags    3 of 3  65,384     1               8,803         16,047       106,952
-DEPTH 16, 16 tags    3 of 3  54,372     1               7,506         11,050       65,803
-DEPTH 32, 16 tags    3 of 3  71,379     1               8,211         17,036       109,522
+DEPTH 24, 8 tags     3 of 3  135,657    1               14,319        27,432       137,279
+DEPTH 24, 16 tags    3 of 3  121,877    1               20,457        37,698       248,603
+DEPTH 24, 32 tags    3 of 3  120,694    1               21,198        38,498       265,212
+DEPTH 16, 16 tags    3 of 3  102,253    1               18,200        27,330       168,013
+DEPTH 32, 16 tags    3 of 3  131,462    1               20,804        42,505       285,614
 ===================  ======  =========  ==============  ============  ===========  ===========
 
 Every removal came one cycle after the later of the row's select and its last
 tag clear, so the two-cycle target held with one cycle to spare, as the replay
-protocol note expects. Over the 15 random runs (300,000 cycles) the corner
-cases below were reached, counted from the model:
+protocol note expects. Over the 30 random tests (600,000 cycles) the model
+counted these cases:
 
 ==========================================================  ==========
 case                                                        count
 ==========================================================  ==========
-check passed with tags pending (memorization bit set)       33,279
-verify request from a memorization bit                      17,515
-report dropped by the slice (row killed or invalidated)     1,285
-kill in a cycle with a misspeculate                         805
-broadcast tag dropped by a kill or flush                    1,630
-insert on a tag that ``tag_clear`` carries in that cycle    27,350
-waiting row inhibited by a misspeculate                     14,363
-load inserted untagged for want of a free tag               16,705
+check passed with tags pending (memorization bit set)       57,609
+verify request from a memorization bit                      29,414
+report dropped by the slice (row killed or invalidated)     2,958
+kill in a cycle with a misspeculate                         2,880
+broadcast tag dropped by a kill or flush                    3,795
+insert on a tag that ``tag_clear`` carries in that cycle    57,614
+waiting row inhibited by a misspeculate                     30,750
+load inserted untagged for want of a free tag               29,146
+branch row removed (``branch_verified``)                    81,080
+branch row reissued (``branch_reissued``)                   22,564
 ==========================================================  ==========
 
 With 32 tags the random traffic never ran out of tags, so exhaustion at that
-size is covered by ``viq_tag_exhaustion`` alone. The whole target took about
-seven minutes, nearly all of it in the five builds.
+size is covered by ``viq_tag_exhaustion`` alone. The whole target took seven
+minutes, nearly all of it in the five builds. Seeds 4 to 11 were also run by
+hand at DEPTH 24 with 8 tags and at DEPTH 32 with 16 tags, and all passed.
 
 To check that the comparison is sharp, three copies of the model were each
 given one wrong rule (memorization tested on the vector at the start of the
