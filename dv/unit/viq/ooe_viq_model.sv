@@ -1,17 +1,17 @@
+`include "ooe_defs.vh"
+
 package ooe_viq_model_pkg;
 
-  localparam int SLOTS = 4;
-  localparam int NUM_CKPT = 12;
-  localparam int CKPT_W = 4;
-  localparam int PREG_W = 8;
-  localparam int NUM_PREGS = 160;
+  localparam int SLOTS = `OOE_WIDTH;
+  localparam int NUM_CKPT = `OOE_NUM_CKPT;
+  localparam int CKPT_W = `OOE_CKPT_W;
+  localparam int PREG_W = `OOE_PREG_W;
+  localparam int NUM_PREGS = `OOE_NUM_PREGS;
 
   class ooe_viq_model #(
       int DEPTH    = 24,
       int NUM_TAGS = 16
   );
-
-    localparam int TAG_W = $clog2(NUM_TAGS);
 
     typedef bit [NUM_TAGS-1:0] tags_t;
     typedef bit [DEPTH-1:0] rows_t;
@@ -234,8 +234,8 @@ package ooe_viq_model_pkg;
         end
 
         // memorized check
-        // The vector counts as empty when every column left in it verifies
-        // this cycle, which is the reading of the check-pass rule.
+        // Empty is tested after this cycle's clear. A misspeculating column
+        // does not count as cleared, so an invalidated row raises nothing.
         if (memo_reg[r] && own_valid_reg[r] && (vector_reg[r] & ~verified_now) == '0) begin
           memo_verify_rows[r] = 1'b1;
           verify_request[own_tag_reg[r]] = 1'b1;
