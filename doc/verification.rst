@@ -389,7 +389,7 @@ A tag-owning load is timed from the clear of its own tag as well, because its
 removal waits for the load-store unit's report, which can come any number of
 cycles after its vector empties.
 
-Directed tests run before the random test in every run:
+Directed tests run before the random tests in every run:
 
 =============================  ===================================================================
 test                           case
@@ -422,9 +422,8 @@ with seeds 1, 2 and 3. Each run is the ten directed tests and two random tests
 of 20,000 cycles, and it passes when all twelve pass. The second random test
 is dense: it selects 80% of the ready rows, passes half of the checks, and
 kills and flushes about three times as often, so that chains are invalidated
-while their rows are issued. A configuration that does not
-build fails all its runs. The target closes with ``N passed, N failed``
-over the runs.
+while their rows are issued. A configuration that does not build fails all
+its runs. The target closes with ``N passed, N failed`` over the runs.
 
 Results of the latest run, with the RTL's bound checkers compiled in. The
 monitor figures are summed over the three runs of each configuration, directed
