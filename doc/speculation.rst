@@ -35,7 +35,9 @@ A tag is *verified* in the cycle in which ``tag_clear`` carries it without
 ``tag_misspeculate``. An issued row is removed (``remove_rows``) in the cycle
 after its vector becomes empty or after its select, whichever is later, so
 removal comes at most two cycles after the later of the row's select and the
-verification of its last tag. A branch kill in cycle *k* acts before every
+verification of its last tag. For a tag-owning load the own tag counts as one
+of its tags, so the load leaves its queue at most two cycles after the later of
+its select and the verification of its own tag. A branch kill in cycle *k* acts before every
 tag event of *k*: a tag whose owner is killed in *k* is dropped from
 ``tag_clear`` and ``tag_misspeculate`` in *k*, and killed rows raise no remove,
 reissue or request.
@@ -79,6 +81,13 @@ the same cycle, or both requests for one tag in one cycle, is an assertion
 failure. The pool drops a request for a tag that is not owned, that resolves in
 that cycle, or whose owner is killed or flushed in that cycle. A freed tag is
 given out no earlier than the cycle after ``tag_clear`` carried it.
+
+``alloc_br_mask`` arrives already cleared by the cycle's ``resolve_mask``, as
+every branch mask passed between units is. The pool applies ``resolve_mask``
+only to the owner masks it holds at the start of the cycle. Outputs are
+defined from the first rising edge with ``rst_n`` low. From then on, while
+``rst_n`` stays low, every tag is free and nothing is broadcast, and the
+rename stage raises no request.
 
 Collapsed graph table
 ---------------------
@@ -219,8 +228,9 @@ Other outputs:
   insert always writes its row. ``row_kill`` acts on the rows that are valid
   at the start of the cycle.
 
-A report for a tag that no valid row owns is dropped, because the load-store
-unit drops the reports of killed executions. ``remove_rows`` and
+The load-store unit sends no report for an execution that a kill, a flush
+or a misspeculate has removed. A report that still names no valid, issued row
+with that unresolved own tag is ignored by the slice. ``remove_rows`` and
 ``reissue_rows`` are never raised for one row in one cycle.
 
 Load-address predictor
