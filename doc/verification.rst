@@ -285,28 +285,25 @@ a missing binary, image or Spike, and an exception in the runner itself are
 failures. A known issue can name one parameter build as ``test@rob64``. Logs go
 to ``build/dv/runs``.
 
-``make test-top-params`` builds ten engines. With ``DV_JOBS=1`` and
-``make -j2`` two of them build at a time. Each of the first two builds took
-more than 35 minutes on a loaded machine, so the ten builds take hours and
-do not fit the ten-minute CI budget.
+``make test-top-params`` builds ten engines. With ``DV_JOBS=2`` and two
+builds at a time, one build took 2 minutes on a quiet machine and up to 14
+minutes on a loaded one. The 140 runs then took 27 minutes with two jobs, so
+the target does not fit the specification's ten-minute aim for CI.
 
 Runs so far
 -----------
 
 The table gives the latest run of each target on the current testbench. The
-default engine build predates the latest changes to the commit and integer
-cluster RTL, and a build of the engine
-testbench takes 25 to 30 minutes on a loaded machine. Most of that time goes
-into one generated C++ function that holds the register-file read mux, which
-Verilator does not split.
+``test-top`` and ``test-top-params`` runs used engines built from the current
+RTL.
 
 =======================  ==================  ======================  =========================================
 target                   build               result                  notes
 =======================  ==================  ======================  =========================================
 ``dv-model-selftest``    standalone model    38 passed, 0 failed     31 compared with Spike
-``test-top``             default             48 passed, 0 failed     410 s on one job
+``test-top``             default             48 passed, 0 failed     669 s on two jobs, loaded machine
 ``test-long``            default             5 passed, 2 failed      ``rand_long_102``, ``long_irq_102``
-``test-top-params``      ten end points      not run                 builds were still in progress
+``test-top-params``      ten end points      140 passed, 0 failed    14 programs at each end point
 =======================  ==================  ======================  =========================================
 
 The ``isa_muldiv`` failure that was listed before (a remainder that never
@@ -315,6 +312,16 @@ jump and branch to a report in every run, and every reset, including the
 mid-traffic ones, had ops accepted in the first cycle after it.
 ``irq_random_rand`` was moved to ``rand_irq_3`` after the run above and
 passes on the same build with three interrupts taken.
+
+Every other program of group ``top`` was also run at each of the ten end
+points (``ooe_run_tests.py --group top --params``), and all 34 pass at each.
+``NUM_TAGS`` sizes nothing yet, so ``tags8`` and ``tags32`` behave as the
+default build. ``branch_checkpoints`` and ``flush_under_misses`` were listed
+as not finishing within 3,000,000 cycles at ROB_DEPTH 64 and 192 and
+NUM_MSHRS 4. On the current RTL both retire at a steady rate at those end
+points, as at the default build, and end after 8,358 and 54,000 to 61,000
+cycles. They also pass there with noisy prediction and with a slow L2 on five
+more seeds each.
 
 ``rand_long_102`` hangs on a load, and ``long_irq_102`` failed on a fault of
 the random interrupt source, since fixed. Both are listed in

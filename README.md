@@ -107,7 +107,7 @@ tree, never to the product.
 | top-level programs, default build | 48 of 48 pass, each checked against the ISA model and, where marked, Spike | `make test-top` |
 | ISA model against Spike | 38 programs, 31 compared line by line | `make dv-model-selftest` |
 | unit tests | front 16, commit 2,040 checks, issue queue 9, integer cluster 27, LSU 20, data cache 6, all pass | `make test-front` and the other `test-*` targets |
-| top-level programs at parameter end points | ROB_DEPTH 64 and 192 and NUM_MSHRS 4: 36 pass, 5 fail (`branch_checkpoints`, `flush_under_misses`); INT_IQ_DEPTH and MEM_IQ_DEPTH 16 and 32: 30 pass, the rest unfinished; NUM_TAGS 8 and 32 and NUM_MSHRS 16 not run | `make test-top-params` |
+| top-level programs at parameter end points | 14 of 14 pass at each of the ten end points (140 runs); the other 34 programs of `make test-top` also pass at each end point | `make test-top-params`, and `ooe_run_tests.py --group top --params` |
 | RTL coverage | 638 of 639 line points and 1,099 of 1,100 branch points over the top-level and five unit sets (issue-queue set not run) | `make coverage` |
 | mutants (front, integer cluster, data cache, LSU) | 11 of 16 killed, 5 survivors listed with reasons | `make mutants` |
 | formal proofs | issue queue (4 and 6 rows) and MSHRs proved with abc pdr, rename bounded at depth 4, 9 runs pass | `make formal` |
@@ -158,11 +158,10 @@ measured. The flop-hold figure in WFI and on a miss has not been measured.
   issue-queue unit set takes too long to run with coverage. Its line and
   branch figures count Verilator's block points and overstate the testing,
   so it is not in `make ci`.
-- `make test-top-params`, the ten parameter end points, has not been run to
-  completion, so it is outside `make test` for now. At ROB_DEPTH 64 and 192
-  and at NUM_MSHRS 4, `branch_checkpoints` and `flush_under_misses` do not
-  finish within 3,000,000 cycles although they pass at the default build
-  (listed in `dv/known_issues.txt`, cause not yet analysed).
+- `make test-top-params`, the ten parameter end points, passes but takes
+  ten builds and about 27 minutes of runs on two jobs, so it is outside
+  `make test`. `NUM_TAGS` sizes nothing yet, so its two end points run the
+  default design.
 - `rand_long_102` in `make test-long` hangs on a load (see
   `dv/known_issues.txt`).
 - Mutants M08, M09, M10 (data cache), M12 (branch unit) and M25 (LSU) survive. Each
