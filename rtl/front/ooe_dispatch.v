@@ -314,7 +314,7 @@ module ooe_dispatch #(
     zimm    = {`OOE_AREG_W{1'b0}};
     for (slot = 0; slot < `OOE_WIDTH; slot = slot + 1) begin
       rob_sum = {1'b0, rob_tail} + slot[`OOE_ROB_IDX_W:0];
-      if (rob_sum >= ROB_DEPTH) begin
+      if (rob_sum >= ROB_DEPTH[`OOE_ROB_IDX_W:0]) begin
         rob_sum = rob_sum - ROB_DEPTH[`OOE_ROB_IDX_W:0];
       end
       lq_sum = {1'b0, lq_tail} + {{(`OOE_LQ_IDX_W - 2) {1'b0}}, load_before[slot]};

@@ -57,7 +57,7 @@ module ooe_issue_queue #(
   // Cap slack covers this cycle's selects and the selects of the cycle that
   // the registered count has not seen yet.
   localparam [CAP_SUM_W-1:0] CAP_SLACK = 2 * NUM_PORTS;
-  localparam [COUNT_W-1:0] DEPTH_COUNT = DEPTH;
+  localparam [COUNT_W-1:0] DEPTH_COUNT = DEPTH[COUNT_W-1:0];
 
   // ---------------------------------------------------------------------------
   // ROW STATE
