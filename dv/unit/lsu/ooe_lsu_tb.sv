@@ -1138,6 +1138,19 @@ module ooe_lsu_tb;
     run_test("amo_lr_sc");
   endtask
 
+  // The reservation address survives reset, so only the valid bit stops an SC
+  // after reset from pairing with an LR made before it.
+  task automatic test_reset_reservation();
+    default_knobs();
+    push_atomic(K_LR, `OOE_AMO_LR, 1'b0, BASE + 320, 0);
+    run_test("lr_before_reset");
+
+    default_knobs();
+    push_atomic(K_SC, `OOE_AMO_SC, 1'b0, BASE + 320, rand64());
+    push_ld(`OOE_MEM_D, BASE + 320);
+    run_test("sc_after_reset_fails");
+  endtask
+
   task automatic test_queue_full();
     default_knobs();
     u_cache.ready_percent = 4;
@@ -1318,6 +1331,7 @@ module ooe_lsu_tb;
     test_kill();
     test_flush();
     test_atomics();
+    test_reset_reservation();
     test_queue_full();
     for (int s = 0; s < randoms; s++) test_random(s);
     check_events();

@@ -1,0 +1,803 @@
+// Directed data-cache tests: store merge under a pending fill, victim order and reset state.
+module ooe_dcache_directed_tb
+  import ooe_dcache_tb_pkg::*;
+#(
+    parameter int NUM_MSHRS = 8,
+    parameter int SEED = 1
+);
+
+  localparam int Ways = 8;
+  localparam int WaitLimit = 2000;
+  localparam int FillDelay = 200;
+
+  // LOAD STATUS
+  localparam logic [1:0] StatusHit = 2'd0;
+  localparam logic [1:0] StatusMiss = 2'd1;
+  localparam logic [1:0] StatusFull = 2'd2;
+
+  logic clk = 1'b0;
+  always #5 clk = ~clk;
+
+  logic         rst_n;
+  logic         load_valid;
+  logic [ 39:0] load_addr;
+  logic         load_dc1_hit;
+  logic         load_resp_valid;
+  logic [  1:0] load_resp_status;
+  logic [ 63:0] load_resp_data;
+  logic [  3:0] load_resp_mshr;
+  logic         store_valid;
+  logic         store_ready;
+  logic [ 39:0] store_addr;
+  logic [ 63:0] store_data;
+  logic [  7:0] store_mask;
+  logic         fill_valid;
+  logic [  3:0] fill_mshr;
+  logic         fill_error;
+  logic         mshr_free;
+  logic         starve;
+  logic         clean_req;
+  logic         clean_done;
+  logic         idle;
+  logic         write_error_event;
+  logic         fill_error_event;
+  logic         arvalid;
+  logic         arready;
+  logic [  4:0] arid;
+  logic [ 39:0] araddr;
+  logic [  7:0] arlen;
+  logic [  2:0] arsize;
+  logic [  1:0] arburst;
+  logic         rvalid;
+  logic         rready;
+  logic [  4:0] rid;
+  logic [127:0] rdata;
+  logic [  1:0] rresp;
+  logic         rlast;
+  logic         awvalid;
+  logic         awready;
+  logic [  4:0] awid;
+  logic [ 39:0] awaddr;
+  logic [  7:0] awlen;
+  logic [  2:0] awsize;
+  logic [  1:0] awburst;
+  logic         wvalid;
+  logic         wready;
+  logic [127:0] wdata;
+  logic [ 15:0] wstrb;
+  logic         wlast;
+  logic         bvalid;
+  logic         bready;
+  logic [  4:0] bid;
+  logic [  1:0] bresp;
+
+  // L2 KNOBS
+  int           ready_pct = 100;
+  int           beat_pct = 100;
+  int           read_delay_min = 2;
+  int           read_delay_max = 6;
+  int           write_delay_min = 2;
+  int           write_delay_max = 6;
+  int           read_error_pct = 0;
+  int           write_error_pct = 0;
+
+  // DUT AND L2
+  ooe_dcache #(
+      .NUM_MSHRS(NUM_MSHRS)
+  ) dut (
+      .clk              (clk),
+      .rst_n            (rst_n),
+      .load_valid       (load_valid),
+      .load_addr        (load_addr),
+      .load_dc1_hit     (load_dc1_hit),
+      .load_resp_valid  (load_resp_valid),
+      .load_resp_status (load_resp_status),
+      .load_resp_data   (load_resp_data),
+      .load_resp_mshr   (load_resp_mshr),
+      .store_valid      (store_valid),
+      .store_ready      (store_ready),
+      .store_addr       (store_addr),
+      .store_data       (store_data),
+      .store_mask       (store_mask),
+      .fill_valid       (fill_valid),
+      .fill_mshr        (fill_mshr),
+      .fill_error       (fill_error),
+      .mshr_free        (mshr_free),
+      .starve           (starve),
+      .clean_req        (clean_req),
+      .clean_done       (clean_done),
+      .idle             (idle),
+      .write_error_event(write_error_event),
+      .fill_error_event (fill_error_event),
+      .m_axi_arvalid    (arvalid),
+      .m_axi_arready    (arready),
+      .m_axi_arid       (arid),
+      .m_axi_araddr     (araddr),
+      .m_axi_arlen      (arlen),
+      .m_axi_arsize     (arsize),
+      .m_axi_arburst    (arburst),
+      .m_axi_rvalid     (rvalid),
+      .m_axi_rready     (rready),
+      .m_axi_rid        (rid),
+      .m_axi_rdata      (rdata),
+      .m_axi_rresp      (rresp),
+      .m_axi_rlast      (rlast),
+      .m_axi_awvalid    (awvalid),
+      .m_axi_awready    (awready),
+      .m_axi_awid       (awid),
+      .m_axi_awaddr     (awaddr),
+      .m_axi_awlen      (awlen),
+      .m_axi_awsize     (awsize),
+      .m_axi_awburst    (awburst),
+      .m_axi_wvalid     (wvalid),
+      .m_axi_wready     (wready),
+      .m_axi_wdata      (wdata),
+      .m_axi_wstrb      (wstrb),
+      .m_axi_wlast      (wlast),
+      .m_axi_bvalid     (bvalid),
+      .m_axi_bready     (bready),
+      .m_axi_bid        (bid),
+      .m_axi_bresp      (bresp)
+  );
+
+  ooe_dcache_tb_l2 #(
+      .NUM_READ_IDS(NUM_MSHRS),
+      .SEED        (SEED + 2000)
+  ) u_l2 (
+      .clk            (clk),
+      .rst_n          (rst_n),
+      .ready_pct      (ready_pct),
+      .beat_pct       (beat_pct),
+      .read_delay_min (read_delay_min),
+      .read_delay_max (read_delay_max),
+      .write_delay_min(write_delay_min),
+      .write_delay_max(write_delay_max),
+      .read_error_pct (read_error_pct),
+      .write_error_pct(write_error_pct),
+      .s_axi_arvalid  (arvalid),
+      .s_axi_arready  (arready),
+      .s_axi_arid     (arid),
+      .s_axi_araddr   (araddr),
+      .s_axi_arlen    (arlen),
+      .s_axi_arsize   (arsize),
+      .s_axi_arburst  (arburst),
+      .s_axi_rvalid   (rvalid),
+      .s_axi_rready   (rready),
+      .s_axi_rid      (rid),
+      .s_axi_rdata    (rdata),
+      .s_axi_rresp    (rresp),
+      .s_axi_rlast    (rlast),
+      .s_axi_awvalid  (awvalid),
+      .s_axi_awready  (awready),
+      .s_axi_awid     (awid),
+      .s_axi_awaddr   (awaddr),
+      .s_axi_awlen    (awlen),
+      .s_axi_awsize   (awsize),
+      .s_axi_awburst  (awburst),
+      .s_axi_wvalid   (wvalid),
+      .s_axi_wready   (wready),
+      .s_axi_wdata    (wdata),
+      .s_axi_wstrb    (wstrb),
+      .s_axi_wlast    (wlast),
+      .s_axi_bvalid   (bvalid),
+      .s_axi_bready   (bready),
+      .s_axi_bid      (bid),
+      .s_axi_bresp    (bresp)
+  );
+
+  // RESULTS
+  string           test_name;
+  int              errors;
+  int              passed;
+  int              failed;
+  longint          cycle;
+
+  // REFERENCE MEMORY
+  byte unsigned    reference       [longint unsigned];
+
+  // BUS MONITOR
+  int              reads_of_line   [longint unsigned];
+  int              writes_of_line  [longint unsigned];
+  int              read_count;
+  int              write_count;
+  bit              fill_seen       [NUM_MSHRS];
+  bit              beat_seen       [NUM_MSHRS];
+  longint          first_beat_cycle[NUM_MSHRS];
+
+  // INSTALL MONITOR
+  // The victim check needs the way each line went to. It is taken from the
+  // tag-array write port, and the expected victim comes from the model below.
+  bit              install_seen;
+  int              install_set;
+  int              install_way;
+  longint unsigned install_tag;
+  int              install_meets_hit;
+
+  // RANDOM SOURCE
+  longint unsigned rng_state;
+
+  function automatic int unsigned random_u32();
+    rng_state = rng_state ^ (rng_state << 13);
+    rng_state = rng_state ^ (rng_state >> 7);
+    rng_state = rng_state ^ (rng_state << 17);
+    return rng_state[47:16];
+  endfunction
+
+  function automatic int random_range(int low, int high);
+    if (high <= low) return low;
+    return low + int'(random_u32() % (high - low + 1));
+  endfunction
+
+  function automatic void fail(string message);
+    errors++;
+    if (errors < 20) $display("TB ERROR %s cycle %0d: %s", test_name, cycle, message);
+  endfunction
+
+  function automatic byte unsigned reference_byte(longint unsigned address);
+    if (reference.exists(address)) return reference[address];
+    return u_l2.read_byte(address);
+  endfunction
+
+  function automatic logic [63:0] reference_word(longint unsigned address);
+    logic [63:0] word;
+    for (int b = 0; b < 8; b++) word[b*8+:8] = reference_byte((address & ~64'd7) + longint'(b));
+    return word;
+  endfunction
+
+  function automatic longint unsigned line_address(longint unsigned tag, int set);
+    return (tag << 12) | (longint'(set) << 6);
+  endfunction
+
+  // TREE PLRU MODEL
+  // Seven node bits per set in heap order. Node 1 is the root, way bit 2
+  // chooses its subtree and way bit 0 the leaf. A node bit names the subtree
+  // that was used less recently, so the victim walk follows the bits.
+  bit [7:1] tree[64];
+
+  function automatic void tree_touch(int set, int way);
+    int node = 1;
+    for (int level = 2; level >= 0; level--) begin
+      int side = (way >> level) & 1;
+      tree[set][node] = side == 0;
+      node = 2 * node + side;
+    end
+  endfunction
+
+  function automatic int tree_victim(int set);
+    int node = 1;
+    int way = 0;
+    for (int level = 0; level < 3; level++) begin
+      int side = int'(tree[set][node]);
+      way  = 2 * way + side;
+      node = 2 * node + side;
+    end
+    return way;
+  endfunction
+
+  // MONITORS
+  always @(posedge clk) begin
+    cycle <= cycle + 1;
+    if (rst_n) begin
+      if (arvalid && arready) begin
+        longint unsigned line;
+        line = longint'(araddr) >> 6;
+        if (!reads_of_line.exists(line)) reads_of_line[line] = 0;
+        reads_of_line[line]++;
+        read_count++;
+      end
+      if (awvalid && awready) begin
+        longint unsigned line;
+        line = longint'(awaddr) >> 6;
+        if (!writes_of_line.exists(line)) writes_of_line[line] = 0;
+        writes_of_line[line]++;
+        write_count++;
+      end
+      if (rvalid && rready && int'(rid) < NUM_MSHRS && !beat_seen[rid]) begin
+        beat_seen[rid] = 1;
+        first_beat_cycle[rid] = cycle;
+      end
+      if (fill_valid && int'(fill_mshr) < NUM_MSHRS) fill_seen[fill_mshr] = 1;
+      if (dut.u_tags.write_enable && dut.u_tags.write_tag_enable && dut.u_tags.write_valid) begin
+        install_seen = 1;
+        install_set  = int'(dut.u_tags.write_set);
+        install_way  = int'(dut.u_tags.write_way);
+        install_tag  = longint'(dut.u_tags.write_tag);
+        if (load_dc1_hit) install_meets_hit++;
+      end
+    end
+  end
+
+  // DRIVERS, inputs change and outputs are read at the falling edge
+  task automatic step();
+    @(negedge clk);
+  endtask
+
+  task automatic clear_monitors();
+    reads_of_line.delete();
+    writes_of_line.delete();
+    read_count   = 0;
+    write_count  = 0;
+    install_seen = 0;
+    for (int i = 0; i < NUM_MSHRS; i++) begin
+      fill_seen[i] = 0;
+      beat_seen[i] = 0;
+    end
+  endtask
+
+  task automatic apply_reset();
+    step();
+    rst_n       = 1'b0;
+    load_valid  = 1'b0;
+    store_valid = 1'b0;
+    clean_req   = 1'b0;
+    repeat (2) step();
+    rst_n = 1'b1;
+    reference.delete();
+    clear_monitors();
+  endtask
+
+  // One load through DC1 and DC2. The status is HIT, MISS, FULL or RETRY.
+  task automatic load(input longint unsigned address, output logic [1:0] status,
+                      output logic [63:0] data, output int mshr);
+    int waited = 0;
+    while (starve) step();
+    load_valid = 1'b1;
+    load_addr  = 40'(address);
+    step();
+    load_valid = 1'b0;
+    while (!load_resp_valid && waited < 4) begin
+      step();
+      waited++;
+    end
+    if (!load_resp_valid) begin
+      fail($sformatf("no response to the load of %h", address));
+      status = 2'd3;
+      data   = 64'd0;
+      mshr   = 0;
+    end else begin
+      status = load_resp_status;
+      data   = load_resp_data;
+      mshr   = int'(load_resp_mshr);
+    end
+    step();
+  endtask
+
+  // Loads issued back to back with random one-cycle gaps. Responses return in
+  // order, so each is matched to the oldest load without one.
+  task automatic load_burst(input longint unsigned addresses[$], input int gap_pct,
+                            output logic [1:0] statuses[$], output int mshrs[$]);
+    int issued = 0;
+    int pending = 0;
+    int waited = 0;
+    statuses.delete();
+    mshrs.delete();
+    while ((issued < addresses.size() || pending > 0) && waited < WaitLimit) begin
+      if (load_resp_valid) begin
+        statuses.push_back(load_resp_status);
+        mshrs.push_back(int'(load_resp_mshr));
+        pending--;
+      end
+      if (issued < addresses.size() && !starve && random_range(0, 99) >= gap_pct) begin
+        load_valid = 1'b1;
+        load_addr  = 40'(addresses[issued]);
+        issued++;
+        pending++;
+      end else begin
+        load_valid = 1'b0;
+      end
+      step();
+      waited++;
+    end
+    load_valid = 1'b0;
+    if (waited == WaitLimit) fail("a load burst did not finish");
+  endtask
+
+  // Loads until the line hits, waiting on each miss for its fill.
+  task automatic load_until_hit(input longint unsigned address, output logic [63:0] data,
+                                output int misses);
+    logic [1:0] status;
+    int mshr;
+    int tries = 0;
+    misses = 0;
+    forever begin
+      load(address, status, data, mshr);
+      if (status == StatusHit) break;
+      if (status == StatusMiss) begin
+        int waited = 0;
+        misses++;
+        while (!fill_seen[mshr] && waited < WaitLimit) begin
+          step();
+          waited++;
+        end
+        fill_seen[mshr] = 0;
+        if (waited == WaitLimit) fail($sformatf("no fill for the miss of %h", address));
+      end else if (status == StatusFull) begin
+        while (!mshr_free) step();
+      end else begin
+        repeat (3) step();
+      end
+      tries++;
+      if (tries == 50) begin
+        fail($sformatf("load of %h never hit", address));
+        break;
+      end
+    end
+  endtask
+
+  task automatic check_load(input longint unsigned address);
+    logic [63:0] data;
+    int misses;
+    load_until_hit(address, data, misses);
+    if (data !== reference_word(address))
+      fail($sformatf("load %h returned %h, expected %h", address, data, reference_word(address)));
+  endtask
+
+  // Presents one committed store and returns the cycle of its handshake.
+  task automatic store(input longint unsigned address, input logic [63:0] value,
+                       input logic [7:0] mask, output longint accepted);
+    int waited = 0;
+    store_valid = 1'b1;
+    store_addr  = 40'(address & ~64'd7);
+    store_data  = value;
+    store_mask  = mask;
+    while (!store_ready && waited < WaitLimit) begin
+      step();
+      waited++;
+    end
+    if (waited == WaitLimit) fail($sformatf("store to %h never accepted", address));
+    accepted = cycle;
+    step();
+    store_valid = 1'b0;
+    for (int b = 0; b < 8; b++)
+    if (mask[b]) reference[(address&~64'd7)+longint'(b)] = value[b*8+:8];
+  endtask
+
+  task automatic clean();
+    int waited = 0;
+    clean_req = 1'b1;
+    while (!clean_done && waited < 20 * WaitLimit) begin
+      step();
+      waited++;
+    end
+    if (!clean_done) fail("clean did not finish");
+    clean_req = 1'b0;
+    step();
+    waited = 0;
+    while (!idle && waited < WaitLimit) begin
+      step();
+      waited++;
+    end
+    if (!idle) fail("cache not idle after the clean");
+  endtask
+
+  function automatic void compare_line(longint unsigned line);
+    for (int b = 0; b < LineBytes; b++) begin
+      longint unsigned address;
+      address = (line << 6) + longint'(b);
+      if (u_l2.read_byte(address) != reference_byte(address)) begin
+        fail($sformatf("L2 byte %h is %h after the clean, expected %h", address,
+                       u_l2.read_byte(address), reference_byte(address)));
+        break;
+      end
+    end
+  endfunction
+
+  task automatic begin_test(input string name);
+    test_name = name;
+    errors = 0;
+    ready_pct = 100;
+    beat_pct = 100;
+    read_delay_min = 2;
+    read_delay_max = 6;
+    write_delay_min = 2;
+    write_delay_max = 6;
+    read_error_pct = 0;
+    write_error_pct = 0;
+    apply_reset();
+  endtask
+
+  task automatic end_test();
+    errors += u_l2.errors;
+    u_l2.errors = 0;
+    if (errors == 0) begin
+      passed++;
+      $display("PASS %s", test_name);
+    end else begin
+      failed++;
+      $display("FAIL %s (%0d errors)", test_name, errors);
+    end
+  endtask
+
+  // ---------------------------------------------------------------------------
+  // TESTS
+  // ---------------------------------------------------------------------------
+  // Stores to a line whose fill is outstanding merge into its MSHR, so the
+  // one-entry store buffer frees long before the fill and the line is read
+  // once. The written-back line carries the stores over the fill data.
+  task automatic test_store_merge_into_mshr(input int set);
+    longint unsigned line_base;
+    logic [1:0] status;
+    logic [63:0] data;
+    int mshr;
+    int waited;
+    longint accepted[4];
+    logic [7:0] masks[4] = '{8'hFF, 8'h0F, 8'h30, 8'h81};
+    int words[4] = '{0, 3, 5, 3};
+
+    begin_test($sformatf("store_merge_into_pending_fill_set%0d", set));
+    line_base = line_address(longint'(random_u32() & 32'h0FFF_FFFF), set);
+    read_delay_min = FillDelay;
+    read_delay_max = FillDelay;
+
+    load(line_base + 8, status, data, mshr);
+    if (status != StatusMiss) fail("first load of the line did not miss");
+    waited = 0;
+    while (read_count == 0 && waited < 100) begin
+      step();
+      waited++;
+    end
+
+    for (int s = 0; s < 4; s++)
+      store(line_base + longint'(words[s] * 8), {random_u32(), random_u32()}, masks[s], accepted[s]);
+
+    // every store is taken before the first fill beat
+    if (status == StatusMiss) begin
+      if (beat_seen[mshr] && first_beat_cycle[mshr] <= accepted[3])
+        fail($sformatf("the last store waited for the fill (accepted at %0d, first beat at %0d)",
+                       accepted[3], first_beat_cycle[mshr]));
+      waited = 0;
+      while (!fill_seen[mshr] && waited < WaitLimit) begin
+        step();
+        waited++;
+      end
+      if (!fill_seen[mshr]) fail("no fill for the pending line");
+    end
+
+    for (int word = 0; word < 8; word++) check_load(line_base + longint'(word * 8));
+    if (reads_of_line[line_base>>6] != 1)
+      fail($sformatf("line read %0d times, expected once", reads_of_line[line_base>>6]));
+
+    clean();
+    if (!writes_of_line.exists(line_base >> 6) || writes_of_line[line_base>>6] != 1)
+      fail("the merged line was not written back exactly once");
+    compare_line(line_base >> 6);
+    end_test();
+  endtask
+
+  // Each round uses every resident line of the set in a random order, so the
+  // tree state depends only on that order. A miss to a new line must then
+  // replace the way that the model names.
+  task automatic test_victim_order(input int set, input int rounds);
+    longint unsigned resident[Ways];
+    bit present[Ways];
+    int filled;
+    logic [63:0] data;
+    int misses;
+
+    begin_test($sformatf("victim_order_tree_plru_set%0d", set));
+    for (int w = 0; w < Ways; w++) present[w] = 0;
+
+    // fill the set
+    filled = 0;
+    for (int attempt = 0; attempt < 4 * Ways && filled < Ways; attempt++) begin
+      longint unsigned tag;
+      tag = longint'(random_u32() & 32'h0FFF_FFFF);
+      install_seen = 0;
+      load_until_hit(line_address(tag, set), data, misses);
+      if (!install_seen || install_set != set || install_tag != tag) begin
+        fail("no install seen for a missing line");
+        continue;
+      end
+      present[install_way]  = 1;
+      resident[install_way] = tag;
+      filled = 0;
+      for (int w = 0; w < Ways; w++) filled += int'(present[w]);
+    end
+    if (filled < Ways) fail("the set never filled");
+
+    for (int round = 0; round < rounds && errors == 0; round++) begin
+      int order[Ways];
+      longint unsigned tag;
+      int expected;
+
+      // use every way once
+      for (int w = 0; w < Ways; w++) order[w] = w;
+      for (int w = Ways - 1; w > 0; w--) begin
+        int other = random_range(0, w);
+        int swap = order[w];
+        order[w] = order[other];
+        order[other] = swap;
+      end
+      for (int i = 0; i < Ways; i++) begin
+        load_until_hit(line_address(resident[order[i]], set), data, misses);
+        if (misses != 0) fail($sformatf("resident line in way %0d missed", order[i]));
+        tree_touch(set, order[i]);
+      end
+
+      // one new line
+      expected = tree_victim(set);
+      tag = longint'(random_u32() & 32'h0FFF_FFFF);
+      install_seen = 0;
+      load_until_hit(line_address(tag, set), data, misses);
+      if (!install_seen || install_set != set || install_tag != tag) begin
+        fail("no install seen for a missing line");
+      end else begin
+        if (install_way != expected)
+          fail($sformatf("round %0d: line went to way %0d, tree PLRU victim is way %0d", round,
+                         install_way, expected));
+        resident[install_way] = tag;
+        tree_touch(set, install_way);
+      end
+    end
+    end_test();
+  endtask
+
+  // Loads to one set run back to back with gaps while fills of another set
+  // install, so hit and fill updates of the tree meet in one cycle. Every hit
+  // still counts, and the next new line of the loaded set must go to the way
+  // that the model names.
+  task automatic test_victim_order_under_fills(input int set, input int other_set,
+                                               input int rounds);
+    longint unsigned resident[Ways];
+    bit present[Ways];
+    int filled;
+    logic [63:0] data;
+    int misses;
+    int checked;
+
+    begin_test($sformatf("victim_order_under_fills_set%0d", set));
+    for (int w = 0; w < Ways; w++) present[w] = 0;
+
+    // fill the set, then use every way once
+    filled = 0;
+    for (int attempt = 0; attempt < 4 * Ways && filled < Ways; attempt++) begin
+      longint unsigned tag;
+      tag = longint'(random_u32() & 32'h0FFF_FFFF);
+      install_seen = 0;
+      load_until_hit(line_address(tag, set), data, misses);
+      if (!install_seen || install_set != set || install_tag != tag) continue;
+      present[install_way]  = 1;
+      resident[install_way] = tag;
+      filled = 0;
+      for (int w = 0; w < Ways; w++) filled += int'(present[w]);
+    end
+    if (filled < Ways) fail("the set never filled");
+    for (int w = 0; w < Ways; w++) begin
+      load_until_hit(line_address(resident[w], set), data, misses);
+      tree_touch(set, w);
+    end
+
+    checked = 0;
+    install_meets_hit = 0;
+    for (int round = 0; round < rounds && errors == 0; round++) begin
+      longint unsigned addresses[$];
+      int ways[$];
+      logic [1:0] statuses[$];
+      int mshrs[$];
+      longint unsigned tag;
+      int expected;
+      int waited;
+
+      // new lines of the other set first, then hits on this set
+      addresses.delete();
+      ways.delete();
+      for (int i = 0; i < 2; i++) begin
+        addresses.push_back(line_address(longint'(random_u32() & 32'h0FFF_FFFF), other_set));
+        ways.push_back(-1);
+      end
+      for (int i = 0; i < 24; i++) begin
+        int way = random_range(0, Ways - 1);
+        addresses.push_back(line_address(resident[way], set) | longint'(random_range(0, 7) * 8));
+        ways.push_back(way);
+      end
+      load_burst(addresses, 35, statuses, mshrs);
+      if (statuses.size() != addresses.size()) begin
+        fail("responses missing in a load burst");
+        break;
+      end
+      foreach (statuses[i]) begin
+        if (ways[i] >= 0 && statuses[i] == StatusHit) tree_touch(set, ways[i]);
+        if (ways[i] >= 0 && statuses[i] == StatusMiss)
+          fail($sformatf("resident line in way %0d missed", ways[i]));
+      end
+
+      // let the other set's fills finish
+      waited = 0;
+      while (!idle && waited < WaitLimit) begin
+        step();
+        waited++;
+      end
+      repeat (10) step();
+
+      // one new line of this set
+      expected = tree_victim(set);
+      tag = longint'(random_u32() & 32'h0FFF_FFFF);
+      install_seen = 0;
+      load_until_hit(line_address(tag, set), data, misses);
+      if (!install_seen || install_set != set || install_tag != tag) begin
+        fail("no install seen for a missing line");
+      end else begin
+        if (install_way != expected)
+          fail($sformatf("round %0d: line went to way %0d, tree PLRU victim is way %0d", round,
+                         install_way, expected));
+        resident[install_way] = tag;
+        tree_touch(set, install_way);
+        checked++;
+      end
+    end
+    if (checked < rounds && errors == 0) fail("rounds were skipped");
+    if (install_meets_hit == 0) fail("no fill met a load hit");
+    $display("  %0d rounds, %0d fills met a load hit", checked, install_meets_hit);
+    end_test();
+  endtask
+
+  // After reset the cache holds no line, so a clean writes nothing back and
+  // lines that are only read leave without a writeback, also after a reset
+  // that dropped dirty lines.
+  task automatic test_reset_leaves_nothing_dirty(input int set);
+    logic [63:0] data;
+    int misses;
+    longint accepted;
+
+    begin_test("clean_after_reset_writes_nothing");
+    clean();
+    if (write_count != 0) fail($sformatf("%0d writebacks from an empty cache", write_count));
+    end_test();
+
+    begin_test($sformatf("read_lines_evict_clean_set%0d", set));
+    for (int i = 0; i < 3 * Ways; i++)
+      load_until_hit(line_address(longint'(random_u32() & 32'h0FFF_FFFF), set), data, misses);
+    clean();
+    if (write_count != 0) fail($sformatf("%0d writebacks of lines never written", write_count));
+    end_test();
+
+    begin_test($sformatf("dirty_lines_lost_at_reset_set%0d", set));
+    for (int i = 0; i < Ways; i++) begin
+      longint unsigned address;
+      address = line_address(longint'(random_u32() & 32'h0FFF_FFFF), set);
+      load_until_hit(address, data, misses);
+      store(address, {random_u32(), random_u32()}, 8'hFF, accepted);
+    end
+    repeat (20) step();
+    apply_reset();
+    for (int i = 0; i < 3 * Ways; i++)
+      load_until_hit(line_address(longint'(random_u32() & 32'h0FFF_FFFF), set), data, misses);
+    clean();
+    if (write_count != 0) fail($sformatf("%0d writebacks after the reset", write_count));
+    end_test();
+  endtask
+
+  // ---------------------------------------------------------------------------
+  // MAIN
+  // ---------------------------------------------------------------------------
+  initial begin
+    int seed;
+    if (!$value$plusargs("seed=%d", seed)) seed = SEED;
+    rng_state = longint'(seed) * 64'h9E3779B97F4A7C15 + 64'd11;
+    passed = 0;
+    failed = 0;
+    cycle = 0;
+    rst_n = 1'b0;
+    load_valid = 1'b0;
+    load_addr = 40'd0;
+    store_valid = 1'b0;
+    store_addr = 40'd0;
+    store_data = 64'd0;
+    store_mask = 8'd0;
+    clean_req = 1'b0;
+    for (int s = 0; s < 64; s++) tree[s] = 7'd0;
+
+    test_store_merge_into_mshr(12);
+    test_store_merge_into_mshr(51);
+    test_victim_order(9, 24);
+    test_victim_order(33, 24);
+    test_victim_order_under_fills(44, 45, 40);
+    test_victim_order_under_fills(2, 61, 40);
+    test_reset_leaves_nothing_dirty(20);
+
+    $display("dcache directed NUM_MSHRS=%0d seed=%0d", NUM_MSHRS, seed);
+    $display("%0d passed, %0d failed", passed, failed);
+    $finish;
+  end
+
+endmodule
