@@ -68,7 +68,7 @@ clean:
 # ---------------------------------------------------------------------------
 # MUTANTS
 # ---------------------------------------------------------------------------
-.PHONY: mutants mutants-draw
+.PHONY: mutants mutants-draw mutant-eqy-m10
 
 # Draws new rows into the committed table; run only to extend the table.
 mutants-draw:
@@ -76,3 +76,15 @@ mutants-draw:
 
 mutants:
 	python3 dv/mutants/ooe_run_mutants.py --jobs 4 --timeout 2400 --work $(BUILD_DIR)/mutants
+
+# M10 changes only the reset value of dirty bits, which are never read while
+# their line is invalid, so it is checked for equivalence by eqy rather than
+# by a test. The configuration reads the mutated file from build/eqy/m10.
+mutant-eqy-m10:
+	@mkdir -p build/eqy/m10
+	python3 dv/mutants/ooe_run_mutants.py --write M10 build/eqy/m10/ooe_dcache_tags.v
+	rm -f build/eqy/m10/work/PASS
+	TMPDIR=/tmp eqy -f -j 2 -d build/eqy/m10/work dv/mutants/eqy/m10_dirty_reset.eqy > build/eqy/m10/eqy.log 2>&1 \
+	  || { tail -n 20 build/eqy/m10/eqy.log; echo "mutant-eqy-m10: 0 passed, 1 failed"; exit 1; }
+	@if [ -f build/eqy/m10/work/PASS ]; then echo "mutant-eqy-m10: 1 passed, 0 failed"; \
+	  else tail -n 20 build/eqy/m10/eqy.log; echo "mutant-eqy-m10: 0 passed, 1 failed"; exit 1; fi

@@ -254,7 +254,18 @@ The cache is 32 KiB, 8-way, with 64-byte lines and 64 sets, tree PLRU,
 write-back and write-allocate. The data array is sixteen 256 x 64 one-port
 macros (eight ways in two word-interleaved banks) without a write mask, so a
 partial store reads and merges the word before writing it. Tags, valid, dirty
-and PLRU bits are in flops.
+and PLRU bits are in flops. Each line's tag is a register of its own with a
+write enable, and every way has its own read multiplexers for the load and
+job lookups, so synthesis sees no tag memory and each enable can become a
+clock gate.
+
+The tree PLRU keeps seven node bits per set. Way bit 2 picks the subtree below
+the root and way bit 0 the leaf, and each node bit points to the subtree that
+was used less recently. A load hit updates the tree in DC1, and a fill or a
+store write updates it in the cycle it writes the arrays. When a hit and a
+fill or store write update the same set in one cycle, only the fill or store
+write is applied. A fill into a set whose ways are all valid replaces the way
+that the tree points to.
 
 A load reads every way's tag and addressed word in DC1 and selects the way in
 DC2. The response is a hit with the aligned 64-bit word, a miss that names the
@@ -262,7 +273,9 @@ MSHR to wait for, full when every MSHR is busy, or retry when the word has a
 pending store write, the line is in the writeback buffer or the arrays are
 busy. Each MSHR holds one line address and a 64-byte fill buffer. Secondary
 misses merge onto the pending line, and a committed store that misses keeps its
-bytes in the MSHR until the fill arrives. The fill writes its whole line once
+bytes in the MSHR until the fill arrives. A store to a line whose fill is
+already pending merges into that MSHR in the same way, so the store buffer is
+free again before the fill returns and the line is read only once. The fill writes its whole line once
 all four beats are in. MSHRs and writeback entries are never touched by a kill
 or a flush.
 

@@ -105,7 +105,7 @@ int_cluster    57,621    4,566     2,665   +960.3 ps     ``make synth-int_cluste
 Buffers are the BUFx2 cells that ABC inserts, which the floorplan step
 removes. These units have no timing result:
 
-* dcache, stopped in synthesis (see below);
+* dcache, stopped in synthesis twice (see below);
 * iq_int1, stopped after 7 minutes to make room for the other units;
 * iq_mem, load_queue and ``ooe_core``, not started.
 
@@ -173,12 +173,21 @@ to an output port, so its delay adds to the logic on both sides of the unit.
 
 Two units failed synthesis on the day of the run:
 
-* ``ooe_dcache``. ``tag_reg`` in ``ooe_dcache_tags`` is 512 lines of 28 bits
-  (14,336 bits) read by 16 ports. Yosys infers it as one memory, and the flow
-  refuses any memory above 4,096 bits. Synthesis spent 9 minutes in
-  ``opt_mem_priority`` on it before it was stopped. The tags must be held as
-  separate per-way or per-line registers, or split into wrappers of at most
-  4,096 bits each.
+* ``ooe_dcache``. The first run stopped because ``tag_reg`` in
+  ``ooe_dcache_tags`` (512 lines of 28 bits, 14,336 bits, read by 16 ports)
+  was inferred as one memory, which the flow refuses above 4,096 bits. Each
+  line's tag is now a register of its own with a write enable, and Yosys
+  finds no tag memory in the unit. The memories left are the MSHR fill
+  buffers (8 x 512 bits), the writeback buffer (4 x 512), the PLRU bits
+  (64 x 7) and small per-entry state, all within the limit. A second run of
+  ``make synth-dcache`` then spent more than 90 minutes in
+  ``opt_mem_priority`` without finishing, and
+  ``ooe_dcache_mshr`` synthesized alone stalls in the same pass. Its fill
+  buffer ``data_reg`` is written byte by byte by the allocating store, the
+  fill beats and merging stores, 32 write ports per entry and 256 in all,
+  and the pass weighs them against each other in pairs. The fill buffer has to be held
+  as per-entry registers with byte enables, as the tags now are, before the
+  data cache gets a cell count and a slack at 3,125 ps.
 * ``ooe_commit``. The first run failed because ``wrap_add`` and
   ``wrap_dist`` in ``ooe_rob`` were static functions called three times in one
   ``always`` block, which gave their local ``sum`` several drivers and a
@@ -229,6 +238,8 @@ Run:
 
 * ``make synth-<unit>`` for regfile_slice, store_queue, front, iq_int0,
   commit (twice), dcache and int_cluster, two at a time on two cores;
+* ``make synth-dcache`` again with the tags in registers, stopped in
+  ``opt_mem_priority`` on the MSHR fill buffer;
 * ``make pnr-regfile_slice SYN_PARAMS="SLICE_W=1"`` through clock-tree
   synthesis and global routing, with detailed routing stopped in its second
   pass.

@@ -320,6 +320,57 @@ passes on the same build with three interrupts taken.
 the random interrupt source, since fixed. Both are listed in
 ``dv/known_issues.txt`` with their reasons.
 
+Data-cache directed tests
+-------------------------
+
+``ooe_dcache_directed_tb`` drives the data cache alone with the unit's L2
+model, one request at a time or in short bursts, and runs as part of
+``make test-dcache`` (``make test-dcache-directed`` runs it alone). Expected
+data comes from a byte-level reference memory, and the expected victim way
+from a tree-PLRU model written in the testbench from the definition in the
+microarchitecture note.
+
+======================================  ==============================================================
+test                                    what it checks
+======================================  ==============================================================
+store_merge_into_pending_fill           four stores to a line whose fill takes 200 cycles are all
+                                        accepted before the first fill beat, the line is read once,
+                                        every word then hits with the merged bytes, and the clean
+                                        writes the merged line back once
+victim_order_tree_plru                  after every way of a full set is used in a random order, a
+                                        new line goes to the way that the model names (24 rounds)
+victim_order_under_fills                the same while bursts of hits on the set meet fills of another
+                                        set in the same cycle, 40 rounds, and at least one such meeting
+clean_after_reset_writes_nothing        a clean right after reset sends no writeback
+read_lines_evict_clean                  24 lines read into one set and evicted send no writeback
+dirty_lines_lost_at_reset               after a reset that drops eight dirty lines, reads into the same
+                                        set and a clean send no writeback
+======================================  ==============================================================
+
+The victim check reads the way of each install from the tag array's write
+port, because the way is not visible at the unit's ports. Only the model
+decides which way is expected.
+
+Mutants
+-------
+
+Each mutant of ``dv/mutants/mutants.tsv`` is applied to a copy of the tree and
+run against the make target in its test column by ``make mutants``. Four
+former survivors are now resolved:
+
+======  ==========================  ===================================================
+mutant  make target                 result
+======  ==========================  ===================================================
+M08     ``test-dcache-directed``    killed by ``store_merge_into_pending_fill``, the
+                                    last store is taken only after the fill beats
+M09     ``test-dcache-directed``    killed by ``victim_order_under_fills``
+M25     ``test-lsu``                killed by ``sc_after_reset_fails``, an SC after a
+                                    reset that followed an LR to its address
+M10     ``mutant-eqy-m10``          see below
+======  ==========================  ===================================================
+
+Each new test also passes on the unmutated RTL.
+
 What is not covered yet
 -----------------------
 

@@ -29,19 +29,26 @@ def copy_tree(root, dest):
         shutil.copy2(os.path.join(root, path), target)
 
 
+def mutate(source, row, target):
+    """Write the mutated copy of source to target; False when the line is gone."""
+    with open(source) as handle:
+        lines = handle.read().split("\n")
+    number = int(row["line"]) - 1
+    if number >= len(lines) or lines[number].strip() != row["old"]:
+        return False
+    indent = lines[number][:len(lines[number]) - len(lines[number].lstrip())]
+    lines[number] = indent + row["new"]
+    with open(target, "w") as handle:
+        handle.write("\n".join(lines))
+    return True
+
+
 def run_one(root, work, row, timeout):
     dest = os.path.join(work, row["id"])
     copy_tree(root, dest)
     path = os.path.join(dest, row["file"])
-    with open(path) as handle:
-        lines = handle.read().split("\n")
-    number = int(row["line"]) - 1
-    if number >= len(lines) or lines[number].strip() != row["old"]:
+    if not mutate(path, row, path):
         return row["id"], "line-gone", ""
-    indent = lines[number][:len(lines[number]) - len(lines[number].lstrip())]
-    lines[number] = indent + row["new"]
-    with open(path, "w") as handle:
-        handle.write("\n".join(lines))
     try:
         result = subprocess.run(["make", "--no-print-directory", row["test"], "BUILD_DIR=build",
                                  "JOBS=1"], cwd=dest, capture_output=True, text=True,
@@ -69,11 +76,19 @@ def main():
     parser.add_argument("--work", default="build/mutants")
     parser.add_argument("--jobs", type=int, default=os.cpu_count())
     parser.add_argument("--timeout", type=int, default=900)
+    parser.add_argument("--write", nargs=2, metavar=("ID", "FILE"),
+                        help="write the mutated file of one mutant and run nothing")
     args = parser.parse_args()
 
     root = os.path.abspath(args.root)
     with open(os.path.join(root, args.table)) as handle:
         rows = list(csv.DictReader(handle, delimiter="\t"))
+    if args.write:
+        row = next((r for r in rows if r["id"] == args.write[0]), None)
+        if row is None or not mutate(os.path.join(root, row["file"]), row, args.write[1]):
+            print("%s: no such mutant or its line is gone" % args.write[0])
+            return 1
+        return 0
     with open(os.path.join(root, args.units)) as handle:
         units = {line.split("#")[0].strip() for line in handle} - {""}
     waived = {}

@@ -106,7 +106,7 @@ tree, never to the product.
 |---|---|---|
 | top-level programs, default build | 48 of 48 pass, each checked against the ISA model and, where marked, Spike | `make test-top` |
 | ISA model against Spike | 38 programs, 31 compared line by line | `make dv-model-selftest` |
-| unit tests | front 16, commit 2,040 checks, issue queue 9, integer cluster 27, LSU 20, data cache 6, all pass | `make test-front` and the other `test-*` targets |
+| unit tests | front 16, commit 2,040 checks, issue queue 9, integer cluster 27, LSU 22, data cache 15 (6 random, 9 directed), all pass | `make test-front` and the other `test-*` targets |
 | top-level programs at parameter end points | ROB_DEPTH 64 and 192 and NUM_MSHRS 4: 36 pass, 5 fail (`branch_checkpoints`, `flush_under_misses`); INT_IQ_DEPTH and MEM_IQ_DEPTH 16 and 32: 30 pass, the rest unfinished; NUM_TAGS 8 and 32 and NUM_MSHRS 16 not run | `make test-top-params` |
 | RTL coverage | 638 of 639 line points and 1,099 of 1,100 branch points over the top-level and five unit sets (issue-queue set not run) | `make coverage` |
 | mutants (front, integer cluster, data cache, LSU) | 11 of 16 killed, 5 survivors listed with reasons | `make mutants` |
@@ -114,6 +114,7 @@ tree, never to the product.
 | replay protocol | messages model 6,866 states, pipeline model 6,964 states, no error; each review fix removed gives an error trace | `make model`, `make model-faults` |
 | pre-placement timing at 3,125 ps (slow corner) | all synthesized units meet it, worst slack +237 ps (front) | `make synth` |
 | unit sizes after ASAP7 synthesis | register-file slice 51,479 cells, front 50,209, integer cluster 57,621, issue queue 82,985, store queue 78,137, commit 134,146 | `make synth` |
+| data cache after ASAP7 synthesis | no figure: the tags no longer form a memory, and synthesis then stalls in `opt_mem_priority` on the MSHR fill buffer | `make synth-dcache` |
 
 The acceptance targets on removal latency, selective recovery, replay energy
 and speedup depend on speculation, which is not built, and have not been
@@ -138,9 +139,10 @@ measured. The flop-hold figure in WFI and on a miss has not been measured.
 - Four units are over the 50,000-cell place-and-route budget after synthesis:
   issue queue, store queue, commit and (narrowly) the integer cluster. The
   register-file slice is 51,479 cells against an estimate of about 30,000.
-- The data-cache tag array is inferred as one 14,336-bit memory with 16 read
-  ports, which the synthesis flow refuses above 4,096 bits, so the data cache
-  has not been synthesized.
+- The data cache has not been synthesized. Its tags are now registers with
+  one enable per line, but Yosys stalls in `opt_mem_priority` on the MSHR
+  fill buffer, which has 256 byte-wide write ports (see the physical build
+  note, section Results after synthesis).
 - The full engine has not been synthesized (`make synth-core`), and the
   gate-level run from X in Icarus has not been done.
 - The data cache and its AXI interface run on the gated engine clock and stop
