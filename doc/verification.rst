@@ -355,8 +355,8 @@ Mutants
 -------
 
 Each mutant of ``dv/mutants/mutants.tsv`` is applied to a copy of the tree and
-run against the make target in its test column by ``make mutants``. Four
-former survivors are now resolved:
+run against the make target in its test column by ``make mutants``. Of the
+five survivors of the first run, four are treated here:
 
 ======  ==========================  ===================================================
 mutant  make target                 result
@@ -366,10 +366,22 @@ M08     ``test-dcache-directed``    killed by ``store_merge_into_pending_fill``,
 M09     ``test-dcache-directed``    killed by ``victim_order_under_fills``
 M25     ``test-lsu``                killed by ``sc_after_reset_fails``, an SC after a
                                     reset that followed an LR to its address
-M10     ``mutant-eqy-m10``          see below
+M10     ``mutant-eqy-m10``          survives, equivalence not proved
 ======  ==========================  ===================================================
 
 Each new test also passes on the unmutated RTL.
+
+M10 sets every dirty bit at reset instead of clearing it. The dirty bit of a
+line is read only together with its valid bit, and every write of a valid bit
+writes the dirty bit too, so the change should be invisible. The three reset
+tests above do not kill it. ``make mutant-eqy-m10`` compares the mutated unit
+with the original in eqy. It reads the MSHRs, the writeback buffer and the
+data array as black boxes on both sides, starts the valid and dirty bits at
+their reset values and leaves them unmatched, and proves each partition with
+PDR. The first partitions were proved, but the unit splits into about 78,000
+partitions, one sby run each, and the run was stopped long before the end. Merging all partitions into one made the eqy partitioner
+crash. M10 therefore stays in ``dv/mutants/known_survivors.tsv``, and no
+equivalence is claimed.
 
 What is not covered yet
 -----------------------

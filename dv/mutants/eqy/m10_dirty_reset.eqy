@@ -31,12 +31,6 @@ gate-nomatch u_tags.valid_reg
 gate-nomatch u_tags.dirty_reg
 gate-nomatch *job_dirty*
 
-# Logic on both sides is the same except for the dirty reset value, so one
-# partition is proved as a whole. Identical cones fold together in the AIG,
-# and PDR finds the invariant over the valid and dirty bits.
-[partition *]
-merge *
-
 [strategy pdr]
 use sby
 engine abc pdr

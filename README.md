@@ -91,6 +91,7 @@ make ci
 | `make test` | unit testbenches and top-level programs at the default build, assertions on, random initial state | yes |
 | `make test-top-params` | the top-level programs at the ten parameter end points | no |
 | `make mutants` | the one-line RTL faults of `dv/mutants/mutants.tsv` for the units in `dv/mutants/ci_units.txt`, each against the test named for it | yes |
+| `make mutant-eqy-m10` | eqy equivalence check of mutant M10 against the original data cache | no |
 | `make model` | Murphi models of the replay protocol | no |
 | `make formal` | SymbiYosys proofs at small sizes, each property also run as SVA in Verilator | yes |
 | `make coverage` | line and branch coverage of the RTL over the unit and top-level tests | no |
@@ -109,7 +110,7 @@ tree, never to the product.
 | unit tests | front 16, commit 2,040 checks, issue queue 9, integer cluster 27, LSU 22, data cache 15 (6 random, 9 directed), all pass | `make test-front` and the other `test-*` targets |
 | top-level programs at parameter end points | ROB_DEPTH 64 and 192 and NUM_MSHRS 4: 36 pass, 5 fail (`branch_checkpoints`, `flush_under_misses`); INT_IQ_DEPTH and MEM_IQ_DEPTH 16 and 32: 30 pass, the rest unfinished; NUM_TAGS 8 and 32 and NUM_MSHRS 16 not run | `make test-top-params` |
 | RTL coverage | 638 of 639 line points and 1,099 of 1,100 branch points over the top-level and five unit sets (issue-queue set not run) | `make coverage` |
-| mutants (front, integer cluster, data cache, LSU) | 11 of 16 killed, 5 survivors listed with reasons | `make mutants` |
+| mutants (front, integer cluster, data cache, LSU) | 14 of 16 killed (M08 and M09 by `test-dcache-directed`, M25 by `test-lsu`), M10 and M12 survive with reasons; the eqy check of M10 did not finish | `make mutants`, `make mutant-eqy-m10` |
 | formal proofs | issue queue (4 and 6 rows) and MSHRs proved with abc pdr, rename bounded at depth 4, 9 runs pass | `make formal` |
 | replay protocol | messages model 6,866 states, pipeline model 6,964 states, no error; each review fix removed gives an error trace | `make model`, `make model-faults` |
 | pre-placement timing at 3,125 ps (slow corner) | all synthesized units meet it, worst slack +237 ps (front) | `make synth` |
@@ -167,9 +168,11 @@ measured. The flop-hold figure in WFI and on a miss has not been measured.
   (listed in `dv/known_issues.txt`, cause not yet analysed).
 - `rand_long_102` in `make test-long` hangs on a load (see
   `dv/known_issues.txt`).
-- Mutants M08, M09, M10 (data cache), M12 (branch unit) and M25 (LSU) survive. Each
-  needs a new test or an equivalence proof, and the reason for each is in
-  `dv/mutants/known_survivors.tsv`. The mutants of the commit unit, issue
+- Mutants M10 (data cache) and M12 (branch unit) survive. Each needs a new
+  test or an equivalence proof, and the reason for each is in
+  `dv/mutants/known_survivors.tsv`. The eqy check of M10
+  (`make mutant-eqy-m10`) splits the data cache into about 78,000 partitions
+  and has not finished. The mutants of the commit unit, issue
   queue, register file and common wrappers have not been run yet, so they
   are not in `make ci`.
 - Tests that fail and are kept are listed in `dv/known_issues.txt`, surviving
