@@ -193,16 +193,16 @@ module ooe_dcache_directed_tb
   longint          cycle;
 
   // REFERENCE MEMORY
-  byte unsigned    reference       [longint unsigned];
+  byte unsigned    reference         [longint unsigned];
 
   // BUS MONITOR
-  int              reads_of_line   [longint unsigned];
-  int              writes_of_line  [longint unsigned];
+  int              reads_of_line     [longint unsigned];
+  int              writes_of_line    [longint unsigned];
   int              read_count;
   int              write_count;
-  bit              fill_seen       [NUM_MSHRS];
-  bit              beat_seen       [NUM_MSHRS];
-  longint          first_beat_cycle[NUM_MSHRS];
+  bit              fill_seen         [NUM_MSHRS];
+  bit              beat_seen         [NUM_MSHRS];
+  longint          first_beat_cycle  [NUM_MSHRS];
 
   // INSTALL MONITOR
   // The victim check needs the way each line went to. It is taken from the
@@ -449,7 +449,7 @@ module ooe_dcache_directed_tb
     step();
     store_valid = 1'b0;
     for (int b = 0; b < 8; b++)
-    if (mask[b]) reference[(address&~64'd7)+longint'(b)] = value[b*8+:8];
+      if (mask[b]) reference[(address&~64'd7)+longint'(b)] = value[b*8+:8];
   endtask
 
   task automatic clean();
@@ -475,8 +475,16 @@ module ooe_dcache_directed_tb
       longint unsigned address;
       address = (line << 6) + longint'(b);
       if (u_l2.read_byte(address) != reference_byte(address)) begin
-        fail($sformatf("L2 byte %h is %h after the clean, expected %h", address,
-                       u_l2.read_byte(address), reference_byte(address)));
+        fail($sformatf(
+             "L2 byte %h is %h after the clean, expected %h",
+             address,
+             u_l2.read_byte(
+                 address
+             ),
+             reference_byte(
+                 address
+             )
+             ));
         break;
       end
     end
@@ -538,13 +546,17 @@ module ooe_dcache_directed_tb
     end
 
     for (int s = 0; s < 4; s++)
-      store(line_base + longint'(words[s] * 8), {random_u32(), random_u32()}, masks[s], accepted[s]);
+      store(line_base + longint'(words[s] * 8), {random_u32(), random_u32()}, masks[s],
+            accepted[s]);
 
     // every store is taken before the first fill beat
     if (status == StatusMiss) begin
       if (beat_seen[mshr] && first_beat_cycle[mshr] <= accepted[3])
-        fail($sformatf("the last store waited for the fill (accepted at %0d, first beat at %0d)",
-                       accepted[3], first_beat_cycle[mshr]));
+        fail($sformatf(
+             "the last store waited for the fill (accepted at %0d, first beat at %0d)",
+             accepted[3],
+             first_beat_cycle[mshr]
+             ));
       waited = 0;
       while (!fill_seen[mshr] && waited < WaitLimit) begin
         step();
@@ -588,7 +600,7 @@ module ooe_dcache_directed_tb
         fail("no install seen for a missing line");
         continue;
       end
-      present[install_way]  = 1;
+      present[install_way] = 1;
       resident[install_way] = tag;
       filled = 0;
       for (int w = 0; w < Ways; w++) filled += int'(present[w]);
@@ -623,8 +635,12 @@ module ooe_dcache_directed_tb
         fail("no install seen for a missing line");
       end else begin
         if (install_way != expected)
-          fail($sformatf("round %0d: line went to way %0d, tree PLRU victim is way %0d", round,
-                         install_way, expected));
+          fail($sformatf(
+               "round %0d: line went to way %0d, tree PLRU victim is way %0d",
+               round,
+               install_way,
+               expected
+               ));
         resident[install_way] = tag;
         tree_touch(set, install_way);
       end
@@ -656,7 +672,7 @@ module ooe_dcache_directed_tb
       install_seen = 0;
       load_until_hit(line_address(tag, set), data, misses);
       if (!install_seen || install_set != set || install_tag != tag) continue;
-      present[install_way]  = 1;
+      present[install_way] = 1;
       resident[install_way] = tag;
       filled = 0;
       for (int w = 0; w < Ways; w++) filled += int'(present[w]);
@@ -718,8 +734,12 @@ module ooe_dcache_directed_tb
         fail("no install seen for a missing line");
       end else begin
         if (install_way != expected)
-          fail($sformatf("round %0d: line went to way %0d, tree PLRU victim is way %0d", round,
-                         install_way, expected));
+          fail($sformatf(
+               "round %0d: line went to way %0d, tree PLRU victim is way %0d",
+               round,
+               install_way,
+               expected
+               ));
         resident[install_way] = tag;
         tree_touch(set, install_way);
         checked++;
