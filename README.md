@@ -93,6 +93,7 @@ make ci
 | `make test` | unit testbenches and top-level programs at the default build, assertions on, random initial state | yes |
 | `make test-top-params` | the top-level programs at the ten parameter end points | no |
 | `make mutants` | the one-line RTL faults of `dv/mutants/mutants.tsv` for the units in `dv/mutants/ci_units.txt`, each against the test named for it | yes |
+| `make mutant-eqy-m10` | eqy equivalence check of mutant M10 against the original data cache | no |
 | `make model` | Murphi models of the replay protocol | no |
 | `make formal` | SymbiYosys proofs at small sizes, each property also run as SVA in Verilator | yes |
 | `make coverage` | line and branch coverage of the RTL over the unit and top-level tests | no |
@@ -108,14 +109,15 @@ tree, never to the product.
 |---|---|---|
 | top-level programs, default build | 48 of 48 pass, each checked against the ISA model and, where marked, Spike | `make test-top` |
 | ISA model against Spike | 38 programs, 31 compared line by line | `make dv-model-selftest` |
-| unit tests | front 16, commit 2,040 checks, issue queue 9, integer cluster 27, LSU 20, data cache 6, all pass | `make test-front` and the other `test-*` targets |
+| unit tests | front 16, commit 2,040 checks, issue queue 9, integer cluster 27, LSU 22, data cache 15 (6 random, 9 directed), all pass | `make test-front` and the other `test-*` targets |
 | top-level programs at parameter end points | 14 of 14 pass at each of the ten end points (140 runs); the other 34 programs of `make test-top` also pass at each end point | `make test-top-params`, and `ooe_run_tests.py --group top --params` |
 | RTL coverage | 638 of 639 line points and 1,099 of 1,100 branch points over the top-level and five unit sets (issue-queue set not run) | `make coverage` |
-| mutants (front, integer cluster, data cache, LSU) | 11 of 16 killed, 5 survivors listed with reasons | `make mutants` |
+| mutants (front, integer cluster, data cache, LSU) | 14 of 16 killed (M08 and M09 by `test-dcache-directed`, M25 by `test-lsu`), M10 and M12 survive with reasons; the eqy check of M10 did not finish | `make mutants`, `make mutant-eqy-m10` |
 | formal proofs | issue queue (4 and 6 rows), MSHRs, and a VIQ slice of 4 rows with a pool of 4 tags proved with abc pdr, rename bounded at depth 4, 11 runs pass | `make formal` |
 | replay protocol | messages model 6,866 states, pipeline model 6,964 states, no error; each review fix removed gives an error trace | `make model`, `make model-faults` |
 | pre-placement timing at 3,125 ps (slow corner) | all synthesized units meet it, worst slack +237 ps (front) | `make synth` |
 | unit sizes after ASAP7 synthesis | register-file slice 51,479 cells, front 50,209, integer cluster 57,621, issue queue 82,985, store queue 78,137, commit 134,146, VIQ slice 16,053, tag pool 3,575 | `make synth` |
+| data cache after ASAP7 synthesis | no figure: the tags no longer form a memory, and synthesis then stalls in `opt_mem_priority` on the MSHR fill buffer | `make synth-dcache` |
 
 The acceptance targets on removal latency, selective recovery, replay energy
 and speedup depend on speculation, which is not built, and have not been
@@ -140,9 +142,10 @@ measured. The flop-hold figure in WFI and on a miss has not been measured.
 - Four units are over the 50,000-cell place-and-route budget after synthesis:
   issue queue, store queue, commit and (narrowly) the integer cluster. The
   register-file slice is 51,479 cells against an estimate of about 30,000.
-- The data-cache tag array is inferred as one 14,336-bit memory with 16 read
-  ports, which the synthesis flow refuses above 4,096 bits, so the data cache
-  has not been synthesized.
+- The data cache has not been synthesized. Its tags are now registers with
+  one enable per line, but Yosys stalls in `opt_mem_priority` on the MSHR
+  fill buffer, which has 256 byte-wide write ports (see the physical build
+  note, section Results after synthesis).
 - The full engine has not been synthesized (`make synth-core`), and the
   gate-level run from X in Icarus has not been done.
 - The data cache and its AXI interface run on the gated engine clock and stop
@@ -166,9 +169,11 @@ measured. The flop-hold figure in WFI and on a miss has not been measured.
   default design.
 - `rand_long_102` in `make test-long` hangs on a load (see
   `dv/known_issues.txt`).
-- Mutants M08, M09, M10 (data cache), M12 (branch unit) and M25 (LSU) survive. Each
-  needs a new test or an equivalence proof, and the reason for each is in
-  `dv/mutants/known_survivors.tsv`. The mutants of the commit unit, issue
+- Mutants M10 (data cache) and M12 (branch unit) survive. Each needs a new
+  test or an equivalence proof, and the reason for each is in
+  `dv/mutants/known_survivors.tsv`. The eqy check of M10
+  (`make mutant-eqy-m10`) splits the data cache into about 78,000 partitions
+  and has not finished. The mutants of the commit unit, issue
   queue, register file and common wrappers have not been run yet, so they
   are not in `make ci`.
 - Tests that fail and are kept are listed in `dv/known_issues.txt`, surviving
