@@ -11,24 +11,67 @@ SLANG       ?= slang
 YOSYS       ?= yosys
 
 UNIT_TEST_TARGETS :=
-TOP_TEST_TARGETS  := test-top
+TOP_TEST_TARGETS  := test-top test-top-params
+CI_TARGETS        := lint elab test formal mutants
+
+# Runtime objects of the simulators are the same in every Verilator build, so
+# ccache compiles them once per run when it is installed.
+ifneq ($(shell command -v ccache),)
+export OBJCACHE := ccache
+export CCACHE_DIR ?= $(abspath $(BUILD_DIR))/ccache
+endif
 
 .PHONY: all ci lint lint-verilator lint-slang elab test unit-tests clean help
 
 all: lint elab test
 
-# The test targets build several simulators each, so they run in parallel.
+# CI TIER
+# Every target runs in parallel under one job limit, even after a failure,
+# and the closing line sums their counts. Each target's output is printed
+# whole when it ends.
 ci:
-	$(MAKE) lint
-	$(MAKE) elab
-	$(MAKE) -j3 test
-	$(MAKE) formal
-	$(MAKE) mutants
+	@mkdir -p $(BUILD_DIR)/ci
+	@rm -f $(BUILD_DIR)/ci/*.status
+	@start=$$(date +%s); \
+	$(MAKE) --no-print-directory -k -j $(JOBS) --output-sync=target $(addprefix ci-,$(CI_TARGETS)); \
+	status=$$?; \
+	passed=0; failed=0; \
+	for target in $(CI_TARGETS); do \
+	  if [ -f $(BUILD_DIR)/ci/$$target.status ]; then \
+	    read code seconds < $(BUILD_DIR)/ci/$$target.status; \
+	  else \
+	    code=1; seconds=0; \
+	  fi; \
+	  counts=$$(grep -E '^([a-z]+: )?[0-9]+ passed, [0-9]+ failed' $(BUILD_DIR)/ci/$$target.log 2>/dev/null \
+	    | sed -E 's/^([a-z]+: )?([0-9]+) passed, ([0-9]+) failed.*/\2 \3/' \
+	    | awk '{ p += $$1; f += $$2 } END { print p + 0, f + 0 }'); \
+	  set -- $$counts; p=$$1; f=$$2; \
+	  if [ $$p -eq 0 ] && [ $$f -eq 0 ]; then \
+	    if [ $$code -eq 0 ]; then p=1; else f=1; fi; \
+	  elif [ $$code -ne 0 ] && [ $$f -eq 0 ]; then \
+	    f=1; \
+	  fi; \
+	  printf "ci: %-8s exit %d  %5d s  %d passed, %d failed\n" $$target $$code $$seconds $$p $$f; \
+	  passed=$$((passed + p)); failed=$$((failed + f)); \
+	done; \
+	echo "ci: $$(( $$(date +%s) - start )) s with JOBS=$(JOBS)"; \
+	echo "ci: $$passed passed, $$failed failed"; \
+	test $$status -eq 0 && test $$failed -eq 0
+
+ci-%:
+	@start=$$(date +%s); \
+	$(MAKE) --no-print-directory $* > $(BUILD_DIR)/ci/$*.log 2>&1; \
+	code=$$?; \
+	echo "$$code $$(( $$(date +%s) - start ))" > $(BUILD_DIR)/ci/$*.status; \
+	cat $(BUILD_DIR)/ci/$*.log; \
+	echo "ci-$*: exit $$code after $$(( $$(date +%s) - start )) s"; \
+	exit $$code
 
 help:
 	@echo "make lint    Verilator -Wall and slang on the default build"
 	@echo "make elab    Yosys elaboration: no latch, loop, undriven or multiply driven net"
-	@echo "make test    unit and top-level tests"
+	@echo "make ci      lint, elab, test, formal and mutants in parallel (JOBS=$(JOBS))"
+	@echo "make test    unit and top-level tests, and the parameter end points (use make -j)"
 	@echo "make mutants one-line RTL faults against the tests of the units listed in dv/mutants/ci_units.txt"
 	@echo "make model   Murphi models of the replay protocol (outside CI)"
 

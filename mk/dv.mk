@@ -4,7 +4,9 @@
 
 BUILD_DIR ?= build
 DV_BUILD := $(BUILD_DIR)/dv
-DV_JOBS ?= 3
+DV_JOBS ?= 4
+DV_BUILD_JOBS ?= 2
+DV_PARAM_BUILD_JOBS ?= 1
 DV_RANDOM_SEEDS := 1 2 3 4 5 6 7 8
 DV_LONG_SEEDS := 101 102 103 104
 DV_LONG_BLOCKS := 20000
@@ -25,7 +27,7 @@ DV_PROGRAMS := $(DV_CASES) $(DV_RANDOM)
 DV_HEX := $(foreach prog,$(DV_PROGRAMS),$(DV_BUILD)/progs/$(prog).hex)
 
 VERILATOR ?= verilator
-DV_VFLAGS := --binary --timing -j $(DV_JOBS) -O2 -CFLAGS -O1 --output-split 20000 \
+DV_VFLAGS := --binary --timing -O2 -CFLAGS -O1 --output-split 20000 \
 	--output-split-cfuncs 2000 --x-initial unique --x-assign unique --assert -Wno-fatal -Wno-WIDTH \
 	-Wno-UNUSED -Wno-DECLFILENAME -Wno-VARHIDDEN
 
@@ -52,7 +54,10 @@ DV_G_mshrs16 := -GNUM_MSHRS=16
 DV_RUN := python3 dv/scripts/ooe_run_tests.py --build $(DV_BUILD) --list dv/tests/ooe_tests.txt \
 	--known dv/known_issues.txt -j $(DV_JOBS)
 
-.PHONY: dv-programs dv-model dv-tb dv-model-selftest test-top test-top-params test-long
+DV_PARAM_SIMS := $(foreach set,$(DV_PARAM_SETS),$(DV_BUILD)/tb_$(set)/ooe_tb)
+
+.PHONY: dv-programs dv-model dv-tb dv-params dv-model-selftest test-top test-top-params \
+	test-top-params-full test-long
 
 # PROGRAMS
 dv-programs: $(DV_HEX)
@@ -91,30 +96,46 @@ dv-model: $(DV_BUILD)/model/ooe_model
 
 $(DV_BUILD)/model/ooe_model: $(DV_MODEL_FILES)
 	@mkdir -p $(dir $@)
-	$(VERILATOR) $(DV_VFLAGS) --top-module ooe_tb_model_top -Mdir $(DV_BUILD)/model/obj \
+	$(VERILATOR) $(DV_VFLAGS) -j $(DV_BUILD_JOBS) --top-module ooe_tb_model_top -Mdir $(DV_BUILD)/model/obj \
 		-o ../ooe_model $(DV_MODEL_FILES)
 
 dv-tb: $(DV_BUILD)/tb_default/ooe_tb
 
+dv-params: $(DV_PARAM_SIMS)
+
 $(DV_BUILD)/tb_default/ooe_tb: $(DV_TB_FILES) $(RTL_FILES)
 	@mkdir -p $(dir $@)
-	$(VERILATOR) $(DV_VFLAGS) +incdir+rtl/include -f rtl/ooe_core.f $(DV_RTL_CHECKERS) \
+	@rm -f $@
+	$(VERILATOR) $(DV_VFLAGS) -j $(DV_BUILD_JOBS) +incdir+rtl/include -f rtl/ooe_core.f $(DV_RTL_CHECKERS) \
 		--top-module ooe_tb_top -Mdir $(DV_BUILD)/tb_default/obj -o ../ooe_tb $(DV_TB_FILES)
 
 $(DV_BUILD)/tb_%/ooe_tb: $(DV_TB_FILES) $(RTL_FILES)
 	@mkdir -p $(dir $@)
-	$(VERILATOR) $(DV_VFLAGS) +incdir+rtl/include -f rtl/ooe_core.f $(DV_RTL_CHECKERS) \
+	@rm -f $@
+	$(VERILATOR) $(DV_VFLAGS) -j $(DV_PARAM_BUILD_JOBS) +incdir+rtl/include -f rtl/ooe_core.f $(DV_RTL_CHECKERS) \
 		--top-module ooe_tb_top $(DV_G_$*) -Mdir $(DV_BUILD)/tb_$*/obj -o ../ooe_tb $(DV_TB_FILES)
 
 # RUNS
+# The engine builds run in a sub-make whose failure is ignored, so that the
+# runner still runs every other build and fails each test of a missing one.
+DV_SUBMAKE := --no-print-directory -k -f $(firstword $(MAKEFILE_LIST))
+
 dv-model-selftest: dv-programs dv-model
 	$(DV_RUN) --mode model --group model
 
-test-top: dv-programs dv-tb
+test-top: dv-programs
+	-@$(MAKE) $(DV_SUBMAKE) dv-tb
 	$(DV_RUN) --mode top --group top
 
-test-top-params: dv-programs $(foreach set,$(DV_PARAM_SETS),$(DV_BUILD)/tb_$(set)/ooe_tb)
+# A few programs on every parameter end point, in make test
+test-top-params: dv-programs
+	-@$(MAKE) $(DV_SUBMAKE) dv-params
 	$(DV_RUN) --mode top --group params --params "$(DV_PARAM_SETS)"
 
-test-long: dv-programs dv-tb
+test-top-params-full: dv-programs
+	-@$(MAKE) $(DV_SUBMAKE) dv-params
+	$(DV_RUN) --mode top --group params,params-full --params "$(DV_PARAM_SETS)"
+
+test-long: dv-programs
+	-@$(MAKE) $(DV_SUBMAKE) dv-tb
 	$(DV_RUN) --mode top --group long
