@@ -12,7 +12,7 @@ YOSYS       ?= yosys
 
 UNIT_TEST_TARGETS :=
 TOP_TEST_TARGETS  := test-top test-top-params
-CI_TARGETS        := lint elab test formal mutants
+CI_TARGETS        := test mutants formal lint elab
 
 # Runtime objects of the simulators are the same in every Verilator build, so
 # ccache compiles them once per run when it is installed.
@@ -28,7 +28,8 @@ all: lint elab test
 # CI TIER
 # Every target runs in parallel under one job limit, even after a failure,
 # and the closing line sums their counts. Each target's output is printed
-# whole when it ends.
+# whole when it ends. The longest targets come first, so that they start
+# first when the job limit is low.
 ci:
 	@mkdir -p $(BUILD_DIR)/ci
 	@rm -f $(BUILD_DIR)/ci/*.status

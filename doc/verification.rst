@@ -262,33 +262,42 @@ noisy prediction and with a slow L2.
 Make targets
 ------------
 
-=====================  ===============================================================
-target                 runs
-=====================  ===============================================================
-``dv-programs``        builds every program and its hex image
-``dv-model-selftest``  the standalone model on every program of group ``model``,
-                       compared with Spike where the list says so
-``test-top``           every program of group ``top`` on the default build
-``test-top-params``    the group ``params`` on each of the ten parameter end points
-``test-long``          long random runs, outside CI
-=====================  ===============================================================
+=========================  ===========================================================
+target                     runs
+=========================  ===========================================================
+``dv-programs``            builds every program and its hex image
+``dv-model-selftest``      the standalone model on every program of group ``model``,
+                           compared with Spike where the list says so
+``test-top``               every program of group ``top`` on the default build
+``test-top-params``        the group ``params`` on each of the ten parameter end
+                           points, part of ``make test``
+``test-top-params-full``   the groups ``params`` and ``params-full`` on the ten end
+                           points, outside CI
+``test-long``              long random runs, outside CI
+=========================  ===========================================================
 
-``ooe_run_tests.py`` runs the list with ``-j`` parallel jobs. It prints one
-``PASS`` or ``FAIL`` line per test, then a line with the number of known and
-new failures and the run time, and closes with exactly ``N passed, N failed``.
-Every test of the group runs, and nothing is skipped. A failure of a test that
-is not in ``dv/known_issues.txt`` makes the exit code 1. A listed test still
-runs and counts as failed, but it does not change the exit code, and a listed
-test that passes is reported as such. Every line of the known-issues list must
-give a reason, or the runner stops. A simulation that does not end within 600 s,
-a missing binary, image or Spike, and an exception in the runner itself are
-failures. A known issue can name one parameter build as ``test@rob64``. Logs go
-to ``build/dv/runs``.
+The group ``params`` holds six programs: ``flush_under_misses`` and
+``branch_checkpoints`` (a flush under misses and checkpoint exhaustion),
+``rob_fill``, ``mem_loadstore``, ``irq_mem_burst`` and ``kernel_pointer_chase``.
 
-``make test-top-params`` builds ten engines. With ``DV_JOBS=1`` and
-``make -j2`` two of them build at a time. Each of the first two builds took
-more than 35 minutes on a loaded machine, so the ten builds take hours and
-do not fit the ten-minute CI budget.
+``ooe_run_tests.py`` runs the list with ``-j`` parallel jobs (``JOBS`` in the
+Makefile). It prints one line per run with its time: ``PASS``, ``FAIL``, or
+``XFAIL`` for a failure that ``dv/known_issues.txt`` lists. It then prints the
+number of runs, the run time and the number of expected failures, and closes
+with exactly ``N passed, N failed``. Expected failures are not counted in that
+line, and they do not change the exit code. Any other failure makes the exit
+code 1, and a listed test that passes is reported as such. A known issue
+names one parameter build as ``test@rob64``, or every build by the bare test
+name. Every line of the known-issues list must give a reason, or the runner
+stops. A simulation that does not end within 600 s, a missing binary or
+image, a crash and an exception in the runner itself are failures even for a
+listed test. Listed tests start first, because they usually run to the cycle
+limit. Logs go to ``build/dv/runs``.
+
+Each engine is built once per build folder and runs every program of its
+build. The engine builds run in a sub-make whose failure is ignored, so the
+runner reports every test of a build that did not link as a failure and still
+runs the other builds.
 
 Runs so far
 -----------

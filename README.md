@@ -88,14 +88,23 @@ make ci
 |---|---|---|
 | `make lint` | Verilator `-Wall` and slang on the default build, and the bound checkers compiled | yes |
 | `make elab` | Yosys reads the whole design and fails on a latch, combinational loop, undriven or multiply driven net | yes |
-| `make test` | unit testbenches and top-level programs at the default build, assertions on, random initial state | yes |
-| `make test-top-params` | the top-level programs at the ten parameter end points | no |
+| `make test` | unit testbenches, the top-level programs at the default build, and six programs at each of the ten parameter end points, assertions on, random initial state | yes |
+| `make test-top-params` | the six programs of group `params` at the ten parameter end points (part of `make test`) | yes |
+| `make test-top-params-full` | the fifteen programs of groups `params` and `params-full` at the ten parameter end points | no |
 | `make mutants` | the one-line RTL faults of `dv/mutants/mutants.tsv` for the units in `dv/mutants/ci_units.txt`, each against the test named for it | yes |
 | `make model` | Murphi models of the replay protocol | no |
 | `make formal` | SymbiYosys proofs at small sizes, each property also run as SVA in Verilator | yes |
 | `make coverage` | line and branch coverage of the RTL over the unit and top-level tests | no |
 | `make synth`, `make pnr` | ASAP7 synthesis and place and route, unit by unit, from `syn/ooe_config.mk` and `syn/ooe_constraints.sdc` | no |
 | `make test-long` | long random programs | no |
+
+`make ci` runs lint, elab, test, formal and mutants side by side under one
+job limit (`JOBS`, the number of cores by default) and closes with one line
+that adds up their counts. `make test` needs `-j` to build in parallel, for
+example `make -j8 test`. Each simulator is built once and runs every program
+of its build, and the runner runs `JOBS` programs at a time. Where Debian's
+`ccache` is installed (`.ci/run` installs it), the Verilator runtime objects
+are compiled once per run and shared by every simulator build.
 
 The mutant table lists deliberate test bugs. Each is applied to a copy of the
 tree, never to the product.
