@@ -118,5 +118,8 @@ clean:
 mutants-draw:
 	python3 dv/mutants/ooe_draw_mutants.py
 
+# Each mutant build runs Verilator with two jobs, so half of JOBS mutants run at a time.
+MUTANT_JOBS ?= $(shell echo $$(( ($(JOBS) + 1) / 2 )))
+
 mutants:
-	python3 dv/mutants/ooe_run_mutants.py --jobs 4 --timeout 2400 --work $(BUILD_DIR)/mutants
+	python3 dv/mutants/ooe_run_mutants.py --jobs $(MUTANT_JOBS) --timeout 2400 --work $(BUILD_DIR)/mutants

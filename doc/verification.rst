@@ -302,12 +302,18 @@ runs the other builds.
 Runs so far
 -----------
 
-The table gives the latest run of each target on the current testbench. The
-default engine build predates the latest changes to the commit and integer
-cluster RTL, and a build of the engine
-testbench takes 25 to 30 minutes on a loaded machine. Most of that time goes
-into one generated C++ function that holds the register-file read mux, which
-Verilator does not split.
+The table gives the latest run of each target on the current testbench.
+
+One engine build costs about 40 s of CPU time in Verilator and about 160 s in
+the C++ compiler at ``-O1``. Verilator folds each register-file read tree into
+the always block that consumes it, so a few generated functions run to 14,000
+to 46,000 lines. The largest file (7.8 MB) takes 22 s to compile, which bounds
+the build time however many jobs are given. ``-O0`` roughly halves the compile
+time of that file, but it made the front-end unit testbench run 15 times
+slower, so the build keeps ``-O1``. The ten
+end-point builds cannot share object files, because the parameters reach
+every generated file, but the Verilator runtime objects are shared through
+ccache.
 
 =======================  ==================  ======================  =========================================
 target                   build               result                  notes

@@ -167,11 +167,13 @@ measured. The flop-hold figure in WFI and on a miss has not been measured.
   issue-queue unit set takes too long to run with coverage. Its line and
   branch figures count Verilator's block points and overstate the testing,
   so it is not in `make ci`.
-- `make test-top-params`, the ten parameter end points, has not been run to
-  completion, so it is outside `make test` for now. At ROB_DEPTH 64 and 192
-  and at NUM_MSHRS 4, `branch_checkpoints` and `flush_under_misses` do not
-  finish within 3,000,000 cycles although they pass at the default build
-  (listed in `dv/known_issues.txt`, cause not yet analysed).
+- At ROB_DEPTH 64 and 192 and at NUM_MSHRS 4, `branch_checkpoints` and
+  `flush_under_misses` do not finish within 3,000,000 cycles although they
+  pass at the default build (cause not yet analysed). They are listed in
+  `dv/known_issues.txt`, so `make test` reports them as expected failures
+  (`XFAIL`) and passes. Each of them runs to the cycle limit.
+- The nine programs of group `params-full` at the ten end points
+  (`make test-top-params-full`) are outside CI.
 - `rand_long_102` in `make test-long` hangs on a load (see
   `dv/known_issues.txt`).
 - Mutants M08, M09, M10 (data cache), M12 (branch unit) and M25 (LSU) survive. Each
