@@ -14,6 +14,10 @@ UNIT_TEST_TARGETS :=
 TOP_TEST_TARGETS  := test-top test-top-params
 CI_TARGETS        := test mutants formal lint elab
 
+# Unit testbenches whose runs take seconds are compiled without optimization,
+# which takes about a third of the compile time at the default -Os.
+UNIT_OPT_FLAGS := -MAKEFLAGS OPT_FAST=-O0 -MAKEFLAGS OPT_SLOW=-O0
+
 # Runtime objects of the simulators are the same in every Verilator build, so
 # ccache compiles them once per run when it is installed.
 ifneq ($(shell command -v ccache),)

@@ -12,7 +12,7 @@ UNIT_TEST_TARGETS += test-commit
 
 $(COMMIT_BUILD)/rob%/Vooe_commit_tb: $(COMMIT_RTL) $(COMMIT_CHECKERS) $(COMMIT_TB) rtl/include/ooe_defs.vh
 	mkdir -p $(@D)
-	verilator --binary --timing --assert -j 2 -Wno-fatal -Wno-lint -Wno-style \
+	verilator --binary --timing --assert -j 2 -Wno-fatal -Wno-lint -Wno-style $(UNIT_OPT_FLAGS) \
 	  -Irtl/include --top-module ooe_commit_tb -GROB_DEPTH=$* --Mdir $(@D)/obj \
 	  -o ../Vooe_commit_tb $(COMMIT_RTL) $(COMMIT_CHECKERS) $(COMMIT_TB) > $(@D)/build.log
 

@@ -7,7 +7,7 @@ FRONT_RTL := $(shell cat rtl/front/front.f)
 FRONT_CHECKERS := $(shell cat rtl/front/checkers.f)
 FRONT_TB := dv/unit/front/ooe_front_tb.sv
 FRONT_VFLAGS := --binary --timing --assert --timescale 1ns/1ps -j 1 -Wno-fatal -Wno-WIDTH \
-	-Wno-UNUSED -Irtl/include --top-module ooe_front_tb
+	-Wno-UNUSED -Irtl/include --top-module ooe_front_tb $(UNIT_OPT_FLAGS)
 
 FRONT_ELAB_SCRIPT := read_slang -Irtl/include $(FRONT_RTL) --top ooe_front; hierarchy -top ooe_front; \
 	proc; check -assert; select -assert-none t:$$dlatch t:$$adlatch t:$$dlatchsr t:$$sr; \
