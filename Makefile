@@ -108,7 +108,8 @@ elab:
 
 unit-tests: $(UNIT_TEST_TARGETS)
 
-test: unit-tests $(TOP_TEST_TARGETS)
+# The engine builds are the longest chain, so they start first.
+test: $(TOP_TEST_TARGETS) unit-tests
 
 clean:
 	rm -rf $(BUILD_DIR)
