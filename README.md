@@ -104,7 +104,10 @@ that adds up their counts. `make test` needs `-j` to build in parallel, for
 example `make -j8 test`. Each simulator is built once and runs every program
 of its build, and the runner runs `JOBS` programs at a time. Where Debian's
 `ccache` is installed (`.ci/run` installs it), the Verilator runtime objects
-are compiled once per run and shared by every simulator build.
+are compiled once per run and shared by every simulator build. The
+front-end and commit unit testbenches, whose runs take seconds, are compiled
+at `-O0`, which cut the CPU time of `make test-front test-commit` from
+830 s to 300 s.
 
 The mutant table lists deliberate test bugs. Each is applied to a copy of the
 tree, never to the product.
