@@ -304,24 +304,25 @@ Runs so far
 
 The table gives the latest run of each target on the current testbench.
 
-One engine build costs about 40 s of CPU time in Verilator and about 160 s in
+One engine build costs about 35 s of CPU time in Verilator and about 120 s in
 the C++ compiler at ``-O1``. Verilator folds each register-file read tree into
 the always block that consumes it, so a few generated functions run to 14,000
 to 46,000 lines. The largest file (7.8 MB) takes 22 s to compile, which bounds
 the build time however many jobs are given. ``-O0`` roughly halves the compile
 time of that file, but it made the front-end unit testbench run 15 times
-slower, so the build keeps ``-O1``. The ten
-end-point builds cannot share object files, because the parameters reach
-every generated file, but the Verilator runtime objects are shared through
-ccache.
+slower, so the engine build keeps ``-O1``. The ten end-point builds cannot
+share object files, because the parameters reach every generated file, but
+the Verilator runtime objects are shared through ccache. In a clean clone,
+``make -j2 test-top test-top-params`` (eleven builds and 108 runs) took
+2,053 s with ``JOBS=2`` on a shared machine and 2,559 s of CPU time.
 
 =======================  ==================  ======================  =========================================
 target                   build               result                  notes
 =======================  ==================  ======================  =========================================
 ``dv-model-selftest``    standalone model    38 passed, 0 failed     31 compared with Spike
-``test-top``             default             48 passed, 0 failed     410 s on one job
+``test-top``             default             48 passed, 0 failed     368 s with ``JOBS=2``
 ``test-long``            default             5 passed, 2 failed      ``rand_long_102``, ``long_irq_102``
-``test-top-params``      ten end points      not run                 builds were still in progress
+``test-top-params``      ten end points      60 passed, 0 failed     six programs each, 366 s with ``JOBS=2``
 =======================  ==================  ======================  =========================================
 
 The ``isa_muldiv`` failure that was listed before (a remainder that never

@@ -119,7 +119,8 @@ tree, never to the product.
 | top-level programs, default build | 48 of 48 pass, each checked against the ISA model and, where marked, Spike | `make test-top` |
 | ISA model against Spike | 38 programs, 31 compared line by line | `make dv-model-selftest` |
 | unit tests | front 16, commit 2,040 checks, issue queue 9, integer cluster 27, LSU 20, data cache 6, all pass | `make test-front` and the other `test-*` targets |
-| top-level programs at parameter end points | ROB_DEPTH 64 and 192 and NUM_MSHRS 4: 36 pass, 5 fail (`branch_checkpoints`, `flush_under_misses`); INT_IQ_DEPTH and MEM_IQ_DEPTH 16 and 32: 30 pass, the rest unfinished; NUM_TAGS 8 and 32 and NUM_MSHRS 16 not run | `make test-top-params` |
+| top-level programs at parameter end points | 60 of 60 pass, six programs at each of the ten end points, including the five runs of `branch_checkpoints` and `flush_under_misses` that are listed as known issues | `make test-top-params` |
+| engine tests in a clean clone | 11 engine builds and 108 runs in 2,053 s with `JOBS=2` on a shared 8-core machine, 2,559 s of CPU time | `make -j2 test-top test-top-params` |
 | RTL coverage | 638 of 639 line points and 1,099 of 1,100 branch points over the top-level and five unit sets (issue-queue set not run) | `make coverage` |
 | mutants (front, integer cluster, data cache, LSU) | 11 of 16 killed, 5 survivors listed with reasons | `make mutants` |
 | formal proofs | issue queue (4 and 6 rows) and MSHRs proved with abc pdr, rename bounded at depth 4, 9 runs pass | `make formal` |
@@ -171,10 +172,12 @@ measured. The flop-hold figure in WFI and on a miss has not been measured.
   branch figures count Verilator's block points and overstate the testing,
   so it is not in `make ci`.
 - At ROB_DEPTH 64 and 192 and at NUM_MSHRS 4, `branch_checkpoints` and
-  `flush_under_misses` do not finish within 3,000,000 cycles although they
-  pass at the default build (cause not yet analysed). They are listed in
-  `dv/known_issues.txt`, so `make test` reports them as expected failures
-  (`XFAIL`) and passes. Each of them runs to the cycle limit.
+  `flush_under_misses` were seen not to finish within 3,000,000 cycles
+  although they pass at the default build (cause not yet analysed). They
+  are listed in `dv/known_issues.txt`, so a failure of theirs is reported as
+  an expected failure (`XFAIL`) and does not fail `make test`. In the latest
+  run of `make test-top-params` all five passed, and the runner reported
+  them as listed but passing. They stay listed until the cause is known.
 - The nine programs of group `params-full` at the ten end points
   (`make test-top-params-full`) are outside CI.
 - `rand_long_102` in `make test-long` hangs on a load (see
