@@ -121,6 +121,7 @@ tree, never to the product.
 | unit tests | front 16, commit 2,040 checks, issue queue 9, integer cluster 27, LSU 20, data cache 6, all pass | `make test-front` and the other `test-*` targets |
 | top-level programs at parameter end points | 60 of 60 pass, six programs at each of the ten end points, including the five runs of `branch_checkpoints` and `flush_under_misses` that are listed as known issues | `make test-top-params` |
 | engine tests in a clean clone | 11 engine builds and 108 runs in 2,053 s with `JOBS=2` on a shared 8-core machine, 2,559 s of CPU time | `make -j2 test-top test-top-params` |
+| unit tests in a clean clone | all pass in 1,170 s with `JOBS=2` on the same shared machine, 1,592 s of CPU time | `make -j2 unit-tests` |
 | RTL coverage | 638 of 639 line points and 1,099 of 1,100 branch points over the top-level and five unit sets (issue-queue set not run) | `make coverage` |
 | mutants (front, integer cluster, data cache, LSU) | 11 of 16 killed, 5 survivors listed with reasons | `make mutants` |
 | formal proofs | issue queue (4 and 6 rows) and MSHRs proved with abc pdr, rename bounded at depth 4, 9 runs pass | `make formal` |
