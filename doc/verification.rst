@@ -264,35 +264,44 @@ noisy prediction and with a slow L2.
 Make targets
 ------------
 
-=====================  ===============================================================
-target                 runs
-=====================  ===============================================================
-``dv-programs``        builds every program and its hex image
-``dv-model-selftest``  the standalone model on every program of group ``model``,
-                       compared with Spike where the list says so
-``test-top``           every program of group ``top`` on the default build
-``test-top-params``    the group ``params`` on each of the ten parameter end points
-``test-long``          long random runs, outside CI
-``test-cgt``           the collapsed graph table testbench at 8, 16 and 32 tags
-``test-lap``           the load-address predictor testbench on two seeds
-=====================  ===============================================================
+=========================  ===========================================================
+target                     runs
+=========================  ===========================================================
+``dv-programs``            builds every program and its hex image
+``dv-model-selftest``      the standalone model on every program of group ``model``,
+                           compared with Spike where the list says so
+``test-top``               every program of group ``top`` on the default build
+``test-top-params``        the group ``params`` on each of the ten parameter end
+                           points, part of ``make test``
+``test-top-params-full``   the groups ``params`` and ``params-full`` on the ten end
+                           points, outside CI
+``test-long``              long random runs, outside CI
+``test-cgt``                the collapsed graph table testbench at 8, 16 and 32 tags
+``test-lap``                the load-address predictor testbench on two seeds
+=========================  ===========================================================
 
-``ooe_run_tests.py`` runs the list with ``-j`` parallel jobs. It prints one
-``PASS`` or ``FAIL`` line per test, then a line with the number of known and
-new failures and the run time, and closes with exactly ``N passed, N failed``.
-Every test of the group runs, and nothing is skipped. A failure of a test that
-is not in ``dv/known_issues.txt`` makes the exit code 1. A listed test still
-runs and counts as failed, but it does not change the exit code, and a listed
-test that passes is reported as such. Every line of the known-issues list must
-give a reason, or the runner stops. A simulation that does not end within 600 s,
-a missing binary, image or Spike, and an exception in the runner itself are
-failures. A known issue can name one parameter build as ``test@rob64``. Logs go
-to ``build/dv/runs``.
+The group ``params`` holds six programs: ``flush_under_misses`` and
+``branch_checkpoints`` (a flush under misses and checkpoint exhaustion),
+``rob_fill``, ``mem_loadstore``, ``irq_mem_burst`` and ``kernel_pointer_chase``.
 
-``make test-top-params`` builds ten engines. With ``DV_JOBS=2`` and two
-builds at a time, one build took 2 minutes on a quiet machine and up to 14
-minutes on a loaded one. The 140 runs then took 27 minutes with two jobs, so
-the target does not fit the specification's ten-minute aim for CI.
+``ooe_run_tests.py`` runs the list with ``-j`` parallel jobs (``JOBS`` in the
+Makefile). It prints one line per run with its time: ``PASS``, ``FAIL``, or
+``XFAIL`` for a failure that ``dv/known_issues.txt`` lists. It then prints the
+number of runs, the run time and the number of expected failures, and closes
+with exactly ``N passed, N failed``. Expected failures are not counted in that
+line, and they do not change the exit code. Any other failure makes the exit
+code 1, and a listed test that passes is reported as such. A known issue
+names one parameter build as ``test@rob64``, or every build by the bare test
+name. Every line of the known-issues list must give a reason, or the runner
+stops. A simulation that does not end within 600 s, a missing binary or
+image, a crash and an exception in the runner itself are failures even for a
+listed test. Listed tests start first, because they usually run to the cycle
+limit. Logs go to ``build/dv/runs``.
+
+Each engine is built once per build folder and runs every program of its
+build. The engine builds run in a sub-make whose failure is ignored, so the
+runner reports every test of a build that did not link as a failure and still
+runs the other builds.
 
 Speculation unit testbenches
 ----------------------------
@@ -492,13 +501,26 @@ The table gives the latest run of each target on the current testbench. The
 ``test-top`` and ``test-top-params`` runs used engines built from the current
 RTL.
 
+
+One engine build costs about 35 s of CPU time in Verilator and about 120 s in
+the C++ compiler at ``-O1``. Verilator folds each register-file read tree into
+the always block that consumes it, so a few generated functions run to 14,000
+to 46,000 lines. The largest file (7.8 MB) takes 22 s to compile, which bounds
+the build time however many jobs are given. ``-O0`` roughly halves the compile
+time of that file, but it made the front-end unit testbench run 15 times
+slower, so the engine build keeps ``-O1``. The ten end-point builds cannot
+share object files, because the parameters reach every generated file, but
+the Verilator runtime objects are shared through ccache. In a clean clone,
+``make -j2 test-top test-top-params`` (eleven builds and 108 runs) took
+2,053 s with ``JOBS=2`` on a shared machine and 2,559 s of CPU time.
+
 =======================  ==================  ======================  =========================================
 target                   build               result                  notes
 =======================  ==================  ======================  =========================================
 ``dv-model-selftest``    standalone model    39 passed, 0 failed     32 compared with Spike
 ``test-top``             default             49 passed, 0 failed     248 s on two jobs
 ``test-long``            default             7 passed, 0 failed      260 s on two jobs
-``test-top-params``      ten end points      140 passed, 0 failed    14 programs at each end point, run before ``mem_drain_reuse`` joined the group
+``test-top-params``      ten end points      60 passed, 0 failed     six programs each, 366 s with ``JOBS=2``; the fourteen-program set passed 140 of 140 before
 =======================  ==================  ======================  =========================================
 
 The ``isa_muldiv`` failure that was listed before (a remainder that never

@@ -90,8 +90,9 @@ make ci
 |---|---|---|
 | `make lint` | Verilator `-Wall` and slang on the default build, and the bound checkers compiled | yes |
 | `make elab` | Yosys reads the whole design and fails on a latch, combinational loop, undriven or multiply driven net | yes |
-| `make test` | unit testbenches and top-level programs at the default build, assertions on, random initial state | yes |
-| `make test-top-params` | the top-level programs at the ten parameter end points | no |
+| `make test` | unit testbenches, the top-level programs at the default build, and six programs at each of the ten parameter end points, assertions on, random initial state | yes |
+| `make test-top-params` | the six programs of group `params` at the ten parameter end points (part of `make test`) | yes |
+| `make test-top-params-full` | the fifteen programs of groups `params` and `params-full` at the ten parameter end points | no |
 | `make mutants` | the one-line RTL faults of `dv/mutants/mutants.tsv` for the units in `dv/mutants/ci_units.txt`, each against the test named for it | yes |
 | `make mutant-eqy-m10` | eqy equivalence check of mutant M10 against the original data cache | no |
 | `make model` | Murphi models of the replay protocol | no |
@@ -99,6 +100,17 @@ make ci
 | `make coverage` | line and branch coverage of the RTL over the unit and top-level tests | no |
 | `make synth`, `make pnr` | ASAP7 synthesis and place and route, unit by unit, from `syn/ooe_config.mk` and `syn/ooe_constraints.sdc` | no |
 | `make test-long` | long random programs | no |
+
+`make ci` runs lint, elab, test, formal and mutants side by side under one
+job limit (`JOBS`, the number of cores by default) and closes with one line
+that adds up their counts. `make test` needs `-j` to build in parallel, for
+example `make -j8 test`. Each simulator is built once and runs every program
+of its build, and the runner runs `JOBS` programs at a time. Where Debian's
+`ccache` is installed (`.ci/run` installs it), the Verilator runtime objects
+are compiled once per run and shared by every simulator build. The
+front-end and commit unit testbenches, whose runs take seconds, are compiled
+at `-O0`, which cut the CPU time of `make test-front test-commit` from
+830 s to 300 s.
 
 The mutant table lists deliberate test bugs. Each is applied to a copy of the
 tree, never to the product.
@@ -110,7 +122,9 @@ tree, never to the product.
 | top-level programs, default build | 48 of 48 pass, each checked against the ISA model and, where marked, Spike | `make test-top` |
 | ISA model against Spike | 38 programs, 31 compared line by line | `make dv-model-selftest` |
 | unit tests | front 16, commit 2,040 checks, issue queue 9, integer cluster 27, LSU 22, data cache 15 (6 random, 9 directed), all pass | `make test-front` and the other `test-*` targets |
-| top-level programs at parameter end points | 14 of 14 pass at each of the ten end points (140 runs); the other 34 programs of `make test-top` also pass at each end point | `make test-top-params`, and `ooe_run_tests.py --group top --params` |
+| top-level programs at parameter end points | 60 of 60 pass in `make test`, six programs at each of the ten end points; the fourteen programs of the earlier end-point set pass at all ten (140 runs), and so do the other 34 programs of `make test-top` | `make test-top-params`, `make test-top-params-full`, `ooe_run_tests.py --group top --params` |
+| engine tests in a clean clone | 11 engine builds and 108 runs in 2,053 s with `JOBS=2` on a shared 8-core machine, 2,559 s of CPU time | `make -j2 test-top test-top-params` |
+| unit tests in a clean clone | all pass in 1,170 s with `JOBS=2` on the same shared machine, 1,592 s of CPU time | `make -j2 unit-tests` |
 | RTL coverage | 638 of 639 line points and 1,099 of 1,100 branch points over the top-level and five unit sets (issue-queue set not run) | `make coverage` |
 | mutants (front, integer cluster, data cache, LSU) | 14 of 16 killed (M08 and M09 by `test-dcache-directed`, M25 by `test-lsu`), M10 and M12 survive with reasons; the eqy check of M10 did not finish | `make mutants`, `make mutant-eqy-m10` |
 | formal proofs | issue queue (4 and 6 rows), MSHRs, and a VIQ slice of 4 rows with a pool of 4 tags proved with abc pdr, rename bounded at depth 4, 11 runs pass | `make formal` |
@@ -163,10 +177,8 @@ measured. The flop-hold figure in WFI and on a miss has not been measured.
   issue-queue unit set takes too long to run with coverage. Its line and
   branch figures count Verilator's block points and overstate the testing,
   so it is not in `make ci`.
-- `make test-top-params`, the ten parameter end points, passes but takes
-  ten builds and about 27 minutes of runs on two jobs, so it is outside
-  `make test`. `NUM_TAGS` sizes nothing yet, so its two end points run the
-  default design.
+- The programs of group `params-full` at the ten end points
+  (`make test-top-params-full`) are outside CI.
 - `rand_long_102` in `make test-long` hangs on a load (see
   `dv/known_issues.txt`).
 - Mutants M10 (data cache) and M12 (branch unit) survive. Each needs a new
