@@ -216,3 +216,280 @@ port                                  dir   width                meaning
 ``train_addr``                        in    40                   its address
 ``flush_valid``                       in    1                    commit-time flush (in-flight instance state)
 ====================================  ====  ===================  ===================================================
+
+Store-set predictor
+-------------------
+
+``ooe_store_set`` predicts which store a load must wait for. A store-set ID
+table (SSIT) maps a pc to a set, and a last-fetched-store table (LFST) holds,
+for each set, the store-queue index of the youngest dispatched store of the
+set whose address is not yet known. A load or store that finds its set in the
+LFST is told to wait for that store. An ordering violation trains the SSIT so
+that the load and the store share a set. It is a place-and-route unit of its
+own.
+
+The SSIT has 1,024 entries in four banks selected by ``pc[3:2]`` and indexed
+by ``pc[11:4]`` within a bank. An entry is a 6-bit set ID in a one-read
+one-write array and a valid bit in a flop. The LFST has 64 entries, one per
+set ID, each a valid bit and a 5-bit store-queue index, all in flops.
+``SQ_W`` below is 5 and the store queue has 32 entries.
+
+Parameter ``CLEAR_INTERVAL`` (default 262,144, at least 4) sets the cycles
+between SSIT clears.
+
+====================================  ====  ===================  ===================================================
+port                                  dir   width                meaning
+====================================  ====  ===================  ===================================================
+``lookup_valid``                      in    4                    slot holds a load or store, pc from the decode-buffer register
+``lookup_pc``                         in    4 x 64               its pc (bits 11:2 are used)
+``set_valid``                         out   4                    next cycle, registered: the slot found a set
+``set_id``                            out   4 x 6                next cycle, registered: that set
+``rename_valid``                      in    4                    next cycle: rename takes the slot
+``rename_store``                      in    4                    next cycle: the slot is a store
+``rename_sq_index``                   in    4 x ``SQ_W``         next cycle: the store's store-queue entry
+``wait_valid``                        out   4                    next cycle: the slot must wait for a store
+``wait_sq_index``                     out   4 x ``SQ_W``         next cycle: that store's store-queue entry
+``store_exec_valid``                  in    1                    a store's address became known this cycle
+``store_exec_sq_index``               in    ``SQ_W``             its store-queue entry
+``kill_sq_mask``                      in    32                   store-queue entries emptied by a branch kill
+``flush_valid``                       in    1                    commit-time flush: empties the LFST
+``train_valid``                       in    1                    an ordering violation between a load and a store
+``train_load_pc``                     in    64                   the load's pc
+``train_store_pc``                    in    64                   the store's pc
+``train_accept``                      out   1                    the training of this cycle is taken
+``clear_valid``                       out   1                    registered: the SSIT is cleared at the end of this cycle
+====================================  ====  ===================  ===================================================
+
+Lookup
+~~~~~~
+
+We call the cycle of ``lookup_valid`` the lookup cycle and the next one the
+rename cycle. In the lookup cycle each bank has one read port. It is given, in
+this order:
+
+- to the training, when a training in its T1 reads a load entry of the bank
+  or a training in its T2 reads a store entry of the bank (below);
+- otherwise to the lowest slot with ``lookup_valid`` whose ``pc[3:2]``
+  selects the bank.
+
+A slot that gets its read and finds the entry valid raises ``set_valid`` in
+the rename cycle with the entry's set ID. Every other slot, including one
+whose ``lookup_valid`` was low, has ``set_valid`` low and ``set_id`` 0. The
+lookup sees the valid bits and the array as they are at the start of the
+lookup cycle, so a training write or a clear at the end of the lookup cycle
+is not seen.
+
+Rename
+~~~~~~
+
+The rename cycle answers combinationally. In the rules below, the LFST as
+seen in the rename cycle is the table at the start of the cycle with two
+clears applied first:
+
+- every entry whose store-queue index equals ``store_exec_sq_index`` is
+  invalid when ``store_exec_valid`` is high;
+- every entry whose store-queue index has its bit set in ``kill_sq_mask`` is
+  invalid.
+
+A slot *k* with ``set_valid`` waits for a store:
+
+- if an earlier slot *i* < *k* of the group has ``rename_store`` and
+  ``set_valid`` with the same set ID, on ``rename_sq_index`` of the highest
+  such *i*;
+- otherwise, if the LFST entry of its set is valid, on that entry's index.
+
+``wait_valid`` is low for a slot without ``set_valid`` and for a slot that
+matches neither rule, and ``wait_sq_index`` is then 0. The answer depends
+only on the slot's own fields and those of earlier slots, never on
+``rename_valid``, because rename takes an in-order prefix. It applies to
+loads and to stores. A store that waits is ordered behind the previous store
+of its set, which the load-store unit may use or ignore.
+
+At the end of the rename cycle, the LFST entry of each set is written with
+valid set and the ``rename_sq_index`` of the highest slot that has
+``rename_valid``, ``rename_store`` and ``set_valid`` with that set ID. A write
+wins over the two clears above in the same entry. Other entries keep the
+cleared value. A store without a set writes nothing.
+
+Training
+~~~~~~~~
+
+A training reads the two SSIT entries, one read a cycle, and writes them
+back, one write a cycle, so it takes the pipeline for three cycles.
+``train_valid`` in cycle *t* is taken (``train_accept``) when no training is in
+its T1 or T2 in cycle *t*. A training that is not taken is dropped, because
+every violation also flushes the machine and is found again if it recurs.
+
+======  ==============================================================================
+cycle   action
+======  ==============================================================================
+T0      ``train_valid`` is taken and both pcs are registered.
+T1      The load entry (bank ``train_load_pc[3:2]``, index ``train_load_pc[11:4]``)
+        is read through its bank's read port and registered.
+T2      The store entry is read through its bank's read port. The new set ID is
+        formed, and the store entry is written with it and marked valid.
+T3      The load entry is written with the new set ID and marked valid.
+======  ==============================================================================
+
+With *L* the load entry read in T1 and *S* the store entry read in T2, the
+new set ID is:
+
+====================  ====================  ===============================================
+*L* valid             *S* valid             new set ID
+====================  ====================  ===============================================
+no                    no                    ``train_store_pc[7:2] ^ train_store_pc[13:8]``
+yes                   no                    *L*'s set ID
+no                    yes                   *S*'s set ID
+yes                   yes                   the smaller of the two set IDs
+====================  ====================  ===============================================
+
+Both entries are always written, so a merge moves both the load and the
+store to the smaller set. Other pcs of the larger set keep it until they are
+trained again or cleared. When the two pcs map to the same entry, the entry
+is read twice and written twice with the same value. A training in T0 in
+cycle *t* is seen by a lookup made in cycle *t*\+3 for the store and *t*\+4
+for the load. The LFST is not changed by training.
+
+Periodic clear
+~~~~~~~~~~~~~~
+
+A cycle counter runs from 0 after reset and wraps after ``CLEAR_INTERVAL``
+cycles. In the cycle in which it holds ``CLEAR_INTERVAL`` - 1,
+``clear_valid`` is high and every SSIT valid bit is cleared at the end of the
+cycle, so the first clear is in cycle ``CLEAR_INTERVAL`` - 1 counted from the
+first cycle after reset (cycle 0), and then every ``CLEAR_INTERVAL`` cycles. A
+training write in the clearing cycle wins and leaves its entry valid. The
+LFST is not cleared.
+
+Reset and flush
+~~~~~~~~~~~~~~~
+
+Reset clears every SSIT valid bit, every LFST entry, the training pipeline,
+the cycle counter and ``set_valid``. Array contents are not reset and are
+used only under a valid bit. ``flush_valid`` clears every LFST entry at the
+end of its cycle, and wins over every write and clear of that cycle. It does
+not stop a training or change the SSIT. Rename takes nothing in a kill or
+flush cycle, so the unit need not order a kill against a rename write.
+
+Speculation governor
+--------------------
+
+``ooe_governor`` decides, per load pc, whether a load may be hit-speculated
+and whether its address prediction may be used, and it throttles both when
+replays become too frequent. It also turns the ``RESERVE`` field of
+``mspecctl`` into the row-reserve caps of the issue queues.
+
+Two per-pc tables of 2-bit saturating counters are held in flops with reset.
+Each has 512 entries indexed by ``pc[10:2]``.
+
+- The hit table predicts whether a load hits in the data cache.
+- The address-confidence table tracks whether the address predictor has been
+  right for the load.
+
+Parameters: ``INT_IQ_DEPTH`` (24), ``MEM_IQ_DEPTH`` (20), ``WINDOW_ISSUES``
+(1,024, at least 8), ``HIGH_WATER`` (48) and ``LOW_WATER`` (16).
+
+====================================  ====  ===================  ===================================================
+port                                  dir   width                meaning
+====================================  ====  ===================  ===================================================
+``spec_ctl``                          in    8                    ``mspecctl`` bits 7:0 from the CSR unit
+``lookup_valid``                      in    4                    slot holds a load, pc from the decode-buffer register
+``lookup_pc``                         in    4 x 64               its pc (bits 10:2 are used)
+``hit_predict``                       out   4                    next cycle, registered: the slot may be hit-speculated
+``addr_allow``                        out   4                    next cycle, registered: the slot may use its address prediction
+``hit_train_valid``                   in    1                    a load read the data cache on its own issue
+``hit_train_pc``                      in    64                   its pc
+``hit_train_hit``                     in    1                    it hit (1) or missed (0)
+``addr_train_valid``                  in    1                    a load with an address prediction computed its address
+``addr_train_pc``                     in    64                   its pc
+``addr_train_correct``                in    1                    the predicted address was right (1) or wrong (0)
+``issue_count``                       in    3 x 2                rows selected this cycle in IQ0, IQ1 and MQ
+``reissue_count``                     in    3 x 6                rows reissued this cycle in IQ0, IQ1 and MQ
+``throttle_level``                    out   2                    registered: throttle level of the current window
+``iq0_reserve_cap``                   out   6                    registered: ``reserve_cap`` of IQ0
+``iq1_reserve_cap``                   out   6                    registered: ``reserve_cap`` of IQ1
+``mq_reserve_cap``                    out   6                    registered: ``reserve_cap`` of MQ
+====================================  ====  ===================  ===================================================
+
+Per-queue buses are packed with IQ0 in the low bits.
+
+Lookup
+~~~~~~
+
+A lookup in cycle *c* answers in *c*\+1 from the counters, ``spec_ctl`` and
+the throttle level as they are at the start of *c*. A training in *c* is
+therefore seen by lookups from *c*\+1 on. Every slot reads both tables, with
+no bank conflict. A slot whose ``lookup_valid`` is low answers 0 on both
+outputs.
+
+============  ======================  =============================================
+level         ``hit_predict`` when    ``addr_allow`` when
+============  ======================  =============================================
+0             hit counter >= 2        confidence counter >= 2
+1             hit counter = 3         confidence counter = 3
+2             never                   confidence counter = 3
+============  ======================  =============================================
+
+``NO_HIT_SPEC`` forces ``hit_predict`` low and ``NO_ADDR_PRED`` forces
+``addr_allow`` low. Rename uses a LAP prediction only when ``addr_allow`` is
+high, and hit-speculates only when ``hit_predict`` is high.
+
+Training
+~~~~~~~~
+
+Each training port takes one load a cycle and updates its counter at the end
+of the cycle.
+
+- Hit counter: +1 on a hit, saturating at 3, and 0 on a miss.
+- Confidence counter: +1 when the address was right, saturating at 3, and 0
+  when it was wrong.
+
+The hit table must be trained with loads that own no tag as well, and the
+confidence table with loads whose LAP prediction was not used (the load-store
+unit compares the computed address with the prediction it would have used).
+Otherwise a pc that falls below its threshold is never predicted again, so
+it never trains back up. Both counters reset to 2.
+
+Replay-rate monitor
+~~~~~~~~~~~~~~~~~~~
+
+The monitor counts issues and reissues over windows of ``WINDOW_ISSUES``
+issues. In each cycle the issue sum is the sum of the three ``issue_count``
+fields and the reissue sum the sum of the three ``reissue_count`` fields. Two
+counters hold the issues and reissues of the current window since its start.
+
+- A window closes in the cycle in which the issue counter plus the issue sum
+  reaches ``WINDOW_ISSUES`` or more. Its reissue total is the reissue counter
+  plus the reissue sum of that cycle.
+- At the end of the closing cycle both counters return to 0, and issues past
+  the window's end are not carried into the next window.
+- The reissue counter saturates at 4,095.
+
+At the end of the closing cycle the throttle level changes:
+
+- +1, saturating at 2, when the reissue total is above ``HIGH_WATER``;
+- -1, saturating at 0, when it is at or below ``LOW_WATER``;
+- kept otherwise.
+
+``HIGH_WATER`` of 48 in 1,024 issues (4.7%) leaves a margin below the
+specification's 6% replay limit, because a window's excess is corrected only
+in the windows after it. ``throttle_level`` resets to 0, and the level takes
+effect for lookups from the cycle after the window closes.
+
+Row reserve
+~~~~~~~~~~~
+
+The caps are registered from ``spec_ctl``: ``iq0_reserve_cap`` and
+``iq1_reserve_cap`` are ``INT_IQ_DEPTH`` - ``RESERVE`` and ``mq_reserve_cap``
+is ``MEM_IQ_DEPTH`` - ``RESERVE``, one cycle after the ``spec_ctl`` value they
+follow. Reset sets them for a ``RESERVE`` of 2, the field's reset value.
+``RESERVE`` is at most 15 and a queue has at least 16 rows, so a cap is at
+least 1.
+
+Reset
+~~~~~
+
+Reset sets every counter of both tables to 2, clears the window counters, the
+throttle level, ``hit_predict`` and ``addr_allow``, and sets the caps as
+above. The governor has no flush or kill input, because none of its state
+belongs to an op in flight.
