@@ -1,0 +1,2 @@
+rtl/predict/ooe_store_set_checker.sv
+rtl/predict/ooe_governor_checker.sv

@@ -1,0 +1,1 @@
+rtl/predict/ooe_governor.v

@@ -1,0 +1,230 @@
+// Speculation governor: per-pc hit and address confidence, replay throttle and row reserve.
+`include "ooe_defs.vh"
+
+module ooe_governor #(
+    parameter INT_IQ_DEPTH  = 24,
+    parameter MEM_IQ_DEPTH  = 20,
+    parameter WINDOW_ISSUES = 1024,
+    parameter HIGH_WATER    = 48,
+    parameter LOW_WATER     = 16
+) (
+    input wire clk,
+    input wire rst_n,
+
+    // MSPECCTL, bits 3:2 are reserved
+    /* verilator lint_off UNUSEDSIGNAL */
+    input wire [7:0] spec_ctl,
+    /* verilator lint_on UNUSEDSIGNAL */
+
+    // LOOKUP, decode-buffer slots
+    input  wire [   `OOE_WIDTH-1:0] lookup_valid,
+    // The tables use pc bits 10:2 only.
+    /* verilator lint_off UNUSEDSIGNAL */
+    input  wire [`OOE_WIDTH*64-1:0] lookup_pc,
+    /* verilator lint_on UNUSEDSIGNAL */
+    output reg  [   `OOE_WIDTH-1:0] hit_predict,
+    output reg  [   `OOE_WIDTH-1:0] addr_allow,
+
+    // TRAINING
+    input wire        hit_train_valid,
+    /* verilator lint_off UNUSEDSIGNAL */
+    input wire [63:0] hit_train_pc,
+    /* verilator lint_on UNUSEDSIGNAL */
+    input wire        hit_train_hit,
+    input wire        addr_train_valid,
+    /* verilator lint_off UNUSEDSIGNAL */
+    input wire [63:0] addr_train_pc,
+    /* verilator lint_on UNUSEDSIGNAL */
+    input wire        addr_train_correct,
+
+    // REPLAY MONITOR, IQ0 in the low bits
+    input  wire [ 5:0] issue_count,
+    input  wire [17:0] reissue_count,
+    output wire [ 1:0] throttle_level,
+
+    // ROW RESERVE
+    output reg [5:0] iq0_reserve_cap,
+    output reg [5:0] iq1_reserve_cap,
+    output reg [5:0] mq_reserve_cap
+);
+
+  localparam NUM_SLOTS = `OOE_WIDTH;
+  localparam ENTRIES = 512;
+  localparam INDEX_W = 9;
+  localparam COUNTER_W = 2;
+  localparam NUM_QUEUES = 3;
+  localparam ISSUE_W = 2;
+  localparam REISSUE_W = 6;
+  localparam WINDOW_W = $clog2(WINDOW_ISSUES) + 2;
+  localparam REPLAY_W = 12;
+  localparam CAP_W = 6;
+  localparam [COUNTER_W-1:0] COUNTER_RESET = 2'd2;
+  localparam [COUNTER_W-1:0] COUNTER_MAX = 2'd3;
+  localparam integer WINDOW_END_COUNT = WINDOW_ISSUES;
+  localparam integer HIGH_MARK_COUNT = HIGH_WATER;
+  localparam integer LOW_MARK_COUNT = LOW_WATER;
+  localparam integer INT_DEPTH_COUNT = INT_IQ_DEPTH;
+  localparam integer MEM_DEPTH_COUNT = MEM_IQ_DEPTH;
+  localparam [WINDOW_W-1:0] WINDOW_END = WINDOW_END_COUNT[WINDOW_W-1:0];
+  localparam [REPLAY_W-1:0] REPLAY_MAX = {REPLAY_W{1'b1}};
+  localparam [REPLAY_W-1:0] HIGH_MARK = HIGH_MARK_COUNT[REPLAY_W-1:0];
+  localparam [REPLAY_W-1:0] LOW_MARK = LOW_MARK_COUNT[REPLAY_W-1:0];
+  localparam [CAP_W-1:0] INT_DEPTH = INT_DEPTH_COUNT[CAP_W-1:0];
+  localparam [CAP_W-1:0] MEM_DEPTH = MEM_DEPTH_COUNT[CAP_W-1:0];
+
+  // Throttle levels
+  localparam [1:0] LEVEL_OPEN = 2'd0;
+  localparam [1:0] LEVEL_STRICT = 2'd1;
+  localparam [1:0] LEVEL_NO_HIT = 2'd2;
+
+  wire no_addr_pred = spec_ctl[`OOE_SPECCTL_NO_ADDR_PRED];
+  wire no_hit_spec = spec_ctl[`OOE_SPECCTL_NO_HIT_SPEC];
+  wire [3:0] reserve = spec_ctl[`OOE_SPECCTL_RESERVE_MSB:`OOE_SPECCTL_RESERVE_LSB];
+
+  // COUNTER TABLES
+  reg [COUNTER_W-1:0] hit_counter_reg[0:ENTRIES-1];
+  reg [COUNTER_W-1:0] addr_counter_reg[0:ENTRIES-1];
+
+  wire [INDEX_W-1:0] hit_train_index = hit_train_pc[10:2];
+  wire [INDEX_W-1:0] addr_train_index = addr_train_pc[10:2];
+  wire [COUNTER_W-1:0] hit_train_old = hit_counter_reg[hit_train_index];
+  wire [COUNTER_W-1:0] addr_train_old = addr_counter_reg[addr_train_index];
+  wire [COUNTER_W-1:0] hit_train_new;
+  wire [COUNTER_W-1:0] addr_train_new;
+
+  assign hit_train_new = !hit_train_hit ? {COUNTER_W{1'b0}} :
+      (hit_train_old == COUNTER_MAX) ? COUNTER_MAX : hit_train_old + 1'b1;
+  assign addr_train_new = !addr_train_correct ? {COUNTER_W{1'b0}} :
+      (addr_train_old == COUNTER_MAX) ? COUNTER_MAX : addr_train_old + 1'b1;
+
+  always @(posedge clk) begin : table_update
+    integer entry;
+    if (!rst_n) begin
+      for (entry = 0; entry < ENTRIES; entry = entry + 1) begin
+        hit_counter_reg[entry]  <= COUNTER_RESET;
+        addr_counter_reg[entry] <= COUNTER_RESET;
+      end
+    end else begin
+      if (hit_train_valid) begin
+        hit_counter_reg[hit_train_index] <= hit_train_new;
+      end
+      if (addr_train_valid) begin
+        addr_counter_reg[addr_train_index] <= addr_train_new;
+      end
+    end
+  end
+
+  // LOOKUP
+  reg [1:0] level_reg;
+  reg [COUNTER_W-1:0] hit_threshold;
+  reg [COUNTER_W-1:0] addr_threshold;
+  reg hit_stopped;
+
+  always @* begin : threshold_logic
+    hit_threshold  = COUNTER_RESET;
+    addr_threshold = COUNTER_RESET;
+    hit_stopped    = 1'b0;
+    case (level_reg)
+      LEVEL_OPEN: begin
+      end
+      LEVEL_STRICT: begin
+        hit_threshold  = COUNTER_MAX;
+        addr_threshold = COUNTER_MAX;
+      end
+      default: begin
+        addr_threshold = COUNTER_MAX;
+        hit_stopped    = 1'b1;
+      end
+    endcase
+  end
+
+  reg [NUM_SLOTS-1:0] hit_predict_next;
+  reg [NUM_SLOTS-1:0] addr_allow_next;
+
+  always @* begin : lookup_logic
+    integer slot;
+    reg [INDEX_W-1:0] index;
+    for (slot = 0; slot < NUM_SLOTS; slot = slot + 1) begin
+      index = lookup_pc[slot*64+2+:INDEX_W];
+      hit_predict_next[slot] = lookup_valid[slot] && !no_hit_spec && !hit_stopped &&
+          (hit_counter_reg[index] >= hit_threshold);
+      addr_allow_next[slot] = lookup_valid[slot] && !no_addr_pred &&
+          (addr_counter_reg[index] >= addr_threshold);
+    end
+  end
+
+  always @(posedge clk) begin
+    if (!rst_n) begin
+      hit_predict <= {NUM_SLOTS{1'b0}};
+      addr_allow  <= {NUM_SLOTS{1'b0}};
+    end else begin
+      hit_predict <= hit_predict_next;
+      addr_allow  <= addr_allow_next;
+    end
+  end
+
+  // REPLAY MONITOR
+  reg [WINDOW_W-1:0] issue_total_reg;
+  reg [REPLAY_W-1:0] replay_total_reg;
+  reg [WINDOW_W-1:0] issue_sum;
+  reg [REPLAY_W-1:0] reissue_sum;
+
+  always @* begin : sum_logic
+    integer queue;
+    issue_sum   = {WINDOW_W{1'b0}};
+    reissue_sum = {REPLAY_W{1'b0}};
+    for (queue = 0; queue < NUM_QUEUES; queue = queue + 1) begin
+      issue_sum = issue_sum + {{(WINDOW_W - ISSUE_W) {1'b0}}, issue_count[queue*ISSUE_W+:ISSUE_W]};
+      reissue_sum = reissue_sum +
+          {{(REPLAY_W - REISSUE_W) {1'b0}}, reissue_count[queue*REISSUE_W+:REISSUE_W]};
+    end
+  end
+
+  wire [WINDOW_W-1:0] issue_total_next = issue_total_reg + issue_sum;
+  wire [REPLAY_W:0] replay_total_sum = {1'b0, replay_total_reg} + {1'b0, reissue_sum};
+  wire [REPLAY_W-1:0] replay_total_next =
+      replay_total_sum[REPLAY_W] ? REPLAY_MAX : replay_total_sum[REPLAY_W-1:0];
+  wire window_close = (issue_total_next >= WINDOW_END);
+
+  always @(posedge clk) begin
+    if (!rst_n) begin
+      issue_total_reg  <= {WINDOW_W{1'b0}};
+      replay_total_reg <= {REPLAY_W{1'b0}};
+    end else if (window_close) begin
+      issue_total_reg  <= {WINDOW_W{1'b0}};
+      replay_total_reg <= {REPLAY_W{1'b0}};
+    end else begin
+      issue_total_reg  <= issue_total_next;
+      replay_total_reg <= replay_total_next;
+    end
+  end
+
+  // THROTTLE LEVEL
+  always @(posedge clk) begin
+    if (!rst_n) begin
+      level_reg <= LEVEL_OPEN;
+    end else if (window_close) begin
+      if ((replay_total_next > HIGH_MARK) && (level_reg != LEVEL_NO_HIT)) begin
+        level_reg <= level_reg + 1'b1;
+      end else if ((replay_total_next <= LOW_MARK) && (level_reg != LEVEL_OPEN)) begin
+        level_reg <= level_reg - 1'b1;
+      end
+    end
+  end
+
+  assign throttle_level = level_reg;
+
+  // ROW RESERVE CAPS
+  always @(posedge clk) begin
+    if (!rst_n) begin
+      iq0_reserve_cap <= INT_DEPTH - 6'd2;
+      iq1_reserve_cap <= INT_DEPTH - 6'd2;
+      mq_reserve_cap  <= MEM_DEPTH - 6'd2;
+    end else begin
+      iq0_reserve_cap <= INT_DEPTH - {2'b00, reserve};
+      iq1_reserve_cap <= INT_DEPTH - {2'b00, reserve};
+      mq_reserve_cap  <= MEM_DEPTH - {2'b00, reserve};
+    end
+  end
+
+endmodule
