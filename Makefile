@@ -11,6 +11,7 @@ SLANG       ?= slang
 YOSYS       ?= yosys
 
 UNIT_TEST_TARGETS :=
+LINT_TARGETS      :=
 TOP_TEST_TARGETS  := test-top
 
 .PHONY: all ci lint lint-verilator lint-slang elab test unit-tests clean help
@@ -57,6 +58,8 @@ elab:
 # TESTS
 # ---------------------------------------------------------------------------
 -include mk/*.mk
+
+lint: $(LINT_TARGETS)
 
 unit-tests: $(UNIT_TEST_TARGETS)
 

@@ -293,3 +293,52 @@ Power
 Every register group has an enable. Register-file reads and operand registers
 load only on a valid issue, and the trace reads only for valid slots. In WFI
 the engine clock is stopped by ``ooe_clock_gate``.
+
+Store-set predictor
+-------------------
+
+``ooe_store_set`` is built and linted as a unit of its own, and the engine
+does not instantiate it yet. Its ports, tables and update rules are in the
+speculation units note.
+
+The SSIT is four banks of 256 set IDs, each bank an ``ooe_ram_1r1w`` of 1,536
+bits, with the 1,024 valid bits in flops so that the periodic clear takes one
+cycle. One read port per bank serves the lookups of a group and the training
+reads, so we steal the port for training and let the losing lookups go
+unpredicted. A training occupies the table for three cycles. Each violation
+already costs a commit-time flush, so a dropped training only delays the
+set by one more violation.
+
+The LFST is 64 entries of flops. In the rename cycle every entry compares its
+store-queue index with the executing store and looks up its bit in the kill
+mask, and the surviving table is read through four 64-to-1 multiplexers. The
+in-group check compares the set IDs of the earlier slots, so a load behind a
+store of its own set in the same group waits for that store.
+
+The answers of a slot depend only on its own fields and those of earlier
+slots, so the prefix that rename takes does not feed back into them.
+
+Speculation governor
+--------------------
+
+``ooe_governor`` is built and linted as a unit of its own, and the engine does
+not instantiate it yet. Its rules are in the speculation units note.
+
+The hit table and the address-confidence table are 512 two-bit counters each,
+in flops with reset. Each table has four lookup read ports and one training
+read-modify-write port, so every slot of a group gets an answer without bank
+conflicts. The lookup answers are registered, as the LAP's are, so rename
+sees them in the cycle after the decode-buffer register is read.
+
+The replay monitor adds the per-queue issue and reissue counts each cycle and
+closes a window after ``WINDOW_ISSUES`` issues. Its throttle level moves one
+step per window, up when the window's reissues pass ``HIGH_WATER`` and down
+when they are at or below ``LOW_WATER``, so a burst of replays is corrected
+within one window and a quiet phase restores speculation within two.
+
+The reserve caps are registered from ``mspecctl.RESERVE``, which the issue
+queues' ``reserve_cap`` inputs take. With a ``RESERVE`` of 0 the cap is the
+queue depth and no row is kept for unissued ops.
+
+The replay-energy target of at most 6% replayed issues cannot be measured
+until the governor is wired into the engine, and it has not been measured.

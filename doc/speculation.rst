@@ -257,7 +257,7 @@ port                                  dir   width                meaning
 ``train_load_pc``                     in    64                   the load's pc
 ``train_store_pc``                    in    64                   the store's pc
 ``train_accept``                      out   1                    the training of this cycle is taken
-``clear_valid``                       out   1                    registered: the SSIT is cleared at the end of this cycle
+``clear_valid``                       out   1                    from the cycle counter: the SSIT clears at the end of the cycle
 ====================================  ====  ===================  ===================================================
 
 Lookup
