@@ -10,11 +10,12 @@ YOSYS ?= yosys
 
 STORE_SET_RTL := $(shell cat rtl/predict/store_set.f)
 GOVERNOR_RTL := $(shell cat rtl/predict/governor.f)
-SSGOV_CHECKERS := $(shell cat rtl/predict/checkers_ssgov.f)
+SSGOV_CHECKERS := -f rtl/predict/checkers_ssgov.f
 
-# Each checker file binds to its own unit, so both units are read together
-# and the two tops are linted in turn. The clear interval and the governor's
-# window are linted at the default and at the small values the unit tests use.
+# The checker list reads both units, because a bind to a module that is not
+# read fails in slang, and the two tops are linted in turn. The clear interval
+# and the governor's window are linted at the default and at a small value for
+# unit tests, and the governor at both ends of each queue depth.
 SSGOV_STORE_SET_PARAMS := CLEAR_INTERVAL=262144 CLEAR_INTERVAL=64
 SSGOV_GOVERNOR_PARAMS := WINDOW_ISSUES=1024 WINDOW_ISSUES=64 INT_IQ_DEPTH=16 INT_IQ_DEPTH=32 \
 	MEM_IQ_DEPTH=16 MEM_IQ_DEPTH=32
@@ -27,16 +28,18 @@ lint-ssgov:
 	@set -e; \
 	for param in $(SSGOV_STORE_SET_PARAMS); do \
 	  $(VERILATOR) --lint-only -Wall -Irtl/include $(STORE_SET_RTL) --top-module ooe_store_set -G$$param; \
-	  $(VERILATOR) --lint-only -Wall --assert -Irtl/include $(STORE_SET_RTL) $(GOVERNOR_RTL) \
-	    $(SSGOV_CHECKERS) --top-module ooe_store_set -G$$param; \
-	  $(SLANG) -q -Werror -Irtl/include $(STORE_SET_RTL) $(GOVERNOR_RTL) $(SSGOV_CHECKERS) \
-	    --top ooe_store_set --top ooe_governor -G$$param; \
+	  $(VERILATOR) --lint-only -Wall --assert -Irtl/include $(SSGOV_CHECKERS) \
+	    --top-module ooe_store_set -G$$param; \
+	  $(SLANG) -q -Werror -Irtl/include $(SSGOV_CHECKERS) --top ooe_store_set --top ooe_governor \
+	    -G$$param; \
 	  echo "lint clean: ooe_store_set $$param"; \
 	done; \
 	for param in $(SSGOV_GOVERNOR_PARAMS); do \
 	  $(VERILATOR) --lint-only -Wall -Irtl/include $(GOVERNOR_RTL) --top-module ooe_governor -G$$param; \
-	  $(VERILATOR) --lint-only -Wall --assert -Irtl/include $(STORE_SET_RTL) $(GOVERNOR_RTL) \
-	    $(SSGOV_CHECKERS) --top-module ooe_governor -G$$param; \
+	  $(VERILATOR) --lint-only -Wall --assert -Irtl/include $(SSGOV_CHECKERS) \
+	    --top-module ooe_governor -G$$param; \
+	  $(SLANG) -q -Werror -Irtl/include $(SSGOV_CHECKERS) --top ooe_store_set --top ooe_governor \
+	    -G$$param; \
 	  echo "lint clean: ooe_governor $$param"; \
 	done; \
 	TMPDIR=/tmp $(YOSYS) -q -l $(SSGOV_BUILD)/elab_store_set.log \

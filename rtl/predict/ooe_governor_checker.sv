@@ -21,6 +21,11 @@ module ooe_governor_checker #(
     input wire [                      5:0] mq_reserve_cap
 );
 
+  localparam integer INT_DEPTH_COUNT = INT_IQ_DEPTH;
+  localparam integer MEM_DEPTH_COUNT = MEM_IQ_DEPTH;
+  localparam [5:0] INT_DEPTH = INT_DEPTH_COUNT[5:0];
+  localparam [5:0] MEM_DEPTH = MEM_DEPTH_COUNT[5:0];
+
   wire [5:0] reserve = {2'b00, spec_ctl[`OOE_SPECCTL_RESERVE_MSB:`OOE_SPECCTL_RESERVE_LSB]};
 
   // THROTTLE
@@ -81,11 +86,11 @@ module ooe_governor_checker #(
   a_caps :
   assert property (@(posedge clk) disable iff (!rst_n) $past(
       rst_n
-  ) |-> (iq0_reserve_cap == INT_IQ_DEPTH - $past(
+  ) |-> (iq0_reserve_cap == INT_DEPTH - $past(
       reserve
-  )) && (iq1_reserve_cap == INT_IQ_DEPTH - $past(
+  )) && (iq1_reserve_cap == INT_DEPTH - $past(
       reserve
-  )) && (mq_reserve_cap == MEM_IQ_DEPTH - $past(
+  )) && (mq_reserve_cap == MEM_DEPTH - $past(
       reserve
   )))
   else $error("reserve cap does not follow mspecctl.RESERVE");
