@@ -366,7 +366,9 @@ Reset and flush
 
 Reset clears every SSIT valid bit, every LFST entry, the training pipeline,
 the cycle counter and ``set_valid``. Array contents are not reset and are
-used only under a valid bit. ``flush_valid`` clears every LFST entry at the
+used only under a valid bit. While ``rst_n`` is low, ``set_valid``,
+``wait_valid``, ``train_accept`` and ``clear_valid`` are held low, so no
+training is taken in a reset cycle. ``flush_valid`` clears every LFST entry at the
 end of its cycle, and wins over every write and clear of that cycle. It does
 not stop a training or change the SSIT. Rename takes nothing in a kill or
 flush cycle, so the unit need not order a kill against a rename write.
@@ -491,5 +493,5 @@ Reset
 
 Reset sets every counter of both tables to 2, clears the window counters, the
 throttle level, ``hit_predict`` and ``addr_allow``, and sets the caps as
-above. The governor has no flush or kill input, because none of its state
+above. ``hit_predict`` and ``addr_allow`` are held low while ``rst_n`` is low. The governor has no flush or kill input, because none of its state
 belongs to an op in flight.

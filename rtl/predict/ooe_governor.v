@@ -22,8 +22,8 @@ module ooe_governor #(
     /* verilator lint_off UNUSEDSIGNAL */
     input  wire [`OOE_WIDTH*64-1:0] lookup_pc,
     /* verilator lint_on UNUSEDSIGNAL */
-    output reg  [   `OOE_WIDTH-1:0] hit_predict,
-    output reg  [   `OOE_WIDTH-1:0] addr_allow,
+    output wire [   `OOE_WIDTH-1:0] hit_predict,
+    output wire [   `OOE_WIDTH-1:0] addr_allow,
 
     // TRAINING
     input wire        hit_train_valid,
@@ -153,15 +153,22 @@ module ooe_governor #(
     end
   end
 
+  reg [NUM_SLOTS-1:0] hit_predict_reg;
+  reg [NUM_SLOTS-1:0] addr_allow_reg;
+
   always @(posedge clk) begin
     if (!rst_n) begin
-      hit_predict <= {NUM_SLOTS{1'b0}};
-      addr_allow  <= {NUM_SLOTS{1'b0}};
+      hit_predict_reg <= {NUM_SLOTS{1'b0}};
+      addr_allow_reg  <= {NUM_SLOTS{1'b0}};
     end else begin
-      hit_predict <= hit_predict_next;
-      addr_allow  <= addr_allow_next;
+      hit_predict_reg <= hit_predict_next;
+      addr_allow_reg  <= addr_allow_next;
     end
   end
+
+  // Answers are held low in reset, when the registers may be stale.
+  assign hit_predict = hit_predict_reg & {NUM_SLOTS{rst_n}};
+  assign addr_allow  = addr_allow_reg & {NUM_SLOTS{rst_n}};
 
   // REPLAY MONITOR
   reg [WINDOW_W-1:0] issue_total_reg;
