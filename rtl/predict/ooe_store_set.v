@@ -169,6 +169,16 @@ module ooe_store_set #(
     end
   end
 
+  // Valid bits are read through each bank's port index, as the array is.
+  reg [NUM_BANKS-1:0] bank_read_valid;
+
+  always @* begin : bank_valid_logic
+    integer bank;
+    for (bank = 0; bank < NUM_BANKS; bank = bank + 1) begin
+      bank_read_valid[bank] = ssit_valid_reg[{bank_read_index[bank], bank[1:0]}];
+    end
+  end
+
   // LOOKUP RESULT
   reg [NUM_SLOTS-1:0] set_valid_reg;
   reg [NUM_SLOTS*SET_W-1:0] set_id_reg;
@@ -178,8 +188,7 @@ module ooe_store_set #(
   always @* begin : lookup_result_logic
     integer slot;
     for (slot = 0; slot < NUM_SLOTS; slot = slot + 1) begin
-      set_valid_next[slot] = lookup_grant[slot] &&
-          ssit_valid_reg[{lookup_index[slot], lookup_bank[slot]}];
+      set_valid_next[slot] = lookup_grant[slot] && bank_read_valid[lookup_bank[slot]];
       set_id_next[slot*SET_W+:SET_W] = set_valid_next[slot] ?
           bank_read_data[lookup_bank[slot]*SET_W+:SET_W] : {SET_W{1'b0}};
     end
@@ -280,9 +289,9 @@ module ooe_store_set #(
   // T0 registers the pcs, T1 reads the load entry, T2 reads the store entry
   // and writes it, and T3 writes the load entry.
   wire [SET_W-1:0] store_entry_id = bank_read_data[train_store_bank*SET_W+:SET_W];
-  wire store_entry_valid = ssit_valid_reg[{train_store_index, train_store_bank}];
+  wire store_entry_valid = bank_read_valid[train_store_bank];
   wire [SET_W-1:0] load_read_id = bank_read_data[train_load_bank*SET_W+:SET_W];
-  wire load_read_valid = ssit_valid_reg[{train_load_index, train_load_bank}];
+  wire load_read_valid = bank_read_valid[train_load_bank];
   reg [SET_W-1:0] train_new_id;
 
   always @* begin : merge_logic
