@@ -80,6 +80,8 @@ store_queue       ooe_store_queue      lsu/lsu.f
 dcache            ooe_dcache           dcache/dcache.f       NUM_MSHRS=8
 commit            ooe_commit           commit/commit.f       ROB_DEPTH=128
 front             ooe_front            front/front.f         ROB_DEPTH=128
+store_set         ooe_store_set        predict/store_set.f
+governor          ooe_governor         predict/governor.f
 ================  ===================  ====================  ======================
 
 Results after synthesis
@@ -100,6 +102,7 @@ front          50,209    6,268     6,630   +237.3 ps     ``make synth-front``
 iq_int0        82,985    13,498    9,117   +893.3 ps     ``make synth-iq_int0``
 commit         134,146   16,800    19,578  +501.3 ps     ``make synth-commit``
 int_cluster    57,621    4,566     2,665   +960.3 ps     ``make synth-int_cluster``
+governor       30,079    4,881     2,090   +1,804.6 ps   ``make synth-governor``
 =============  ========  ========  ======  ============  ==============================
 
 Buffers are the BUFx2 cells that ABC inserts, which the floorplan step
@@ -167,6 +170,10 @@ to an output port, so its delay adds to the logic on both sides of the unit.
 * Integer cluster (+960 ps). From ``ex_src2`` into the multiplier's first
   stages to ``u_multiplier.stage2_partial_reg``, 32 cell stages and
   1,516 ps of logic, in a unit whose input arrives at a fifth of the cycle.
+* Governor (+1,805 ps). From ``hit_train_pc`` through the index decode of
+  the training write to a hit counter's enable, 16 cell stages. The lookup
+  read multiplexers (512 to 1, four slots and two tables) have more margin.
+  It is not at risk.
 * Register-file slice (+1,403 ps). From ``read_preg`` through the read
   decoder and the 160 to 1 multiplexer to ``read_data``, 11 stages. It is not
   at risk.
