@@ -102,6 +102,7 @@ front          50,209    6,268     6,630   +237.3 ps     ``make synth-front``
 iq_int0        82,985    13,498    9,117   +893.3 ps     ``make synth-iq_int0``
 commit         134,146   16,800    19,578  +501.3 ps     ``make synth-commit``
 int_cluster    57,621    4,566     2,665   +960.3 ps     ``make synth-int_cluster``
+store_set      50,243    6,276     7,640   +1,075.4 ps   ``make synth-store_set``
 governor       30,079    4,881     2,090   +1,804.6 ps   ``make synth-governor``
 =============  ========  ========  ======  ============  ==============================
 
@@ -128,6 +129,12 @@ over the limit even without buffers, so
 the split into units must be revisited. The
 dependence matrix of each queue can become a unit of its own, as the
 register-file slices are.
+
+The store-set predictor is at the limit with buffers and about 44,000 cells
+without them. Of its 7,640 flops, 6,144 are the SSIT's set IDs in four
+``ooe_ram_1r1w`` banks of 256 x 6, which fall back to flops because no ASAP7
+macro of that shape is available. The SSIT banks are the part to move if the
+unit grows.
 
 The store queue has 3,948 flops and is half again over the limit. Its
 address search and data forwarding can be split from the entry storage into
@@ -170,6 +177,11 @@ to an output port, so its delay adds to the logic on both sides of the unit.
 * Integer cluster (+960 ps). From ``ex_src2`` into the multiplier's first
   stages to ``u_multiplier.stage2_partial_reg``, 32 cell stages and
   1,516 ps of logic, in a unit whose input arrives at a fifth of the cycle.
+* Store-set predictor (+1,075 ps). From ``kill_sq_mask`` through the kill
+  check of each LFST entry, the 64 to 1 read of the slot's set and the
+  in-group override to ``wait_sq_index``, 19 cell stages and 800 ps of
+  logic. It is an input-to-output path, so the load-store unit's logic on
+  both sides adds to it.
 * Governor (+1,805 ps). From ``hit_train_pc`` through the index decode of
   the training write to a hit counter's enable, 16 cell stages. The lookup
   read multiplexers (512 to 1, four slots and two tables) have more margin.
@@ -236,6 +248,9 @@ Run:
 
 * ``make synth-<unit>`` for regfile_slice, store_queue, front, iq_int0,
   commit (twice), dcache and int_cluster, two at a time on two cores;
+* ``make synth-store_set SYN_CORES=1`` and ``make synth-governor
+  SYN_CORES=1``, at the same time, on the RTL of those units as committed
+  with this table (the store set spent 27 minutes in ABC);
 * ``make pnr-regfile_slice SYN_PARAMS="SLICE_W=1"`` through clock-tree
   synthesis and global routing, with detailed routing stopped in its second
   pass.
