@@ -82,6 +82,8 @@ commit            ooe_commit           commit/commit.f       ROB_DEPTH=128
 front             ooe_front            front/front.f         ROB_DEPTH=128
 viq_int           ooe_viq              viq/viq.f             DEPTH=24, NUM_TAGS=16
 tag_pool          ooe_tag_pool         viq/viq.f             NUM_TAGS=16
+store_set         ooe_store_set        predict/store_set.f
+governor          ooe_governor         predict/governor.f
 ================  ===================  ====================  ======================
 
 Results after synthesis
@@ -104,6 +106,8 @@ commit         134,146   16,800    19,578  +501.3 ps     ``make synth-commit``
 int_cluster    57,621    4,566     2,665   +960.3 ps     ``make synth-int_cluster``
 viq_int        16,053    2,312     912     +1,312.6 ps   ``make synth-viq_int``
 tag_pool       3,575     500       261     +1,509.8 ps   ``make synth-tag_pool``
+store_set      50,243    6,276     7,640   +1,075.4 ps   ``make synth-store_set``
+governor       30,079    4,881     2,090   +1,804.6 ps   ``make synth-governor``
 =============  ========  ========  ======  ============  ==============================
 
 Buffers are the BUFx2 cells that ABC inserts, which the floorplan step
@@ -135,6 +139,12 @@ over the limit even without buffers, so
 the split into units must be revisited. The
 dependence matrix of each queue can become a unit of its own, as the
 register-file slices are.
+
+The store-set predictor is at the limit with buffers and about 44,000 cells
+without them. Of its 7,640 flops, 6,144 are the SSIT's set IDs in four
+``ooe_ram_1r1w`` banks of 256 x 6, which fall back to flops because no ASAP7
+macro of that shape is available. The SSIT banks are the part to move if the
+unit grows.
 
 The store queue has 3,948 flops and is half again over the limit. Its
 address search and data forwarding can be split from the entry storage into
@@ -177,6 +187,15 @@ to an output port, so its delay adds to the logic on both sides of the unit.
 * Integer cluster (+960 ps). From ``ex_src2`` into the multiplier's first
   stages to ``u_multiplier.stage2_partial_reg``, 32 cell stages and
   1,516 ps of logic, in a unit whose input arrives at a fifth of the cycle.
+* Store-set predictor (+1,075 ps). From ``kill_sq_mask`` through the kill
+  check of each LFST entry, the 64 to 1 read of the slot's set and the
+  in-group override to ``wait_sq_index``, 19 cell stages and 800 ps of
+  logic. It is an input-to-output path, so the load-store unit's logic on
+  both sides adds to it.
+* Governor (+1,805 ps). From ``hit_train_pc`` through the index decode of
+  the training write to a hit counter's enable, 16 cell stages. The lookup
+  read multiplexers (512 to 1, four slots and two tables) have more margin.
+  It is not at risk.
 * Register-file slice (+1,403 ps). From ``read_preg`` through the read
   decoder and the 160 to 1 multiplexer to ``read_data``, 11 stages. It is not
   at risk.
@@ -252,6 +271,9 @@ Run:
   two cores;
 * ``make synth-dcache`` again with the tags in registers, stopped in
   ``opt_mem_priority`` on the MSHR fill buffer;
+* ``make synth-store_set SYN_CORES=1`` and ``make synth-governor
+  SYN_CORES=1``, at the same time, on the RTL of those units as committed
+  with this table (the store set spent 27 minutes in ABC);
 * ``make pnr-regfile_slice SYN_PARAMS="SLICE_W=1"`` through clock-tree
   synthesis and global routing, with detailed routing stopped in its second
   pass.
