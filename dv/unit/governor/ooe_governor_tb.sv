@@ -135,7 +135,7 @@ module ooe_governor_tb;
   task automatic tick();
     apply_stimulus();
     @(negedge clk);
-    compare(model.evaluate());
+    compare(model.evaluate(stimulus));
     model.step(stimulus);
     @(posedge clk);
     #1;

@@ -139,6 +139,13 @@ package ooe_store_set_model_pkg;
           out.wait_sq_index[k] = lfst_index[set_id_reg[k]];
         end
       end
+
+      // valid outputs are held low in reset
+      if (!in.rst_n) begin
+        out.set_valid = '0;
+        out.wait_valid = '0;
+        out.clear_valid = 1'b0;
+      end
       return out;
     endfunction
 

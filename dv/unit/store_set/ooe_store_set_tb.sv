@@ -120,21 +120,23 @@ module ooe_store_set_tb;
     end
   endfunction
 
+  // Index and set fields are not checked in reset, where only the valid bits are specified.
   task automatic compare(input outputs_t expected);
     if (set_valid !== expected.set_valid) report("set_valid", expected.set_valid, set_valid);
+    if (wait_valid !== expected.wait_valid) report("wait_valid", expected.wait_valid, wait_valid);
+    if (train_accept !== expected.train_accept)
+      report("train_accept", expected.train_accept, train_accept);
+    if (clear_valid !== expected.clear_valid)
+      report("clear_valid", expected.clear_valid, clear_valid);
+    if (!rst_n) return;
     for (int k = 0; k < SLOTS; k++) begin
       if (expected.set_valid[k] && set_id[k*SET_W+:SET_W] !== expected.set_id[k])
         report($sformatf("set_id[%0d]", k), expected.set_id[k], set_id[k*SET_W+:SET_W]);
       if (!expected.set_valid[k] && set_id[k*SET_W+:SET_W] !== '0)
         report($sformatf("set_id[%0d]", k), 0, set_id[k*SET_W+:SET_W]);
     end
-    if (wait_valid !== expected.wait_valid) report("wait_valid", expected.wait_valid, wait_valid);
     if (wait_sq_index !== expected.wait_sq_index)
       report("wait_sq_index", expected.wait_sq_index, wait_sq_index);
-    if (train_accept !== expected.train_accept)
-      report("train_accept", expected.train_accept, train_accept);
-    if (clear_valid !== expected.clear_valid)
-      report("clear_valid", expected.clear_valid, clear_valid);
   endtask
 
   // One clock: drive, compare at the falling edge, advance the model at the rising edge.
