@@ -324,6 +324,98 @@ reaches the same state about 60 cycles after reset and hung there before the
 fix. ``long_irq_102`` failed on a fault of the random interrupt source, which
 was fixed earlier, and it now passes. Neither is a known issue any longer.
 
+Store-set predictor and governor testbenches
+--------------------------------------------
+
+``ooe_store_set`` and ``ooe_governor`` each have a unit testbench with a
+transaction-level model, written from the speculation units note (sections
+Store-set predictor and Speculation governor) without reference to the RTL.
+Each model is a class that answers at the unit's ports cycle by cycle. The
+testbench drives its inputs after the rising edge, compares every output with
+the model at the falling edge and then advances the model. A mismatch prints
+the case, the cycle, the port and both values. Each case prints ``PASS`` or
+``FAIL``, and each run closes with ``N passed, N failed``.
+
+=======================================  ==================================================
+file                                     contents
+=======================================  ==================================================
+``store_set/ooe_store_set_model.sv``     SSIT, LFST, training pipeline and clear counter
+``store_set/ooe_store_set_tb.sv``        directed cases, random traffic, reset in traffic
+``governor/ooe_governor_model.sv``       counter tables, replay-rate window, caps
+``governor/ooe_governor_tb.sv``          directed cases, random traffic, reset in traffic
+=======================================  ==================================================
+
+The store-set cases are:
+
+- a trained load-store pair, with the store executing in the load's rename
+  cycle;
+- two trained pairs merged into the smaller set, checked on all four pcs;
+- a store and a younger load of one set in one group, and two stores of the
+  set ahead of the load in one group;
+- an LFST store that executes or is killed in the load's rename cycle, and a
+  new store of the set renamed in the cycle its predecessor executes;
+- lookups that lose their bank read to an earlier slot or to a training;
+- flushes with a training in flight and in a rename cycle;
+- periodic clears, with a training write landing in the clearing cycle;
+- eight resets in random traffic, each with a training and a lookup in
+  flight and lookups and a training in the first cycle after reset;
+- random traffic on 24 pcs with kills, flushes and store execution.
+
+The stimulus keeps a model of the store queue, so that renamed stores take
+free entries in order, only live stores execute, and kills take the youngest
+entries. Rename takes nothing in a kill cycle, as the note requires.
+
+The governor cases are:
+
+- hit-counter training and lookup, with a training and a lookup of one pc in
+  one cycle and an aliasing pc;
+- a pc whose address prediction fails until its confidence is 0 and then
+  regains it;
+- replay windows at, above and below both marks from every level, a window
+  closed by a cycle that overshoots its end, and a saturated reissue counter;
+- random ``mspecctl`` values under lookups, training and issue traffic;
+- every ``RESERVE`` value from 0 to 15, and a reset back to the reset caps;
+- eight resets in random traffic, with lookups in the reset cycle and in the
+  first cycle after it;
+- random traffic whose replay rate changes every few hundred cycles.
+
+Each model counts its cover points, and a last case fails if any of them was
+not reached. The store-set points are an in-group wait, an LFST wait, a lost
+bank read, a merge, a new set, a clear, a training write in a clearing cycle
+and an LFST write over an execute or kill clear. The governor points are a
+raise, a lowering and a hold of the level, level 2, an overshooting window and
+a saturated reissue counter.
+
+``make test-store-set`` builds the predictor with ``CLEAR_INTERVAL`` of
+262,144 and of 64. ``make test-governor`` builds three configurations: the
+default (queue depths 24 and 20, a window of 1,024 issues, marks 48 and 16),
+both queue depths at 16 with a window of 64 and marks 4 and 1, and both at
+32. Every build runs seeds 1, 7 and 23 with 20,000 random cycles. A build
+failure, or a run that stops without its closing line, counts as a failure.
+
+=====================  =====================  ============================  ==========================
+target                 builds                 result                        time
+=====================  =====================  ============================  ==========================
+``test-store-set``     2                      60 passed, 0 failed           about 3 minutes
+``test-governor``      3                      72 passed, 0 failed           about 2.5 minutes
+=====================  =====================  ============================  ==========================
+
+The times are for both targets run with ``make -j2`` on a loaded machine and
+are almost all Verilator builds. A run takes under 5 seconds, and the longest
+is the default store-set build, which runs through one full clear interval.
+With seed 1 the default store-set run made 7,979 in-group waits, 10,640 LFST
+waits, 44 merges and one clear, and the short-interval build made 315 clears,
+137 of them with a training write in the clearing cycle. The default governor
+run closed 79 windows, raising the level 39 times and lowering it 21 times.
+
+The first run of the predictor found ``train_accept`` high in a reset cycle.
+The note now holds ``set_valid``, ``wait_valid``, ``train_accept`` and
+``clear_valid`` low while ``rst_n`` is low, and ``hit_predict`` and
+``addr_allow`` likewise, and both units pass. ``set_id`` and
+``wait_sq_index`` are not compared in reset cycles, since the note specifies
+only the valid bits there. The bound checkers of the two units are not
+compiled into these testbenches.
+
 What is not covered yet
 -----------------------
 
