@@ -354,7 +354,7 @@ The store-set cases are:
   set ahead of the load in one group;
 - an LFST store that executes or is killed in the load's rename cycle, and a
   new store of the set renamed in the cycle its predecessor executes;
-- lookups that lose their bank read to an earlier slot or to a training;
+- lookups made in T2 and T3 of a training, and lookups that lose their bank read to an earlier slot or to a training;
 - flushes with a training in flight and in a rename cycle;
 - periodic clears, with a training write landing in the clearing cycle;
 - eight resets in random traffic, each with a training and a lookup in
@@ -393,16 +393,18 @@ both queue depths at 16 with a window of 64 and marks 4 and 1, and both at
 32. Every build runs seeds 1, 7 and 23 with 20,000 random cycles. A build
 failure, or a run that stops without its closing line, counts as a failure.
 
-=====================  =====================  ============================  ==========================
-target                 builds                 result                        time
-=====================  =====================  ============================  ==========================
-``test-store-set``     2                      60 passed, 0 failed           about 3 minutes
-``test-governor``      3                      72 passed, 0 failed           about 2.5 minutes
-=====================  =====================  ============================  ==========================
+=====================  ======  ======================  ==========================================
+target                 builds  result                  notes
+=====================  ======  ======================  ==========================================
+``test-store-set``     2       60 passed, 0 failed     10 cases on each build and seed
+``test-governor``      3       72 passed, 0 failed     8 cases on each build and seed
+=====================  ======  ======================  ==========================================
 
-The times are for both targets run with ``make -j2`` on a loaded machine and
-are almost all Verilator builds. A run takes under 5 seconds, and the longest
-is the default store-set build, which runs through one full clear interval.
+Both targets together took 6 minutes 16 seconds with ``make -j2`` on a loaded
+machine, almost all of it in Verilator builds. A run takes under 5 seconds,
+and the longest is the default store-set build, which runs through one full
+clear interval.
+
 With seed 1 the default store-set run made 7,979 in-group waits, 10,640 LFST
 waits, 44 merges and one clear, and the short-interval build made 315 clears,
 137 of them with a training write in the clearing cycle. The default governor

@@ -6,18 +6,18 @@ package ooe_governor_model_pkg;
   localparam int REISSUE_MAX = 4095;
 
   typedef struct {
-    bit                               rst_n;
-    bit        [7:0]                  spec_ctl;
-    bit        [SLOTS-1:0]            lookup_valid;
-    bit        [SLOTS-1:0][63:0]      lookup_pc;
-    bit                               hit_train_valid;
-    bit        [63:0]                 hit_train_pc;
-    bit                               hit_train_hit;
-    bit                               addr_train_valid;
-    bit        [63:0]                 addr_train_pc;
-    bit                               addr_train_correct;
-    bit        [QUEUES-1:0][1:0]      issue_count;
-    bit        [QUEUES-1:0][5:0]      reissue_count;
+    bit                   rst_n;
+    bit [7:0]             spec_ctl;
+    bit [SLOTS-1:0]       lookup_valid;
+    bit [SLOTS-1:0][63:0] lookup_pc;
+    bit                   hit_train_valid;
+    bit [63:0]            hit_train_pc;
+    bit                   hit_train_hit;
+    bit                   addr_train_valid;
+    bit [63:0]            addr_train_pc;
+    bit                   addr_train_correct;
+    bit [QUEUES-1:0][1:0] issue_count;
+    bit [QUEUES-1:0][5:0] reissue_count;
   } inputs_t;
 
   typedef struct {
@@ -35,31 +35,31 @@ package ooe_governor_model_pkg;
 
   class ooe_governor_model;
 
-    int       int_iq_depth;
-    int       mem_iq_depth;
-    int       window_issues;
-    int       high_water;
-    int       low_water;
+    int             int_iq_depth;
+    int             mem_iq_depth;
+    int             window_issues;
+    int             high_water;
+    int             low_water;
 
-    bit [1:0] hit_counter        [TABLE_ENTRIES];
-    bit [1:0] confidence_counter [TABLE_ENTRIES];
-    int       issue_total_reg;
-    int       reissue_total_reg;
-    bit [1:0] level_reg;
+    bit [      1:0] hit_counter               [TABLE_ENTRIES];
+    bit [      1:0] confidence_counter        [TABLE_ENTRIES];
+    int             issue_total_reg;
+    int             reissue_total_reg;
+    bit [      1:0] level_reg;
     bit [SLOTS-1:0] hit_predict_reg;
     bit [SLOTS-1:0] addr_allow_reg;
-    bit [5:0] iq0_cap_reg;
-    bit [5:0] iq1_cap_reg;
-    bit [5:0] mq_cap_reg;
+    bit [      5:0] iq0_cap_reg;
+    bit [      5:0] iq1_cap_reg;
+    bit [      5:0] mq_cap_reg;
 
     // cover counts
-    int       covered_windows;
-    int       covered_raises;
-    int       covered_lowers;
-    int       covered_holds;
-    int       covered_level_two;
-    int       covered_overshoot;
-    int       covered_reissue_saturated;
+    int             covered_windows;
+    int             covered_raises;
+    int             covered_lowers;
+    int             covered_holds;
+    int             covered_level_two;
+    int             covered_overshoot;
+    int             covered_reissue_saturated;
 
     function new(int int_iq_depth, int mem_iq_depth, int window_issues, int high_water,
                  int low_water);
@@ -124,7 +124,8 @@ package ooe_governor_model_pkg;
       for (int k = 0; k < SLOTS; k++) begin
         int index;
         index = table_index(in.lookup_pc[k]);
-        hit_predict_reg[k] = in.lookup_valid[k] && !in.spec_ctl[1] && hit_allowed(hit_counter[index]);
+        hit_predict_reg[k] = in.lookup_valid[k] && !in.spec_ctl[1] &&
+            hit_allowed(hit_counter[index]);
         addr_allow_reg[k] = in.lookup_valid[k] && !in.spec_ctl[0] &&
             addr_allowed(confidence_counter[index]);
       end
@@ -144,7 +145,7 @@ package ooe_governor_model_pkg;
       end
 
       // replay-rate window
-      issue_sum = 0;
+      issue_sum   = 0;
       reissue_sum = 0;
       for (int q = 0; q < QUEUES; q++) begin
         issue_sum += int'(in.issue_count[q]);
@@ -165,7 +166,7 @@ package ooe_governor_model_pkg;
         end else begin
           covered_holds++;
         end
-        issue_total_reg = 0;
+        issue_total_reg   = 0;
         reissue_total_reg = 0;
       end else begin
         issue_total_reg += issue_sum;

@@ -28,8 +28,8 @@ module ooe_governor_tb;
   logic                addr_train_valid;
   logic [        63:0] addr_train_pc;
   logic                addr_train_correct;
-  logic [  QUEUES*2-1:0] issue_count;
-  logic [  QUEUES*6-1:0] reissue_count;
+  logic [QUEUES*2-1:0] issue_count;
+  logic [QUEUES*6-1:0] reissue_count;
   logic [         1:0] throttle_level;
   logic [         5:0] iq0_reserve_cap;
   logic [         5:0] iq1_reserve_cap;
@@ -68,16 +68,16 @@ module ooe_governor_tb;
   // ---------------------------------------------------------------------------
   // MODEL AND RESULTS
   // ---------------------------------------------------------------------------
-  ooe_governor_model model;
-  inputs_t           stimulus;
-  logic [7:0]        spec_ctl_value;
-  int                cycle;
-  int                test_errors;
-  int                passed;
-  int                failed;
-  int                reports;
-  string             test_name;
-  int unsigned       seed;
+  ooe_governor_model       model;
+  inputs_t                 stimulus;
+  logic              [7:0] spec_ctl_value;
+  int                      cycle;
+  int                      test_errors;
+  int                      passed;
+  int                      failed;
+  int                      reports;
+  string                   test_name;
+  int unsigned             seed;
 
   task automatic drive_idle();
     stimulus.lookup_valid = '0;
@@ -203,9 +203,9 @@ module ooe_governor_tb;
   endtask
 
   task automatic drive_issues(int iq0, int iq1, int mq, int reissue0, int reissue1, int reissue2);
-    stimulus.issue_count[0] = 2'(iq0);
-    stimulus.issue_count[1] = 2'(iq1);
-    stimulus.issue_count[2] = 2'(mq);
+    stimulus.issue_count[0]   = 2'(iq0);
+    stimulus.issue_count[1]   = 2'(iq1);
+    stimulus.issue_count[2]   = 2'(mq);
     stimulus.reissue_count[0] = 6'(reissue0);
     stimulus.reissue_count[1] = 6'(reissue1);
     stimulus.reissue_count[2] = 6'(reissue2);
@@ -214,9 +214,7 @@ module ooe_governor_tb;
   // Issues of one window, with the given reissues spread over it and lookups
   // of pc every cycle so that the level is seen at the ports.
   task automatic run_window(int reissues, bit [63:0] pc);
-    int issued;
     int replayed;
-    issued = 0;
     replayed = 0;
     while (model.issue_total_reg + 8 < WINDOW_ISSUES) begin
       int extra;
@@ -372,12 +370,13 @@ module ooe_governor_tb;
     for (int n = 0; n < 400; n++) begin
       if ($urandom_range(0, 3) == 0) spec_ctl_value = 8'($urandom);
       for (int k = 0; k < SLOTS; k++)
-        if ($urandom_range(0, 3) != 0) lookup(k, 64'h8000_0000 + 64'($urandom_range(0, 15) * 4));
-      if ($urandom_range(0, 1) != 0) train_hit(64'h8000_0000 + 64'($urandom_range(0, 15) * 4), 1'($urandom));
+      if ($urandom_range(0, 3) != 0) lookup(k, 64'h8000_0000 + 64'($urandom_range(0, 15) * 4));
+      if ($urandom_range(0, 1) != 0)
+        train_hit(64'h8000_0000 + 64'($urandom_range(0, 15) * 4), 1'($urandom));
       if ($urandom_range(0, 1) != 0)
         train_addr(64'h8000_0000 + 64'($urandom_range(0, 15) * 4), $urandom_range(0, 3) != 0);
-      drive_issues($urandom_range(0, 3), $urandom_range(0, 3), $urandom_range(0, 2),
-                   $urandom_range(0, 2), $urandom_range(0, 2), $urandom_range(0, 1));
+      drive_issues($urandom_range(0, 3), $urandom_range(0, 3), $urandom_range(0, 2), $urandom_range(
+                   0, 2), $urandom_range(0, 2), $urandom_range(0, 1));
       tick();
     end
     end_test();
@@ -413,7 +412,8 @@ module ooe_governor_tb;
   int replay_rates[6] = '{0, 8, 25, 45, 70, 150};
 
   task automatic random_cycle();
-    if ($urandom_range(0, 99) == 0) spec_ctl_value = {4'($urandom_range(0, 15)), 2'b00, 2'($urandom)};
+    if ($urandom_range(0, 99) == 0)
+      spec_ctl_value = {4'($urandom_range(0, 15)), 2'b00, 2'($urandom)};
     for (int k = 0; k < SLOTS; k++)
       if ($urandom_range(0, 3) != 0) lookup(k, 64'h8000_0000 + 64'($urandom_range(0, 63) * 4));
     if ($urandom_range(0, 1) != 0)
@@ -421,10 +421,10 @@ module ooe_governor_tb;
     if ($urandom_range(0, 1) != 0)
       train_addr(64'h8000_0000 + 64'($urandom_range(0, 63) * 4), $urandom_range(0, 6) != 0);
     if ($urandom_range(0, 299) == 0) replay_permille = replay_rates[$urandom_range(0, 5)];
-    drive_issues($urandom_range(0, 2), $urandom_range(0, 3), $urandom_range(0, 2),
-                 ($urandom_range(0, 2999) < replay_permille * 4) ? $urandom_range(1, 2) : 0,
-                 ($urandom_range(0, 2999) < replay_permille * 4) ? 1 : 0,
-                 ($urandom_range(0, 2999) < replay_permille * 4) ? $urandom_range(1, 3) : 0);
+    drive_issues($urandom_range(0, 2), $urandom_range(0, 3), $urandom_range(0, 2), ($urandom_range(
+                 0, 2999) < replay_permille * 4) ? $urandom_range(1, 2) : 0, ($urandom_range(0, 2999
+                 ) < replay_permille * 4) ? 1 : 0, ($urandom_range(0, 2999
+                 ) < replay_permille * 4) ? $urandom_range(1, 3) : 0);
     tick();
   endtask
 
@@ -466,10 +466,10 @@ module ooe_governor_tb;
   // Every cover point of the model must have been reached by the cases above.
   task automatic test_coverage();
     begin_test("cover_points");
-    $display("cover windows %0d raises %0d lowers %0d holds %0d level_two %0d overshoot %0d saturated %0d",
-             model.covered_windows, model.covered_raises, model.covered_lowers,
-             model.covered_holds, model.covered_level_two, model.covered_overshoot,
-             model.covered_reissue_saturated);
+    $display(
+        "cover windows %0d raises %0d lowers %0d holds %0d level_two %0d overshoot %0d saturated %0d",
+        model.covered_windows, model.covered_raises, model.covered_lowers, model.covered_holds,
+        model.covered_level_two, model.covered_overshoot, model.covered_reissue_saturated);
     expect_true(model.covered_raises > 0, "level raised");
     expect_true(model.covered_lowers > 0, "level lowered");
     expect_true(model.covered_holds > 0, "level kept");

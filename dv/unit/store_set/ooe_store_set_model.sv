@@ -8,19 +8,19 @@ package ooe_store_set_model_pkg;
   localparam int SQ_DEPTH = 32;
 
   typedef struct {
-    bit                                rst_n;
-    bit        [SLOTS-1:0]             lookup_valid;
-    bit        [SLOTS-1:0][63:0]       lookup_pc;
-    bit        [SLOTS-1:0]             rename_valid;
-    bit        [SLOTS-1:0]             rename_store;
-    bit        [SLOTS-1:0][SQ_W-1:0]   rename_sq_index;
-    bit                                store_exec_valid;
-    bit        [SQ_W-1:0]              store_exec_sq_index;
-    bit        [SQ_DEPTH-1:0]          kill_sq_mask;
-    bit                                flush_valid;
-    bit                                train_valid;
-    bit        [63:0]                  train_load_pc;
-    bit        [63:0]                  train_store_pc;
+    bit                       rst_n;
+    bit [SLOTS-1:0]           lookup_valid;
+    bit [SLOTS-1:0][63:0]     lookup_pc;
+    bit [SLOTS-1:0]           rename_valid;
+    bit [SLOTS-1:0]           rename_store;
+    bit [SLOTS-1:0][SQ_W-1:0] rename_sq_index;
+    bit                       store_exec_valid;
+    bit [SQ_W-1:0]            store_exec_sq_index;
+    bit [SQ_DEPTH-1:0]        kill_sq_mask;
+    bit                       flush_valid;
+    bit                       train_valid;
+    bit [63:0]                train_load_pc;
+    bit [63:0]                train_store_pc;
   } inputs_t;
 
   typedef struct {
@@ -46,41 +46,41 @@ package ooe_store_set_model_pkg;
 
   class ooe_store_set_model;
 
-    int clear_interval;
+    int                                 clear_interval;
 
     // SSIT: valid bits in flops, set IDs only meaningful under a valid bit
-    bit             ssit_valid [SSIT_ENTRIES];
-    bit [SET_W-1:0] ssit_id    [SSIT_ENTRIES];
+    bit                                 ssit_valid                    [SSIT_ENTRIES];
+    bit          [SET_W-1:0]            ssit_id                       [SSIT_ENTRIES];
 
     // LFST
-    bit             lfst_valid [LFST_ENTRIES];
-    bit [SQ_W-1:0]  lfst_index [LFST_ENTRIES];
+    bit                                 lfst_valid                    [LFST_ENTRIES];
+    bit          [ SQ_W-1:0]            lfst_index                    [LFST_ENTRIES];
 
     // rename-cycle answer of the last lookup
-    bit [SLOTS-1:0]            set_valid_reg;
-    bit [SLOTS-1:0][SET_W-1:0] set_id_reg;
+    bit          [SLOTS-1:0]            set_valid_reg;
+    bit          [SLOTS-1:0][SET_W-1:0] set_id_reg;
 
     // training pipeline, one stage bit each
-    bit             t1_reg;
-    bit             t2_reg;
-    bit             t3_reg;
-    bit [63:0]      load_pc_reg;
-    bit [63:0]      store_pc_reg;
-    bit             load_entry_valid_reg;
-    bit [SET_W-1:0] load_entry_id_reg;
-    bit [SET_W-1:0] new_id_reg;
+    bit                                 t1_reg;
+    bit                                 t2_reg;
+    bit                                 t3_reg;
+    bit          [     63:0]            load_pc_reg;
+    bit          [     63:0]            store_pc_reg;
+    bit                                 load_entry_valid_reg;
+    bit          [SET_W-1:0]            load_entry_id_reg;
+    bit          [SET_W-1:0]            new_id_reg;
 
-    int unsigned    clear_count_reg;
+    int unsigned                        clear_count_reg;
 
     // cover counts
-    int             covered_group_waits;
-    int             covered_lfst_waits;
-    int             covered_lost_reads;
-    int             covered_merges;
-    int             covered_fresh_sets;
-    int             covered_clears;
-    int             covered_clear_with_training;
-    int             covered_lfst_write_over_clear;
+    int                                 covered_group_waits;
+    int                                 covered_lfst_waits;
+    int                                 covered_lost_reads;
+    int                                 covered_merges;
+    int                                 covered_fresh_sets;
+    int                                 covered_clears;
+    int                                 covered_clear_with_training;
+    int                                 covered_lfst_write_over_clear;
 
     function new(int clear_interval);
       this.clear_interval = clear_interval;
@@ -142,8 +142,8 @@ package ooe_store_set_model_pkg;
 
       // valid outputs are held low in reset
       if (!in.rst_n) begin
-        out.set_valid = '0;
-        out.wait_valid = '0;
+        out.set_valid   = '0;
+        out.wait_valid  = '0;
         out.clear_valid = 1'b0;
       end
       return out;
@@ -151,10 +151,10 @@ package ooe_store_set_model_pkg;
 
     // Clock edge: every update below reads the state of the ending cycle.
     function void step(input inputs_t in);
-      bit                        view_valid    [LFST_ENTRIES];
+      bit                        view_valid        [LFST_ENTRIES];
       bit [SLOTS-1:0]            set_valid_next;
       bit [SLOTS-1:0][SET_W-1:0] set_id_next;
-      bit [3:0]                  bank_busy;
+      bit [      3:0]            bank_busy;
       bit                        accept;
       bit                        store_write;
       int                        store_write_entry;
@@ -219,7 +219,8 @@ package ooe_store_set_model_pkg;
       foreach (view_valid[s]) lfst_valid[s] = view_valid[s];
       for (int k = 0; k < SLOTS; k++) begin
         if (in.rename_valid[k] && in.rename_store[k] && set_valid_reg[k]) begin
-          if (!view_valid[set_id_reg[k]] && lfst_valid[set_id_reg[k]]) covered_lfst_write_over_clear++;
+          if (!view_valid[set_id_reg[k]] && lfst_valid[set_id_reg[k]])
+            covered_lfst_write_over_clear++;
           lfst_valid[set_id_reg[k]] = 1'b1;
           lfst_index[set_id_reg[k]] = in.rename_sq_index[k];
         end
@@ -252,7 +253,7 @@ package ooe_store_set_model_pkg;
       t2_reg = t1_reg;
       t1_reg = accept;
       if (accept) begin
-        load_pc_reg = in.train_load_pc;
+        load_pc_reg  = in.train_load_pc;
         store_pc_reg = in.train_store_pc;
       end
 

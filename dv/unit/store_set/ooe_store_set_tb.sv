@@ -10,26 +10,26 @@ module ooe_store_set_tb;
   // ---------------------------------------------------------------------------
   // DUT
   // ---------------------------------------------------------------------------
-  logic                    clk = 1'b0;
-  logic                    rst_n = 1'b0;
-  logic [       SLOTS-1:0] lookup_valid;
-  logic [    SLOTS*64-1:0] lookup_pc;
-  logic [       SLOTS-1:0] set_valid;
-  logic [ SLOTS*SET_W-1:0] set_id;
-  logic [       SLOTS-1:0] rename_valid;
-  logic [       SLOTS-1:0] rename_store;
-  logic [  SLOTS*SQ_W-1:0] rename_sq_index;
-  logic [       SLOTS-1:0] wait_valid;
-  logic [  SLOTS*SQ_W-1:0] wait_sq_index;
-  logic                    store_exec_valid;
-  logic [        SQ_W-1:0] store_exec_sq_index;
-  logic [    SQ_DEPTH-1:0] kill_sq_mask;
-  logic                    flush_valid;
-  logic                    train_valid;
-  logic [            63:0] train_load_pc;
-  logic [            63:0] train_store_pc;
-  logic                    train_accept;
-  logic                    clear_valid;
+  logic                   clk = 1'b0;
+  logic                   rst_n = 1'b0;
+  logic [      SLOTS-1:0] lookup_valid;
+  logic [   SLOTS*64-1:0] lookup_pc;
+  logic [      SLOTS-1:0] set_valid;
+  logic [SLOTS*SET_W-1:0] set_id;
+  logic [      SLOTS-1:0] rename_valid;
+  logic [      SLOTS-1:0] rename_store;
+  logic [ SLOTS*SQ_W-1:0] rename_sq_index;
+  logic [      SLOTS-1:0] wait_valid;
+  logic [ SLOTS*SQ_W-1:0] wait_sq_index;
+  logic                   store_exec_valid;
+  logic [       SQ_W-1:0] store_exec_sq_index;
+  logic [   SQ_DEPTH-1:0] kill_sq_mask;
+  logic                   flush_valid;
+  logic                   train_valid;
+  logic [           63:0] train_load_pc;
+  logic [           63:0] train_store_pc;
+  logic                   train_accept;
+  logic                   clear_valid;
 
   ooe_store_set #(
       .CLEAR_INTERVAL(CLEAR_INTERVAL)
@@ -61,24 +61,24 @@ module ooe_store_set_tb;
   // ---------------------------------------------------------------------------
   // MODEL AND RESULTS
   // ---------------------------------------------------------------------------
-  ooe_store_set_model model;
-  inputs_t            stimulus;
-  int                 cycle;
-  int                 test_errors;
-  int                 passed;
-  int                 failed;
-  int                 reports;
-  string              test_name;
-  int unsigned        seed;
+  ooe_store_set_model             model;
+  inputs_t                        stimulus;
+  int                             cycle;
+  int                             test_errors;
+  int                             passed;
+  int                             failed;
+  int                             reports;
+  string                          test_name;
+  int unsigned                    seed;
 
   // store queue of the stimulus: allocated in order, executed at random
-  bit                 sq_live     [SQ_DEPTH];
-  bit                 sq_executed [SQ_DEPTH];
-  int                 sq_tail;
+  bit                             sq_live       [SQ_DEPTH];
+  bit                             sq_executed   [SQ_DEPTH];
+  int                             sq_tail;
 
   // slot kinds of the lookup now in its rename cycle
-  bit [SLOTS-1:0]     pending_valid;
-  bit [SLOTS-1:0]     pending_store;
+  bit                 [SLOTS-1:0] pending_valid;
+  bit                 [SLOTS-1:0] pending_store;
 
   task automatic drive_idle();
     stimulus.lookup_valid = '0;
@@ -273,10 +273,16 @@ module ooe_store_set_tb;
     tick();
     train(LOAD_A, STORE_A);
     tick();
-    ticks(2);
-    lookup(0, STORE_A);
+    lookup(0, LOAD_A);
     tick();
-    rename(4'b0001, 4'b0001, index);
+    lookup(0, STORE_A);
+    lookup(1, LOAD_A + 64'h4);
+    tick();
+    // the store entry is seen from T3 on, the load entry only from T4
+    lookup(0, STORE_A);
+    lookup(1, LOAD_A);
+    tick();
+    rename(4'b0011, 4'b0001, index);
     store_index = index[0];
     lookup(0, LOAD_A);
     tick();
@@ -298,7 +304,7 @@ module ooe_store_set_tb;
   endtask
 
   task automatic test_merge();
-    int index[SLOTS];
+    int index [SLOTS];
     int set_a;
     int set_b;
     begin_test("merge_two_sets");
@@ -378,7 +384,7 @@ module ooe_store_set_tb;
   endtask
 
   task automatic test_lfst_exec_and_kill();
-    int index[SLOTS];
+    int index [SLOTS];
     int older;
     begin_test("lfst_store_executes_or_is_killed");
     reset_unit(2);
@@ -441,7 +447,6 @@ module ooe_store_set_tb;
   endtask
 
   task automatic test_bank_conflicts();
-    int index[SLOTS];
     begin_test("bank_conflicts");
     reset_unit(2);
     train_and_settle(LOAD_A, STORE_A);
@@ -464,14 +469,15 @@ module ooe_store_set_tb;
   endtask
 
   task automatic test_periodic_clear();
-    int index[SLOTS];
     begin_test("periodic_clear");
     reset_unit(1);
     ticks(3);
     // run through at least two clears with a trained pair refreshed after each
     for (int round = 0; round < 3; round++) begin
       train_and_settle(LOAD_A, STORE_A);
-      while (!model.clear_in(2)) begin
+      while (!model.clear_in(
+          2
+      )) begin
         lookup(0, LOAD_A);
         lookup(1, STORE_A);
         tick();
@@ -541,7 +547,7 @@ module ooe_store_set_tb;
     int prefix;
     // rename of the previous lookup
     prefix = $urandom_range(0, SLOTS);
-    take = '0;
+    take   = '0;
     for (int k = 0; k < SLOTS; k++) if (k < prefix && pending_valid[k]) take[k] = 1'b1;
     store = pending_store;
     if ($urandom_range(0, 99) < flush_rate) stimulus.flush_valid = 1'b1;
@@ -554,30 +560,34 @@ module ooe_store_set_tb;
     end
     if (stimulus.flush_valid || stimulus.kill_sq_mask != '0) take = '0;
     rename(take, store, index);
-    for (int k = 0; k < SLOTS; k++) if (!take[k] && store[k] && index[k] >= 0) sq_live[index[k]] = 1'b0;
+    for (int k = 0; k < SLOTS; k++)
+      if (!take[k] && store[k] && index[k] >= 0) sq_live[index[k]] = 1'b0;
     begin
       int candidates[$];
       foreach (sq_live[i]) if (sq_live[i] && !sq_executed[i]) candidates.push_back(i);
       if (candidates.size() > 0 && $urandom_range(0, 2) != 0) begin
         stimulus.store_exec_valid = 1'b1;
-        stimulus.store_exec_sq_index = SQ_W'(candidates[$urandom_range(0, candidates.size() - 1)]);
+        stimulus.store_exec_sq_index = SQ_W'(candidates[$urandom_range(0, candidates.size()-1)]);
       end
     end
     // retire old executed stores to keep the queue from filling
-    foreach (sq_live[i]) if (sq_live[i] && sq_executed[i] && $urandom_range(0, 3) == 0) sq_live[i] = 1'b0;
+    foreach (sq_live[i])
+      if (sq_live[i] && sq_executed[i] && $urandom_range(0, 3) == 0) sq_live[i] = 1'b0;
     for (int k = 0; k < SLOTS; k++) begin
-      if ($urandom_range(0, 3) != 0) lookup(k, pc_pool[$urandom_range(0, $size(pc_pool) - 1)]);
+      if ($urandom_range(0, 3) != 0) lookup(k, pc_pool[$urandom_range(0, $size(pc_pool)-1)]);
       pending_store[k] = $urandom_range(0, 2) == 0;
     end
     if ($urandom_range(0, 9) < 3)
-      train(pc_pool[$urandom_range(0, $size(pc_pool) - 1)], pc_pool[$urandom_range(0, $size(pc_pool) - 1)]);
+      train(pc_pool[$urandom_range(0, $size(pc_pool)-1)], pc_pool[$urandom_range(0, $size(pc_pool)-1
+            )]);
     tick();
   endtask
 
   task automatic test_random(int cycles);
     begin_test("random_traffic");
     reset_unit(2);
-    for (int i = 0; i < $size(pc_pool); i++) pc_pool[i] = 64'h8000_0000 + (64'($urandom) & 64'h3ffc);
+    for (int i = 0; i < $size(pc_pool); i++)
+      pc_pool[i] = 64'h8000_0000 + (64'($urandom) & 64'h3ffc);
     for (int i = 0; i < cycles; i++) random_cycle(1, 3);
     end_test();
   endtask
@@ -585,7 +595,8 @@ module ooe_store_set_tb;
   task automatic test_reset_in_traffic();
     begin_test("reset_in_traffic");
     reset_unit(2);
-    for (int i = 0; i < $size(pc_pool); i++) pc_pool[i] = 64'h8000_0000 + (64'($urandom) & 64'h0ffc);
+    for (int i = 0; i < $size(pc_pool); i++)
+      pc_pool[i] = 64'h8000_0000 + (64'($urandom) & 64'h0ffc);
     for (int round = 0; round < 8; round++) begin
       for (int i = 0; i < 40 + $urandom_range(0, 40); i++) random_cycle(0, 2);
       // reset with a training and a lookup in flight
