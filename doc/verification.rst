@@ -354,7 +354,8 @@ The store-set cases are:
   set ahead of the load in one group;
 - an LFST store that executes or is killed in the load's rename cycle, and a
   new store of the set renamed in the cycle its predecessor executes;
-- lookups made in T2 and T3 of a training, and lookups that lose their bank read to an earlier slot or to a training;
+- lookups made in T2 and T3 of a training, and lookups that lose their bank
+  read to an earlier slot or to a training;
 - flushes with a training in flight and in a rename cycle;
 - periodic clears, with a training write landing in the clearing cycle;
 - eight resets in random traffic, each with a training and a lookup in
