@@ -391,8 +391,9 @@ a saturated reissue counter.
 262,144 and of 64. ``make test-governor`` builds three configurations: the
 default (queue depths 24 and 20, a window of 1,024 issues, marks 48 and 16),
 both queue depths at 16 with a window of 64 and marks 4 and 1, and both at
-32. Every build runs seeds 1, 7 and 23 with 20,000 random cycles. A build
-failure, or a run that stops without its closing line, counts as a failure.
+32. Every build reads both units and their checker list, and runs seeds 1,
+7 and 23 with 20,000 random cycles. A build failure, or a run that stops
+without its closing line, counts as a failure.
 
 =====================  ======  ======================  ==========================================
 target                 builds  result                  notes
@@ -401,10 +402,10 @@ target                 builds  result                  notes
 ``test-governor``      3       72 passed, 0 failed     8 cases on each build and seed
 =====================  ======  ======================  ==========================================
 
-Both targets together took 6 minutes 16 seconds with ``make -j2`` on a loaded
-machine, almost all of it in Verilator builds. A run takes under 5 seconds,
-and the longest is the default store-set build, which runs through one full
-clear interval.
+Both targets together took 7 minutes 10 seconds with ``make -j2`` on a
+loaded machine, almost all of it in Verilator builds. A run takes under 5
+seconds, and the longest is the default store-set build, which runs through
+one full clear interval. No checker assertion fired.
 
 With seed 1 the default store-set run made 7,979 in-group waits, 10,640 LFST
 waits, 44 merges and one clear, and the short-interval build made 315 clears,
@@ -416,8 +417,7 @@ The note now holds ``set_valid``, ``wait_valid``, ``train_accept`` and
 ``clear_valid`` low while ``rst_n`` is low, and ``hit_predict`` and
 ``addr_allow`` likewise, and both units pass. ``set_id`` and
 ``wait_sq_index`` are not compared in reset cycles, since the note specifies
-only the valid bits there. The bound checkers of the two units are not
-compiled into these testbenches.
+only the valid bits there.
 
 What is not covered yet
 -----------------------

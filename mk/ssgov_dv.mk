@@ -24,24 +24,29 @@ SSGOV_DV_GOVERNOR_TB := dv/unit/governor/ooe_governor_model.sv dv/unit/governor/
 # intdepth_memdepth_window_highwater_lowwater: the default and both queue-depth ends
 SSGOV_DV_GOVERNOR_CONFIGS := 24_20_1024_48_16 16_16_64_4_1 32_32_1024_48_16
 
+# Both units are read into each build, because the checker list binds into both.
+SSGOV_DV_CHECKERS := $(addprefix $(SSGOV_DV_RTL_ROOT)/,$(filter-out -f %.f,$(shell cat \
+	$(SSGOV_DV_RTL_ROOT)/rtl/predict/checkers_ssgov.f 2>/dev/null)))
+SSGOV_DV_UNITS := $(SSGOV_DV_STORE_SET_RTL) $(SSGOV_DV_GOVERNOR_RTL) $(SSGOV_DV_CHECKERS)
+
 ssgov_dv_field = $(word $(2),$(subst _, ,$(1)))
 
 .PHONY: test-store-set test-governor
 
-$(SSGOV_DV_BUILD)/store_set_%/ooe_store_set_tb: $(SSGOV_DV_STORE_SET_RTL) $(SSGOV_DV_STORE_SET_TB)
+$(SSGOV_DV_BUILD)/store_set_%/ooe_store_set_tb: $(SSGOV_DV_UNITS) $(SSGOV_DV_STORE_SET_TB)
 	@mkdir -p $(@D)
 	@test -n "$(SSGOV_DV_STORE_SET_LIST)" || { echo "no file list rtl/predict/store_set.f"; exit 1; }
-	$(VERILATOR) $(SSGOV_DV_VFLAGS) -GCLEAR_INTERVAL=$* $(SSGOV_DV_STORE_SET_RTL) $(SSGOV_DV_STORE_SET_TB) \
+	$(VERILATOR) $(SSGOV_DV_VFLAGS) -GCLEAR_INTERVAL=$* $(SSGOV_DV_UNITS) $(SSGOV_DV_STORE_SET_TB) \
 		--top-module ooe_store_set_tb -Mdir $(@D) -o ooe_store_set_tb > $(@D)/build.log 2>&1 \
 		|| (tail -30 $(@D)/build.log; exit 1)
 
-$(SSGOV_DV_BUILD)/governor_%/ooe_governor_tb: $(SSGOV_DV_GOVERNOR_RTL) $(SSGOV_DV_GOVERNOR_TB)
+$(SSGOV_DV_BUILD)/governor_%/ooe_governor_tb: $(SSGOV_DV_UNITS) $(SSGOV_DV_GOVERNOR_TB)
 	@mkdir -p $(@D)
 	@test -n "$(SSGOV_DV_GOVERNOR_LIST)" || { echo "no file list rtl/predict/governor.f"; exit 1; }
 	$(VERILATOR) $(SSGOV_DV_VFLAGS) -GINT_IQ_DEPTH=$(call ssgov_dv_field,$*,1) \
 		-GMEM_IQ_DEPTH=$(call ssgov_dv_field,$*,2) -GWINDOW_ISSUES=$(call ssgov_dv_field,$*,3) \
 		-GHIGH_WATER=$(call ssgov_dv_field,$*,4) -GLOW_WATER=$(call ssgov_dv_field,$*,5) \
-		$(SSGOV_DV_GOVERNOR_RTL) $(SSGOV_DV_GOVERNOR_TB) --top-module ooe_governor_tb -Mdir $(@D) \
+		$(SSGOV_DV_UNITS) $(SSGOV_DV_GOVERNOR_TB) --top-module ooe_governor_tb -Mdir $(@D) \
 		-o ooe_governor_tb > $(@D)/build.log 2>&1 || (tail -30 $(@D)/build.log; exit 1)
 
 # Every build runs every seed. A build that fails, or a run that stops without
