@@ -289,8 +289,10 @@ was added. The VIQ rows come from the last full run, which took 202 s in all
 on a shared machine, with the Verilator builds of the other wrappers already
 up to date. A simulation time
 includes its Verilator build and three seeds of 50,000 cycles. A proof is
-limited to ``FORMAL_TIMEOUT`` (600 s), and a time out, an error or an
-undecided result counts as a failure. ``make formal`` prints one line per run
+limited to ``FORMAL_TIMEOUT`` (1,800 s), and a time out, an error or an
+undecided result counts as a failure. The VIQ proof, which takes about
+130 s on a quiet machine, ran past 600 s in a full ``make ci`` on a loaded
+machine, so the limit was raised to 1,800 s. ``make formal`` prints one line per run
 and closes with ``N passed, N failed``. It exits non-zero when a run fails
 that is not listed in ``formal/known_failures.txt``, or when a listed run
 passes. The list is empty today.
