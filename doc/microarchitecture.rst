@@ -4,11 +4,12 @@ Microarchitecture
 The engine renames up to four ops a cycle, tracks them in a reorder buffer of
 ``ROB_DEPTH`` entries, issues them from three dependence-matrix issue queues to
 seven ports, and retires up to four a cycle. This note describes the engine as
-it is built now. The verification issue queue, the tag pool, the collapsed
-graph table and the load-address predictor are built and tested as units but
-are not yet instantiated in ``ooe_core``. Hit speculation, the speculation
-governor and the store-set predictor are not built yet. Their rules are in the
-replay protocol note, and the places where they will attach are named below.
+it is built now. Loads are issued on an assumed L1 hit under a speculation tag
+from the tag pool, the collapsed graph table gives every op its vector in
+rename, and one verification issue queue slice per issue queue decides removal
+and reissue. The load-address predictor is built and tested as a unit but is
+not instantiated. The speculation governor and the store-set predictor are not
+built. Their rules are in the replay protocol note.
 
 Block diagram
 -------------
@@ -34,7 +35,7 @@ module                      contents
 ``ooe_core``                top level, clock gate, wiring
 ``ooe_front``               decode buffer, rename, free list, checkpoints, dispatch
 ``ooe_issue_queue``         one module, three instances (IQ0, IQ1, MQ)
-``ooe_issue_release``       two-cycle release of issued rows
+``ooe_issue_release``       two-cycle release of issued rows, used only by the queue's unit testbench and proof
 ``ooe_tag_pool``            speculation tags, grants and the resolve broadcast
 ``ooe_viq``                 verification issue queue slice, one per issue queue
 ``ooe_scoreboard``          readiness and latency counters per physical register
@@ -44,8 +45,8 @@ module                      contents
 ``ooe_lsu``                 load queue, store queue, load and store pipelines
 ``ooe_dcache``              tags, data macros, MSHRs, writeback buffer, AXI master
 ``ooe_commit``              reorder buffer, retire, CSRs, trace
-``ooe_cgt``                 collapsed graph table and its checkpoint copies
-``ooe_lap``                 load-address predictor, with ``ooe_lap_train``
+``ooe_cgt``                 collapsed graph table and its checkpoint copies, in ``ooe_front``
+``ooe_lap``                 load-address predictor, with ``ooe_lap_train`` (not instantiated)
 ``ooe_sleep_ctrl``          WFI sleep and wake on the free-running clock
 ``ooe_clock_gate``          clock-gate wrapper
 ``ooe_ram_1r1w``            one-read one-write RAM wrapper (flops, or macros with a registered read)
@@ -92,16 +93,20 @@ and it requests when it is valid, its no-request bit is clear, and every
 register it depends on is ready in the scoreboard. Select is per port and takes
 the oldest requesting row bound to that port, using an age matrix. Selection
 sets the row's no-request bit, and a reissue clears it. A row is freed only by
-a remove. In this build ``ooe_issue_release`` removes every selected row two
-cycles after its select, and the verification issue queue will later drive the
-same remove and reissue inputs.
+a remove. Remove, reissue and the select inhibit come from the queue's VIQ
+slice, and the slice's pending rows feed the queue's cap gate.
 
 The scoreboard keeps a ready bit and a latency counter per physical register.
 
 - Allocation in rename clears the ready bit and cancels any running counter.
   An allocation wins over an expiry in the same cycle.
 - Selection of a producer with latency *L* makes its destination ready for
-  select in cycle *t+L*. ALU ports have latency 1 and the multiplier 3.
+  select in cycle *t+L*. ALU ports have latency 1, and the multiplier and a
+  tag-owning load 3.
+- A column in the VIQ's ``unavailable_pregs`` is not ready from the next cycle
+  and its counter stops. It wins over an expiry or an announcement in the same
+  cycle, and it becomes ready again by the producer's next select or
+  announcement.
 - An announcement of a register in cycle *a* makes it ready from *a+1*, and
   the producer's data must then be on its result bus in *a+2*. The divider and
   the load-store unit announce. A dependent selected at *a+1* catches the data
@@ -113,10 +118,33 @@ in RR, only when the issue is valid, from the register file or from a result
 bus that carries the register in that cycle. In EX the operand register is
 replaced by a result bus that carries the register in that cycle.
 
-Loads are not hit-speculated in this build. A load announces its data in DC1
-once the tag compare and the store-queue search show that the data will be on
-the load bus two cycles later, so a dependent of a hitting load is selected
-four cycles after the load. The three-cycle figure needs hit speculation.
+A load that owns a tag starts its counter at select, so its dependents are
+selected three cycles later, in the cycle of its DC1. An untagged load, a load
+replayed from the load queue and a load whose tag has resolved announce their
+data in DC1 once the tag compare and the store-queue search show that the data
+will be on the load bus two cycles later, so their dependents are selected
+four cycles after the load.
+
+The tag-owning load reports its check to the memory queue's slice in DC1. It
+passes when DC1 hits or a forward completes, because the data then reaches the
+load bus in the dependents' execute cycle, and fails otherwise (a miss, a full
+set of MSHRs, a partial overlap, an unknown older store address, a busy array
+or an exception). A failing load then completes like an untagged load. The
+report is dropped with the load's execution by a kill or flush, and a replay
+sends none.
+
+A misspeculate reaches the engine in the cycle after the report. An op that
+holds the tag can only have been selected in the report cycle itself, because
+the earliest wakeup on the load is its counter, and ops selected in the
+misspeculate cycle are held by ``select_inhibit_rows``. Such an op is in its
+register-read stage, where its queue drops the issue packet when the VIQ
+reissues the row that was selected in the cycle before. It has then written
+no operand register and reached no unit, so it makes no register write,
+wakeup, announcement, completion or report. No op past register read, and no
+load- or store-queue entry, can hold a misspeculating tag, so the execution
+pipes, the divider and the load and store queues carry no vector. The
+scoreboard side is covered by ``unavailable_pregs``: the failing load's own
+column and the columns of reissued rows.
 
 The wakeup, select and scoreboard update form one single-cycle loop, which is
 the tightest path in the engine.
@@ -145,6 +173,17 @@ Every op carries a 12-bit branch mask with one bit for each checkpoint that
 was allocated and unresolved at its rename. Reorder-buffer, load-queue and
 store-queue indices are allocated in rename. The load-store unit keeps its
 queue tails and a copy of them for each checkpoint.
+
+Each accepted load (not LR) requests a tag from the tag pool in rename while
+``mspecctl`` bit NO_HIT_SPEC is clear. A load that gets no grant goes on
+untagged, and rename never waits for a tag. The collapsed graph table sits in
+``ooe_front`` beside the RAT. It is read and written by the same accepted
+slots, takes its checkpoint with the RAT's, is restored from the killed
+checkpoint and emptied by a flush. The slot's vector and own tag travel in the
+dispatch register to the queue row, the queue's VIQ row and, for the own tag,
+a per-row copy in the queue that is cleared by ``tag_clear`` and sent with the
+load's issue packet to the load pipe. The VIQ clears the dispatch cycle's
+``tag_clear`` from the vector as it writes the row.
 
 Steering binds each op to a port at dispatch.
 
@@ -200,17 +239,22 @@ pc with the predicted one kept in its 12-entry table, which dispatch writes
 for each checkpoint. A mismatch becomes a kill in the next cycle, together
 with ``m_redirect``. A taken target that is not 4-byte aligned raises
 instruction-address-misaligned and does not redirect. Each table entry keeps a
-resolved bit and a verified bit, and the redirect or the release of the
-checkpoint fires when both are set. In this build a branch is verified when it
-resolves. The verification issue queue will set the verified bit later, so a
-branch row can leave its queue by the normal removal rule.
+resolved bit and a verified bit. IQ0's VIQ slice sets the verified bit when it
+removes the branch row (``branch_verified``), and clears the resolved bit when
+it reissues the row (``branch_reissued``). The branch fires in EX only when the
+verified bit is set or is being set in that cycle. A branch row is removed in
+the cycle after its select unless its vector holds a tag, and a tag held by a
+selected op is resolved by the next cycle, so the row is verified by its EX
+cycle. A bound checker asserts this, and no resolution is held past EX.
 
 Commit
 ------
 
 The reorder buffer retires up to four done ops a cycle from its head. It stops
 at the first op that is not done, that traps, or that needs handling at the
-head. Exceptions are precise and are taken at the head. Interrupts are taken at
+head. An op also counts as not done while a valid queue row holds its
+reorder-buffer index: every queue compares its rows' indices with the four
+head slots, so an op retires only after it executed and its row was removed. Exceptions are precise and are taken at the head. Interrupts are taken at
 the head before a head-only op starts executing. Once the retire logic has
 allowed a head-only op to execute, it does not take an interrupt at that op.
 

@@ -3,7 +3,7 @@
 
 BUILD_DIR ?= build
 FRONT_BUILD := $(BUILD_DIR)/front
-FRONT_RTL := $(shell cat rtl/front/front.f)
+FRONT_RTL := $(shell cat rtl/front/front.f rtl/cgt/cgt.f)
 FRONT_CHECKERS := $(shell cat rtl/front/checkers.f)
 FRONT_TB := dv/unit/front/ooe_front_tb.sv
 FRONT_VFLAGS := --binary --timing --assert --timescale 1ns/1ps -j 1 -Wno-fatal -Wno-WIDTH \

@@ -18,9 +18,9 @@ lint-predict:
 	@mkdir -p $(PREDICT_BUILD)
 	@set -e; \
 	for tags in $(PREDICT_TAG_COUNTS); do \
-	  $(VERILATOR) --lint-only -Wall --assert -Irtl/include -f rtl/cgt/checkers.f \
+	  $(VERILATOR) --lint-only -Wall --assert -Irtl/include -f rtl/cgt/cgt.f -f rtl/cgt/checkers.f \
 	    --top-module ooe_cgt -GNUM_TAGS=$$tags; \
-	  $(SLANG) -q -Werror -Irtl/include -f rtl/cgt/checkers.f --top ooe_cgt -GNUM_TAGS=$$tags; \
+	  $(SLANG) -q -Werror -Irtl/include -f rtl/cgt/cgt.f -f rtl/cgt/checkers.f --top ooe_cgt -GNUM_TAGS=$$tags; \
 	  TMPDIR=/tmp $(YOSYS) -q -l $(PREDICT_BUILD)/elab_cgt_$$tags.log \
 	    -p "read_verilog -sv -Irtl/include $(CGT_RTL); chparam -set NUM_TAGS $$tags ooe_cgt; \
 	        hierarchy -top ooe_cgt; proc; check -assert"; \

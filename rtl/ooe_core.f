@@ -8,4 +8,5 @@
 -f rtl/lsu/lsu.f
 -f rtl/dcache/dcache.f
 -f rtl/viq/viq.f
+-f rtl/cgt/cgt.f
 rtl/core/ooe_core.v

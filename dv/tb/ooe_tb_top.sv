@@ -216,6 +216,133 @@ module ooe_tb_top #(
 
   ooe_tb_isa_model u_model ();
 
+  // ---------------------------------------------------------------------------
+  // VIQ MONITORS, one pair on each slice
+  // ---------------------------------------------------------------------------
+  bind ooe_viq ooe_viq_removal_monitor #(
+      .DEPTH   (DEPTH),
+      .NUM_TAGS(NUM_TAGS)
+  ) u_removal_monitor (
+      .clk             (clk),
+      .rst_n           (rst_n),
+      .insert_valid    (insert_valid),
+      .insert_rows     (insert_rows),
+      .insert_vector   (insert_vector),
+      .insert_own_valid(insert_own_valid),
+      .insert_own_tag  (insert_own_tag),
+      .select_rows     (select_rows),
+      .row_kill        (row_kill),
+      .tag_clear       (tag_clear),
+      .remove_rows     (remove_rows),
+      .reissue_rows    (reissue_rows)
+  );
+
+  bind ooe_viq ooe_viq_recovery_monitor #(
+      .DEPTH   (DEPTH),
+      .NUM_TAGS(NUM_TAGS)
+  ) u_recovery_monitor (
+      .clk             (clk),
+      .rst_n           (rst_n),
+      .insert_valid    (insert_valid),
+      .insert_rows     (insert_rows),
+      .insert_vector   (insert_vector),
+      .select_rows     (select_rows),
+      .row_kill        (row_kill),
+      .tag_clear       (tag_clear),
+      .tag_misspeculate(tag_misspeculate),
+      .remove_rows     (remove_rows),
+      .reissue_rows    (reissue_rows)
+  );
+
+  // corner-case counters for the directed programs
+  longint kill_with_misspeculate;
+  longint tag_requests_denied;
+
+  initial begin
+    kill_with_misspeculate = 0;
+    tag_requests_denied    = 0;
+  end
+
+  longint irq_with_reissue_pending;
+
+  initial irq_with_reissue_pending = 0;
+
+  always @(posedge clk) begin
+    if (rst_n && u_core.u_commit.trap_valid && u_core.u_commit.trap_interrupt &&
+        (u_core.u_iq0_viq.u_counters.waiting != '0 || u_core.u_iq1_viq.u_counters.waiting != '0 ||
+         u_core.u_mq_viq.u_counters.waiting != '0))
+      irq_with_reissue_pending++;
+    if (rst_n && u_core.kill_valid && (u_core.tag_misspeculate != '0)) kill_with_misspeculate++;
+    if (rst_n) tag_requests_denied += $countones(u_core.tag_request & ~u_core.tag_grant);
+  end
+
+  bind ooe_viq ooe_tb_viq_counters #(
+      .DEPTH   (DEPTH),
+      .NUM_TAGS(NUM_TAGS)
+  ) u_counters (
+      .clk             (clk),
+      .rst_n           (rst_n),
+      .insert_valid    (insert_valid),
+      .insert_rows     (insert_rows),
+      .select_rows     (select_rows),
+      .row_kill        (row_kill),
+      .remove_rows     (remove_rows),
+      .reissue_rows    (reissue_rows),
+      .tag_misspeculate(tag_misspeculate)
+  );
+
+  // issues and replayed issues, counted from the queues' select rows
+  longint viq_issues;
+  longint viq_replays;
+
+  initial begin
+    viq_issues  = 0;
+    viq_replays = 0;
+  end
+
+  always @(posedge clk) begin
+    if (rst_n) begin
+      viq_issues += $countones(u_core.u_iq0.select_rows) + $countones(u_core.u_iq1.select_rows) +
+          $countones(u_core.u_mq.select_rows);
+      viq_replays += $countones(u_core.u_iq0_viq.reissue_rows) +
+          $countones(u_core.u_iq1_viq.reissue_rows) + $countones(u_core.u_mq_viq.reissue_rows);
+    end
+  end
+
+  function automatic int viq_monitor_report();
+    int errors;
+    int worst;
+    longint events;
+    u_core.u_iq0_viq.u_removal_monitor.report("tb: iq0");
+    u_core.u_iq1_viq.u_removal_monitor.report("tb: iq1");
+    u_core.u_mq_viq.u_removal_monitor.report("tb: mq");
+    u_core.u_iq0_viq.u_recovery_monitor.report("tb: iq0");
+    u_core.u_iq1_viq.u_recovery_monitor.report("tb: iq1");
+    u_core.u_mq_viq.u_recovery_monitor.report("tb: mq");
+    worst = u_core.u_iq0_viq.u_removal_monitor.worst_latency;
+    if (u_core.u_iq1_viq.u_removal_monitor.worst_latency > worst)
+      worst = u_core.u_iq1_viq.u_removal_monitor.worst_latency;
+    if (u_core.u_mq_viq.u_removal_monitor.worst_latency > worst)
+      worst = u_core.u_mq_viq.u_removal_monitor.worst_latency;
+    // every slice sees the same tag_misspeculate, so one slice counts the events
+    events = u_core.u_mq_viq.u_recovery_monitor.events;
+    errors = u_core.u_iq0_viq.u_removal_monitor.errors + u_core.u_iq1_viq.u_removal_monitor.errors +
+        u_core.u_mq_viq.u_removal_monitor.errors + u_core.u_iq0_viq.u_recovery_monitor.errors +
+        u_core.u_iq1_viq.u_recovery_monitor.errors + u_core.u_mq_viq.u_recovery_monitor.errors;
+    $display("tb: viq worst removal latency %0d cycles, %0d misspeculate events, %0d monitor errors",
+             worst, events, errors);
+    $display("tb: %0d issues, %0d replayed issues", viq_issues, viq_replays);
+    $display("tb: %0d rows invalidated twice, %0d by two different tags, %0d kill cycles with a misspeculate, %0d tag requests denied, %0d interrupts taken with reissued rows waiting",
+             u_core.u_iq0_viq.u_counters.twice_invalidated +
+             u_core.u_iq1_viq.u_counters.twice_invalidated +
+             u_core.u_mq_viq.u_counters.twice_invalidated,
+             u_core.u_iq0_viq.u_counters.double_invalidations +
+             u_core.u_iq1_viq.u_counters.double_invalidations +
+             u_core.u_mq_viq.u_counters.double_invalidations,
+             kill_with_misspeculate, tag_requests_denied, irq_with_reissue_pending);
+    return errors;
+  endfunction
+
   bind ooe_core ooe_tb_checkers u_checkers (
       .clk               (clk),
       .rst_n             (rst_n),
@@ -330,6 +457,23 @@ module ooe_tb_top #(
     restart(1);
     repeat (reset_cycles) @(posedge clk);
     #1 rst_n = 1;
+  end
+
+  // HIT SPECULATION OFF, +no_hit_spec sets mspecctl.NO_HIT_SPEC after every reset
+  bit no_hit_spec_arg;
+  bit no_hit_spec_done;
+
+  initial begin
+    no_hit_spec_arg  = $test$plusargs("no_hit_spec");
+    no_hit_spec_done = 0;
+  end
+
+  always @(negedge clk) begin
+    if (!rst_n) no_hit_spec_done = 0;
+    else if (no_hit_spec_arg && !no_hit_spec_done) begin
+      u_core.u_commit.u_csr.spec_no_hit_reg = 1'b1;
+      no_hit_spec_done = 1;
+    end
   end
 
   // TRACE CHECK
@@ -448,6 +592,7 @@ module ooe_tb_top #(
                branch_reports_seen, branch_checks);
       $display("tb: first cycle after reset: %0d releases, ops presented after %0d, accepted after %0d",
                reset_releases, first_cycle_presented, first_cycle_accepted);
+      tb_errors += viq_monitor_report();
       if (tb_errors != 0) $display("TEST FAILED: %0d errors", tb_errors);
       else if (first_cycle_presented != reset_releases)
         $display("TEST FAILED: the front end presented nothing in a first cycle after reset");
@@ -507,6 +652,74 @@ module ooe_tb_top #(
       @(negedge clk);
       rst_n = 1;
       resets_done++;
+    end
+  end
+
+endmodule
+
+// Counts rows that are reissued by one tag and later by a different one.
+module ooe_tb_viq_counters #(
+    parameter int DEPTH    = 24,
+    parameter int NUM_TAGS = 16
+) (
+    input logic                  clk,
+    input logic                  rst_n,
+    input logic [           3:0] insert_valid,
+    input logic [   4*DEPTH-1:0] insert_rows,
+    input logic [     DEPTH-1:0] select_rows,
+    input logic [     DEPTH-1:0] row_kill,
+    input logic [     DEPTH-1:0] remove_rows,
+    input logic [     DEPTH-1:0] reissue_rows,
+    input logic [  NUM_TAGS-1:0] tag_misspeculate
+);
+
+  logic [NUM_TAGS-1:0] first_tags[DEPTH];
+  logic [   DEPTH-1:0] counted;
+  logic [   DEPTH-1:0] counted_twice;
+  logic [   DEPTH-1:0] waiting;  // reissued, not yet selected again
+  longint              double_invalidations;
+  longint              twice_invalidated;
+
+  initial begin
+    double_invalidations = 0;
+    twice_invalidated = 0;
+  end
+
+  always @(posedge clk) begin
+    for (int r = 0; r < DEPTH; r++) begin
+      if (!rst_n || row_kill[r] || remove_rows[r]) begin
+        first_tags[r] <= '0;
+        counted[r] <= 1'b0;
+        counted_twice[r] <= 1'b0;
+        waiting[r] <= 1'b0;
+      end else if (reissue_rows[r]) begin
+        waiting[r] <= 1'b1;
+        if (first_tags[r] == '0) first_tags[r] <= tag_misspeculate;
+        else begin
+          if (!counted_twice[r]) begin
+            twice_invalidated++;
+            counted_twice[r] <= 1'b1;
+          end
+          if (((tag_misspeculate & ~first_tags[r]) != '0) && !counted[r]) begin
+            double_invalidations++;
+            counted[r] <= 1'b1;
+          end
+        end
+      end else if (select_rows[r]) begin
+        waiting[r] <= 1'b0;
+      end
+    end
+    for (int s = 0; s < 4; s++) begin
+      if (rst_n && insert_valid[s]) begin
+        for (int r = 0; r < DEPTH; r++) begin
+          if (insert_rows[s*DEPTH+r]) begin
+            first_tags[r] <= '0;
+            counted[r] <= 1'b0;
+            counted_twice[r] <= 1'b0;
+            waiting[r] <= 1'b0;
+          end
+        end
+      end
     end
   end
 

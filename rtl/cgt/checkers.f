@@ -1,2 +1,1 @@
--f rtl/cgt/cgt.f
 rtl/cgt/ooe_cgt_checker.sv

@@ -29,6 +29,10 @@ module ooe_commit #(
     input wire [`OOE_ROB_IDX_W-1:0] kill_rob,
     input wire [     `OOE_XLEN-1:0] kill_redirect_pc,
 
+    // QUEUE ROWS STILL HOLDING A HEAD SLOT
+    output wire [`OOE_WIDTH*`OOE_ROB_IDX_W-1:0] head_rob,
+    input  wire [               `OOE_WIDTH-1:0] head_busy,
+
     // COMMIT-TIME FLUSH
     output wire flush_valid,
 
@@ -111,6 +115,7 @@ module ooe_commit #(
   // ---------------------------------------------------------------------------
   wire [            `OOE_WIDTH-1:0] head_valid;
   wire [`OOE_WIDTH*`OOE_ROBE_W-1:0] head_entry;
+  reg  [`OOE_WIDTH*`OOE_ROBE_W-1:0] head_entry_ready;
   wire [             `OOE_XLEN-1:0] exc_tval;
   wire [            `OOE_WIDTH-1:0] retire_valid;
   wire [                       2:0] retire_count;
@@ -158,13 +163,38 @@ module ooe_commit #(
   );
 
   // ---------------------------------------------------------------------------
+  // HEAD SLOTS HELD BY QUEUE ROWS
+  // ---------------------------------------------------------------------------
+  // An op is complete for retirement only once its queue row has been removed, so
+  // a slot whose row is still valid is shown to retire as not done.
+  reg [`OOE_WIDTH*`OOE_ROB_IDX_W-1:0] head_index;
+  reg [             `OOE_ROB_IDX_W:0] head_sum;
+  integer                             head_slot;
+
+  always @* begin
+    head_entry_ready = head_entry;
+    for (head_slot = 0; head_slot < `OOE_WIDTH; head_slot = head_slot + 1) begin
+      head_sum = {1'b0, rob_head} + head_slot[`OOE_ROB_IDX_W:0];
+      if (head_sum >= ROB_DEPTH) begin
+        head_sum = head_sum - ROB_DEPTH[`OOE_ROB_IDX_W:0];
+      end
+      head_index[head_slot*`OOE_ROB_IDX_W+:`OOE_ROB_IDX_W] = head_sum[`OOE_ROB_IDX_W-1:0];
+      if (head_busy[head_slot]) begin
+        head_entry_ready[head_slot*`OOE_ROBE_W+`OOE_ROBE_DONE] = 1'b0;
+      end
+    end
+  end
+
+  assign head_rob = head_index;
+
+  // ---------------------------------------------------------------------------
   // RETIRE
   // ---------------------------------------------------------------------------
   ooe_retire u_retire (
       .clk               (clk),
       .rst_n             (rst_n),
       .head_valid        (head_valid),
-      .head_entry        (head_entry),
+      .head_entry        (head_entry_ready),
       .exc_tval          (exc_tval),
       .kill_valid        (kill_valid),
       .kill_redirect_pc  (kill_redirect_pc),

@@ -5,10 +5,7 @@ module ooe_core #(
     parameter ROB_DEPTH    = 128,
     parameter INT_IQ_DEPTH = 24,
     parameter MEM_IQ_DEPTH = 20,
-    /* verilator lint_off UNUSEDPARAM */
-    // Speculation tags are not built yet, so the tag count sizes nothing in this build.
     parameter NUM_TAGS     = 16,
-    /* verilator lint_on UNUSEDPARAM */
     parameter NUM_MSHRS    = 8
 ) (
     input  wire                                  clk,
@@ -89,6 +86,8 @@ module ooe_core #(
     output wire                                  sleep
 );
 
+
+  localparam TAG_W = $clog2(NUM_TAGS);
 
   // ---------------------------------------------------------------------------
   // OUTPUTS HELD LOW IN RESET
@@ -194,6 +193,35 @@ module ooe_core #(
   wire [5:0]                               iq0_free_count;
   wire [5:0]                               iq1_free_count;
   wire [5:0]                               mq_free_count;
+  wire [`OOE_WIDTH*NUM_TAGS-1:0]           insert_vector;
+  wire [`OOE_WIDTH-1:0]                    insert_own_valid;
+  wire [`OOE_WIDTH*TAG_W-1:0]              insert_own_tag;
+  wire [`OOE_WIDTH-1:0]                    insert_branch;
+
+  // ---------------------------------------------------------------------------
+  // SPECULATION TAGS
+  // ---------------------------------------------------------------------------
+  wire                                     hit_spec_enable;
+  wire [`OOE_WIDTH-1:0]                    tag_request;
+  wire [`OOE_BRMASK_W-1:0]                 tag_request_mask;
+  wire [`OOE_WIDTH-1:0]                    tag_grant;
+  wire [`OOE_WIDTH*TAG_W-1:0]              tag_grant_tag;
+  /* verilator lint_off UNUSEDSIGNAL */
+  // Read by checkers and the testbench counters.
+  wire [TAG_W:0]                           tag_free_count;
+  wire [NUM_TAGS-1:0]                      tag_owned;
+  /* verilator lint_on UNUSEDSIGNAL */
+  wire [NUM_TAGS-1:0]                      tag_clear;
+  wire [NUM_TAGS-1:0]                      tag_misspeculate;
+  wire [NUM_TAGS-1:0]                      iq0_verify_request;
+  wire [NUM_TAGS-1:0]                      iq1_verify_request;
+  wire [NUM_TAGS-1:0]                      mq_verify_request;
+  wire [NUM_TAGS-1:0]                      iq0_misspeculate_request;
+  wire [NUM_TAGS-1:0]                      iq1_misspeculate_request;
+  wire [NUM_TAGS-1:0]                      mq_misspeculate_request;
+  wire                                     report_valid;
+  wire                                     report_pass;
+  wire [TAG_W-1:0]                         report_tag;
 
   // ---------------------------------------------------------------------------
   // COMMIT
@@ -214,6 +242,7 @@ module ooe_core #(
   wire [`OOE_NUM_PREGS-1:0]                preg_ready;
   wire [`OOE_NUM_PORTS-1:0]                select_valid;
   wire [`OOE_NUM_PORTS*`OOE_PREG_W-1:0]    select_dst_preg;
+  wire [`OOE_NUM_PORTS-1:0]                select_own_valid;
   wire [`OOE_NUM_PORTS-1:0]                issue_valid;
   wire [`OOE_NUM_PORTS*`OOE_MOP_W-1:0]     issue_mop;
   wire [`OOE_NUM_PORTS*`OOE_BRMASK_W-1:0]  issue_br_mask;
@@ -225,6 +254,47 @@ module ooe_core #(
   wire [MEM_IQ_DEPTH-1:0]                  mq_remove_rows;
   wire                                     div_inhibit;
   wire                                     load_select_inhibit;
+  wire [`OOE_WIDTH-1:0]                    iq0_insert_accept;
+  wire [`OOE_WIDTH-1:0]                    iq1_insert_accept;
+  wire [`OOE_WIDTH-1:0]                    mq_insert_accept;
+  wire [`OOE_WIDTH*INT_IQ_DEPTH-1:0]       iq0_insert_rows;
+  wire [`OOE_WIDTH*INT_IQ_DEPTH-1:0]       iq1_insert_rows;
+  wire [`OOE_WIDTH*MEM_IQ_DEPTH-1:0]       mq_insert_rows;
+  wire [INT_IQ_DEPTH-1:0]                  iq0_row_kill;
+  wire [INT_IQ_DEPTH-1:0]                  iq1_row_kill;
+  wire [MEM_IQ_DEPTH-1:0]                  mq_row_kill;
+  wire [INT_IQ_DEPTH-1:0]                  iq0_reissue_rows;
+  wire [INT_IQ_DEPTH-1:0]                  iq1_reissue_rows;
+  wire [MEM_IQ_DEPTH-1:0]                  mq_reissue_rows;
+  wire [INT_IQ_DEPTH-1:0]                  iq0_inhibit_rows;
+  wire [INT_IQ_DEPTH-1:0]                  iq1_inhibit_rows;
+  wire [MEM_IQ_DEPTH-1:0]                  mq_inhibit_rows;
+  wire [INT_IQ_DEPTH-1:0]                  iq0_pending_rows;
+  wire [INT_IQ_DEPTH-1:0]                  iq1_pending_rows;
+  wire [MEM_IQ_DEPTH-1:0]                  mq_pending_rows;
+  wire [`OOE_NUM_PREGS-1:0]                iq0_unavailable_pregs;
+  wire [`OOE_NUM_PREGS-1:0]                iq1_unavailable_pregs;
+  wire [`OOE_NUM_PREGS-1:0]                mq_unavailable_pregs;
+  wire [`OOE_NUM_CKPT-1:0]                 branch_verified;
+  wire [`OOE_NUM_CKPT-1:0]                 branch_reissued;
+  /* verilator lint_off UNUSEDSIGNAL */
+  // Only IQ0 holds control ops, so the other slices never raise these.
+  wire [`OOE_NUM_CKPT-1:0]                 iq1_branch_verified;
+  wire [`OOE_NUM_CKPT-1:0]                 iq1_branch_reissued;
+  wire [`OOE_NUM_CKPT-1:0]                 mq_branch_verified;
+  wire [`OOE_NUM_CKPT-1:0]                 mq_branch_reissued;
+  // Only the load port carries an own tag.
+  wire [1:0]                               iq0_issue_own_valid;
+  wire [2*TAG_W-1:0]                       iq0_issue_own_tag;
+  wire [2:0]                               iq1_issue_own_valid;
+  wire [3*TAG_W-1:0]                       iq1_issue_own_tag;
+  wire [1:0]                               mq_issue_own_valid;
+  wire [2*TAG_W-1:0]                       mq_issue_own_tag;
+  /* verilator lint_on UNUSEDSIGNAL */
+  wire [`OOE_WIDTH*`OOE_ROB_IDX_W-1:0]     head_rob;
+  wire [`OOE_WIDTH-1:0]                    iq0_retire_busy;
+  wire [`OOE_WIDTH-1:0]                    iq1_retire_busy;
+  wire [`OOE_WIDTH-1:0]                    mq_retire_busy;
 
   // ---------------------------------------------------------------------------
   // OPERANDS AND RESULTS
@@ -273,7 +343,7 @@ module ooe_core #(
   wire [`OOE_XLEN-1:0]                     csr_req_wdata;
   wire [`OOE_XLEN-1:0]                     csr_resp_rdata;
   wire                                     csr_resp_illegal;
-  // The speculation controls have no consumer until prediction and hit speculation are built.
+  // Address prediction and the row reserve are not built, so only NO_HIT_SPEC is read.
   /* verilator lint_off UNUSEDSIGNAL */
   wire [7:0]                               spec_ctl;
   /* verilator lint_on UNUSEDSIGNAL */
@@ -315,8 +385,11 @@ module ooe_core #(
   // ---------------------------------------------------------------------------
   // FRONT
   // ---------------------------------------------------------------------------
+  assign hit_spec_enable = !spec_ctl[`OOE_SPECCTL_NO_HIT_SPEC];
+
   ooe_front #(
-      .ROB_DEPTH(ROB_DEPTH)
+      .ROB_DEPTH(ROB_DEPTH),
+      .NUM_TAGS (NUM_TAGS)
   ) u_front (
       .clk              (gclk),
       .rst_n            (rst_n),
@@ -328,6 +401,12 @@ module ooe_core #(
       .kill_mask        (kill_mask),
       .kill_ckpt        (kill_ckpt),
       .resolve_mask     (resolve_mask),
+      .hit_spec_enable  (hit_spec_enable),
+      .tag_request      (tag_request),
+      .tag_request_mask (tag_request_mask),
+      .tag_grant        (tag_grant),
+      .tag_grant_tag    (tag_grant_tag),
+      .tag_clear        (tag_clear),
       .commit_valid     (commit_valid),
       .commit_rd        (commit_rd),
       .commit_dst_valid (commit_dst_valid),
@@ -358,6 +437,10 @@ module ooe_core #(
       .insert_mop       (insert_mop),
       .insert_br_mask   (insert_br_mask),
       .insert_port      (insert_port),
+      .insert_vector    (insert_vector),
+      .insert_own_valid (insert_own_valid),
+      .insert_own_tag   (insert_own_tag),
+      .insert_branch    (insert_branch),
       .iq0_free_count   (iq0_free_count),
       .iq1_free_count   (iq1_free_count),
       .mq_free_count    (mq_free_count)
@@ -368,126 +451,274 @@ module ooe_core #(
   // ---------------------------------------------------------------------------
   ooe_issue_queue #(
       .DEPTH    (INT_IQ_DEPTH),
-      .NUM_PORTS(2)
+      .NUM_PORTS(2),
+      .NUM_TAGS (NUM_TAGS)
   ) u_iq0 (
-      .clk             (gclk),
-      .rst_n           (rst_n),
-      .insert_valid    (iq0_insert_valid),
-      .insert_mop      (insert_mop),
-      .insert_br_mask  (insert_br_mask),
-      .insert_port     (insert_port),
-      .free_count      (iq0_free_count),
-      .preg_ready      (preg_ready),
-      .rob_head        (rob_head),
-      .head_exec_enable(head_exec_enable),
-      .select_inhibit  (2'b00),
-      .reserve_cap     (INT_IQ_DEPTH[5:0]),
-      .row_pending_tags({INT_IQ_DEPTH{1'b0}}),
-      .select_valid    (select_valid[1:0]),
-      .select_dst_preg (select_dst_preg[2*`OOE_PREG_W-1:0]),
-      .select_rows     (iq0_select_rows),
-      .issue_valid     (issue_valid[1:0]),
-      .issue_mop       (issue_mop[2*`OOE_MOP_W-1:0]),
-      .issue_br_mask   (issue_br_mask[2*`OOE_BRMASK_W-1:0]),
-      .remove_rows     (iq0_remove_rows),
-      .reissue_rows    ({INT_IQ_DEPTH{1'b0}}),
-      .flush_valid     (flush_valid),
-      .kill_valid      (kill_valid),
-      .kill_mask       (kill_mask),
-      .resolve_mask    (resolve_mask)
+      .clk                (gclk),
+      .rst_n              (rst_n),
+      .insert_valid       (iq0_insert_valid),
+      .insert_mop         (insert_mop),
+      .insert_br_mask     (insert_br_mask),
+      .insert_port        (insert_port),
+      .insert_own_valid   (insert_own_valid),
+      .insert_own_tag     (insert_own_tag),
+      .free_count         (iq0_free_count),
+      .insert_accept      (iq0_insert_accept),
+      .insert_row_select  (iq0_insert_rows),
+      .preg_ready         (preg_ready),
+      .rob_head           (rob_head),
+      .head_exec_enable   (head_exec_enable),
+      .select_inhibit     (2'b00),
+      .reserve_cap        (INT_IQ_DEPTH[5:0]),
+      .row_pending_tags   (iq0_pending_rows),
+      .select_inhibit_rows(iq0_inhibit_rows),
+      .select_valid       (select_valid[1:0]),
+      .select_dst_preg    (select_dst_preg[2*`OOE_PREG_W-1:0*`OOE_PREG_W]),
+      .select_own_valid   (select_own_valid[1:0]),
+      .select_rows        (iq0_select_rows),
+      .issue_valid        (issue_valid[1:0]),
+      .issue_mop          (issue_mop[2*`OOE_MOP_W-1:0*`OOE_MOP_W]),
+      .issue_br_mask      (issue_br_mask[2*`OOE_BRMASK_W-1:0*`OOE_BRMASK_W]),
+      .issue_own_valid    (iq0_issue_own_valid),
+      .issue_own_tag      (iq0_issue_own_tag),
+      .remove_rows        (iq0_remove_rows),
+      .reissue_rows       (iq0_reissue_rows),
+      .row_kill           (iq0_row_kill),
+      .tag_clear          (tag_clear),
+      .retire_rob         (head_rob),
+      .retire_busy        (iq0_retire_busy),
+      .flush_valid        (flush_valid),
+      .kill_valid         (kill_valid),
+      .kill_mask          (kill_mask),
+      .resolve_mask       (resolve_mask)
   );
 
   ooe_issue_queue #(
       .DEPTH    (INT_IQ_DEPTH),
-      .NUM_PORTS(3)
+      .NUM_PORTS(3),
+      .NUM_TAGS (NUM_TAGS)
   ) u_iq1 (
-      .clk             (gclk),
-      .rst_n           (rst_n),
-      .insert_valid    (iq1_insert_valid),
-      .insert_mop      (insert_mop),
-      .insert_br_mask  (insert_br_mask),
-      .insert_port     (insert_port),
-      .free_count      (iq1_free_count),
-      .preg_ready      (preg_ready),
-      .rob_head        (rob_head),
-      .head_exec_enable(head_exec_enable),
-      .select_inhibit  ({div_inhibit, 2'b00}),
-      .reserve_cap     (INT_IQ_DEPTH[5:0]),
-      .row_pending_tags({INT_IQ_DEPTH{1'b0}}),
-      .select_valid    (select_valid[4:2]),
-      .select_dst_preg (select_dst_preg[5*`OOE_PREG_W-1:2*`OOE_PREG_W]),
-      .select_rows     (iq1_select_rows),
-      .issue_valid     (issue_valid[4:2]),
-      .issue_mop       (issue_mop[5*`OOE_MOP_W-1:2*`OOE_MOP_W]),
-      .issue_br_mask   (issue_br_mask[5*`OOE_BRMASK_W-1:2*`OOE_BRMASK_W]),
-      .remove_rows     (iq1_remove_rows),
-      .reissue_rows    ({INT_IQ_DEPTH{1'b0}}),
-      .flush_valid     (flush_valid),
-      .kill_valid      (kill_valid),
-      .kill_mask       (kill_mask),
-      .resolve_mask    (resolve_mask)
+      .clk                (gclk),
+      .rst_n              (rst_n),
+      .insert_valid       (iq1_insert_valid),
+      .insert_mop         (insert_mop),
+      .insert_br_mask     (insert_br_mask),
+      .insert_port        (insert_port),
+      .insert_own_valid   (insert_own_valid),
+      .insert_own_tag     (insert_own_tag),
+      .free_count         (iq1_free_count),
+      .insert_accept      (iq1_insert_accept),
+      .insert_row_select  (iq1_insert_rows),
+      .preg_ready         (preg_ready),
+      .rob_head           (rob_head),
+      .head_exec_enable   (head_exec_enable),
+      .select_inhibit     ({div_inhibit, 2'b00}),
+      .reserve_cap        (INT_IQ_DEPTH[5:0]),
+      .row_pending_tags   (iq1_pending_rows),
+      .select_inhibit_rows(iq1_inhibit_rows),
+      .select_valid       (select_valid[4:2]),
+      .select_dst_preg    (select_dst_preg[5*`OOE_PREG_W-1:2*`OOE_PREG_W]),
+      .select_own_valid   (select_own_valid[4:2]),
+      .select_rows        (iq1_select_rows),
+      .issue_valid        (issue_valid[4:2]),
+      .issue_mop          (issue_mop[5*`OOE_MOP_W-1:2*`OOE_MOP_W]),
+      .issue_br_mask      (issue_br_mask[5*`OOE_BRMASK_W-1:2*`OOE_BRMASK_W]),
+      .issue_own_valid    (iq1_issue_own_valid),
+      .issue_own_tag      (iq1_issue_own_tag),
+      .remove_rows        (iq1_remove_rows),
+      .reissue_rows       (iq1_reissue_rows),
+      .row_kill           (iq1_row_kill),
+      .tag_clear          (tag_clear),
+      .retire_rob         (head_rob),
+      .retire_busy        (iq1_retire_busy),
+      .flush_valid        (flush_valid),
+      .kill_valid         (kill_valid),
+      .kill_mask          (kill_mask),
+      .resolve_mask       (resolve_mask)
   );
 
   ooe_issue_queue #(
       .DEPTH    (MEM_IQ_DEPTH),
-      .NUM_PORTS(2)
+      .NUM_PORTS(2),
+      .NUM_TAGS (NUM_TAGS)
   ) u_mq (
-      .clk             (gclk),
-      .rst_n           (rst_n),
-      .insert_valid    (mq_insert_valid),
-      .insert_mop      (insert_mop),
-      .insert_br_mask  (insert_br_mask),
-      .insert_port     (insert_port),
-      .free_count      (mq_free_count),
-      .preg_ready      (preg_ready),
-      .rob_head        (rob_head),
-      .head_exec_enable(head_exec_enable),
-      .select_inhibit  ({1'b0, load_select_inhibit}),
-      .reserve_cap     (MEM_IQ_DEPTH[5:0]),
-      .row_pending_tags({MEM_IQ_DEPTH{1'b0}}),
-      .select_valid    (select_valid[6:5]),
-      .select_dst_preg (select_dst_preg[7*`OOE_PREG_W-1:5*`OOE_PREG_W]),
-      .select_rows     (mq_select_rows),
-      .issue_valid     (issue_valid[6:5]),
-      .issue_mop       (issue_mop[7*`OOE_MOP_W-1:5*`OOE_MOP_W]),
-      .issue_br_mask   (issue_br_mask[7*`OOE_BRMASK_W-1:5*`OOE_BRMASK_W]),
-      .remove_rows     (mq_remove_rows),
-      .reissue_rows    ({MEM_IQ_DEPTH{1'b0}}),
-      .flush_valid     (flush_valid),
-      .kill_valid      (kill_valid),
-      .kill_mask       (kill_mask),
-      .resolve_mask    (resolve_mask)
+      .clk                (gclk),
+      .rst_n              (rst_n),
+      .insert_valid       (mq_insert_valid),
+      .insert_mop         (insert_mop),
+      .insert_br_mask     (insert_br_mask),
+      .insert_port        (insert_port),
+      .insert_own_valid   (insert_own_valid),
+      .insert_own_tag     (insert_own_tag),
+      .free_count         (mq_free_count),
+      .insert_accept      (mq_insert_accept),
+      .insert_row_select  (mq_insert_rows),
+      .preg_ready         (preg_ready),
+      .rob_head           (rob_head),
+      .head_exec_enable   (head_exec_enable),
+      .select_inhibit     ({1'b0, load_select_inhibit}),
+      .reserve_cap        (MEM_IQ_DEPTH[5:0]),
+      .row_pending_tags   (mq_pending_rows),
+      .select_inhibit_rows(mq_inhibit_rows),
+      .select_valid       (select_valid[6:5]),
+      .select_dst_preg    (select_dst_preg[7*`OOE_PREG_W-1:5*`OOE_PREG_W]),
+      .select_own_valid   (select_own_valid[6:5]),
+      .select_rows        (mq_select_rows),
+      .issue_valid        (issue_valid[6:5]),
+      .issue_mop          (issue_mop[7*`OOE_MOP_W-1:5*`OOE_MOP_W]),
+      .issue_br_mask      (issue_br_mask[7*`OOE_BRMASK_W-1:5*`OOE_BRMASK_W]),
+      .issue_own_valid    (mq_issue_own_valid),
+      .issue_own_tag      (mq_issue_own_tag),
+      .remove_rows        (mq_remove_rows),
+      .reissue_rows       (mq_reissue_rows),
+      .row_kill           (mq_row_kill),
+      .tag_clear          (tag_clear),
+      .retire_rob         (head_rob),
+      .retire_busy        (mq_retire_busy),
+      .flush_valid        (flush_valid),
+      .kill_valid         (kill_valid),
+      .kill_mask          (kill_mask),
+      .resolve_mask       (resolve_mask)
   );
 
-  // Every issued row leaves its queue two cycles after select.
-  ooe_issue_release #(
-      .DEPTH(INT_IQ_DEPTH)
-  ) u_iq0_release (
-      .clk        (gclk),
-      .rst_n      (rst_n),
-      .flush_valid(flush_valid),
-      .select_rows(iq0_select_rows),
-      .remove_rows(iq0_remove_rows)
+  // ---------------------------------------------------------------------------
+  // VERIFICATION ISSUE QUEUE AND TAG POOL
+  // ---------------------------------------------------------------------------
+  wire [`OOE_WIDTH-1:0]             insert_dst_valid;
+  wire [`OOE_WIDTH*`OOE_PREG_W-1:0] insert_dst_preg;
+  wire [`OOE_WIDTH*`OOE_CKPT_W-1:0] insert_checkpoint;
+
+  genvar slot_index;
+  generate
+    for (slot_index = 0; slot_index < `OOE_WIDTH; slot_index = slot_index + 1) begin : g_viq_slot
+      assign insert_dst_valid[slot_index] =
+          insert_mop[slot_index*`OOE_MOP_W+`OOE_MOP_DST_VALID];
+      assign insert_dst_preg[slot_index*`OOE_PREG_W+:`OOE_PREG_W] =
+          insert_mop[slot_index*`OOE_MOP_W+`OOE_MOP_DST_LSB+:`OOE_PREG_W];
+      assign insert_checkpoint[slot_index*`OOE_CKPT_W+:`OOE_CKPT_W] =
+          insert_mop[slot_index*`OOE_MOP_W+`OOE_MOP_CKPT_LSB+:`OOE_CKPT_W];
+    end
+  endgenerate
+
+  ooe_viq #(
+      .DEPTH   (INT_IQ_DEPTH),
+      .NUM_TAGS(NUM_TAGS)
+  ) u_iq0_viq (
+      .clk                 (gclk),
+      .rst_n               (rst_n),
+      .insert_valid        (iq0_insert_accept),
+      .insert_rows         (iq0_insert_rows),
+      .insert_vector       (insert_vector),
+      .insert_own_valid    (insert_own_valid),
+      .insert_own_tag      (insert_own_tag),
+      .insert_dst_valid    (insert_dst_valid),
+      .insert_dst_preg     (insert_dst_preg),
+      .insert_branch       (insert_branch),
+      .insert_checkpoint   (insert_checkpoint),
+      .select_rows         (iq0_select_rows),
+      .row_kill            (iq0_row_kill),
+      .tag_clear           (tag_clear),
+      .tag_misspeculate    (tag_misspeculate),
+      .report_valid        (1'b0),
+      .report_pass         (1'b0),
+      .report_tag          ({TAG_W{1'b0}}),
+      .remove_rows         (iq0_remove_rows),
+      .reissue_rows        (iq0_reissue_rows),
+      .select_inhibit_rows (iq0_inhibit_rows),
+      .pending_rows        (iq0_pending_rows),
+      .unavailable_pregs   (iq0_unavailable_pregs),
+      .verify_request      (iq0_verify_request),
+      .misspeculate_request(iq0_misspeculate_request),
+      .branch_verified     (branch_verified),
+      .branch_reissued     (branch_reissued)
   );
 
-  ooe_issue_release #(
-      .DEPTH(INT_IQ_DEPTH)
-  ) u_iq1_release (
-      .clk        (gclk),
-      .rst_n      (rst_n),
-      .flush_valid(flush_valid),
-      .select_rows(iq1_select_rows),
-      .remove_rows(iq1_remove_rows)
+  ooe_viq #(
+      .DEPTH   (INT_IQ_DEPTH),
+      .NUM_TAGS(NUM_TAGS)
+  ) u_iq1_viq (
+      .clk                 (gclk),
+      .rst_n               (rst_n),
+      .insert_valid        (iq1_insert_accept),
+      .insert_rows         (iq1_insert_rows),
+      .insert_vector       (insert_vector),
+      .insert_own_valid    (insert_own_valid),
+      .insert_own_tag      (insert_own_tag),
+      .insert_dst_valid    (insert_dst_valid),
+      .insert_dst_preg     (insert_dst_preg),
+      .insert_branch       (insert_branch),
+      .insert_checkpoint   (insert_checkpoint),
+      .select_rows         (iq1_select_rows),
+      .row_kill            (iq1_row_kill),
+      .tag_clear           (tag_clear),
+      .tag_misspeculate    (tag_misspeculate),
+      .report_valid        (1'b0),
+      .report_pass         (1'b0),
+      .report_tag          ({TAG_W{1'b0}}),
+      .remove_rows         (iq1_remove_rows),
+      .reissue_rows        (iq1_reissue_rows),
+      .select_inhibit_rows (iq1_inhibit_rows),
+      .pending_rows        (iq1_pending_rows),
+      .unavailable_pregs   (iq1_unavailable_pregs),
+      .verify_request      (iq1_verify_request),
+      .misspeculate_request(iq1_misspeculate_request),
+      .branch_verified     (iq1_branch_verified),
+      .branch_reissued     (iq1_branch_reissued)
   );
 
-  ooe_issue_release #(
-      .DEPTH(MEM_IQ_DEPTH)
-  ) u_mq_release (
-      .clk        (gclk),
-      .rst_n      (rst_n),
-      .flush_valid(flush_valid),
-      .select_rows(mq_select_rows),
-      .remove_rows(mq_remove_rows)
+  ooe_viq #(
+      .DEPTH   (MEM_IQ_DEPTH),
+      .NUM_TAGS(NUM_TAGS)
+  ) u_mq_viq (
+      .clk                 (gclk),
+      .rst_n               (rst_n),
+      .insert_valid        (mq_insert_accept),
+      .insert_rows         (mq_insert_rows),
+      .insert_vector       (insert_vector),
+      .insert_own_valid    (insert_own_valid),
+      .insert_own_tag      (insert_own_tag),
+      .insert_dst_valid    (insert_dst_valid),
+      .insert_dst_preg     (insert_dst_preg),
+      .insert_branch       (insert_branch),
+      .insert_checkpoint   (insert_checkpoint),
+      .select_rows         (mq_select_rows),
+      .row_kill            (mq_row_kill),
+      .tag_clear           (tag_clear),
+      .tag_misspeculate    (tag_misspeculate),
+      .report_valid        (report_valid),
+      .report_pass         (report_pass),
+      .report_tag          (report_tag),
+      .remove_rows         (mq_remove_rows),
+      .reissue_rows        (mq_reissue_rows),
+      .select_inhibit_rows (mq_inhibit_rows),
+      .pending_rows        (mq_pending_rows),
+      .unavailable_pregs   (mq_unavailable_pregs),
+      .verify_request      (mq_verify_request),
+      .misspeculate_request(mq_misspeculate_request),
+      .branch_verified     (mq_branch_verified),
+      .branch_reissued     (mq_branch_reissued)
+  );
+
+  ooe_tag_pool #(
+      .NUM_TAGS(NUM_TAGS)
+  ) u_tag_pool (
+      .clk                 (gclk),
+      .rst_n               (rst_n),
+      .alloc_request       (tag_request),
+      .alloc_br_mask       ({`OOE_WIDTH{tag_request_mask}}),
+      .alloc_grant         (tag_grant),
+      .alloc_tag           (tag_grant_tag),
+      .free_count          (tag_free_count),
+      .verify_request      (iq0_verify_request | iq1_verify_request | mq_verify_request),
+      .misspeculate_request(iq0_misspeculate_request | iq1_misspeculate_request |
+                            mq_misspeculate_request),
+      .tag_clear           (tag_clear),
+      .tag_misspeculate    (tag_misspeculate),
+      .owned               (tag_owned),
+      .kill_valid          (kill_valid),
+      .kill_mask           (kill_mask),
+      .resolve_mask        (resolve_mask),
+      .flush_valid         (flush_valid)
   );
 
   ooe_scoreboard u_scoreboard (
@@ -498,10 +729,12 @@ module ooe_core #(
       .alloc_preg         (sb_alloc_preg),
       .select_valid       (select_valid),
       .select_preg        (select_dst_preg),
+      .select_own_valid   (select_own_valid),
       .load_announce_valid(load_announce_valid),
       .load_announce_preg (load_announce_preg),
       .div_announce_valid (div_announce_valid),
       .div_announce_preg  (div_announce_preg),
+      .unavailable_pregs  (iq0_unavailable_pregs | iq1_unavailable_pregs | mq_unavailable_pregs),
       .preg_ready         (preg_ready)
   );
 
@@ -582,6 +815,8 @@ module ooe_core #(
       .bru_write_valid    (bru_write_valid),
       .bru_write_ckpt     (bru_write_ckpt),
       .bru_write_npc      (bru_write_npc),
+      .branch_verified    (branch_verified),
+      .branch_reissued    (branch_reissued),
       .brk_kill_valid     (kill_valid),
       .brk_kill_mask      (kill_mask),
       .brk_kill_ckpt      (kill_ckpt),
@@ -599,7 +834,9 @@ module ooe_core #(
   // ---------------------------------------------------------------------------
   // LOAD-STORE UNIT AND DATA CACHE
   // ---------------------------------------------------------------------------
-  ooe_lsu u_lsu (
+  ooe_lsu #(
+      .NUM_TAGS(NUM_TAGS)
+  ) u_lsu (
       .clk                (gclk),
       .rst_n              (rst_n),
       .lq_alloc_count     (lq_alloc_count),
@@ -611,6 +848,8 @@ module ooe_core #(
       .lq_free_count      (lq_free_count),
       .sq_free_count      (sq_free_count),
       .ex_valid           (ex_valid[6:5]),
+      .issue_own_valid    (mq_issue_own_valid[0]),
+      .issue_own_tag      (mq_issue_own_tag[TAG_W-1:0]),
       .ex_mop             (ex_mop[7*`OOE_MOP_W-1:5*`OOE_MOP_W]),
       .ex_br_mask         (ex_br_mask[7*`OOE_BRMASK_W-1:5*`OOE_BRMASK_W]),
       .ex_src1            (ex_src1[7*`OOE_XLEN-1:5*`OOE_XLEN]),
@@ -626,6 +865,10 @@ module ooe_core #(
       .wb_data            (load_wb_data),
       .announce_valid     (load_announce_valid),
       .announce_preg      (load_announce_preg),
+      .tag_clear          (tag_clear),
+      .report_valid       (report_valid),
+      .report_pass        (report_pass),
+      .report_tag         (report_tag),
       .cmpl_valid         (lsu_cmpl_valid),
       .cmpl_rob           (lsu_cmpl_rob),
       .cmpl_exc           (lsu_cmpl_exc),
@@ -739,6 +982,8 @@ module ooe_core #(
       .kill_valid            (kill_valid),
       .kill_rob              (kill_rob),
       .kill_redirect_pc      (kill_redirect_pc),
+      .head_rob              (head_rob),
+      .head_busy             (iq0_retire_busy | iq1_retire_busy | mq_retire_busy),
       .flush_valid           (flush_valid),
       .m_redirect_valid      (unit_m_redirect_valid),
       .m_redirect_pc         (m_redirect_pc),

@@ -22,6 +22,10 @@ module ooe_branch_unit (
     // RECOVERY
     input wire flush_valid,
 
+    // VIQ, checkpoints whose branch row was removed or reissued
+    input wire [`OOE_NUM_CKPT-1:0] branch_verified,
+    input wire [`OOE_NUM_CKPT-1:0] branch_reissued,
+
     // PREDICTION TABLE, dispatch stage
     input wire                   bru_write_valid,
     input wire [`OOE_CKPT_W-1:0] bru_write_ckpt,
@@ -48,9 +52,6 @@ module ooe_branch_unit (
   localparam [1:0] KIND_JAL = 2'd1;
   localparam [1:0] KIND_JALR = 2'd2;
 
-  // Verification is not built, so every branch counts as verified when it resolves.
-  localparam VERIFY_AT_RESOLVE = 1'b1;
-
   // MOP FIELDS
   wire [`OOE_OPC_W-1:0] opc = ex_mop[`OOE_MOP_OPC_MSB:`OOE_MOP_OPC_LSB];
   wire [`OOE_FUNC_W-1:0] func = ex_mop[`OOE_MOP_FUNC_MSB:`OOE_MOP_FUNC_LSB];
@@ -66,7 +67,7 @@ module ooe_branch_unit (
   // PREDICTION TABLE AND CHECKPOINT STATE
   reg [`OOE_XLEN-1:0] pred_npc_reg[0:`OOE_NUM_CKPT-1];
   /* verilator lint_off UNUSEDSIGNAL */
-  // Read by the bound checker only until verification drives the fire condition.
+  // Read by the bound checker only, because no resolution is held past execute.
   reg [`OOE_NUM_CKPT-1:0] resolved_reg;
   /* verilator lint_on UNUSEDSIGNAL */
   reg [`OOE_NUM_CKPT-1:0] verified_reg;
@@ -102,8 +103,11 @@ module ooe_branch_unit (
   wire misaligned = taken && (target[1:0] != 2'b00);
 
   // A target fault takes no redirect, and its checkpoint is released as if predicted right
-  // because the trap at the head flushes the younger ops anyway.
-  wire fire = ex_valid && (verified_reg[ckpt] || VERIFY_AT_RESOLVE);
+  // because the trap at the head flushes the younger ops anyway. The branch row is
+  // removed in the cycle after its select while speculative wakeup waits for the real
+  // data, so a branch is always verified by its execute cycle and nothing is held.
+  wire verified_now = verified_reg[ckpt] || branch_verified[ckpt];
+  wire fire = ex_valid && verified_now;
   wire kill_next = fire && mispredict && !misaligned;
   wire resolve_next = fire && !kill_next;
 
@@ -122,9 +126,15 @@ module ooe_branch_unit (
         if (bru_write_valid && (bru_write_ckpt == entry[`OOE_CKPT_W-1:0])) begin
           resolved_reg[entry] <= 1'b0;
           verified_reg[entry] <= 1'b0;
-        end else if (ex_valid && (ckpt == entry[`OOE_CKPT_W-1:0])) begin
-          resolved_reg[entry] <= 1'b1;
-          verified_reg[entry] <= verified_reg[entry] | VERIFY_AT_RESOLVE;
+        end else begin
+          if (branch_reissued[entry]) begin
+            resolved_reg[entry] <= 1'b0;
+          end else if (ex_valid && (ckpt == entry[`OOE_CKPT_W-1:0])) begin
+            resolved_reg[entry] <= 1'b1;
+          end
+          if (branch_verified[entry]) begin
+            verified_reg[entry] <= 1'b1;
+          end
         end
       end
     end

@@ -48,6 +48,8 @@ module ooe_int_cluster (
     input wire                   bru_write_valid,
     input wire [`OOE_CKPT_W-1:0] bru_write_ckpt,
     input wire [  `OOE_XLEN-1:0] bru_write_npc,
+    input wire [`OOE_NUM_CKPT-1:0] branch_verified,
+    input wire [`OOE_NUM_CKPT-1:0] branch_reissued,
 
     // BRANCH KILL AND RESOLVE BROADCAST, registered
     output wire                      brk_kill_valid,
@@ -112,6 +114,8 @@ module ooe_int_cluster (
       .bru_write_valid    (bru_write_valid),
       .bru_write_ckpt     (bru_write_ckpt),
       .bru_write_npc      (bru_write_npc),
+      .branch_verified    (branch_verified),
+      .branch_reissued    (branch_reissued),
       .brk_kill_valid     (brk_kill_valid),
       .brk_kill_mask      (brk_kill_mask),
       .brk_kill_ckpt      (brk_kill_ckpt),

@@ -28,6 +28,8 @@ module ooe_int_cluster_checker (
     input logic [  `OOE_BRMASK_W-1:0] skip_head_mask,
     input logic                       branch_fire,
     input logic [    `OOE_CKPT_W-1:0] branch_ckpt,
+    input logic                       branch_execute,
+    input logic                       branch_verified_now,
     input logic [  `OOE_NUM_CKPT-1:0] branch_resolved,
     input logic                       brk_kill_valid,
     input logic [  `OOE_BRMASK_W-1:0] brk_kill_mask,
@@ -120,6 +122,11 @@ module ooe_int_cluster_checker (
   assert property (branch_fire |-> !branch_resolved[branch_ckpt])
   else $error("checkpoint resolved twice without a new prediction");
 
+  // A resolution is not held, so the branch row must be verified by execute.
+  a_verified_at_execute :
+  assert property (branch_execute |-> branch_verified_now)
+  else $error("branch executed before its row was verified");
+
   a_known_valids :
   assert property (!$isunknown({wb_valid, cmpl_valid, div_announce_valid, brk_kill_valid}))
   else $error("unknown valid after reset");
@@ -153,6 +160,8 @@ bind ooe_int_cluster ooe_int_cluster_checker u_int_cluster_checker (
     .skip_head_mask    (skip_mask_reg[0]),
     .branch_fire       (u_branch.fire),
     .branch_ckpt       (u_branch.ckpt),
+    .branch_execute    (u_branch.ex_valid),
+    .branch_verified_now(u_branch.verified_now),
     .branch_resolved   (u_branch.resolved_reg),
     .brk_kill_valid    (brk_kill_valid),
     .brk_kill_mask     (brk_kill_mask),

@@ -3,7 +3,9 @@
 
 module ooe_dispatch #(
     parameter ROB_DEPTH = 128,
-    parameter FREE_W    = 8
+    parameter FREE_W    = 8,
+    parameter NUM_TAGS  = 16,
+    parameter TAG_W     = $clog2(NUM_TAGS)
 ) (
     input wire clk,
     input wire rst_n,
@@ -25,6 +27,15 @@ module ooe_dispatch #(
     input wire                              ckpt_available,
     input wire [           `OOE_CKPT_W-1:0] ckpt_id,
     input wire [         `OOE_BRMASK_W-1:0] branch_mask,
+
+    // SPECULATION AT RENAME
+    input  wire                           hit_spec_enable,
+    output reg  [         `OOE_WIDTH-1:0] src1_valid,
+    output reg  [         `OOE_WIDTH-1:0] src2_valid,
+    output wire [         `OOE_WIDTH-1:0] tag_request,
+    input  wire [         `OOE_WIDTH-1:0] tag_grant,
+    input  wire [   `OOE_WIDTH*TAG_W-1:0] tag_grant_tag,
+    input  wire [`OOE_WIDTH*NUM_TAGS-1:0] source_vector,
 
     // RECOVERY
     input wire                     flush_valid,
@@ -67,6 +78,10 @@ module ooe_dispatch #(
     output wire [    `OOE_WIDTH*`OOE_MOP_W-1:0] insert_mop,
     output wire [ `OOE_WIDTH*`OOE_BRMASK_W-1:0] insert_br_mask,
     output wire [`OOE_WIDTH*`OOE_IQ_PORT_W-1:0] insert_port,
+    output wire [      `OOE_WIDTH*NUM_TAGS-1:0] insert_vector,
+    output wire [               `OOE_WIDTH-1:0] insert_own_valid,
+    output wire [         `OOE_WIDTH*TAG_W-1:0] insert_own_tag,
+    output wire [               `OOE_WIDTH-1:0] insert_branch,
     input  wire [                          5:0] iq0_free_count,
     input  wire [                          5:0] iq1_free_count,
     input  wire [                          5:0] mq_free_count
@@ -112,8 +127,7 @@ module ooe_dispatch #(
   reg  [ `OOE_WIDTH-1:0] is_store;
   reg  [ `OOE_WIDTH-1:0] is_illegal;
   reg  [ `OOE_WIDTH-1:0] no_queue;
-  reg  [ `OOE_WIDTH-1:0] src1_valid;
-  reg  [ `OOE_WIDTH-1:0] src2_valid;
+  reg  [ `OOE_WIDTH-1:0] is_plain_load;
   reg  [ `OOE_WIDTH-1:0] serialize;
   reg                    opc_known;
 
@@ -136,6 +150,7 @@ module ooe_dispatch #(
       is_amo[slot] = !fetch_fault && (opc == `OOE_OPC_AMO);
       is_load[slot] = !fetch_fault && ((opc == `OOE_OPC_LOAD) ||
           ((opc == `OOE_OPC_AMO) && ({1'b0, func[4:0]} == `OOE_AMO_LR)));
+      is_plain_load[slot] = !fetch_fault && (opc == `OOE_OPC_LOAD);
       is_store[slot] = !fetch_fault && ((opc == `OOE_OPC_STORE) ||
           ((opc == `OOE_OPC_AMO) && ({1'b0, func[4:0]} != `OOE_AMO_LR)));
 
@@ -283,6 +298,10 @@ module ooe_dispatch #(
     rob_alloc_count = take_count;
   end
 
+  // Loads take a tag only when hit speculation is enabled, and a slot without
+  // a grant goes on untagged.
+  assign tag_request = take & is_plain_load & {`OOE_WIDTH{hit_spec_enable}};
+
   // The prefix ends at its first control op, so at most one slot takes a checkpoint.
   assign ckpt_take_valid = |(take & is_ctrl);
   assign ckpt_take_id    = ckpt_id;
@@ -400,6 +419,10 @@ module ooe_dispatch #(
   reg [    `OOE_WIDTH-1:0] d_iq1_reg;
   reg [    `OOE_WIDTH-1:0] d_mq_reg;
   reg [`OOE_IQ_PORT_W-1:0] d_port_reg      [0:`OOE_WIDTH-1];
+  reg [      NUM_TAGS-1:0] d_vector_reg    [0:`OOE_WIDTH-1];
+  reg [    `OOE_WIDTH-1:0] d_own_valid_reg;
+  reg [         TAG_W-1:0] d_own_tag_reg   [0:`OOE_WIDTH-1];
+  reg [    `OOE_WIDTH-1:0] d_branch_reg;
   reg [ `OOE_BRMASK_W-1:0] d_mask_reg;
   reg                      d_bru_valid_reg;
   reg [   `OOE_CKPT_W-1:0] d_bru_ckpt_reg;
@@ -445,6 +468,10 @@ module ooe_dispatch #(
         d_iq1_reg[slot]   <= to_queue[QUEUE_IQ1][slot];
         d_mq_reg[slot]    <= to_queue[QUEUE_MQ][slot];
         d_port_reg[slot]  <= port[slot];
+        d_vector_reg[slot] <= source_vector[slot*NUM_TAGS+:NUM_TAGS];
+        d_own_valid_reg[slot] <= tag_grant[slot];
+        d_own_tag_reg[slot] <= tag_grant_tag[slot*TAG_W+:TAG_W];
+        d_branch_reg[slot] <= is_ctrl[slot];
       end
     end
   end
@@ -501,6 +528,10 @@ module ooe_dispatch #(
       assign insert_mop[g*`OOE_MOP_W+:`OOE_MOP_W] = out_mop;
       assign insert_br_mask[g*`OOE_BRMASK_W+:`OOE_BRMASK_W] = d_mask_reg & ~resolve_mask;
       assign insert_port[g*`OOE_IQ_PORT_W+:`OOE_IQ_PORT_W] = d_port_reg[g];
+      assign insert_vector[g*NUM_TAGS+:NUM_TAGS] = d_vector_reg[g];
+      assign insert_own_valid[g] = d_own_valid_reg[g];
+      assign insert_own_tag[g*TAG_W+:TAG_W] = d_own_tag_reg[g];
+      assign insert_branch[g] = d_branch_reg[g];
     end
   endgenerate
 

@@ -2,7 +2,9 @@
 `include "ooe_defs.vh"
 
 module ooe_front #(
-    parameter ROB_DEPTH = 128
+    parameter ROB_DEPTH = 128,
+    parameter NUM_TAGS  = 16,
+    parameter TAG_W     = $clog2(NUM_TAGS)
 ) (
     input wire clk,
     input wire rst_n,
@@ -18,6 +20,14 @@ module ooe_front #(
     input wire [`OOE_BRMASK_W-1:0] kill_mask,
     input wire [  `OOE_CKPT_W-1:0] kill_ckpt,
     input wire [`OOE_BRMASK_W-1:0] resolve_mask,
+
+    // SPECULATION TAGS
+    input  wire                      hit_spec_enable,
+    output wire [    `OOE_WIDTH-1:0] tag_request,
+    output wire [    `OOE_BRMASK_W-1:0] tag_request_mask,
+    input  wire [    `OOE_WIDTH-1:0] tag_grant,
+    input  wire [`OOE_WIDTH*TAG_W-1:0] tag_grant_tag,
+    input  wire [      NUM_TAGS-1:0] tag_clear,
 
     // COMMIT, retirement RAT and free list
     input wire [            `OOE_WIDTH-1:0] commit_valid,
@@ -64,6 +74,10 @@ module ooe_front #(
     output wire [    `OOE_WIDTH*`OOE_MOP_W-1:0] insert_mop,
     output wire [ `OOE_WIDTH*`OOE_BRMASK_W-1:0] insert_br_mask,
     output wire [`OOE_WIDTH*`OOE_IQ_PORT_W-1:0] insert_port,
+    output wire [      `OOE_WIDTH*NUM_TAGS-1:0] insert_vector,
+    output wire [               `OOE_WIDTH-1:0] insert_own_valid,
+    output wire [         `OOE_WIDTH*TAG_W-1:0] insert_own_tag,
+    output wire [               `OOE_WIDTH-1:0] insert_branch,
     input  wire [                          5:0] iq0_free_count,
     input  wire [                          5:0] iq1_free_count,
     input  wire [                          5:0] mq_free_count
@@ -100,6 +114,11 @@ module ooe_front #(
   wire [              FL_PTR_W-1:0] head_after_pop;
   wire                              restore_valid;
   wire [              FL_PTR_W-1:0] restore_head;
+
+  // VECTORS
+  wire [            `OOE_WIDTH-1:0] src1_valid;
+  wire [            `OOE_WIDTH-1:0] src2_valid;
+  wire [   `OOE_WIDTH*NUM_TAGS-1:0] source_vector;
 
   genvar g;
   generate
@@ -180,10 +199,38 @@ module ooe_front #(
       .commit_dst_preg (commit_dst_preg)
   );
 
+  // COLLAPSED GRAPH TABLE
+  assign tag_request_mask = branch_mask;
+
+  ooe_cgt #(
+      .NUM_TAGS(NUM_TAGS)
+  ) u_cgt (
+      .clk             (clk),
+      .rst_n           (rst_n),
+      .rename_valid    (take),
+      .rename_rs1      (src1_areg),
+      .rename_rs2      (src2_areg),
+      .rename_rs1_valid(src1_valid),
+      .rename_rs2_valid(src2_valid),
+      .rename_rd       (dst_areg),
+      .rename_rd_valid (dst_alloc),
+      .rename_own_valid(tag_grant),
+      .rename_own_tag  (tag_grant_tag),
+      .rename_predicted({`OOE_WIDTH{1'b0}}),
+      .source_vector   (source_vector),
+      .checkpoint_valid(ckpt_take_valid),
+      .checkpoint_id   (ckpt_take_id),
+      .kill_valid      (kill_valid),
+      .kill_checkpoint (kill_ckpt),
+      .flush_valid     (flush_valid),
+      .tag_clear       (tag_clear)
+  );
+
   // DISPATCH
   ooe_dispatch #(
       .ROB_DEPTH(ROB_DEPTH),
-      .FREE_W   (FL_PTR_W)
+      .FREE_W   (FL_PTR_W),
+      .NUM_TAGS (NUM_TAGS)
   ) u_dispatch (
       .clk             (clk),
       .rst_n           (rst_n),
@@ -201,6 +248,13 @@ module ooe_front #(
       .ckpt_available  (ckpt_available),
       .ckpt_id         (ckpt_id),
       .branch_mask     (branch_mask),
+      .hit_spec_enable (hit_spec_enable),
+      .src1_valid      (src1_valid),
+      .src2_valid      (src2_valid),
+      .tag_request     (tag_request),
+      .tag_grant       (tag_grant),
+      .tag_grant_tag   (tag_grant_tag),
+      .source_vector   (source_vector),
       .flush_valid     (flush_valid),
       .kill_valid      (kill_valid),
       .resolve_mask    (resolve_mask),
@@ -229,6 +283,10 @@ module ooe_front #(
       .insert_mop      (insert_mop),
       .insert_br_mask  (insert_br_mask),
       .insert_port     (insert_port),
+      .insert_vector   (insert_vector),
+      .insert_own_valid(insert_own_valid),
+      .insert_own_tag  (insert_own_tag),
+      .insert_branch   (insert_branch),
       .iq0_free_count  (iq0_free_count),
       .iq1_free_count  (iq1_free_count),
       .mq_free_count   (mq_free_count)

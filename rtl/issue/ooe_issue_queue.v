@@ -3,7 +3,9 @@
 
 module ooe_issue_queue #(
     parameter DEPTH     = 24,
-    parameter NUM_PORTS = 2
+    parameter NUM_PORTS = 2,
+    parameter NUM_TAGS  = 16,
+    parameter TAG_W     = $clog2(NUM_TAGS)
 ) (
     input wire clk,
     input wire rst_n,
@@ -13,7 +15,11 @@ module ooe_issue_queue #(
     input  wire [    `OOE_WIDTH*`OOE_MOP_W-1:0] insert_mop,
     input  wire [ `OOE_WIDTH*`OOE_BRMASK_W-1:0] insert_br_mask,
     input  wire [`OOE_WIDTH*`OOE_IQ_PORT_W-1:0] insert_port,
+    input  wire [               `OOE_WIDTH-1:0] insert_own_valid,
+    input  wire [         `OOE_WIDTH*TAG_W-1:0] insert_own_tag,
     output wire [                          5:0] free_count,
+    output wire [               `OOE_WIDTH-1:0] insert_accept,
+    output wire [         `OOE_WIDTH*DEPTH-1:0] insert_row_select,
 
     // WAKEUP AND SELECT CONTROL
     input wire [`OOE_NUM_PREGS-1:0] preg_ready,
@@ -22,20 +28,32 @@ module ooe_issue_queue #(
     input wire [     NUM_PORTS-1:0] select_inhibit,
     input wire [               5:0] reserve_cap,
     input wire [         DEPTH-1:0] row_pending_tags,
+    input wire [         DEPTH-1:0] select_inhibit_rows,
 
     // SELECT, to the scoreboard in the select cycle
     output wire [            NUM_PORTS-1:0] select_valid,
     output wire [NUM_PORTS*`OOE_PREG_W-1:0] select_dst_preg,
+    output wire [            NUM_PORTS-1:0] select_own_valid,
     output wire [                DEPTH-1:0] select_rows,
 
     // ISSUE, register-read stage
     output wire [              NUM_PORTS-1:0] issue_valid,
     output wire [   NUM_PORTS*`OOE_MOP_W-1:0] issue_mop,
     output wire [NUM_PORTS*`OOE_BRMASK_W-1:0] issue_br_mask,
+    output wire [              NUM_PORTS-1:0] issue_own_valid,
+    output wire [        NUM_PORTS*TAG_W-1:0] issue_own_tag,
 
     // ROW RELEASE
-    input wire [DEPTH-1:0] remove_rows,
-    input wire [DEPTH-1:0] reissue_rows,
+    input  wire [DEPTH-1:0] remove_rows,
+    input  wire [DEPTH-1:0] reissue_rows,
+    output wire [DEPTH-1:0] row_kill,
+
+    // TAG BROADCAST
+    input wire [NUM_TAGS-1:0] tag_clear,
+
+    // RETIRE CHECK, ROB indices of the head slots
+    input  wire [`OOE_WIDTH*`OOE_ROB_IDX_W-1:0] retire_rob,
+    output wire [               `OOE_WIDTH-1:0] retire_busy,
 
     // RECOVERY
     input wire                     flush_valid,
@@ -72,6 +90,8 @@ module ooe_issue_queue #(
   reg     [    SLOTS*DEPTH-1:0] pick_reg;  // free row offered to each insert position
   reg     [        COUNT_W-1:0] free_count_reg;
   reg     [        COUNT_W-1:0] pending_count_reg;
+  reg     [          DEPTH-1:0] own_valid_reg;  // row owns an unresolved tag
+  reg     [    DEPTH*TAG_W-1:0] own_tag_reg;
 
   reg     [          DEPTH-1:0] valid_next;
   reg     [          DEPTH-1:0] issued_next;
@@ -83,6 +103,8 @@ module ooe_issue_queue #(
   reg     [    SLOTS*DEPTH-1:0] pick_next;
   reg     [        COUNT_W-1:0] free_count_next;
   reg     [        COUNT_W-1:0] pending_count_next;
+  reg     [          DEPTH-1:0] own_valid_next;
+  reg     [    DEPTH*TAG_W-1:0] own_tag_next;
 
   // ---------------------------------------------------------------------------
   // INSERT
@@ -153,6 +175,7 @@ module ooe_issue_queue #(
       row_ready[row] = &(preg_ready | ~dep_reg[row*PREGS+:PREGS]);
       row_request[row] = valid_reg[row] && !issued_reg[row] && !row_killed[row] &&
           !flush_valid && row_ready[row] && !(row_pending_tags[row] && cap_block) &&
+          !select_inhibit_rows[row] &&
           (!payload_reg[row*MOP_W+`OOE_MOP_HEAD_ONLY] || (head_exec_enable &&
           (payload_reg[row*MOP_W+`OOE_MOP_ROB_LSB+:`OOE_ROB_IDX_W] == rob_head)));
     end
@@ -171,6 +194,8 @@ module ooe_issue_queue #(
   reg [ NUM_PORTS*MOP_W-1:0] grant_mop;
   reg [NUM_PORTS*MASK_W-1:0] grant_mask;
   reg [           DEPTH-1:0] port_request;
+  reg [       NUM_PORTS-1:0] grant_own_valid;
+  reg [ NUM_PORTS*TAG_W-1:0] grant_own_tag;
 
   always @* begin
     grant_union = {DEPTH{1'b0}};
@@ -192,8 +217,14 @@ module ooe_issue_queue #(
   always @* begin
     grant_mop  = {NUM_PORTS * MOP_W{1'b0}};
     grant_mask = {NUM_PORTS * MASK_W{1'b0}};
+    grant_own_valid = {NUM_PORTS{1'b0}};
+    grant_own_tag = {NUM_PORTS * TAG_W{1'b0}};
     for (port = 0; port < NUM_PORTS; port = port + 1) begin
       for (row = 0; row < DEPTH; row = row + 1) begin
+        grant_own_valid[port] = grant_own_valid[port] |
+            (own_valid_next[row] & grant_rows[port*DEPTH+row]);
+        grant_own_tag[port*TAG_W+:TAG_W] = grant_own_tag[port*TAG_W+:TAG_W] |
+            (own_tag_reg[row*TAG_W+:TAG_W] & {TAG_W{grant_rows[port*DEPTH+row]}});
         grant_mop[port*MOP_W+:MOP_W] = grant_mop[port*MOP_W+:MOP_W] |
             (payload_reg[row*MOP_W+:MOP_W] & {MOP_W{grant_rows[port*DEPTH+row]}});
         grant_mask[port*MASK_W+:MASK_W] = grant_mask[port*MASK_W+:MASK_W] |
@@ -206,6 +237,7 @@ module ooe_issue_queue #(
 
   assign select_valid    = select_valid_comb;
   assign select_dst_preg = select_dst_comb;
+  assign select_own_valid = grant_own_valid;
   assign select_rows     = grant_union;
 
   // ---------------------------------------------------------------------------
@@ -215,7 +247,9 @@ module ooe_issue_queue #(
     payload_next = payload_reg;
     dep_next     = dep_reg;
     bound_next   = bound_reg;
+    own_tag_next = own_tag_reg;
     for (row = 0; row < DEPTH; row = row + 1) begin
+      own_valid_next[row] = own_valid_reg[row] && !tag_clear[own_tag_reg[row*TAG_W+:TAG_W]];
       valid_next[row] = insert_any[row] || (valid_reg[row] && !flush_valid && !row_killed[row] &&
           !(remove_rows[row] && issued_reg[row]));
       issued_next[row] = !insert_any[row] && valid_next[row] &&
@@ -227,6 +261,9 @@ module ooe_issue_queue #(
           dep_next[row*PREGS+:PREGS] = insert_dep[slot*PREGS+:PREGS];
           bound_next[row*NUM_PORTS+:NUM_PORTS] = insert_bound[slot*NUM_PORTS+:NUM_PORTS];
           br_mask_next[row*MASK_W+:MASK_W] = insert_br_mask[slot*MASK_W+:MASK_W] & ~resolve_mask;
+          own_valid_next[row] = insert_own_valid[slot] &&
+              !tag_clear[insert_own_tag[slot*TAG_W+:TAG_W]];
+          own_tag_next[row*TAG_W+:TAG_W] = insert_own_tag[slot*TAG_W+:TAG_W];
         end
       end
     end
@@ -338,7 +375,9 @@ module ooe_issue_queue #(
       free_count_reg    <= DEPTH_COUNT;
       pending_count_reg <= {COUNT_W{1'b0}};
       pick_reg          <= pick_reset;
+      own_valid_reg     <= {DEPTH{1'b0}};
     end else begin
+      own_valid_reg     <= own_valid_next;
       valid_reg         <= valid_next;
       issued_reg        <= issued_next;
       older_reg         <= older_next;
@@ -354,6 +393,7 @@ module ooe_issue_queue #(
     dep_reg     <= dep_next;
     bound_reg   <= bound_next;
     br_mask_reg <= br_mask_next;
+    own_tag_reg <= own_tag_next;
   end
 
   assign free_count = free_count_reg;
@@ -365,12 +405,21 @@ module ooe_issue_queue #(
   reg [ NUM_PORTS*MOP_W-1:0] issue_mop_reg;
   reg [NUM_PORTS*MASK_W-1:0] issue_br_mask_reg;
   reg [       NUM_PORTS-1:0] issue_live;
+  reg [       NUM_PORTS-1:0] issue_own_valid_reg;
+  reg [ NUM_PORTS*TAG_W-1:0] issue_own_tag_reg;
+  reg [       NUM_PORTS-1:0] issue_own_live;
+  reg [ DEPTH*NUM_PORTS-1:0] issue_rows_reg;  // row each port selected last cycle
+  reg [       NUM_PORTS-1:0] issue_reissued;
 
   always @(posedge clk) begin
     if (!rst_n) begin
-      issue_valid_reg <= {NUM_PORTS{1'b0}};
+      issue_valid_reg     <= {NUM_PORTS{1'b0}};
+      issue_own_valid_reg <= {NUM_PORTS{1'b0}};
+      issue_rows_reg      <= {DEPTH * NUM_PORTS{1'b0}};
     end else begin
-      issue_valid_reg <= grant_any;
+      issue_valid_reg     <= grant_any;
+      issue_own_valid_reg <= grant_own_valid;
+      issue_rows_reg      <= grant_rows;
     end
   end
 
@@ -382,6 +431,7 @@ module ooe_issue_queue #(
           issue_mop_reg[issue_port*MOP_W+:MOP_W] <= grant_mop[issue_port*MOP_W+:MOP_W];
           issue_br_mask_reg[issue_port*MASK_W+:MASK_W] <=
               grant_mask[issue_port*MASK_W+:MASK_W] & ~resolve_mask;
+          issue_own_tag_reg[issue_port*TAG_W+:TAG_W] <= grant_own_tag[issue_port*TAG_W+:TAG_W];
         end
       end
     end
@@ -389,13 +439,42 @@ module ooe_issue_queue #(
 
   always @* begin
     for (port = 0; port < NUM_PORTS; port = port + 1) begin
-      issue_live[port] = issue_valid_reg[port] && !flush_valid &&
+      // A row selected on a speculative wakeup is reissued in the next cycle when the
+      // load's tag misspeculates, and only this stage can hold such an op, so the
+      // packet of a reissued row is dropped here.
+      issue_reissued[port] = |(issue_rows_reg[port*DEPTH+:DEPTH] & reissue_rows);
+      issue_live[port] = issue_valid_reg[port] && !flush_valid && !issue_reissued[port] &&
           !(kill_valid && |(issue_br_mask_reg[port*MASK_W+:MASK_W] & kill_mask));
+      issue_own_live[port] = issue_own_valid_reg[port] &&
+          !tag_clear[issue_own_tag_reg[port*TAG_W+:TAG_W]];
     end
   end
 
   assign issue_valid = issue_live;
   assign issue_mop = issue_mop_reg;
   assign issue_br_mask = issue_br_mask_reg & {NUM_PORTS{~resolve_mask}};
+  assign issue_own_valid = issue_own_live;
+  assign issue_own_tag = issue_own_tag_reg;
+
+  // ---------------------------------------------------------------------------
+  // VIQ SLICE AND RETIRE VIEWS
+  // ---------------------------------------------------------------------------
+  reg [SLOTS-1:0] busy;
+
+  always @* begin
+    for (slot = 0; slot < SLOTS; slot = slot + 1) begin
+      busy[slot] = 1'b0;
+      for (row = 0; row < DEPTH; row = row + 1) begin
+        busy[slot] = busy[slot] || (valid_reg[row] &&
+            (payload_reg[row*MOP_W+`OOE_MOP_ROB_LSB+:`OOE_ROB_IDX_W] ==
+            retire_rob[slot*`OOE_ROB_IDX_W+:`OOE_ROB_IDX_W]));
+      end
+    end
+  end
+
+  assign insert_accept     = insert_live;
+  assign insert_row_select = insert_rows;
+  assign row_kill          = valid_reg & (row_killed | {DEPTH{flush_valid}});
+  assign retire_busy       = busy;
 
 endmodule

@@ -13,12 +13,16 @@ module ooe_scoreboard (
     // SELECT per issue port, select cycle
     input wire [            `OOE_NUM_PORTS-1:0] select_valid,
     input wire [`OOE_NUM_PORTS*`OOE_PREG_W-1:0] select_preg,
+    input wire [            `OOE_NUM_PORTS-1:0] select_own_valid,  // tag-owning load
 
     // DATA ANNOUNCEMENTS, load-store unit and divider
     input wire                   load_announce_valid,
     input wire [`OOE_PREG_W-1:0] load_announce_preg,
     input wire                   div_announce_valid,
     input wire [`OOE_PREG_W-1:0] div_announce_preg,
+
+    // VIQ, columns whose producer was invalidated or failed its check
+    input wire [`OOE_NUM_PREGS-1:0] unavailable_pregs,
 
     output wire [`OOE_NUM_PREGS-1:0] preg_ready
 );
@@ -28,9 +32,10 @@ module ooe_scoreboard (
   localparam PORTS = `OOE_NUM_PORTS;
   localparam COUNTER_W = 2;
 
-  // Wakeup latency per port is 1 on the ALU ports and 3 on the multiplier,
-  // whose counter is loaded with the latency less one. The divide, load and
-  // store ports use none because their producers announce their data.
+  // Wakeup latency per port is 1 on the ALU ports and 3 on the multiplier and
+  // for a tag-owning load, whose counters are loaded with the latency less one.
+  // The divide and store ports and an untagged load use none because their
+  // producers announce their data.
   function automatic port_fast;
     input [`OOE_PORT_W-1:0] port_index;
     begin
@@ -41,8 +46,9 @@ module ooe_scoreboard (
 
   function automatic [COUNTER_W-1:0] port_start;
     input [`OOE_PORT_W-1:0] port_index;
+    input own_valid;
     begin
-      if (port_index == `OOE_PORT_MUL) begin
+      if ((port_index == `OOE_PORT_MUL) || ((port_index == `OOE_PORT_LOAD) && own_valid)) begin
         port_start = 2'd2;
       end else begin
         port_start = {COUNTER_W{1'b0}};
@@ -77,7 +83,7 @@ module ooe_scoreboard (
             wake_hit[preg] = 1'b1;
           end
           start_count[preg*COUNTER_W+:COUNTER_W] = start_count[preg*COUNTER_W+:COUNTER_W] |
-              port_start(port[`OOE_PORT_W-1:0]);
+              port_start(port[`OOE_PORT_W-1:0], select_own_valid[port]);
         end
       end
       if ((load_announce_valid && (load_announce_preg == preg[PREG_W-1:0])) ||
@@ -118,6 +124,10 @@ module ooe_scoreboard (
         written_next[preg] = 1'b1;
         count_next[preg*COUNTER_W+:COUNTER_W] = {COUNTER_W{1'b0}};
       end else if (alloc_hit[preg]) begin
+        ready_next[preg] = 1'b0;
+        written_next[preg] = 1'b0;
+        count_next[preg*COUNTER_W+:COUNTER_W] = {COUNTER_W{1'b0}};
+      end else if (unavailable_pregs[preg]) begin
         ready_next[preg] = 1'b0;
         written_next[preg] = 1'b0;
         count_next[preg*COUNTER_W+:COUNTER_W] = {COUNTER_W{1'b0}};

@@ -1,7 +1,9 @@
 // Load pipeline: source select, address stage, DC1 search and announcement, DC2 align, result bus.
 `include "ooe_defs.vh"
 
-module ooe_load_pipe (
+module ooe_load_pipe #(
+    parameter TAG_W = 4
+) (
     input wire clk,
     input wire rst_n,
 
@@ -12,6 +14,8 @@ module ooe_load_pipe (
     /* verilator lint_on UNUSEDSIGNAL */
     input wire [`OOE_BRMASK_W-1:0] ex_br_mask,
     input wire [    `OOE_XLEN-1:0] ex_src1,
+    input wire                      ex_own_valid,
+    input wire [TAG_W-1:0] ex_own_tag,
 
     // RECOVERY
     input wire                     flush_valid,
@@ -115,6 +119,9 @@ module ooe_load_pipe (
     output wire [     `OOE_XLEN-1:0] wb_data,
     output wire                      announce_valid,
     output wire [   `OOE_PREG_W-1:0] announce_preg,
+    output wire                      report_valid,
+    output wire                      report_pass,
+    output wire [TAG_W-1:0] report_tag,
     output wire                      cmpl_valid,
     output wire [`OOE_ROB_IDX_W-1:0] cmpl_rob,
     output wire                      cmpl_exc,
@@ -319,10 +326,22 @@ module ooe_load_pipe (
   reg                      d1_exc_reg;
   reg                      d1_fault_reg;
   reg [  `OOE_CAUSE_W-1:0] d1_cause_reg;
+  reg                      d1_own_valid_reg;
+  reg [TAG_W-1:0] d1_own_tag_reg;
 
   always @(posedge clk) begin
     if (!rst_n) d1_valid_reg <= 1'b0;
     else d1_valid_reg <= ag_valid && !is_killed(ag_br_mask, flush_valid, kill_valid, kill_mask);
+  end
+
+  // Only a queue-issued load carries its own tag, because a replay has already reported.
+  always @(posedge clk) begin
+    if (!rst_n) d1_own_valid_reg <= 1'b0;
+    else d1_own_valid_reg <= ex_load && ex_own_valid;
+  end
+
+  always @(posedge clk) begin
+    if (ex_load) d1_own_tag_reg <= ex_own_tag;
   end
 
   always @(posedge clk) begin
@@ -362,6 +381,12 @@ module ooe_load_pipe (
 
   assign announce_valid = d1_valid_reg && !d1_killed && d1_deliver && d1_dst_valid_reg;
   assign announce_preg  = d1_dst_reg;
+
+  // The data is on the load bus in time for the wakeup that the select started only
+  // when DC1 hits or forwards, so everything else fails the check.
+  assign report_valid   = d1_valid_reg && !d1_killed && d1_own_valid_reg;
+  assign report_pass    = d1_deliver;
+  assign report_tag     = d1_own_tag_reg;
 
   // ---------------------------------------------------------------------------
   // DC2: cache response, merge, align

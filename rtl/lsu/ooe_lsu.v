@@ -1,7 +1,10 @@
 // Load-store unit: load and store queues, pipelines and forwarding.
 `include "ooe_defs.vh"
 
-module ooe_lsu (
+module ooe_lsu #(
+    parameter NUM_TAGS = 16,
+    parameter TAG_W    = $clog2(NUM_TAGS)
+) (
     input wire clk,
     input wire rst_n,
 
@@ -17,6 +20,8 @@ module ooe_lsu (
 
     // EXECUTE STAGE, P5 load and P6 store
     input  wire [                1:0] ex_valid,
+    input  wire                       issue_own_valid,
+    input  wire [TAG_W-1:0]  issue_own_tag,
     input  wire [   2*`OOE_MOP_W-1:0] ex_mop,
     input  wire [2*`OOE_BRMASK_W-1:0] ex_br_mask,
     input  wire [    2*`OOE_XLEN-1:0] ex_src1,
@@ -38,6 +43,12 @@ module ooe_lsu (
     output wire [  `OOE_XLEN-1:0] wb_data,
     output wire                   announce_valid,
     output wire [`OOE_PREG_W-1:0] announce_preg,
+
+    // CHECK REPORT of a tag-owning load, DC1
+    input  wire [  NUM_TAGS-1:0] tag_clear,
+    output wire                       report_valid,
+    output wire                       report_pass,
+    output wire [TAG_W-1:0]  report_tag,
 
     // COMPLETION, load side then store side
     output wire [                 1:0] cmpl_valid,
@@ -85,6 +96,24 @@ module ooe_lsu (
 
   // P5 AND P6 SLICES
   wire [`OOE_MOP_W-1:0] load_mop = ex_mop[0+:`OOE_MOP_W];
+
+  // Own tag of the queue-issued load, staged from register read to the address stage
+  reg                      ex_own_valid_reg;
+  reg [TAG_W-1:0] ex_own_tag_reg;
+
+  always @(posedge clk) begin
+    if (!rst_n) begin
+      ex_own_valid_reg <= 1'b0;
+    end else begin
+      ex_own_valid_reg <= issue_own_valid && !tag_clear[issue_own_tag];
+    end
+  end
+
+  always @(posedge clk) begin
+    if (issue_own_valid) begin
+      ex_own_tag_reg <= issue_own_tag;
+    end
+  end
   wire [`OOE_MOP_W-1:0] store_mop = ex_mop[`OOE_MOP_W+:`OOE_MOP_W];
   wire [`OOE_BRMASK_W-1:0] load_br_mask = ex_br_mask[0+:`OOE_BRMASK_W];
   wire [`OOE_BRMASK_W-1:0] store_br_mask = ex_br_mask[`OOE_BRMASK_W+:`OOE_BRMASK_W];
@@ -309,11 +338,18 @@ module ooe_lsu (
   );
 
   // LOAD PIPELINE
-  ooe_load_pipe u_load_pipe (
+  ooe_load_pipe #(
+      .TAG_W(TAG_W)
+  ) u_load_pipe (
       .clk                (clk),
       .rst_n              (rst_n),
       .ex_valid           (ex_valid[0]),
       .ex_mop             (load_mop),
+      .ex_own_valid       (ex_own_valid_reg),
+      .ex_own_tag         (ex_own_tag_reg),
+      .report_valid       (report_valid),
+      .report_pass        (report_pass),
+      .report_tag         (report_tag),
       .ex_br_mask         (load_br_mask),
       .ex_src1            (load_src1),
       .flush_valid        (flush_valid),

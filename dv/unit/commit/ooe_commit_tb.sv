@@ -145,6 +145,8 @@ module ooe_commit_tb;
       .kill_valid            (kill_valid),
       .kill_rob              (kill_rob),
       .kill_redirect_pc      (kill_redirect_pc),
+      .head_rob              (),
+      .head_busy             ('0),
       .flush_valid           (flush_valid),
       .m_redirect_valid      (m_redirect_valid),
       .m_redirect_pc         (m_redirect_pc),

@@ -60,6 +60,9 @@ module ooe_int_cluster_tb;
   logic bru_write_valid;
   logic [`OOE_CKPT_W-1:0] bru_write_ckpt;
   word_t bru_write_npc;
+  // Branch rows are verified before execute in the engine, as modelled here.
+  logic [`OOE_NUM_CKPT-1:0] branch_verified = '1;
+  logic [`OOE_NUM_CKPT-1:0] branch_reissued = '0;
 
   logic brk_kill_valid;
   mask_t brk_kill_mask;

@@ -55,21 +55,33 @@ module ooe_issue_queue_tb;
       .insert_mop      (insert_mop),
       .insert_br_mask  (insert_br_mask),
       .insert_port     (insert_port),
+      .insert_own_valid('0),
+      .insert_own_tag  ('0),
       .free_count      (free_count),
+      .insert_accept   (),
+      .insert_row_select(),
       .preg_ready      (preg_ready),
       .rob_head        (rob_head),
       .head_exec_enable(head_exec_enable),
       .select_inhibit  (select_inhibit),
       .reserve_cap     (reserve_cap),
       .row_pending_tags(row_pending_tags),
+      .select_inhibit_rows('0),
       .select_valid    (select_valid),
       .select_dst_preg (select_dst_preg),
+      .select_own_valid(),
       .select_rows     (select_rows),
       .issue_valid     (issue_valid),
       .issue_mop       (issue_mop),
       .issue_br_mask   (issue_br_mask),
+      .issue_own_valid (),
+      .issue_own_tag   (),
       .remove_rows     (remove_rows),
       .reissue_rows    (reissue_rows),
+      .row_kill        (),
+      .tag_clear       ('0),
+      .retire_rob      ('0),
+      .retire_busy     (),
       .flush_valid     (flush_valid),
       .kill_valid      (kill_valid),
       .kill_mask       (kill_mask),
@@ -95,6 +107,7 @@ module ooe_issue_queue_tb;
 
   // expected issue packet from the previous select
   bit exp_issue[NUM_PORTS];
+  int exp_row[NUM_PORTS];  // row selected for the packet
   bit [MOP_W-1:0] exp_mop[NUM_PORTS];
   bit [MASK_W-1:0] exp_mask[NUM_PORTS];
 
@@ -281,7 +294,9 @@ module ooe_issue_queue_tb;
   // ---------------------------------------------------------------------------
   task automatic check_issue();
     for (int port = 0; port < NUM_PORTS; port++) begin
-      bit live = exp_issue[port] && !flush_valid && !(kill_valid && (exp_mask[port] & kill_mask) != 0);
+      // a row reissued in its issue cycle drops its packet
+      bit live = exp_issue[port] && !flush_valid && !(kill_valid && (exp_mask[port] & kill_mask) != 0) &&
+          !reissue_rows[exp_row[port]];
       checks++;
       if (issue_valid[port] !== live) begin
         report_error($sformatf("port %0d issue_valid %b expected %b", port, issue_valid[port], live
@@ -371,6 +386,7 @@ module ooe_issue_queue_tb;
                      ));
       end
       exp_issue[port] = (row >= 0);
+      exp_row[port] = (row >= 0) ? row : 0;
       if (row >= 0) begin
         exp_mop[port]  = m_mop[row];
         exp_mask[port] = m_mask[row] & ~resolve_mask;
@@ -521,6 +537,7 @@ module ooe_issue_queue_tb;
     for (int port = 0; port < NUM_PORTS; port++) begin
       port_latency[port] = (port == 0) ? 1 : 1 + rand_below(3);
       exp_issue[port] = 1'b0;
+      exp_row[port] = 0;
     end
     reserve_cap = 6'(DEPTH / 2);
 

@@ -45,6 +45,8 @@ module ooe_operand_path_tb;
       .load_announce_preg (load_announce_preg),
       .div_announce_valid (div_announce_valid),
       .div_announce_preg  (div_announce_preg),
+      .unavailable_pregs  ('0),
+      .select_own_valid   ('0),
       .preg_ready         (preg_ready)
   );
 

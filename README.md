@@ -21,15 +21,16 @@ exceptions and a commit trace. The L2 is reached over a 128-bit AXI4 port.
 
 ## Status
 
-This build runs the main path end to end without data speculation.
-Load-address prediction, hit speculation, the speculation tags with the
-collapsed graph table, the verification issue queue, the speculation governor,
-the store-set predictor and memory-ordering speculation are not built yet.
-Their protocol is specified in `doc/replay_protocol.rst` and model-checked by
-`make model`. In this build every issued op leaves its issue queue two cycles
-after its select, and a load waits for every older store address, so the
-acceptance targets that depend on speculation cannot be measured yet (see the
-known issues).
+This build runs end to end with hit speculation. Loads issue on an assumed L1
+hit under a speculation tag, dependents wake for the three-cycle load-to-use,
+the collapsed graph table gives every op its tag vector in rename, and one
+verification issue queue slice per issue queue removes rows and reissues them
+selectively. `mspecctl` bit NO_HIT_SPEC turns hit speculation off. The
+load-address predictor is built and unit-tested but not instantiated, and the
+speculation governor, the store-set predictor and memory-ordering speculation
+are not built. The protocol is specified in `doc/replay_protocol.rst` and
+model-checked by `make model`. A load still waits for every older store
+address.
 
 ## Features
 
@@ -55,10 +56,13 @@ known issues).
 - Data cache of 32 KiB, 8 ways, 64-byte lines, tree PLRU, `NUM_MSHRS` MSHRs
   (4 to 16, default 8) with secondary misses, a writeback buffer, AXI4 WRAP
   fills and INCR writebacks, error handling as `doc/interface.rst` states.
-- Machine and user mode CSRs, the speculation-control CSR `mspecctl` (it reads
-  back but has no effect in this build) and the sticky bus-error CSR
+- Hit speculation with `NUM_TAGS` speculation tags (8 to 32, default 16), the
+  collapsed graph table with checkpoint copies, and a verification issue
+  queue slice per issue queue with removal, selective reissue, select inhibit
+  and the memorization bit.
+- Machine and user mode CSRs, the speculation-control CSR `mspecctl` (only
+  NO_HIT_SPEC has an effect in this build) and the sticky bus-error CSR
   `mooestatus`. Software sees them through `sw/include/ooe_csr.h`.
-- `NUM_TAGS` (8 to 32, default 16) is accepted and sizes nothing in this build.
 
 ## Repository
 
