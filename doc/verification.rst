@@ -155,6 +155,29 @@ exactly these values. The target of a conditional branch is pc + imm whether or
 not it is taken. Reports that no retired op claims came from wrong paths and
 are dropped after 200,000 cycles. ``m_branch_mispredict`` is not checked.
 
+VIQ monitors
+~~~~~~~~~~~~
+
+The removal-latency and selective-recovery monitors of the VIQ unit testbench
+(``dv/unit/viq/ooe_viq_monitors.sv``) are bound into every ``ooe_viq`` slice of
+the engine in every top-level test. They see only the slice's ports. The
+removal monitor fails a test when a row is removed more than two cycles after
+the later of its select and the clear of its last tag, or is removed while not
+ready. The recovery monitor fails a test when the rows reissued by a
+misspeculate differ from the issued, surviving rows whose vector holds the
+tag. At the end of every test the testbench prints the worst removal latency,
+the number of misspeculate events, the issues and replayed issues counted from
+the queues' select rows and the slices' reissue rows, and these counters for
+the directed cases:
+
+- rows reissued twice, and rows reissued by two different tags;
+- cycles with a branch kill and a misspeculate together;
+- tag requests that found no free tag;
+- interrupts taken while a reissued row waits to be selected again.
+
+The plusarg ``+no_hit_spec`` sets ``mspecctl`` bit NO_HIT_SPEC after every
+reset, so a program runs with hit speculation off without a CSR write.
+
 After every reset the testbench records whether ops were on the dispatch port
 in the first cycle with ``rst_n`` high, and whether the engine took any. The
 front end never stalls in that cycle, and a test fails if it presented
@@ -206,54 +229,59 @@ standard handler takes random interrupts without disturbing the checks
 The list in ``dv/tests/ooe_tests.txt`` names each test, its program, whether
 Spike is compared, its groups and its testbench options.
 
-======================  ================================================================  ==================
-test                    what it checks                                                    status
-======================  ================================================================  ==================
-isa_alu                 base integer ALU ops and W forms on corner operands               model and Spike
-isa_bitmanip            every Zba and Zbb op on corner operands                           model and Spike
-isa_muldiv              every M op, divide by zero and signed overflow, W forms           model and Spike
-mem_loadstore           loads and stores of every width and sign, forwarding whole,       model and Spike
-                        partial and from committed stores, write-back of 512 lines
-mem_misaligned          misaligned loads, stores, LR, SC and AMOs, mtval, no write        model and Spike
-mem_drain_reuse         a load held by a partly overlapping store that leaves a full      model and Spike
-                        store queue in the load's DC2 cycle, its entry reused at once
-mem_access_fault        addresses at and above 2^40, unmapped loads, order of checks      model and Spike
-amo_lrsc                every AMO in both widths, LR/SC success and failure               model and Spike
-fence_i                 self-modifying code rewritten between fence.i                     model and Spike
-exc_causes              illegal encodings and CSRs, ecall, ebreak, misaligned jump and    model and Spike
-                        branch targets, instruction access faults, traps back to back
-user_mode               ecall, CSR access, mret, WFI, ebreak and faults in user mode      model and Spike
-csr_serial              every CSR form, CSR chains, WARL fields, CSR ops among loads      model and Spike
-branch_mispredict       LFSR-driven branches with faulting ops on wrong paths             model and Spike
-branch_chain            19 branches waiting on one divide (checkpoint exhaustion)         model and Spike
-branch_checkpoints      14 branches on a divide between 14 that mispredict, a call and    model and Spike
-                        return among them, the oldest one taken every other iteration
-flush_under_misses      CSR write, ecall, illegal op and misaligned load flushing at      model and Spike
-                        commit while fills, dirty writebacks and younger misses are out
-rob_fill                divide chains at the head with independent work behind            model and Spike
-kernel_stride           strided sums over 64 KiB at three strides                         model and Spike
-kernel_pointer_chase    3,000-step chase over 1,024 lines                                 model and Spike
-kernel_hash             open-addressing hash table, 2,000 lookups                         model and Spike
-rand_1 to rand_8        random programs, 60 blocks each                                   model and Spike
-rand_long_101 to 104    random programs, 20,000 blocks each (``test-long``)               model and Spike
-irq_basic               MSI, MTI, MEI, their priority, masking by mie, vectored mode      model
-irq_mem_burst           interrupts during a copy loop                                     model
-irq_in_handler          an interrupt inside an exception handler                          model
-wfi_wake                WFI wake with MIE clear and set, WFI with an interrupt pending    model
-bus_error               committed store to an unmapped line, FILL_ERROR, interrupt 16     model
-csr_engine              mspecctl, mooestatus, mie bit 16, mcause, minstret, LR/SC rules,  model
-                        reservation cleared by a CSR write and FENCE.I
-user_wfi                WFI in user mode with TW clear                                    model
-l2_read_error           SLVERR on a fill gives a precise load access fault                engine only
-wfi_sleep_reset         one-cycle reset while the engine sleeps in WFI                    engine only
-write_error             SLVERR on a scripted writeback, WRITE_ERROR, mip bit 16 with the  engine only
-                        interrupt masked, then local interrupt 16
-irq_random_*            random interrupts on a strided kernel and on a random program     engine only
-                        that enables them
-noisy_*, *_l2_*         noisy prediction, dispatch stalls, slow and fast L2               engine
-reset_only              50 cycles of reset before the first dispatch                      engine
-reset_mid_*             reset with fills and writebacks in flight, L2 reset too           engine
-======================  ================================================================  ==================
+==========================  ================================================================  ==================
+test                        what it checks                                                    status
+==========================  ================================================================  ==================
+isa_alu                     base integer ALU ops and W forms on corner operands               model and Spike
+isa_bitmanip                every Zba and Zbb op on corner operands                           model and Spike
+isa_muldiv                  every M op, divide by zero and signed overflow, W forms           model and Spike
+mem_loadstore               loads and stores of every width and sign, forwarding whole,       model and Spike
+                            partial and from committed stores, write-back of 512 lines
+mem_misaligned              misaligned loads, stores, LR, SC and AMOs, mtval, no write        model and Spike
+mem_drain_reuse             a load held by a partly overlapping store that leaves a full      model and Spike
+                            store queue in the load's DC2 cycle, its entry reused at once
+mem_access_fault            addresses at and above 2^40, unmapped loads, order of checks      model and Spike
+amo_lrsc                    every AMO in both widths, LR/SC success and failure               model and Spike
+fence_i                     self-modifying code rewritten between fence.i                     model and Spike
+exc_causes                  illegal encodings and CSRs, ecall, ebreak, misaligned jump and    model and Spike
+                            branch targets, instruction access faults, traps back to back
+user_mode                   ecall, CSR access, mret, WFI, ebreak and faults in user mode      model and Spike
+csr_serial                  every CSR form, CSR chains, WARL fields, CSR ops among loads      model and Spike
+branch_mispredict           LFSR-driven branches with faulting ops on wrong paths             model and Spike
+branch_chain                19 branches waiting on one divide (checkpoint exhaustion)         model and Spike
+branch_checkpoints          14 branches on a divide between 14 that mispredict, a call and    model and Spike
+                            return among them, the oldest one taken every other iteration
+flush_under_misses          CSR write, ecall, illegal op and misaligned load flushing at      model and Spike
+                            commit while fills, dirty writebacks and younger misses are out
+rob_fill                    divide chains at the head with independent work behind            model and Spike
+kernel_stride               strided sums over 64 KiB at three strides                         model and Spike
+kernel_pointer_chase        3,000-step chase over 1,024 lines                                 model and Spike
+kernel_hash                 open-addressing hash table, 2,000 lookups                         model and Spike
+spec_double_invalidate      one add on two tag-owning loads over arrays twice the cache       model and Spike
+spec_irq_reissue            software interrupts during a chase over cold lines                model
+spec_branch_misspeculate    data-dependent branches next to loads that fail their check       model and Spike
+spec_tag_exhaustion         eight pointer chases at once, more loads in flight than tags      model and Spike
+nospec_kernel_*             the three kernels with ``+no_hit_spec``                           engine
+rand_1 to rand_8            random programs, 60 blocks each                                   model and Spike
+rand_long_101 to 104        random programs, 20,000 blocks each (``test-long``)               model and Spike
+irq_basic                   MSI, MTI, MEI, their priority, masking by mie, vectored mode      model
+irq_mem_burst               interrupts during a copy loop                                     model
+irq_in_handler              an interrupt inside an exception handler                          model
+wfi_wake                    WFI wake with MIE clear and set, WFI with an interrupt pending    model
+bus_error                   committed store to an unmapped line, FILL_ERROR, interrupt 16     model
+csr_engine                  mspecctl, mooestatus, mie bit 16, mcause, minstret, LR/SC rules,  model
+                            reservation cleared by a CSR write and FENCE.I
+user_wfi                    WFI in user mode with TW clear                                    model
+l2_read_error               SLVERR on a fill gives a precise load access fault                engine only
+wfi_sleep_reset             one-cycle reset while the engine sleeps in WFI                    engine only
+write_error                 SLVERR on a scripted writeback, WRITE_ERROR, mip bit 16 with the  engine only
+                            interrupt masked, then local interrupt 16
+irq_random_*                random interrupts on a strided kernel and on a random program     engine only
+                            that enables them
+noisy_*, *_l2_*             noisy prediction, dispatch stalls, slow and fast L2               engine
+reset_only                  50 cycles of reset before the first dispatch                      engine
+reset_mid_*                 reset with fills and writebacks in flight, L2 reset too           engine
+==========================  ================================================================  ==================
 
 Every run of the engine also presents ops in the first cycle after each reset
 and checks that they are executed correctly, and every run checks the branch
@@ -305,8 +333,10 @@ Verilator does not split.
 target                   build               result                  notes
 =======================  ==================  ======================  =========================================
 ``dv-model-selftest``    standalone model    39 passed, 0 failed     32 compared with Spike
-``test-top``             default             49 passed, 0 failed     248 s on two jobs
-``test-long``            default             7 passed, 0 failed      260 s on two jobs
+``test-top``             default             56 passed, 0 failed     hit speculation on, 891 s on two jobs
+                                                                     on a loaded machine
+``test-long``            default             7 passed, 0 failed      260 s on two jobs, before hit
+                                                                     speculation
 ``test-top-params``      ten end points      not run                 builds were still in progress
 =======================  ==================  ======================  =========================================
 
@@ -327,15 +357,15 @@ was fixed earlier, and it now passes. Neither is a known issue any longer.
 What is not covered yet
 -----------------------
 
-- The acceptance targets (removal latency, selective recovery, replay share,
-  flop enables and speedup) need internal probes or counters and are not
-  measured.
-- The directed speculation cases of the requirements (address misprediction
-  with all MSHRs busy, double invalidation, tag exhaustion, predicted-aligned
-  load turning misaligned, interrupt with reissues pending) have programs that
-  create the conditions (``kernel_pointer_chase``, ``mem_misaligned``,
-  ``irq_mem_burst``), but nothing checks from the ports that the condition
-  occurred.
+- The flop-enable target and the 16-cycle dispatch bound are not measured.
+- The two directed cases of the requirements that need address prediction
+  (address misprediction with all MSHRs busy, predicted-aligned load turning
+  misaligned) have no program, because the predictor is not in the engine.
+- ``spec_double_invalidate`` does not reach its case. With hit speculation
+  alone a selected op can hold only the tag of a load selected exactly three
+  cycles before it, because every check is made in DC1 and that tag resolves
+  in the next cycle, and an op whose sources are all final is never reissued.
+  An op is therefore invalidated at most once, and its counters read 0.
 - ``irq_random_stride`` runs ``kernel_stride``, which never enables
   interrupts, so it checks only that random interrupt lines do not disturb a
   program that masks them.

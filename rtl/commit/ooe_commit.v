@@ -167,9 +167,9 @@ module ooe_commit #(
   // ---------------------------------------------------------------------------
   // An op is complete for retirement only once its queue row has been removed, so
   // a slot whose row is still valid is shown to retire as not done.
-  reg [`OOE_WIDTH*`OOE_ROB_IDX_W-1:0] head_index;
-  reg [             `OOE_ROB_IDX_W:0] head_sum;
-  integer                             head_slot;
+  reg     [`OOE_WIDTH*`OOE_ROB_IDX_W-1:0] head_index;
+  reg     [             `OOE_ROB_IDX_W:0] head_sum;
+  integer                                 head_slot;
 
   always @* begin
     head_entry_ready = head_entry;

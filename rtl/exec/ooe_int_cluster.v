@@ -45,9 +45,9 @@ module ooe_int_cluster (
     input  wire                       csr_resp_illegal,
 
     // PREDICTION TABLE, dispatch stage
-    input wire                   bru_write_valid,
-    input wire [`OOE_CKPT_W-1:0] bru_write_ckpt,
-    input wire [  `OOE_XLEN-1:0] bru_write_npc,
+    input wire                     bru_write_valid,
+    input wire [  `OOE_CKPT_W-1:0] bru_write_ckpt,
+    input wire [    `OOE_XLEN-1:0] bru_write_npc,
     input wire [`OOE_NUM_CKPT-1:0] branch_verified,
     input wire [`OOE_NUM_CKPT-1:0] branch_reissued,
 

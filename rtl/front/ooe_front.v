@@ -22,12 +22,12 @@ module ooe_front #(
     input wire [`OOE_BRMASK_W-1:0] resolve_mask,
 
     // SPECULATION TAGS
-    input  wire                      hit_spec_enable,
-    output wire [    `OOE_WIDTH-1:0] tag_request,
-    output wire [    `OOE_BRMASK_W-1:0] tag_request_mask,
-    input  wire [    `OOE_WIDTH-1:0] tag_grant,
+    input  wire                        hit_spec_enable,
+    output wire [      `OOE_WIDTH-1:0] tag_request,
+    output wire [   `OOE_BRMASK_W-1:0] tag_request_mask,
+    input  wire [      `OOE_WIDTH-1:0] tag_grant,
     input  wire [`OOE_WIDTH*TAG_W-1:0] tag_grant_tag,
-    input  wire [      NUM_TAGS-1:0] tag_clear,
+    input  wire [        NUM_TAGS-1:0] tag_clear,
 
     // COMMIT, retirement RAT and free list
     input wire [            `OOE_WIDTH-1:0] commit_valid,

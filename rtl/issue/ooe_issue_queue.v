@@ -215,7 +215,7 @@ module ooe_issue_queue #(
 
   // one-hot read of the granted rows
   always @* begin
-    grant_mop  = {NUM_PORTS * MOP_W{1'b0}};
+    grant_mop = {NUM_PORTS * MOP_W{1'b0}};
     grant_mask = {NUM_PORTS * MASK_W{1'b0}};
     grant_own_valid = {NUM_PORTS{1'b0}};
     grant_own_tag = {NUM_PORTS * TAG_W{1'b0}};
@@ -235,10 +235,10 @@ module ooe_issue_queue #(
     end
   end
 
-  assign select_valid    = select_valid_comb;
-  assign select_dst_preg = select_dst_comb;
+  assign select_valid     = select_valid_comb;
+  assign select_dst_preg  = select_dst_comb;
   assign select_own_valid = grant_own_valid;
-  assign select_rows     = grant_union;
+  assign select_rows      = grant_union;
 
   // ---------------------------------------------------------------------------
   // ROW UPDATE

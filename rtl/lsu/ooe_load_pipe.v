@@ -10,12 +10,12 @@ module ooe_load_pipe #(
     // ADDRESS STAGE, P5
     input wire                     ex_valid,
     /* verilator lint_off UNUSEDSIGNAL */
-    input wire [   `OOE_MOP_W-1:0] ex_mop,      // only the memory fields are used here
+    input wire [   `OOE_MOP_W-1:0] ex_mop,        // only the memory fields are used here
     /* verilator lint_on UNUSEDSIGNAL */
     input wire [`OOE_BRMASK_W-1:0] ex_br_mask,
     input wire [    `OOE_XLEN-1:0] ex_src1,
-    input wire                      ex_own_valid,
-    input wire [TAG_W-1:0] ex_own_tag,
+    input wire                     ex_own_valid,
+    input wire [        TAG_W-1:0] ex_own_tag,
 
     // RECOVERY
     input wire                     flush_valid,
@@ -121,7 +121,7 @@ module ooe_load_pipe #(
     output wire [   `OOE_PREG_W-1:0] announce_preg,
     output wire                      report_valid,
     output wire                      report_pass,
-    output wire [TAG_W-1:0] report_tag,
+    output wire [         TAG_W-1:0] report_tag,
     output wire                      cmpl_valid,
     output wire [`OOE_ROB_IDX_W-1:0] cmpl_rob,
     output wire                      cmpl_exc,
@@ -327,7 +327,7 @@ module ooe_load_pipe #(
   reg                      d1_fault_reg;
   reg [  `OOE_CAUSE_W-1:0] d1_cause_reg;
   reg                      d1_own_valid_reg;
-  reg [TAG_W-1:0] d1_own_tag_reg;
+  reg [         TAG_W-1:0] d1_own_tag_reg;
 
   always @(posedge clk) begin
     if (!rst_n) d1_valid_reg <= 1'b0;

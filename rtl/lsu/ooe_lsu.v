@@ -21,7 +21,7 @@ module ooe_lsu #(
     // EXECUTE STAGE, P5 load and P6 store
     input  wire [                1:0] ex_valid,
     input  wire                       issue_own_valid,
-    input  wire [TAG_W-1:0]  issue_own_tag,
+    input  wire [          TAG_W-1:0] issue_own_tag,
     input  wire [   2*`OOE_MOP_W-1:0] ex_mop,
     input  wire [2*`OOE_BRMASK_W-1:0] ex_br_mask,
     input  wire [    2*`OOE_XLEN-1:0] ex_src1,
@@ -45,10 +45,10 @@ module ooe_lsu #(
     output wire [`OOE_PREG_W-1:0] announce_preg,
 
     // CHECK REPORT of a tag-owning load, DC1
-    input  wire [  NUM_TAGS-1:0] tag_clear,
-    output wire                       report_valid,
-    output wire                       report_pass,
-    output wire [TAG_W-1:0]  report_tag,
+    input  wire [NUM_TAGS-1:0] tag_clear,
+    output wire                report_valid,
+    output wire                report_pass,
+    output wire [   TAG_W-1:0] report_tag,
 
     // COMPLETION, load side then store side
     output wire [                 1:0] cmpl_valid,
@@ -98,8 +98,8 @@ module ooe_lsu #(
   wire [`OOE_MOP_W-1:0] load_mop = ex_mop[0+:`OOE_MOP_W];
 
   // Own tag of the queue-issued load, staged from register read to the address stage
-  reg                      ex_own_valid_reg;
-  reg [TAG_W-1:0] ex_own_tag_reg;
+  reg                   ex_own_valid_reg;
+  reg  [     TAG_W-1:0] ex_own_tag_reg;
 
   always @(posedge clk) begin
     if (!rst_n) begin

@@ -108,7 +108,11 @@ tree, never to the product.
 
 | result | figure | measured by |
 |---|---|---|
-| top-level programs, default build | 48 of 48 pass, each checked against the ISA model and, where marked, Spike | `make test-top` |
+| top-level programs, default build, hit speculation on | 56 of 56 pass, each checked against the ISA model and, where marked, Spike | `make test-top` |
+| removal latency (limit 2 cycles) | worst 1 cycle in every slice of every top-level test | VIQ monitors in `make test-top` |
+| selective recovery | every misspeculate reissued exactly the issued rows holding the tag, 0 monitor errors | VIQ monitors in `make test-top` |
+| committed ops per cycle, hit speculation on / off | `kernel_stride` 1.255 / 1.255, `kernel_pointer_chase` 0.195 / 0.195, `kernel_hash` 1.467 / 1.442 | `kernel_*` and `nospec_kernel_*` in `make test-top` |
+| replayed share of issues, hit speculation on | `kernel_stride` 0.01%, `kernel_pointer_chase` 14.2%, `kernel_hash` 1.0% (no governor) | `make test-top` |
 | ISA model against Spike | 38 programs, 31 compared line by line | `make dv-model-selftest` |
 | unit tests | front 16, commit 2,040 checks, issue queue 9, integer cluster 27, LSU 20, data cache 6, all pass | `make test-front` and the other `test-*` targets |
 | top-level programs at parameter end points | ROB_DEPTH 64 and 192 and NUM_MSHRS 4: 36 pass, 5 fail (`branch_checkpoints`, `flush_under_misses`); INT_IQ_DEPTH and MEM_IQ_DEPTH 16 and 32: 30 pass, the rest unfinished; NUM_TAGS 8 and 32 and NUM_MSHRS 16 not run | `make test-top-params` |
@@ -119,23 +123,30 @@ tree, never to the product.
 | pre-placement timing at 3,125 ps (slow corner) | all synthesized units meet it, worst slack +237 ps (front) | `make synth` |
 | unit sizes after ASAP7 synthesis | register-file slice 51,479 cells, front 50,209, integer cluster 57,621, issue queue 82,985, store queue 78,137, commit 134,146 | `make synth` |
 
-The acceptance targets on removal latency, selective recovery, replay energy
-and speedup depend on speculation, which is not built, and have not been
-measured. The flop-hold figure in WFI and on a miss has not been measured.
+The removal-latency and selective-recovery targets are met on every top-level
+test. The speedup target (6% on strided programs) is not met, because hit
+speculation alone does not help a kernel that streams from the L2, and the
+replay-energy target (6% with the governor) cannot be measured without the
+governor. The flop-hold figure in WFI and on a miss has not been measured.
+The parameter end points `NUM_TAGS` 8 and 32 have not been run with hit
+speculation.
 
 ## Known issues
 
-- Not built: speculation tags and the collapsed graph table, the verification
-  issue queue, the load-address predictor, hit speculation, the speculation
-  governor, the store-set predictor, memory-ordering speculation and the
-  performance counters `mhpmcounter3` to `mhpmcounter7`. `mspecctl` has no
-  effect.
-- Not measured, because speculation is not built: the removal-latency,
-  selective-recovery, replay-energy and speedup targets, and the 16-cycle
-  dispatch bound with every other row issued and unverified.
-- Not measured: the 90% flop-hold figure in WFI and on a miss.
-- A dependent of a hitting load is selected four cycles after the load, not
-  three, because the three-cycle load-to-use needs hit speculation.
+- Not built: the load-address predictor in the engine (the unit exists), the
+  speculation governor with its hit predictor and row reserve, the store-set
+  predictor, memory-ordering speculation and the performance counters
+  `mhpmcounter3` to `mhpmcounter7`. Only `mspecctl` bit NO_HIT_SPEC has an
+  effect, and the queues' cap gate runs at the full queue depth.
+- Hit speculation gives no speedup on the strided kernel and 2% on the hash
+  kernel, and the pointer chase replays 14% of its issues. The speedup and
+  replay-energy targets assume address prediction and the governor.
+- Not measured: the 16-cycle dispatch bound with every other row issued and
+  unverified, and the 90% flop-hold figure in WFI and on a miss.
+- With hit speculation alone an op cannot be invalidated by two different
+  tags, because every check comes exactly three cycles after its load's select
+  and only the load port issues loads. `spec_double_invalidate` passes but does
+  not reach that case.
 - `make pnr` has not passed. A reduced one-bit register-file slice placed and
   routed to global route with positive slack, and detailed routing did not
   converge. No full-size unit has been placed.
