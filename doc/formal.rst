@@ -71,7 +71,8 @@ buffers) start with free values.
        own tag of a valid row, that row must be issued, not killed and not yet
        reported since its select, which is the load-store unit's one report
        per execution. A report that matches no row is allowed and must be
-       dropped.
+       dropped. Destination valid and branch flags are free, and the
+       destination register and checkpoint are free in their two low bits.
 
 Properties
 ----------
@@ -190,6 +191,12 @@ Properties
      - ``ok_misspeculate_exact``
      - ``misspeculate_request`` is exactly the tag of a row whose check fails
        in the cycle.
+   * - VIQ
+     - ``ok_side_outputs``
+     - ``unavailable_pregs`` holds exactly the destinations of the reissued
+       rows and of a row whose check fails, and ``branch_verified`` and
+       ``branch_reissued`` hold exactly the checkpoints of removed and
+       reissued branch rows.
    * - tag pool
      - ``ok_owners``
      - The owned bits equal the own tags of the live shadow rows, and no two
@@ -277,7 +284,10 @@ Run times
 ---------
 
 The times below are wall-clock seconds measured by ``make formal`` with two
-jobs in parallel, about two and a quarter minutes in all. A simulation time
+jobs in parallel, about two and a quarter minutes in all before the VIQ proof
+was added. The VIQ rows come from the last full run, which took 202 s in all
+on a shared machine, with the Verilator builds of the other wrappers already
+up to date. A simulation time
 includes its Verilator build and three seeds of 50,000 cycles. A proof is
 limited to ``FORMAL_TIMEOUT`` (600 s), and a time out, an error or an
 undecided result counts as a failure. ``make formal`` prints one line per run
@@ -309,7 +319,7 @@ passes. The list is empty today.
      - 29
    * - ``viq.rows4_tags4_pdr``
      - PASS
-     - 64 to 199
+     - 132
    * - Verilator, issue queue, 6 rows with reissue
      - PASS
      - 45
@@ -324,7 +334,7 @@ passes. The list is empty today.
      - 29
    * - Verilator, VIQ and tag pool with their bound checkers
      - PASS
-     - 73
+     - 67
 
 Checks of the checks
 --------------------
@@ -348,8 +358,9 @@ and one-line faults in a copy of the RTL were caught there as follows:
 removal before the own tag resolves by ``a_remove_resolved``, an insert
 vector without the clear by ``a_shadow``, picks not reloaded after a grant by
 ``a_owners``, a memorization bit kept across a reissue by ``a_verify_sound``,
-and killed owners kept in ``tag_clear`` by the pool checker's
-``a_killed_quiet``. Two faults were not caught, and both are unobservable in
+killed owners kept in ``tag_clear`` by the pool checker's
+``a_killed_quiet``, and a failing load's destination left out of
+``unavailable_pregs`` by ``a_side_outputs``. Two faults were not caught, and both are unobservable in
 a legal environment: taking a report for a row that is not issued (the
 load-store unit reports only issued rows) and taking a request for a tag that
 is resolving (a row requests its own tag once).
@@ -385,9 +396,9 @@ What is not proved
 - The issue-queue proofs cover 4 and 6 rows with 2 ports. The three-port
   queue (IQ1) and the full depths are covered only by ``test-issue``.
 - Payload values (MOP fields, fill data) are free and are not checked.
-- The VIQ proof ties the destinations, branch flags and checkpoints of the
-  inserts to zero, so ``unavailable_pregs``, ``branch_verified`` and
-  ``branch_reissued`` are not proved. A vector can hold only tags owned at
+- The VIQ proof gives destinations and checkpoints two bits each, so the
+  other bits of ``unavailable_pregs``, ``branch_verified`` and
+  ``branch_reissued`` are proved only to stay low. A vector can hold only tags owned at
   the start of the cycle, so a consumer in the same dispatch group as its
   load is not covered, and the wrapper grants and inserts in one cycle where
   the engine has a rename stage between them.
