@@ -482,15 +482,21 @@ A copy is written only when it is captured, with the table as it is after the
 group's writes and the cycle's clear. Beside each copy a ``NUM_TAGS``-bit mask
 collects the columns cleared since its capture. A kill restores the table from
 the named copy less its mask and less the clear of the kill cycle, which is
-the same as clearing every copy in place but needs no clear gate or enable
-term on the 6,000 copy bits. Capture zeroes the mask, and a flush or reset
-sets every mask, which empties every copy. The copy bits are not reset,
-because their mask guards them.
+the same as clearing every copy in place. Capture zeroes the mask, and a flush
+or reset sets every mask, which empties every copy. The copy bits are not
+reset, because their mask guards them.
 
-Each table entry, each copy and each mask has its own register enable. An
-entry loads when a slot writes it, on a kill or flush, or when it holds a
-column that is being cleared. A copy loads only on its capture, and a mask on
-a capture, a flush or any clear.
+Each copy is clocked through its own ``ooe_clock_gate``, enabled by its
+capture, so its bits need neither a clear gate nor an enable multiplexer.
+Each table entry and each mask has a register enable. An entry loads when a
+slot writes it, on a kill or flush, or when it holds a column that is being
+cleared, and a mask loads on a capture, a flush or any clear.
+
+``make synth-cgt`` synthesizes the table alone with 16 tags at 3,125 ps. It
+gives 35,206 cells, of which 6,640 are flops and 12 are clock gates, and a
+worst setup slack of +1,150 ps before placement. The worst path runs from
+``rename_rs1`` through the in-group forwarding to ``source_vector``. Place and
+route has not been run.
 
 Load-address predictor
 ----------------------
@@ -531,6 +537,11 @@ output through the bypass multiplexer, the tag compare and the in-flight
 record match, to the 40-bit stride add and the output multiplexer. The
 training's slowest path runs from the context macro through the T2 bypass
 into the next training's 40-bit subtract and counter update.
+
+``make synth-lap`` gives 41,659 cells, of which 3,094 are flops, and 24
+``fakeregfile_128x64`` macros, with a worst setup slack of +1,338 ps before
+placement. The worst path is the predict-cycle path above, ending at
+``predict_addr``. Place and route has not been run.
 
 The predictor does not see branch kills. An accepted instance that is killed
 leaves its in-flight record one stride ahead until a training of that load
