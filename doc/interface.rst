@@ -401,8 +401,11 @@ bits    field              meaning
 7:4     ``RESERVE``        rows per queue kept for unissued ops, reset 2
 ======  =================  ===================================================
 
-Address prediction, hit speculation and the row reserve are not built yet. In
-this build the register reads back what was written and has no other effect.
+Address prediction and the row reserve are not built yet, so only
+``NO_HIT_SPEC`` has an effect. With it set, loads take no tag and wake their
+dependents by the load-store unit's announcement. The write flushes the engine
+after it retires, so no tag is owned when the new value takes effect. The
+other fields read back what was written.
 
 ``mooestatus``:
 

@@ -332,9 +332,8 @@ Verilator does not split.
 =======================  ==================  ======================  =========================================
 target                   build               result                  notes
 =======================  ==================  ======================  =========================================
-``dv-model-selftest``    standalone model    39 passed, 0 failed     32 compared with Spike
-``test-top``             default             56 passed, 0 failed     hit speculation on, 891 s on two jobs
-                                                                     on a loaded machine
+``dv-model-selftest``    standalone model    43 passed, 0 failed     35 compared with Spike
+``test-top``             default             56 passed, 0 failed     hit speculation on, 608 s on two jobs
 ``test-long``            default             7 passed, 0 failed      260 s on two jobs, before hit
                                                                      speculation
 ``test-top-params``      ten end points      not run                 builds were still in progress

@@ -113,7 +113,7 @@ tree, never to the product.
 | selective recovery | every misspeculate reissued exactly the issued rows holding the tag, 0 monitor errors | VIQ monitors in `make test-top` |
 | committed ops per cycle, hit speculation on / off | `kernel_stride` 1.255 / 1.255, `kernel_pointer_chase` 0.195 / 0.195, `kernel_hash` 1.467 / 1.442 | `kernel_*` and `nospec_kernel_*` in `make test-top` |
 | replayed share of issues, hit speculation on | `kernel_stride` 0.01%, `kernel_pointer_chase` 14.2%, `kernel_hash` 1.0% (no governor) | `make test-top` |
-| ISA model against Spike | 38 programs, 31 compared line by line | `make dv-model-selftest` |
+| ISA model against Spike | 43 programs, 35 compared line by line | `make dv-model-selftest` |
 | unit tests | front 16, commit 2,040 checks, issue queue 9, integer cluster 27, LSU 20, data cache 6, all pass | `make test-front` and the other `test-*` targets |
 | top-level programs at parameter end points | ROB_DEPTH 64 and 192 and NUM_MSHRS 4: 36 pass, 5 fail (`branch_checkpoints`, `flush_under_misses`); INT_IQ_DEPTH and MEM_IQ_DEPTH 16 and 32: 30 pass, the rest unfinished; NUM_TAGS 8 and 32 and NUM_MSHRS 16 not run | `make test-top-params` |
 | RTL coverage | 638 of 639 line points and 1,099 of 1,100 branch points over the top-level and five unit sets (issue-queue set not run) | `make coverage` |
