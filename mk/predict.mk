@@ -21,9 +21,9 @@ lint-predict:
 	@set -e; \
 	for tags in $(PREDICT_TAG_COUNTS); do \
 	  $(VERILATOR) --lint-only -Wall --assert -Irtl/include rtl/common/ooe_clock_gate.v \
-	    -f rtl/cgt/checkers.f --top-module ooe_cgt -GNUM_TAGS=$$tags; \
-	  $(SLANG) -q -Werror -Irtl/include rtl/common/ooe_clock_gate.v -f rtl/cgt/checkers.f \
-	    --top ooe_cgt -GNUM_TAGS=$$tags; \
+	    -f rtl/cgt/cgt.f -f rtl/cgt/checkers.f --top-module ooe_cgt -GNUM_TAGS=$$tags; \
+	  $(SLANG) -q -Werror -Irtl/include rtl/common/ooe_clock_gate.v -f rtl/cgt/cgt.f \
+	    -f rtl/cgt/checkers.f --top ooe_cgt -GNUM_TAGS=$$tags; \
 	  TMPDIR=/tmp $(YOSYS) -q -l $(PREDICT_BUILD)/elab_cgt_$$tags.log \
 	    -p "read_verilog -sv -Irtl/include $(CGT_RTL); blackbox ooe_clock_gate; chparam -set NUM_TAGS $$tags ooe_cgt; \
 	        hierarchy -top ooe_cgt; proc; check -assert; \

@@ -21,17 +21,16 @@ exceptions and a commit trace. The L2 is reached over a 128-bit AXI4 port.
 
 ## Status
 
-This build runs the main path end to end without data speculation.
-Load-address prediction, hit speculation, the collapsed graph table, the
+This build runs end to end with hit speculation. Loads issue on an assumed L1
+hit under a speculation tag, dependents wake for the three-cycle load-to-use,
+the collapsed graph table gives every op its tag vector in rename, and one
+verification issue queue slice per issue queue removes rows and reissues them
+selectively. `mspecctl` bit NO_HIT_SPEC turns hit speculation off. The
+load-address predictor is built and unit-tested but not instantiated, and the
 speculation governor, the store-set predictor and memory-ordering speculation
-are not built yet. The verification issue queue and the speculation tag pool
-are built, linted and proved as units but are not yet instantiated in the
-engine.
-Their protocol is specified in `doc/replay_protocol.rst` and model-checked by
-`make model`. In this build every issued op leaves its issue queue two cycles
-after its select, and a load waits for every older store address, so the
-acceptance targets that depend on speculation cannot be measured yet (see the
-known issues).
+are not built. The protocol is specified in `doc/replay_protocol.rst` and
+model-checked by `make model`. A load still waits for every older store
+address.
 
 ## Features
 
@@ -57,10 +56,13 @@ known issues).
 - Data cache of 32 KiB, 8 ways, 64-byte lines, tree PLRU, `NUM_MSHRS` MSHRs
   (4 to 16, default 8) with secondary misses, a writeback buffer, AXI4 WRAP
   fills and INCR writebacks, error handling as `doc/interface.rst` states.
-- Machine and user mode CSRs, the speculation-control CSR `mspecctl` (it reads
-  back but has no effect in this build) and the sticky bus-error CSR
+- Hit speculation with `NUM_TAGS` speculation tags (8 to 32, default 16), the
+  collapsed graph table with checkpoint copies, and a verification issue
+  queue slice per issue queue with removal, selective reissue, select inhibit
+  and the memorization bit.
+- Machine and user mode CSRs, the speculation-control CSR `mspecctl` (only
+  NO_HIT_SPEC has an effect in this build) and the sticky bus-error CSR
   `mooestatus`. Software sees them through `sw/include/ooe_csr.h`.
-- `NUM_TAGS` (8 to 32, default 16) is accepted and sizes nothing in this build.
 
 ## Repository
 
@@ -119,8 +121,12 @@ tree, never to the product.
 
 | result | figure | measured by |
 |---|---|---|
-| top-level programs, default build | 48 of 48 pass, each checked against the ISA model and, where marked, Spike | `make test-top` |
-| ISA model against Spike | 38 programs, 31 compared line by line | `make dv-model-selftest` |
+| top-level programs, default build, hit speculation on | 56 of 56 pass, each checked against the ISA model and, where marked, Spike | `make test-top` |
+| removal latency (limit 2 cycles) | worst 1 cycle in every slice of every top-level test | VIQ monitors in `make test-top` |
+| selective recovery | every misspeculate reissued exactly the issued rows holding the tag, 0 monitor errors | VIQ monitors in `make test-top` |
+| committed ops per cycle, hit speculation on / off | `kernel_stride` 1.255 / 1.255, `kernel_pointer_chase` 0.195 / 0.195, `kernel_hash` 1.467 / 1.442 | `kernel_*` and `nospec_kernel_*` in `make test-top` |
+| replayed share of issues, hit speculation on | `kernel_stride` 0.01%, `kernel_pointer_chase` 14.2%, `kernel_hash` 1.0% (no governor) | `make test-top` |
+| ISA model against Spike | 43 programs, 35 compared line by line | `make dv-model-selftest` |
 | unit tests | front 16, commit 2,040 checks, issue queue 9, integer cluster 27, LSU 22, data cache 15 (6 random, 9 directed), all pass | `make test-front` and the other `test-*` targets |
 | top-level programs at parameter end points | 60 of 60 pass in `make test`, six programs at each of the ten end points; the fourteen programs of the earlier end-point set pass at all ten (140 runs), and so do the other 34 programs of `make test-top` | `make test-top-params`, `make test-top-params-full`, `ooe_run_tests.py --group top --params` |
 | engine tests in a clean clone | 11 engine builds and 108 runs in 2,053 s with `JOBS=2` on a shared 8-core machine, 2,559 s of CPU time | `make -j2 test-top test-top-params` |
@@ -133,23 +139,30 @@ tree, never to the product.
 | unit sizes after ASAP7 synthesis | register-file slice 51,479 cells, front 50,209, integer cluster 57,621, issue queue 82,985, store queue 78,137, commit 134,146, VIQ slice 16,053, tag pool 3,575 | `make synth` |
 | data cache after ASAP7 synthesis | no figure: the tags no longer form a memory, and synthesis then stalls in `opt_mem_priority` on the MSHR fill buffer | `make synth-dcache` |
 
-The acceptance targets on removal latency, selective recovery, replay energy
-and speedup depend on speculation, which is not built, and have not been
-measured. The flop-hold figure in WFI and on a miss has not been measured.
+The removal-latency and selective-recovery targets are met on every top-level
+test. The speedup target (6% on strided programs) is not met, because hit
+speculation alone does not help a kernel that streams from the L2, and the
+replay-energy target (6% with the governor) cannot be measured without the
+governor. The flop-hold figure in WFI and on a miss has not been measured.
+The parameter end points `NUM_TAGS` 8 and 32 have not been run with hit
+speculation.
 
 ## Known issues
 
-- Not built: speculation tags and the collapsed graph table, the verification
-  issue queue, the load-address predictor, hit speculation, the speculation
-  governor, the store-set predictor, memory-ordering speculation and the
-  performance counters `mhpmcounter3` to `mhpmcounter7`. `mspecctl` has no
-  effect.
-- Not measured, because speculation is not built: the removal-latency,
-  selective-recovery, replay-energy and speedup targets, and the 16-cycle
-  dispatch bound with every other row issued and unverified.
-- Not measured: the 90% flop-hold figure in WFI and on a miss.
-- A dependent of a hitting load is selected four cycles after the load, not
-  three, because the three-cycle load-to-use needs hit speculation.
+- Not built: the load-address predictor in the engine (the unit exists), the
+  speculation governor with its hit predictor and row reserve, the store-set
+  predictor, memory-ordering speculation and the performance counters
+  `mhpmcounter3` to `mhpmcounter7`. Only `mspecctl` bit NO_HIT_SPEC has an
+  effect, and the queues' cap gate runs at the full queue depth.
+- Hit speculation gives no speedup on the strided kernel and 2% on the hash
+  kernel, and the pointer chase replays 14% of its issues. The speedup and
+  replay-energy targets assume address prediction and the governor.
+- Not measured: the 16-cycle dispatch bound with every other row issued and
+  unverified, and the 90% flop-hold figure in WFI and on a miss.
+- With hit speculation alone an op cannot be invalidated by two different
+  tags, because every check comes exactly three cycles after its load's select
+  and only the load port issues loads. `spec_double_invalidate` passes but does
+  not reach that case.
 - `make pnr` has not passed. A reduced one-bit register-file slice placed and
   routed to global route with positive slack, and detailed routing did not
   converge. No full-size unit has been placed.
