@@ -10,13 +10,15 @@ non-blocking 32 KiB L1 data cache, and retires up to four a cycle with precise
 exceptions and a commit trace. The L2 is reached over a 128-bit AXI4 port.
 
 ```
- front end --4 ops--> [decode buffer]-[rename: RAT, free list, 12 checkpoints]-[dispatch]--+--> [ROB 128 / retire / CSRs] --> m_trace
-                                                                                          |        |  m_redirect
-                                              [IQ0 24]      [IQ1 24]         [MQ 20]  <---+    [scoreboard]
-                                               |    |       |    |    |      |     |
-                                             ALU0  MUL    ALU1 ALU2  DIV    LOAD  STORE
-                                             +BRU  \_____ register file 160 x 64 + bypass _____/
-                                                                             [LSU: LQ 48, SQ 32] -- [L1D 32 KiB 8-way, MSHRs] == AXI4 128 ==> L2
+ front end --4 ops--> [decode buffer]-[rename: RAT, free list, 12 checkpoints, CGT, tag pool]-[dispatch]--+--> [ROB 128 / retire / CSRs] --> m_trace
+                                                                                                          |        |  m_redirect
+                                   [VIQ slice]  [IQ0 24]    [VIQ slice]  [IQ1 24]    [VIQ slice]  [MQ 20] <---+    [scoreboard]
+                                                 |    |                   |   |   |                 |     |
+                                               ALU0  MUL                ALU1 ALU2 DIV             LOAD  STORE
+                                               +BRU  \___________ register file 160 x 64 + bypass ___________/
+                                                                                            [LSU: LQ 48, SQ 32] -- [L1D 32 KiB 8-way, MSHRs] == AXI4 128 ==> L2
+
+ built and unit-tested, not yet in the engine: load-address predictor, store-set predictor, speculation governor
 ```
 
 ## Status
@@ -26,11 +28,13 @@ hit under a speculation tag, dependents wake for the three-cycle load-to-use,
 the collapsed graph table gives every op its tag vector in rename, and one
 verification issue queue slice per issue queue removes rows and reissues them
 selectively. `mspecctl` bit NO_HIT_SPEC turns hit speculation off. The
-load-address predictor is built and unit-tested but not instantiated, and the
-speculation governor, the store-set predictor and memory-ordering speculation
-are not built. The protocol is specified in `doc/replay_protocol.rst` and
-model-checked by `make model`. A load still waits for every older store
-address.
+load-address predictor, the store-set predictor and the speculation governor
+are built and tested as units against their own reference models, but are not
+yet instantiated in the engine, so address prediction, memory-ordering
+speculation and throttling are not active and a load still waits for every
+older store address. The replay protocol is specified in
+`doc/replay_protocol.rst` and model-checked by `make model`, and the ports of
+the speculation units are in `doc/speculation.rst`.
 
 ## Features
 
@@ -60,6 +64,11 @@ address.
   collapsed graph table with checkpoint copies, and a verification issue
   queue slice per issue queue with removal, selective reissue, select inhibit
   and the memorization bit.
+- Units not yet in the engine: the load-address predictor (1,024 entries,
+  stride and context components with confidence counters and a chooser), the
+  store-set predictor (1,024-entry SSIT, 64-entry LFST, periodic clearing) and
+  the speculation governor (per-PC hit and address confidence, replay-rate
+  monitor, row-reserve caps).
 - Machine and user mode CSRs, the speculation-control CSR `mspecctl` (only
   NO_HIT_SPEC has an effect in this build) and the sticky bus-error CSR
   `mooestatus`. Software sees them through `sw/include/ooe_csr.h`.
