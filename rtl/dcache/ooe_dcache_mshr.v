@@ -81,7 +81,6 @@ module ooe_dcache_mshr #(
   reg [                   1:0] chunk_reg          [0:NUM_MSHRS-1];
   reg [                   1:0] beat_reg           [0:NUM_MSHRS-1];
   reg                          error_reg          [0:NUM_MSHRS-1];
-  reg [         LINE_BITS-1:0] data_reg           [0:NUM_MSHRS-1];
   reg [`OOE_DC_LINE_BYTES-1:0] store_mask_reg     [0:NUM_MSHRS-1];
 
   reg                          arvalid_reg;
@@ -191,12 +190,13 @@ module ooe_dcache_mshr #(
   endgenerate
 
   // INSTALL READ PORT
-  reg [   LINE_W-1:0] install_line_c;
-  reg [LINE_BITS-1:0] install_data_c;
-  reg                 install_dirty_c;
-  reg                 install_error_c;
-  reg [   LINE_W-1:0] request_line_c;
-  reg [          1:0] request_chunk_c;
+  wire [NUM_MSHRS*LINE_BITS-1:0] fill_data;
+  reg  [             LINE_W-1:0] install_line_c;
+  reg  [          LINE_BITS-1:0] install_data_c;
+  reg                            install_dirty_c;
+  reg                            install_error_c;
+  reg  [             LINE_W-1:0] request_line_c;
+  reg  [                    1:0] request_chunk_c;
 
   always @(*) begin : p_install_read
     integer i;
@@ -209,7 +209,7 @@ module ooe_dcache_mshr #(
     for (i = 0; i < NUM_MSHRS; i = i + 1) begin
       if (install_id == i[3:0]) begin
         install_line_c  = line_reg[i];
-        install_data_c  = data_reg[i];
+        install_data_c  = fill_data[i*LINE_BITS+:LINE_BITS];
         install_dirty_c = |store_mask_reg[i];
         install_error_c = error_reg[i];
       end
@@ -359,38 +359,61 @@ module ooe_dcache_mshr #(
   end
 
   // FILL BUFFERS
-  // Bytes written by a committed store are never overwritten by a beat, and
-  // a merge in the same cycle as a beat lands after it.
+  // Each entry holds its line as word registers with byte enables rather than
+  // as a row of one array, so synthesis sees enabled flops and no memory with
+  // a write port per byte. A byte written by a committed store is never
+  // overwritten by a beat, and a merge in the same cycle as a beat lands after it.
+  localparam WORD_BYTES = `OOE_XLEN / 8;
+  localparam LINE_WORDS = `OOE_DC_LINE_BYTES / WORD_BYTES;
+  localparam BEAT_WORDS = `OOE_AXI_DATA_W / `OOE_XLEN;
 
-  always @(posedge clk) begin : p_fill_buffer
-    integer i;
-    integer byte_index;
-    for (i = 0; i < NUM_MSHRS; i = i + 1) begin
-      if (alloc_valid && !busy_c[i] && free_id_c == i[3:0]) begin
-        if (alloc_store) begin
-          for (byte_index = 0; byte_index < 8; byte_index = byte_index + 1) begin
-            if (alloc_mask[byte_index]) begin
-              data_reg[i][(alloc_word*8+byte_index)*8+:8] <= alloc_data[byte_index*8+:8];
+  genvar word;
+  generate
+    for (entry = 0; entry < NUM_MSHRS; entry = entry + 1) begin : g_fill
+      wire alloc_here = alloc_valid && !busy_c[entry] && free_id_c == entry;
+      wire merge_here = merge_valid && merge_id == entry;
+
+      for (word = 0; word < LINE_WORDS; word = word + 1) begin : g_word
+        localparam integer WORD_CHUNK = word / BEAT_WORDS;
+
+        wire store_word = alloc_store && alloc_word == word;
+        wire beat_word = beat_here[entry] && beat_chunk[entry] == WORD_CHUNK[1:0];
+        wire merge_word_here = merge_here && merge_word == word;
+        wire [WORD_BYTES-1:0] stored = store_mask_reg[entry][word*WORD_BYTES+:WORD_BYTES];
+        wire [`OOE_XLEN-1:0] beat_data = m_axi_rdata[(word%BEAT_WORDS)*`OOE_XLEN+:`OOE_XLEN];
+        wire [WORD_BYTES-1:0] beat_write = {WORD_BYTES{beat_word}} & ~stored;
+        wire [WORD_BYTES-1:0] merge_write = {WORD_BYTES{merge_word_here}} & merge_mask;
+        wire [WORD_BYTES-1:0] byte_write = alloc_here ? ({WORD_BYTES{store_word}} & alloc_mask) : (beat_write | merge_write);
+        reg [`OOE_XLEN-1:0] byte_data;
+        reg [`OOE_XLEN-1:0] data_reg;
+
+        // BYTE SOURCES
+        always @(*) begin : p_byte_data
+          integer lane;
+          for (lane = 0; lane < WORD_BYTES; lane = lane + 1) begin
+            if (alloc_here) begin
+              byte_data[lane*8+:8] = alloc_data[lane*8+:8];
+            end else if (merge_write[lane]) begin
+              byte_data[lane*8+:8] = merge_data[lane*8+:8];
+            end else begin
+              byte_data[lane*8+:8] = beat_data[lane*8+:8];
             end
           end
         end
-      end else begin
-        if (beat_here[i]) begin
-          for (byte_index = 0; byte_index < 16; byte_index = byte_index + 1) begin
-            if (!store_mask_reg[i][beat_chunk[i]*16+byte_index]) begin
-              data_reg[i][(beat_chunk[i]*16+byte_index)*8+:8] <= m_axi_rdata[byte_index*8+:8];
+
+        // BYTE-ENABLED WORD
+        always @(posedge clk) begin : p_word
+          integer lane;
+          for (lane = 0; lane < WORD_BYTES; lane = lane + 1) begin
+            if (byte_write[lane]) begin
+              data_reg[lane*8+:8] <= byte_data[lane*8+:8];
             end
           end
         end
-        if (merge_valid && merge_id == i[3:0]) begin
-          for (byte_index = 0; byte_index < 8; byte_index = byte_index + 1) begin
-            if (merge_mask[byte_index]) begin
-              data_reg[i][(merge_word*8+byte_index)*8+:8] <= merge_data[byte_index*8+:8];
-            end
-          end
-        end
+
+        assign fill_data[(entry*LINE_WORDS+word)*`OOE_XLEN+:`OOE_XLEN] = data_reg;
       end
     end
-  end
+  endgenerate
 
 endmodule

@@ -40,6 +40,7 @@ module ooe_dcache_writeback #(
 
   localparam DEPTH = `OOE_DC_WBB_DEPTH;
   localparam LINE_BITS = `OOE_DC_LINE_BYTES * 8;
+  localparam BEATS = LINE_BITS / `OOE_AXI_DATA_W;
 
   localparam [1:0] ST_FREE = 2'd0;
   localparam [1:0] ST_CAPTURE = 2'd1;  // victim being read from the arrays
@@ -48,7 +49,6 @@ module ooe_dcache_writeback #(
 
   reg [                1:0] state_reg       [0:DEPTH-1];
   reg [         LINE_W-1:0] line_reg        [0:DEPTH-1];
-  reg [      LINE_BITS-1:0] data_reg        [0:DEPTH-1];
 
   // burst in progress
   reg                       active_reg;
@@ -129,7 +129,8 @@ module ooe_dcache_writeback #(
 
   // next beat to present, or none
   wire w_load = active_reg && !w_done_reg && !(wvalid_reg && wlast_reg) && (!wvalid_reg || w_fire);
-  wire [LINE_BITS-1:0] active_data = data_reg[active_id_reg];
+  wire [DEPTH*LINE_BITS-1:0] buffer_data;
+  wire [LINE_BITS-1:0] active_data = buffer_data[active_id_reg*LINE_BITS+:LINE_BITS];
 
   always @(posedge clk) begin
     if (!rst_n) begin
@@ -234,17 +235,35 @@ module ooe_dcache_writeback #(
     end
   end
 
-  // ENTRY PAYLOAD
-  always @(posedge clk) begin : p_entry_payload
+  // ENTRY LINE ADDRESS
+  always @(posedge clk) begin : p_entry_line
     integer i;
     for (i = 0; i < DEPTH; i = i + 1) begin
       if (alloc_valid && !busy_c[i] && free_id_c == i[1:0]) begin
         line_reg[i] <= alloc_line;
       end
-      if (capture_valid && capture_id == i[1:0]) begin
-        data_reg[i][capture_chunk*`OOE_AXI_DATA_W+:`OOE_AXI_DATA_W] <= capture_data;
-      end
     end
   end
+
+  // LINE BUFFERS
+  // One register per entry and beat, each with its own enable, so the victim
+  // data never reaches synthesis as a memory.
+  genvar beat;
+  generate
+    for (entry = 0; entry < DEPTH; entry = entry + 1) begin : g_buffer
+      for (beat = 0; beat < BEATS; beat = beat + 1) begin : g_beat
+        wire capture_here = capture_valid && capture_id == entry && capture_chunk == beat;
+        reg [`OOE_AXI_DATA_W-1:0] data_reg;
+
+        always @(posedge clk) begin
+          if (capture_here) begin
+            data_reg <= capture_data;
+          end
+        end
+
+        assign buffer_data[(entry*BEATS+beat)*`OOE_AXI_DATA_W+:`OOE_AXI_DATA_W] = data_reg;
+      end
+    end
+  endgenerate
 
 endmodule
