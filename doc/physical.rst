@@ -109,7 +109,7 @@ tag_pool       3,575     500       261     +1,509.8 ps   ``make synth-tag_pool``
 Buffers are the BUFx2 cells that ABC inserts, which the floorplan step
 removes. These units have no timing result:
 
-* dcache, stopped in synthesis twice (see below);
+* dcache, whose third run had not finished ABC mapping (see below);
 * iq_int1, stopped after 7 minutes to make room for the other units;
 * iq_mem, load_queue and ``ooe_core``, not started.
 
@@ -181,23 +181,22 @@ to an output port, so its delay adds to the logic on both sides of the unit.
   decoder and the 160 to 1 multiplexer to ``read_data``, 11 stages. It is not
   at risk.
 
-Two units failed synthesis on the day of the run:
+Two units failed synthesis at first:
 
 * ``ooe_dcache``. The first run stopped because ``tag_reg`` in
   ``ooe_dcache_tags`` (512 lines of 28 bits, 14,336 bits, read by 16 ports)
   was inferred as one memory, which the flow refuses above 4,096 bits. Each
-  line's tag is now a register of its own with a write enable, and Yosys
-  finds no tag memory in the unit. The memories left are the MSHR fill
-  buffers (8 x 512 bits), the writeback buffer (4 x 512), the PLRU bits
-  (64 x 7) and small per-entry state, all within the limit. A second run of
-  ``make synth-dcache`` then spent more than 90 minutes in
-  ``opt_mem_priority`` without finishing, and
-  ``ooe_dcache_mshr`` synthesized alone stalls in the same pass. Its fill
-  buffer ``data_reg`` is written byte by byte by the allocating store, the
-  fill beats and merging stores, 32 write ports per entry and 256 in all,
-  and the pass weighs them against each other in pairs. The fill buffer has to be held
-  as per-entry registers with byte enables, as the tags now are, before the
-  data cache gets a cell count and a slack at 3,125 ps.
+  line's tag is now a register of its own with a write enable. A second run
+  then spent more than 90 minutes in ``opt_mem_priority`` without finishing.
+  The MSHR fill buffer was one array written byte by byte by the allocating
+  store, the fill beats and merging stores, 32 write ports per entry and 256
+  in all, and the pass weighs them against each other in pairs. Each MSHR
+  now holds its line as eight 64-bit word registers with byte enables, and
+  each writeback entry as four 128-bit beat registers with one enable each.
+  The memories left in the unit are the PLRU bits (64 x 7) and the small
+  per-entry state of the MSHRs and the writeback buffer. The third run got
+  through the memory passes and was still in ABC mapping after 40 minutes,
+  so the unit has no cell count or slack yet.
 * ``ooe_commit``. The first run failed because ``wrap_add`` and
   ``wrap_dist`` in ``ooe_rob`` were static functions called three times in one
   ``always`` block, which gave their local ``sum`` several drivers and a
@@ -252,6 +251,9 @@ Run:
   two cores;
 * ``make synth-dcache`` again with the tags in registers, stopped in
   ``opt_mem_priority`` on the MSHR fill buffer;
+* ``make synth-dcache`` a third time with the fill and writeback buffers in
+  registers, on two cores of a loaded machine, still in ABC mapping after 40
+  minutes;
 * ``make pnr-regfile_slice SYN_PARAMS="SLICE_W=1"`` through clock-tree
   synthesis and global routing, with detailed routing stopped in its second
   pass.
