@@ -195,7 +195,7 @@ Two units failed synthesis at first:
   each writeback entry as four 128-bit beat registers with one enable each.
   The memories left in the unit are the PLRU bits (64 x 7) and the small
   per-entry state of the MSHRs and the writeback buffer. The third run got
-  through the memory passes and was still in ABC mapping after 40 minutes,
+  through the memory passes and was still in ABC mapping after 55 minutes,
   so the unit has no cell count or slack yet.
 * ``ooe_commit``. The first run failed because ``wrap_add`` and
   ``wrap_dist`` in ``ooe_rob`` were static functions called three times in one
@@ -252,8 +252,8 @@ Run:
 * ``make synth-dcache`` again with the tags in registers, stopped in
   ``opt_mem_priority`` on the MSHR fill buffer;
 * ``make synth-dcache`` a third time with the fill and writeback buffers in
-  registers, on two cores of a loaded machine, still in ABC mapping after 40
-  minutes;
+  registers, on two cores of a loaded machine, still in ABC mapping after 55
+  minutes (34 minutes of CPU);
 * ``make pnr-regfile_slice SYN_PARAMS="SLICE_W=1"`` through clock-tree
   synthesis and global routing, with detailed routing stopped in its second
   pass.

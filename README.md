@@ -117,7 +117,7 @@ tree, never to the product.
 | replay protocol | messages model 6,866 states, pipeline model 6,964 states, no error; each review fix removed gives an error trace | `make model`, `make model-faults` |
 | pre-placement timing at 3,125 ps (slow corner) | all synthesized units meet it, worst slack +237 ps (front) | `make synth` |
 | unit sizes after ASAP7 synthesis | register-file slice 51,479 cells, front 50,209, integer cluster 57,621, issue queue 82,985, store queue 78,137, commit 134,146, VIQ slice 16,053, tag pool 3,575 | `make synth` |
-| data cache after ASAP7 synthesis | no figure: with the fill and writeback buffers in registers synthesis no longer stalls on memories, but the run was still in ABC mapping after 40 minutes | `make synth-dcache` |
+| data cache after ASAP7 synthesis | no figure: with the fill and writeback buffers in registers synthesis no longer stalls on memories, but the run was still in ABC mapping after 55 minutes | `make synth-dcache` |
 
 The acceptance targets on removal latency, selective recovery, replay energy
 and speedup depend on speculation, which is not built, and have not been
@@ -145,7 +145,7 @@ measured. The flop-hold figure in WFI and on a miss has not been measured.
 - The data cache has no synthesis figure. Its tags, MSHR fill buffers and
   writeback buffers are now enabled registers, and `make synth-dcache` no
   longer stalls in `opt_mem_priority`, but its run had not finished ABC
-  mapping after 40 minutes (see the physical build note, section Results
+  mapping after 55 minutes (see the physical build note, section Results
   after synthesis).
 - The full engine has not been synthesized (`make synth-core`), and the
   gate-level run from X in Icarus has not been done.
