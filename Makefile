@@ -74,9 +74,13 @@ clean:
 # ---------------------------------------------------------------------------
 .PHONY: mutants mutants-draw mutant-eqy-m10
 
-# Draws new rows into the committed table; run only to extend the table.
+# Draws new rows into the committed table; run only to extend the table, and
+# commit the table before any of the new rows is run.
+MUTANT_COUNT ?= 30
+MUTANT_UNITS ?=
+
 mutants-draw:
-	python3 dv/mutants/ooe_draw_mutants.py
+	python3 dv/mutants/ooe_draw_mutants.py --count $(MUTANT_COUNT) $(if $(MUTANT_UNITS),--units $(MUTANT_UNITS))
 
 mutants:
 	python3 dv/mutants/ooe_run_mutants.py --jobs 4 --timeout 2400 --work $(BUILD_DIR)/mutants

@@ -2,9 +2,10 @@
 """Draw one-line RTL faults for mutation testing and append them to the mutant table.
 
 Lines are drawn with shuf from a fixed random source, half from control logic and
-half from datapath logic, spread over the units. Each line's fault is the first
-operator of OPERATORS that applies to it. Rows already in the table are kept, so a
-later draw only adds rows.
+half from datapath logic, spread over the units (every unit with a file list, or
+the units given with --units). Each line's fault is the first operator of
+OPERATORS that applies to it. Rows already in the table are kept and their lines
+are not drawn again, so a later draw only adds rows.
 """
 import argparse
 import csv
@@ -112,6 +113,7 @@ def main():
     parser.add_argument("--table", default="dv/mutants/mutants.tsv")
     parser.add_argument("--count", type=int, default=30)
     parser.add_argument("--seed", default="suncheon-ooe-mutants")
+    parser.add_argument("--units", help="comma-separated units to draw from; every unit by default")
     parser.add_argument("--tests", default="dv/mutants/unit_tests.tsv",
                         help="unit to test target map")
     args = parser.parse_args()
@@ -130,6 +132,13 @@ def main():
     taken = {(row["file"], row["line"]) for row in rows}
 
     units = rtl_units(args.root)
+    if args.units:
+        wanted = args.units.split(",")
+        missing = [unit for unit in wanted if unit not in units]
+        if missing:
+            print("no file list for unit %s" % ", ".join(missing))
+            return 1
+        units = {unit: units[unit] for unit in wanted}
     pools = candidates(args.root, units)
     share = quotas(pools, args.count)
     drawn = []

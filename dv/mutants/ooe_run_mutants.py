@@ -14,6 +14,7 @@ import re
 import shutil
 import subprocess
 import sys
+import time
 
 SUMMARY = re.compile(r"^(?:\w+: )?(\d+) passed, (\d+) failed", re.MULTILINE)
 
@@ -43,7 +44,13 @@ def mutate(source, row, target):
     return True
 
 
-def run_one(root, work, row, timeout):
+def run_one(root, work, row, timeout, make_args):
+    start = time.monotonic()
+    verdict = run_test(root, work, row, timeout, make_args)
+    return verdict + (time.monotonic() - start,)
+
+
+def run_test(root, work, row, timeout, make_args):
     dest = os.path.join(work, row["id"])
     copy_tree(root, dest)
     path = os.path.join(dest, row["file"])
@@ -51,7 +58,7 @@ def run_one(root, work, row, timeout):
         return row["id"], "line-gone", ""
     try:
         result = subprocess.run(["make", "--no-print-directory", row["test"], "BUILD_DIR=build",
-                                 "JOBS=1"], cwd=dest, capture_output=True, text=True,
+                                 "JOBS=1"] + make_args, cwd=dest, capture_output=True, text=True,
                                 timeout=timeout)
         output = result.stdout + result.stderr
     except subprocess.TimeoutExpired:
@@ -76,6 +83,9 @@ def main():
     parser.add_argument("--work", default="build/mutants")
     parser.add_argument("--jobs", type=int, default=os.cpu_count())
     parser.add_argument("--timeout", type=int, default=900)
+    parser.add_argument("--make-args", default="DV_JOBS=1 ISSUE_JOBS=1",
+                        help="variables passed to each test run, to keep one run near one core")
+    parser.add_argument("--only", help="comma-separated mutant ids to run, whatever their unit")
     parser.add_argument("--write", nargs=2, metavar=("ID", "FILE"),
                         help="write the mutated file of one mutant and run nothing")
     args = parser.parse_args()
@@ -107,19 +117,21 @@ def main():
                 if row and not row[0].startswith("#"):
                     known[row[0]] = row[1]
 
-    selected = [row for row in rows if row["unit"] in units]
+    only = set(args.only.split(",")) if args.only else None
+    selected = [row for row in rows if (row["id"] in only if only else row["unit"] in units)]
     for row in rows:
-        if row["unit"] not in units:
+        if not only and row["unit"] not in units:
             print("%s %-8s not run: its unit is not in the unit list" % (row["id"], row["unit"]))
     work = os.path.join(root, args.work)
     os.makedirs(work, exist_ok=True)
     results = {}
     with concurrent.futures.ThreadPoolExecutor(max_workers=args.jobs) as pool:
-        futures = [pool.submit(run_one, root, work, row, args.timeout) for row in selected]
+        futures = [pool.submit(run_one, root, work, row, args.timeout, args.make_args.split())
+                   for row in selected]
         for future in concurrent.futures.as_completed(futures):
-            ident, verdict, detail = future.result()
+            ident, verdict, detail, seconds = future.result()
             results[ident] = verdict
-            print("%s %s" % (ident, verdict))
+            print("%s %s in %d s" % (ident, verdict, seconds), flush=True)
             if detail:
                 print(detail)
 
