@@ -1,10 +1,11 @@
 #!/usr/bin/env python3
 """Apply each mutant of the table to a copy of the tree and run the test named for it.
 
-A mutant is killed when its test reports a failure in its closing line
-("N passed, N failed" with N failed above zero). A build error or a missing
-closing line is no kill. Survivors and errors fail the run unless the mutant
-is waived in the waiver file with a reason.
+A mutant is killed when its test prints a line that starts with FAIL (the run
+is stopped there) or reports a failure in its closing line ("N passed, N failed"
+with N failed above zero). A build error or a missing closing line is no kill.
+Survivors and errors fail the run unless the mutant is waived in the waiver file
+with a reason.
 """
 import argparse
 import concurrent.futures
@@ -12,11 +13,15 @@ import csv
 import os
 import re
 import shutil
+import signal
 import subprocess
 import sys
+import threading
 import time
 
 SUMMARY = re.compile(r"^(?:\w+: )?(\d+) passed, (\d+) failed", re.MULTILINE)
+FAILURE = re.compile(r"^FAIL\b")
+BUILD_FAILURE = re.compile(r"\(build")
 
 
 def copy_tree(root, dest):
@@ -56,12 +61,38 @@ def run_test(root, work, row, timeout, make_args):
     path = os.path.join(dest, row["file"])
     if not mutate(path, row, path):
         return row["id"], "line-gone", ""
-    try:
-        result = subprocess.run(["make", "--no-print-directory", row["test"], "BUILD_DIR=build",
-                                 "JOBS=1"] + make_args, cwd=dest, capture_output=True, text=True,
-                                timeout=timeout)
-        output = result.stdout + result.stderr
-    except subprocess.TimeoutExpired:
+
+    # Stop at the first failing test: the mutant is killed, and the rest of a
+    # long target such as test-top would only add run time.
+    process = subprocess.Popen(["make", "--no-print-directory", row["test"], "BUILD_DIR=build",
+                                "JOBS=1"] + make_args, cwd=dest, stdout=subprocess.PIPE,
+                               stderr=subprocess.STDOUT, text=True, start_new_session=True)
+    expired = threading.Event()
+
+    def stop():
+        expired.set()
+        stop_group(process)
+
+    timer = threading.Timer(timeout, stop)
+    timer.start()
+    output = []
+    first_failure = None
+    for line in process.stdout:
+        output.append(line)
+        if FAILURE.match(line):
+            first_failure = line.strip()
+            stop_group(process)
+            break
+    process.stdout.close()
+    process.wait()
+    timer.cancel()
+    output = "".join(output)
+    if first_failure and (BUILD_FAILURE.search(first_failure) or "%Error" in output):
+        return row["id"], "build-error", output[-2000:]
+    if first_failure:
+        shutil.rmtree(dest, ignore_errors=True)
+        return row["id"], "killed", "  " + first_failure[:160]
+    if expired.is_set():
         return row["id"], "timeout", ""
     summary = SUMMARY.findall(output)
     if not summary:
@@ -69,6 +100,13 @@ def run_test(root, work, row, timeout, make_args):
     failed = sum(int(f) for _, f in summary)
     shutil.rmtree(dest, ignore_errors=True)
     return row["id"], "killed" if failed else "survived", ""
+
+
+def stop_group(process):
+    try:
+        os.killpg(process.pid, signal.SIGTERM)
+    except ProcessLookupError:
+        pass
 
 
 def main():
@@ -117,8 +155,12 @@ def main():
                 if row and not row[0].startswith("#"):
                     known[row[0]] = row[1]
 
-    only = set(args.only.split(",")) if args.only else None
-    selected = [row for row in rows if (row["id"] in only if only else row["unit"] in units)]
+    only = args.only.split(",") if args.only else None
+    by_id = {row["id"]: row for row in rows}
+    if only:
+        selected = [by_id[ident] for ident in only if ident in by_id]
+    else:
+        selected = [row for row in rows if row["unit"] in units]
     for row in rows:
         if not only and row["unit"] not in units:
             print("%s %-8s not run: its unit is not in the unit list" % (row["id"], row["unit"]))

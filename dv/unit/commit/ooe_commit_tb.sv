@@ -753,6 +753,9 @@ module ooe_commit_tb;
     // BRANCH KILL
     kill_test();
 
+    // A COMPLETED OP KEEPS ITS STATE WHILE YOUNGER OPS ARE WRITTEN
+    younger_write();
+
     // RESET IN MID-OPERATION
     pc = next_pc;
     dispatch(make_entry(`OOE_OPC_ALU, 6'd0, pc, 32'h13, 1'b1, 1'b0, 5'd0, 1'b0, 8'd60), idx);
@@ -1007,6 +1010,42 @@ module ooe_commit_tb;
     check("kill free count", 64'(rob_free_count), 64'(ROB_DEPTH));
     next_pc = 64'h9000;
     traces.delete();
+  endtask
+
+  // The middle op completes with an exception behind an unfinished head, then a
+  // younger op is written. The exception must still be taken at the middle op.
+  task automatic younger_write();
+    logic [IDX_W-1:0] head_idx;
+    logic [IDX_W-1:0] fault_idx;
+    logic [IDX_W-1:0] young_idx;
+    logic [63:0] head_pc;
+    logic [63:0] fault_pc;
+    logic [63:0] trap_base;
+    csr_read("younger write mtvec", `OOE_CSR_MTVEC, trap_base);
+    trap_base[1:0] = 2'b00;
+    traces.delete();
+    redirects.delete();
+    head_pc = next_pc;
+    fault_pc = next_pc + 64'd4;
+    next_pc += 12;
+    dispatch(make_entry(`OOE_OPC_ALU, 6'd0, head_pc, 32'h13, 1'b0, 1'b0, 5'd0, 1'b0, 8'd70),
+             head_idx);
+    dispatch(make_entry(`OOE_OPC_LOAD, `OOE_MEM_H, fault_pc, 32'h0011_1083, 1'b0, 1'b0, 5'd0,
+                        1'b0, 8'd71), fault_idx);
+    complete(fault_idx, `OOE_CMPL_LOAD, 1'b1, `OOE_EXC_LOAD_MISALIGNED, 64'h8000_2001);
+    dispatch(make_entry(`OOE_OPC_ALU, 6'd0, fault_pc + 64'd4, 32'h13, 1'b0, 1'b0, 5'd0, 1'b0,
+                        8'd72), young_idx);
+    step(2);
+    check("younger write head waits", 64'(traces.size()), 64'd0);
+    complete(head_idx, 0, 1'b0, 5'd0, 64'd0);
+    step(6);
+    check("younger write traced", 64'(traces.size()), 64'd2);
+    if (traces.size() == 2) check("younger write head pc", traces[0].pc, head_pc);
+    expect_redirect("younger write", `OOE_RDR_TRAP, trap_base);
+    expect_no_redirect("younger write");
+    expect_trap_trace("younger write", fault_pc, 1'b0, `OOE_EXC_LOAD_MISALIGNED, 64'h8000_2001);
+    check("younger write free count", 64'(rob_free_count), 64'(ROB_DEPTH));
+    check("younger write young idx", 64'(young_idx), 64'((int'(fault_idx) + 1) % ROB_DEPTH));
   endtask
 
   initial begin
