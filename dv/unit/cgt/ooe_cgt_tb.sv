@@ -428,6 +428,54 @@ module ooe_cgt_tb;
     close_test("chain_four");
   endtask
 
+  // A flush and a reset empty every checkpoint, so a later kill to a checkpoint
+  // not taken since then restores an empty table.
+  task automatic test_flush_empties_checkpoints();
+    vector_t expected[SLOTS];
+    int tag_a = 1 % NUM_TAGS;
+    int tag_b = 3 % NUM_TAGS;
+    apply_reset(3);
+
+    // kill to a checkpoint never taken since the reset
+    clear_inputs();
+    kill_in = 1'b1;
+    kill_id_in = 4;
+    run_cycle(expected);
+    clear_inputs();
+    for (int index = 0; index < SLOTS; index++) begin
+      slot_in[index] = read_slot(1 + 2 * index, 2 + 2 * index);
+    end
+    run_cycle(expected);
+    for (int index = 0; index < SLOTS; index++) begin
+      expect_vector(expected[index], '0, "model after reset and kill");
+    end
+
+    // r5 <- predicted load (A), r6 <- hit load on r5 (B), checkpoint 2 taken
+    clear_inputs();
+    slot_in[0] = load_slot(5, 1, tag_a, 1'b1);
+    slot_in[1] = load_slot(6, 5, tag_b, 1'b0);
+    ckpt_valid_in = 1'b1;
+    ckpt_id_in = 2;
+    run_cycle(expected);
+
+    clear_inputs();
+    flush_in = 1'b1;
+    run_cycle(expected);
+
+    clear_inputs();
+    kill_in = 1'b1;
+    kill_id_in = 2;
+    run_cycle(expected);
+
+    clear_inputs();
+    slot_in[0] = read_slot(5, 6);
+    slot_in[1] = read_slot(6, NONE);
+    run_cycle(expected);
+    expect_vector(expected[0], '0, "model r5 and r6 after flush and kill");
+    expect_vector(expected[1], '0, "model r6 after flush and kill");
+    close_test("flush_empties_checkpoints");
+  endtask
+
   // ---------------------------------------------------------------------------
   // RANDOM STIMULUS
   // ---------------------------------------------------------------------------
@@ -643,6 +691,7 @@ module ooe_cgt_tb;
     test_kill_restore_clear();
     test_capture_clear();
     test_chain_four();
+    test_flush_empties_checkpoints();
     test_random(cycles);
 
     $display(

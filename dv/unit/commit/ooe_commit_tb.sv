@@ -1025,16 +1025,17 @@ module ooe_commit_tb;
     trap_base[1:0] = 2'b00;
     traces.delete();
     redirects.delete();
-    head_pc = next_pc;
+    head_pc  = next_pc;
     fault_pc = next_pc + 64'd4;
     next_pc += 12;
     dispatch(make_entry(`OOE_OPC_ALU, 6'd0, head_pc, 32'h13, 1'b0, 1'b0, 5'd0, 1'b0, 8'd70),
              head_idx);
-    dispatch(make_entry(`OOE_OPC_LOAD, `OOE_MEM_H, fault_pc, 32'h0011_1083, 1'b0, 1'b0, 5'd0,
-                        1'b0, 8'd71), fault_idx);
+    dispatch(make_entry(
+             `OOE_OPC_LOAD, `OOE_MEM_H, fault_pc, 32'h0011_1083, 1'b0, 1'b0, 5'd0, 1'b0, 8'd71),
+             fault_idx);
     complete(fault_idx, `OOE_CMPL_LOAD, 1'b1, `OOE_EXC_LOAD_MISALIGNED, 64'h8000_2001);
-    dispatch(make_entry(`OOE_OPC_ALU, 6'd0, fault_pc + 64'd4, 32'h13, 1'b0, 1'b0, 5'd0, 1'b0,
-                        8'd72), young_idx);
+    dispatch(make_entry(`OOE_OPC_ALU, 6'd0, fault_pc + 64'd4, 32'h13, 1'b0, 1'b0, 5'd0, 1'b0, 8'd72
+             ), young_idx);
     step(2);
     check("younger write head waits", 64'(traces.size()), 64'd0);
     complete(head_idx, 0, 1'b0, 5'd0, 64'd0);
