@@ -735,34 +735,142 @@ decides which way is expected.
 Mutants
 -------
 
-Each mutant of ``dv/mutants/mutants.tsv`` is applied to a copy of the tree and
-run against the make target in its test column by ``make mutants``. Of the
-five survivors of the first run, four are treated here:
+The mutant table ``dv/mutants/mutants.tsv`` holds one-line RTL faults, each
+with the old and new text of its line and the make target that must catch
+it. ``dv/mutants/ooe_draw_mutants.py`` draws the lines with ``shuf`` from a
+fixed random source, half from control logic and half from datapath logic,
+and gives each line the first operator of a fixed list that applies to it.
+The first draw placed 30 mutants (M01 to M30) over the eight units that
+existed then. A second draw added eight (M31 to M38) over the verification
+issue queue and tag pool (``viq``), the collapsed graph table (``cgt``) and the
+load-address predictor (``predict``), four of them in control logic::
+
+   make mutants-draw MUTANT_UNITS=viq,cgt,predict MUTANT_COUNT=8
+
+Each draw was committed before any of its rows was run. A draw only adds
+rows and never draws a line again. A row leaves the table only if it does not
+build or its line is gone. Its test column changes only when another target
+is found to catch it (M06, M08, M09 and M29).
+
+``make mutants`` applies every mutant of the units in
+``dv/mutants/ci_units.txt`` to its own copy of the tree and runs the row's
+target there, four mutants at a time with one simulation job each. A mutant
+is killed at the first line of its target that starts with ``FAIL``, and that
+run is stopped there. A build error, a time-out or a run without a closing
+line is no kill. A survivor fails the target unless it is listed in
+``dv/mutants/known_survivors.tsv`` with its reason. No mutant is waived, and
+``dv/mutants/waivers.tsv`` is empty.
+
+=======  ============  ============================================  ======================================
+unit     mutants       make target                                   result
+=======  ============  ============================================  ======================================
+front    M16 to M19    ``test-front``                                4 killed
+exec     M12 to M15    ``test-exec``                                 3 killed, M12 survives
+dcache   M08 to M11    ``test-dcache-directed``, ``test-dcache``     3 killed, M10 survives
+lsu      M24 to M27    ``test-lsu``                                  4 killed
+commit   M01 to M04    ``test-commit``                               3 killed, M03 survives
+issue    M20 to M23    ``test-issue``                                4 killed
+regfile  M28 to M30    ``test-top``, ``test-issue`` (M29)            3 killed
+common   M05 to M07    ``test-top``, ``test-commit`` (M06)           3 killed
+viq      M36 to M38    ``test-viq``                                  3 killed
+cgt      M31, M32      ``test-cgt``                                  2 killed
+predict  M33 to M35    ``test-lap``                                  3 killed
+=======  ============  ============================================  ======================================
+
+Tests added for survivors
+~~~~~~~~~~~~~~~~~~~~~~~~~
 
 ======  ==========================  ===================================================
-mutant  make target                 result
+mutant  make target                 killed by
 ======  ==========================  ===================================================
-M08     ``test-dcache-directed``    killed by ``store_merge_into_pending_fill``, the
-                                    last store is taken only after the fill beats
-M09     ``test-dcache-directed``    killed by ``victim_order_under_fills``
-M25     ``test-lsu``                killed by ``sc_after_reset_fails``, an SC after a
-                                    reset that followed an LR to its address
-M10     ``mutant-eqy-m10``          survives, equivalence not proved
+M08     ``test-dcache-directed``    ``store_merge_into_pending_fill``, the last store
+                                    is taken only after the fill beats
+M09     ``test-dcache-directed``    ``victim_order_under_fills``
+M25     ``test-lsu``                ``sc_after_reset_fails``, an SC after a reset that
+                                    followed an LR to its address
+M02     ``test-commit``             ``younger write``, a misaligned load completes
+                                    behind an unfinished head, then a younger op is
+                                    written, and the trap must still be taken at the
+                                    load
+M31     ``test-cgt``                ``flush_empties_checkpoints``, a kill to a
+                                    checkpoint taken before a flush, and to one never
+                                    taken since reset, restores an empty table
+M29     ``test-issue``              the trace reads of register 0 in the operand-path
+                                    test, which was already in the target
+M06     ``test-commit``             ``wfi sleeping`` and ``wfi clock stopped``, which
+                                    were already in the target
 ======  ==========================  ===================================================
 
-Each new test also passes on the unmutated RTL.
+Each new test also passes on the unmutated RTL. M02 lets a dispatch write
+land in every entry of the reorder buffer, and the commit testbench had held
+at most one unfinished op at a time. M31 keeps a flush from masking the
+checkpoint copies of the collapsed graph table, and the random test kills
+only checkpoints taken after the last flush. M29 sets physical register 0 to
+all ones in each register-file slice, which no top-level program reads
+through the slice. M06 wakes the sleep controller whenever any interrupt is
+enabled, and WFI may complete at once in the ISA, so the programs of
+``test-top`` cannot tell.
+
+Survivors
+~~~~~~~~~
 
 M10 sets every dirty bit at reset instead of clearing it. The dirty bit of a
 line is read only together with its valid bit, and every write of a valid bit
 writes the dirty bit too, so the change should be invisible. The three reset
-tests above do not kill it. ``make mutant-eqy-m10`` compares the mutated unit
-with the original in eqy. It reads the MSHRs, the writeback buffer and the
-data array as black boxes on both sides, starts the valid and dirty bits at
-their reset values and leaves them unmatched, and proves each partition with
-PDR. The first partitions were proved, but the unit splits into about 78,000
-partitions, one sby run each, and the run was stopped long before the end. Merging all partitions into one made the eqy partitioner
-crash. M10 therefore stays in ``dv/mutants/known_survivors.tsv``, and no
+tests of the data cache do not kill it. ``make mutant-eqy-m10`` compares the
+mutated unit with the original in eqy. It reads the MSHRs, the writeback
+buffer and the data array as black boxes on both sides, starts the valid and
+dirty bits at their reset values and leaves them unmatched, and proves each
+partition with PDR. The first partitions were proved, but the unit splits into
+about 78,000 partitions, one sby run each, and the run was stopped long before
+the end. Merging all partitions into one made the eqy partitioner crash, so no
 equivalence is claimed.
+
+M12 keeps the branch unit's resolved and verified bits from clearing at
+reset and on a flush. Those bits are not read while every branch is verified
+at resolution, so the change cannot be seen until the verification issue
+queue drives them.
+
+M03 sets the reset value of the reorder buffer's exception-tracking index to
+all ones. The index is loaded in every cycle after reset, so the reset value
+is held only in the first cycle, while the tracking valid bit is clear. It
+survives ``test-commit``, and no equivalence check has been run.
+
+M02 and M06 were checked on a mutated copy at ROB depth 64 only, and M29
+with the operand-path test alone (``make test-issue ISSUE_CONFIGS=``). M31 was
+run by the mutant runner on its whole target. ``make mutants`` runs all four
+on their whole targets, and that has not been done yet.
+
+Run time
+~~~~~~~~
+
+The runs were made on the shared eight-core machine with a load average of
+20 to 29, so the times are upper figures. ``make mutants`` with the final unit
+list has not been timed as a whole. Each mutant took:
+
+==========================================  ===================================
+mutants                                     time each
+==========================================  ===================================
+``viq``, ``cgt``, ``predict``, killed       54 to 126 s, one testbench build
+``test-issue``, killed in the first size    79 to 103 s
+``test-issue``, killed in the operand path  662 and 720 s, after all seven sizes
+``test-top``, killed                        245 to 280 s, engine build on one core
+``test-top``, survivors (M06, M29)          495 and 561 s, 48 programs on one job
+``test-cgt``, survivor (M31)                238 s
+``test-commit``                             about 1,460 s, four at a time
+==========================================  ===================================
+
+``test-commit`` builds its three ROB depths before it runs any of them, so a
+commit mutant costs three builds even when the first depth kills it. The five
+rows on ``test-commit`` (M01 to M04 and M06) sit near the top of the table and
+set the length of the run. Spread over four jobs, the rows of the seven units
+that joined CI now come to about 50 minutes on this machine, and the front,
+integer-cluster, data-cache and LSU rows were not timed again. The engine
+build of the parameter end points took 2 minutes on a quiet machine against
+up to 14 on a loaded one, so ``make mutants`` should take about 20 minutes in
+CI, but that has not been measured. It is inside the two-hour limit of a CI
+run, and together with the other targets it is over the specification's
+half-hour aim.
 
 What is not covered yet
 -----------------------

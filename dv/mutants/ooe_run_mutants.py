@@ -21,7 +21,8 @@ import time
 
 SUMMARY = re.compile(r"^(?:\w+: )?(\d+) passed, (\d+) failed", re.MULTILINE)
 FAILURE = re.compile(r"^FAIL\b")
-BUILD_FAILURE = re.compile(r"\(build")
+# a testbench that did not build, as opposed to an assertion or check that failed
+BUILD_FAILURE = re.compile(r"\(build|%Error: Exiting due to|: error: ")
 
 
 def copy_tree(root, dest):
@@ -87,7 +88,7 @@ def run_test(root, work, row, timeout, make_args):
     process.wait()
     timer.cancel()
     output = "".join(output)
-    if first_failure and (BUILD_FAILURE.search(first_failure) or "%Error" in output):
+    if first_failure and BUILD_FAILURE.search(output):
         return row["id"], "build-error", output[-2000:]
     if first_failure:
         shutil.rmtree(dest, ignore_errors=True)

@@ -93,6 +93,7 @@ make ci
 | `make test` | unit testbenches and top-level programs at the default build, assertions on, random initial state | yes |
 | `make test-top-params` | the top-level programs at the ten parameter end points | no |
 | `make mutants` | the one-line RTL faults of `dv/mutants/mutants.tsv` for the units in `dv/mutants/ci_units.txt`, each against the test named for it | yes |
+| `make mutants-draw` | adds `MUTANT_COUNT` rows to the mutant table, drawn from the units in `MUTANT_UNITS`. The table is committed before the new rows are run | no |
 | `make mutant-eqy-m10` | eqy equivalence check of mutant M10 against the original data cache | no |
 | `make model` | Murphi models of the replay protocol | no |
 | `make formal` | SymbiYosys proofs at small sizes, each property also run as SVA in Verilator | yes |
@@ -109,10 +110,10 @@ tree, never to the product.
 |---|---|---|
 | top-level programs, default build | 48 of 48 pass, each checked against the ISA model and, where marked, Spike | `make test-top` |
 | ISA model against Spike | 38 programs, 31 compared line by line | `make dv-model-selftest` |
-| unit tests | front 16, commit 2,040 checks, issue queue 9, integer cluster 27, LSU 22, data cache 15 (6 random, 9 directed), all pass | `make test-front` and the other `test-*` targets |
+| unit tests | front 16, commit 2,085 checks, issue queue 9, integer cluster 27, LSU 22, data cache 15 (6 random, 9 directed), all pass | `make test-front` and the other `test-*` targets |
 | top-level programs at parameter end points | 14 of 14 pass at each of the ten end points (140 runs); the other 34 programs of `make test-top` also pass at each end point | `make test-top-params`, and `ooe_run_tests.py --group top --params` |
 | RTL coverage | 638 of 639 line points and 1,099 of 1,100 branch points over the top-level and five unit sets (issue-queue set not run) | `make coverage` |
-| mutants (front, integer cluster, data cache, LSU) | 14 of 16 killed (M08 and M09 by `test-dcache-directed`, M25 by `test-lsu`), M10 and M12 survive with reasons; the eqy check of M10 did not finish | `make mutants`, `make mutant-eqy-m10` |
+| mutants, all eleven units (38 rows) | 35 of 38 killed, M02 and M31 by new tests, M06 and M29 by tests of other targets. M03, M10 and M12 survive with reasons. The eqy check of M10 did not finish | `make mutants`, `make mutant-eqy-m10` |
 | formal proofs | issue queue (4 and 6 rows), MSHRs, and a VIQ slice of 4 rows with a pool of 4 tags proved with abc pdr, rename bounded at depth 4, 11 runs pass | `make formal` |
 | replay protocol | messages model 6,866 states, pipeline model 6,964 states, no error; each review fix removed gives an error trace | `make model`, `make model-faults` |
 | pre-placement timing at 3,125 ps (slow corner) | all synthesized units meet it, worst slack +237 ps (front) | `make synth` |
@@ -169,12 +170,15 @@ measured. The flop-hold figure in WFI and on a miss has not been measured.
   default design.
 - `rand_long_102` in `make test-long` hangs on a load (see
   `dv/known_issues.txt`).
-- Mutants M10 (data cache) and M12 (branch unit) survive. Each needs a new
-  test or an equivalence proof, and the reason for each is in
-  `dv/mutants/known_survivors.tsv`. The eqy check of M10
-  (`make mutant-eqy-m10`) splits the data cache into about 78,000 partitions
-  and has not finished. The mutants of the commit unit, issue
-  queue, register file and common wrappers have not been run yet, so they
-  are not in `make ci`.
+- Mutants M03 (reorder buffer), M10 (data cache) and M12 (branch unit)
+  survive. Each needs a new test or an equivalence proof, and the reason for
+  each is in `dv/mutants/known_survivors.tsv`. The eqy check of M10
+  (`make mutant-eqy-m10`) splits the data cache into about 78,000
+  partitions and has not finished, and M03 has no equivalence check.
+- `make mutants` now runs the mutants of all eleven units and has not been
+  timed as a whole. From single runs on a loaded machine it takes about 50
+  minutes there and an estimated 20 in CI, which with the other targets is
+  over the specification's half-hour aim. M02 and M06 have been run only at
+  ROB depth 64, and M29 only with the operand-path test.
 - Tests that fail and are kept are listed in `dv/known_issues.txt`, surviving
   mutants in `dv/mutants/known_survivors.tsv`.
