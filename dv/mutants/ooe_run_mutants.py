@@ -1,8 +1,8 @@
 #!/usr/bin/env python3
 """Apply each mutant of the table to a copy of the tree and run the test named for it.
 
-A mutant is killed when its test prints a line that starts with FAIL (the run
-is stopped there) or reports a failure in its closing line ("N passed, N failed"
+A mutant is killed when its test prints a line that starts with FAIL, other
+than a failure listed as known (the run is stopped there), or reports a failure in its closing line ("N passed, N failed"
 with N failed above zero). A build error or a missing closing line is no kill.
 Survivors and errors fail the run unless the mutant is waived in the waiver file
 with a reason.
@@ -80,7 +80,7 @@ def run_test(root, work, row, timeout, make_args):
     first_failure = None
     for line in process.stdout:
         output.append(line)
-        if FAILURE.match(line):
+        if FAILURE.match(line) and "known failure" not in line:
             first_failure = line.strip()
             stop_group(process)
             break
