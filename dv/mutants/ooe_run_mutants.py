@@ -2,8 +2,9 @@
 """Apply each mutant of the table to a copy of the tree and run the test named for it.
 
 A mutant is killed when its test prints a line that starts with FAIL, other
-than a failure listed as known (the run is stopped there), or reports a failure in its closing line ("N passed, N failed"
-with N failed above zero). A build error or a missing closing line is no kill.
+than a failure listed as known (the run is stopped there), or reports a
+failure in its closing line ("N passed, N failed" with N failed above zero).
+A build error or a missing closing line is no kill.
 Survivors and errors fail the run unless the mutant is waived in the waiver file
 with a reason.
 """
