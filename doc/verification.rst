@@ -755,8 +755,8 @@ is found to catch it (M06, M08, M09 and M29).
 ``make mutants`` applies every mutant of the units in
 ``dv/mutants/ci_units.txt`` to its own copy of the tree and runs the row's
 target there, four mutants at a time with one simulation job each. A mutant
-is killed at the first line of its target that starts with ``FAIL``, and that
-run is stopped there. A build error, a time-out or a run without a closing
+is killed at the first line of its target that starts with ``FAIL`` and is
+not a known failure, and that run is stopped there. A build error, a time-out or a run without a closing
 line is no kill. A survivor fails the target unless it is listed in
 ``dv/mutants/known_survivors.tsv`` with its reason. No mutant is waived, and
 ``dv/mutants/waivers.tsv`` is empty.
