@@ -836,10 +836,10 @@ all ones. The index is loaded in every cycle after reset, so the reset value
 is held only in the first cycle, while the tracking valid bit is clear. It
 survives ``test-commit``, and no equivalence check has been run.
 
-M02 and M06 were checked on a mutated copy at ROB depth 64 only, and M29
-with the operand-path test alone (``make test-issue ISSUE_CONFIGS=``). M31 was
-run by the mutant runner on its whole target. ``make mutants`` runs all four
-on their whole targets, and that has not been done yet.
+M02 and M06 were checked on a mutated copy at ROB depth 64 only
+(``make test-commit COMMIT_DEPTHS=64``). ``make mutants`` runs them on all
+three depths, and that has not been done yet. M29 (604 s) and M31 were run
+by the mutant runner on their whole targets.
 
 Run time
 ~~~~~~~~
@@ -853,7 +853,7 @@ mutants                                     time each
 ==========================================  ===================================
 ``viq``, ``cgt``, ``predict``, killed       54 to 126 s, one testbench build
 ``test-issue``, killed in the first size    79 to 103 s
-``test-issue``, killed in the operand path  662 and 720 s, after all seven sizes
+``test-issue``, killed in the operand path  604 to 720 s, after all seven sizes
 ``test-top``, killed                        245 to 280 s, engine build on one core
 ``test-top``, survivors (M06, M29)          495 and 561 s, 48 programs on one job
 ``test-cgt``, survivor (M31)                238 s

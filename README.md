@@ -179,6 +179,6 @@ measured. The flop-hold figure in WFI and on a miss has not been measured.
   timed as a whole. From single runs on a loaded machine it takes about 50
   minutes there and an estimated 20 in CI, which with the other targets is
   over the specification's half-hour aim. M02 and M06 have been run only at
-  ROB depth 64, and M29 only with the operand-path test.
+  ROB depth 64.
 - Tests that fail and are kept are listed in `dv/known_issues.txt`, surviving
   mutants in `dv/mutants/known_survivors.tsv`.
