@@ -1,10 +1,12 @@
 #!/usr/bin/env python3
 """Apply each mutant of the table to a copy of the tree and run the test named for it.
 
-A mutant is killed when its test reports a failure in its closing line
-("N passed, N failed" with N failed above zero). A build error or a missing
-closing line is no kill. Survivors and errors fail the run unless the mutant
-is waived in the waiver file with a reason.
+A mutant is killed when its test prints a line that starts with FAIL, other
+than a failure listed as known (the run is stopped there), or reports a
+failure in its closing line ("N passed, N failed" with N failed above zero).
+A build error or a missing closing line is no kill.
+Survivors and errors fail the run unless the mutant is waived in the waiver file
+with a reason.
 """
 import argparse
 import concurrent.futures
@@ -12,10 +14,16 @@ import csv
 import os
 import re
 import shutil
+import signal
 import subprocess
 import sys
+import threading
+import time
 
 SUMMARY = re.compile(r"^(?:\w+: )?(\d+) passed, (\d+) failed", re.MULTILINE)
+FAILURE = re.compile(r"^FAIL\b")
+# a testbench that did not build, as opposed to an assertion or check that failed
+BUILD_FAILURE = re.compile(r"\(build|%Error: Exiting due to|: error: ")
 
 
 def copy_tree(root, dest):
@@ -43,18 +51,50 @@ def mutate(source, row, target):
     return True
 
 
-def run_one(root, work, row, timeout):
+def run_one(root, work, row, timeout, make_args):
+    start = time.monotonic()
+    verdict = run_test(root, work, row, timeout, make_args)
+    return verdict + (time.monotonic() - start,)
+
+
+def run_test(root, work, row, timeout, make_args):
     dest = os.path.join(work, row["id"])
     copy_tree(root, dest)
     path = os.path.join(dest, row["file"])
     if not mutate(path, row, path):
         return row["id"], "line-gone", ""
-    try:
-        result = subprocess.run(["make", "--no-print-directory", row["test"], "BUILD_DIR=build",
-                                 "JOBS=1"], cwd=dest, capture_output=True, text=True,
-                                timeout=timeout)
-        output = result.stdout + result.stderr
-    except subprocess.TimeoutExpired:
+
+    # Stop at the first failing test: the mutant is killed, and the rest of a
+    # long target such as test-top would only add run time.
+    process = subprocess.Popen(["make", "--no-print-directory", row["test"], "BUILD_DIR=build",
+                                "JOBS=1"] + make_args, cwd=dest, stdout=subprocess.PIPE,
+                               stderr=subprocess.STDOUT, text=True, start_new_session=True)
+    expired = threading.Event()
+
+    def stop():
+        expired.set()
+        stop_group(process)
+
+    timer = threading.Timer(timeout, stop)
+    timer.start()
+    output = []
+    first_failure = None
+    for line in process.stdout:
+        output.append(line)
+        if FAILURE.match(line) and "known failure" not in line:
+            first_failure = line.strip()
+            stop_group(process)
+            break
+    process.stdout.close()
+    process.wait()
+    timer.cancel()
+    output = "".join(output)
+    if first_failure and BUILD_FAILURE.search(output):
+        return row["id"], "build-error", output[-2000:]
+    if first_failure:
+        shutil.rmtree(dest, ignore_errors=True)
+        return row["id"], "killed", "  " + first_failure[:160]
+    if expired.is_set():
         return row["id"], "timeout", ""
     summary = SUMMARY.findall(output)
     if not summary:
@@ -62,6 +102,13 @@ def run_one(root, work, row, timeout):
     failed = sum(int(f) for _, f in summary)
     shutil.rmtree(dest, ignore_errors=True)
     return row["id"], "killed" if failed else "survived", ""
+
+
+def stop_group(process):
+    try:
+        os.killpg(process.pid, signal.SIGTERM)
+    except ProcessLookupError:
+        pass
 
 
 def main():
@@ -76,6 +123,9 @@ def main():
     parser.add_argument("--work", default="build/mutants")
     parser.add_argument("--jobs", type=int, default=os.cpu_count())
     parser.add_argument("--timeout", type=int, default=900)
+    parser.add_argument("--make-args", default="DV_JOBS=1 ISSUE_JOBS=1",
+                        help="variables passed to each test run, to keep one run near one core")
+    parser.add_argument("--only", help="comma-separated mutant ids to run, whatever their unit")
     parser.add_argument("--write", nargs=2, metavar=("ID", "FILE"),
                         help="write the mutated file of one mutant and run nothing")
     args = parser.parse_args()
@@ -107,19 +157,25 @@ def main():
                 if row and not row[0].startswith("#"):
                     known[row[0]] = row[1]
 
-    selected = [row for row in rows if row["unit"] in units]
+    only = args.only.split(",") if args.only else None
+    by_id = {row["id"]: row for row in rows}
+    if only:
+        selected = [by_id[ident] for ident in only if ident in by_id]
+    else:
+        selected = [row for row in rows if row["unit"] in units]
     for row in rows:
-        if row["unit"] not in units:
+        if not only and row["unit"] not in units:
             print("%s %-8s not run: its unit is not in the unit list" % (row["id"], row["unit"]))
     work = os.path.join(root, args.work)
     os.makedirs(work, exist_ok=True)
     results = {}
     with concurrent.futures.ThreadPoolExecutor(max_workers=args.jobs) as pool:
-        futures = [pool.submit(run_one, root, work, row, args.timeout) for row in selected]
+        futures = [pool.submit(run_one, root, work, row, args.timeout, args.make_args.split())
+                   for row in selected]
         for future in concurrent.futures.as_completed(futures):
-            ident, verdict, detail = future.result()
+            ident, verdict, detail, seconds = future.result()
             results[ident] = verdict
-            print("%s %s" % (ident, verdict))
+            print("%s %s in %d s" % (ident, verdict, seconds), flush=True)
             if detail:
                 print(detail)
 
