@@ -31,8 +31,10 @@ Findings
        misspeculate cycle until the load-store unit announces the real data.
      - ``make model``. The VIQ slice's part (the failing load's destination
        in ``unavailable_pregs`` in the misspeculate cycle) is proved by
-       ``viq.rows4_tags4_pdr`` in ``make formal``. Not yet covered at the top
-       level: hit speculation is not built.
+       ``viq.rows4_tags4_pdr`` in ``make formal``. At the top level every
+       hit-speculated load that misses fails its check, and every program of
+       ``make test-top`` (``kernel_pointer_chase``, ``spec_tag_exhaustion``
+       and the others) is checked by the ISA model.
    * - R2
      - In a pointer chase the second load is invalidated, but its first
        execution with a garbage base goes on, reports pass and verifies its own
@@ -40,7 +42,12 @@ Findings
      - high
      - Every in-flight op carries its tag vector, and a misspeculate kills the
        ops that hold the tag.
-     - ``make model``. Not yet covered in RTL.
+     - ``make model``. In RTL, with hit speculation only, every check comes
+       three cycles after its load's select, so the only in-flight holder of
+       a failing tag is in register read, where its packet is dropped. The
+       pipes carry no vector. This departure has not been reviewed and does
+       not hold for address prediction. ``viq_kill_report`` in
+       ``make test-viq``, ``spec_*`` programs in ``make test-top``.
    * - R3
      - A tag verifies in the cycle that a branch takes a checkpoint holding it,
        or that a mispredicted branch restores the graph from such a checkpoint.
@@ -49,8 +56,9 @@ Findings
      - high
      - The clear mask applies to every vector written in the resolve cycle.
      - ``make model``. For VIQ rows written in the resolve cycle,
-       ``viq.rows4_tags4_pdr`` in ``make formal``. The graph table and its
-       checkpoints are not built.
+       ``viq.rows4_tags4_pdr`` in ``make formal``. For the graph table and
+       its checkpoints, ``kill_restore_clear`` and ``capture_clear`` in
+       ``make test-cgt``. ``viq_clear_same_cycle`` in ``make test-viq``.
    * - R4
      - ``sd a0,0(sp)`` then ``ld a1,0(sp)``, with the load issued a cycle before
        the store. Neither search sees the other and the load returns stale
@@ -67,8 +75,10 @@ Findings
      - Resolved and verified bits per checkpoint in the branch unit. The
        redirect or checkpoint release fires when both are set, and the branch
        row leaves its queue by the normal removal rule (see S6).
-     - ``make model``. Branch recovery at the top level: ``branch_mispredict``,
-       ``branch_chain`` and ``branch_checkpoints`` in ``make test-top``.
+     - ``make model``. ``viq_branch_early_remove`` in ``make test-viq``. At
+       the top level the verified bit comes from the IQ0 slice, and
+       ``spec_branch_misspeculate``, ``branch_mispredict``, ``branch_chain``
+       and ``branch_checkpoints`` in ``make test-top``.
    * - R6
      - A flush empties an MSHR with a read outstanding and a writeback halfway
        through its burst. The dirty line is lost and a reused ID receives old
@@ -86,6 +96,8 @@ Findings
      - A row with pending tags is not selected when the count plus the queue's
        port count could pass the cap.
      - ``make test-issue`` (cap blocks with every port selecting), ``make model``.
+       At the top level the governor's reserve is not wired in and the cap is
+       the queue depth, so the 16-cycle bound is not yet covered.
    * - R8
      - A row wins the load port before its predicted access. Its check fails
        and frees the tag, and the predicted access then writes the register
@@ -178,4 +190,6 @@ Findings
      - Branch rows leave by the normal rule. The branch unit keeps resolved and
        verified bits per checkpoint and fires the redirect or frees the
        checkpoint when both are set.
-     - ``make model``. In RTL the branch unit keeps both bits.
+     - ``make model``. ``viq_branch_remove_latency`` in ``make test-viq``, and
+       the removal monitor on the IQ0 slice in every ``make test-top``
+       program.

@@ -137,33 +137,41 @@ tree, never to the product.
 | committed ops per cycle, hit speculation on / off | `kernel_stride` 1.255 / 1.255, `kernel_pointer_chase` 0.195 / 0.195, `kernel_hash` 1.467 / 1.442 | `kernel_*` and `nospec_kernel_*` in `make test-top` |
 | replayed share of issues, hit speculation on | `kernel_stride` 0.01%, `kernel_pointer_chase` 14.2%, `kernel_hash` 1.0% (no governor) | `make test-top` |
 | ISA model against Spike | 43 programs, 35 compared line by line | `make dv-model-selftest` |
-| unit tests | front 16, commit 2,085 checks, issue queue 9, integer cluster 27, LSU 22, data cache 15 (6 random, 9 directed), all pass | `make test-front` and the other `test-*` targets |
-| top-level programs at parameter end points | 60 of 60 pass in `make test`, six programs at each of the ten end points; the fourteen programs of the earlier end-point set pass at all ten (140 runs), and so do the other 34 programs of `make test-top` | `make test-top-params`, `make test-top-params-full`, `ooe_run_tests.py --group top --params` |
-| engine tests in a clean clone | 11 engine builds and 108 runs in 2,053 s with `JOBS=2` on a shared 8-core machine, 2,559 s of CPU time | `make -j2 test-top test-top-params` |
-| unit tests in a clean clone | all pass in 1,170 s with `JOBS=2` on the same shared machine, 1,592 s of CPU time | `make -j2 unit-tests` |
-| RTL coverage | 638 of 639 line points and 1,099 of 1,100 branch points over the top-level and five unit sets (issue-queue set not run) | `make coverage` |
-| mutants, all eleven units (38 rows) | 35 of 38 killed, M02 and M31 by new tests, M06 and M29 by tests of other targets. M03, M10 and M12 survive with reasons. The eqy check of M10 did not finish | `make mutants`, `make mutant-eqy-m10` |
+| unit tests of the main path | front 16, commit 2,085 checks, issue queue 9, integer cluster 27, LSU 22, data cache 15 (6 random, 9 directed), all pass | `make test-front` and the other `test-*` targets |
+| VIQ and tag pool against their reference model | 15 of 15 runs pass (five sizes from 16 to 32 rows and 8 to 32 tags, three seeds, ten directed tests each), worst removal 1 cycle over 611,943 removals, no recovery error over 94,978 misspeculate cycles | `make test-viq` |
+| collapsed graph table and load-address predictor against their models | 20 of 20 and 12 of 12 pass | `make test-cgt`, `make test-lap` |
+| store-set predictor and governor against their models | 60 of 60 and 72 of 72 pass | `make test-store-set`, `make test-governor` |
+| top-level programs at parameter end points | six programs at each of the ten end points in `make test`; before hit speculation was wired in, all passed (60 runs), as did the fourteen programs of the full set (140 runs) and the other 34 programs of `make test-top` | `make test-top-params`, `make test-top-params-full` |
+| RTL coverage | 638 of 639 line points and 1,099 of 1,100 branch points over the top-level and five unit sets, measured before the speculation units existed | `make coverage` |
+| mutants, all eleven units (37 rows) | 34 of 37 killed, each on its own run; M03, M10 and M12 survive with reasons; the eqy check of M10 did not finish | `make mutants`, `make mutant-eqy-m10` |
 | formal proofs | issue queue (4 and 6 rows), MSHRs, and a VIQ slice of 4 rows with a pool of 4 tags proved with abc pdr, rename bounded at depth 4, 11 runs pass | `make formal` |
 | replay protocol | messages model 6,866 states, pipeline model 6,964 states, no error; each review fix removed gives an error trace | `make model`, `make model-faults` |
-| pre-placement timing at 3,125 ps (slow corner) | all synthesized units meet it, worst slack +237 ps (front) | `make synth` |
-| unit sizes after ASAP7 synthesis | register-file slice 51,479 cells, front 50,209, integer cluster 57,621, issue queue 82,985, store queue 78,137, commit 134,146, VIQ slice 16,053, tag pool 3,575 | `make synth` |
-| data cache after ASAP7 synthesis | no figure: with the fill and writeback buffers in registers synthesis no longer stalls on memories, but the run was still in ABC mapping after 55 minutes | `make synth-dcache` |
+| pre-placement timing at 3,125 ps (slow corner) | every unit that finished synthesis meets it, worst slack +237 ps (front) | `make synth` |
+| unit sizes after ASAP7 synthesis | register-file slice 51,479 cells, front 50,209 (before the collapsed graph table joined it), integer cluster 57,621, issue queue 82,985, store queue 78,137, commit 134,146, VIQ slice 16,053, tag pool 3,575, collapsed graph table 35,206, load-address predictor 41,659 and 24 macros, store-set predictor 50,243, governor 30,079 | `make synth-<unit>` |
+| data cache after ASAP7 synthesis | no figure: with the tags, fill and writeback buffers in registers synthesis no longer stalls on memories, but the run was still in ABC mapping after 55 minutes | `make synth-dcache` |
 
 The removal-latency and selective-recovery targets are met on every top-level
 test. The speedup target (6% on strided programs) is not met, because hit
 speculation alone does not help a kernel that streams from the L2, and the
-replay-energy target (6% with the governor) cannot be measured without the
-governor. The flop-hold figure in WFI and on a miss has not been measured.
-The parameter end points `NUM_TAGS` 8 and 32 have not been run with hit
-speculation.
+replay-energy target (6% with the governor) cannot be measured while the
+governor is not in the engine. The flop-hold figure in WFI and on a miss has
+not been measured.
 
 ## Known issues
 
-- Not built: the load-address predictor in the engine (the unit exists), the
-  speculation governor with its hit predictor and row reserve, the store-set
-  predictor, memory-ordering speculation and the performance counters
-  `mhpmcounter3` to `mhpmcounter7`. Only `mspecctl` bit NO_HIT_SPEC has an
-  effect, and the queues' cap gate runs at the full queue depth.
+- Not in the engine yet: the load-address predictor, the store-set predictor
+  and the speculation governor (each built and unit-tested), memory-ordering
+  speculation and the performance counters `mhpmcounter3` to
+  `mhpmcounter7`. Only `mspecctl` bit NO_HIT_SPEC has an effect, and the
+  queues' cap gate runs at the full queue depth, so no rows are reserved.
+- In-flight ops do not carry their tag vectors, unlike the architecture's
+  rule for in-flight kills. Every check is made exactly three cycles after
+  its load's select, so an op that holds a failing tag can only be in register
+  read when the misspeculate arrives, and it is dropped there (the
+  microarchitecture note, section Wakeup and select). This departure from
+  the architecture has not been through a design review, and it holds for
+  hit speculation only. Address prediction checks a load at
+  its verifying issue, later than that, and needs the vectors in flight.
 - Hit speculation gives no speedup on the strided kernel and 2% on the hash
   kernel, and the pointer chase replays 14% of its issues. The speedup and
   replay-energy targets assume address prediction and the governor.
@@ -173,28 +181,35 @@ speculation.
   tags, because every check comes exactly three cycles after its load's select
   and only the load port issues loads. `spec_double_invalidate` passes but does
   not reach that case.
+- Under saturated lookup traffic in its unit testbench, the load-address
+  predictor's constant-stride accuracy falls from 97.8% to 25.4%, because an
+  accepted instance without an in-flight record is not counted and a record
+  allocated late starts from the last trained address. It has not been run
+  on programs.
 - `make pnr` has not passed. A reduced one-bit register-file slice placed and
   routed to global route with positive slack, and detailed routing did not
   converge. No full-size unit has been placed.
-- Four units are over the 50,000-cell place-and-route budget after synthesis:
-  issue queue, store queue, commit and (narrowly) the integer cluster. The
-  register-file slice is 51,479 cells against an estimate of about 30,000.
+- Units over the 50,000-cell place-and-route budget after synthesis: issue
+  queue, store queue, commit, the integer cluster (narrowly) and the store-set
+  predictor (narrowly). The register-file slice is 51,479 cells against an
+  estimate of about 30,000.
 - The data cache has no synthesis figure. Its tags, MSHR fill buffers and
   writeback buffers are now enabled registers, and `make synth-dcache` no
   longer stalls in `opt_mem_priority`, but its run had not finished ABC
-  mapping after 55 minutes (see the physical build note, section Results
-  after synthesis).
+  mapping after 55 minutes on a loaded machine (see the physical build note,
+  section Results after synthesis).
 - The full engine has not been synthesized (`make synth-core`), and the
-  gate-level run from X in Icarus has not been done.
+  gate-level run from X in Icarus has not been done. The units changed by hit
+  speculation (front, issue queue, scoreboard, load pipe, commit) have not
+  been synthesized again.
 - The data cache and its AXI interface run on the gated engine clock and stop
   with the engine in WFI. The cache is idle before the clock stops, so no
   transfer is lost, but the interface is not on the free-running clock.
 - The data cache serializes fills, store writes, evictions and clean steps in
   one sequencer, and a busy divider takes about 70 cycles for a full 64-bit
   divide.
-- The program of `irq_random_stride` masks interrupts, so it takes none, and no
-  test takes an interrupt while reissues are pending, because there are no
-  reissues in this build.
+- The program of `irq_random_stride` masks interrupts, so it takes none.
+  `spec_irq_reissue` takes an interrupt while reissues are pending, twice.
 - The rename proof is bounded at depth 4, which is too shallow for a kill of
   nested checkpoints. That case is caught only in simulation.
 - `make coverage` fails: the test plan has no cover points yet, and the
@@ -202,18 +217,15 @@ speculation.
   branch figures count Verilator's block points and overstate the testing,
   so it is not in `make ci`.
 - The programs of group `params-full` at the ten end points
-  (`make test-top-params-full`) are outside CI.
-- `rand_long_102` in `make test-long` hangs on a load (see
-  `dv/known_issues.txt`).
+  (`make test-top-params-full`) are outside CI, and have not been run since
+  hit speculation was wired in.
 - Mutants M03 (reorder buffer), M10 (data cache) and M12 (branch unit)
-  survive. Each needs a new test or an equivalence proof, and the reason for
-  each is in `dv/mutants/known_survivors.tsv`. The eqy check of M10
-  (`make mutant-eqy-m10`) splits the data cache into about 78,000
-  partitions and has not finished, and M03 has no equivalence check.
-- `make mutants` now runs the mutants of all eleven units and has not been
-  timed as a whole. From single runs on a loaded machine it takes about 50
-  minutes there and an estimated 20 in CI, which with the other targets is
-  over the specification's half-hour aim. M02 and M06 have been run only at
-  ROB depth 64.
-- Tests that fail and are kept are listed in `dv/known_issues.txt`, surviving
-  mutants in `dv/mutants/known_survivors.tsv`.
+  survive, and the reason for each is in `dv/mutants/known_survivors.tsv`.
+  The eqy check of M10 (`make mutant-eqy-m10`) splits the data cache into
+  about 78,000 partitions and has not finished, M03 has no equivalence check,
+  and M12 has not been run since the VIQ began to drive the verified bit.
+- `make ci` does not meet the specification's ten-minute aim for lint, elab
+  and test, nor the half-hour aim with formal and mutants (see the figures of
+  the latest run in `doc/verification.rst`).
+- Tests that fail and are kept are listed in `dv/known_issues.txt` (none
+  today), surviving mutants in `dv/mutants/known_survivors.tsv`.
