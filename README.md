@@ -223,7 +223,8 @@ not been measured.
   survive, and the reason for each is in `dv/mutants/known_survivors.tsv`.
   The eqy check of M10 (`make mutant-eqy-m10`) splits the data cache into
   about 78,000 partitions and has not finished, M03 has no equivalence check,
-  and M12 has not been run since the VIQ began to drive the verified bit.
+  and M12 still survives `test-exec` now that the VIQ drives the verified
+  bit, for a reason not yet analysed.
 - `make ci` does not meet the specification's ten-minute aim for lint, elab
   and test, nor the half-hour aim with formal and mutants (see the figures of
   the latest run in `doc/verification.rst`).
