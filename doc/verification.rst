@@ -549,8 +549,15 @@ target                   build               result                  notes
 ``test-top``             default             56 passed, 0 failed     hit speculation on, 608 s on two jobs
 ``test-long``            default             7 passed, 0 failed      260 s on two jobs, before hit
                                                                      speculation
-``test-top-params``      ten end points      60 passed, 0 failed     six programs each, 366 s with ``JOBS=2``, before hit speculation
+``test-top-params``      ten end points      70 passed, 0 failed     seven programs each, hit speculation on, in ``make ci``
 =======================  ==================  ======================  =========================================
+
+The latest clean-clone ``.ci/run`` (empty HOME, ``JOBS=8``) passed in 28
+minutes of wall time, part of it beside a second run on the same machine.
+``make test`` took 1,679 s, ``make mutants`` 1,344 s for 37 rows (34 killed,
+three listed survivors), ``make lint`` 918 s, ``make formal`` 411 s and
+``make elab`` 273 s, all side by side. ``make test`` alone is therefore well
+over the specification's ten-minute aim for lint, elab and test.
 
 The ``isa_muldiv`` failure that was listed before (a remainder that never
 completed) no longer occurs. The new branch-port check matched every retired

@@ -141,7 +141,8 @@ tree, never to the product.
 | VIQ and tag pool against their reference model | 15 of 15 runs pass (five sizes from 16 to 32 rows and 8 to 32 tags, three seeds, ten directed tests each), worst removal 1 cycle over 611,943 removals, no recovery error over 94,978 misspeculate cycles | `make test-viq` |
 | collapsed graph table and load-address predictor against their models | 20 of 20 and 12 of 12 pass | `make test-cgt`, `make test-lap` |
 | store-set predictor and governor against their models | 60 of 60 and 72 of 72 pass | `make test-store-set`, `make test-governor` |
-| top-level programs at parameter end points | six programs at each of the ten end points in `make test`; before hit speculation was wired in, all passed (60 runs), as did the fourteen programs of the full set (140 runs) and the other 34 programs of `make test-top` | `make test-top-params`, `make test-top-params-full` |
+| top-level programs at parameter end points, hit speculation on | 70 of 70 pass, seven programs at each of the ten end points (`NUM_TAGS` 8 and 32 included); before hit speculation was wired in, the fourteen programs of the full set passed at all ten (140 runs), as did the other 34 programs of `make test-top` | `make test-top-params`, `make test-top-params-full` |
+| whole CI run in a clean clone, empty HOME | passes in 28 min 7 s on this 8-core machine (test 1,679 s, mutants 1,344 s, lint 918 s, formal 411 s and elab 273 s, side by side), part of it beside a second run; 2,541 checks and runs pass, none fail | `.ci/run` (`make ci`) |
 | RTL coverage | 638 of 639 line points and 1,099 of 1,100 branch points over the top-level and five unit sets, measured before the speculation units existed | `make coverage` |
 | mutants, all eleven units (37 rows) | 34 of 37 killed, each on its own run; M03, M10 and M12 survive with reasons; the eqy check of M10 did not finish | `make mutants`, `make mutant-eqy-m10` |
 | formal proofs | issue queue (4 and 6 rows), MSHRs, and a VIQ slice of 4 rows with a pool of 4 tags proved with abc pdr, rename bounded at depth 4, 11 runs pass | `make formal` |
@@ -226,7 +227,9 @@ not been measured.
   and M12 still survives `test-exec` now that the VIQ drives the verified
   bit, for a reason not yet analysed.
 - `make ci` does not meet the specification's ten-minute aim for lint, elab
-  and test, nor the half-hour aim with formal and mutants (see the figures of
-  the latest run in `doc/verification.rst`).
+  and test: `make test` alone took 28 minutes in the latest clean-clone run,
+  most of it in the eleven engine builds. With formal and mutants side by
+  side the whole run took 28 minutes, inside the half-hour aim on eight
+  cores, and would take much longer on two.
 - Tests that fail and are kept are listed in `dv/known_issues.txt` (none
   today), surviving mutants in `dv/mutants/known_survivors.tsv`.
