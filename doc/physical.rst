@@ -228,7 +228,7 @@ Place and route
 One unit was taken through the layout flow to show it end to end, by
 ``make pnr-regfile_slice SYN_PARAMS="SLICE_W=1" NUM_CORES=2``. The register-file
 slice was built one bit wide (7,670 cells after synthesis, 7,240 after
-placement, 159 flops) so that it fits in the time box of one session. It uses
+placement, 159 flops) so that it fits in a few hours of this machine. It uses
 the same module, configuration and constraints as the full slice.
 
 ==============================  ===========================================
@@ -287,7 +287,7 @@ Not run:
   of CPU in ABC);
 * ``make synth-core``. From the unit results the whole engine is above
   600,000 cells (eight register-file slices are 412,000), which is past what
-  this machine synthesizes in one session. It must be run on its own;
+  this machine synthesizes in a few hours. It must be run on its own;
 * ``make pnr`` on any full-size unit, and the sign-off checks on a routed
   database;
 * the gate-level test of a synthesized netlist in Icarus from unknown
