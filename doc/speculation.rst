@@ -711,3 +711,98 @@ Reset sets every counter of both tables to 2, clears the window counters, the
 throttle level, ``hit_predict`` and ``addr_allow``, and sets the caps as
 above. ``hit_predict`` and ``addr_allow`` are held low while ``rst_n`` is low. The governor has no flush or kill input, because none of its state
 belongs to an op in flight.
+
+Engine wiring
+-------------
+
+This section fixes the signals between the speculation units and the rest of
+the engine, so that the front end, the load-store unit, the integer cluster
+and the commit unit can be changed apart. Each unit's own behaviour is given
+in its section above and in the replay protocol note.
+
+Lookups and the speculation decision
+~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~
+
+``ooe_front`` holds the LAP, the governor and the store-set predictor. Their
+lookups are made from the decode-buffer register, so the answers arrive in the
+rename cycle. In the rename cycle a load slot is given one of three kinds:
+
+- *Predicted*, when the LAP raises ``predict_valid``, the governor raises
+  ``addr_allow``, the load's base register is not ready (its scoreboard
+  column is not available in the rename cycle, or it is written by an earlier
+  slot of the group), and the slot is granted a tag.
+- *Hit-speculated*, when it is not predicted, the governor raises
+  ``hit_predict`` and the slot is granted a tag.
+- *Untagged* otherwise. A load that asked for a tag and got none is untagged,
+  and dispatch never waits for a tag.
+
+A load slot asks the tag pool for a tag when either of the first two
+conditions holds apart from the grant. ``NO_ADDR_PRED`` and ``NO_HIT_SPEC``
+act through the governor's outputs.
+
+Load-queue allocation
+~~~~~~~~~~~~~~~~~~~~~
+
+Loads take load-queue entries in program order, ``lq_alloc_count`` a cycle
+from ``lq_tail``. The fields below are packed by allocation order, so field
+*k* belongs to the *k*-th load of the group and to entry ``lq_tail`` + *k*.
+Fields past ``lq_alloc_count`` are don't-care.
+
+====================================  ====  ===================  ===================================================
+signal                                dir   width                meaning
+====================================  ====  ===================  ===================================================
+``lq_alloc_predicted``                f>l   4                    the load is a predicted load
+``lq_alloc_lap_valid``                f>l   4                    the LAP gave an address, used or not
+``lq_alloc_lap_addr``                 f>l   4 x 40               that address, the predicted address when predicted
+``lq_alloc_dst_preg``                 f>l   4 x 8                destination register (for the predicted access)
+``lq_alloc_own_tag``                  f>l   4 x ``TAG_W``        the tag of a predicted load
+``lq_alloc_wait_valid``               f>l   4                    the store-set predictor holds the load
+``lq_alloc_wait_sq``                  f>l   4 x 5                store-queue entry the load waits for
+====================================  ====  ===================  ===================================================
+
+(f>l: from the front end to the load-store unit.) The load queue and store
+queue take each load's and store's pc from the op at its address stage,
+where the training ports below need it.
+
+Training and events from the load-store unit
+~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~
+
+====================================  ====  ===================  ===================================================
+signal                                dir   width                meaning
+====================================  ====  ===================  ===================================================
+``lap_train_valid``                   l>f   1                    a load computed its address on its queue issue and was not killed
+``lap_train_pc``, ``lap_train_addr``  l>f   64, 40               its pc and address
+``hit_train_valid``                   l>f   1                    a load read the data cache on its queue issue
+``hit_train_pc``, ``hit_train_hit``   l>f   64, 1                its pc, and whether it hit with its data on time
+``addr_train_valid``                  l>f   1                    a load with ``lq_alloc_lap_valid`` computed its address
+``addr_train_pc``                     l>f   64                   its pc
+``addr_train_correct``                l>f   1                    the computed address equals ``lq_alloc_lap_addr``
+``order_train_valid``                 l>f   1                    an ordering violation was found
+``order_train_load_pc``               l>f   64                   the violating load's pc
+``order_train_store_pc``              l>f   64                   the store's pc
+``store_exec_valid``                  l>f   1                    a store's address became known
+``store_exec_sq_index``               l>f   5                    its store-queue entry
+``kill_sq_mask``                      l>f   32                   store-queue entries emptied by a branch kill
+====================================  ====  ===================  ===================================================
+
+Tag vectors in flight
+~~~~~~~~~~~~~~~~~~~~~
+
+Every issued op carries its vector from select to the end of its
+execution. The register-read stage hands each port's op to its unit with
+``ex_vector`` (7 x ``NUM_TAGS``, aligned with ``ex_valid``), already cleared
+by the ``tag_clear`` of that cycle. An op whose vector holds a
+``tag_misspeculate`` column in the cycle is dropped from ``ex_valid``. Each
+unit then clears ``tag_clear`` from the vectors it holds every cycle, and an
+op holding a ``tag_misspeculate`` column is killed as a branch kill kills it.
+A killed op writes no register, raises no wakeup or announcement, and sends
+no completion, check report, training or ordering event.
+
+Ordering violations and counters
+~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~
+
+A load found by a store's search is marked in its reorder-buffer entry. When
+the marked load reaches the head of the reorder buffer it does not retire,
+and the engine takes a commit-time flush with redirect reason ``ORDER`` to
+the load's own pc. The performance counters that count these events are
+specified in the interface note.
