@@ -341,7 +341,8 @@
 `define OOE_MOP_SQ_LSB        155
 `define OOE_MOP_SQ_MSB        159
 `define OOE_MOP_HEAD_ONLY     160
-`define OOE_MOP_W             161
+`define OOE_MOP_PREDICTED     161     // load issued on a predicted address
+`define OOE_MOP_W             162
 
 // ---------------------------------------------------------------------------
 // REORDER-BUFFER ENTRY written at dispatch
