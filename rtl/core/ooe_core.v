@@ -224,6 +224,15 @@ module ooe_core #(
   wire [TAG_W-1:0]                         report_tag;
 
   // ---------------------------------------------------------------------------
+  // TAG VECTORS IN FLIGHT
+  // ---------------------------------------------------------------------------
+  wire [INT_IQ_DEPTH*NUM_TAGS-1:0]         iq0_row_vector;
+  wire [INT_IQ_DEPTH*NUM_TAGS-1:0]         iq1_row_vector;
+  wire [MEM_IQ_DEPTH*NUM_TAGS-1:0]         mq_row_vector;
+  wire [`OOE_NUM_PORTS*NUM_TAGS-1:0]       issue_vector;
+  wire [`OOE_NUM_PORTS*NUM_TAGS-1:0]       ex_vector;
+
+  // ---------------------------------------------------------------------------
   // COMMIT
   // ---------------------------------------------------------------------------
   wire [`OOE_WIDTH-1:0]                    commit_valid;
@@ -472,6 +481,7 @@ module ooe_core #(
       .reserve_cap        (INT_IQ_DEPTH[5:0]),
       .row_pending_tags   (iq0_pending_rows),
       .select_inhibit_rows(iq0_inhibit_rows),
+      .row_vector         (iq0_row_vector),
       .select_valid       (select_valid[1:0]),
       .select_dst_preg    (select_dst_preg[2*`OOE_PREG_W-1:0*`OOE_PREG_W]),
       .select_own_valid   (select_own_valid[1:0]),
@@ -481,10 +491,12 @@ module ooe_core #(
       .issue_br_mask      (issue_br_mask[2*`OOE_BRMASK_W-1:0*`OOE_BRMASK_W]),
       .issue_own_valid    (iq0_issue_own_valid),
       .issue_own_tag      (iq0_issue_own_tag),
+      .issue_vector       (issue_vector[2*NUM_TAGS-1:0*NUM_TAGS]),
       .remove_rows        (iq0_remove_rows),
       .reissue_rows       (iq0_reissue_rows),
       .row_kill           (iq0_row_kill),
       .tag_clear          (tag_clear),
+      .tag_misspeculate   (tag_misspeculate),
       .retire_rob         (head_rob),
       .retire_busy        (iq0_retire_busy),
       .flush_valid        (flush_valid),
@@ -516,6 +528,7 @@ module ooe_core #(
       .reserve_cap        (INT_IQ_DEPTH[5:0]),
       .row_pending_tags   (iq1_pending_rows),
       .select_inhibit_rows(iq1_inhibit_rows),
+      .row_vector         (iq1_row_vector),
       .select_valid       (select_valid[4:2]),
       .select_dst_preg    (select_dst_preg[5*`OOE_PREG_W-1:2*`OOE_PREG_W]),
       .select_own_valid   (select_own_valid[4:2]),
@@ -525,10 +538,12 @@ module ooe_core #(
       .issue_br_mask      (issue_br_mask[5*`OOE_BRMASK_W-1:2*`OOE_BRMASK_W]),
       .issue_own_valid    (iq1_issue_own_valid),
       .issue_own_tag      (iq1_issue_own_tag),
+      .issue_vector       (issue_vector[5*NUM_TAGS-1:2*NUM_TAGS]),
       .remove_rows        (iq1_remove_rows),
       .reissue_rows       (iq1_reissue_rows),
       .row_kill           (iq1_row_kill),
       .tag_clear          (tag_clear),
+      .tag_misspeculate   (tag_misspeculate),
       .retire_rob         (head_rob),
       .retire_busy        (iq1_retire_busy),
       .flush_valid        (flush_valid),
@@ -560,6 +575,7 @@ module ooe_core #(
       .reserve_cap        (MEM_IQ_DEPTH[5:0]),
       .row_pending_tags   (mq_pending_rows),
       .select_inhibit_rows(mq_inhibit_rows),
+      .row_vector         (mq_row_vector),
       .select_valid       (select_valid[6:5]),
       .select_dst_preg    (select_dst_preg[7*`OOE_PREG_W-1:5*`OOE_PREG_W]),
       .select_own_valid   (select_own_valid[6:5]),
@@ -569,10 +585,12 @@ module ooe_core #(
       .issue_br_mask      (issue_br_mask[7*`OOE_BRMASK_W-1:5*`OOE_BRMASK_W]),
       .issue_own_valid    (mq_issue_own_valid),
       .issue_own_tag      (mq_issue_own_tag),
+      .issue_vector       (issue_vector[7*NUM_TAGS-1:5*NUM_TAGS]),
       .remove_rows        (mq_remove_rows),
       .reissue_rows       (mq_reissue_rows),
       .row_kill           (mq_row_kill),
       .tag_clear          (tag_clear),
+      .tag_misspeculate   (tag_misspeculate),
       .retire_rob         (head_rob),
       .retire_busy        (mq_retire_busy),
       .flush_valid        (flush_valid),
@@ -630,7 +648,8 @@ module ooe_core #(
       .verify_request      (iq0_verify_request),
       .misspeculate_request(iq0_misspeculate_request),
       .branch_verified     (branch_verified),
-      .branch_reissued     (branch_reissued)
+      .branch_reissued     (branch_reissued),
+      .row_vector          (iq0_row_vector)
   );
 
   ooe_viq #(
@@ -663,7 +682,8 @@ module ooe_core #(
       .verify_request      (iq1_verify_request),
       .misspeculate_request(iq1_misspeculate_request),
       .branch_verified     (iq1_branch_verified),
-      .branch_reissued     (iq1_branch_reissued)
+      .branch_reissued     (iq1_branch_reissued),
+      .row_vector          (iq1_row_vector)
   );
 
   ooe_viq #(
@@ -696,7 +716,8 @@ module ooe_core #(
       .verify_request      (mq_verify_request),
       .misspeculate_request(mq_misspeculate_request),
       .branch_verified     (mq_branch_verified),
-      .branch_reissued     (mq_branch_reissued)
+      .branch_reissued     (mq_branch_reissued),
+      .row_vector          (mq_row_vector)
   );
 
   ooe_tag_pool #(
@@ -752,12 +773,15 @@ module ooe_core #(
       .write_data (wb_data)
   );
 
-  ooe_bypass u_bypass (
+  ooe_bypass #(
+      .NUM_TAGS(NUM_TAGS)
+  ) u_bypass (
       .clk          (gclk),
       .rst_n        (rst_n),
       .issue_valid  (issue_valid),
       .issue_mop    (issue_mop),
       .issue_br_mask(issue_br_mask),
+      .issue_vector (issue_vector),
       .rf_read_en   (rf_issue_read_en),
       .rf_read_preg (rf_issue_read_preg),
       .rf_read_data (rf_read_data[`OOE_NUM_RF_READ*`OOE_XLEN-1:0]),
@@ -768,9 +792,12 @@ module ooe_core #(
       .kill_valid   (kill_valid),
       .kill_mask    (kill_mask),
       .resolve_mask (resolve_mask),
+      .tag_clear    (tag_clear),
+      .tag_misspeculate(tag_misspeculate),
       .ex_valid     (ex_valid),
       .ex_mop       (ex_mop),
       .ex_br_mask   (ex_br_mask),
+      .ex_vector    (ex_vector),
       .ex_src1      (ex_src1),
       .ex_src2      (ex_src2)
   );
@@ -782,7 +809,9 @@ module ooe_core #(
   // ---------------------------------------------------------------------------
   // INTEGER CLUSTER
   // ---------------------------------------------------------------------------
-  ooe_int_cluster u_int_cluster (
+  ooe_int_cluster #(
+      .NUM_TAGS(NUM_TAGS)
+  ) u_int_cluster (
       .clk                (gclk),
       .rst_n              (rst_n),
       .ex_valid           (ex_valid[4:0]),
@@ -790,6 +819,10 @@ module ooe_core #(
       .ex_br_mask         (ex_br_mask[5*`OOE_BRMASK_W-1:0]),
       .ex_src1            (ex_src1[5*`OOE_XLEN-1:0]),
       .ex_src2            (ex_src2[5*`OOE_XLEN-1:0]),
+      .ex_vector          (ex_vector[5*NUM_TAGS-1:0]),
+      .tag_clear          (tag_clear),
+      .tag_misspeculate   (tag_misspeculate),
+      .tag_owned          (tag_owned),
       .flush_valid        (flush_valid),
       .kill_valid         (kill_valid),
       .kill_mask          (kill_mask),
@@ -854,6 +887,7 @@ module ooe_core #(
       .ex_br_mask         (ex_br_mask[7*`OOE_BRMASK_W-1:5*`OOE_BRMASK_W]),
       .ex_src1            (ex_src1[7*`OOE_XLEN-1:5*`OOE_XLEN]),
       .ex_src2            (ex_src2[7*`OOE_XLEN-1:5*`OOE_XLEN]),
+      .ex_vector          (ex_vector[7*NUM_TAGS-1:5*NUM_TAGS]),
       .load_select_inhibit(load_select_inhibit),
       .flush_valid        (flush_valid),
       .kill_valid         (kill_valid),
@@ -866,6 +900,7 @@ module ooe_core #(
       .announce_valid     (load_announce_valid),
       .announce_preg      (load_announce_preg),
       .tag_clear          (tag_clear),
+      .tag_misspeculate   (tag_misspeculate),
       .report_valid       (report_valid),
       .report_pass        (report_pass),
       .report_tag         (report_tag),

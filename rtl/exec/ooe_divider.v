@@ -1,7 +1,9 @@
 // Iterative radix-2 divider with leading-zero normalization and early exit.
 `include "ooe_defs.vh"
 
-module ooe_divider (
+module ooe_divider #(
+    parameter NUM_TAGS = 16
+) (
     input wire clk,
     input wire rst_n,
 
@@ -15,6 +17,11 @@ module ooe_divider (
     input wire [`OOE_BRMASK_W-1:0] ex_br_mask,
     input wire [    `OOE_XLEN-1:0] ex_src1,
     input wire [    `OOE_XLEN-1:0] ex_src2,
+    input wire [     NUM_TAGS-1:0] ex_vector,
+
+    // TAG BROADCAST
+    input wire [NUM_TAGS-1:0] tag_clear,
+    input wire [NUM_TAGS-1:0] tag_misspeculate,
 
     // RECOVERY
     input wire                     flush_valid,
@@ -56,6 +63,7 @@ module ooe_divider (
   reg [STATE_W-1:0] state_reg;
   reg [STATE_W-1:0] state_next;
   reg [`OOE_BRMASK_W-1:0] mask_reg;
+  reg [NUM_TAGS-1:0] vector_reg;
   reg [ITER_W-1:0] iter_left_reg;
   reg [ITER_W-1:0] iter_left_next;
   reg select_seen_reg;
@@ -81,9 +89,10 @@ module ooe_divider (
   reg [`OOE_XLEN-1:0] quotient_reg;
   reg [`OOE_XLEN-1:0] result_reg;
 
-  // ABANDON on kill or flush
+  // ABANDON on kill, flush or misspeculate
   wire active = (state_reg != S_IDLE);
-  assign abandon = active && (flush_valid || (kill_valid && |(mask_reg & kill_mask)));
+  assign abandon = active && (flush_valid || (kill_valid && |(mask_reg & kill_mask)) ||
+                              |(vector_reg & tag_misspeculate));
 
   // EXECUTE CAPTURE with word extension
   wire [`OOE_FUNC_W-1:0] ex_func = ex_mop[`OOE_MOP_FUNC_MSB:`OOE_MOP_FUNC_LSB];
@@ -182,6 +191,15 @@ module ooe_divider (
       slot2_reg <= slot1_reg && !abandon;
       if (abandon || slot2_reg) announced_reg <= 1'b0;
       else if (announce_next) announced_reg <= 1'b1;
+    end
+  end
+
+  // The vector loads with the op and then only when one of its columns clears.
+  always @(posedge clk) begin
+    if ((state_reg == S_IDLE) && ex_valid) begin
+      vector_reg <= ex_vector;
+    end else if (active && |(vector_reg & tag_clear)) begin
+      vector_reg <= vector_reg & ~tag_clear;
     end
   end
 

@@ -1,7 +1,9 @@
 // Integer cluster: three ALUs, the branch unit, multiplier and divider.
 `include "ooe_defs.vh"
 
-module ooe_int_cluster (
+module ooe_int_cluster #(
+    parameter NUM_TAGS = 16
+) (
     input wire clk,
     input wire rst_n,
 
@@ -11,6 +13,15 @@ module ooe_int_cluster (
     input wire [5*`OOE_BRMASK_W-1:0] ex_br_mask,
     input wire [    5*`OOE_XLEN-1:0] ex_src1,
     input wire [    5*`OOE_XLEN-1:0] ex_src2,
+    input wire [     5*NUM_TAGS-1:0] ex_vector,
+
+    // TAG BROADCAST
+    input wire [NUM_TAGS-1:0] tag_clear,
+    input wire [NUM_TAGS-1:0] tag_misspeculate,
+    /* verilator lint_off UNUSEDSIGNAL */
+    // Read by the bound checker only.
+    input wire [NUM_TAGS-1:0] tag_owned,
+    /* verilator lint_on UNUSEDSIGNAL */
 
     // RECOVERY
     input wire                     flush_valid,
@@ -78,6 +89,7 @@ module ooe_int_cluster (
   wire [`OOE_BRMASK_W-1:0] br_mask[0:4];
   wire [`OOE_XLEN-1:0] src1[0:4];
   wire [`OOE_XLEN-1:0] src2[0:4];
+  wire [NUM_TAGS-1:0] vector[0:4];
 
   genvar port;
   generate
@@ -86,6 +98,7 @@ module ooe_int_cluster (
       assign br_mask[port] = ex_br_mask[port*`OOE_BRMASK_W+:`OOE_BRMASK_W];
       assign src1[port] = ex_src1[port*`OOE_XLEN+:`OOE_XLEN];
       assign src2[port] = ex_src2[port*`OOE_XLEN+:`OOE_XLEN];
+      assign vector[port] = ex_vector[port*NUM_TAGS+:NUM_TAGS];
     end
   endgenerate
 
@@ -147,6 +160,7 @@ module ooe_int_cluster (
   reg [`OOE_PREG_W-1:0] alu_preg_reg[0:NUM_ALU-1];
   reg [`OOE_ROB_IDX_W-1:0] alu_rob_reg[0:NUM_ALU-1];
   reg [`OOE_XLEN-1:0] alu_data_reg[0:NUM_ALU-1];
+  reg [NUM_TAGS-1:0] alu_vector_reg[0:NUM_ALU-1];
   wire [NUM_ALU-1:0] alu_live;
 
   // exception state exists on ALU0 only
@@ -196,11 +210,13 @@ module ooe_int_cluster (
           alu_preg_reg[alu]  <= mop[PORT][`OOE_MOP_DST_MSB:`OOE_MOP_DST_LSB];
           alu_rob_reg[alu]   <= mop[PORT][`OOE_MOP_ROB_MSB:`OOE_MOP_ROB_LSB];
           alu_data_reg[alu]  <= ex_data;
+          alu_vector_reg[alu] <= vector[PORT];
         end
       end
 
       assign alu_live[alu] = alu_valid_reg[alu] && !flush_valid &&
-                             !(kill_valid && |(alu_mask_reg[alu] & kill_mask));
+                             !(kill_valid && |(alu_mask_reg[alu] & kill_mask)) &&
+                             !(|(alu_vector_reg[alu] & tag_misspeculate));
 
       assign wb_valid[alu] = alu_live[alu] && alu_write_reg[alu];
       assign wb_preg[alu*`OOE_PREG_W+:`OOE_PREG_W] = alu_preg_reg[alu];
@@ -233,7 +249,9 @@ module ooe_int_cluster (
   wire [`OOE_XLEN-1:0] mul_out_data;
   /* verilator lint_on UNUSEDSIGNAL */
 
-  ooe_multiplier u_multiplier (
+  ooe_multiplier #(
+      .NUM_TAGS(NUM_TAGS)
+  ) u_multiplier (
       .clk          (clk),
       .rst_n        (rst_n),
       .ex_valid     (ex_valid[PORT_MUL]),
@@ -241,6 +259,9 @@ module ooe_int_cluster (
       .ex_br_mask   (br_mask[PORT_MUL]),
       .ex_src1      (src1[PORT_MUL]),
       .ex_src2      (src2[PORT_MUL]),
+      .ex_vector    (vector[PORT_MUL]),
+      .tag_clear    (tag_clear),
+      .tag_misspeculate(tag_misspeculate),
       .flush_valid  (flush_valid),
       .kill_valid   (kill_valid),
       .kill_mask    (kill_mask),
@@ -268,7 +289,9 @@ module ooe_int_cluster (
   wire div_abandon;
   /* verilator lint_on UNUSEDSIGNAL */
 
-  ooe_divider u_divider (
+  ooe_divider #(
+      .NUM_TAGS(NUM_TAGS)
+  ) u_divider (
       .clk           (clk),
       .rst_n         (rst_n),
       .select_valid  (div_select_valid),
@@ -277,6 +300,9 @@ module ooe_int_cluster (
       .ex_br_mask    (br_mask[PORT_DIV]),
       .ex_src1       (src1[PORT_DIV]),
       .ex_src2       (src2[PORT_DIV]),
+      .ex_vector     (vector[PORT_DIV]),
+      .tag_clear     (tag_clear),
+      .tag_misspeculate(tag_misspeculate),
       .flush_valid   (flush_valid),
       .kill_valid    (kill_valid),
       .kill_mask     (kill_mask),
@@ -306,15 +332,19 @@ module ooe_int_cluster (
   reg [`OOE_ROB_IDX_W-1:0] skip_rob_next[0:1];
   reg [`OOE_BRMASK_W-1:0] skip_mask_reg[0:1];
   reg [`OOE_BRMASK_W-1:0] skip_mask_next[0:1];
+  reg [NUM_TAGS-1:0] skip_vector_reg[0:1];
+  reg [NUM_TAGS-1:0] skip_vector_next[0:1];
   wire [1:0] skip_live;
   wire skip_take;
   wire [`OOE_ROB_IDX_W-1:0] enter_rob = mop[PORT_DIV][`OOE_MOP_ROB_MSB:`OOE_MOP_ROB_LSB];
   wire [`OOE_BRMASK_W-1:0] enter_mask = br_mask[PORT_DIV] & ~resolve_mask;
 
   assign skip_live[0] = skip_valid_reg[0] && !flush_valid &&
-                        !(kill_valid && |(skip_mask_reg[0] & kill_mask));
+                        !(kill_valid && |(skip_mask_reg[0] & kill_mask)) &&
+                        !(|(skip_vector_reg[0] & tag_misspeculate));
   assign skip_live[1] = skip_valid_reg[1] && !flush_valid &&
-                        !(kill_valid && |(skip_mask_reg[1] & kill_mask));
+                        !(kill_valid && |(skip_mask_reg[1] & kill_mask)) &&
+                        !(|(skip_vector_reg[1] & tag_misspeculate));
   assign skip_take = skip_live[0] && !mul_out_valid && !div_out_valid;
 
   // surviving entries move to the head, the new one goes behind them
@@ -324,28 +354,34 @@ module ooe_int_cluster (
     skip_rob_next[1]  = skip_rob_reg[1];
     skip_mask_next[0] = skip_mask_reg[0] & ~resolve_mask;
     skip_mask_next[1] = skip_mask_reg[1] & ~resolve_mask;
+    skip_vector_next[0] = skip_vector_reg[0] & ~tag_clear;
+    skip_vector_next[1] = skip_vector_reg[1] & ~tag_clear;
     if (skip_live[0] && !skip_take) begin
       skip_valid_next[0] = 1'b1;
       if (skip_live[1]) begin
         skip_valid_next[1] = 1'b1;
       end else if (skip_enter) begin
-        skip_valid_next[1] = 1'b1;
-        skip_rob_next[1]   = enter_rob;
-        skip_mask_next[1]  = enter_mask;
+        skip_valid_next[1]  = 1'b1;
+        skip_rob_next[1]    = enter_rob;
+        skip_mask_next[1]   = enter_mask;
+        skip_vector_next[1] = vector[PORT_DIV];
       end
     end else if (skip_live[1]) begin
-      skip_valid_next[0] = 1'b1;
-      skip_rob_next[0]   = skip_rob_reg[1];
-      skip_mask_next[0]  = skip_mask_reg[1] & ~resolve_mask;
+      skip_valid_next[0]  = 1'b1;
+      skip_rob_next[0]    = skip_rob_reg[1];
+      skip_mask_next[0]   = skip_mask_reg[1] & ~resolve_mask;
+      skip_vector_next[0] = skip_vector_reg[1] & ~tag_clear;
       if (skip_enter) begin
-        skip_valid_next[1] = 1'b1;
-        skip_rob_next[1]   = enter_rob;
-        skip_mask_next[1]  = enter_mask;
+        skip_valid_next[1]  = 1'b1;
+        skip_rob_next[1]    = enter_rob;
+        skip_mask_next[1]   = enter_mask;
+        skip_vector_next[1] = vector[PORT_DIV];
       end
     end else if (skip_enter) begin
-      skip_valid_next[0] = 1'b1;
-      skip_rob_next[0]   = enter_rob;
-      skip_mask_next[0]  = enter_mask;
+      skip_valid_next[0]  = 1'b1;
+      skip_rob_next[0]    = enter_rob;
+      skip_mask_next[0]   = enter_mask;
+      skip_vector_next[0] = vector[PORT_DIV];
     end
   end
 
@@ -364,6 +400,14 @@ module ooe_int_cluster (
   always @(posedge clk) begin
     skip_rob_reg[0] <= skip_rob_next[0];
     skip_rob_reg[1] <= skip_rob_next[1];
+  end
+
+  // queue vectors load only while an entry is taken
+  always @(posedge clk) begin
+    if (skip_enter || (|skip_valid_reg)) begin
+      skip_vector_reg[0] <= skip_vector_next[0];
+      skip_vector_reg[1] <= skip_vector_next[1];
+    end
   end
 
   assign div_inhibit = divider_inhibit || skip_enter || (|skip_valid_reg);

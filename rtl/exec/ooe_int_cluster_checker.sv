@@ -1,7 +1,9 @@
 // Invariants of the integer cluster, bound into ooe_int_cluster.
 `include "ooe_defs.vh"
 
-module ooe_int_cluster_checker (
+module ooe_int_cluster_checker #(
+    parameter NUM_TAGS = 16
+) (
     input logic                       clk,
     input logic                       rst_n,
     input logic                       div_ex_valid,
@@ -33,7 +35,21 @@ module ooe_int_cluster_checker (
     input logic [  `OOE_NUM_CKPT-1:0] branch_resolved,
     input logic                       brk_kill_valid,
     input logic [  `OOE_BRMASK_W-1:0] brk_kill_mask,
-    input logic [  `OOE_BRMASK_W-1:0] brk_resolve_mask
+    input logic [  `OOE_BRMASK_W-1:0] brk_resolve_mask,
+
+    // TAG VECTORS IN FLIGHT
+    input logic [       NUM_TAGS-1:0] tag_misspeculate,
+    input logic [       NUM_TAGS-1:0] tag_owned,
+    input logic [                4:0] ex_valid,
+    input logic [     5*NUM_TAGS-1:0] ex_vector,
+    input logic [                2:0] alu_valid,
+    input logic [     3*NUM_TAGS-1:0] alu_vector,
+    input logic [                2:0] mul_valid,  // M2, M3, result
+    input logic [     3*NUM_TAGS-1:0] mul_vector,
+    input logic [       NUM_TAGS-1:0] div_vector,
+    input logic                       div_slot1,
+    input logic                       div_slot2,
+    input logic [     2*NUM_TAGS-1:0] skip_vector
 );
 
   default clocking @(posedge clk);
@@ -97,6 +113,81 @@ module ooe_int_cluster_checker (
   assert property ((wb_valid & ~cmpl_valid) == 4'b0)
   else $error("register write without completion");
 
+  // MISSPECULATE KILLS
+  function automatic logic doomed(input logic [NUM_TAGS-1:0] vector);
+    return |(vector & tag_misspeculate);
+  endfunction
+
+  function automatic logic stale(input logic [NUM_TAGS-1:0] vector);
+    return |(vector & ~tag_owned);
+  endfunction
+
+  generate
+    for (alu = 0; alu < 3; alu = alu + 1) begin : g_alu_vector
+      a_alu_misspeculated :
+      assert property ((cmpl_valid[alu] || wb_valid[alu]) |->
+                       !doomed(alu_vector[alu*NUM_TAGS+:NUM_TAGS]))
+      else $error("ALU%0d writes or completes an op holding a misspeculated tag", alu);
+
+      a_alu_owned :
+      assert property (alu_valid[alu] |-> !stale(alu_vector[alu*NUM_TAGS+:NUM_TAGS]))
+      else $error("ALU%0d holds a free tag", alu);
+    end
+  endgenerate
+
+  genvar port;
+  generate
+    for (port = 0; port < 5; port = port + 1) begin : g_ex_vector
+      a_ex_misspeculated :
+      assert property (ex_valid[port] |-> !doomed(ex_vector[port*NUM_TAGS+:NUM_TAGS]))
+      else $error("port %0d executes an op holding a misspeculated tag", port);
+
+      a_ex_owned :
+      assert property (ex_valid[port] |-> !stale(ex_vector[port*NUM_TAGS+:NUM_TAGS]))
+      else $error("port %0d executes an op holding a free tag", port);
+    end
+  endgenerate
+
+  generate
+    for (port = 0; port < 3; port = port + 1) begin : g_mul_vector
+      a_mul_owned :
+      assert property (mul_valid[port] |-> !stale(mul_vector[port*NUM_TAGS+:NUM_TAGS]))
+      else $error("multiplier stage %0d holds a free tag", port + 2);
+    end
+  endgenerate
+
+  a_mul_misspeculated :
+  assert property (mul_out_valid |-> !doomed(mul_vector[2*NUM_TAGS+:NUM_TAGS]))
+  else $error("multiplier writes or completes an op holding a misspeculated tag");
+
+  a_div_misspeculated :
+  assert property ((div_out_valid || div_announce_valid) |-> !doomed(div_vector))
+  else $error("divider announces or completes an op holding a misspeculated tag");
+
+  a_div_owned :
+  assert property (div_busy |-> !stale(div_vector))
+  else $error("divider holds a free tag");
+
+  // A killed divide leaves nothing behind that could reach the bus.
+  a_div_abandon_quiet :
+  assert property (div_abandon |=> !div_busy && !div_slot1 && !div_slot2)
+  else $error("abandoned divide still in progress");
+
+  a_skip_misspeculated :
+  assert property (skip_take |-> !doomed(skip_vector[0+:NUM_TAGS]))
+  else $error("divide without a destination completes holding a misspeculated tag");
+
+  a_skip_owned :
+  assert property (skip_valid[0] |-> !stale(skip_vector[0+:NUM_TAGS]))
+  else $error("divide queue holds a free tag");
+
+  // A branch fires only once its row is verified, and the row's vector is the execution's,
+  // so a resolution never waits with a tag. A resolution held unverified would be dropped
+  // by branch_reissued, which the same misspeculate raises.
+  a_branch_fire_empty :
+  assert property (branch_fire |-> (ex_vector[0+:NUM_TAGS] == '0))
+  else $error("branch fires with tags in its vector");
+
   // RECOVERY BROADCASTS
   a_kill_onehot :
   assert property (brk_kill_valid |-> $onehot(brk_kill_mask))
@@ -133,7 +224,9 @@ module ooe_int_cluster_checker (
 
 endmodule
 
-bind ooe_int_cluster ooe_int_cluster_checker u_int_cluster_checker (
+bind ooe_int_cluster ooe_int_cluster_checker #(
+    .NUM_TAGS(NUM_TAGS)
+) u_int_cluster_checker (
     .clk               (clk),
     .rst_n             (rst_n),
     .div_ex_valid      (ex_valid[4]),
@@ -165,5 +258,19 @@ bind ooe_int_cluster ooe_int_cluster_checker u_int_cluster_checker (
     .branch_resolved   (u_branch.resolved_reg),
     .brk_kill_valid    (brk_kill_valid),
     .brk_kill_mask     (brk_kill_mask),
-    .brk_resolve_mask  (brk_resolve_mask)
+    .brk_resolve_mask  (brk_resolve_mask),
+    .tag_misspeculate  (tag_misspeculate),
+    .tag_owned         (tag_owned),
+    .ex_valid          (ex_valid),
+    .ex_vector         (ex_vector),
+    .alu_valid         (alu_valid_reg),
+    .alu_vector        ({alu_vector_reg[2], alu_vector_reg[1], alu_vector_reg[0]}),
+    .mul_valid         ({u_multiplier.out_valid_reg, u_multiplier.stage3_valid_reg,
+                         u_multiplier.stage2_valid_reg}),
+    .mul_vector        ({u_multiplier.out_vector_reg, u_multiplier.stage3_vector_reg,
+                         u_multiplier.stage2_vector_reg}),
+    .div_vector        (u_divider.vector_reg),
+    .div_slot1         (u_divider.slot1_reg),
+    .div_slot2         (u_divider.slot2_reg),
+    .skip_vector       ({skip_vector_reg[1], skip_vector_reg[0]})
 );

@@ -1,7 +1,9 @@
 // Three-stage 64x64 multiplier for MUL, MULH, MULHSU, MULHU and MULW.
 `include "ooe_defs.vh"
 
-module ooe_multiplier (
+module ooe_multiplier #(
+    parameter NUM_TAGS = 16
+) (
     input wire clk,
     input wire rst_n,
 
@@ -14,6 +16,11 @@ module ooe_multiplier (
     input wire [`OOE_BRMASK_W-1:0] ex_br_mask,
     input wire [    `OOE_XLEN-1:0] ex_src1,
     input wire [    `OOE_XLEN-1:0] ex_src2,
+    input wire [     NUM_TAGS-1:0] ex_vector,
+
+    // TAG BROADCAST
+    input wire [NUM_TAGS-1:0] tag_clear,
+    input wire [NUM_TAGS-1:0] tag_misspeculate,
 
     // RECOVERY
     input wire                     flush_valid,
@@ -53,12 +60,25 @@ module ooe_multiplier (
   reg [`OOE_BRMASK_W-1:0] stage2_mask_reg;
   reg [`OOE_BRMASK_W-1:0] stage3_mask_reg;
   reg [`OOE_BRMASK_W-1:0] out_mask_reg;
+  reg [NUM_TAGS-1:0] stage2_vector_reg;
+  reg [NUM_TAGS-1:0] stage3_vector_reg;
+  reg [NUM_TAGS-1:0] out_vector_reg;
 
   wire stage2_live = stage2_valid_reg && !flush_valid &&
-                     !(kill_valid && |(stage2_mask_reg & kill_mask));
+                     !(kill_valid && |(stage2_mask_reg & kill_mask)) &&
+                     !(|(stage2_vector_reg & tag_misspeculate));
   wire stage3_live = stage3_valid_reg && !flush_valid &&
-                     !(kill_valid && |(stage3_mask_reg & kill_mask));
-  wire out_live = out_valid_reg && !flush_valid && !(kill_valid && |(out_mask_reg & kill_mask));
+                     !(kill_valid && |(stage3_mask_reg & kill_mask)) &&
+                     !(|(stage3_vector_reg & tag_misspeculate));
+  wire out_live = out_valid_reg && !flush_valid && !(kill_valid && |(out_mask_reg & kill_mask)) &&
+                  !(|(out_vector_reg & tag_misspeculate));
+
+  // vectors move with their ops and take this cycle's clear on the way
+  always @(posedge clk) begin
+    if (ex_valid) stage2_vector_reg <= ex_vector;
+    if (stage2_live) stage3_vector_reg <= stage2_vector_reg & ~tag_clear;
+    if (stage3_live) out_vector_reg <= stage3_vector_reg & ~tag_clear;
+  end
 
   always @(posedge clk) begin
     if (!rst_n) begin

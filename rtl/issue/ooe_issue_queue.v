@@ -29,6 +29,7 @@ module ooe_issue_queue #(
     input wire [               5:0] reserve_cap,
     input wire [         DEPTH-1:0] row_pending_tags,
     input wire [         DEPTH-1:0] select_inhibit_rows,
+    input wire [DEPTH*NUM_TAGS-1:0] row_vector,
 
     // SELECT, to the scoreboard in the select cycle
     output wire [            NUM_PORTS-1:0] select_valid,
@@ -42,6 +43,7 @@ module ooe_issue_queue #(
     output wire [NUM_PORTS*`OOE_BRMASK_W-1:0] issue_br_mask,
     output wire [              NUM_PORTS-1:0] issue_own_valid,
     output wire [        NUM_PORTS*TAG_W-1:0] issue_own_tag,
+    output wire [     NUM_PORTS*NUM_TAGS-1:0] issue_vector,
 
     // ROW RELEASE
     input  wire [DEPTH-1:0] remove_rows,
@@ -50,6 +52,7 @@ module ooe_issue_queue #(
 
     // TAG BROADCAST
     input wire [NUM_TAGS-1:0] tag_clear,
+    input wire [NUM_TAGS-1:0] tag_misspeculate,
 
     // RETIRE CHECK, ROB indices of the head slots
     input  wire [`OOE_WIDTH*`OOE_ROB_IDX_W-1:0] retire_rob,
@@ -196,6 +199,7 @@ module ooe_issue_queue #(
   reg [           DEPTH-1:0] port_request;
   reg [       NUM_PORTS-1:0] grant_own_valid;
   reg [ NUM_PORTS*TAG_W-1:0] grant_own_tag;
+  reg [NUM_PORTS*NUM_TAGS-1:0] grant_vector;
 
   always @* begin
     grant_union = {DEPTH{1'b0}};
@@ -219,8 +223,11 @@ module ooe_issue_queue #(
     grant_mask = {NUM_PORTS * MASK_W{1'b0}};
     grant_own_valid = {NUM_PORTS{1'b0}};
     grant_own_tag = {NUM_PORTS * TAG_W{1'b0}};
+    grant_vector = {NUM_PORTS * NUM_TAGS{1'b0}};
     for (port = 0; port < NUM_PORTS; port = port + 1) begin
       for (row = 0; row < DEPTH; row = row + 1) begin
+        grant_vector[port*NUM_TAGS+:NUM_TAGS] = grant_vector[port*NUM_TAGS+:NUM_TAGS] |
+            (row_vector[row*NUM_TAGS+:NUM_TAGS] & {NUM_TAGS{grant_rows[port*DEPTH+row]}});
         grant_own_valid[port] = grant_own_valid[port] |
             (own_valid_next[row] & grant_rows[port*DEPTH+row]);
         grant_own_tag[port*TAG_W+:TAG_W] = grant_own_tag[port*TAG_W+:TAG_W] |
@@ -408,18 +415,16 @@ module ooe_issue_queue #(
   reg [       NUM_PORTS-1:0] issue_own_valid_reg;
   reg [ NUM_PORTS*TAG_W-1:0] issue_own_tag_reg;
   reg [       NUM_PORTS-1:0] issue_own_live;
-  reg [ DEPTH*NUM_PORTS-1:0] issue_rows_reg;  // row each port selected last cycle
-  reg [       NUM_PORTS-1:0] issue_reissued;
+  reg [NUM_PORTS*NUM_TAGS-1:0] issue_vector_reg;
+  reg [       NUM_PORTS-1:0] issue_misspeculated;
 
   always @(posedge clk) begin
     if (!rst_n) begin
       issue_valid_reg     <= {NUM_PORTS{1'b0}};
       issue_own_valid_reg <= {NUM_PORTS{1'b0}};
-      issue_rows_reg      <= {DEPTH * NUM_PORTS{1'b0}};
     end else begin
       issue_valid_reg     <= grant_any;
       issue_own_valid_reg <= grant_own_valid;
-      issue_rows_reg      <= grant_rows;
     end
   end
 
@@ -432,6 +437,8 @@ module ooe_issue_queue #(
           issue_br_mask_reg[issue_port*MASK_W+:MASK_W] <=
               grant_mask[issue_port*MASK_W+:MASK_W] & ~resolve_mask;
           issue_own_tag_reg[issue_port*TAG_W+:TAG_W] <= grant_own_tag[issue_port*TAG_W+:TAG_W];
+          issue_vector_reg[issue_port*NUM_TAGS+:NUM_TAGS] <=
+              grant_vector[issue_port*NUM_TAGS+:NUM_TAGS] & ~tag_clear;
         end
       end
     end
@@ -439,11 +446,9 @@ module ooe_issue_queue #(
 
   always @* begin
     for (port = 0; port < NUM_PORTS; port = port + 1) begin
-      // A row selected on a speculative wakeup is reissued in the next cycle when the
-      // load's tag misspeculates, and only this stage can hold such an op, so the
-      // packet of a reissued row is dropped here.
-      issue_reissued[port] = |(issue_rows_reg[port*DEPTH+:DEPTH] & reissue_rows);
-      issue_live[port] = issue_valid_reg[port] && !flush_valid && !issue_reissued[port] &&
+      issue_misspeculated[port] =
+          |(issue_vector_reg[port*NUM_TAGS+:NUM_TAGS] & tag_misspeculate);
+      issue_live[port] = issue_valid_reg[port] && !flush_valid && !issue_misspeculated[port] &&
           !(kill_valid && |(issue_br_mask_reg[port*MASK_W+:MASK_W] & kill_mask));
       issue_own_live[port] = issue_own_valid_reg[port] &&
           !tag_clear[issue_own_tag_reg[port*TAG_W+:TAG_W]];
@@ -455,6 +460,7 @@ module ooe_issue_queue #(
   assign issue_br_mask = issue_br_mask_reg & {NUM_PORTS{~resolve_mask}};
   assign issue_own_valid = issue_own_live;
   assign issue_own_tag = issue_own_tag_reg;
+  assign issue_vector = issue_vector_reg & {NUM_PORTS{~tag_clear}};
 
   // ---------------------------------------------------------------------------
   // VIQ SLICE AND RETIRE VIEWS

@@ -27,6 +27,8 @@ module ooe_lsu #(
     input  wire [    2*`OOE_XLEN-1:0] ex_src1,
     /* verilator lint_off UNUSEDSIGNAL */
     input  wire [    2*`OOE_XLEN-1:0] ex_src2,             // P5 reads one source
+    // The load half of ex_vector belongs to the load pipe, which does not read it yet.
+    input  wire [     2*NUM_TAGS-1:0] ex_vector,
     /* verilator lint_on UNUSEDSIGNAL */
     output wire                       load_select_inhibit,
 
@@ -46,6 +48,7 @@ module ooe_lsu #(
 
     // CHECK REPORT of a tag-owning load, DC1
     input  wire [NUM_TAGS-1:0] tag_clear,
+    input  wire [NUM_TAGS-1:0] tag_misspeculate,
     output wire                report_valid,
     output wire                report_pass,
     output wire [   TAG_W-1:0] report_tag,
@@ -292,7 +295,16 @@ module ooe_lsu #(
   );
 
   // STORE QUEUE
-  ooe_store_queue u_store_queue (
+  // Forwarding is allowed only from an entry whose vector is empty. The load pipe's
+  // forwarding takes these bits, and this build does not connect them yet.
+  /* verilator lint_off UNUSEDSIGNAL */
+  wire [`OOE_SQ_DEPTH-1:0] sq_vector_empty;
+  /* verilator lint_on UNUSEDSIGNAL */
+  wire [NUM_TAGS-1:0] sp_sq_write_vector;
+
+  ooe_store_queue #(
+      .NUM_TAGS(NUM_TAGS)
+  ) u_store_queue (
       .clk               (clk),
       .rst_n             (rst_n),
       .alloc_count       (sq_alloc_count),
@@ -312,6 +324,10 @@ module ooe_lsu #(
       .write_mask        ({am_sq_write_mask, sp_sq_write_mask}),
       .write_size        ({am_sq_write_size, sp_sq_write_size}),
       .write_write       ({am_sq_write_write, sp_sq_write_write}),
+      // An AMO or SC runs only at the head, so it holds no tag.
+      .write_vector      ({{NUM_TAGS{1'b0}}, sp_sq_write_vector}),
+      .tag_clear         (tag_clear),
+      .tag_misspeculate  (tag_misspeculate),
       .search_word       (search_word),
       .search_mask       (search_mask),
       .search_sq         (search_sq),
@@ -326,6 +342,7 @@ module ooe_lsu #(
       .first_noaddr      (sq_first_noaddr),
       .release_event     (sq_release),
       .full_next         (sq_full_next),
+      .vector_empty      (sq_vector_empty),
       .dc_store_valid    (dc_store_valid),
       .dc_store_ready    (dc_store_ready),
       .dc_store_addr     (dc_store_addr),
@@ -441,7 +458,9 @@ module ooe_lsu #(
   );
 
   // STORE PIPELINE
-  ooe_store_pipe u_store_pipe (
+  ooe_store_pipe #(
+      .NUM_TAGS(NUM_TAGS)
+  ) u_store_pipe (
       .clk             (clk),
       .rst_n           (rst_n),
       .ex_valid        (ex_valid[1]),
@@ -449,6 +468,8 @@ module ooe_lsu #(
       .ex_br_mask      (store_br_mask),
       .ex_src1         (store_src1),
       .ex_src2         (store_src2),
+      .ex_vector       (ex_vector[NUM_TAGS+:NUM_TAGS]),
+      .tag_misspeculate(tag_misspeculate),
       .flush_valid     (flush_valid),
       .kill_valid      (kill_valid),
       .kill_mask       (kill_mask),
@@ -460,6 +481,7 @@ module ooe_lsu #(
       .sq_write_mask   (sp_sq_write_mask),
       .sq_write_size   (sp_sq_write_size),
       .sq_write_write  (sp_sq_write_write),
+      .sq_write_vector (sp_sq_write_vector),
       .atomic_valid    (sp_atomic_valid),
       .atomic_func     (sp_atomic_func),
       .atomic_word     (sp_atomic_word),

@@ -1,7 +1,9 @@
 // Store pipeline: address generation, store-queue write, traps and completion.
 `include "ooe_defs.vh"
 
-module ooe_store_pipe (
+module ooe_store_pipe #(
+    parameter NUM_TAGS = 16
+) (
     input wire clk,
     input wire rst_n,
 
@@ -13,6 +15,10 @@ module ooe_store_pipe (
     input wire [`OOE_BRMASK_W-1:0] ex_br_mask,
     input wire [    `OOE_XLEN-1:0] ex_src1,
     input wire [    `OOE_XLEN-1:0] ex_src2,
+    input wire [     NUM_TAGS-1:0] ex_vector,
+
+    // TAG BROADCAST
+    input wire [NUM_TAGS-1:0] tag_misspeculate,
 
     // RECOVERY
     input wire                     flush_valid,
@@ -28,6 +34,7 @@ module ooe_store_pipe (
     output wire [              7:0] sq_write_mask,
     output wire [              1:0] sq_write_size,
     output wire                     sq_write_write,
+    output wire [     NUM_TAGS-1:0] sq_write_vector,
 
     // SC AND AMO HANDOFF to the atomic unit
     output wire                      atomic_valid,
@@ -110,6 +117,7 @@ module ooe_store_pipe (
   assign sq_write_mask    = exc ? 8'd0 : size_mask << addr[2:0];
   assign sq_write_size    = size;
   assign sq_write_write   = !exc;
+  assign sq_write_vector  = ex_vector;
 
   assign atomic_valid     = ex_valid && is_atomic && !exc;
   assign atomic_func      = func;
@@ -129,9 +137,11 @@ module ooe_store_pipe (
   reg [`OOE_CAUSE_W-1:0] done_cause_reg;
   reg [`OOE_XLEN-1:0] done_tval_reg;
   reg [`OOE_BRMASK_W-1:0] done_br_mask_reg;
+  reg [NUM_TAGS-1:0] done_vector_reg;
 
   wire done_killed = flush_valid ||
-      (kill_valid && ((done_br_mask_reg & kill_mask) != {`OOE_BRMASK_W{1'b0}}));
+      (kill_valid && ((done_br_mask_reg & kill_mask) != {`OOE_BRMASK_W{1'b0}})) ||
+      ((done_vector_reg & tag_misspeculate) != {NUM_TAGS{1'b0}});
 
   always @(posedge clk) begin
     if (!rst_n) begin
@@ -148,6 +158,7 @@ module ooe_store_pipe (
       done_exc_reg   <= exc;
       done_cause_reg <= cause;
       done_tval_reg  <= addr;
+      done_vector_reg <= ex_vector;
     end
     done_br_mask_reg <= ((plain || trap) ? ex_br_mask : done_br_mask_reg) & ~resolve_mask;
   end

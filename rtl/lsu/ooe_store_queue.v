@@ -1,7 +1,9 @@
 // Store queue: circular entries, load search, in-order drain with word merging.
 `include "ooe_defs.vh"
 
-module ooe_store_queue (
+module ooe_store_queue #(
+    parameter NUM_TAGS = 16
+) (
     input wire clk,
     input wire rst_n,
 
@@ -27,6 +29,11 @@ module ooe_store_queue (
     input wire [               15:0] write_mask,
     input wire [                3:0] write_size,
     input wire [                1:0] write_write,
+    input wire [     2*NUM_TAGS-1:0] write_vector,
+
+    // TAG BROADCAST
+    input wire [NUM_TAGS-1:0] tag_clear,
+    input wire [NUM_TAGS-1:0] tag_misspeculate,
 
     // LOAD SEARCH, DC1
     input  wire [ `OOE_PADDR_W-4:0] search_word,
@@ -45,6 +52,9 @@ module ooe_store_queue (
     output wire [  `OOE_SQ_IDX_W:0] first_noaddr,
     output wire                     release_event,
     output wire                     full_next,
+
+    // FORWARDING GATE, entry vector empty at the start of the cycle
+    output wire [`OOE_SQ_DEPTH-1:0] vector_empty,
 
     // DATA CACHE STORE PORT
     output wire                    dc_store_valid,
@@ -82,6 +92,7 @@ module ooe_store_queue (
   reg [`OOE_XLEN-1:0] data_reg[DEPTH];  // byte lanes of the 64-bit word
   reg [7:0] mask_reg[DEPTH];
   reg [1:0] size_reg[DEPTH];
+  reg [NUM_TAGS-1:0] vector_reg[DEPTH];  // tags the store depends on
 
   // DRAIN REGISTER
   reg drain_valid_reg;
@@ -200,6 +211,16 @@ module ooe_store_queue (
     end
   end
 
+  // A valid entry whose store holds a misspeculating tag loses its address, and the
+  // store's reissue writes it again.
+  reg [DEPTH-1:0] valid_vec;
+  reg [DEPTH-1:0] invalidate;
+  always @(*) begin
+    for (e = 0; e < DEPTH; e = e + 1) begin
+      invalidate[e] = valid_vec[e] && |(vector_reg[e] & tag_misspeculate);
+    end
+  end
+
   always @(posedge clk) begin
     if (!rst_n) begin
       addr_valid_reg <= {DEPTH{1'b0}};
@@ -209,7 +230,31 @@ module ooe_store_queue (
         else if (write_valid[0] && write_idx[0+:IDX_W] == v[IDX_W-1:0]) addr_valid_reg[v] <= 1'b1;
         else if (write_valid[1] && write_idx[IDX_W+:IDX_W] == v[IDX_W-1:0])
           addr_valid_reg[v] <= 1'b1;
+        else if (invalidate[v]) addr_valid_reg[v] <= 1'b0;
       end
+    end
+  end
+
+  // ENTRY VECTORS, loaded on allocation and write, and when a held column clears
+  reg [NUM_TAGS-1:0] vector_next[DEPTH];
+  reg [DEPTH-1:0] vector_enable;
+  always @(*) begin
+    for (e = 0; e < DEPTH; e = e + 1) begin
+      vector_next[e] = vector_reg[e] & ~tag_clear;
+      vector_enable[e] = is_alloc[e] || |(vector_reg[e] & tag_clear);
+      if (is_alloc[e]) vector_next[e] = {NUM_TAGS{1'b0}};
+      for (p = 0; p < 2; p = p + 1) begin
+        if (write_valid[p] && write_idx[p*IDX_W+:IDX_W] == e[IDX_W-1:0]) begin
+          vector_next[e] = write_vector[p*NUM_TAGS+:NUM_TAGS] & ~tag_clear;
+          vector_enable[e] = 1'b1;
+        end
+      end
+    end
+  end
+
+  always @(posedge clk) begin
+    for (x = 0; x < DEPTH; x = x + 1) begin
+      if (vector_enable[x]) vector_reg[x] <= vector_next[x];
     end
   end
 
@@ -229,7 +274,6 @@ module ooe_store_queue (
   end
 
   // POSITIONS RELATIVE TO THE RELEASE HEAD
-  reg [DEPTH-1:0] valid_vec;
   reg [DEPTH-1:0] noaddr_vec;
   reg [DEPTH-1:0] overlap_vec;
   always @(*) begin
@@ -297,6 +341,13 @@ module ooe_store_queue (
   assign release_event = sent_reg != head_reg;
   assign full_next     = count_next == DEPTH[IDX_W:0];
   assign sq_drained    = head_reg == commit_reg;
+
+  genvar g;
+  generate
+    for (g = 0; g < DEPTH; g = g + 1) begin : g_vector_empty
+      assign vector_empty[g] = ~|vector_reg[g];
+    end
+  endgenerate
 
   // TRACE WINDOW, oldest uncommitted entries
   genvar w;

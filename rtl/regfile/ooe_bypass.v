@@ -1,7 +1,9 @@
 // Register read stage and operand bypass for the seven issue ports.
 `include "ooe_defs.vh"
 
-module ooe_bypass (
+module ooe_bypass #(
+    parameter NUM_TAGS = 16
+) (
     input wire clk,
     input wire rst_n,
 
@@ -9,6 +11,7 @@ module ooe_bypass (
     input wire [              `OOE_NUM_PORTS-1:0] issue_valid,
     input wire [   `OOE_NUM_PORTS*`OOE_MOP_W-1:0] issue_mop,
     input wire [`OOE_NUM_PORTS*`OOE_BRMASK_W-1:0] issue_br_mask,
+    input wire [     `OOE_NUM_PORTS*NUM_TAGS-1:0] issue_vector,
 
     // REGISTER FILE issue read ports
     output wire [            `OOE_NUM_RF_READ-1:0] rf_read_en,
@@ -26,10 +29,15 @@ module ooe_bypass (
     input wire [`OOE_BRMASK_W-1:0] kill_mask,
     input wire [`OOE_BRMASK_W-1:0] resolve_mask,
 
+    // TAG BROADCAST
+    input wire [NUM_TAGS-1:0] tag_clear,
+    input wire [NUM_TAGS-1:0] tag_misspeculate,
+
     // EXECUTE STAGE
     output wire [              `OOE_NUM_PORTS-1:0] ex_valid,
     output wire [   `OOE_NUM_PORTS*`OOE_MOP_W-1:0] ex_mop,
     output wire [`OOE_NUM_PORTS*`OOE_BRMASK_W-1:0] ex_br_mask,
+    output wire [     `OOE_NUM_PORTS*NUM_TAGS-1:0] ex_vector,
     output wire [    `OOE_NUM_PORTS*`OOE_XLEN-1:0] ex_src1,
     output wire [    `OOE_NUM_PORTS*`OOE_XLEN-1:0] ex_src2
 );
@@ -79,6 +87,7 @@ module ooe_bypass (
 
   wire [PORTS-1:0] ex_valid_live;
   wire [PORTS*MASK_W-1:0] ex_mask_live;
+  wire [PORTS*NUM_TAGS-1:0] ex_vector_live;
 
   genvar port;
   generate
@@ -96,6 +105,7 @@ module ooe_bypass (
       reg ex_valid_reg;
       reg [MOP_W-1:0] ex_mop_reg;
       reg [MASK_W-1:0] ex_mask_reg;
+      reg [NUM_TAGS-1:0] ex_vector_reg;
       reg [XLEN-1:0] operand1_reg;
 
       // RR STAGE
@@ -115,6 +125,7 @@ module ooe_bypass (
         if (issue_valid[port]) begin
           ex_mop_reg  <= rr_mop;
           ex_mask_reg <= rr_mask & ~resolve_mask;
+          ex_vector_reg <= issue_vector[port*NUM_TAGS+:NUM_TAGS] & ~tag_clear;
           if (!rr_src1_valid) begin
             operand1_reg <= {XLEN{1'b0}};
           end else if (rr_bus1[XLEN]) begin
@@ -134,8 +145,9 @@ module ooe_bypass (
       assign ex_src1[port*XLEN+:XLEN] = (ex_valid_reg && ex_src1_valid && ex_bus1[XLEN]) ?
           ex_bus1[XLEN-1:0] : operand1_reg;
       assign ex_valid_live[port] = ex_valid_reg && !flush_valid &&
-          !(kill_valid && |(ex_mask_reg & kill_mask));
+          !(kill_valid && |(ex_mask_reg & kill_mask)) && !(|(ex_vector_reg & tag_misspeculate));
       assign ex_mask_live[port*MASK_W+:MASK_W] = ex_mask_reg & ~resolve_mask;
+      assign ex_vector_live[port*NUM_TAGS+:NUM_TAGS] = ex_vector_reg & ~tag_clear;
       assign ex_mop[port*MOP_W+:MOP_W] = ex_mop_reg;
 
       if (HAS_SRC2) begin : g_src2
@@ -174,5 +186,6 @@ module ooe_bypass (
 
   assign ex_valid   = ex_valid_live;
   assign ex_br_mask = ex_mask_live;
+  assign ex_vector  = ex_vector_live;
 
 endmodule

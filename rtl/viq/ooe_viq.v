@@ -44,7 +44,10 @@ module ooe_viq #(
     output wire [     NUM_TAGS-1:0] verify_request,
     output wire [     NUM_TAGS-1:0] misspeculate_request,
     output wire [`OOE_NUM_CKPT-1:0] branch_verified,
-    output wire [`OOE_NUM_CKPT-1:0] branch_reissued
+    output wire [`OOE_NUM_CKPT-1:0] branch_reissued,
+
+    // ROW VECTORS, read by the queue's select
+    output wire [DEPTH*NUM_TAGS-1:0] row_vector
 );
 
   localparam SLOTS = `OOE_WIDTH;
@@ -126,6 +129,7 @@ module ooe_viq #(
   assign reissue_rows        = reissue;
   assign select_inhibit_rows = inhibit;
   assign pending_rows        = pending;
+  assign row_vector          = vector_reg;
 
   // ---------------------------------------------------------------------------
   // DECISION LOGIC

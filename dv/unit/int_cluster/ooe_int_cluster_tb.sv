@@ -6,10 +6,12 @@ module ooe_int_cluster_tb;
   localparam int NUM_CKPT = `OOE_NUM_CKPT;
   localparam int BUS_MULDIV = 3;
   localparam int DIV_TIMEOUT = 120;
+  localparam int NUM_TAGS = 16;
 
   typedef logic [`OOE_XLEN-1:0] word_t;
   typedef logic [`OOE_BRMASK_W-1:0] mask_t;
   typedef logic [`OOE_MOP_W-1:0] mop_t;
+  typedef logic [NUM_TAGS-1:0] tags_t;
 
   // ------------------------------------------------------------------
   // DUT CONNECTIONS
@@ -22,12 +24,20 @@ module ooe_int_cluster_tb;
   mask_t raw_mask[5];
   word_t raw_src1[5];
   word_t raw_src2[5];
+  tags_t raw_vector[5];
 
   logic [4:0] ex_valid;
   logic [5*`OOE_MOP_W-1:0] ex_mop;
   logic [5*`OOE_BRMASK_W-1:0] ex_br_mask;
   logic [5*`OOE_XLEN-1:0] ex_src1;
   logic [5*`OOE_XLEN-1:0] ex_src2;
+  logic [5*NUM_TAGS-1:0] ex_vector;
+
+  // tag pool stand-in: owned tags and the registered broadcast
+  tags_t tag_owned;
+  tags_t tag_owned_next;
+  tags_t tag_clear;
+  tags_t tag_misspeculate;
 
   logic flush_valid;
   logic tb_kill_valid;
@@ -81,13 +91,16 @@ module ooe_int_cluster_tb;
   always #5 clk = ~clk;
 
   // The branch unit's broadcast is looped back as the engine top does, and the testbench can
-  // add kills of its own. Execute inputs follow the bypass output convention.
+  // add kills of its own. Execute inputs follow the bypass output convention: a vector
+  // holding a misspeculating column drops the op, and the vector is already cleared.
   assign kill_valid = brk_kill_valid || tb_kill_valid;
   assign kill_mask = brk_kill_mask | tb_kill_mask;
   assign resolve_mask = brk_resolve_mask;
 
   for (genvar p = 0; p < 5; p++) begin : g_drive
-    assign ex_valid[p] = raw_valid[p] && !flush_valid && !(kill_valid && |(raw_mask[p] & kill_mask));
+    assign ex_valid[p] = raw_valid[p] && !flush_valid && !(kill_valid && |(raw_mask[p] & kill_mask)) &&
+        !(|(raw_vector[p] & tag_misspeculate));
+    assign ex_vector[p*NUM_TAGS+:NUM_TAGS] = raw_vector[p] & ~tag_clear;
     assign ex_mop[p*`OOE_MOP_W+:`OOE_MOP_W] = raw_mop[p];
     assign ex_br_mask[p*`OOE_BRMASK_W+:`OOE_BRMASK_W] = raw_mask[p] & ~resolve_mask;
     assign ex_src1[p*`OOE_XLEN+:`OOE_XLEN] = raw_src1[p];
@@ -223,6 +236,8 @@ module ooe_int_cluster_tb;
     logic [4:0] cause;
     word_t      tval;
     mask_t      mask;
+    tags_t      vector;
+    bit         cleared;    // a tag of its vector verified in flight
     longint     due;        // -1 for a divide
     longint     announced;  // divide announcement cycle, -1 before
     int         group;
@@ -262,6 +277,7 @@ module ooe_int_cluster_tb;
   mask_t div_rr_mask[2];
   word_t div_rr_src1[2];
   word_t div_rr_src2[2];
+  tags_t div_rr_vector[2];
   bit div_outstanding;
 
   longint cycle;
@@ -289,6 +305,9 @@ module ooe_int_cluster_tb;
   int cov_predicted, cov_misaligned, cov_csr_illegal, cov_flush, cov_word_div, cov_reset;
   int cov_div_no_dst, cov_div_behind_no_dst;
 
+  // misspeculate kills per unit and stage, and ops that went on after a verify
+  int cov_spec_alu, cov_spec_mul[3], cov_spec_div_running, cov_spec_div_announced;
+  int cov_spec_skip, cov_spec_div_rr, cov_cleared_done;
   function automatic void check(input int group, input bit ok, input string what);
     checks[group]++;
     if (!ok) begin
@@ -489,6 +508,7 @@ module ooe_int_cluster_tb;
   // ------------------------------------------------------------------
   // mode weights, percent per cycle
   int p_alu, p_mul, p_div, p_branch, p_csr, p_alloc, p_flush, p_div_kill;
+  int p_tag, p_resolve, p_victim;  // tagged ops, verifies, targeted misspeculates
   word_t alu_queue_a[$], alu_queue_b[$];
   int alu_queue_func[$];
   bit alu_queue_word[$];
@@ -496,6 +516,42 @@ module ooe_int_cluster_tb;
   int div_queue_func  [$];
   bit div_queue_word  [$];
   bit div_queue_no_dst[$];
+
+  function automatic tags_t random_vector();
+    if ($urandom_range(0, 99) >= p_tag) return '0;
+    return tag_owned & tags_t'($urandom) & tags_t'($urandom);
+  endfunction
+
+  // One tag of a vector, picked at random.
+  function automatic tags_t one_tag(input tags_t vector);
+    int picks[$];
+    for (int t = 0; t < NUM_TAGS; t++) if (vector[t]) picks.push_back(t);
+    if (picks.size() == 0) return '0;
+    return tags_t'(1) << picks[$urandom_range(0, picks.size() - 1)];
+  endfunction
+
+  // Verifies and misspeculates of owned tags. A targeted misspeculate picks a tag held by an
+  // op in flight, so that every stage and the held branch resolution see kills.
+  task automatic drive_tags();
+    tag_owned = tag_owned_next;
+    tag_clear = '0;
+    tag_misspeculate = '0;
+    if (flush_valid) return;
+    if ($urandom_range(0, 99) < p_resolve) begin
+      tag_clear = one_tag(tag_owned);
+      if (p_victim > 0 && $urandom_range(0, 3) == 0) tag_misspeculate = tag_clear;
+    end
+    if ($urandom_range(0, 99) < p_victim) begin
+      tags_t held[$];
+      foreach (pending[i]) if (pending[i].vector != 0) held.push_back(pending[i].vector);
+      for (int s = 0; s < 2; s++) if (div_rr_valid[s]) held.push_back(div_rr_vector[s]);
+      if (held.size() > 0) begin
+        tags_t victim = one_tag(held[$urandom_range(0, held.size() - 1)]);
+        tag_clear |= victim;
+        tag_misspeculate |= victim;
+      end
+    end
+  endtask
 
   task automatic drive_cycle();
     int free_ckpt;
@@ -511,6 +567,8 @@ module ooe_int_cluster_tb;
       flush_valid = 1'b1;
       cov_flush++;
     end
+
+    drive_tags();
 
     // kill injected on an unissued branch's checkpoint, mostly while a divide is running
     if (!flush_valid && !brk_kill_valid && brk_resolve_mask == 0 && chain.size() > 0 &&
@@ -599,18 +657,21 @@ module ooe_int_cluster_tb;
     // is reported only for a divide with a destination, as the issue queue does. div_inhibit
     // holds it back, and raw_valid[4] stands in for the part of div_inhibit that follows this
     // cycle's execute input, which has not settled yet at this point.
+    raw_vector[4] = '0;
     if (div_rr_valid[1]) begin
-      raw_valid[4] = 1'b1;
-      raw_mop[4]   = div_rr_mop[1];
-      raw_mask[4]  = div_rr_mask[1];
-      raw_src1[4]  = div_rr_src1[1];
-      raw_src2[4]  = div_rr_src2[1];
+      raw_valid[4]  = 1'b1;
+      raw_mop[4]    = div_rr_mop[1];
+      raw_mask[4]   = div_rr_mask[1];
+      raw_src1[4]   = div_rr_src1[1];
+      raw_src2[4]   = div_rr_src2[1];
+      raw_vector[4] = div_rr_vector[1];
     end
-    div_rr_valid[1] = div_rr_valid[0];
-    div_rr_mop[1]   = div_rr_mop[0];
-    div_rr_mask[1]  = div_rr_mask[0];
-    div_rr_src1[1]  = div_rr_src1[0];
-    div_rr_src2[1]  = div_rr_src2[0];
+    div_rr_valid[1]  = div_rr_valid[0];
+    div_rr_mop[1]    = div_rr_mop[0];
+    div_rr_mask[1]   = div_rr_mask[0];
+    div_rr_src1[1]   = div_rr_src1[0];
+    div_rr_src2[1]   = div_rr_src2[0];
+    div_rr_vector[1] = div_rr_vector[0];
     div_rr_valid[0] = 1'b0;
     if (!div_inhibit && !raw_valid[4] && !flush_valid && p_div > 0 &&
         (div_queue_a.size() > 0 || $urandom_range(
@@ -643,6 +704,17 @@ module ooe_int_cluster_tb;
       div_rr_mask[0]  = random_mask();
       div_rr_src1[0]  = a;
       div_rr_src2[0]  = b;
+      // the queue takes the row vector as cleared by the select cycle
+      div_rr_vector[0] = random_vector() & ~tag_clear;
+    end
+
+    // ALU and multiplier vectors. CSR ops are head-only, and a branch row is verified by its
+    // execute cycle as in the engine, so neither holds a tag here.
+    for (int port = 0; port < 4; port++) begin
+      raw_vector[port] = '0;
+      if (raw_valid[port] && raw_mop[port][`OOE_MOP_OPC_MSB:`OOE_MOP_OPC_LSB] inside
+          {`OOE_OPC_ALU, `OOE_OPC_MUL})
+        raw_vector[port] = random_vector();
     end
 
     // checkpoint allocation at dispatch, not in a recovery cycle
@@ -682,6 +754,8 @@ module ooe_int_cluster_tb;
       e.cause = 0;
       e.tval = 0;
       e.mask = ex_br_mask[port*`OOE_BRMASK_W+:`OOE_BRMASK_W];
+      e.vector = ex_vector[port*NUM_TAGS+:NUM_TAGS];
+      e.cleared = |(raw_vector[port] & tag_clear);
       e.due = cycle + 1;
       e.announced = -1;
       case (opc)
@@ -758,6 +832,7 @@ module ooe_int_cluster_tb;
       if (e.exc) e.dst = 0;
       pending.push_back(e);
     end
+
     if (!(ex_valid[0] && raw_mop[0][`OOE_MOP_OPC_MSB:`OOE_MOP_OPC_LSB] == `OOE_OPC_CSR))
       check(G_CSR, !csr_req_valid, "csr request without a CSR op");
   endfunction
@@ -795,9 +870,23 @@ module ooe_int_cluster_tb;
             "branch broadcast without a branch");
     end
 
-    // in-flight ops die by this cycle's kill or flush
+    // in-flight ops die by this cycle's kill, flush or misspeculate
     for (int i = pending.size() - 1; i >= 0; i--) begin
-      if (killed(pending[i].mask)) begin
+      if (!killed(pending[i].mask) && |(pending[i].vector & tag_misspeculate)) begin
+        expect_t e = pending[i];
+        if (e.due < 0) begin
+          if (!e.dst) cov_spec_skip++;
+          else if (e.announced < 0) cov_spec_div_running++;
+          else cov_spec_div_announced++;
+          div_outstanding = 1'b0;
+        end else if (e.bus == BUS_MULDIV) begin
+          cov_spec_mul[2-int'(e.due-cycle)]++;
+        end else begin
+          cov_spec_alu++;
+        end
+        checks[G_RECOVERY]++;
+        pending.delete(i);
+      end else if (killed(pending[i].mask)) begin
         if (pending[i].due < 0) begin
           cov_div_killed += (pending[i].announced < 0 && !flush_valid);
           div_outstanding = 1'b0;
@@ -844,6 +933,7 @@ module ooe_int_cluster_tb;
               e.group, wb_preg[bus*8+:8] == e.preg && wb_data[bus*64+:64] == e.data, $sformatf(
               "result bus %0d rob %0d: got %h expected %h", bus, e.rob, wb_data[bus*64+:64], e.data
               ));
+        if (e.cleared) cov_cleared_done++;
         if (e.due < 0) begin
           if (e.dst)
             check(G_BUS, e.announced == cycle - 2, $sformatf(
@@ -892,6 +982,24 @@ module ooe_int_cluster_tb;
     end
     foreach (pending[i]) pending[i].mask &= ~resolve_mask;
     for (int s = 0; s < 2; s++) div_rr_mask[s] &= ~resolve_mask;
+
+    // Vectors in flight: the divide in register read is dropped by the queue, and every
+    // vector loses the cleared columns. The selected divide's vector is already cleared.
+    if (div_rr_valid[1] && |(div_rr_vector[1] & tag_misspeculate)) begin
+      div_rr_valid[1] = 1'b0;
+      cov_spec_div_rr++;
+    end
+    foreach (pending[i]) begin
+      if (|(pending[i].vector & tag_clear)) pending[i].cleared = 1'b1;
+      pending[i].vector &= ~tag_clear;
+    end
+    div_rr_vector[1] &= ~tag_clear;
+
+    // tag pool: cleared tags are free from the next cycle, a flush frees every tag, and
+    // new tags are granted only from tags that were free this cycle
+    if (flush_valid) tag_owned_next = '0;
+    else tag_owned_next = (tag_owned & ~tag_clear) |
+        (($urandom_range(0, 99) < 30) ? one_tag(~tag_owned) : '0);
   endfunction
 
   // ------------------------------------------------------------------
@@ -922,6 +1030,10 @@ module ooe_int_cluster_tb;
     flush_valid = 1'b0;
     tb_kill_valid = 1'b0;
     tb_kill_mask = '0;
+    tag_clear = '0;
+    tag_misspeculate = '0;
+    tag_owned = '0;
+    tag_owned_next = '0;
     repeat (2) begin
       @(posedge clk);
       #5;
@@ -945,6 +1057,12 @@ module ooe_int_cluster_tb;
     #4;
     check_cycle();
     record_issue();
+  endtask
+
+  task automatic set_tags(input int tag, input int resolve, input int victim);
+    p_tag = tag;
+    p_resolve = resolve;
+    p_victim = victim;
   endtask
 
   task automatic set_mode(input int alu, input int mul, input int div, input int branch,
@@ -980,7 +1098,15 @@ module ooe_int_cluster_tb;
       raw_mask[p] = '0;
       raw_src1[p] = '0;
       raw_src2[p] = '0;
+      raw_vector[p] = '0;
     end
+    div_rr_vector[0] = '0;
+    div_rr_vector[1] = '0;
+    tag_owned = '0;
+    tag_owned_next = '0;
+    tag_clear = '0;
+    tag_misspeculate = '0;
+    set_tags(0, 0, 0);
     flush_valid = 0;
     tb_kill_valid = 0;
     tb_kill_mask = '0;
@@ -1064,6 +1190,33 @@ module ooe_int_cluster_tb;
     run_cycles(60000);
     drain();
 
+    // The same traffic with tagged ops, verifies and misspeculates aimed at ops in flight.
+    set_tags(40, 10, 4);
+    set_mode(70, 50, 40, 40, 5, 30, 3, 20);
+    run_cycles(40000);
+    drain();
+
+    // long divides under multiplies, most of them tagged, so misspeculates land mid-division
+    set_tags(80, 15, 3);
+    set_mode(20, 70, 100, 10, 0, 10, 0, 0);
+    run_cycles(20000);
+    drain();
+
+    // verifies only, every tagged op must complete
+    set_tags(60, 20, 0);
+    for (int i = 0; i < 40; i++) begin
+      div_queue_func.push_back(`OOE_DIV_DIVU);
+      div_queue_word.push_back(1'b0);
+      div_queue_no_dst.push_back(1'b0);
+      div_queue_a.push_back(64'hffff_ffff_ffff_fff0);
+      div_queue_b.push_back(64'd3);
+    end
+    set_mode(60, 50, 100, 30, 0, 30, 0, 0);
+    while (div_queue_a.size() > 0) run_cycles(1);
+    run_cycles(2000);
+    drain();
+    set_tags(40, 10, 3);
+
     // resets in the middle of mixed traffic
     repeat (20) begin
       run_cycles($urandom_range(20, 300));
@@ -1090,6 +1243,15 @@ module ooe_int_cluster_tb;
     check(G_BRANCH, cov_mispredict > 0 && cov_predicted > 0 && cov_misaligned > 0,
           "branch outcomes not all seen");
     check(G_CSR, cov_csr_illegal > 0, "no illegal CSR access");
+    check(G_RECOVERY, cov_spec_alu > 0, "no ALU op killed by a misspeculate");
+    check(G_RECOVERY, cov_spec_mul[0] > 0 && cov_spec_mul[1] > 0 && cov_spec_mul[2] > 0,
+          "multiplier stages not all killed by a misspeculate");
+    check(G_RECOVERY, cov_spec_div_running > 0, "no divide killed by a misspeculate mid-division");
+    check(G_RECOVERY, cov_spec_div_announced > 0,
+          "no divide killed by a misspeculate after its announcement");
+    check(G_RECOVERY, cov_spec_skip > 0, "no divide to x0 killed by a misspeculate");
+    check(G_RECOVERY, cov_spec_div_rr > 0, "no divide dropped in register read");
+    check(G_RECOVERY, cov_cleared_done > 0, "no op completed after a verify in flight");
 
     $display("coverage: div_by_zero %0d overflow %0d word %0d killed %0d deferred %0d",
              cov_div_by_zero, cov_div_overflow, cov_word_div, cov_div_killed, cov_div_deferred);
@@ -1097,6 +1259,10 @@ module ooe_int_cluster_tb;
              cov_div_behind_no_dst);
     $display("coverage: predicted %0d mispredicted %0d misaligned %0d csr_illegal %0d flush %0d",
              cov_predicted, cov_mispredict, cov_misaligned, cov_csr_illegal, cov_flush);
+    $display(
+        "misspeculate kills: alu %0d mul %0d/%0d/%0d div running %0d announced %0d x0 %0d rr %0d, verified and done %0d",
+        cov_spec_alu, cov_spec_mul[0], cov_spec_mul[1], cov_spec_mul[2], cov_spec_div_running,
+        cov_spec_div_announced, cov_spec_skip, cov_spec_div_rr, cov_cleared_done);
     total_passed = 0;
     total_failed = 0;
     for (int g = 0; g < NUM_GROUPS; g++) begin

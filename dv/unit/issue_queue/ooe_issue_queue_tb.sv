@@ -13,6 +13,7 @@ module ooe_issue_queue_tb;
   localparam PREGS = `OOE_NUM_PREGS;
   localparam PREG_W = `OOE_PREG_W;
   localparam PORT_W = `OOE_IQ_PORT_W;
+  localparam NUM_TAGS = 16;
 
   // ---------------------------------------------------------------------------
   // DUT
@@ -42,6 +43,10 @@ module ooe_issue_queue_tb;
   logic                        kill_valid;
   logic [          MASK_W-1:0] kill_mask;
   logic [          MASK_W-1:0] resolve_mask;
+  logic [  DEPTH*NUM_TAGS-1:0] row_vector;
+  logic [        NUM_TAGS-1:0] tag_clear;
+  logic [        NUM_TAGS-1:0] tag_misspeculate;
+  wire  [NUM_PORTS*NUM_TAGS-1:0] issue_vector;
 
   always #5 clk = ~clk;
 
@@ -67,6 +72,7 @@ module ooe_issue_queue_tb;
       .reserve_cap     (reserve_cap),
       .row_pending_tags(row_pending_tags),
       .select_inhibit_rows('0),
+      .row_vector      (row_vector),
       .select_valid    (select_valid),
       .select_dst_preg (select_dst_preg),
       .select_own_valid(),
@@ -76,10 +82,12 @@ module ooe_issue_queue_tb;
       .issue_br_mask   (issue_br_mask),
       .issue_own_valid (),
       .issue_own_tag   (),
+      .issue_vector    (issue_vector),
       .remove_rows     (remove_rows),
       .reissue_rows    (reissue_rows),
       .row_kill        (),
-      .tag_clear       ('0),
+      .tag_clear       (tag_clear),
+      .tag_misspeculate(tag_misspeculate),
       .retire_rob      ('0),
       .retire_busy     (),
       .flush_valid     (flush_valid),
@@ -110,6 +118,9 @@ module ooe_issue_queue_tb;
   int exp_row[NUM_PORTS];  // row selected for the packet
   bit [MOP_W-1:0] exp_mop[NUM_PORTS];
   bit [MASK_W-1:0] exp_mask[NUM_PORTS];
+  bit [NUM_TAGS-1:0] exp_vector[NUM_PORTS];  // already cleared by the select cycle
+  bit [NUM_TAGS-1:0] m_vector[DEPTH];  // the VIQ slice's row vectors
+  int misspeculate_drops;
 
   // stimulus state
   bit sb_ready[PREGS];
@@ -231,6 +242,11 @@ module ooe_issue_queue_tb;
     end
     if (chance(10)) resolve_mask = MASK_W'($urandom) & ckpt_live & ~kill_mask;
 
+    // tag broadcast, misspeculate a subset of the clear
+    tag_clear = chance(30) ? NUM_TAGS'($urandom & $urandom) : '0;
+    tag_misspeculate = chance(40) ? tag_clear & NUM_TAGS'($urandom) : '0;
+    for (int row = 0; row < DEPTH; row++) row_vector[row*NUM_TAGS+:NUM_TAGS] = m_vector[row];
+
     // inserts, any slot pattern
     wanted = (mode == 3) ? SLOTS : rand_below(SLOTS + 1);
     if (wanted > free_rows) wanted = free_rows;
@@ -294,15 +310,22 @@ module ooe_issue_queue_tb;
   // ---------------------------------------------------------------------------
   task automatic check_issue();
     for (int port = 0; port < NUM_PORTS; port++) begin
-      // a row reissued in its issue cycle drops its packet
+      // a packet whose vector holds a misspeculating tag is dropped
+      bit misspeculated = (exp_vector[port] & tag_misspeculate) != 0;
       bit live = exp_issue[port] && !flush_valid && !(kill_valid && (exp_mask[port] & kill_mask) != 0) &&
-          !reissue_rows[exp_row[port]];
+          !misspeculated;
+      if (exp_issue[port] && misspeculated) misspeculate_drops++;
       checks++;
       if (issue_valid[port] !== live) begin
         report_error($sformatf("port %0d issue_valid %b expected %b", port, issue_valid[port], live
                      ));
       end
       if (live) begin
+        if (issue_vector[port*NUM_TAGS+:NUM_TAGS] !== (exp_vector[port] & ~tag_clear)) begin
+          report_error($sformatf("port %0d issue_vector %h expected %h", port,
+                                 issue_vector[port*NUM_TAGS+:NUM_TAGS],
+                                 exp_vector[port] & ~tag_clear));
+        end
         if (issue_mop[port*MOP_W+:MOP_W] !== exp_mop[port]) begin
           report_error($sformatf(
                        "port %0d issue_mop op %0d expected op %0d",
@@ -390,6 +413,7 @@ module ooe_issue_queue_tb;
       if (row >= 0) begin
         exp_mop[port]  = m_mop[row];
         exp_mask[port] = m_mask[row] & ~resolve_mask;
+        exp_vector[port] = m_vector[row] & ~tag_clear;
       end
     end
     checks++;
@@ -457,10 +481,13 @@ module ooe_issue_queue_tb;
       end
     end
 
+    for (int row = 0; row < DEPTH; row++) m_vector[row] &= ~tag_clear;
+
     for (int slot = 0; slot < SLOTS; slot++) begin
       int row = insert_row[slot];
       bit [MOP_W-1:0] mop;
       if (row < 0) continue;
+      m_vector[row] = chance(50) ? NUM_TAGS'($urandom & $urandom) & ~tag_clear : '0;
       mop = insert_mop[slot*MOP_W+:MOP_W];
       m_valid[row] = 1'b1;
       m_issued[row] = 1'b0;
@@ -529,6 +556,7 @@ module ooe_issue_queue_tb;
       m_valid[row]   = 0;
       m_issued[row]  = 0;
       m_pending[row] = 0;
+      m_vector[row]  = '0;
     end
     for (int preg = 0; preg < PREGS; preg++) begin
       sb_ready[preg] = 1'b1;
@@ -557,6 +585,9 @@ module ooe_issue_queue_tb;
     kill_valid = 1'b0;
     kill_mask = '0;
     resolve_mask = '0;
+    row_vector = '0;
+    tag_clear = '0;
+    tag_misspeculate = '0;
     repeat (3) @(posedge clk);
     @(negedge clk);
     rst_n = 1'b1;
@@ -579,10 +610,11 @@ module ooe_issue_queue_tb;
     @(negedge clk);
 
     $display(
-        "issue queue DEPTH %0d NUM_PORTS %0d seed %0d: %0d cycles, %0d checks, %0d selects, %0d kills, %0d reissues, %0d full cycles, %0d cap blocks",
+        "issue queue DEPTH %0d NUM_PORTS %0d seed %0d: %0d cycles, %0d checks, %0d selects, %0d kills, %0d reissues, %0d full cycles, %0d cap blocks, %0d misspeculate drops",
         DEPTH, NUM_PORTS, seed, cycles, checks, selects_seen, kills_seen, reissues_seen, full_seen,
-        cap_blocks_seen);
-    if (errors == 0 && full_seen > 0 && selects_seen > 0 && kills_seen > 0 && cap_blocks_seen > 0)
+        cap_blocks_seen, misspeculate_drops);
+    if (errors == 0 && full_seen > 0 && selects_seen > 0 && kills_seen > 0 && cap_blocks_seen > 0 &&
+        misspeculate_drops > 0)
       $display("PASS");
     else $display("FAIL (%0d errors)", errors);
     $finish;

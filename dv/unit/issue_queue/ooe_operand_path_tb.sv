@@ -93,6 +93,7 @@ module ooe_operand_path_tb;
       .issue_valid  (issue_valid),
       .issue_mop    (issue_mop),
       .issue_br_mask(issue_br_mask),
+      .issue_vector ('0),
       .rf_read_en   (rf_read_en),
       .rf_read_preg (rf_read_preg),
       .rf_read_data (rf_read_data),
@@ -103,9 +104,12 @@ module ooe_operand_path_tb;
       .kill_valid   (kill_valid),
       .kill_mask    (kill_mask),
       .resolve_mask (resolve_mask),
+      .tag_clear    ('0),
+      .tag_misspeculate('0),
       .ex_valid     (ex_valid),
       .ex_mop       (ex_mop),
       .ex_br_mask   (ex_br_mask),
+      .ex_vector    (),
       .ex_src1      (ex_src1),
       .ex_src2      (ex_src2)
   );
