@@ -3,11 +3,14 @@
 
 BUILD_DIR ?= build
 FRONT_BUILD := $(BUILD_DIR)/front
-FRONT_RTL := rtl/common/ooe_clock_gate.v $(shell cat rtl/front/front.f rtl/cgt/cgt.f)
-FRONT_CHECKERS := $(shell cat rtl/front/checkers.f)
+FRONT_RTL := rtl/common/ooe_clock_gate.v rtl/common/ooe_ram_1r1w.v $(shell cat rtl/predict/predict.f \
+	rtl/predict/governor.f) rtl/predict/ooe_store_set.v $(shell cat rtl/front/front.f rtl/cgt/cgt.f)
+FRONT_CHECKERS := $(shell cat rtl/front/checkers.f rtl/predict/checkers.f)
 FRONT_TB := dv/unit/front/ooe_front_tb.sv
+FRONT_PREDICT_TB := dv/unit/front/ooe_front_predict_tb.sv
 FRONT_VFLAGS := --binary --timing --assert --timescale 1ns/1ps -j 1 -Wno-fatal -Wno-WIDTH \
 	-Wno-UNUSED -Irtl/include --top-module ooe_front_tb $(UNIT_OPT_FLAGS)
+FRONT_PREDICT_VFLAGS := $(filter-out --top-module ooe_front_tb,$(FRONT_VFLAGS)) --top-module ooe_front_predict_tb
 
 FRONT_ELAB_SCRIPT := read_slang -Irtl/include $(FRONT_RTL) --top ooe_front; hierarchy -top ooe_front; \
 	proc; check -assert; select -assert-none t:$$dlatch t:$$adlatch t:$$dlatchsr t:$$sr; \
@@ -20,16 +23,24 @@ $(FRONT_BUILD)/rob%/ooe_front_tb: $(FRONT_RTL) $(FRONT_CHECKERS) $(FRONT_TB)
 	$(VERILATOR) $(FRONT_VFLAGS) -GROB_DEPTH=$* $(FRONT_RTL) $(FRONT_CHECKERS) $(FRONT_TB) \
 		-Mdir $(@D) -o ooe_front_tb > $(@D)/build.log 2>&1 || (cat $(@D)/build.log; exit 1)
 
+$(FRONT_BUILD)/predict/ooe_front_predict_tb: $(FRONT_RTL) $(FRONT_CHECKERS) $(FRONT_PREDICT_TB)
+	@mkdir -p $(@D)
+	$(VERILATOR) $(FRONT_PREDICT_VFLAGS) $(FRONT_RTL) $(FRONT_CHECKERS) \
+		$(FRONT_PREDICT_TB) -Mdir $(@D) -o ooe_front_predict_tb > $(@D)/build.log 2>&1 \
+		|| (cat $(@D)/build.log; exit 1)
+
 # Every build runs. A binary that stops without reporting a failed test (an assertion or a crash)
 # counts as one more failure.
-test-front: $(FRONT_BUILD)/rob128/ooe_front_tb $(FRONT_BUILD)/rob192/ooe_front_tb
-	@passed=0; failed=0; for depth in 128 192; do \
-		log=$(FRONT_BUILD)/rob$$depth/run.log; \
-		echo "ROB_DEPTH=$$depth"; \
-		$(FRONT_BUILD)/rob$$depth/ooe_front_tb > $$log 2>&1; rc=$$?; \
+test-front: $(FRONT_BUILD)/rob128/ooe_front_tb $(FRONT_BUILD)/rob192/ooe_front_tb \
+		$(FRONT_BUILD)/predict/ooe_front_predict_tb
+	@passed=0; failed=0; for build in rob128 rob192 predict; do \
+		run=$$(ls $(FRONT_BUILD)/$$build/ooe_front_*tb); \
+		log=$(FRONT_BUILD)/$$build/run.log; \
+		echo "$$build"; \
+		$$run > $$log 2>&1; rc=$$?; \
 		grep -E "^(PASS|FAIL|ERROR)|Assertion failed" $$log; \
 		p=$$(grep -c "^PASS " $$log); f=$$(grep -c "^FAIL " $$log); \
-		if [ $$rc -ne 0 ] && [ $$f -eq 0 ]; then f=1; echo "ROB_DEPTH=$$depth stopped early"; fi; \
+		if [ $$rc -ne 0 ] && [ $$f -eq 0 ]; then f=1; echo "$$build stopped early"; fi; \
 		passed=$$((passed + p)); failed=$$((failed + f)); \
 	done; \
 	echo "$$passed passed, $$failed failed"; \

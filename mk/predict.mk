@@ -31,8 +31,9 @@ lint-predict:
 	  echo "lint clean: ooe_cgt NUM_TAGS=$$tags"; \
 	done; \
 	$(VERILATOR) --lint-only -Wall --assert -Irtl/include rtl/common/ooe_ram_1r1w.v \
-	  -f rtl/predict/checkers.f --top-module ooe_lap; \
-	$(SLANG) -q -Werror -Irtl/include rtl/common/ooe_ram_1r1w.v -f rtl/predict/checkers.f --top ooe_lap; \
+	  -f rtl/predict/predict.f rtl/predict/ooe_lap_checker.sv --top-module ooe_lap; \
+	$(SLANG) -q -Werror -Irtl/include rtl/common/ooe_ram_1r1w.v -f rtl/predict/predict.f \
+	  rtl/predict/ooe_lap_checker.sv --top ooe_lap; \
 	TMPDIR=/tmp $(YOSYS) -q -l $(PREDICT_BUILD)/elab_lap.log \
 	  -p "read_verilog -sv -Irtl/include $(LAP_RTL); hierarchy -top ooe_lap; proc; check -assert; \
 	    select -assert-none t:\$$dlatch t:\$$adlatch t:\$$dlatchsr t:\$$sr"; \

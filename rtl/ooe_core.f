@@ -1,5 +1,8 @@
 +incdir+rtl/include
 -f rtl/common/common.f
+-f rtl/predict/predict.f
+-f rtl/predict/governor.f
+rtl/predict/ooe_store_set.v
 -f rtl/front/front.f
 -f rtl/commit/commit.f
 -f rtl/issue/issue.f

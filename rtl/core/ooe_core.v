@@ -1,5 +1,6 @@
 // Top level of the Suncheon-OOE out-of-order execution engine.
 `include "ooe_defs.vh"
+`include "ooe_lap_defs.vh"
 
 module ooe_core #(
     parameter ROB_DEPTH    = 128,
@@ -201,7 +202,6 @@ module ooe_core #(
   // ---------------------------------------------------------------------------
   // SPECULATION TAGS
   // ---------------------------------------------------------------------------
-  wire                                     hit_spec_enable;
   wire [`OOE_WIDTH-1:0]                    tag_request;
   wire [`OOE_BRMASK_W-1:0]                 tag_request_mask;
   wire [`OOE_WIDTH-1:0]                    tag_grant;
@@ -343,10 +343,7 @@ module ooe_core #(
   wire [`OOE_XLEN-1:0]                     csr_req_wdata;
   wire [`OOE_XLEN-1:0]                     csr_resp_rdata;
   wire                                     csr_resp_illegal;
-  // Address prediction and the row reserve are not built, so only NO_HIT_SPEC is read.
-  /* verilator lint_off UNUSEDSIGNAL */
   wire [7:0]                               spec_ctl;
-  /* verilator lint_on UNUSEDSIGNAL */
 
   // ---------------------------------------------------------------------------
   // MEMORY SIDE
@@ -383,13 +380,68 @@ module ooe_core #(
   wire                                     fill_error_event;
 
   // ---------------------------------------------------------------------------
+  // PREDICTOR WIRING
+  // ---------------------------------------------------------------------------
+  // The load-store side of address prediction and store sets is not connected yet, so its
+  // training and event inputs are held at zero and the allocation fields are left unread.
+  /* verilator lint_off UNUSEDSIGNAL */
+  wire [`OOE_WIDTH-1:0]                    lq_alloc_predicted;
+  wire [`OOE_WIDTH-1:0]                    lq_alloc_lap_valid;
+  wire [`OOE_WIDTH*`OOE_LAP_ADDR_W-1:0]    lq_alloc_lap_addr;
+  wire [`OOE_WIDTH*`OOE_PREG_W-1:0]        lq_alloc_dst_preg;
+  wire [`OOE_WIDTH*TAG_W-1:0]              lq_alloc_own_tag;
+  wire [`OOE_WIDTH-1:0]                    lq_alloc_wait_valid;
+  wire [`OOE_WIDTH*`OOE_SQ_IDX_W-1:0]      lq_alloc_wait_sq;
+  wire [1:0]                               throttle_level;
+  /* verilator lint_on UNUSEDSIGNAL */
+  wire                                     lap_train_valid = 1'b0;
+  wire [`OOE_XLEN-1:0]                     lap_train_pc = {`OOE_XLEN{1'b0}};
+  wire [`OOE_LAP_ADDR_W-1:0]               lap_train_addr = {`OOE_LAP_ADDR_W{1'b0}};
+  wire                                     hit_train_valid = 1'b0;
+  wire [`OOE_XLEN-1:0]                     hit_train_pc = {`OOE_XLEN{1'b0}};
+  wire                                     hit_train_hit = 1'b0;
+  wire                                     addr_train_valid = 1'b0;
+  wire [`OOE_XLEN-1:0]                     addr_train_pc = {`OOE_XLEN{1'b0}};
+  wire                                     addr_train_correct = 1'b0;
+  wire                                     order_train_valid = 1'b0;
+  wire [`OOE_XLEN-1:0]                     order_train_load_pc = {`OOE_XLEN{1'b0}};
+  wire [`OOE_XLEN-1:0]                     order_train_store_pc = {`OOE_XLEN{1'b0}};
+  wire                                     store_exec_valid = 1'b0;
+  wire [`OOE_SQ_IDX_W-1:0]                 store_exec_sq_index = {`OOE_SQ_IDX_W{1'b0}};
+  wire [`OOE_SQ_DEPTH-1:0]                 kill_sq_mask = {`OOE_SQ_DEPTH{1'b0}};
+
+  // replay monitor counts, IQ0 in the low bits
+  wire [5:0]                               issue_count;
+  reg  [17:0]                              reissue_count;
+  wire [5:0]                               iq0_reserve_cap;
+  wire [5:0]                               iq1_reserve_cap;
+  wire [5:0]                               mq_reserve_cap;
+
+  assign issue_count[1:0] = {1'b0, select_valid[0]} + {1'b0, select_valid[1]};
+  assign issue_count[3:2] = {1'b0, select_valid[2]} + {1'b0, select_valid[3]} +
+                            {1'b0, select_valid[4]};
+  assign issue_count[5:4] = {1'b0, select_valid[5]} + {1'b0, select_valid[6]};
+
+  always @* begin : reissue_count_logic
+    integer row;
+    reissue_count = 18'd0;
+    for (row = 0; row < INT_IQ_DEPTH; row = row + 1) begin
+      reissue_count[5:0]   = reissue_count[5:0] + {5'd0, iq0_reissue_rows[row]};
+      reissue_count[11:6]  = reissue_count[11:6] + {5'd0, iq1_reissue_rows[row]};
+    end
+    for (row = 0; row < MEM_IQ_DEPTH; row = row + 1) begin
+      reissue_count[17:12] = reissue_count[17:12] + {5'd0, mq_reissue_rows[row]};
+    end
+  end
+
+  // ---------------------------------------------------------------------------
   // FRONT
   // ---------------------------------------------------------------------------
-  assign hit_spec_enable = !spec_ctl[`OOE_SPECCTL_NO_HIT_SPEC];
-
   ooe_front #(
-      .ROB_DEPTH(ROB_DEPTH),
-      .NUM_TAGS (NUM_TAGS)
+      .ROB_DEPTH   (ROB_DEPTH),
+      .INT_IQ_DEPTH(INT_IQ_DEPTH),
+      .MEM_IQ_DEPTH(MEM_IQ_DEPTH),
+      .NUM_TAGS    (NUM_TAGS)
   ) u_front (
       .clk              (gclk),
       .rst_n            (rst_n),
@@ -401,7 +453,6 @@ module ooe_core #(
       .kill_mask        (kill_mask),
       .kill_ckpt        (kill_ckpt),
       .resolve_mask     (resolve_mask),
-      .hit_spec_enable  (hit_spec_enable),
       .tag_request      (tag_request),
       .tag_request_mask (tag_request_mask),
       .tag_grant        (tag_grant),
@@ -443,7 +494,37 @@ module ooe_core #(
       .insert_branch    (insert_branch),
       .iq0_free_count   (iq0_free_count),
       .iq1_free_count   (iq1_free_count),
-      .mq_free_count    (mq_free_count)
+      .mq_free_count    (mq_free_count),
+      .spec_ctl            (spec_ctl),
+      .preg_ready          (preg_ready),
+      .lq_alloc_predicted  (lq_alloc_predicted),
+      .lq_alloc_lap_valid  (lq_alloc_lap_valid),
+      .lq_alloc_lap_addr   (lq_alloc_lap_addr),
+      .lq_alloc_dst_preg   (lq_alloc_dst_preg),
+      .lq_alloc_own_tag    (lq_alloc_own_tag),
+      .lq_alloc_wait_valid (lq_alloc_wait_valid),
+      .lq_alloc_wait_sq    (lq_alloc_wait_sq),
+      .lap_train_valid     (lap_train_valid),
+      .lap_train_pc        (lap_train_pc),
+      .lap_train_addr      (lap_train_addr),
+      .hit_train_valid     (hit_train_valid),
+      .hit_train_pc        (hit_train_pc),
+      .hit_train_hit       (hit_train_hit),
+      .addr_train_valid    (addr_train_valid),
+      .addr_train_pc       (addr_train_pc),
+      .addr_train_correct  (addr_train_correct),
+      .order_train_valid   (order_train_valid),
+      .order_train_load_pc (order_train_load_pc),
+      .order_train_store_pc(order_train_store_pc),
+      .store_exec_valid    (store_exec_valid),
+      .store_exec_sq_index (store_exec_sq_index),
+      .kill_sq_mask        (kill_sq_mask),
+      .issue_count         (issue_count),
+      .reissue_count       (reissue_count),
+      .throttle_level      (throttle_level),
+      .iq0_reserve_cap     (iq0_reserve_cap),
+      .iq1_reserve_cap     (iq1_reserve_cap),
+      .mq_reserve_cap      (mq_reserve_cap)
   );
 
   // ---------------------------------------------------------------------------
@@ -469,7 +550,7 @@ module ooe_core #(
       .rob_head           (rob_head),
       .head_exec_enable   (head_exec_enable),
       .select_inhibit     (2'b00),
-      .reserve_cap        (INT_IQ_DEPTH[5:0]),
+      .reserve_cap        (iq0_reserve_cap),
       .row_pending_tags   (iq0_pending_rows),
       .select_inhibit_rows(iq0_inhibit_rows),
       .select_valid       (select_valid[1:0]),
@@ -513,7 +594,7 @@ module ooe_core #(
       .rob_head           (rob_head),
       .head_exec_enable   (head_exec_enable),
       .select_inhibit     ({div_inhibit, 2'b00}),
-      .reserve_cap        (INT_IQ_DEPTH[5:0]),
+      .reserve_cap        (iq1_reserve_cap),
       .row_pending_tags   (iq1_pending_rows),
       .select_inhibit_rows(iq1_inhibit_rows),
       .select_valid       (select_valid[4:2]),
@@ -557,7 +638,7 @@ module ooe_core #(
       .rob_head           (rob_head),
       .head_exec_enable   (head_exec_enable),
       .select_inhibit     ({1'b0, load_select_inhibit}),
-      .reserve_cap        (MEM_IQ_DEPTH[5:0]),
+      .reserve_cap        (mq_reserve_cap),
       .row_pending_tags   (mq_pending_rows),
       .select_inhibit_rows(mq_inhibit_rows),
       .select_valid       (select_valid[6:5]),

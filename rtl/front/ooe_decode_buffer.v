@@ -17,7 +17,11 @@ module ooe_decode_buffer (
     // RENAME
     input  wire [                      2:0] take_count,
     output wire [           `OOE_WIDTH-1:0] slot_valid,
-    output wire [`OOE_WIDTH*`OOE_DOP_W-1:0] slot_op
+    output wire [`OOE_WIDTH*`OOE_DOP_W-1:0] slot_op,
+
+    // PREDICTOR LOOKUP, the group held next cycle
+    output wire [           `OOE_WIDTH-1:0] next_valid,
+    output wire [`OOE_WIDTH*`OOE_DOP_W-1:0] next_op
 );
 
   localparam COUNT_W = 3;
@@ -112,6 +116,8 @@ module ooe_decode_buffer (
 
       assign slot_valid[g] = (g < count_reg);
       assign slot_op[g*`OOE_DOP_W+:`OOE_DOP_W] = op_reg[g];
+      assign next_valid[g] = (g < count_next);
+      assign next_op[g*`OOE_DOP_W+:`OOE_DOP_W] = op_next[g];
     end
   endgenerate
 

@@ -29,7 +29,8 @@ module ooe_dispatch #(
     input wire [         `OOE_BRMASK_W-1:0] branch_mask,
 
     // SPECULATION AT RENAME
-    input  wire                           hit_spec_enable,
+    input  wire [         `OOE_WIDTH-1:0] tag_want,
+    input  wire [         `OOE_WIDTH-1:0] predicted,
     output reg  [         `OOE_WIDTH-1:0] src1_valid,
     output reg  [         `OOE_WIDTH-1:0] src2_valid,
     output wire [         `OOE_WIDTH-1:0] tag_request,
@@ -298,9 +299,8 @@ module ooe_dispatch #(
     rob_alloc_count = take_count;
   end
 
-  // Loads take a tag only when hit speculation is enabled, and a slot without
-  // a grant goes on untagged.
-  assign tag_request = take & is_plain_load & {`OOE_WIDTH{hit_spec_enable}};
+  // A load without a grant goes on untagged.
+  assign tag_request = take & is_plain_load & tag_want;
 
   // The prefix ends at its first control op, so at most one slot takes a checkpoint.
   assign ckpt_take_valid = |(take & is_ctrl);
@@ -387,6 +387,7 @@ module ooe_dispatch #(
         mop[slot][`OOE_MOP_SQ_MSB:`OOE_MOP_SQ_LSB] = sq_sum[`OOE_SQ_IDX_W-1:0];
       end
       mop[slot][`OOE_MOP_HEAD_ONLY] = is_csr[slot] || is_amo[slot];
+      mop[slot][`OOE_MOP_PREDICTED] = predicted[slot];
 
       extra[slot] = {EXTRA_W{1'b0}};
       extra[slot][EXTRA_INSN_LSB+:`OOE_ILEN] = slot_op[slot*`OOE_DOP_W+`OOE_DOP_INSN_LSB+:`OOE_ILEN];

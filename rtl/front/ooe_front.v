@@ -1,10 +1,13 @@
 // Decode buffer, rename and dispatch of the engine.
 `include "ooe_defs.vh"
+`include "ooe_lap_defs.vh"
 
 module ooe_front #(
-    parameter ROB_DEPTH = 128,
-    parameter NUM_TAGS  = 16,
-    parameter TAG_W     = $clog2(NUM_TAGS)
+    parameter ROB_DEPTH    = 128,
+    parameter INT_IQ_DEPTH = 24,
+    parameter MEM_IQ_DEPTH = 20,
+    parameter NUM_TAGS     = 16,
+    parameter TAG_W        = $clog2(NUM_TAGS)
 ) (
     input wire clk,
     input wire rst_n,
@@ -22,7 +25,6 @@ module ooe_front #(
     input wire [`OOE_BRMASK_W-1:0] resolve_mask,
 
     // SPECULATION TAGS
-    input  wire                        hit_spec_enable,
     output wire [      `OOE_WIDTH-1:0] tag_request,
     output wire [   `OOE_BRMASK_W-1:0] tag_request_mask,
     input  wire [      `OOE_WIDTH-1:0] tag_grant,
@@ -80,7 +82,45 @@ module ooe_front #(
     output wire [               `OOE_WIDTH-1:0] insert_branch,
     input  wire [                          5:0] iq0_free_count,
     input  wire [                          5:0] iq1_free_count,
-    input  wire [                          5:0] mq_free_count
+    input  wire [                          5:0] mq_free_count,
+
+    // SPECULATION CONTROL AND SCOREBOARD, rename stage
+    input wire [               7:0] spec_ctl,
+    input wire [`OOE_NUM_PREGS-1:0] preg_ready,
+
+    // LOAD-QUEUE ALLOCATION FIELDS, rename stage, packed by load order
+    output wire [                  `OOE_WIDTH-1:0] lq_alloc_predicted,
+    output wire [                  `OOE_WIDTH-1:0] lq_alloc_lap_valid,
+    output wire [`OOE_WIDTH*`OOE_LAP_ADDR_W-1:0] lq_alloc_lap_addr,
+    output wire [      `OOE_WIDTH*`OOE_PREG_W-1:0] lq_alloc_dst_preg,
+    output wire [            `OOE_WIDTH*TAG_W-1:0] lq_alloc_own_tag,
+    output wire [                  `OOE_WIDTH-1:0] lq_alloc_wait_valid,
+    output wire [    `OOE_WIDTH*`OOE_SQ_IDX_W-1:0] lq_alloc_wait_sq,
+
+    // TRAINING AND EVENTS FROM THE LOAD-STORE UNIT
+    input wire                       lap_train_valid,
+    input wire [               63:0] lap_train_pc,
+    input wire [`OOE_LAP_ADDR_W-1:0] lap_train_addr,
+    input wire                       hit_train_valid,
+    input wire [               63:0] hit_train_pc,
+    input wire                       hit_train_hit,
+    input wire                       addr_train_valid,
+    input wire [               63:0] addr_train_pc,
+    input wire                       addr_train_correct,
+    input wire                       order_train_valid,
+    input wire [               63:0] order_train_load_pc,
+    input wire [               63:0] order_train_store_pc,
+    input wire                       store_exec_valid,
+    input wire [  `OOE_SQ_IDX_W-1:0] store_exec_sq_index,
+    input wire [  `OOE_SQ_DEPTH-1:0] kill_sq_mask,
+
+    // GOVERNOR, IQ0 in the low bits
+    input  wire [ 5:0] issue_count,
+    input  wire [17:0] reissue_count,
+    output wire [ 1:0] throttle_level,
+    output wire [ 5:0] iq0_reserve_cap,
+    output wire [ 5:0] iq1_reserve_cap,
+    output wire [ 5:0] mq_reserve_cap
 );
 
   localparam FL_INDEX_W = 7;
@@ -89,6 +129,8 @@ module ooe_front #(
   // DECODE BUFFER TO RENAME
   wire [            `OOE_WIDTH-1:0] slot_valid;
   wire [ `OOE_WIDTH*`OOE_DOP_W-1:0] slot_op;
+  wire [            `OOE_WIDTH-1:0] next_valid;
+  wire [ `OOE_WIDTH*`OOE_DOP_W-1:0] next_op;
   wire [`OOE_WIDTH*`OOE_AREG_W-1:0] src1_areg;
   wire [`OOE_WIDTH*`OOE_AREG_W-1:0] src2_areg;
   wire [`OOE_WIDTH*`OOE_AREG_W-1:0] dst_areg;
@@ -120,6 +162,10 @@ module ooe_front #(
   wire [            `OOE_WIDTH-1:0] src2_valid;
   wire [   `OOE_WIDTH*NUM_TAGS-1:0] source_vector;
 
+  // SPECULATION DECISION
+  wire [            `OOE_WIDTH-1:0] tag_want;
+  wire [            `OOE_WIDTH-1:0] predicted;
+
   genvar g;
   generate
     for (g = 0; g < `OOE_WIDTH; g = g + 1) begin : g_areg
@@ -143,7 +189,9 @@ module ooe_front #(
       .kill_valid      (kill_valid),
       .take_count      (take_count),
       .slot_valid      (slot_valid),
-      .slot_op         (slot_op)
+      .slot_op         (slot_op),
+      .next_valid      (next_valid),
+      .next_op         (next_op)
   );
 
   // FREE LIST
@@ -216,7 +264,7 @@ module ooe_front #(
       .rename_rd_valid (dst_alloc),
       .rename_own_valid(tag_grant),
       .rename_own_tag  (tag_grant_tag),
-      .rename_predicted({`OOE_WIDTH{1'b0}}),
+      .rename_predicted(predicted),
       .source_vector   (source_vector),
       .checkpoint_valid(ckpt_take_valid),
       .checkpoint_id   (ckpt_take_id),
@@ -224,6 +272,60 @@ module ooe_front #(
       .kill_checkpoint (kill_ckpt),
       .flush_valid     (flush_valid),
       .tag_clear       (tag_clear)
+  );
+
+  // PREDICTORS AND SPECULATION DECISION
+  ooe_predict_stage #(
+      .INT_IQ_DEPTH(INT_IQ_DEPTH),
+      .MEM_IQ_DEPTH(MEM_IQ_DEPTH),
+      .NUM_TAGS    (NUM_TAGS)
+  ) u_predict_stage (
+      .clk                 (clk),
+      .rst_n               (rst_n),
+      .next_valid          (next_valid),
+      .next_op             (next_op),
+      .slot_op             (slot_op),
+      .take                (take),
+      .src1_valid          (src1_valid),
+      .src1_preg           (src1_preg),
+      .dst_alloc           (dst_alloc),
+      .dst_preg            (dst_preg),
+      .preg_ready          (preg_ready),
+      .sq_tail             (sq_tail),
+      .tag_want            (tag_want),
+      .predicted           (predicted),
+      .tag_grant           (tag_grant),
+      .tag_grant_tag       (tag_grant_tag),
+      .lq_alloc_predicted  (lq_alloc_predicted),
+      .lq_alloc_lap_valid  (lq_alloc_lap_valid),
+      .lq_alloc_lap_addr   (lq_alloc_lap_addr),
+      .lq_alloc_dst_preg   (lq_alloc_dst_preg),
+      .lq_alloc_own_tag    (lq_alloc_own_tag),
+      .lq_alloc_wait_valid (lq_alloc_wait_valid),
+      .lq_alloc_wait_sq    (lq_alloc_wait_sq),
+      .lap_train_valid     (lap_train_valid),
+      .lap_train_pc        (lap_train_pc),
+      .lap_train_addr      (lap_train_addr),
+      .hit_train_valid     (hit_train_valid),
+      .hit_train_pc        (hit_train_pc),
+      .hit_train_hit       (hit_train_hit),
+      .addr_train_valid    (addr_train_valid),
+      .addr_train_pc       (addr_train_pc),
+      .addr_train_correct  (addr_train_correct),
+      .order_train_valid   (order_train_valid),
+      .order_train_load_pc (order_train_load_pc),
+      .order_train_store_pc(order_train_store_pc),
+      .store_exec_valid    (store_exec_valid),
+      .store_exec_sq_index (store_exec_sq_index),
+      .kill_sq_mask        (kill_sq_mask),
+      .flush_valid         (flush_valid),
+      .spec_ctl            (spec_ctl),
+      .issue_count         (issue_count),
+      .reissue_count       (reissue_count),
+      .throttle_level      (throttle_level),
+      .iq0_reserve_cap     (iq0_reserve_cap),
+      .iq1_reserve_cap     (iq1_reserve_cap),
+      .mq_reserve_cap      (mq_reserve_cap)
   );
 
   // DISPATCH
@@ -248,7 +350,8 @@ module ooe_front #(
       .ckpt_available  (ckpt_available),
       .ckpt_id         (ckpt_id),
       .branch_mask     (branch_mask),
-      .hit_spec_enable (hit_spec_enable),
+      .tag_want        (tag_want),
+      .predicted       (predicted),
       .src1_valid      (src1_valid),
       .src2_valid      (src2_valid),
       .tag_request     (tag_request),

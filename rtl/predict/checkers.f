@@ -1,2 +1,3 @@
--f rtl/predict/predict.f
 rtl/predict/ooe_lap_checker.sv
+rtl/predict/ooe_store_set_checker.sv
+rtl/predict/ooe_governor_checker.sv
