@@ -96,8 +96,8 @@ Findings
      - A row with pending tags is not selected when the count plus the queue's
        port count could pass the cap.
      - ``make test-issue`` (cap blocks with every port selecting), ``make model``.
-       At the top level the governor's reserve is not wired in and the cap is
-       the queue depth, so the 16-cycle bound is not yet covered.
+       At the top level the caps come from the governor (queue depth less
+       ``RESERVE``), but no top-level test checks the 16-cycle bound yet.
    * - R8
      - A row wins the load port before its predicted access. Its check fails
        and frees the tag, and the predicted access then writes the register

@@ -8,8 +8,10 @@ it is built now. Loads are issued on an assumed L1 hit under a speculation tag
 from the tag pool, the collapsed graph table gives every op its vector in
 rename, and one verification issue queue slice per issue queue decides removal
 and reissue. The load-address predictor, the store-set predictor and the
-speculation governor are built and tested as units but are not instantiated.
-Their rules are in the replay protocol note.
+speculation governor are looked up in the front end and decide how each load
+is renamed. Their training inputs from the load-store unit are held at zero
+until that side is connected, so no load is predicted yet. Their rules are in
+the replay protocol note.
 
 Block diagram
 -------------
@@ -34,6 +36,7 @@ module                      contents
 ==========================  ======================================================
 ``ooe_core``                top level, clock gate, wiring
 ``ooe_front``               decode buffer, rename, free list, checkpoints, dispatch
+``ooe_predict_stage``       predictor lookups and the speculation decision, in ``ooe_front``
 ``ooe_issue_queue``         one module, three instances (IQ0, IQ1, MQ)
 ``ooe_issue_release``       two-cycle release of issued rows, used only by the queue's unit testbench and proof
 ``ooe_tag_pool``            speculation tags, grants and the resolve broadcast
@@ -46,7 +49,9 @@ module                      contents
 ``ooe_dcache``              tags, data macros, MSHRs, writeback buffer, AXI master
 ``ooe_commit``              reorder buffer, retire, CSRs, trace
 ``ooe_cgt``                 collapsed graph table and its checkpoint copies, in ``ooe_front``
-``ooe_lap``                 load-address predictor, with ``ooe_lap_train`` (not instantiated)
+``ooe_lap``                 load-address predictor, with ``ooe_lap_train``, in ``ooe_predict_stage``
+``ooe_governor``            speculation governor, in ``ooe_predict_stage``
+``ooe_store_set``           store-set predictor, in ``ooe_predict_stage``
 ``ooe_sleep_ctrl``          WFI sleep and wake on the free-running clock
 ``ooe_clock_gate``          clock-gate wrapper
 ``ooe_ram_1r1w``            one-read one-write RAM wrapper (flops, or macros with a registered read)
@@ -174,9 +179,47 @@ was allocated and unresolved at its rename. Reorder-buffer, load-queue and
 store-queue indices are allocated in rename. The load-store unit keeps its
 queue tails and a copy of them for each checkpoint.
 
-Each accepted load (not LR) requests a tag from the tag pool in rename while
-``mspecctl`` bit NO_HIT_SPEC is clear. A load that gets no grant goes on
-untagged, and rename never waits for a tag. The collapsed graph table sits in
+The load-address predictor, the governor and the store-set predictor sit in
+``ooe_predict_stage``. They are looked up with the decode buffer's next state,
+the group that the decode-buffer register loads at the end of the cycle, so
+their registered answers arrive in that group's rename cycle. A group that
+rename holds back is looked up again every cycle. The LAP is told
+(``lookup_accept``) only of the loads that rename takes, so a held load counts
+as one instance. Because the next state depends on the cycle's take count,
+the path from the resource check through the buffer's shift multiplexer to
+the bank read addresses of the LAP and the SSIT is one of the longer paths of
+the front end.
+
+In rename every plain load (not LR) gets one of three kinds:
+
+=================  ===================================================================
+kind               condition
+=================  ===================================================================
+predicted          LAP ``predict_valid``, governor ``addr_allow``, base pending, tag granted
+hit-speculated     not predicted, governor ``hit_predict``, tag granted
+untagged           otherwise
+=================  ===================================================================
+
+The base is pending when rs1 is read and either its ``preg_ready`` column is
+clear in the rename cycle or an earlier slot of the group writes rs1. The
+second term is needed because the free list can hand out a register whose
+scoreboard column is still ready. A load asks for a tag when it would be
+predicted or hit-speculated apart from the grant, so ``NO_ADDR_PRED`` and
+``NO_HIT_SPEC`` act through the governor. A load that gets no grant goes on
+untagged, and rename never waits for a tag. A predicted load sets
+``OOE_MOP_PREDICTED`` in its micro-op and ``rename_predicted`` at the graph
+table.
+
+The load-queue allocation fields (``lq_alloc_*``) are packed in load order,
+LR included, so field *k* belongs to entry ``lq_tail`` + *k*. An LR is never
+predicted and never waits. The store-set predictor is looked up for plain
+loads and stores, and a store's queue index at rename is ``sq_tail`` plus
+the stores (SC and AMOs included) before it in the group. The wait answer of
+a store is not used. The row-reserve caps of the three queues come from the
+governor's registers, so after reset, with a ``RESERVE`` of 2, they are 22,
+22 and 18 rows.
+
+The collapsed graph table sits in
 ``ooe_front`` beside the RAT. It is read and written by the same accepted
 slots, takes its checkpoint with the RAT's, is restored from the killed
 checkpoint and emptied by a flush. The slot's vector and own tag travel in the
@@ -570,9 +613,8 @@ the engine clock is stopped by ``ooe_clock_gate``.
 Store-set predictor
 -------------------
 
-``ooe_store_set`` is built and linted as a unit of its own, and the engine
-does not instantiate it yet. Its ports, tables and update rules are in the
-speculation units note.
+``ooe_store_set`` sits in ``ooe_predict_stage``. Its ports, tables and update
+rules are in the speculation units note.
 
 The SSIT is four banks of 256 set IDs, each bank an ``ooe_ram_1r1w`` of 1,536
 bits, with the 1,024 valid bits in flops so that the periodic clear takes one
@@ -594,8 +636,8 @@ slots, so the prefix that rename takes does not feed back into them.
 Speculation governor
 --------------------
 
-``ooe_governor`` is built and linted as a unit of its own, and the engine does
-not instantiate it yet. Its rules are in the speculation units note.
+``ooe_governor`` sits in ``ooe_predict_stage``. Its rules are in the
+speculation units note.
 
 The hit table and the address-confidence table are 512 two-bit counters each,
 in flops with reset. Each table has four lookup read ports and one training
@@ -613,5 +655,7 @@ The reserve caps are registered from ``mspecctl.RESERVE``, which the issue
 queues' ``reserve_cap`` inputs take. With a ``RESERVE`` of 0 the cap is the
 queue depth and no row is kept for unissued ops.
 
-The replay-energy target of at most 6% replayed issues cannot be measured
-until the governor is wired into the engine, and it has not been measured.
+The engine feeds the replay monitor with the select count of each queue and
+the population count of each queue's ``reissue_rows``. The replay-energy
+target of at most 6% replayed issues has not been measured, because nothing
+trains the governor's tables until the load-store side is connected.

@@ -724,8 +724,12 @@ Lookups and the speculation decision
 ~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~
 
 ``ooe_front`` holds the LAP, the governor and the store-set predictor. Their
-lookups are made from the decode-buffer register, so the answers arrive in the
-rename cycle. In the rename cycle a load slot is given one of three kinds:
+lookups are made from the decode buffer's next state (the ops that the
+decode-buffer register loads at the end of the cycle), so the answers arrive in
+the rename cycle of those ops. The LAP and the governor are looked up for
+plain loads and the store-set predictor for plain loads and stores. LR, SC and
+AMOs execute at the head of the reorder buffer and are not looked up. In the
+rename cycle a load slot is given one of three kinds:
 
 - *Predicted*, when the LAP raises ``predict_valid``, the governor raises
   ``addr_allow``, the load's base register is not ready (its scoreboard
@@ -738,7 +742,8 @@ rename cycle. In the rename cycle a load slot is given one of three kinds:
 
 A load slot asks the tag pool for a tag when either of the first two
 conditions holds apart from the grant. ``NO_ADDR_PRED`` and ``NO_HIT_SPEC``
-act through the governor's outputs.
+act through the governor's outputs. Rename raises the LAP's ``lookup_accept``
+and the store-set predictor's ``rename_valid`` for exactly the slots it takes.
 
 Load-queue allocation
 ~~~~~~~~~~~~~~~~~~~~~
@@ -760,9 +765,13 @@ signal                                dir   width                meaning
 ``lq_alloc_wait_sq``                  f>l   4 x 5                store-queue entry the load waits for
 ====================================  ====  ===================  ===================================================
 
-(f>l: from the front end to the load-store unit.) The load queue and store
-queue take each load's and store's pc from the op at its address stage,
-where the training ports below need it.
+(f>l: from the front end to the load-store unit.) The field of an LR has
+``lq_alloc_predicted``, ``lq_alloc_lap_valid`` and ``lq_alloc_wait_valid``
+clear. ``lq_alloc_dst_preg`` is 0 for a
+load without a destination, and ``lq_alloc_own_tag`` is meaningful only with
+``lq_alloc_predicted``. The load queue and store queue take each load's and
+store's pc from the op at its address stage, where the training ports below
+need it.
 
 Training and events from the load-store unit
 ~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~

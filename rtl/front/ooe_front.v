@@ -89,13 +89,13 @@ module ooe_front #(
     input wire [`OOE_NUM_PREGS-1:0] preg_ready,
 
     // LOAD-QUEUE ALLOCATION FIELDS, rename stage, packed by load order
-    output wire [                  `OOE_WIDTH-1:0] lq_alloc_predicted,
-    output wire [                  `OOE_WIDTH-1:0] lq_alloc_lap_valid,
+    output wire [                `OOE_WIDTH-1:0] lq_alloc_predicted,
+    output wire [                `OOE_WIDTH-1:0] lq_alloc_lap_valid,
     output wire [`OOE_WIDTH*`OOE_LAP_ADDR_W-1:0] lq_alloc_lap_addr,
-    output wire [      `OOE_WIDTH*`OOE_PREG_W-1:0] lq_alloc_dst_preg,
-    output wire [            `OOE_WIDTH*TAG_W-1:0] lq_alloc_own_tag,
-    output wire [                  `OOE_WIDTH-1:0] lq_alloc_wait_valid,
-    output wire [    `OOE_WIDTH*`OOE_SQ_IDX_W-1:0] lq_alloc_wait_sq,
+    output wire [    `OOE_WIDTH*`OOE_PREG_W-1:0] lq_alloc_dst_preg,
+    output wire [          `OOE_WIDTH*TAG_W-1:0] lq_alloc_own_tag,
+    output wire [                `OOE_WIDTH-1:0] lq_alloc_wait_valid,
+    output wire [  `OOE_WIDTH*`OOE_SQ_IDX_W-1:0] lq_alloc_wait_sq,
 
     // TRAINING AND EVENTS FROM THE LOAD-STORE UNIT
     input wire                       lap_train_valid,

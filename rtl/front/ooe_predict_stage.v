@@ -22,39 +22,39 @@ module ooe_predict_stage #(
     input  wire [`OOE_WIDTH*`OOE_PREG_W-1:0] src1_preg,
     input  wire [            `OOE_WIDTH-1:0] dst_alloc,
     input  wire [`OOE_WIDTH*`OOE_PREG_W-1:0] dst_preg,
-    input  wire [       `OOE_NUM_PREGS-1:0] preg_ready,
-    input  wire [   `OOE_SQ_IDX_W-1:0] sq_tail,
+    input  wire [        `OOE_NUM_PREGS-1:0] preg_ready,
+    input  wire [         `OOE_SQ_IDX_W-1:0] sq_tail,
     output reg  [            `OOE_WIDTH-1:0] tag_want,
     output wire [            `OOE_WIDTH-1:0] predicted,
     input  wire [            `OOE_WIDTH-1:0] tag_grant,
     input  wire [      `OOE_WIDTH*TAG_W-1:0] tag_grant_tag,
 
     // LOAD-QUEUE ALLOCATION FIELDS
-    output reg [                  `OOE_WIDTH-1:0] lq_alloc_predicted,
-    output reg [                  `OOE_WIDTH-1:0] lq_alloc_lap_valid,
+    output reg [                `OOE_WIDTH-1:0] lq_alloc_predicted,
+    output reg [                `OOE_WIDTH-1:0] lq_alloc_lap_valid,
     output reg [`OOE_WIDTH*`OOE_LAP_ADDR_W-1:0] lq_alloc_lap_addr,
-    output reg [      `OOE_WIDTH*`OOE_PREG_W-1:0] lq_alloc_dst_preg,
-    output reg [            `OOE_WIDTH*TAG_W-1:0] lq_alloc_own_tag,
-    output reg [                  `OOE_WIDTH-1:0] lq_alloc_wait_valid,
-    output reg [    `OOE_WIDTH*`OOE_SQ_IDX_W-1:0] lq_alloc_wait_sq,
+    output reg [    `OOE_WIDTH*`OOE_PREG_W-1:0] lq_alloc_dst_preg,
+    output reg [          `OOE_WIDTH*TAG_W-1:0] lq_alloc_own_tag,
+    output reg [                `OOE_WIDTH-1:0] lq_alloc_wait_valid,
+    output reg [  `OOE_WIDTH*`OOE_SQ_IDX_W-1:0] lq_alloc_wait_sq,
 
     // TRAINING AND EVENTS
-    input wire                      lap_train_valid,
-    input wire [              63:0] lap_train_pc,
+    input wire                       lap_train_valid,
+    input wire [               63:0] lap_train_pc,
     input wire [`OOE_LAP_ADDR_W-1:0] lap_train_addr,
-    input wire                      hit_train_valid,
-    input wire [              63:0] hit_train_pc,
-    input wire                      hit_train_hit,
-    input wire                      addr_train_valid,
-    input wire [              63:0] addr_train_pc,
-    input wire                      addr_train_correct,
-    input wire                      order_train_valid,
-    input wire [              63:0] order_train_load_pc,
-    input wire [              63:0] order_train_store_pc,
-    input wire                      store_exec_valid,
+    input wire                       hit_train_valid,
+    input wire [               63:0] hit_train_pc,
+    input wire                       hit_train_hit,
+    input wire                       addr_train_valid,
+    input wire [               63:0] addr_train_pc,
+    input wire                       addr_train_correct,
+    input wire                       order_train_valid,
+    input wire [               63:0] order_train_load_pc,
+    input wire [               63:0] order_train_store_pc,
+    input wire                       store_exec_valid,
     input wire [  `OOE_SQ_IDX_W-1:0] store_exec_sq_index,
     input wire [  `OOE_SQ_DEPTH-1:0] kill_sq_mask,
-    input wire                      flush_valid,
+    input wire                       flush_valid,
 
     // GOVERNOR
     input  wire [ 7:0] spec_ctl,
@@ -71,10 +71,10 @@ module ooe_predict_stage #(
   // ---------------------------------------------------------------------------
   // LOOKUP SLOTS
   // ---------------------------------------------------------------------------
-  reg [     `OOE_WIDTH-1:0] next_load;
-  reg [     `OOE_WIDTH-1:0] next_memory;
-  reg [  `OOE_WIDTH*64-1:0] next_pc;
-  reg [     `OOE_OPC_W-1:0] next_opc;
+  reg [   `OOE_WIDTH-1:0] next_load;
+  reg [   `OOE_WIDTH-1:0] next_memory;
+  reg [`OOE_WIDTH*64-1:0] next_pc;
+  reg [   `OOE_OPC_W-1:0] next_opc;
 
   always @* begin : next_decode_logic
     integer slot;
@@ -91,18 +91,18 @@ module ooe_predict_stage #(
   // ---------------------------------------------------------------------------
   // RENAME SLOT DECODE
   // ---------------------------------------------------------------------------
-  reg [   `OOE_WIDTH-1:0] plain_load;
-  reg [   `OOE_WIDTH-1:0] plain_store;
-  reg [   `OOE_WIDTH-1:0] lq_load;  // takes a load-queue entry
-  reg [   `OOE_WIDTH-1:0] sq_store;  // takes a store-queue entry
-  reg [             2:0] load_before   [0:`OOE_WIDTH-1];
-  reg [             2:0] store_before  [0:`OOE_WIDTH-1];
-  reg [   `OOE_OPC_W-1:0] opc;
-  reg [             4:0] amo_func;  // AMO kind, without the ordering bit
-  reg                    fetch_fault;
-  reg                    is_lr;
-  reg [             2:0] load_used;
-  reg [             2:0] store_used;
+  reg [`OOE_WIDTH-1:0] plain_load;
+  reg [`OOE_WIDTH-1:0] plain_store;
+  reg [`OOE_WIDTH-1:0] lq_load;  // takes a load-queue entry
+  reg [`OOE_WIDTH-1:0] sq_store;  // takes a store-queue entry
+  reg [           2:0] load_before                            [0:`OOE_WIDTH-1];
+  reg [           2:0] store_before                           [0:`OOE_WIDTH-1];
+  reg [`OOE_OPC_W-1:0] opc;
+  reg [           4:0] amo_func;
+  reg                  fetch_fault;
+  reg                  is_lr;
+  reg [           2:0] load_used;
+  reg [           2:0] store_used;
 
   always @* begin : slot_decode_logic
     integer slot;
@@ -130,7 +130,7 @@ module ooe_predict_stage #(
   // ---------------------------------------------------------------------------
   // LOAD-ADDRESS PREDICTOR
   // ---------------------------------------------------------------------------
-  wire [                 `OOE_WIDTH-1:0] lap_predict_valid;
+  wire [                `OOE_WIDTH-1:0] lap_predict_valid;
   wire [`OOE_WIDTH*`OOE_LAP_ADDR_W-1:0] lap_predict_addr;
 
   // Every renamed load counts as an instance, whether or not rename used its prediction.
@@ -201,11 +201,11 @@ module ooe_predict_stage #(
   end
 
   /* verilator lint_off UNUSEDSIGNAL */
-  // The set itself and the training and clear strobes feed only the checkers.
+  // Rename needs only the wait answer, not the set or the training and clear strobes.
   wire [      `OOE_WIDTH-1:0] set_valid;
   wire [`OOE_WIDTH*SET_W-1:0] set_id;
   wire                        store_set_train_accept;
-  wire store_set_clear_valid;
+  wire                        store_set_clear_valid;
   /* verilator lint_on UNUSEDSIGNAL */
 
   ooe_store_set u_store_set (
@@ -234,10 +234,10 @@ module ooe_predict_stage #(
   // ---------------------------------------------------------------------------
   // SPECULATION DECISION
   // ---------------------------------------------------------------------------
-  reg [`OOE_WIDTH-1:0] base_pending;
-  reg [`OOE_WIDTH-1:0] predict_want;
+  reg [ `OOE_WIDTH-1:0] base_pending;
+  reg [ `OOE_WIDTH-1:0] predict_want;
   reg [`OOE_AREG_W-1:0] base_areg;
-  reg                  written_before;
+  reg                   written_before;
 
   // The base is pending when its scoreboard column is not ready or an earlier slot of the
   // group writes it, because the free list can hand out a register whose column is still set.

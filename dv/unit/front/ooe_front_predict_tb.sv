@@ -15,52 +15,52 @@ module ooe_front_predict_tb;
   // ---------------------------------------------------------------------------
   // DUT
   // ---------------------------------------------------------------------------
-  logic                        clk = 1'b0;
-  logic                        rst_n = 1'b0;
-  logic [               W-1:0] s_dispatch_valid;
-  logic [    W*`OOE_DOP_W-1:0] s_dispatch_op;
-  logic [               W-1:0] s_dispatch_ready;
-  logic [               W-1:0] tag_request;
-  logic [               W-1:0] tag_grant;
-  logic [         W*TAG_W-1:0] tag_grant_tag;
-  logic [                 2:0] rob_alloc_count;
-  logic [                 2:0] lq_alloc_count;
-  logic [                 2:0] sq_alloc_count;
-  logic [   `OOE_LQ_IDX_W-1:0] lq_tail;
-  logic [   `OOE_SQ_IDX_W-1:0] sq_tail;
-  logic [     `OOE_LQ_IDX_W:0] lq_free_count;
-  logic [               W-1:0] sb_alloc_valid;
-  logic [   W*`OOE_PREG_W-1:0] sb_alloc_preg;
-  logic [               W-1:0] mq_insert_valid;
-  logic [               W-1:0] rob_write_valid;
-  logic [    W*`OOE_MOP_W-1:0] insert_mop;
-  logic [               W-1:0] insert_own_valid;
-  logic [         W*TAG_W-1:0] insert_own_tag;
-  logic [                 7:0] spec_ctl;
-  logic [  `OOE_NUM_PREGS-1:0] preg_ready;
-  logic [               W-1:0] lq_alloc_predicted;
-  logic [               W-1:0] lq_alloc_lap_valid;
-  logic [        W*ADDR_W-1:0] lq_alloc_lap_addr;
-  logic [   W*`OOE_PREG_W-1:0] lq_alloc_dst_preg;
-  logic [         W*TAG_W-1:0] lq_alloc_own_tag;
-  logic [               W-1:0] lq_alloc_wait_valid;
-  logic [          W*SQ_W-1:0] lq_alloc_wait_sq;
-  logic                        lap_train_valid;
-  logic [                63:0] lap_train_pc;
-  logic [          ADDR_W-1:0] lap_train_addr;
-  logic                        hit_train_valid;
-  logic [                63:0] hit_train_pc;
-  logic                        hit_train_hit;
-  logic                        order_train_valid;
-  logic [                63:0] order_train_load_pc;
-  logic [                63:0] order_train_store_pc;
-  logic                        store_exec_valid;
-  logic [            SQ_W-1:0] store_exec_sq_index;
-  logic [   `OOE_SQ_DEPTH-1:0] kill_sq_mask;
-  logic [                 1:0] throttle_level;
-  logic [                 5:0] iq0_reserve_cap;
-  logic [                 5:0] iq1_reserve_cap;
-  logic [                 5:0] mq_reserve_cap;
+  logic                      clk = 1'b0;
+  logic                      rst_n = 1'b0;
+  logic [             W-1:0] s_dispatch_valid;
+  logic [  W*`OOE_DOP_W-1:0] s_dispatch_op;
+  logic [             W-1:0] s_dispatch_ready;
+  logic [             W-1:0] tag_request;
+  logic [             W-1:0] tag_grant;
+  logic [       W*TAG_W-1:0] tag_grant_tag;
+  logic [               2:0] rob_alloc_count;
+  logic [               2:0] lq_alloc_count;
+  logic [               2:0] sq_alloc_count;
+  logic [ `OOE_LQ_IDX_W-1:0] lq_tail;
+  logic [ `OOE_SQ_IDX_W-1:0] sq_tail;
+  logic [   `OOE_LQ_IDX_W:0] lq_free_count;
+  logic [             W-1:0] sb_alloc_valid;
+  logic [ W*`OOE_PREG_W-1:0] sb_alloc_preg;
+  logic [             W-1:0] mq_insert_valid;
+  logic [             W-1:0] rob_write_valid;
+  logic [  W*`OOE_MOP_W-1:0] insert_mop;
+  logic [             W-1:0] insert_own_valid;
+  logic [       W*TAG_W-1:0] insert_own_tag;
+  logic [               7:0] spec_ctl;
+  logic [`OOE_NUM_PREGS-1:0] preg_ready;
+  logic [             W-1:0] lq_alloc_predicted;
+  logic [             W-1:0] lq_alloc_lap_valid;
+  logic [      W*ADDR_W-1:0] lq_alloc_lap_addr;
+  logic [ W*`OOE_PREG_W-1:0] lq_alloc_dst_preg;
+  logic [       W*TAG_W-1:0] lq_alloc_own_tag;
+  logic [             W-1:0] lq_alloc_wait_valid;
+  logic [        W*SQ_W-1:0] lq_alloc_wait_sq;
+  logic                      lap_train_valid;
+  logic [              63:0] lap_train_pc;
+  logic [        ADDR_W-1:0] lap_train_addr;
+  logic                      hit_train_valid;
+  logic [              63:0] hit_train_pc;
+  logic                      hit_train_hit;
+  logic                      order_train_valid;
+  logic [              63:0] order_train_load_pc;
+  logic [              63:0] order_train_store_pc;
+  logic                      store_exec_valid;
+  logic [          SQ_W-1:0] store_exec_sq_index;
+  logic [ `OOE_SQ_DEPTH-1:0] kill_sq_mask;
+  logic [               1:0] throttle_level;
+  logic [               5:0] iq0_reserve_cap;
+  logic [               5:0] iq1_reserve_cap;
+  logic [               5:0] mq_reserve_cap;
 
   ooe_front #(
       .ROB_DEPTH(ROB_DEPTH),
@@ -194,11 +194,11 @@ module ooe_front_predict_tb;
     logic [`OOE_DOP_W-1:0] op;
     op = '0;
     case (kind)
-      OP_ALU: op[`OOE_DOP_OPC_MSB:`OOE_DOP_OPC_LSB] = `OOE_OPC_ALU;
-      OP_LOAD: op[`OOE_DOP_OPC_MSB:`OOE_DOP_OPC_LSB] = `OOE_OPC_LOAD;
+      OP_ALU:   op[`OOE_DOP_OPC_MSB:`OOE_DOP_OPC_LSB] = `OOE_OPC_ALU;
+      OP_LOAD:  op[`OOE_DOP_OPC_MSB:`OOE_DOP_OPC_LSB] = `OOE_OPC_LOAD;
       OP_STORE: op[`OOE_DOP_OPC_MSB:`OOE_DOP_OPC_LSB] = `OOE_OPC_STORE;
       default: begin
-        op[`OOE_DOP_OPC_MSB:`OOE_DOP_OPC_LSB] = `OOE_OPC_AMO;
+        op[`OOE_DOP_OPC_MSB:`OOE_DOP_OPC_LSB]   = `OOE_OPC_AMO;
         op[`OOE_DOP_FUNC_MSB:`OOE_DOP_FUNC_LSB] = `OOE_AMO_LR;
       end
     endcase
@@ -216,12 +216,12 @@ module ooe_front_predict_tb;
 
   // expected result of one load-queue field
   typedef struct {
-    bit              predicted;
-    bit              lap_valid;
+    bit                predicted;
+    bit                lap_valid;
     logic [ADDR_W-1:0] lap_addr;
-    int              slot;  // slot whose destination and tag the field carries
-    bit              wait_valid;
-    int              wait_sq;
+    int                slot;        // slot whose destination and tag the field carries
+    bit                wait_valid;
+    int                wait_sq;
   } lq_expect_t;
 
   // ---------------------------------------------------------------------------
@@ -322,20 +322,41 @@ module ooe_front_predict_tb;
       if (lq_alloc_lap_valid[k] != fields[k].lap_valid)
         error($sformatf("%s: field %0d LAP valid %b", name, k, lq_alloc_lap_valid[k]));
       if (fields[k].lap_valid && lq_alloc_lap_addr[k*ADDR_W+:ADDR_W] != fields[k].lap_addr)
-        error($sformatf("%s: field %0d LAP address %h, expected %h", name, k,
-                        lq_alloc_lap_addr[k*ADDR_W+:ADDR_W], fields[k].lap_addr));
+        error($sformatf(
+              "%s: field %0d LAP address %h, expected %h",
+              name,
+              k,
+              lq_alloc_lap_addr[k*ADDR_W+:ADDR_W],
+              fields[k].lap_addr
+              ));
       if (lq_alloc_dst_preg[k*`OOE_PREG_W+:`OOE_PREG_W] != sb_alloc_preg[s*`OOE_PREG_W+:`OOE_PREG_W])
-        error($sformatf("%s: field %0d destination %0d, slot %0d allocated %0d", name, k,
-                        lq_alloc_dst_preg[k*`OOE_PREG_W+:`OOE_PREG_W], s,
-                        sb_alloc_preg[s*`OOE_PREG_W+:`OOE_PREG_W]));
+        error($sformatf(
+              "%s: field %0d destination %0d, slot %0d allocated %0d",
+              name,
+              k,
+              lq_alloc_dst_preg[k*`OOE_PREG_W+:`OOE_PREG_W],
+              s,
+              sb_alloc_preg[s*`OOE_PREG_W+:`OOE_PREG_W]
+              ));
       if (fields[k].predicted && lq_alloc_own_tag[k*TAG_W+:TAG_W] != tag_grant_tag[s*TAG_W+:TAG_W])
-        error($sformatf("%s: field %0d tag %0d, slot %0d was granted %0d", name, k,
-                        lq_alloc_own_tag[k*TAG_W+:TAG_W], s, tag_grant_tag[s*TAG_W+:TAG_W]));
+        error($sformatf(
+              "%s: field %0d tag %0d, slot %0d was granted %0d",
+              name,
+              k,
+              lq_alloc_own_tag[k*TAG_W+:TAG_W],
+              s,
+              tag_grant_tag[s*TAG_W+:TAG_W]
+              ));
       if (lq_alloc_wait_valid[k] != fields[k].wait_valid)
         error($sformatf("%s: field %0d wait %b", name, k, lq_alloc_wait_valid[k]));
       if (fields[k].wait_valid && int'(lq_alloc_wait_sq[k*SQ_W+:SQ_W]) != fields[k].wait_sq)
-        error($sformatf("%s: field %0d waits on entry %0d, expected %0d", name, k,
-                        lq_alloc_wait_sq[k*SQ_W+:SQ_W], fields[k].wait_sq));
+        error($sformatf(
+              "%s: field %0d waits on entry %0d, expected %0d",
+              name,
+              k,
+              lq_alloc_wait_sq[k*SQ_W+:SQ_W],
+              fields[k].wait_sq
+              ));
     end
   endtask
 
@@ -346,8 +367,12 @@ module ooe_front_predict_tb;
     #1;
     for (int s = 0; s < W; s++) begin
       if (rob_write_valid[s] && insert_mop[s*`OOE_MOP_W+`OOE_MOP_PREDICTED] != want_predicted[s])
-        error($sformatf("%s: slot %0d micro-op predicted bit %b", name, s,
-                        insert_mop[s*`OOE_MOP_W+`OOE_MOP_PREDICTED]));
+        error($sformatf(
+              "%s: slot %0d micro-op predicted bit %b",
+              name,
+              s,
+              insert_mop[s*`OOE_MOP_W+`OOE_MOP_PREDICTED]
+              ));
       if (mq_insert_valid[s] && insert_own_valid[s] != want_owned[s])
         error($sformatf("%s: slot %0d own tag valid %b", name, s, insert_own_valid[s]));
     end
@@ -412,8 +437,8 @@ module ooe_front_predict_tb;
     tick();
     #1;
     if (iq0_reserve_cap != 6'd19 || iq1_reserve_cap != 6'd19 || mq_reserve_cap != 6'd15)
-      error($sformatf("caps %0d %0d %0d for RESERVE 5", iq0_reserve_cap, iq1_reserve_cap,
-                      mq_reserve_cap));
+      error($sformatf(
+            "caps %0d %0d %0d for RESERVE 5", iq0_reserve_cap, iq1_reserve_cap, mq_reserve_cap));
     train_stride(PC_LOAD_A);
     ops[0] = make_op(OP_LOAD, PC_LOAD_A, 5, 10);
     ops[1] = make_op(OP_LOAD, PC_LOAD_B, 6, 12);
@@ -602,10 +627,10 @@ module ooe_front_predict_tb;
 
     // a store outside the set comes first, so the set's store is at sq_tail + 1, wrapping
     sq_tail = 5'd31;
-    ops[0] = make_op(OP_STORE, 64'h8000_2004, 7, 0);
-    ops[1] = make_op(OP_STORE, PC_STORE, 7, 0);
-    ops[2] = make_op(OP_LOAD, PC_LOAD_A, 5, 10);
-    ops[3] = make_op(OP_ALU, PC_ALU, 2, 13);
+    ops[0]  = make_op(OP_STORE, 64'h8000_2004, 7, 0);
+    ops[1]  = make_op(OP_STORE, PC_STORE, 7, 0);
+    ops[2]  = make_op(OP_LOAD, PC_LOAD_A, 5, 10);
+    ops[3]  = make_op(OP_ALU, PC_ALU, 2, 13);
     present(ops, 4);
     fields[0] = field(2, 0, 0, '0, 1, 0);
     check_rename("store_set_wrap", 4, 4'b0100, 1, fields);
@@ -613,7 +638,7 @@ module ooe_front_predict_tb;
 
     // through the LFST, which now holds entry 0
     sq_tail = 5'd2;
-    ops[0] = make_op(OP_LOAD, PC_LOAD_A, 5, 10);
+    ops[0]  = make_op(OP_LOAD, PC_LOAD_A, 5, 10);
     present(ops, 1);
     fields[0] = field(0, 0, 0, '0, 1, 0);
     check_rename("store_set_lfst", 1, 4'b0001, 1, fields);
