@@ -2,7 +2,8 @@
 `include "ooe_defs.vh"
 
 module ooe_load_pipe #(
-    parameter TAG_W = 4
+    parameter NUM_TAGS = 16,
+    parameter TAG_W    = $clog2(NUM_TAGS)
 ) (
     input wire clk,
     input wire rst_n,
@@ -16,6 +17,13 @@ module ooe_load_pipe #(
     input wire [    `OOE_XLEN-1:0] ex_src1,
     input wire                     ex_own_valid,
     input wire [        TAG_W-1:0] ex_own_tag,
+    input wire [     NUM_TAGS-1:0] ex_vector,
+
+    // TAG BROADCASTS AND THE LOAD ROW'S SELECT, register-read stage
+    input wire [NUM_TAGS-1:0] tag_clear,
+    input wire [NUM_TAGS-1:0] tag_misspeculate,
+    input wire                issue_own_valid,
+    input wire [   TAG_W-1:0] issue_own_tag,
 
     // RECOVERY
     input wire                     flush_valid,
@@ -39,8 +47,31 @@ module ooe_load_pipe #(
     input  wire [  `OOE_PADDR_W-1:0] pick_addr,
     input  wire [ `OOE_BRMASK_W-1:0] pick_br_mask,
     input  wire                      pick_fault,
+    input  wire [      NUM_TAGS-1:0] pick_vector,
     output wire                      replay_take,
     input  wire [ `OOE_LQ_DEPTH-1:0] sq_full_flags,
+
+    // PREDICTED ACCESS from the load queue
+    input  wire                     access_valid,
+    input  wire [`OOE_LQ_IDX_W-1:0] access_idx,
+    input  wire [ `OOE_PADDR_W-1:0] access_addr,
+    input  wire [              2:0] access_func,
+    input  wire [  `OOE_PREG_W-1:0] access_dst,
+    input  wire [        TAG_W-1:0] access_tag,
+    input  wire [`OOE_SQ_IDX_W-1:0] access_sq,
+    input  wire                     access_sq_full,
+    output wire                     access_take,
+    output wire                     access_done_valid,
+    output wire [`OOE_LQ_IDX_W-1:0] access_done_idx,
+    output wire                     access_done_deliver,
+    input  wire [`OOE_LQ_DEPTH-1:0] entry_killed,
+
+    // VERIFYING ISSUE LOOKUP
+    output wire [`OOE_LQ_IDX_W-1:0] check_idx,
+    input  wire                     check_predicted,
+    input  wire                     check_delivered,
+    input  wire                     check_lap_valid,
+    input  wire [ `OOE_PADDR_W-1:0] check_lap_addr,
 
     // ATOMIC REQUEST
     input  wire                      request_valid,
@@ -68,6 +99,8 @@ module ooe_load_pipe #(
     output wire [ `OOE_SQ_IDX_W-1:0] ag_write_sq,
     output wire [  `OOE_PADDR_W-1:0] ag_write_addr,
     output wire [ `OOE_BRMASK_W-1:0] ag_write_br_mask,
+    output wire [     `OOE_XLEN-1:0] ag_write_pc,
+    output wire [      NUM_TAGS-1:0] ag_write_vector,
 
     // LR HANDOFF to the atomic unit
     output wire lr_capture_valid,
@@ -81,6 +114,7 @@ module ooe_load_pipe #(
     input  wire                     search_older_known,
     input  wire                     search_hit,
     input  wire                     search_full,
+    input  wire                     search_store_empty,
     input  wire [`OOE_SQ_IDX_W-1:0] search_idx,
     input  wire [    `OOE_XLEN-1:0] search_data,
 
@@ -92,6 +126,7 @@ module ooe_load_pipe #(
     output wire                     update_fill,
     output wire                     update_mshr_wait,
     output wire                     update_drain,
+    output wire                     update_block,
     output wire [              3:0] update_mshr,
     output wire [`OOE_SQ_IDX_W-1:0] update_store,
 
@@ -126,10 +161,22 @@ module ooe_load_pipe #(
     output wire [`OOE_ROB_IDX_W-1:0] cmpl_rob,
     output wire                      cmpl_exc,
     output wire [  `OOE_CAUSE_W-1:0] cmpl_cause,
-    output wire [     `OOE_XLEN-1:0] cmpl_tval
+    output wire [     `OOE_XLEN-1:0] cmpl_tval,
+
+    // PREDICTOR TRAINING, DC1
+    output wire                    lap_train_valid,
+    output wire [   `OOE_XLEN-1:0] lap_train_pc,
+    output wire [`OOE_PADDR_W-1:0] lap_train_addr,
+    output wire                    hit_train_valid,
+    output wire [   `OOE_XLEN-1:0] hit_train_pc,
+    output wire                    hit_train_hit,
+    output wire                    addr_train_valid,
+    output wire [   `OOE_XLEN-1:0] addr_train_pc,
+    output wire                    addr_train_correct
 );
 
   localparam BRMASK_ZERO = {`OOE_BRMASK_W{1'b0}};
+  localparam VECTOR_ZERO = {NUM_TAGS{1'b0}};
 
   // slot reservation reasons
   localparam [1:0] RESV_NONE = 2'd0;
@@ -209,14 +256,21 @@ module ooe_load_pipe #(
   wire ex_out_of_range = ex_addr[`OOE_XLEN-1:`OOE_PADDR_W] != {(`OOE_XLEN - `OOE_PADDR_W) {1'b0}};
   wire ex_exc = ex_misaligned || ex_out_of_range;
   wire ex_in_pipe = ex_load || (ex_lr && ex_exc);
+  wire ex_vector_kill = (ex_vector & tag_misspeculate) != VECTOR_ZERO;
 
-  // source select: queue-issued load, replay, atomic
+  // verifying issue of a predicted load
+  wire ex_match = check_lap_valid && !ex_exc && ex_addr[`OOE_PADDR_W-1:0] == check_lap_addr;
+  wire ex_predicted = ex_load && check_predicted;
+  wire ex_skip = ex_predicted && check_delivered && ex_match;
+
+  // source select: queue-issued load, replay, predicted access, atomic
   wire slot_free = !ex_in_pipe && resv2_reg != RESV_STARVE;
   wire replay_ok = pick_valid && !is_killed(pick_br_mask, flush_valid, kill_valid, kill_mask);
   wire atomic_first = request_valid && resv2_reg == RESV_ATOMIC;
   wire take_replay = slot_free && replay_ok && !atomic_first;
-  wire take_atomic = slot_free && request_valid && !take_replay;
-  wire ag_valid = ex_in_pipe || take_replay || take_atomic;
+  wire take_access = slot_free && access_valid && !take_replay && !atomic_first;
+  wire take_atomic = slot_free && request_valid && !take_replay && !take_access;
+  wire ag_valid = ex_in_pipe || take_replay || take_access || take_atomic;
 
   reg ag_atomic;
   reg ag_sc;
@@ -233,6 +287,8 @@ module ooe_load_pipe #(
   reg ag_exc;
   reg ag_fault;
   reg [`OOE_CAUSE_W-1:0] ag_cause;
+  reg [NUM_TAGS-1:0] ag_vector;
+  reg [TAG_W-1:0] ag_own_tag;
 
   always @(*) begin
     ag_atomic     = 1'b0;
@@ -250,6 +306,8 @@ module ooe_load_pipe #(
     ag_exc        = ex_exc;
     ag_fault      = 1'b0;
     ag_cause      = ex_misaligned ? `OOE_EXC_LOAD_MISALIGNED : `OOE_EXC_LOAD_ACCESS;
+    ag_vector     = ex_vector;
+    ag_own_tag    = ex_own_tag;
     if (!ex_in_pipe && take_replay) begin
       ag_lq        = pick_idx;
       ag_rob       = pick_rob;
@@ -263,6 +321,20 @@ module ooe_load_pipe #(
       ag_exc       = 1'b0;
       ag_fault     = pick_fault;
       ag_cause     = `OOE_EXC_LOAD_ACCESS;
+      ag_vector    = pick_vector;
+    end else if (!ex_in_pipe && take_access) begin
+      ag_lq        = access_idx;
+      ag_dst       = access_dst;
+      ag_dst_valid = access_dst != {`OOE_PREG_W{1'b0}};
+      ag_func      = access_func;
+      ag_addr      = {{(`OOE_XLEN - `OOE_PADDR_W) {1'b0}}, access_addr};
+      ag_sq        = access_sq;
+      ag_sq_full   = access_sq_full;
+      ag_br_mask   = BRMASK_ZERO;
+      ag_exc       = 1'b0;
+      ag_cause     = `OOE_EXC_LOAD_ACCESS;
+      ag_vector    = VECTOR_ZERO;
+      ag_own_tag   = access_tag;
     end else if (!ex_in_pipe) begin
       ag_atomic     = 1'b1;
       ag_sc         = request_sc;
@@ -276,8 +348,12 @@ module ooe_load_pipe #(
       ag_exc        = 1'b0;
       ag_fault      = request_fault;
       ag_cause      = request_lr ? `OOE_EXC_LOAD_ACCESS : `OOE_EXC_STORE_ACCESS;
+      ag_vector     = VECTOR_ZERO;
     end
   end
+
+  wire ag_vector_kill = (ag_vector & tag_misspeculate) != VECTOR_ZERO;
+  wire ag_killed = is_killed(ag_br_mask, flush_valid, kill_valid, kill_mask) || ag_vector_kill;
 
   reg [7:0] ag_size_mask;
   always @(*) begin
@@ -291,10 +367,14 @@ module ooe_load_pipe #(
 
   assign replay_take        = take_replay;
   assign request_take       = take_atomic;
-  assign dc_load_valid      = ag_valid && !ag_exc && !ag_fault && !ag_sc;
+  assign access_take        = take_access;
+  assign check_idx          = ex_lq;
+
+  // A verifying issue that matches delivered data does not read the arrays.
+  assign dc_load_valid      = ag_valid && !ag_exc && !ag_fault && !ag_sc && !(ex_in_pipe && ex_skip);
   assign dc_load_addr       = ag_addr[`OOE_PADDR_W-1:0];
 
-  assign ag_write_valid     = ex_load || ex_lr;
+  assign ag_write_valid     = (ex_load || ex_lr) && !ex_vector_kill;
   assign ag_write_idx       = ex_lq;
   assign ag_write_atomic    = ex_lr && !ex_exc;
   assign ag_write_rob       = ex_mop[`OOE_MOP_ROB_MSB:`OOE_MOP_ROB_LSB];
@@ -304,7 +384,9 @@ module ooe_load_pipe #(
   assign ag_write_sq        = ex_mop[`OOE_MOP_SQ_MSB:`OOE_MOP_SQ_LSB];
   assign ag_write_addr      = ex_addr[`OOE_PADDR_W-1:0];
   assign ag_write_br_mask   = ex_br_mask;
-  assign lr_capture_valid   = ex_lr && !ex_exc;
+  assign ag_write_pc        = ex_mop[`OOE_MOP_PC_MSB:`OOE_MOP_PC_LSB];
+  assign ag_write_vector    = ex_vector;
+  assign lr_capture_valid   = ex_lr && !ex_exc && !ex_vector_kill;
 
   // ---------------------------------------------------------------------------
   // DC1: store-queue search and announcement
@@ -328,10 +410,31 @@ module ooe_load_pipe #(
   reg [  `OOE_CAUSE_W-1:0] d1_cause_reg;
   reg                      d1_own_valid_reg;
   reg [         TAG_W-1:0] d1_own_tag_reg;
+  reg                      d1_queue_reg;  // queue-issued load
+  reg                      d1_access_reg;  // predicted access
+  reg                      d1_predicted_reg;  // verifying issue of a predicted load
+  reg                      d1_skip_reg;  // verifying issue that skips the arrays
+  reg                      d1_match_reg;
+  reg                      d1_lap_valid_reg;
+  reg [      NUM_TAGS-1:0] d1_vector_reg;
+  reg [     `OOE_XLEN-1:0] d1_pc_reg;
 
   always @(posedge clk) begin
-    if (!rst_n) d1_valid_reg <= 1'b0;
-    else d1_valid_reg <= ag_valid && !is_killed(ag_br_mask, flush_valid, kill_valid, kill_mask);
+    if (!rst_n) begin
+      d1_valid_reg     <= 1'b0;
+      d1_queue_reg     <= 1'b0;
+      d1_access_reg    <= 1'b0;
+      d1_predicted_reg <= 1'b0;
+      d1_skip_reg      <= 1'b0;
+      d1_vector_reg    <= VECTOR_ZERO;
+    end else begin
+      d1_valid_reg     <= ag_valid && !ag_killed;
+      d1_queue_reg     <= ex_load;
+      d1_access_reg    <= !ex_in_pipe && take_access;
+      d1_predicted_reg <= ex_predicted;
+      d1_skip_reg      <= ex_skip;
+      d1_vector_reg    <= ag_valid ? ag_vector & ~tag_clear : VECTOR_ZERO;
+    end
   end
 
   // Only a queue-issued load carries its own tag, because a replay has already reported.
@@ -341,7 +444,12 @@ module ooe_load_pipe #(
   end
 
   always @(posedge clk) begin
-    if (ex_load) d1_own_tag_reg <= ex_own_tag;
+    if (ex_in_pipe || take_access) d1_own_tag_reg <= ag_own_tag;
+    if (ex_load) begin
+      d1_match_reg     <= ex_match;
+      d1_lap_valid_reg <= check_lap_valid;
+      d1_pc_reg        <= ex_mop[`OOE_MOP_PC_MSB:`OOE_MOP_PC_LSB];
+    end
   end
 
   always @(posedge clk) begin
@@ -371,22 +479,59 @@ module ooe_load_pipe #(
   assign search_sq_full = d1_sq_full_reg;
   assign search_none    = d1_atomic_reg;
 
-  wire d1_killed = is_killed(d1_br_mask_reg, flush_valid, kill_valid, kill_mask);
+  wire d1_vector_kill = (d1_vector_reg & tag_misspeculate) != VECTOR_ZERO;
+  wire d1_vector_empty = (d1_vector_reg & ~tag_clear) == VECTOR_ZERO;
+  wire d1_killed = is_killed(d1_br_mask_reg, flush_valid, kill_valid, kill_mask) ||
+      (d1_access_reg && entry_killed[d1_lq_reg]) || d1_vector_kill;
+  wire d1_live = d1_valid_reg && !d1_killed;
+
+  // A store with a non-empty vector does not forward, and the load waits as blocked.
   wire d1_plain = !d1_exc_reg && !d1_fault_reg && !d1_sc_reg;
-  wire d1_sta = d1_plain && !search_older_known;
-  wire d1_forward = d1_plain && search_older_known && search_hit && search_full;
-  wire d1_drain = d1_plain && search_older_known && search_hit && !search_full;
-  wire d1_cache_hit = d1_plain && search_older_known && !search_hit && dc_load_dc1_hit;
+  wire d1_lookup = d1_plain && !d1_skip_reg;
+  wire d1_sta = d1_lookup && !search_older_known;
+  wire d1_store = d1_lookup && search_older_known && search_hit;
+  wire d1_block = d1_store && !search_store_empty;
+  wire d1_forward = d1_store && search_store_empty && search_full;
+  wire d1_drain = d1_store && search_store_empty && !search_full;
+  wire d1_cache_hit = d1_lookup && search_older_known && !search_hit && dc_load_dc1_hit;
   wire d1_deliver = d1_forward || d1_cache_hit || (d1_sc_reg && !d1_fault_reg);
 
-  assign announce_valid = d1_valid_reg && !d1_killed && d1_deliver && d1_dst_valid_reg;
+  // The row's select cancels a predicted access that has not announced yet.
+  wire d1_cancel = d1_access_reg && issue_own_valid && issue_own_tag == d1_own_tag_reg;
+
+  // Real data of a predicted load is used only after a matching check and with
+  // an empty vector. Otherwise the entry replays once the vector is empty.
+  wire d1_real_ok = !d1_predicted_reg || (d1_match_reg && d1_vector_empty);
+  reg d1_done;
+  always @(*) begin
+    if (d1_access_reg) d1_done = d1_deliver && !d1_cancel;
+    else d1_done = d1_skip_reg || (d1_deliver && d1_real_ok);
+  end
+
+  assign announce_valid = d1_live && d1_done && d1_dst_valid_reg;
   assign announce_preg  = d1_dst_reg;
 
+  assign access_done_valid = d1_live && d1_access_reg;
+  assign access_done_idx = d1_lq_reg;
+  assign access_done_deliver = d1_done;
+
   // The data is on the load bus in time for the wakeup that the select started only
-  // when DC1 hits or forwards, so everything else fails the check.
-  assign report_valid   = d1_valid_reg && !d1_killed && d1_own_valid_reg;
-  assign report_pass    = d1_deliver;
+  // when DC1 hits or forwards, so everything else fails the check. A predicted
+  // load started no wakeup at select and is checked on its address alone.
+  assign report_valid   = d1_live && d1_own_valid_reg;
+  assign report_pass    = d1_predicted_reg ? d1_match_reg : d1_deliver;
   assign report_tag     = d1_own_tag_reg;
+
+  // TRAINING
+  assign lap_train_valid = d1_live && d1_queue_reg;
+  assign lap_train_pc = d1_pc_reg;
+  assign lap_train_addr = d1_addr_reg[`OOE_PADDR_W-1:0];
+  assign hit_train_valid = d1_live && d1_queue_reg && d1_lookup;
+  assign hit_train_pc = d1_pc_reg;
+  assign hit_train_hit = d1_deliver;
+  assign addr_train_valid = d1_live && d1_queue_reg && d1_lap_valid_reg;
+  assign addr_train_pc = d1_pc_reg;
+  assign addr_train_correct = d1_match_reg;
 
   // ---------------------------------------------------------------------------
   // DC2: cache response, merge, align
@@ -408,6 +553,10 @@ module ooe_load_pipe #(
   reg                      d2_deliver_reg;
   reg                      d2_sta_reg;
   reg                      d2_drain_reg;
+  reg                      d2_block_reg;
+  reg                      d2_access_reg;
+  reg                      d2_skip_reg;
+  reg [      NUM_TAGS-1:0] d2_vector_reg;
   reg [ `OOE_SQ_IDX_W-1:0] d2_store_reg;
   reg [               7:0] d2_forward_mask_reg;
   reg [     `OOE_XLEN-1:0] d2_forward_data_reg;
@@ -418,10 +567,12 @@ module ooe_load_pipe #(
   always @(posedge clk) begin
     if (!rst_n) begin
       d2_valid_reg  <= 1'b0;
+      d2_vector_reg <= VECTOR_ZERO;
       fill_prev_reg <= 1'b0;
       free_prev_reg <= 1'b0;
     end else begin
-      d2_valid_reg  <= d1_valid_reg && !d1_killed;
+      d2_valid_reg  <= d1_live && !(d1_access_reg && !d1_done);
+      d2_vector_reg <= d1_vector_reg & ~tag_clear;
       fill_prev_reg <= dc_fill_valid;
       free_prev_reg <= dc_mshr_free;
     end
@@ -442,9 +593,12 @@ module ooe_load_pipe #(
       d2_exc_reg          <= d1_exc_reg;
       d2_fault_reg        <= d1_fault_reg;
       d2_cause_reg        <= d1_cause_reg;
-      d2_deliver_reg      <= d1_deliver;
+      d2_deliver_reg      <= d1_done;
       d2_sta_reg          <= d1_sta;
       d2_drain_reg        <= d1_drain;
+      d2_block_reg        <= d1_block;
+      d2_access_reg       <= d1_access_reg;
+      d2_skip_reg         <= d1_skip_reg;
       d2_store_reg        <= search_idx;
       d2_forward_mask_reg <= d1_forward ? d1_byte_mask_reg : 8'd0;
       d2_forward_data_reg <= search_data;
@@ -452,7 +606,9 @@ module ooe_load_pipe #(
     d2_br_mask_reg <= (d1_valid_reg ? d1_br_mask_reg : d2_br_mask_reg) & ~resolve_mask;
   end
 
-  wire d2_killed = is_killed(d2_br_mask_reg, flush_valid, kill_valid, kill_mask);
+  wire d2_killed = is_killed(d2_br_mask_reg, flush_valid, kill_valid, kill_mask) ||
+      (d2_access_reg && entry_killed[d2_lq_reg]) ||
+      ((d2_vector_reg & tag_misspeculate) != VECTOR_ZERO);
   wire d2_complete = d2_deliver_reg || d2_exc_reg || d2_fault_reg;
 
   // a fill or a freed MSHR may race the response, so both this cycle and the last are honoured
@@ -461,8 +617,8 @@ module ooe_load_pipe #(
   wire free_seen = dc_mshr_free || free_prev_reg;
   wire d2_miss = dc_load_resp_valid && dc_load_resp_status == `OOE_DC_MISS && !fill_seen;
   wire d2_full = dc_load_resp_valid && dc_load_resp_status == `OOE_DC_FULL && !free_seen;
-  wire d2_wait_fill = !d2_complete && !d2_sta_reg && !d2_drain_reg && d2_miss;
-  wire d2_wait_mshr = !d2_complete && !d2_sta_reg && !d2_drain_reg && d2_full;
+  wire d2_wait_fill = !d2_complete && !d2_sta_reg && !d2_drain_reg && !d2_block_reg && d2_miss;
+  wire d2_wait_mshr = !d2_complete && !d2_sta_reg && !d2_drain_reg && !d2_block_reg && d2_full;
 
   // merge forwarded bytes, align and extend
   reg [`OOE_XLEN-1:0] merged;
@@ -494,13 +650,14 @@ module ooe_load_pipe #(
       extended;
   wire d2_live = d2_valid_reg && !d2_killed;
 
-  assign update_valid     = d2_live && !d2_atomic_reg;
+  assign update_valid     = d2_live && !d2_atomic_reg && !d2_access_reg;
   assign update_idx       = d2_lq_reg;
   assign update_done      = d2_complete;
   assign update_sta       = d2_sta_reg;
   assign update_fill      = d2_wait_fill;
   assign update_mshr_wait = d2_wait_mshr;
   assign update_drain     = d2_drain_reg;
+  assign update_block     = d2_block_reg;
   assign update_mshr      = dc_load_resp_mshr;
   assign update_store     = d2_store_reg;
   assign outcome_valid    = d2_live && d2_atomic_reg && !d2_complete;
@@ -518,14 +675,21 @@ module ooe_load_pipe #(
   reg [  `OOE_CAUSE_W-1:0] wb_cause_reg;
   reg [     `OOE_XLEN-1:0] wb_tval_reg;
   reg [ `OOE_BRMASK_W-1:0] wb_br_mask_reg;
+  reg                      wb_access_reg;
+  reg [ `OOE_LQ_IDX_W-1:0] wb_lq_reg;
+  reg [      NUM_TAGS-1:0] wb_vector_reg;
 
   always @(posedge clk) begin
     if (!rst_n) begin
-      wb_valid_reg <= 1'b0;
-      wb_write_reg <= 1'b0;
+      wb_valid_reg  <= 1'b0;
+      wb_write_reg  <= 1'b0;
+      wb_access_reg <= 1'b0;
+      wb_vector_reg <= VECTOR_ZERO;
     end else begin
-      wb_valid_reg <= d2_live && d2_complete;
-      wb_write_reg <= d2_live && d2_deliver_reg && d2_dst_valid_reg;
+      wb_valid_reg  <= d2_live && d2_complete && !d2_access_reg;
+      wb_write_reg  <= d2_live && d2_deliver_reg && d2_dst_valid_reg && !d2_skip_reg;
+      wb_access_reg <= d2_live && d2_access_reg;
+      wb_vector_reg <= d2_vector_reg & ~tag_clear;
     end
   end
 
@@ -538,11 +702,14 @@ module ooe_load_pipe #(
       wb_exc_reg    <= !d2_deliver_reg;
       wb_cause_reg  <= d2_cause_reg;
       wb_tval_reg   <= d2_addr_reg;
+      wb_lq_reg     <= d2_lq_reg;
     end
     wb_br_mask_reg <= (d2_valid_reg ? d2_br_mask_reg : wb_br_mask_reg) & ~resolve_mask;
   end
 
-  wire wb_killed = is_killed(wb_br_mask_reg, flush_valid, kill_valid, kill_mask);
+  wire wb_killed = is_killed(wb_br_mask_reg, flush_valid, kill_valid, kill_mask) ||
+      (wb_access_reg && entry_killed[wb_lq_reg]) ||
+      ((wb_vector_reg & tag_misspeculate) != VECTOR_ZERO);
 
   assign wb_valid     = wb_write_reg && !wb_killed;
   assign wb_preg      = wb_preg_reg;

@@ -1,12 +1,22 @@
 // Load queue: circular entries with wait states and an oldest-first replay pick.
 `include "ooe_defs.vh"
 
-module ooe_load_queue (
+module ooe_load_queue #(
+    parameter NUM_TAGS = 16,
+    parameter TAG_W    = $clog2(NUM_TAGS)
+) (
     input wire clk,
     input wire rst_n,
 
     // ALLOCATION AND CHECKPOINTS
     input  wire [              2:0] alloc_count,
+    input  wire [  `OOE_WIDTH-1:0] alloc_predicted,
+    input  wire [  `OOE_WIDTH-1:0] alloc_lap_valid,
+    input  wire [`OOE_WIDTH*`OOE_PADDR_W-1:0] alloc_lap_addr,
+    input  wire [`OOE_WIDTH*`OOE_PREG_W-1:0] alloc_dst_preg,
+    input  wire [`OOE_WIDTH*TAG_W-1:0] alloc_own_tag,
+    input  wire [`OOE_WIDTH*3-1:0] alloc_func,
+    input  wire [`OOE_WIDTH*`OOE_SQ_IDX_W-1:0] alloc_sq,
     input  wire                     ckpt_take_valid,
     input  wire [  `OOE_CKPT_W-1:0] ckpt_take_id,
     output wire [`OOE_LQ_IDX_W-1:0] tail,
@@ -30,7 +40,37 @@ module ooe_load_queue (
     input  wire [ `OOE_SQ_IDX_W-1:0] ag_write_sq,
     input  wire [  `OOE_PADDR_W-1:0] ag_write_addr,
     input  wire [ `OOE_BRMASK_W-1:0] ag_write_br_mask,
+    input  wire [     `OOE_XLEN-1:0] ag_write_pc,
+    input  wire [      NUM_TAGS-1:0] ag_write_vector,
     output wire [ `OOE_LQ_DEPTH-1:0] sq_full_flags,
+
+    // VERIFYING ISSUE, entry of the load at the address stage
+    input  wire [ `OOE_LQ_IDX_W-1:0] check_idx,
+    output wire                      check_predicted,
+    output wire                      check_delivered,
+    output wire                      check_lap_valid,
+    output wire [  `OOE_PADDR_W-1:0] check_lap_addr,
+
+    // TAG BROADCASTS
+    input wire [NUM_TAGS-1:0] tag_clear,
+    input wire [NUM_TAGS-1:0] tag_misspeculate,
+    input wire                issue_own_valid,
+    input wire [   TAG_W-1:0] issue_own_tag,
+
+    // PREDICTED ACCESS PICK AND RESULT
+    output wire                      access_valid,
+    output wire [ `OOE_LQ_IDX_W-1:0] access_idx,
+    output wire [  `OOE_PADDR_W-1:0] access_addr,
+    output wire [               2:0] access_func,
+    output wire [   `OOE_PREG_W-1:0] access_dst,
+    output wire [         TAG_W-1:0] access_tag,
+    output wire [ `OOE_SQ_IDX_W-1:0] access_sq,
+    output wire                      access_sq_full,
+    input  wire                      access_take,
+    input  wire                      access_done_valid,
+    input  wire [ `OOE_LQ_IDX_W-1:0] access_done_idx,
+    input  wire                      access_done_deliver,
+    output wire [ `OOE_LQ_DEPTH-1:0] entry_killed,
 
     // REPLAY PICK
     output wire                      pick_valid,
@@ -44,6 +84,7 @@ module ooe_load_queue (
     output wire [  `OOE_PADDR_W-1:0] pick_addr,
     output wire [ `OOE_BRMASK_W-1:0] pick_br_mask,
     output wire                      pick_fault,
+    output wire [      NUM_TAGS-1:0] pick_vector,
     input  wire                      replay_take,
 
     // OUTCOME FROM DC2
@@ -54,6 +95,7 @@ module ooe_load_queue (
     input wire                     update_fill,
     input wire                     update_mshr_wait,
     input wire                     update_drain,
+    input wire                     update_block,
     input wire [              3:0] update_mshr,
     input wire [`OOE_SQ_IDX_W-1:0] update_store,
 
@@ -66,6 +108,7 @@ module ooe_load_queue (
     input wire [  `OOE_SQ_IDX_W:0] sq_first_noaddr,
     input wire                     sq_release,
     input wire                     sq_full_next,
+    input wire [`OOE_SQ_DEPTH-1:0] sq_vector_empty,
 
     // TRACE WINDOW
     output wire [`OOE_WIDTH*`OOE_PADDR_W-1:0] lq_window_addr,
@@ -87,6 +130,7 @@ module ooe_load_queue (
   localparam [3:0] ST_READY = 4'd7;
   localparam [3:0] ST_DONE = 4'd8;
   localparam [3:0] ST_ATOMIC = 4'd9;
+  localparam [3:0] ST_BLOCK = 4'd10;
 
   // POINTER ARITHMETIC, index with a wrap bit, modulo DEPTH
   function automatic [PTR_W-1:0] ptr_add;
@@ -147,8 +191,27 @@ module ooe_load_queue (
   reg  [               3:0] mshr_reg                                      [        DEPTH];
   reg  [ `OOE_SQ_IDX_W-1:0] store_reg                                     [        DEPTH];
 
+  // The pc is kept for the ordering-violation training, which is not wired in this build.
+  /* verilator lint_off UNUSEDSIGNAL */
+  reg  [     `OOE_XLEN-1:0] pc_reg                                        [        DEPTH];
+  /* verilator lint_on UNUSEDSIGNAL */
+
+  // predicted-access fields, written at allocation
+  reg  [         DEPTH-1:0] predicted_reg;
+  reg  [         DEPTH-1:0] lap_valid_reg;
+  reg  [         DEPTH-1:0] pending_reg;  // predicted access not yet sent
+  reg  [         DEPTH-1:0] delivered_reg;  // predicted data written and announced
+  reg  [  `OOE_PADDR_W-1:0] lap_addr_reg                                  [        DEPTH];
+  reg  [   `OOE_PREG_W-1:0] access_dst_reg                                [        DEPTH];
+  reg  [         TAG_W-1:0] own_tag_reg                                   [        DEPTH];
+
+  // tags the load's address depends on, from its queue issue
+  reg  [      NUM_TAGS-1:0] vector_reg                                    [        DEPTH];
+
   reg                       pick_valid_reg;
   reg  [         IDX_W-1:0] pick_idx_reg;
+  reg                       access_valid_reg;
+  reg  [         IDX_W-1:0] access_idx_reg;
 
   // POINTERS
   wire [           IDX_W:0] count_now = ptr_dist(tail_reg, head_reg);
@@ -197,6 +260,15 @@ module ooe_load_queue (
   reg     [        DEPTH-1:0] sta_clear;
   reg     [        DEPTH-1:0] store_gone;
   reg     [        DEPTH-1:0] ready_vec;
+  reg     [        DEPTH-1:0] pending_vec;
+  reg     [        DEPTH-1:0] vector_empty;
+  reg     [        DEPTH-1:0] vector_kill;
+  reg     [        DEPTH-1:0] cancel_hit;
+  reg     [        DEPTH-1:0] store_empty;
+  reg     [              1:0] alloc_slot       [DEPTH];
+  /* verilator lint_off UNUSEDSIGNAL */
+  reg     [        IDX_W-1:0] alloc_rel;  // a group holds at most four loads
+  /* verilator lint_on UNUSEDSIGNAL */
   reg     [  `OOE_SQ_IDX_W:0] older_stores;
   reg     [`OOE_SQ_IDX_W-1:0] sq_gap;
   integer                     e;
@@ -222,7 +294,19 @@ module ooe_load_queue (
       // its entry reused by a younger store in the next cycle.
       store_gone[e] = {1'b0, store_reg[e] - sq_head} >= older_stores;
 
-      ready_vec[e]  = in_queue[e] && (state_reg[e] == ST_READY);
+      // A predicted load replays only once its vector is empty, because its
+      // consumers do not carry the tags of its base.
+      vector_empty[e] = vector_reg[e] == {NUM_TAGS{1'b0}};
+      vector_kill[e] = (vector_reg[e] & tag_misspeculate) != {NUM_TAGS{1'b0}};
+      ready_vec[e] = in_queue[e] && (state_reg[e] == ST_READY) &&
+          (!predicted_reg[e] || vector_empty[e]) && !vector_kill[e];
+
+      // predicted access, cancelled once the load's row is selected
+      cancel_hit[e] = issue_own_valid && predicted_reg[e] && own_tag_reg[e] == issue_own_tag;
+      pending_vec[e] = in_queue[e] && pending_reg[e] && !cancel_hit[e];
+      alloc_rel = idx_rel(e[IDX_W-1:0], tail_reg[IDX_W-1:0]);
+      alloc_slot[e] = alloc_rel[1:0];
+      store_empty[e] = sq_vector_empty[store_reg[e]];
     end
   end
 
@@ -245,6 +329,8 @@ module ooe_load_queue (
 
           if (ag_write_valid && ag_write_idx == s[IDX_W-1:0]) begin
             state_reg[s] <= ag_write_atomic ? ST_ATOMIC : ST_PIPE;
+          end else if (vector_kill[s]) begin
+            state_reg[s] <= ST_ALLOC;
           end else if (replay_take && pick_idx_reg == s[IDX_W-1:0]) begin
             state_reg[s] <= ST_PIPE;
           end else if (update_valid && update_idx == s[IDX_W-1:0]) begin
@@ -253,6 +339,7 @@ module ooe_load_queue (
             else if (update_fill) state_reg[s] <= ST_FILL;
             else if (update_mshr_wait) state_reg[s] <= ST_MSHR;
             else if (update_drain) state_reg[s] <= ST_DRAIN;
+            else if (update_block) state_reg[s] <= ST_BLOCK;
             else state_reg[s] <= ST_READY;
           end else begin
             case (state_reg[s])
@@ -265,6 +352,7 @@ module ooe_load_queue (
               end
               ST_MSHR:  if (mshr_free) state_reg[s] <= ST_READY;
               ST_DRAIN: if (store_gone[s]) state_reg[s] <= ST_READY;
+              ST_BLOCK: if (store_empty[s] || store_gone[s]) state_reg[s] <= ST_READY;
               default:  ;
             endcase
           end
@@ -273,16 +361,88 @@ module ooe_load_queue (
     end
   end
 
+  // PREDICTED-ACCESS STATE
+  always @(posedge clk) begin
+    if (!rst_n) begin
+      predicted_reg <= {DEPTH{1'b0}};
+      pending_reg   <= {DEPTH{1'b0}};
+      delivered_reg <= {DEPTH{1'b0}};
+    end else begin
+      for (s = 0; s < DEPTH; s = s + 1) begin
+        if (is_alloc[s]) begin
+          predicted_reg[s] <= alloc_predicted[alloc_slot[s]];
+          pending_reg[s]   <= alloc_predicted[alloc_slot[s]];
+          delivered_reg[s] <= 1'b0;
+        end else if (is_killed[s]) begin
+          pending_reg[s] <= 1'b0;
+        end else begin
+          if (cancel_hit[s] || (access_take && access_idx_reg == s[IDX_W-1:0]) ||
+              (ag_write_valid && ag_write_idx == s[IDX_W-1:0]))
+            pending_reg[s] <= 1'b0;
+          if (access_done_valid && access_done_deliver && access_done_idx == s[IDX_W-1:0])
+            delivered_reg[s] <= 1'b1;
+        end
+      end
+    end
+  end
+
+  always @(posedge clk) begin
+    if (!rst_n) begin
+      for (s = 0; s < DEPTH; s = s + 1) vector_reg[s] <= {NUM_TAGS{1'b0}};
+    end else begin
+      for (s = 0; s < DEPTH; s = s + 1) begin
+        if (is_alloc[s]) vector_reg[s] <= {NUM_TAGS{1'b0}};
+        else if (ag_write_valid && ag_write_idx == s[IDX_W-1:0])
+          vector_reg[s] <= ag_write_vector & ~tag_clear;
+        else if ((vector_reg[s] & tag_clear) != {NUM_TAGS{1'b0}})
+          vector_reg[s] <= vector_reg[s] & ~tag_clear;
+      end
+    end
+  end
+
+  // ALLOCATION FIELDS BY SLOT
+  wire [ `OOE_PADDR_W-1:0] slot_lap_addr[`OOE_WIDTH];
+  wire [  `OOE_PREG_W-1:0] slot_dst     [`OOE_WIDTH];
+  wire [        TAG_W-1:0] slot_tag     [`OOE_WIDTH];
+  wire [              2:0] slot_func    [`OOE_WIDTH];
+  wire [`OOE_SQ_IDX_W-1:0] slot_sq      [`OOE_WIDTH];
+
+  genvar g;
+  generate
+    for (g = 0; g < `OOE_WIDTH; g = g + 1) begin : g_alloc_slot
+      assign slot_lap_addr[g] = alloc_lap_addr[g*`OOE_PADDR_W+:`OOE_PADDR_W];
+      assign slot_dst[g]      = alloc_dst_preg[g*`OOE_PREG_W+:`OOE_PREG_W];
+      assign slot_tag[g]      = alloc_own_tag[g*TAG_W+:TAG_W];
+      assign slot_func[g]     = alloc_func[g*3+:3];
+      assign slot_sq[g]       = alloc_sq[g*`OOE_SQ_IDX_W+:`OOE_SQ_IDX_W];
+    end
+  endgenerate
+
   // PAYLOAD
   always @(posedge clk) begin
     for (q = 0; q < DEPTH; q = q + 1) begin
+      if (is_alloc[q]) begin
+        lap_valid_reg[q]  <= alloc_lap_valid[alloc_slot[q]];
+        lap_addr_reg[q]   <= slot_lap_addr[alloc_slot[q]];
+        access_dst_reg[q] <= slot_dst[alloc_slot[q]];
+        own_tag_reg[q]    <= slot_tag[alloc_slot[q]];
+      end
+
+      // The access needs the size and store-queue position before the address stage.
+      if (is_alloc[q]) begin
+        func_reg[q] <= slot_func[alloc_slot[q]];
+        sq_reg[q]   <= slot_sq[alloc_slot[q]];
+      end else if (ag_write_valid && ag_write_idx == q[IDX_W-1:0]) begin
+        func_reg[q] <= ag_write_func;
+        sq_reg[q]   <= ag_write_sq;
+      end
+
       if (ag_write_valid && ag_write_idx == q[IDX_W-1:0]) begin
         rob_reg[q]       <= ag_write_rob;
         dst_reg[q]       <= ag_write_dst;
         dst_valid_reg[q] <= ag_write_dst_valid;
-        func_reg[q]      <= ag_write_func;
-        sq_reg[q]        <= ag_write_sq;
         addr_reg[q]      <= ag_write_addr;
+        pc_reg[q]        <= ag_write_pc;
       end
       if (ag_write_valid && ag_write_idx == q[IDX_W-1:0])
         br_mask_reg[q] <= ag_write_br_mask & ~resolve_mask;
@@ -325,7 +485,7 @@ module ooe_load_queue (
     end
   end
 
-  assign pick_valid     = pick_valid_reg && in_queue[pick_idx_reg] && (state_reg[pick_idx_reg] == ST_READY);
+  assign pick_valid     = pick_valid_reg && ready_vec[pick_idx_reg];
   assign pick_idx = pick_idx_reg;
   assign pick_rob = rob_reg[pick_idx_reg];
   assign pick_dst = dst_reg[pick_idx_reg];
@@ -336,7 +496,55 @@ module ooe_load_queue (
   assign pick_addr = addr_reg[pick_idx_reg];
   assign pick_br_mask = br_mask_reg[pick_idx_reg];
   assign pick_fault = fault_reg[pick_idx_reg];
+  assign pick_vector = vector_reg[pick_idx_reg];
   assign sq_full_flags = sq_full_reg;
+
+  // PREDICTED-ACCESS PICK, oldest pending entry, registered
+  reg [DEPTH-1:0] pending_rot;
+  reg access_found;
+  reg [IDX_W-1:0] access_offset;
+  reg [IDX_W-1:0] access_next;
+  integer a;
+  always @(*) begin
+    for (a = 0; a < DEPTH; a = a + 1) begin
+      pending_rot[a] = pending_vec[idx_wrap({1'b0, head_reg[IDX_W-1:0]}+a[IDX_W:0])];
+    end
+    access_found  = 1'b0;
+    access_offset = {IDX_W{1'b0}};
+    for (a = DEPTH - 1; a >= 0; a = a - 1) begin
+      if (pending_rot[a]) begin
+        access_found  = 1'b1;
+        access_offset = a[IDX_W-1:0];
+      end
+    end
+    access_next = idx_wrap({1'b0, head_reg[IDX_W-1:0]} + {1'b0, access_offset});
+  end
+
+  always @(posedge clk) begin
+    if (!rst_n) begin
+      access_valid_reg <= 1'b0;
+      access_idx_reg   <= {IDX_W{1'b0}};
+    end else begin
+      access_valid_reg <= access_found && !flush_valid && !kill_valid;
+      access_idx_reg   <= access_next;
+    end
+  end
+
+  assign access_valid = access_valid_reg && pending_vec[access_idx_reg] && !is_killed[access_idx_reg];
+  assign access_idx = access_idx_reg;
+  assign access_addr = lap_addr_reg[access_idx_reg];
+  assign access_func = func_reg[access_idx_reg];
+  assign access_dst = access_dst_reg[access_idx_reg];
+  assign access_tag = own_tag_reg[access_idx_reg];
+  assign access_sq = sq_reg[access_idx_reg];
+  assign access_sq_full = sq_full_reg[access_idx_reg];
+  assign entry_killed = is_killed;
+
+  // VERIFYING ISSUE LOOKUP
+  assign check_predicted = predicted_reg[check_idx];
+  assign check_delivered = delivered_reg[check_idx];
+  assign check_lap_valid = lap_valid_reg[check_idx];
+  assign check_lap_addr = lap_addr_reg[check_idx];
 
   // TRACE WINDOW, oldest uncommitted entries
   genvar w;

@@ -18,6 +18,19 @@ module ooe_lsu #(
     output wire [  `OOE_LQ_IDX_W:0] lq_free_count,
     output wire [  `OOE_SQ_IDX_W:0] sq_free_count,
 
+    // PREDICTED LOADS, load-queue allocation fields by allocation order
+    input wire [                 `OOE_WIDTH-1:0] lq_alloc_predicted,
+    input wire [                 `OOE_WIDTH-1:0] lq_alloc_lap_valid,
+    input wire [    `OOE_WIDTH*`OOE_PADDR_W-1:0] lq_alloc_lap_addr,
+    input wire [     `OOE_WIDTH*`OOE_PREG_W-1:0] lq_alloc_dst_preg,
+    input wire [           `OOE_WIDTH*TAG_W-1:0] lq_alloc_own_tag,
+    input wire [               `OOE_WIDTH*3-1:0] lq_alloc_func,
+    input wire [   `OOE_WIDTH*`OOE_SQ_IDX_W-1:0] lq_alloc_sq,
+    /* verilator lint_off UNUSEDSIGNAL */
+    input wire [                 `OOE_WIDTH-1:0] lq_alloc_wait_valid,  // used by ordering speculation
+    input wire [   `OOE_WIDTH*`OOE_SQ_IDX_W-1:0] lq_alloc_wait_sq,
+    /* verilator lint_on UNUSEDSIGNAL */
+
     // EXECUTE STAGE, P5 load and P6 store
     input  wire [                1:0] ex_valid,
     input  wire                       issue_own_valid,
@@ -25,6 +38,9 @@ module ooe_lsu #(
     input  wire [   2*`OOE_MOP_W-1:0] ex_mop,
     input  wire [2*`OOE_BRMASK_W-1:0] ex_br_mask,
     input  wire [    2*`OOE_XLEN-1:0] ex_src1,
+    /* verilator lint_off UNUSEDSIGNAL */
+    input  wire [       2*NUM_TAGS-1:0] ex_vector,           // the store half goes to the store queue
+    /* verilator lint_on UNUSEDSIGNAL */
     /* verilator lint_off UNUSEDSIGNAL */
     input  wire [    2*`OOE_XLEN-1:0] ex_src2,             // P5 reads one source
     /* verilator lint_on UNUSEDSIGNAL */
@@ -46,6 +62,7 @@ module ooe_lsu #(
 
     // CHECK REPORT of a tag-owning load, DC1
     input  wire [NUM_TAGS-1:0] tag_clear,
+    input  wire [NUM_TAGS-1:0] tag_misspeculate,
     output wire                report_valid,
     output wire                report_pass,
     output wire [   TAG_W-1:0] report_tag,
@@ -56,6 +73,17 @@ module ooe_lsu #(
     output wire [                 1:0] cmpl_exc,
     output wire [  2*`OOE_CAUSE_W-1:0] cmpl_cause,
     output wire [     2*`OOE_XLEN-1:0] cmpl_tval,
+
+    // PREDICTOR TRAINING
+    output wire                    lap_train_valid,
+    output wire [   `OOE_XLEN-1:0] lap_train_pc,
+    output wire [`OOE_PADDR_W-1:0] lap_train_addr,
+    output wire                    hit_train_valid,
+    output wire [   `OOE_XLEN-1:0] hit_train_pc,
+    output wire                    hit_train_hit,
+    output wire                    addr_train_valid,
+    output wire [   `OOE_XLEN-1:0] addr_train_pc,
+    output wire                    addr_train_correct,
 
     // COMMIT
     input  wire [2:0] commit_load_count,
@@ -133,6 +161,34 @@ module ooe_lsu #(
   wire [`OOE_PADDR_W-1:0] lq_ag_write_addr;
   wire [`OOE_BRMASK_W-1:0] lq_ag_write_br_mask;
   wire [`OOE_LQ_DEPTH-1:0] lq_sq_full_flags;
+  wire [`OOE_XLEN-1:0] lq_ag_write_pc;
+  wire [NUM_TAGS-1:0] lq_ag_write_vector;
+  wire [NUM_TAGS-1:0] pick_vector;
+  wire update_block;
+
+  // predicted access and verifying issue
+  wire access_valid;
+  wire [`OOE_LQ_IDX_W-1:0] access_idx;
+  wire [`OOE_PADDR_W-1:0] access_addr;
+  wire [2:0] access_func;
+  wire [`OOE_PREG_W-1:0] access_dst;
+  wire [TAG_W-1:0] access_tag;
+  wire [`OOE_SQ_IDX_W-1:0] access_sq;
+  wire access_sq_full;
+  wire access_take;
+  wire access_done_valid;
+  wire [`OOE_LQ_IDX_W-1:0] access_done_idx;
+  wire access_done_deliver;
+  wire [`OOE_LQ_DEPTH-1:0] lq_entry_killed;
+  wire [`OOE_LQ_IDX_W-1:0] check_idx;
+  wire check_predicted;
+  wire check_delivered;
+  wire check_lap_valid;
+  wire [`OOE_PADDR_W-1:0] check_lap_addr;
+
+  // Store vectors are not held in the store queue yet, so every store counts as
+  // having an empty vector and forwards as before.
+  wire [`OOE_SQ_DEPTH-1:0] sq_vector_empty = {`OOE_SQ_DEPTH{1'b1}};
 
   wire pick_valid;
   wire [`OOE_LQ_IDX_W-1:0] pick_idx;
@@ -167,6 +223,7 @@ module ooe_lsu #(
   wire search_full;
   wire [`OOE_SQ_IDX_W-1:0] search_idx;
   wire [`OOE_XLEN-1:0] search_data;
+  wire search_store_empty = sq_vector_empty[search_idx];
 
   wire [`OOE_SQ_IDX_W-1:0] sq_head;
   wire [`OOE_SQ_IDX_W:0] sq_first_noaddr;
@@ -234,10 +291,20 @@ module ooe_lsu #(
   wire [`OOE_BRMASK_W-1:0] capture_br_mask = lr_capture_valid ? load_br_mask : sp_atomic_br_mask;
 
   // LOAD QUEUE
-  ooe_load_queue u_load_queue (
+  ooe_load_queue #(
+      .NUM_TAGS(NUM_TAGS),
+      .TAG_W   (TAG_W)
+  ) u_load_queue (
       .clk               (clk),
       .rst_n             (rst_n),
       .alloc_count       (lq_alloc_count),
+      .alloc_predicted   (lq_alloc_predicted),
+      .alloc_lap_valid   (lq_alloc_lap_valid),
+      .alloc_lap_addr    (lq_alloc_lap_addr),
+      .alloc_dst_preg    (lq_alloc_dst_preg),
+      .alloc_own_tag     (lq_alloc_own_tag),
+      .alloc_func        (lq_alloc_func),
+      .alloc_sq          (lq_alloc_sq),
       .ckpt_take_valid   (ckpt_take_valid),
       .ckpt_take_id      (ckpt_take_id),
       .tail              (lq_tail),
@@ -257,7 +324,31 @@ module ooe_lsu #(
       .ag_write_sq       (lq_ag_write_sq),
       .ag_write_addr     (lq_ag_write_addr),
       .ag_write_br_mask  (lq_ag_write_br_mask),
+      .ag_write_pc       (lq_ag_write_pc),
+      .ag_write_vector   (lq_ag_write_vector),
       .sq_full_flags     (lq_sq_full_flags),
+      .check_idx         (check_idx),
+      .check_predicted   (check_predicted),
+      .check_delivered   (check_delivered),
+      .check_lap_valid   (check_lap_valid),
+      .check_lap_addr    (check_lap_addr),
+      .tag_clear         (tag_clear),
+      .tag_misspeculate  (tag_misspeculate),
+      .issue_own_valid   (issue_own_valid),
+      .issue_own_tag     (issue_own_tag),
+      .access_valid      (access_valid),
+      .access_idx        (access_idx),
+      .access_addr       (access_addr),
+      .access_func       (access_func),
+      .access_dst        (access_dst),
+      .access_tag        (access_tag),
+      .access_sq         (access_sq),
+      .access_sq_full    (access_sq_full),
+      .access_take       (access_take),
+      .access_done_valid (access_done_valid),
+      .access_done_idx   (access_done_idx),
+      .access_done_deliver(access_done_deliver),
+      .entry_killed      (lq_entry_killed),
       .pick_valid        (pick_valid),
       .pick_idx          (pick_idx),
       .pick_rob          (pick_rob),
@@ -269,6 +360,7 @@ module ooe_lsu #(
       .pick_addr         (pick_addr),
       .pick_br_mask      (pick_br_mask),
       .pick_fault        (pick_fault),
+      .pick_vector       (pick_vector),
       .replay_take       (replay_take),
       .update_valid      (update_valid),
       .update_idx        (update_idx),
@@ -277,6 +369,7 @@ module ooe_lsu #(
       .update_fill       (update_fill),
       .update_mshr_wait  (update_mshr_wait),
       .update_drain      (update_drain),
+      .update_block      (update_block),
       .update_mshr       (update_mshr),
       .update_store      (update_store),
       .fill_valid        (dc_fill_valid),
@@ -287,6 +380,7 @@ module ooe_lsu #(
       .sq_first_noaddr   (sq_first_noaddr),
       .sq_release        (sq_release),
       .sq_full_next      (sq_full_next),
+      .sq_vector_empty   (sq_vector_empty),
       .lq_window_addr    (lq_window_addr),
       .lq_window_size    (lq_window_size)
   );
@@ -339,7 +433,8 @@ module ooe_lsu #(
 
   // LOAD PIPELINE
   ooe_load_pipe #(
-      .TAG_W(TAG_W)
+      .NUM_TAGS(NUM_TAGS),
+      .TAG_W   (TAG_W)
   ) u_load_pipe (
       .clk                (clk),
       .rst_n              (rst_n),
@@ -347,6 +442,29 @@ module ooe_lsu #(
       .ex_mop             (load_mop),
       .ex_own_valid       (ex_own_valid_reg),
       .ex_own_tag         (ex_own_tag_reg),
+      .ex_vector          (ex_vector[0+:NUM_TAGS]),
+      .tag_clear          (tag_clear),
+      .tag_misspeculate   (tag_misspeculate),
+      .issue_own_valid    (issue_own_valid),
+      .issue_own_tag      (issue_own_tag),
+      .access_valid       (access_valid),
+      .access_idx         (access_idx),
+      .access_addr        (access_addr),
+      .access_func        (access_func),
+      .access_dst         (access_dst),
+      .access_tag         (access_tag),
+      .access_sq          (access_sq),
+      .access_sq_full     (access_sq_full),
+      .access_take        (access_take),
+      .access_done_valid  (access_done_valid),
+      .access_done_idx    (access_done_idx),
+      .access_done_deliver(access_done_deliver),
+      .entry_killed       (lq_entry_killed),
+      .check_idx          (check_idx),
+      .check_predicted    (check_predicted),
+      .check_delivered    (check_delivered),
+      .check_lap_valid    (check_lap_valid),
+      .check_lap_addr     (check_lap_addr),
       .report_valid       (report_valid),
       .report_pass        (report_pass),
       .report_tag         (report_tag),
@@ -369,6 +487,7 @@ module ooe_lsu #(
       .pick_addr          (pick_addr),
       .pick_br_mask       (pick_br_mask),
       .pick_fault         (pick_fault),
+      .pick_vector        (pick_vector),
       .replay_take        (replay_take),
       .sq_full_flags      (lq_sq_full_flags),
       .request_valid      (request_valid),
@@ -394,6 +513,8 @@ module ooe_lsu #(
       .ag_write_sq        (lq_ag_write_sq),
       .ag_write_addr      (lq_ag_write_addr),
       .ag_write_br_mask   (lq_ag_write_br_mask),
+      .ag_write_pc        (lq_ag_write_pc),
+      .ag_write_vector    (lq_ag_write_vector),
       .lr_capture_valid   (lr_capture_valid),
       .search_word        (search_word),
       .search_mask        (search_mask),
@@ -403,6 +524,7 @@ module ooe_lsu #(
       .search_older_known (search_older_known),
       .search_hit         (search_hit),
       .search_full        (search_full),
+      .search_store_empty (search_store_empty),
       .search_idx         (search_idx),
       .search_data        (search_data),
       .update_valid       (update_valid),
@@ -412,6 +534,7 @@ module ooe_lsu #(
       .update_fill        (update_fill),
       .update_mshr_wait   (update_mshr_wait),
       .update_drain       (update_drain),
+      .update_block       (update_block),
       .update_mshr        (update_mshr),
       .update_store       (update_store),
       .outcome_valid      (outcome_valid),
@@ -437,7 +560,16 @@ module ooe_lsu #(
       .cmpl_rob           (cmpl_rob[0+:`OOE_ROB_IDX_W]),
       .cmpl_exc           (cmpl_exc[0]),
       .cmpl_cause         (cmpl_cause[0+:`OOE_CAUSE_W]),
-      .cmpl_tval          (cmpl_tval[0+:`OOE_XLEN])
+      .cmpl_tval          (cmpl_tval[0+:`OOE_XLEN]),
+      .lap_train_valid    (lap_train_valid),
+      .lap_train_pc       (lap_train_pc),
+      .lap_train_addr     (lap_train_addr),
+      .hit_train_valid    (hit_train_valid),
+      .hit_train_pc       (hit_train_pc),
+      .hit_train_hit      (hit_train_hit),
+      .addr_train_valid   (addr_train_valid),
+      .addr_train_pc      (addr_train_pc),
+      .addr_train_correct (addr_train_correct)
   );
 
   // STORE PIPELINE
