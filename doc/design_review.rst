@@ -105,7 +105,9 @@ Findings
      - high
      - A predicted access is sent only when the base was not ready at dispatch
        and is cancelled with its write and wakeup once the row is selected.
-     - ``make model``. Not yet covered in RTL: prediction is not built.
+     - ``make model``. ``predicted_access_cancel_by_select`` in ``make
+       test-lsu``. At the top level the front end does not yet predict, so it
+       is not covered there.
    * - R9
      - A 160 x 64 register file with 17 read and 5 write ports is about 214,000
        cells and does not place on this machine.
@@ -130,7 +132,10 @@ Findings
      - Predicted accesses only for loads whose base was not ready, a verifying
        issue with a matching address skips the array read, and committed stores
        to one word merge before they drain.
-     - Store merging: ``make test-lsu``. The rest is not yet covered.
+     - Store merging and the skipped array read
+       (``predicted_access_hit_and_verify`` counts one array read per load):
+       ``make test-lsu``. The choice of loads to predict is the front end's and
+       is not yet covered.
    * - R12
      - Rename with graph checkpoints and the load-store unit are near the
        placement memory limit.
@@ -147,7 +152,9 @@ Findings
      - A store forwards only while its own tag vector is empty. Until then an
        overlapping load waits as a blocked forward. A reissued store clears its
        address and data valid bits.
-     - ``make model``. Not yet covered in RTL: tags are not built.
+     - ``make model``. Not yet covered in RTL: the load queue waits on
+       ``sq_vector_empty``, which stays tied high until the store queue holds
+       vectors.
    * - S2
      - A predicted load whose data comes from its real access wakes a consumer
        that lacks the base's tags. The base's tag later misspeculates, the load
@@ -155,7 +162,7 @@ Findings
      - high
      - When a predicted load's data comes from its real access, its consumers
        are woken only once the load's own vector is empty.
-     - ``make model``. Not yet covered in RTL.
+     - ``make model``. ``predicted_check_mismatch`` in ``make test-lsu``.
    * - S3
      - A program stores a new instruction, runs FENCE.I and jumps to it. The
        store sits in the store queue or a dirty line, and the front end fetches

@@ -304,6 +304,85 @@ Committed stores drain in order, one 64-bit word at a time, and consecutive
 committed stores to one word are merged before they drain. AMOs, LR and SC
 execute at the head once the store queue has drained.
 
+Predicted loads
+~~~~~~~~~~~~~~~
+
+A predicted load arrives at the load queue with its predicted address, size,
+destination register, store-queue position and own tag, which the front end
+hands over at allocation. Its entry then sends one predicted access into the
+load pipeline. The access takes the address stage only when no queue-issued
+load or replay wants it, and an atomic with a reserved slot goes first. An
+access is picked from a registered oldest-first search over pending entries,
+so it can enter the address stage two cycles after allocation at the
+earliest.
+
+The access searches the store queue and reads the arrays like any load. When
+DC1 hits or a forward completes, it announces the destination in DC1, drives
+the load bus two cycles later, and the entry records that its data was
+delivered. A miss, a full set of MSHRs, a retry, a partial overlap, a blocked
+forward or an older store without an address delivers nothing. The access
+writes no load-queue state apart from the delivered bit, sends no completion
+and starts no fill wait. It carries no tag vector, because its data does not
+depend on the base, and it is killed by a branch kill or flush of its entry.
+
+Once the load's memory-queue row is selected, a predicted access that has not
+announced is cancelled. The load pipeline sees the select one cycle later, in
+the register-read stage, as ``issue_own_valid`` with the load's tag. In that
+cycle the entry's pending bit clears, a pick of that entry is dropped, and an
+access of that tag in DC1 neither announces nor records delivery. An access
+that announced in the select cycle or earlier is complete and keeps its data.
+
+The queue issue of a predicted load is its verifying issue. The address stage
+computes the address and compares it with the predicted address from the
+entry. The scoreboard starts no latency counter for the select, because the
+consumers are woken by the predicted access or by the real data.
+
+.. list-table:: Verifying issue selected in cycle *t*
+   :header-rows: 1
+   :widths: 12 88
+
+   * - cycle
+     - events
+   * - *t+1*
+     - RR. A predicted access of the load that has not announced is cancelled.
+   * - *t+2*
+     - AG. Address compare. A match with delivered data makes no data-cache
+       request.
+   * - *t+3*
+     - DC1. Report, pass exactly when the addresses match. A match with
+       delivered data announces the destination again. Real data is announced
+       only after a match and with an empty vector.
+   * - *t+5*
+     - WB. Completion. The register is written only by real data.
+
+The repeated announcement after a skipped read makes the column ready again
+after an invalidation of the load, and the register file already holds the
+value. A mismatch reports fail, and the VIQ marks the destination unavailable
+in that cycle, which would hide an announcement of the same cycle. The entry
+therefore takes no data on a failing check and replays. A predicted load whose
+real data returns while its vector still holds a tag also replays. Its
+replay waits until the entry's vector is empty, so consumers that lack the
+base's tags are woken only with final data.
+
+Every load-queue entry keeps the vector of its queue issue and clears
+``tag_clear`` from it every cycle. An entry whose vector meets
+``tag_misspeculate`` returns to waiting for its queue issue, because the VIQ
+reissues its row, and a replay carries the entry's vector. The load pipeline
+carries the vector through AG, DC1, DC2 and the result stage and drops a load
+that meets ``tag_misspeculate`` there, with no write, announcement, report,
+completion or training.
+
+A store forwards only while its own vector is empty. A load that meets a store
+with a pending vector waits in the load queue until the vector empties or the
+store leaves, and a tag-owning load reports fail. The store queue does not yet
+hold vectors, so ``sq_vector_empty`` is tied high inside ``ooe_lsu`` and this
+wait never happens in this build.
+
+Training is sent from DC1 of every queue-issued load that is not killed
+(``lap_train_*``, ``addr_train_*``, and ``hit_train_*`` when the arrays were
+read). The load queue also keeps each load's pc from its address stage for the
+ordering training.
+
 Data cache
 ----------
 

@@ -756,13 +756,19 @@ signal                                dir   width                meaning
 ``lq_alloc_lap_addr``                 f>l   4 x 40               that address, the predicted address when predicted
 ``lq_alloc_dst_preg``                 f>l   4 x 8                destination register (for the predicted access)
 ``lq_alloc_own_tag``                  f>l   4 x ``TAG_W``        the tag of a predicted load
+``lq_alloc_func``                     f>l   4 x 3                size and sign of the load (``OOE_MOP_FUNC`` bits 2:0)
+``lq_alloc_sq``                       f>l   4 x 5                the load's store-queue position (``OOE_MOP_SQ``)
 ``lq_alloc_wait_valid``               f>l   4                    the store-set predictor holds the load
 ``lq_alloc_wait_sq``                  f>l   4 x 5                store-queue entry the load waits for
 ====================================  ====  ===================  ===================================================
 
-(f>l: from the front end to the load-store unit.) The load queue and store
+(f>l: from the front end to the load-store unit.) The predicted access is
+made before the load's address stage, so it takes its size and store-queue
+position from ``lq_alloc_func`` and ``lq_alloc_sq``. The load queue and store
 queue take each load's and store's pc from the op at its address stage,
-where the training ports below need it.
+where the training ports below need it. The front end also sets
+``OOE_MOP_PREDICTED`` in a predicted load's micro-op, and the memory queue's
+select of that row then starts no scoreboard counter.
 
 Training and events from the load-store unit
 ~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~
@@ -791,7 +797,8 @@ Tag vectors in flight
 Every issued op carries its vector from select to the end of its
 execution. The register-read stage hands each port's op to its unit with
 ``ex_vector`` (7 x ``NUM_TAGS``, aligned with ``ex_valid``), already cleared
-by the ``tag_clear`` of that cycle. An op whose vector holds a
+by the ``tag_clear`` of that cycle. ``ooe_lsu`` takes the load and store
+ports' part (2 x ``NUM_TAGS``) and ``tag_misspeculate`` (``NUM_TAGS``). An op whose vector holds a
 ``tag_misspeculate`` column in the cycle is dropped from ``ex_valid``. Each
 unit then clears ``tag_clear`` from the vectors it holds every cycle, and an
 op holding a ``tag_misspeculate`` column is killed as a branch kill kills it.

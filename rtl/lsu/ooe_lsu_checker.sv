@@ -58,7 +58,21 @@ module ooe_lsu_checker (
     input wire [`OOE_BRMASK_W-1:0] wb_br_mask,
     input wire                     take_replay,
     input wire                     take_atomic,
-    input wire                     starve_slot
+    input wire                     starve_slot,
+
+    // PREDICTED ACCESS AND VERIFYING ISSUE
+    input wire take_access,
+    input wire ex_skip,
+    input wire d1_access,
+    input wire d1_queue,
+    input wire d1_cancel,
+    input wire d1_vector_kill,
+    input wire report_valid,
+    input wire d2_live,
+    input wire d2_access,
+    input wire update_valid,
+    input wire wb_vector_kill,
+    input wire cmpl_valid
 );
 
   localparam LQ_DEPTH = `OOE_LQ_DEPTH;
@@ -192,6 +206,32 @@ module ooe_lsu_checker (
     !(take_replay && take_atomic) && !(take_replay && queue_in_pipe) &&
     !(take_atomic && queue_in_pipe));
 
+  access_takes_free_slot :
+  assert property (@(posedge clk) disable iff (!rst_n)
+    take_access |-> !take_replay && !take_atomic && !queue_in_pipe);
+
+  // PREDICTED ACCESS AND VERIFYING ISSUE
+  skip_makes_no_request :
+  assert property (@(posedge clk) disable iff (!rst_n) queue_in_pipe && ex_skip |-> !dc_load_valid);
+
+  cancelled_access_silent :
+  assert property (@(posedge clk) disable iff (!rst_n) d1_valid && d1_cancel |-> !announce_valid);
+
+  access_writes_no_queue_state :
+  assert property (@(posedge clk) disable iff (!rst_n) d2_live && d2_access |-> !update_valid);
+
+  report_from_queue_issue :
+  assert property (@(posedge clk) disable iff (!rst_n) report_valid |-> d1_queue && !d1_access);
+
+  // MISSPECULATED LOADS stay silent
+  no_announce_when_misspeculated :
+  assert property (@(posedge clk) disable iff (!rst_n)
+    d1_valid && d1_vector_kill |-> !announce_valid && !report_valid);
+
+  no_result_when_misspeculated :
+  assert property (@(posedge clk) disable iff (!rst_n)
+    wb_vector_kill |-> !wb_valid && !cmpl_valid);
+
   starve_slot_left_free :
   assert property (@(posedge clk) disable iff (!rst_n) starve_slot |-> !dc_load_valid);
 
@@ -254,5 +294,17 @@ bind ooe_lsu ooe_lsu_checker u_lsu_checker (
     .wb_br_mask         (u_load_pipe.wb_br_mask_reg),
     .take_replay        (u_load_pipe.take_replay),
     .take_atomic        (u_load_pipe.take_atomic),
-    .starve_slot        (u_load_pipe.resv2_reg == 2'd1)
+    .starve_slot        (u_load_pipe.resv2_reg == 2'd1),
+    .take_access        (u_load_pipe.take_access),
+    .ex_skip            (u_load_pipe.ex_skip),
+    .d1_access          (u_load_pipe.d1_access_reg),
+    .d1_queue           (u_load_pipe.d1_queue_reg),
+    .d1_cancel          (u_load_pipe.d1_cancel),
+    .d1_vector_kill     (u_load_pipe.d1_vector_kill),
+    .report_valid       (report_valid),
+    .d2_live            (u_load_pipe.d2_live),
+    .d2_access          (u_load_pipe.d2_access_reg),
+    .update_valid       (u_load_pipe.update_valid),
+    .wb_vector_kill     (u_load_pipe.wb_valid_reg && (u_load_pipe.wb_vector_reg & tag_misspeculate) != '0),
+    .cmpl_valid         (cmpl_valid[0])
 );
