@@ -24,6 +24,10 @@ module ooe_commit #(
     input wire [  `OOE_NUM_CMPL*`OOE_CAUSE_W-1:0] cmpl_cause,
     input wire [     `OOE_NUM_CMPL*`OOE_XLEN-1:0] cmpl_tval,
 
+    // ORDERING VIOLATION from the load-store unit
+    input wire                      order_flush_valid,
+    input wire [`OOE_ROB_IDX_W-1:0] order_flush_rob,
+
     // BRANCH KILL from the branch unit
     input wire                      kill_valid,
     input wire [`OOE_ROB_IDX_W-1:0] kill_rob,
@@ -115,6 +119,7 @@ module ooe_commit #(
   // ---------------------------------------------------------------------------
   wire [            `OOE_WIDTH-1:0] head_valid;
   wire [`OOE_WIDTH*`OOE_ROBE_W-1:0] head_entry;
+  wire [            `OOE_WIDTH-1:0] head_order;
   reg  [`OOE_WIDTH*`OOE_ROBE_W-1:0] head_entry_ready;
   wire [             `OOE_XLEN-1:0] exc_tval;
   wire [            `OOE_WIDTH-1:0] retire_valid;
@@ -152,6 +157,8 @@ module ooe_commit #(
       .cmpl_exc       (cmpl_exc),
       .cmpl_cause     (cmpl_cause),
       .cmpl_tval      (cmpl_tval),
+      .order_flush_valid(order_flush_valid),
+      .order_flush_rob(order_flush_rob),
       .kill_valid     (kill_valid),
       .kill_rob       (kill_rob),
       .flush_valid    (flush_valid),
@@ -159,6 +166,7 @@ module ooe_commit #(
       .rob_head       (rob_head),
       .head_valid     (head_valid),
       .head_entry     (head_entry),
+      .head_order     (head_order),
       .exc_tval       (exc_tval)
   );
 
@@ -195,6 +203,7 @@ module ooe_commit #(
       .rst_n             (rst_n),
       .head_valid        (head_valid),
       .head_entry        (head_entry_ready),
+      .head_order        (head_order),
       .exc_tval          (exc_tval),
       .kill_valid        (kill_valid),
       .kill_redirect_pc  (kill_redirect_pc),

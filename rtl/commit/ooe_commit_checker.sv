@@ -28,7 +28,10 @@ module ooe_commit_checker #(
     input logic                                 dcache_clean_req,
     input logic                                 dcache_clean_done,
     input logic [               `OOE_WIDTH-1:0] m_trace_valid,
-    input logic [               `OOE_WIDTH-1:0] m_trace_trap_valid
+    input logic [               `OOE_WIDTH-1:0] m_trace_trap_valid,
+    input logic [               `OOE_WIDTH-1:0] head_order,
+    input logic [               `OOE_RDR_W-1:0] m_redirect_reason,
+    input logic [                `OOE_XLEN-1:0] m_redirect_pc
 );
 
   localparam IDX_W = `OOE_ROB_IDX_W;
@@ -161,6 +164,26 @@ module ooe_commit_checker #(
       commit_valid[0] && (head_opc == `OOE_OPC_SYSTEM) |->
       (head_func == `OOE_SYS_MRET) || (head_func == `OOE_SYS_WFI));
 
+  // ORDERING FLUSH: a marked op never retires, and its flush refetches its own pc
+  for (genvar slot = 0; slot < `OOE_WIDTH; slot++) begin : g_order
+    a_marked_not_retired :
+    assert property (@(posedge clk) disable iff (!rst_n)
+        head_order[slot] |-> !commit_valid[slot]);
+  end
+
+  logic [`OOE_XLEN-1:0] head_pc_past;
+  logic order_taken;
+  always_ff @(posedge clk) begin
+    head_pc_past <= head_entry[`OOE_ROBE_PC_LSB+:`OOE_XLEN];
+    order_taken  <= rst_n && !flush_valid && !trap_valid && !sleep_request && head_valid[0] &&
+        head_order[0] && head_done[0] && !head_exc[0] && (retire_count == 3'd0);
+  end
+
+  a_order_flush_to_load :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      flush_valid && m_redirect_valid && (m_redirect_reason == `OOE_RDR_ORDER) |->
+      order_taken && (m_redirect_pc == head_pc_past));
+
   a_clean_held :
   assert property (@(posedge clk) disable iff (!rst_n)
       dcache_clean_req && !dcache_clean_done |=> dcache_clean_req);
@@ -229,5 +252,8 @@ bind ooe_commit ooe_commit_checker #(
     .dcache_clean_req  (dcache_clean_req),
     .dcache_clean_done (dcache_clean_done),
     .m_trace_valid     (m_trace_valid),
-    .m_trace_trap_valid(m_trace_trap_valid)
+    .m_trace_trap_valid(m_trace_trap_valid),
+    .head_order        (head_order),
+    .m_redirect_reason (m_redirect_reason),
+    .m_redirect_pc     (m_redirect_pc)
 );

@@ -8,6 +8,7 @@ module ooe_retire (
     // HEAD WINDOW
     input wire [            `OOE_WIDTH-1:0] head_valid,
     input wire [`OOE_WIDTH*`OOE_ROBE_W-1:0] head_entry,
+    input wire [            `OOE_WIDTH-1:0] head_order,
     input wire [             `OOE_XLEN-1:0] exc_tval,
 
     // BRANCH KILL
@@ -81,7 +82,8 @@ module ooe_retire (
       slot_is_store[slot] = head_entry[slot*`OOE_ROBE_W+`OOE_ROBE_IS_STORE];
       slot_special[slot] = (slot_opc == `OOE_OPC_SYSTEM) || (slot_opc == `OOE_OPC_FENCE) ||
           (slot_opc == `OOE_OPC_FENCE_I) || head_entry[slot*`OOE_ROBE_W+`OOE_ROBE_SERIALIZE];
-      slot_plain[slot] = head_valid[slot] & slot_done[slot] & ~slot_exc[slot] & ~slot_special[slot];
+      slot_plain[slot] = head_valid[slot] & slot_done[slot] & ~slot_exc[slot] &
+          ~slot_special[slot] & ~head_order[slot];
     end
   end
 
@@ -136,6 +138,7 @@ module ooe_retire (
   wire fence_i_start = ok_go & head_fence_i & sq_drained & ~clean_req_reg;
   wire fence_i_take = ok_go & head_fence_i & clean_req_reg & dcache_clean_done;
   wire serial_take = ok_go & head_serialize & ~head_system & ~head_fence & ~head_fence_i;
+  wire order_take = ok_go & head_order[0];
   wire wake_take = sleep_request_reg & wake_pending;
 
   reg [`OOE_WIDTH-1:0] plain_run;
@@ -198,7 +201,7 @@ module ooe_retire (
   // FLUSH, HEAD EXECUTION AND SLEEP STATE
   // ---------------------------------------------------------------------------
   wire flush_issue = irq_take | exc_take | mret_take | wfi_take | fence_i_take | serial_take |
-      wake_take;
+      order_take | wake_take;
 
   reg [`OOE_XLEN-1:0] flush_pc_next;
   reg [`OOE_RDR_W-1:0] flush_reason_next;
@@ -221,6 +224,10 @@ module ooe_retire (
     end else if (serial_take) begin
       flush_pc_next     = head_pc_next;
       flush_reason_next = `OOE_RDR_SERIAL;
+    end else if (order_take) begin
+      // the marked load is not retired and is fetched again
+      flush_pc_next     = head_pc;
+      flush_reason_next = `OOE_RDR_ORDER;
     end else if (wfi_take) begin
       // kept through sleep for the wake redirect
       flush_pc_next     = head_pc_next;

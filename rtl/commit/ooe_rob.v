@@ -24,6 +24,10 @@ module ooe_rob #(
     input wire [  `OOE_NUM_CMPL*`OOE_CAUSE_W-1:0] cmpl_cause,
     input wire [     `OOE_NUM_CMPL*`OOE_XLEN-1:0] cmpl_tval,
 
+    // ORDERING VIOLATION MARK
+    input wire                      order_flush_valid,
+    input wire [`OOE_ROB_IDX_W-1:0] order_flush_rob,
+
     // RECOVERY
     input wire                      kill_valid,
     input wire [`OOE_ROB_IDX_W-1:0] kill_rob,
@@ -34,6 +38,7 @@ module ooe_rob #(
     output wire [        `OOE_ROB_IDX_W-1:0] rob_head,
     output wire [            `OOE_WIDTH-1:0] head_valid,
     output wire [`OOE_WIDTH*`OOE_ROBE_W-1:0] head_entry,
+    output wire [            `OOE_WIDTH-1:0] head_order,
     output wire [             `OOE_XLEN-1:0] exc_tval
 );
 
@@ -141,6 +146,8 @@ module ooe_rob #(
   reg [ROB_DEPTH-1:0] exc_next;
   reg [ROB_DEPTH*CAUSE_W-1:0] cause_reg;
   reg [ROB_DEPTH*CAUSE_W-1:0] cause_next;
+  reg [ROB_DEPTH-1:0] order_reg;
+  reg [ROB_DEPTH-1:0] order_next;
   reg [`OOE_WIDTH*IDX_W-1:0] alloc_idx;
 
   integer entry;
@@ -161,12 +168,17 @@ module ooe_rob #(
     done_next    = done_reg;
     exc_next     = exc_reg;
     cause_next   = cause_reg;
+    order_next   = order_reg;
     for (entry = 0; entry < ROB_DEPTH; entry = entry + 1) begin
       for (slot = 0; slot < `OOE_WIDTH; slot = slot + 1) begin
         if (({1'b0, slot[1:0]} < alloc_count) &&
             (alloc_idx[slot*IDX_W+:IDX_W] == entry[IDX_W-1:0])) begin
           written_next[entry] = 1'b0;
+          order_next[entry]   = 1'b0;
         end
+      end
+      if (order_flush_valid && (order_flush_rob == entry[IDX_W-1:0])) begin
+        order_next[entry] = 1'b1;
       end
       for (slot = 0; slot < `OOE_WIDTH; slot = slot + 1) begin
         if (rob_write_valid[slot] && !flush_valid &&
@@ -194,11 +206,13 @@ module ooe_rob #(
       done_reg    <= {ROB_DEPTH{1'b0}};
       exc_reg     <= {ROB_DEPTH{1'b0}};
       cause_reg   <= {(ROB_DEPTH * CAUSE_W) {1'b0}};
+      order_reg   <= {ROB_DEPTH{1'b0}};
     end else begin
       written_reg <= written_next;
       done_reg    <= done_next;
       exc_reg     <= exc_next;
       cause_reg   <= cause_next;
+      order_reg   <= order_next;
     end
   end
 
@@ -262,6 +276,7 @@ module ooe_rob #(
   reg [        CAND-1:0] cand_valid;
   reg [        CAND-1:0] cand_done;
   reg [        CAND-1:0] cand_exc;
+  reg [        CAND-1:0] cand_order;
   reg [CAND*CAUSE_W-1:0] cand_cause;
   reg [       IDX_W-1:0] cand_entry;
 
@@ -270,6 +285,7 @@ module ooe_rob #(
   wire [        (1<<IDX_W)-1:0] written_wide = {{PAD{1'b0}}, written_reg};
   wire [        (1<<IDX_W)-1:0] done_wide = {{PAD{1'b0}}, done_reg};
   wire [        (1<<IDX_W)-1:0] exc_wide = {{PAD{1'b0}}, exc_reg};
+  wire [        (1<<IDX_W)-1:0] order_wide = {{PAD{1'b0}}, order_reg};
   wire [(1<<IDX_W)*CAUSE_W-1:0] cause_wide = {{(PAD * CAUSE_W) {1'b0}}, cause_reg};
   wire [           CAUSE_W-1:0] cause_of_entry                                     [0:(1<<IDX_W)-1];
   wire [           CAUSE_W-1:0] cand_cause_of                                      [      0:CAND-1];
@@ -290,6 +306,8 @@ module ooe_rob #(
       cand_valid[slot] = written_wide[cand_entry];
       cand_done[slot] = done_wide[cand_entry];
       cand_exc[slot] = exc_wide[cand_entry];
+      cand_order[slot] = order_wide[cand_entry] ||
+          (order_flush_valid && (order_flush_rob == cand_entry));
       cand_cause[slot*CAUSE_W+:CAUSE_W] = cause_of_entry[cand_entry];
       for (port = 0; port < `OOE_WIDTH; port = port + 1) begin
         if (rob_write_valid[port] && (rob_write_idx[port*IDX_W+:IDX_W] == cand_entry)) begin
@@ -318,10 +336,12 @@ module ooe_rob #(
   reg [        `OOE_WIDTH-1:0] window_valid_reg;
   reg [        `OOE_WIDTH-1:0] window_done_reg;
   reg [        `OOE_WIDTH-1:0] window_exc_reg;
+  reg [        `OOE_WIDTH-1:0] window_order_reg;
   reg [`OOE_WIDTH*CAUSE_W-1:0] window_cause_reg;
   reg [        `OOE_WIDTH-1:0] window_valid_next;
   reg [        `OOE_WIDTH-1:0] window_done_next;
   reg [        `OOE_WIDTH-1:0] window_exc_next;
+  reg [        `OOE_WIDTH-1:0] window_order_next;
   reg [`OOE_WIDTH*CAUSE_W-1:0] window_cause_next;
 
   always @(*) begin
@@ -330,6 +350,7 @@ module ooe_rob #(
       window_valid_next[slot] = cand_valid[shift];
       window_done_next[slot] = cand_done[shift];
       window_exc_next[slot] = cand_exc[shift];
+      window_order_next[slot] = cand_order[shift];
       window_cause_next[slot*CAUSE_W+:CAUSE_W] = cand_cause_of[shift];
     end
   end
@@ -339,11 +360,13 @@ module ooe_rob #(
       window_valid_reg <= {`OOE_WIDTH{1'b0}};
       window_done_reg  <= {`OOE_WIDTH{1'b0}};
       window_exc_reg   <= {`OOE_WIDTH{1'b0}};
+      window_order_reg <= {`OOE_WIDTH{1'b0}};
       window_cause_reg <= {(`OOE_WIDTH * CAUSE_W) {1'b0}};
     end else begin
       window_valid_reg <= window_valid_next;
       window_done_reg  <= window_done_next;
       window_exc_reg   <= window_exc_next;
+      window_order_reg <= window_order_next;
       window_cause_reg <= window_cause_next;
     end
   end
@@ -466,6 +489,7 @@ module ooe_rob #(
   end
 
   assign head_valid = window_valid_reg;
+  assign head_order = window_order_reg;
   assign head_entry = head_entry_mux;
 
 endmodule

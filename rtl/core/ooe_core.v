@@ -832,6 +832,27 @@ module ooe_core #(
   );
 
   // ---------------------------------------------------------------------------
+  // PREDICTOR WIRING
+  // ---------------------------------------------------------------------------
+  // The store-set wait comes from the front end. Until the predictors are
+  // wired in, no load waits and the training outputs go nowhere.
+  wire [`OOE_WIDTH-1:0]                    lq_alloc_wait_valid;
+  wire [`OOE_WIDTH*`OOE_SQ_IDX_W-1:0]      lq_alloc_wait_sq;
+  wire                                     order_flush_valid;
+  wire [`OOE_ROB_IDX_W-1:0]                order_flush_rob;
+  /* verilator lint_off UNUSEDSIGNAL */
+  wire                                     order_train_valid;
+  wire [`OOE_XLEN-1:0]                     order_train_load_pc;
+  wire [`OOE_XLEN-1:0]                     order_train_store_pc;
+  wire                                     store_exec_valid;
+  wire [`OOE_SQ_IDX_W-1:0]                 store_exec_sq_index;
+  wire [`OOE_SQ_DEPTH-1:0]                 kill_sq_mask;
+  /* verilator lint_on UNUSEDSIGNAL */
+
+  assign lq_alloc_wait_valid = {`OOE_WIDTH{1'b0}};
+  assign lq_alloc_wait_sq    = {(`OOE_WIDTH * `OOE_SQ_IDX_W) {1'b0}};
+
+  // ---------------------------------------------------------------------------
   // LOAD-STORE UNIT AND DATA CACHE
   // ---------------------------------------------------------------------------
   ooe_lsu #(
@@ -847,6 +868,8 @@ module ooe_core #(
       .sq_tail            (sq_tail),
       .lq_free_count      (lq_free_count),
       .sq_free_count      (sq_free_count),
+      .lq_alloc_wait_valid(lq_alloc_wait_valid),
+      .lq_alloc_wait_sq   (lq_alloc_wait_sq),
       .ex_valid           (ex_valid[6:5]),
       .issue_own_valid    (mq_issue_own_valid[0]),
       .issue_own_tag      (mq_issue_own_tag[TAG_W-1:0]),
@@ -877,6 +900,14 @@ module ooe_core #(
       .commit_load_count  (commit_load_count),
       .commit_store_count (commit_store_count),
       .sq_drained         (sq_drained),
+      .order_flush_valid  (order_flush_valid),
+      .order_flush_rob    (order_flush_rob),
+      .order_train_valid  (order_train_valid),
+      .order_train_load_pc(order_train_load_pc),
+      .order_train_store_pc(order_train_store_pc),
+      .store_exec_valid   (store_exec_valid),
+      .store_exec_sq_index(store_exec_sq_index),
+      .kill_sq_mask       (kill_sq_mask),
       .lq_window_addr     (lq_window_addr),
       .lq_window_size     (lq_window_size),
       .sq_window_addr     (sq_window_addr),
@@ -979,6 +1010,8 @@ module ooe_core #(
       .cmpl_exc              ({lsu_cmpl_exc, int_cmpl_exc}),
       .cmpl_cause            ({lsu_cmpl_cause, int_cmpl_cause}),
       .cmpl_tval             ({lsu_cmpl_tval, int_cmpl_tval}),
+      .order_flush_valid     (order_flush_valid),
+      .order_flush_rob       (order_flush_rob),
       .kill_valid            (kill_valid),
       .kill_rob              (kill_rob),
       .kill_redirect_pc      (kill_redirect_pc),

@@ -78,6 +78,7 @@ module ooe_load_pipe #(
     output wire [`OOE_SQ_IDX_W-1:0] search_sq,
     output wire                     search_sq_full,
     output wire                     search_none,
+    output wire [`OOE_LQ_IDX_W-1:0] search_lq,
     input  wire                     search_older_known,
     input  wire                     search_hit,
     input  wire                     search_full,
@@ -370,6 +371,7 @@ module ooe_load_pipe #(
   assign search_sq      = d1_sq_reg;
   assign search_sq_full = d1_sq_full_reg;
   assign search_none    = d1_atomic_reg;
+  assign search_lq      = d1_lq_reg;
 
   wire d1_killed = is_killed(d1_br_mask_reg, flush_valid, kill_valid, kill_mask);
   wire d1_plain = !d1_exc_reg && !d1_fault_reg && !d1_sc_reg;

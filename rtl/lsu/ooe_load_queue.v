@@ -7,6 +7,8 @@ module ooe_load_queue (
 
     // ALLOCATION AND CHECKPOINTS
     input  wire [              2:0] alloc_count,
+    input  wire [   `OOE_WIDTH-1:0] alloc_wait_valid,
+    input  wire [`OOE_WIDTH*`OOE_SQ_IDX_W-1:0] alloc_wait_sq,
     input  wire                     ckpt_take_valid,
     input  wire [  `OOE_CKPT_W-1:0] ckpt_take_id,
     output wire [`OOE_LQ_IDX_W-1:0] tail,
@@ -30,7 +32,12 @@ module ooe_load_queue (
     input  wire [ `OOE_SQ_IDX_W-1:0] ag_write_sq,
     input  wire [  `OOE_PADDR_W-1:0] ag_write_addr,
     input  wire [ `OOE_BRMASK_W-1:0] ag_write_br_mask,
+    input  wire [     `OOE_XLEN-1:0] ag_write_pc,
     output wire [ `OOE_LQ_DEPTH-1:0] sq_full_flags,
+
+    // STORE-SET WAIT of the load in DC1
+    input  wire [ `OOE_LQ_IDX_W-1:0] dc1_idx,
+    output wire                      dc1_wait,
 
     // REPLAY PICK
     output wire                      pick_valid,
@@ -56,6 +63,7 @@ module ooe_load_queue (
     input wire                     update_drain,
     input wire [              3:0] update_mshr,
     input wire [`OOE_SQ_IDX_W-1:0] update_store,
+    input wire                     update_forward,
 
     // WAKEUP EVENTS
     input wire                     fill_valid,
@@ -63,9 +71,22 @@ module ooe_load_queue (
     input wire                     fill_error,
     input wire                     mshr_free,
     input wire [`OOE_SQ_IDX_W-1:0] sq_head,
-    input wire [  `OOE_SQ_IDX_W:0] sq_first_noaddr,
+    input wire [`OOE_SQ_DEPTH-1:0] sq_addr_pending,
     input wire                     sq_release,
     input wire                     sq_full_next,
+
+    // ORDERING CHECK of a store whose address became known
+    input wire                     check_valid,
+    input wire [`OOE_SQ_IDX_W-1:0] check_sq,
+    input wire [ `OOE_PADDR_W-4:0] check_word,
+    input wire [              7:0] check_mask,
+    input wire [    `OOE_XLEN-1:0] check_pc,
+
+    // VIOLATION, the oldest load found by the check
+    output wire                      order_valid,
+    output wire [`OOE_ROB_IDX_W-1:0] order_rob,
+    output wire [     `OOE_XLEN-1:0] order_load_pc,
+    output wire [     `OOE_XLEN-1:0] order_store_pc,
 
     // TRACE WINDOW
     output wire [`OOE_WIDTH*`OOE_PADDR_W-1:0] lq_window_addr,
@@ -146,6 +167,12 @@ module ooe_load_queue (
   reg  [ `OOE_BRMASK_W-1:0] br_mask_reg                                   [        DEPTH];
   reg  [               3:0] mshr_reg                                      [        DEPTH];
   reg  [ `OOE_SQ_IDX_W-1:0] store_reg                                     [        DEPTH];
+  reg  [         DEPTH-1:0] forward_reg;  // data came from the store in store_reg
+  reg  [     `OOE_XLEN-1:0] pc_reg                                        [        DEPTH];
+
+  // store-set wait, written at allocation
+  reg  [         DEPTH-1:0] wait_valid_reg;
+  reg  [ `OOE_SQ_IDX_W-1:0] wait_sq_reg                                   [        DEPTH];
 
   reg                       pick_valid_reg;
   reg  [         IDX_W-1:0] pick_idx_reg;
@@ -195,6 +222,8 @@ module ooe_load_queue (
   reg     [        DEPTH-1:0] is_commit;
   reg     [        DEPTH-1:0] is_killed;
   reg     [        DEPTH-1:0] sta_clear;
+  reg     [        DEPTH-1:0] wait_pending;
+  reg     [`OOE_SQ_IDX_W-1:0] wait_gap;
   reg     [        DEPTH-1:0] store_gone;
   reg     [        DEPTH-1:0] ready_vec;
   reg     [  `OOE_SQ_IDX_W:0] older_stores;
@@ -211,11 +240,16 @@ module ooe_load_queue (
       is_commit[e] = {1'b0, rel[e]} < {{(IDX_W - 2) {1'b0}}, commit_count};
       is_killed[e] = flush_valid || (kill_valid && ({1'b0, rel[e]} >= kill_keep));
 
-      // every older store has its address
+      // The named store holds the load only while it is older than the load
+      // and has no address, so a store that left the queue or was killed, or
+      // a younger store that took its entry, never holds it.
       sq_gap = sq_reg[e] - sq_head;
       if (sq_full_reg[e] && sq_gap == {`OOE_SQ_IDX_W{1'b0}}) older_stores = `OOE_SQ_DEPTH;
       else older_stores = {1'b0, sq_gap};
-      sta_clear[e]  = sq_first_noaddr >= older_stores;
+      wait_gap = wait_sq_reg[e] - sq_head;
+      wait_pending[e] = wait_valid_reg[e] && ({1'b0, wait_gap} < older_stores) &&
+          sq_addr_pending[wait_sq_reg[e]];
+      sta_clear[e] = !wait_pending[e];
 
       // A drain wait compares the store's age with the head, not its entry
       // valid bit, because a store released in the load's DC2 cycle can have
@@ -288,11 +322,149 @@ module ooe_load_queue (
         br_mask_reg[q] <= ag_write_br_mask & ~resolve_mask;
       else br_mask_reg[q] <= br_mask_reg[q] & ~resolve_mask;
       if (update_valid && update_idx == q[IDX_W-1:0]) begin
-        mshr_reg[q]  <= update_mshr;
-        store_reg[q] <= update_store;
+        mshr_reg[q]    <= update_mshr;
+        store_reg[q]   <= update_store;
+        forward_reg[q] <= update_forward;
+      end
+      if (ag_write_valid && ag_write_idx == q[IDX_W-1:0]) pc_reg[q] <= ag_write_pc;
+    end
+  end
+
+  // STORE-SET WAIT, field k of the group goes to entry tail + k
+  reg [IDX_W-1:0] alloc_slot[DEPTH];
+  integer a;
+  always @(*) begin
+    for (a = 0; a < DEPTH; a = a + 1) begin
+      alloc_slot[a] = idx_rel(a[IDX_W-1:0], tail_reg[IDX_W-1:0]);
+    end
+  end
+
+  always @(posedge clk) begin
+    if (!rst_n) begin
+      wait_valid_reg <= {DEPTH{1'b0}};
+    end else begin
+      for (a = 0; a < DEPTH; a = a + 1) begin
+        if (is_alloc[a]) wait_valid_reg[a] <= alloc_wait_valid[alloc_slot[a][1:0]];
       end
     end
   end
+
+  always @(posedge clk) begin
+    for (a = 0; a < DEPTH; a = a + 1) begin
+      if (is_alloc[a])
+        wait_sq_reg[a] <= alloc_wait_sq[alloc_slot[a][1:0]*`OOE_SQ_IDX_W+:`OOE_SQ_IDX_W];
+    end
+  end
+
+  assign dc1_wait = wait_pending[dc1_idx];
+
+  // ---------------------------------------------------------------------------
+  // ORDERING CHECK
+  // ---------------------------------------------------------------------------
+  // The check runs the cycle after the store's address is written. A load in
+  // DC1 then already sees that address, and the load in DC2 is taken from its
+  // outcome, so it counts as delivered in the same cycle as an entry in
+  // ST_DONE. Candidates are registered and the oldest is picked a cycle later.
+  localparam [`OOE_SQ_IDX_W:0] SQ_FULL_COUNT = `OOE_SQ_DEPTH;
+
+  reg [DEPTH-1:0] order_cand;
+  reg [DEPTH-1:0] order_cand_reg;
+  reg [`OOE_XLEN-1:0] order_store_pc_reg;
+  reg [7:0] entry_mask;
+  reg [`OOE_SQ_IDX_W-1:0] entry_gap;
+  reg [`OOE_SQ_IDX_W:0] entry_older;
+  reg [`OOE_SQ_IDX_W-1:0] load_dist;
+  reg [`OOE_SQ_IDX_W:0] load_span;
+  reg [`OOE_SQ_IDX_W-1:0] forward_dist;
+  reg entry_updated;
+  reg entry_delivered;
+  reg entry_forward;
+  reg [`OOE_SQ_IDX_W-1:0] entry_store;
+  reg entry_overlap;
+  reg entry_younger;
+  reg forward_after;
+  integer o;
+
+  wire [`OOE_SQ_IDX_W-1:0] check_gap = check_sq - sq_head;
+
+  always @(*) begin
+    for (o = 0; o < DEPTH; o = o + 1) begin
+      case (func_reg[o][1:0])
+        2'd0:    entry_mask = 8'h01;
+        2'd1:    entry_mask = 8'h03;
+        2'd2:    entry_mask = 8'h0f;
+        default: entry_mask = 8'hff;
+      endcase
+      entry_mask = entry_mask << addr_reg[o][2:0];
+      entry_overlap = (addr_reg[o][`OOE_PADDR_W-1:3] == check_word) &&
+          ((entry_mask & check_mask) != 8'd0);
+
+      // the store is among the load's older stores
+      entry_gap = sq_reg[o] - sq_head;
+      if (sq_full_reg[o] && entry_gap == {`OOE_SQ_IDX_W{1'b0}}) entry_older = SQ_FULL_COUNT;
+      else entry_older = {1'b0, entry_gap};
+      entry_younger = {1'b0, check_gap} < entry_older;
+
+      entry_updated = update_valid && update_idx == o[IDX_W-1:0];
+      entry_delivered = (state_reg[o] == ST_DONE) || (entry_updated && update_done);
+      entry_forward = entry_updated ? update_forward : forward_reg[o];
+      entry_store = entry_updated ? update_store : store_reg[o];
+
+      // Data forwarded from a store between this store and the load is current.
+      // Distances are taken from this store, and a load distance of zero means
+      // that all 32 entries are older than the load.
+      load_dist = sq_reg[o] - check_sq;
+      load_span = (load_dist == {`OOE_SQ_IDX_W{1'b0}}) ? SQ_FULL_COUNT : {1'b0, load_dist};
+      forward_dist = entry_store - check_sq;
+      forward_after = entry_forward && (forward_dist != {`OOE_SQ_IDX_W{1'b0}}) &&
+          ({1'b0, forward_dist} < load_span);
+
+      order_cand[o] = check_valid && in_queue[o] && !is_killed[o] && entry_delivered &&
+          entry_younger && entry_overlap && !forward_after;
+    end
+  end
+
+  always @(posedge clk) begin
+    if (!rst_n) order_cand_reg <= {DEPTH{1'b0}};
+    else order_cand_reg <= order_cand;
+  end
+
+  always @(posedge clk) begin
+    if (check_valid) order_store_pc_reg <= check_pc;
+  end
+
+  // OLDEST CANDIDATE, first from the head up, else first from entry 0
+  wire [DEPTH-1:0] order_live = order_cand_reg & in_queue & ~is_killed;
+  reg [DEPTH-1:0] order_upper;
+  reg upper_found;
+  reg lower_found;
+  reg [IDX_W-1:0] upper_idx;
+  reg [IDX_W-1:0] lower_idx;
+  integer u;
+  always @(*) begin
+    upper_found = 1'b0;
+    lower_found = 1'b0;
+    upper_idx   = {IDX_W{1'b0}};
+    lower_idx   = {IDX_W{1'b0}};
+    for (u = DEPTH - 1; u >= 0; u = u - 1) begin
+      order_upper[u] = order_live[u] && (u[IDX_W-1:0] >= head_reg[IDX_W-1:0]);
+      if (order_upper[u]) begin
+        upper_found = 1'b1;
+        upper_idx   = u[IDX_W-1:0];
+      end
+      if (order_live[u]) begin
+        lower_found = 1'b1;
+        lower_idx   = u[IDX_W-1:0];
+      end
+    end
+  end
+
+  wire [IDX_W-1:0] order_idx = upper_found ? upper_idx : lower_idx;
+
+  assign order_valid    = lower_found;
+  assign order_rob      = rob_reg[order_idx];
+  assign order_load_pc  = pc_reg[order_idx];
+  assign order_store_pc = order_store_pc_reg;
 
   // REPLAY PICK, oldest ready entry, registered
   reg [DEPTH-1:0] ready_rot;

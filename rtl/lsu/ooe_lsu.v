@@ -18,6 +18,10 @@ module ooe_lsu #(
     output wire [  `OOE_LQ_IDX_W:0] lq_free_count,
     output wire [  `OOE_SQ_IDX_W:0] sq_free_count,
 
+    // STORE-SET WAIT, one field per allocated load in order
+    input wire [              `OOE_WIDTH-1:0] lq_alloc_wait_valid,
+    input wire [`OOE_WIDTH*`OOE_SQ_IDX_W-1:0] lq_alloc_wait_sq,
+
     // EXECUTE STAGE, P5 load and P6 store
     input  wire [                1:0] ex_valid,
     input  wire                       issue_own_valid,
@@ -61,6 +65,18 @@ module ooe_lsu #(
     input  wire [2:0] commit_load_count,
     input  wire [2:0] commit_store_count,
     output wire       sq_drained,
+
+    // ORDERING VIOLATION, marks the load's reorder-buffer entry
+    output wire                      order_flush_valid,
+    output wire [`OOE_ROB_IDX_W-1:0] order_flush_rob,
+
+    // STORE-SET TRAINING AND EVENTS
+    output wire                     order_train_valid,
+    output wire [    `OOE_XLEN-1:0] order_train_load_pc,
+    output wire [    `OOE_XLEN-1:0] order_train_store_pc,
+    output wire                     store_exec_valid,
+    output wire [`OOE_SQ_IDX_W-1:0] store_exec_sq_index,
+    output wire [`OOE_SQ_DEPTH-1:0] kill_sq_mask,
 
     // TRACE WINDOWS, oldest uncommitted entries first
     output wire [`OOE_WIDTH*`OOE_PADDR_W-1:0] lq_window_addr,
@@ -162,14 +178,16 @@ module ooe_lsu #(
   wire [`OOE_SQ_IDX_W-1:0] search_sq;
   wire search_sq_full;
   wire search_none;
-  wire search_older_known;
+  wire [`OOE_LQ_IDX_W-1:0] search_lq;
+  wire search_wait;
+  wire search_older_known = !search_wait;
   wire search_hit;
   wire search_full;
   wire [`OOE_SQ_IDX_W-1:0] search_idx;
   wire [`OOE_XLEN-1:0] search_data;
 
   wire [`OOE_SQ_IDX_W-1:0] sq_head;
-  wire [`OOE_SQ_IDX_W:0] sq_first_noaddr;
+  wire [`OOE_SQ_DEPTH-1:0] sq_addr_pending;
   wire sq_release;
   wire sq_full_next;
 
@@ -180,6 +198,14 @@ module ooe_lsu #(
   wire [7:0] sp_sq_write_mask;
   wire [1:0] sp_sq_write_size;
   wire sp_sq_write_write;
+  wire sp_sq_write_data_wait;
+
+  wire check_valid;
+  wire [`OOE_SQ_IDX_W-1:0] check_sq;
+  wire [`OOE_PADDR_W-4:0] check_word;
+  wire [7:0] check_mask;
+  wire [`OOE_XLEN-1:0] check_pc;
+  wire order_valid;
 
   wire am_sq_write_valid;
   wire [`OOE_SQ_IDX_W-1:0] am_sq_write_idx;
@@ -233,11 +259,20 @@ module ooe_lsu #(
       sp_atomic_addr;
   wire [`OOE_BRMASK_W-1:0] capture_br_mask = lr_capture_valid ? load_br_mask : sp_atomic_br_mask;
 
+  // FORWARD SOURCE, staged from the DC1 search to the DC2 outcome
+  reg dc2_forward_reg;
+
+  always @(posedge clk) begin
+    dc2_forward_reg <= search_hit && search_full;
+  end
+
   // LOAD QUEUE
   ooe_load_queue u_load_queue (
       .clk               (clk),
       .rst_n             (rst_n),
       .alloc_count       (lq_alloc_count),
+      .alloc_wait_valid  (lq_alloc_wait_valid),
+      .alloc_wait_sq     (lq_alloc_wait_sq),
       .ckpt_take_valid   (ckpt_take_valid),
       .ckpt_take_id      (ckpt_take_id),
       .tail              (lq_tail),
@@ -257,7 +292,10 @@ module ooe_lsu #(
       .ag_write_sq       (lq_ag_write_sq),
       .ag_write_addr     (lq_ag_write_addr),
       .ag_write_br_mask  (lq_ag_write_br_mask),
+      .ag_write_pc       (load_mop[`OOE_MOP_PC_MSB:`OOE_MOP_PC_LSB]),
       .sq_full_flags     (lq_sq_full_flags),
+      .dc1_idx           (search_lq),
+      .dc1_wait          (search_wait),
       .pick_valid        (pick_valid),
       .pick_idx          (pick_idx),
       .pick_rob          (pick_rob),
@@ -279,14 +317,24 @@ module ooe_lsu #(
       .update_drain      (update_drain),
       .update_mshr       (update_mshr),
       .update_store      (update_store),
+      .update_forward    (dc2_forward_reg),
       .fill_valid        (dc_fill_valid),
       .fill_mshr         (dc_fill_mshr),
       .fill_error        (dc_fill_error),
       .mshr_free         (dc_mshr_free),
       .sq_head           (sq_head),
-      .sq_first_noaddr   (sq_first_noaddr),
+      .sq_addr_pending   (sq_addr_pending),
       .sq_release        (sq_release),
       .sq_full_next      (sq_full_next),
+      .check_valid       (check_valid),
+      .check_sq          (check_sq),
+      .check_word        (check_word),
+      .check_mask        (check_mask),
+      .check_pc          (check_pc),
+      .order_valid       (order_valid),
+      .order_rob         (order_flush_rob),
+      .order_load_pc     (order_train_load_pc),
+      .order_store_pc    (order_train_store_pc),
       .lq_window_addr    (lq_window_addr),
       .lq_window_size    (lq_window_size)
   );
@@ -312,20 +360,21 @@ module ooe_lsu #(
       .write_mask        ({am_sq_write_mask, sp_sq_write_mask}),
       .write_size        ({am_sq_write_size, sp_sq_write_size}),
       .write_write       ({am_sq_write_write, sp_sq_write_write}),
+      .write_data_wait   ({1'b0, sp_sq_write_data_wait}),
       .search_word       (search_word),
       .search_mask       (search_mask),
       .search_sq         (search_sq),
       .search_sq_full    (search_sq_full),
       .search_none       (search_none),
-      .search_older_known(search_older_known),
       .search_hit        (search_hit),
       .search_full       (search_full),
       .search_idx        (search_idx),
       .search_data       (search_data),
       .head              (sq_head),
-      .first_noaddr      (sq_first_noaddr),
+      .addr_pending      (sq_addr_pending),
       .release_event     (sq_release),
       .full_next         (sq_full_next),
+      .kill_sq_mask      (kill_sq_mask),
       .dc_store_valid    (dc_store_valid),
       .dc_store_ready    (dc_store_ready),
       .dc_store_addr     (dc_store_addr),
@@ -400,6 +449,7 @@ module ooe_lsu #(
       .search_sq          (search_sq),
       .search_sq_full     (search_sq_full),
       .search_none        (search_none),
+      .search_lq          (search_lq),
       .search_older_known (search_older_known),
       .search_hit         (search_hit),
       .search_full        (search_full),
@@ -460,6 +510,12 @@ module ooe_lsu #(
       .sq_write_mask   (sp_sq_write_mask),
       .sq_write_size   (sp_sq_write_size),
       .sq_write_write  (sp_sq_write_write),
+      .sq_write_data_wait(sp_sq_write_data_wait),
+      .check_valid     (check_valid),
+      .check_sq        (check_sq),
+      .check_word      (check_word),
+      .check_mask      (check_mask),
+      .check_pc        (check_pc),
       .atomic_valid    (sp_atomic_valid),
       .atomic_func     (sp_atomic_func),
       .atomic_word     (sp_atomic_word),
@@ -476,6 +532,12 @@ module ooe_lsu #(
       .cmpl_cause      (cmpl_cause[`OOE_CAUSE_W+:`OOE_CAUSE_W]),
       .cmpl_tval       (cmpl_tval[`OOE_XLEN+:`OOE_XLEN])
   );
+
+  // ORDERING AND STORE-SET OUTPUTS
+  assign order_flush_valid   = order_valid;
+  assign order_train_valid   = order_valid;
+  assign store_exec_valid    = check_valid;
+  assign store_exec_sq_index = check_sq;
 
   // ATOMIC SEQUENCER
   ooe_lsu_atomic u_atomic (

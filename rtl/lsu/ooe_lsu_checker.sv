@@ -34,6 +34,10 @@ module ooe_lsu_checker (
     input wire [`OOE_SQ_IDX_W-1:0] lq_sq      [`OOE_LQ_DEPTH],
     input wire [`OOE_LQ_DEPTH-1:0] lq_sq_full,
     input wire [`OOE_SQ_IDX_W-1:0] lq_store   [`OOE_LQ_DEPTH],
+    input wire [`OOE_LQ_DEPTH-1:0] lq_wait_valid,
+    input wire [`OOE_SQ_IDX_W-1:0] lq_wait_sq [`OOE_LQ_DEPTH],
+    input wire                     check_valid,
+    input wire                     order_valid,
 
     // STORE QUEUE
     input wire [  `OOE_SQ_IDX_W:0] sq_head_ptr,
@@ -49,6 +53,7 @@ module ooe_lsu_checker (
     // LOAD PIPE, DC1 and result stage
     input wire                     d1_valid,
     input wire                     d1_atomic,
+    input wire [`OOE_LQ_IDX_W-1:0] d1_lq,
     input wire                     d1_forward,
     input wire                     d1_deliver,
     input wire [`OOE_BRMASK_W-1:0] d1_br_mask,
@@ -126,19 +131,6 @@ module ooe_lsu_checker (
       dc_store_mask
   ));
 
-  // LOAD ORDERING: every older store has its address when a load delivers
-  function automatic bit older_addresses_known(
-      input logic [SQ_IDX_W-1:0] load_sq, input bit full, input logic [SQ_IDX_W-1:0] head,
-      input logic [SQ_DEPTH-1:0] valid, input logic [SQ_DEPTH-1:0] known);
-    int older = int'(5'(load_sq - head));
-    if (full && older == 0) older = SQ_DEPTH;
-    for (int i = 0; i < older; i++) begin
-      logic [SQ_IDX_W-1:0] e = head + SQ_IDX_W'(i);
-      if (!valid[e] || !known[e]) return 1'b0;
-    end
-    return 1'b1;
-  endfunction
-
   function automatic bit store_is_older(input logic [SQ_IDX_W-1:0] load_sq, input bit full,
                                         input logic [SQ_IDX_W-1:0] head,
                                         input logic [SQ_IDX_W-1:0] store);
@@ -148,11 +140,17 @@ module ooe_lsu_checker (
     return position < older;
   endfunction
 
-  load_waits_for_store_addresses :
+  // STORE-SET WAIT: a load never delivers while the older store it names has no address
+  load_waits_for_named_store :
   assert property (@(posedge clk) disable iff (!rst_n)
-    d1_valid && d1_deliver && !d1_atomic |->
-    older_addresses_known(
-      d1_sq, d1_sq_full, sq_head_ptr[SQ_IDX_W-1:0], sq_entry_valid, sq_addr_valid
+    d1_valid && d1_deliver && !d1_atomic && lq_wait_valid[d1_lq] && store_is_older(
+      d1_sq, d1_sq_full, sq_head_ptr[SQ_IDX_W-1:0], lq_wait_sq[d1_lq]
+  ) |-> sq_entry_valid[lq_wait_sq[d1_lq]] && sq_addr_valid[lq_wait_sq[d1_lq]]);
+
+  // ORDERING CHECK: a mark follows a store address by one cycle
+  order_after_check :
+  assert property (@(posedge clk) disable iff (!rst_n) order_valid |-> $past(
+      check_valid
   ));
 
   forwarding_store_is_older :
@@ -234,6 +232,10 @@ bind ooe_lsu ooe_lsu_checker u_lsu_checker (
     .lq_sq              (u_load_queue.sq_reg),
     .lq_sq_full         (u_load_queue.sq_full_reg),
     .lq_store           (u_load_queue.store_reg),
+    .lq_wait_valid      (u_load_queue.wait_valid_reg),
+    .lq_wait_sq         (u_load_queue.wait_sq_reg),
+    .check_valid        (u_load_queue.check_valid),
+    .order_valid        (u_load_queue.order_valid),
     .sq_head_ptr        (u_store_queue.head_reg),
     .sq_sent_ptr        (u_store_queue.sent_reg),
     .sq_pick_ptr        (u_store_queue.pick_reg),
@@ -245,6 +247,7 @@ bind ooe_lsu ooe_lsu_checker u_lsu_checker (
     .sq_drain_first_word(u_store_queue.word_reg[u_store_queue.sent_reg[`OOE_SQ_IDX_W-1:0]]),
     .d1_valid           (u_load_pipe.d1_valid_reg),
     .d1_atomic          (u_load_pipe.d1_atomic_reg),
+    .d1_lq              (u_load_pipe.d1_lq_reg),
     .d1_forward         (u_load_pipe.d1_forward),
     .d1_deliver         (u_load_pipe.d1_deliver),
     .d1_br_mask         (u_load_pipe.d1_br_mask_reg),

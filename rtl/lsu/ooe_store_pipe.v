@@ -28,6 +28,14 @@ module ooe_store_pipe (
     output wire [              7:0] sq_write_mask,
     output wire [              1:0] sq_write_size,
     output wire                     sq_write_write,
+    output wire                     sq_write_data_wait,
+
+    // ORDERING CHECK, the cycle after the store-queue write
+    output wire                     check_valid,
+    output wire [`OOE_SQ_IDX_W-1:0] check_sq,
+    output wire [ `OOE_PADDR_W-4:0] check_word,
+    output wire [              7:0] check_mask,
+    output wire [    `OOE_XLEN-1:0] check_pc,
 
     // SC AND AMO HANDOFF to the atomic unit
     output wire                      atomic_valid,
@@ -100,16 +108,22 @@ module ooe_store_pipe (
   end
 
   // STORE-QUEUE WRITE, a trapping op leaves an entry that overlaps nothing
+  // An SC or AMO writes its address here and its data later from the atomic
+  // unit, so younger loads to its word wait for it and it takes part in the
+  // ordering check like a store.
   wire plain = ex_valid && is_store;
   wire trap = ex_valid && (is_store || is_atomic) && exc;
+  wire atomic_early = ex_valid && is_atomic && !exc;
+  wire addr_write = plain || trap || atomic_early;
 
-  assign sq_write_valid   = plain || trap;
-  assign sq_write_idx     = ex_mop[`OOE_MOP_SQ_MSB:`OOE_MOP_SQ_LSB];
-  assign sq_write_addr    = addr[`OOE_PADDR_W-1:0];
-  assign sq_write_data    = data_sized << {addr[2:0], 3'b000};
-  assign sq_write_mask    = exc ? 8'd0 : size_mask << addr[2:0];
-  assign sq_write_size    = size;
-  assign sq_write_write   = !exc;
+  assign sq_write_valid     = addr_write;
+  assign sq_write_idx       = ex_mop[`OOE_MOP_SQ_MSB:`OOE_MOP_SQ_LSB];
+  assign sq_write_addr      = addr[`OOE_PADDR_W-1:0];
+  assign sq_write_data      = data_sized << {addr[2:0], 3'b000};
+  assign sq_write_mask      = exc ? 8'd0 : size_mask << addr[2:0];
+  assign sq_write_size      = size;
+  assign sq_write_write     = !exc;
+  assign sq_write_data_wait = atomic_early;
 
   assign atomic_valid     = ex_valid && is_atomic && !exc;
   assign atomic_func      = func;
@@ -122,40 +136,86 @@ module ooe_store_pipe (
   assign atomic_sq        = ex_mop[`OOE_MOP_SQ_MSB:`OOE_MOP_SQ_LSB];
   assign atomic_br_mask   = ex_br_mask;
 
-  // COMPLETION STAGE
+  // CHECK STAGE
+  reg check_valid_reg;
   reg done_valid_reg;
   reg [`OOE_ROB_IDX_W-1:0] done_rob_reg;
   reg done_exc_reg;
   reg [`OOE_CAUSE_W-1:0] done_cause_reg;
   reg [`OOE_XLEN-1:0] done_tval_reg;
   reg [`OOE_BRMASK_W-1:0] done_br_mask_reg;
+  reg [`OOE_SQ_IDX_W-1:0] check_sq_reg;
+  reg [`OOE_PADDR_W-4:0] check_word_reg;
+  reg [7:0] check_mask_reg;
+  reg [`OOE_XLEN-1:0] check_pc_reg;
 
+  wire ex_killed = flush_valid ||
+      (kill_valid && ((ex_br_mask & kill_mask) != {`OOE_BRMASK_W{1'b0}}));
   wire done_killed = flush_valid ||
       (kill_valid && ((done_br_mask_reg & kill_mask) != {`OOE_BRMASK_W{1'b0}}));
 
   always @(posedge clk) begin
     if (!rst_n) begin
-      done_valid_reg <= 1'b0;
+      done_valid_reg  <= 1'b0;
+      check_valid_reg <= 1'b0;
     end else begin
-      done_valid_reg <= (plain || trap) && !flush_valid &&
-          !(kill_valid && ((ex_br_mask & kill_mask) != {`OOE_BRMASK_W{1'b0}}));
+      done_valid_reg  <= (plain || trap) && !ex_killed;
+      check_valid_reg <= (plain || atomic_early) && !exc && !ex_killed;
     end
   end
 
   always @(posedge clk) begin
-    if (plain || trap) begin
+    if (addr_write) begin
       done_rob_reg   <= ex_mop[`OOE_MOP_ROB_MSB:`OOE_MOP_ROB_LSB];
       done_exc_reg   <= exc;
       done_cause_reg <= cause;
       done_tval_reg  <= addr;
+      check_sq_reg   <= ex_mop[`OOE_MOP_SQ_MSB:`OOE_MOP_SQ_LSB];
+      check_word_reg <= addr[`OOE_PADDR_W-1:3];
+      check_mask_reg <= size_mask << addr[2:0];
+      check_pc_reg   <= ex_mop[`OOE_MOP_PC_MSB:`OOE_MOP_PC_LSB];
     end
-    done_br_mask_reg <= ((plain || trap) ? ex_br_mask : done_br_mask_reg) & ~resolve_mask;
+    done_br_mask_reg <= (addr_write ? ex_br_mask : done_br_mask_reg) & ~resolve_mask;
   end
 
-  assign cmpl_valid = done_valid_reg && !done_killed;
-  assign cmpl_rob   = done_rob_reg;
-  assign cmpl_exc   = done_exc_reg;
-  assign cmpl_cause = done_cause_reg;
-  assign cmpl_tval  = done_tval_reg;
+  assign check_valid = check_valid_reg && !done_killed;
+  assign check_sq    = check_sq_reg;
+  assign check_word  = check_word_reg;
+  assign check_mask  = check_mask_reg;
+  assign check_pc    = check_pc_reg;
+
+  // COMPLETION STAGE
+  // The store completes a cycle after its check, together with the mark of
+  // any load that the check finds, so no younger load can retire before its mark.
+  reg cmpl_valid_reg;
+  reg [`OOE_ROB_IDX_W-1:0] cmpl_rob_reg;
+  reg cmpl_exc_reg;
+  reg [`OOE_CAUSE_W-1:0] cmpl_cause_reg;
+  reg [`OOE_XLEN-1:0] cmpl_tval_reg;
+  reg [`OOE_BRMASK_W-1:0] cmpl_br_mask_reg;
+
+  wire cmpl_killed = flush_valid ||
+      (kill_valid && ((cmpl_br_mask_reg & kill_mask) != {`OOE_BRMASK_W{1'b0}}));
+
+  always @(posedge clk) begin
+    if (!rst_n) cmpl_valid_reg <= 1'b0;
+    else cmpl_valid_reg <= done_valid_reg && !done_killed;
+  end
+
+  always @(posedge clk) begin
+    if (done_valid_reg) begin
+      cmpl_rob_reg   <= done_rob_reg;
+      cmpl_exc_reg   <= done_exc_reg;
+      cmpl_cause_reg <= done_cause_reg;
+      cmpl_tval_reg  <= done_tval_reg;
+    end
+    cmpl_br_mask_reg <= (done_valid_reg ? done_br_mask_reg : cmpl_br_mask_reg) & ~resolve_mask;
+  end
+
+  assign cmpl_valid = cmpl_valid_reg && !cmpl_killed;
+  assign cmpl_rob   = cmpl_rob_reg;
+  assign cmpl_exc   = cmpl_exc_reg;
+  assign cmpl_cause = cmpl_cause_reg;
+  assign cmpl_tval  = cmpl_tval_reg;
 
 endmodule

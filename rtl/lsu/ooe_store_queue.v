@@ -27,6 +27,7 @@ module ooe_store_queue (
     input wire [               15:0] write_mask,
     input wire [                3:0] write_size,
     input wire [                1:0] write_write,
+    input wire [                1:0] write_data_wait,
 
     // LOAD SEARCH, DC1
     input  wire [ `OOE_PADDR_W-4:0] search_word,
@@ -34,7 +35,6 @@ module ooe_store_queue (
     input  wire [`OOE_SQ_IDX_W-1:0] search_sq,
     input  wire                     search_sq_full,
     input  wire                     search_none,
-    output wire                     search_older_known,
     output wire                     search_hit,
     output wire                     search_full,
     output wire [`OOE_SQ_IDX_W-1:0] search_idx,
@@ -42,9 +42,12 @@ module ooe_store_queue (
 
     // STATE FOR LOAD-QUEUE WAKEUP
     output wire [`OOE_SQ_IDX_W-1:0] head,
-    output wire [  `OOE_SQ_IDX_W:0] first_noaddr,
+    output wire [ `OOE_SQ_DEPTH-1:0] addr_pending,
     output wire                     release_event,
     output wire                     full_next,
+
+    // ENTRIES EMPTIED BY A KILL OR FLUSH, a cycle later
+    output wire [`OOE_SQ_DEPTH-1:0] kill_sq_mask,
 
     // DATA CACHE STORE PORT
     output wire                    dc_store_valid,
@@ -76,6 +79,7 @@ module ooe_store_queue (
 
   // ENTRIES
   reg [DEPTH-1:0] addr_valid_reg;
+  reg [DEPTH-1:0] data_wait_reg;  // address known, data still to come from the atomic unit
   reg [DEPTH-1:0] write_reg;
   reg [WORD_W-1:0] word_reg[DEPTH];
   reg [2:0] offset_reg[DEPTH];
@@ -191,7 +195,7 @@ module ooe_store_queue (
   assign dc_store_mask  = drain_mask_reg;
 
   // ENTRY WRITES
-  integer e, p, v, x, r, n, h;
+  integer e, p, v, x, r, h, m;
   reg [DEPTH-1:0] is_alloc;
   always @(*) begin
     for (e = 0; e < DEPTH; e = e + 1) begin
@@ -223,6 +227,7 @@ module ooe_store_queue (
           mask_reg[x]   <= write_mask[p*8+:8];
           size_reg[x]   <= write_size[p*2+:2];
           write_reg[x]  <= write_write[p];
+          data_wait_reg[x] <= write_data_wait[p];
         end
       end
     end
@@ -242,22 +247,12 @@ module ooe_store_queue (
   end
 
   // rotate so that bit 0 is the oldest entry
-  reg [DEPTH-1:0] noaddr_rot;
   reg [DEPTH-1:0] overlap_rot;
   reg [IDX_W-1:0] rot_idx;
   always @(*) begin
     for (r = 0; r < DEPTH; r = r + 1) begin
       rot_idx = head_reg[IDX_W-1:0] + r[IDX_W-1:0];
-      noaddr_rot[r] = noaddr_vec[rot_idx];
       overlap_rot[r] = overlap_vec[rot_idx];
-    end
-  end
-
-  reg [IDX_W:0] noaddr_pos;
-  always @(*) begin
-    noaddr_pos = DEPTH[IDX_W:0];
-    for (n = DEPTH - 1; n >= 0; n = n - 1) begin
-      if (noaddr_rot[n]) noaddr_pos = n[IDX_W:0];
     end
   end
 
@@ -281,9 +276,9 @@ module ooe_store_queue (
 
   wire [IDX_W-1:0] hit_idx = head_reg[IDX_W-1:0] + hit_pos;
 
-  assign search_older_known = noaddr_pos >= older_count;
+  // An atomic's entry overlaps without data, so a load waits for it as for a partial store.
   assign search_hit = hit_found;
-  assign search_full = (mask_reg[hit_idx] & search_mask) == search_mask;
+  assign search_full = ((mask_reg[hit_idx] & search_mask) == search_mask) && !data_wait_reg[hit_idx];
   assign search_idx = hit_idx;
   assign search_data = data_reg[hit_idx];
 
@@ -293,10 +288,28 @@ module ooe_store_queue (
   assign tail          = tail_reg[IDX_W-1:0];
   assign free_count    = DEPTH[IDX_W:0] - count_now;
   assign head          = head_reg[IDX_W-1:0];
-  assign first_noaddr  = noaddr_pos;
+  assign addr_pending  = noaddr_vec;
   assign release_event = sent_reg != head_reg;
   assign full_next     = count_next == DEPTH[IDX_W:0];
   assign sq_drained    = head_reg == commit_reg;
+
+  // KILL MASK, entries between the restored tail and the old tail
+  wire [IDX_W:0] emptied_count = tail_reg - tail_next;
+  reg [DEPTH-1:0] emptied_vec;
+  reg [DEPTH-1:0] kill_sq_mask_reg;
+  always @(*) begin
+    for (m = 0; m < DEPTH; m = m + 1) begin
+      emptied_vec[m] = (flush_valid || kill_valid) &&
+          ({1'b0, m[IDX_W-1:0] - tail_next[IDX_W-1:0]} < emptied_count);
+    end
+  end
+
+  always @(posedge clk) begin
+    if (!rst_n) kill_sq_mask_reg <= {DEPTH{1'b0}};
+    else kill_sq_mask_reg <= emptied_vec;
+  end
+
+  assign kill_sq_mask = kill_sq_mask_reg;
 
   // TRACE WINDOW, oldest uncommitted entries
   genvar w;
