@@ -309,6 +309,20 @@ module ooe_tb_top #(
     end
   end
 
+  // ordering marks and commit-time ordering flushes
+  longint order_marks;
+  longint order_flushes;
+
+  initial begin
+    order_marks   = 0;
+    order_flushes = 0;
+  end
+
+  always @(posedge clk) begin
+    if (rst_n && u_core.order_flush_valid) order_marks++;
+    if (rst_n && redirect_valid && redirect_reason == `OOE_RDR_ORDER) order_flushes++;
+  end
+
   function automatic int viq_monitor_report();
     int errors;
     int worst;
@@ -332,6 +346,7 @@ module ooe_tb_top #(
     $display("tb: viq worst removal latency %0d cycles, %0d misspeculate events, %0d monitor errors",
              worst, events, errors);
     $display("tb: %0d issues, %0d replayed issues", viq_issues, viq_replays);
+    $display("tb: %0d ordering marks, %0d ordering flushes", order_marks, order_flushes);
     $display("tb: %0d rows invalidated twice, %0d by two different tags, %0d kill cycles with a misspeculate, %0d tag requests denied, %0d interrupts taken with reissued rows waiting",
              u_core.u_iq0_viq.u_counters.twice_invalidated +
              u_core.u_iq1_viq.u_counters.twice_invalidated +

@@ -180,7 +180,8 @@ module ooe_lsu #(
   wire search_none;
   wire [`OOE_LQ_IDX_W-1:0] search_lq;
   wire search_wait;
-  wire search_older_known = !search_wait;
+  // atomics execute at the head and never wait
+  wire search_older_known = search_none || !search_wait;
   wire search_hit;
   wire search_full;
   wire [`OOE_SQ_IDX_W-1:0] search_idx;
