@@ -391,33 +391,35 @@ module ooe_core #(
   // ---------------------------------------------------------------------------
   // PREDICTOR WIRING
   // ---------------------------------------------------------------------------
-  // The load-store side of address prediction and store sets is not connected yet, so its
-  // training and event inputs are held at zero and the allocation fields are left unread.
-  /* verilator lint_off UNUSEDSIGNAL */
   wire [`OOE_WIDTH-1:0]                    lq_alloc_predicted;
   wire [`OOE_WIDTH-1:0]                    lq_alloc_lap_valid;
   wire [`OOE_WIDTH*`OOE_LAP_ADDR_W-1:0]    lq_alloc_lap_addr;
   wire [`OOE_WIDTH*`OOE_PREG_W-1:0]        lq_alloc_dst_preg;
   wire [`OOE_WIDTH*TAG_W-1:0]              lq_alloc_own_tag;
+  wire [`OOE_WIDTH*3-1:0]                  lq_alloc_func;
+  wire [`OOE_WIDTH*`OOE_SQ_IDX_W-1:0]      lq_alloc_sq;
   wire [`OOE_WIDTH-1:0]                    lq_alloc_wait_valid;
   wire [`OOE_WIDTH*`OOE_SQ_IDX_W-1:0]      lq_alloc_wait_sq;
   wire [1:0]                               throttle_level;
-  /* verilator lint_on UNUSEDSIGNAL */
-  wire                                     lap_train_valid = 1'b0;
-  wire [`OOE_XLEN-1:0]                     lap_train_pc = {`OOE_XLEN{1'b0}};
-  wire [`OOE_LAP_ADDR_W-1:0]               lap_train_addr = {`OOE_LAP_ADDR_W{1'b0}};
-  wire                                     hit_train_valid = 1'b0;
-  wire [`OOE_XLEN-1:0]                     hit_train_pc = {`OOE_XLEN{1'b0}};
-  wire                                     hit_train_hit = 1'b0;
-  wire                                     addr_train_valid = 1'b0;
-  wire [`OOE_XLEN-1:0]                     addr_train_pc = {`OOE_XLEN{1'b0}};
-  wire                                     addr_train_correct = 1'b0;
-  wire                                     order_train_valid = 1'b0;
-  wire [`OOE_XLEN-1:0]                     order_train_load_pc = {`OOE_XLEN{1'b0}};
-  wire [`OOE_XLEN-1:0]                     order_train_store_pc = {`OOE_XLEN{1'b0}};
-  wire                                     store_exec_valid = 1'b0;
-  wire [`OOE_SQ_IDX_W-1:0]                 store_exec_sq_index = {`OOE_SQ_IDX_W{1'b0}};
-  wire [`OOE_SQ_DEPTH-1:0]                 kill_sq_mask = {`OOE_SQ_DEPTH{1'b0}};
+  wire                                     load_select_predicted;
+  wire [`OOE_NUM_PORTS-1:0]                sb_select_own_valid;
+  wire                                     lap_train_valid;
+  wire [`OOE_XLEN-1:0]                     lap_train_pc;
+  wire [`OOE_LAP_ADDR_W-1:0]               lap_train_addr;
+  wire                                     hit_train_valid;
+  wire [`OOE_XLEN-1:0]                     hit_train_pc;
+  wire                                     hit_train_hit;
+  wire                                     addr_train_valid;
+  wire [`OOE_XLEN-1:0]                     addr_train_pc;
+  wire                                     addr_train_correct;
+  wire                                     order_train_valid;
+  wire [`OOE_XLEN-1:0]                     order_train_load_pc;
+  wire [`OOE_XLEN-1:0]                     order_train_store_pc;
+  wire                                     store_exec_valid;
+  wire [`OOE_SQ_IDX_W-1:0]                 store_exec_sq_index;
+  wire [`OOE_SQ_DEPTH-1:0]                 kill_sq_mask;
+  wire                                     order_flush_valid;
+  wire [`OOE_ROB_IDX_W-1:0]                order_flush_rob;
 
   // replay monitor counts, IQ0 in the low bits
   wire [5:0]                               issue_count;
@@ -513,6 +515,8 @@ module ooe_core #(
       .lq_alloc_own_tag    (lq_alloc_own_tag),
       .lq_alloc_wait_valid (lq_alloc_wait_valid),
       .lq_alloc_wait_sq    (lq_alloc_wait_sq),
+      .lq_alloc_func       (lq_alloc_func),
+      .lq_alloc_sq         (lq_alloc_sq),
       .lap_train_valid     (lap_train_valid),
       .lap_train_pc        (lap_train_pc),
       .lap_train_addr      (lap_train_addr),
@@ -948,32 +952,6 @@ module ooe_core #(
   // ---------------------------------------------------------------------------
   // PREDICTOR WIRING
   // ---------------------------------------------------------------------------
-  // The front end drives the allocation fields, so nothing is predicted until it
-  // is wired.
-  wire [`OOE_WIDTH-1:0]               lq_alloc_predicted = {`OOE_WIDTH{1'b0}};
-  wire [`OOE_WIDTH-1:0]               lq_alloc_lap_valid = {`OOE_WIDTH{1'b0}};
-  wire [`OOE_WIDTH*`OOE_PADDR_W-1:0]  lq_alloc_lap_addr = {`OOE_WIDTH * `OOE_PADDR_W{1'b0}};
-  wire [`OOE_WIDTH*`OOE_PREG_W-1:0]   lq_alloc_dst_preg = {`OOE_WIDTH * `OOE_PREG_W{1'b0}};
-  wire [`OOE_WIDTH*TAG_W-1:0]         lq_alloc_own_tag = {`OOE_WIDTH * TAG_W{1'b0}};
-  wire [`OOE_WIDTH*3-1:0]             lq_alloc_func = {`OOE_WIDTH * 3{1'b0}};
-  wire [`OOE_WIDTH*`OOE_SQ_IDX_W-1:0] lq_alloc_sq = {`OOE_WIDTH * `OOE_SQ_IDX_W{1'b0}};
-  wire [`OOE_WIDTH-1:0]               lq_alloc_wait_valid = {`OOE_WIDTH{1'b0}};
-  wire [`OOE_WIDTH*`OOE_SQ_IDX_W-1:0] lq_alloc_wait_sq = {`OOE_WIDTH * `OOE_SQ_IDX_W{1'b0}};
-  wire [2*NUM_TAGS-1:0]               lsu_ex_vector = {2 * NUM_TAGS{1'b0}};
-
-  // training outputs, read by the front end's predictors
-  /* verilator lint_off UNUSEDSIGNAL */
-  wire                                lap_train_valid;
-  wire [`OOE_XLEN-1:0]                lap_train_pc;
-  wire [`OOE_PADDR_W-1:0]             lap_train_addr;
-  wire                                hit_train_valid;
-  wire [`OOE_XLEN-1:0]                hit_train_pc;
-  wire                                hit_train_hit;
-  wire                                addr_train_valid;
-  wire [`OOE_XLEN-1:0]                addr_train_pc;
-  wire                                addr_train_correct;
-  /* verilator lint_on UNUSEDSIGNAL */
-
   // Memory-queue rows that hold a predicted load. Their select starts no
   // wakeup counter, because the predicted access or the real data announces.
   reg  [MEM_IQ_DEPTH-1:0]             mq_predicted_rows_reg;
@@ -998,8 +976,8 @@ module ooe_core #(
     else mq_predicted_rows_reg <= mq_predicted_rows_next;
   end
 
-  wire load_select_predicted = (mq_select_rows & mq_predicted_rows_reg) != {MEM_IQ_DEPTH{1'b0}};
-  wire [`OOE_NUM_PORTS-1:0] sb_select_own_valid = select_own_valid &
+  assign load_select_predicted = (mq_select_rows & mq_predicted_rows_reg) != {MEM_IQ_DEPTH{1'b0}};
+  assign sb_select_own_valid = select_own_valid &
       ~({{(`OOE_NUM_PORTS - 1) {1'b0}}, load_select_predicted} << `OOE_PORT_LOAD);
 
   // ---------------------------------------------------------------------------
@@ -1027,8 +1005,6 @@ module ooe_core #(
       .lq_alloc_sq        (lq_alloc_sq),
       .lq_alloc_wait_valid(lq_alloc_wait_valid),
       .lq_alloc_wait_sq   (lq_alloc_wait_sq),
-      .ex_vector          (lsu_ex_vector),
-      .tag_misspeculate   (tag_misspeculate),
       .lap_train_valid    (lap_train_valid),
       .lap_train_pc       (lap_train_pc),
       .lap_train_addr     (lap_train_addr),
@@ -1070,6 +1046,14 @@ module ooe_core #(
       .commit_load_count  (commit_load_count),
       .commit_store_count (commit_store_count),
       .sq_drained         (sq_drained),
+      .order_flush_valid  (order_flush_valid),
+      .order_flush_rob    (order_flush_rob),
+      .order_train_valid  (order_train_valid),
+      .order_train_load_pc(order_train_load_pc),
+      .order_train_store_pc(order_train_store_pc),
+      .store_exec_valid   (store_exec_valid),
+      .store_exec_sq_index(store_exec_sq_index),
+      .kill_sq_mask       (kill_sq_mask),
       .lq_window_addr     (lq_window_addr),
       .lq_window_size     (lq_window_size),
       .sq_window_addr     (sq_window_addr),
@@ -1172,6 +1156,8 @@ module ooe_core #(
       .cmpl_exc              ({lsu_cmpl_exc, int_cmpl_exc}),
       .cmpl_cause            ({lsu_cmpl_cause, int_cmpl_cause}),
       .cmpl_tval             ({lsu_cmpl_tval, int_cmpl_tval}),
+      .order_flush_valid     (order_flush_valid),
+      .order_flush_rob       (order_flush_rob),
       .kill_valid            (kill_valid),
       .kill_rob              (kill_rob),
       .kill_redirect_pc      (kill_redirect_pc),

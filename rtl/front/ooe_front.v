@@ -96,6 +96,8 @@ module ooe_front #(
     output wire [          `OOE_WIDTH*TAG_W-1:0] lq_alloc_own_tag,
     output wire [                `OOE_WIDTH-1:0] lq_alloc_wait_valid,
     output wire [  `OOE_WIDTH*`OOE_SQ_IDX_W-1:0] lq_alloc_wait_sq,
+    output wire [                `OOE_WIDTH*3-1:0] lq_alloc_func,
+    output wire [  `OOE_WIDTH*`OOE_SQ_IDX_W-1:0] lq_alloc_sq,
 
     // TRAINING AND EVENTS FROM THE LOAD-STORE UNIT
     input wire                       lap_train_valid,
@@ -303,6 +305,8 @@ module ooe_front #(
       .lq_alloc_own_tag    (lq_alloc_own_tag),
       .lq_alloc_wait_valid (lq_alloc_wait_valid),
       .lq_alloc_wait_sq    (lq_alloc_wait_sq),
+      .lq_alloc_func       (lq_alloc_func),
+      .lq_alloc_sq         (lq_alloc_sq),
       .lap_train_valid     (lap_train_valid),
       .lap_train_pc        (lap_train_pc),
       .lap_train_addr      (lap_train_addr),

@@ -37,6 +37,8 @@ module ooe_predict_stage #(
     output reg [          `OOE_WIDTH*TAG_W-1:0] lq_alloc_own_tag,
     output reg [                `OOE_WIDTH-1:0] lq_alloc_wait_valid,
     output reg [  `OOE_WIDTH*`OOE_SQ_IDX_W-1:0] lq_alloc_wait_sq,
+    output reg [                `OOE_WIDTH*3-1:0] lq_alloc_func,
+    output reg [  `OOE_WIDTH*`OOE_SQ_IDX_W-1:0] lq_alloc_sq,
 
     // TRAINING AND EVENTS
     input wire                       lap_train_valid,
@@ -277,6 +279,8 @@ module ooe_predict_stage #(
     lq_alloc_own_tag    = {`OOE_WIDTH * TAG_W{1'b0}};
     lq_alloc_wait_valid = {`OOE_WIDTH{1'b0}};
     lq_alloc_wait_sq    = {`OOE_WIDTH * `OOE_SQ_IDX_W{1'b0}};
+    lq_alloc_func       = {`OOE_WIDTH * 3{1'b0}};
+    lq_alloc_sq         = {`OOE_WIDTH * `OOE_SQ_IDX_W{1'b0}};
     for (field = 0; field < `OOE_WIDTH; field = field + 1) begin
       for (slot = field; slot < `OOE_WIDTH; slot = slot + 1) begin
         if (lq_load[slot] && (load_before[slot] == field[2:0])) begin
@@ -290,6 +294,9 @@ module ooe_predict_stage #(
           lq_alloc_wait_valid[field] = wait_valid[slot];
           lq_alloc_wait_sq[field*`OOE_SQ_IDX_W+:`OOE_SQ_IDX_W] =
               wait_sq_index[slot*`OOE_SQ_IDX_W+:`OOE_SQ_IDX_W];
+          lq_alloc_func[field*3+:3] = slot_op[slot*`OOE_DOP_W+`OOE_DOP_FUNC_LSB+:3];
+          lq_alloc_sq[field*`OOE_SQ_IDX_W+:`OOE_SQ_IDX_W] =
+              rename_sq_index[slot*`OOE_SQ_IDX_W+:`OOE_SQ_IDX_W];
         end
       end
     end

@@ -26,10 +26,9 @@ module ooe_lsu #(
     input wire [           `OOE_WIDTH*TAG_W-1:0] lq_alloc_own_tag,
     input wire [               `OOE_WIDTH*3-1:0] lq_alloc_func,
     input wire [   `OOE_WIDTH*`OOE_SQ_IDX_W-1:0] lq_alloc_sq,
-    /* verilator lint_off UNUSEDSIGNAL */
-    input wire [                 `OOE_WIDTH-1:0] lq_alloc_wait_valid,  // used by ordering speculation
-    input wire [   `OOE_WIDTH*`OOE_SQ_IDX_W-1:0] lq_alloc_wait_sq,
-    /* verilator lint_on UNUSEDSIGNAL */
+    // STORE-SET WAIT, one field per allocated load in order
+    input wire [              `OOE_WIDTH-1:0] lq_alloc_wait_valid,
+    input wire [`OOE_WIDTH*`OOE_SQ_IDX_W-1:0] lq_alloc_wait_sq,
 
     // EXECUTE STAGE, P5 load and P6 store
     input  wire [                1:0] ex_valid,
@@ -39,13 +38,9 @@ module ooe_lsu #(
     input  wire [2*`OOE_BRMASK_W-1:0] ex_br_mask,
     input  wire [    2*`OOE_XLEN-1:0] ex_src1,
     /* verilator lint_off UNUSEDSIGNAL */
-    input  wire [       2*NUM_TAGS-1:0] ex_vector,           // the store half goes to the store queue
-    /* verilator lint_on UNUSEDSIGNAL */
-    /* verilator lint_off UNUSEDSIGNAL */
     input  wire [    2*`OOE_XLEN-1:0] ex_src2,             // P5 reads one source
-    // The load half of ex_vector belongs to the load pipe, which does not read it yet.
-    input  wire [     2*NUM_TAGS-1:0] ex_vector,
     /* verilator lint_on UNUSEDSIGNAL */
+    input  wire [     2*NUM_TAGS-1:0] ex_vector,
     output wire                       load_select_inhibit,
 
     // RECOVERY
@@ -91,6 +86,18 @@ module ooe_lsu #(
     input  wire [2:0] commit_load_count,
     input  wire [2:0] commit_store_count,
     output wire       sq_drained,
+
+    // ORDERING VIOLATION, marks the load's reorder-buffer entry
+    output wire                      order_flush_valid,
+    output wire [`OOE_ROB_IDX_W-1:0] order_flush_rob,
+
+    // STORE-SET TRAINING AND EVENTS
+    output wire                     order_train_valid,
+    output wire [    `OOE_XLEN-1:0] order_train_load_pc,
+    output wire [    `OOE_XLEN-1:0] order_train_store_pc,
+    output wire                     store_exec_valid,
+    output wire [`OOE_SQ_IDX_W-1:0] store_exec_sq_index,
+    output wire [`OOE_SQ_DEPTH-1:0] kill_sq_mask,
 
     // TRACE WINDOWS, oldest uncommitted entries first
     output wire [`OOE_WIDTH*`OOE_PADDR_W-1:0] lq_window_addr,
@@ -190,7 +197,7 @@ module ooe_lsu #(
 
   // Store vectors are not held in the store queue yet, so every store counts as
   // having an empty vector and forwards as before.
-  wire [`OOE_SQ_DEPTH-1:0] sq_vector_empty = {`OOE_SQ_DEPTH{1'b1}};
+  wire [`OOE_SQ_DEPTH-1:0] sq_vector_empty;
 
   wire pick_valid;
   wire [`OOE_LQ_IDX_W-1:0] pick_idx;
@@ -220,7 +227,10 @@ module ooe_lsu #(
   wire [`OOE_SQ_IDX_W-1:0] search_sq;
   wire search_sq_full;
   wire search_none;
-  wire search_older_known;
+  wire [`OOE_LQ_IDX_W-1:0] search_lq;
+  wire search_wait;
+  // atomics execute at the head and never wait
+  wire search_older_known = search_none || !search_wait;
   wire search_hit;
   wire search_full;
   wire [`OOE_SQ_IDX_W-1:0] search_idx;
@@ -228,7 +238,7 @@ module ooe_lsu #(
   wire search_store_empty = sq_vector_empty[search_idx];
 
   wire [`OOE_SQ_IDX_W-1:0] sq_head;
-  wire [`OOE_SQ_IDX_W:0] sq_first_noaddr;
+  wire [`OOE_SQ_DEPTH-1:0] sq_addr_pending;
   wire sq_release;
   wire sq_full_next;
 
@@ -239,6 +249,14 @@ module ooe_lsu #(
   wire [7:0] sp_sq_write_mask;
   wire [1:0] sp_sq_write_size;
   wire sp_sq_write_write;
+  wire sp_sq_write_data_wait;
+
+  wire check_valid;
+  wire [`OOE_SQ_IDX_W-1:0] check_sq;
+  wire [`OOE_PADDR_W-4:0] check_word;
+  wire [7:0] check_mask;
+  wire [`OOE_XLEN-1:0] check_pc;
+  wire order_valid;
 
   wire am_sq_write_valid;
   wire [`OOE_SQ_IDX_W-1:0] am_sq_write_idx;
@@ -292,6 +310,13 @@ module ooe_lsu #(
       sp_atomic_addr;
   wire [`OOE_BRMASK_W-1:0] capture_br_mask = lr_capture_valid ? load_br_mask : sp_atomic_br_mask;
 
+  // FORWARD SOURCE, staged from the DC1 search to the DC2 outcome
+  reg dc2_forward_reg;
+
+  always @(posedge clk) begin
+    dc2_forward_reg <= search_hit && search_full;
+  end
+
   // LOAD QUEUE
   ooe_load_queue #(
       .NUM_TAGS(NUM_TAGS),
@@ -307,6 +332,8 @@ module ooe_lsu #(
       .alloc_own_tag     (lq_alloc_own_tag),
       .alloc_func        (lq_alloc_func),
       .alloc_sq          (lq_alloc_sq),
+      .alloc_wait_valid  (lq_alloc_wait_valid),
+      .alloc_wait_sq     (lq_alloc_wait_sq),
       .ckpt_take_valid   (ckpt_take_valid),
       .ckpt_take_id      (ckpt_take_id),
       .tail              (lq_tail),
@@ -351,6 +378,8 @@ module ooe_lsu #(
       .access_done_idx   (access_done_idx),
       .access_done_deliver(access_done_deliver),
       .entry_killed      (lq_entry_killed),
+      .dc1_idx           (search_lq),
+      .dc1_wait          (search_wait),
       .pick_valid        (pick_valid),
       .pick_idx          (pick_idx),
       .pick_rob          (pick_rob),
@@ -374,25 +403,31 @@ module ooe_lsu #(
       .update_block      (update_block),
       .update_mshr       (update_mshr),
       .update_store      (update_store),
+      .update_forward    (dc2_forward_reg),
       .fill_valid        (dc_fill_valid),
       .fill_mshr         (dc_fill_mshr),
       .fill_error        (dc_fill_error),
       .mshr_free         (dc_mshr_free),
       .sq_head           (sq_head),
-      .sq_first_noaddr   (sq_first_noaddr),
+      .sq_addr_pending   (sq_addr_pending),
       .sq_release        (sq_release),
       .sq_full_next      (sq_full_next),
       .sq_vector_empty   (sq_vector_empty),
+      .check_valid       (check_valid),
+      .check_sq          (check_sq),
+      .check_word        (check_word),
+      .check_mask        (check_mask),
+      .check_pc          (check_pc),
+      .order_valid       (order_valid),
+      .order_rob         (order_flush_rob),
+      .order_load_pc     (order_train_load_pc),
+      .order_store_pc    (order_train_store_pc),
       .lq_window_addr    (lq_window_addr),
       .lq_window_size    (lq_window_size)
   );
 
   // STORE QUEUE
-  // Forwarding is allowed only from an entry whose vector is empty. The load pipe's
-  // forwarding takes these bits, and this build does not connect them yet.
-  /* verilator lint_off UNUSEDSIGNAL */
-  wire [`OOE_SQ_DEPTH-1:0] sq_vector_empty;
-  /* verilator lint_on UNUSEDSIGNAL */
+  // Forwarding is allowed only from an entry whose vector is empty.
   wire [NUM_TAGS-1:0] sp_sq_write_vector;
 
   ooe_store_queue #(
@@ -421,21 +456,22 @@ module ooe_lsu #(
       .write_vector      ({{NUM_TAGS{1'b0}}, sp_sq_write_vector}),
       .tag_clear         (tag_clear),
       .tag_misspeculate  (tag_misspeculate),
+      .write_data_wait   ({1'b0, sp_sq_write_data_wait}),
       .search_word       (search_word),
       .search_mask       (search_mask),
       .search_sq         (search_sq),
       .search_sq_full    (search_sq_full),
       .search_none       (search_none),
-      .search_older_known(search_older_known),
       .search_hit        (search_hit),
       .search_full       (search_full),
       .search_idx        (search_idx),
       .search_data       (search_data),
       .head              (sq_head),
-      .first_noaddr      (sq_first_noaddr),
+      .addr_pending      (sq_addr_pending),
       .release_event     (sq_release),
       .full_next         (sq_full_next),
       .vector_empty      (sq_vector_empty),
+      .kill_sq_mask      (kill_sq_mask),
       .dc_store_valid    (dc_store_valid),
       .dc_store_ready    (dc_store_ready),
       .dc_store_addr     (dc_store_addr),
@@ -537,6 +573,7 @@ module ooe_lsu #(
       .search_sq          (search_sq),
       .search_sq_full     (search_sq_full),
       .search_none        (search_none),
+      .search_lq          (search_lq),
       .search_older_known (search_older_known),
       .search_hit         (search_hit),
       .search_full        (search_full),
@@ -613,6 +650,13 @@ module ooe_lsu #(
       .sq_write_size   (sp_sq_write_size),
       .sq_write_write  (sp_sq_write_write),
       .sq_write_vector (sp_sq_write_vector),
+      .sq_write_data_wait(sp_sq_write_data_wait),
+      .check_valid     (check_valid),
+      .check_sq        (check_sq),
+      .check_word      (check_word),
+      .check_mask      (check_mask),
+      .check_pc        (check_pc),
+      .tag_clear       (tag_clear),
       .atomic_valid    (sp_atomic_valid),
       .atomic_func     (sp_atomic_func),
       .atomic_word     (sp_atomic_word),
@@ -629,6 +673,12 @@ module ooe_lsu #(
       .cmpl_cause      (cmpl_cause[`OOE_CAUSE_W+:`OOE_CAUSE_W]),
       .cmpl_tval       (cmpl_tval[`OOE_XLEN+:`OOE_XLEN])
   );
+
+  // ORDERING AND STORE-SET OUTPUTS
+  assign order_flush_valid   = order_valid;
+  assign order_train_valid   = order_valid;
+  assign store_exec_valid    = check_valid;
+  assign store_exec_sq_index = check_sq;
 
   // ATOMIC SEQUENCER
   ooe_lsu_atomic u_atomic (
