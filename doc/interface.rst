@@ -370,7 +370,7 @@ CSR                address  access      reset         contents
 ``mie``            0x304    M rw        0             MSIE, MTIE, MEIE, bit 16
 ``mtvec``          0x305    M rw        0             BASE in bits 63:2, MODE 0 or 1 in bit 0
 ``mcounteren``     0x306    M rw        0             CY, TM, IR
-``mcountinhibit``  0x320    M rw        0             CY (bit 0) and IR (bit 2) stop the counters
+``mcountinhibit``  0x320    M rw        0             CY (bit 0), IR (bit 2) and bits 3 to 11 stop the counters
 ``mscratch``       0x340    M rw        0
 ``mepc``           0x341    M rw        0             bits 1:0 read 0
 ``mcause``         0x342    M rw        0             bit 63 interrupt, bits 4:0 code
@@ -378,6 +378,9 @@ CSR                address  access      reset         contents
 ``mip``            0x344    M read      --            MSIP, MTIP, MEIP, bit 16; writes ignored
 ``mcycle``         0xB00    M rw        0
 ``minstret``       0xB02    M rw        0
+``mhpmcounter3``   0xB03    M rw        0             counters 3 to 11 (0xB03 to 0xB0B), see below
+``mhpmcounter12``  0xB0C    M rw        0             counters 12 to 31 (0xB0C to 0xB1F) read 0, writes ignored
+``mhpmevent3``     0x323    M rw        --            events 3 to 31 (0x323 to 0x33F) read fixed numbers, see below
 ``mvendorid``      0xF11    M read      0
 ``marchid``        0xF12    M read      0
 ``mimpid``         0xF13    M read      0
@@ -419,9 +422,45 @@ bits    field             meaning
 The bits are set by hardware and written by software, and ``mip`` bit 16
 follows their OR. A hardware set in the same cycle as a software write wins.
 
-Performance counters for issues, replays, removals, predicted loads and
-misspeculations are planned as ``mhpmcounter3`` to ``mhpmcounter7``. They are
-not built yet, and an access to them raises illegal instruction.
+Performance counters
+--------------------
+
+Nine 64-bit counters, ``mhpmcounter3`` to ``mhpmcounter11``, count engine
+events from reset. Machine mode reads and writes them as it does ``mcycle``,
+and a write sets the value seen by the next op. Bit *n* of ``mcountinhibit``
+stops ``mhpmcounter``\ *n*. The events are fixed. ``mhpmevent``\ *n* reads
+*n* - 2 for *n* from 3 to 11 and 0 above, and ignores writes.
+``mhpmcounter12`` to ``mhpmcounter31`` read 0 and ignore writes. The user-mode
+copies (``hpmcounter3`` and up, 0xC03 to 0xC1F) are not built, and an access to
+them raises illegal instruction.
+
+=================  =======  =====  ======================================================================
+counter            address  event  counts, per cycle
+=================  =======  =====  ======================================================================
+``mhpmcounter3``   0xB03    1      issues: rows selected in IQ0, IQ1 and MQ, first issues and reissues alike
+``mhpmcounter4``   0xB04    2      replayed issues: rows reissued by the verification queue
+``mhpmcounter5``   0xB05    3      misspeculations: tags carried by ``tag_misspeculate``
+``mhpmcounter6``   0xB06    4      hit-speculated loads: loads granted a tag at rename without a used address prediction
+``mhpmcounter7``   0xB07    5      predicted loads: loads granted a tag at rename with a used address prediction
+``mhpmcounter8``   0xB08    6      predicted loads whose address check passed
+``mhpmcounter9``   0xB09    7      ordering flushes: commit-time flushes with reason ``ORDER``
+``mhpmcounter10``  0xB0A    8      throttled cycles: the governor's throttle level is 1 or 2
+``mhpmcounter11``  0xB0B    9      miss-stall cycles: no op retires, the reorder buffer is not empty and
+                                   the data cache has a miss or writeback outstanding
+=================  =======  =====  ======================================================================
+
+The replayed share of issues is ``mhpmcounter4`` / ``mhpmcounter3``. A
+reissued row is counted in ``mhpmcounter4`` when it is reissued and again in
+``mhpmcounter3`` when it is selected again.
+
+An event is added to its counter one cycle after it happens, because the
+counts pass a register on the way to the adders. A write wins over the count
+of its cycle, and no event is counted while the engine clock is stopped in WFI.
+An inhibited counter holds its value exactly, so software can read it back.
+
+Address prediction, memory-ordering speculation and the governor's throttle are
+not connected to the engine yet, so counters 7 to 10 stay at 0 unless they
+are written.
 
 Requests that meet
 ------------------

@@ -116,7 +116,11 @@ reservation across a CSR write and FENCE.I, so the programs compared with
 Spike never place one between LR and SC.
 
 Some values depend on timing and are taken from the trace: reads of
-``cycle``, ``mcycle``, ``time``, ``mip`` and ``mooestatus``. An interrupt in
+``cycle``, ``mcycle``, ``time``, ``mip``, ``mooestatus`` and the event counters
+``mhpmcounter3`` to ``mhpmcounter11``. An event counter whose ``mcountinhibit``
+bit is set holds still, so once the model knows its value (from a CSRRW, or from
+a read into a register other than x0) it predicts every read exactly until
+the bit is cleared. An interrupt in
 the trace is accepted only when its line is high in the interrupt source, it
 is enabled in ``mie``, the privilege and ``mstatus.MIE`` allow it, and no
 higher-priority line has been pending for more than 8 cycles. Interrupt 16 is
@@ -178,6 +182,23 @@ the directed cases:
 The plusarg ``+no_hit_spec`` sets ``mspecctl`` bit NO_HIT_SPEC after every
 reset, so a program runs with hit speculation off without a CSR write.
 
+The measurement programs ``perf_*`` call one kernel program as a function and
+read the event counters, ``mcycle`` and ``minstret`` around it.
+
+- ``perf_replay_*`` runs the kernel once with ``mspecctl`` at reset and
+  fails when ``mhpmcounter4`` rose by more than 6% of the rise of
+  ``mhpmcounter3``.
+- ``perf_speedup_*`` writes ``mspecctl`` with both disable bits set, runs the
+  kernel once to warm the cache and once measured, then clears the bits and
+  does the same. It fails when the ops per cycle of the second measured run
+  are less than 1.06 times those of the first.
+
+Each program stores its figures to seven words after ``fromhost``
+(``ooe_perf``), the testbench prints every store there as ``tb: perf word``,
+and ``ooe_perf_report.py`` tabulates them after ``make test-perf``. The
+program writes its figures before it checks the limit, so a failing run still
+reports them.
+
 After every reset the testbench records whether ops were on the dispatch port
 in the first cycle with ``rst_n`` high, and whether the engine took any. The
 front end never stalls in that cycle, and a test fails if it presented
@@ -196,8 +217,9 @@ section at 0x8000_1000 and 0x8000_1040.
 line up to and including the store to ``tohost``. The testbench and the model
 write their logs in Spike's format, with traps left out as Spike leaves them
 out. CSR writes in Spike's lines are ignored. The values read from ``cycle``,
-``time``, ``instret``, ``mcycle``, ``minstret``, ``mip`` and ``marchid`` differ
-by design and are not compared. A missing Spike, a log line that does not
+``time``, ``instret``, ``mcycle``, ``minstret``, ``mip``, ``marchid`` and of
+``mhpmcounter3`` to ``31`` and ``mhpmevent3`` to ``31`` (all zero in Spike)
+differ by design and are not compared. A missing Spike, a log line that does not
 parse, or a Spike exit code other than 0 fails the test.
 
 Spike differs from the engine in a few places, so the programs compared with
@@ -262,6 +284,13 @@ spec_irq_reissue            software interrupts during a chase over cold lines  
 spec_branch_misspeculate    data-dependent branches next to loads that fail their check       model and Spike
 spec_tag_exhaustion         eight pointer chases at once, more loads in flight than tags      model and Spike
 nospec_kernel_*             the three kernels with ``+no_hit_spec``                           engine
+kernel_array_sum            sum of a 16 KiB array, four passes                                model and Spike
+kernel_aos                  array of 512 four-long structures, four update passes             model and Spike
+kernel_two_array            y += 3x over two 8 KiB arrays, four passes                        model and Spike
+kernel_indirect             sum of a[idx[i]] over 2,048 elements, four passes                 model and Spike
+csr_counters                event numbers, counter writes, inhibit and counting               engine
+perf_replay_*               replayed share of issues on the chase and hash kernels            engine
+perf_speedup_*              ops per cycle, speculation off and on, on five strided kernels    engine
 rand_1 to rand_8            random programs, 60 blocks each                                   model and Spike
 rand_long_101 to 104        random programs, 20,000 blocks each (``test-long``)               model and Spike
 irq_basic                   MSI, MTI, MEI, their priority, masking by mie, vectored mode      model
@@ -304,6 +333,8 @@ target                     runs
 ``test-top-params-full``   the groups ``params`` and ``params-full`` on the ten end
                            points, outside CI
 ``test-long``              long random runs, outside CI
+``test-perf``              the group ``perf`` on the default build and a table of
+                           its figures, part of ``make test``
 ``test-cgt``                the collapsed graph table testbench at 8, 16 and 32 tags
 ``test-lap``                the load-address predictor testbench on two seeds
 =========================  ===========================================================

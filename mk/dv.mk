@@ -125,7 +125,8 @@ dv-model-selftest: dv-programs dv-model
 	$(DV_RUN) --mode model --group model
 
 test-top: dv-programs
-	-@$(MAKE) $(DV_SUBMAKE) dv-tb
+	@mkdir -p $(DV_BUILD)
+	-@flock $(DV_BUILD)/tb_default.lock $(MAKE) $(DV_SUBMAKE) dv-tb
 	$(DV_RUN) --mode top --group top
 
 # A few programs on every parameter end point, in make test

@@ -15,6 +15,9 @@ TOHOST = 0x80001000
 
 # CSRs whose value depends on timing or on the implementation's identity
 MASKED_CSRS = {0xC00, 0xC01, 0xC02, 0xB00, 0xB02, 0x344, 0xF12}
+# Spike reads mhpmcounter3 to 31 and mhpmevent3 to 31 as zero, and the engine
+# counts events in them
+MASKED_CSRS |= set(range(0xB03, 0xB20)) | set(range(0x323, 0x340))
 
 LINE = re.compile(r"^core\s+0: (\d) 0x([0-9a-f]{16}) \(0x([0-9a-f]{8})\)(.*)$")
 

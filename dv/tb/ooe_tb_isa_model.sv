@@ -23,6 +23,14 @@ module ooe_tb_isa_model;
   logic [63:0] csr_minstret;
   logic [63:0] csr_mspecctl;
   logic [63:0] csr_mooestatus;
+
+  // PERFORMANCE COUNTERS
+  // mhpmcounter3 to mhpmcounter11 count engine events, so their values are
+  // taken from the trace. A counter whose inhibit bit is set holds still, so
+  // once its value is known from a write or a read it is predicted exactly.
+  localparam int NUM_HPM = 9;
+  logic [63:0] csr_hpm[NUM_HPM];
+  bit          hpm_known[NUM_HPM];
   logic        resv_valid;
   logic [63:0] resv_addr;
   logic [1:0]  resv_size;
@@ -77,6 +85,10 @@ module ooe_tb_isa_model;
     csr_minstret = '0;
     csr_mspecctl = 64'h20;
     csr_mooestatus = '0;
+    for (int k = 0; k < NUM_HPM; k++) begin
+      csr_hpm[k] = '0;
+      hpm_known[k] = 0;
+    end
     resv_valid = 0;
     resv_addr = '0;
     resv_size = '0;
@@ -170,13 +182,31 @@ module ooe_tb_isa_model;
       12'h340, 12'h341, 12'h342, 12'h343, 12'h344, 12'hB00, 12'hB02, 12'hF11, 12'hF12,
       12'hF13, 12'hF14, 12'h7C0, 12'h7C1:
       return 1;
-      default: return 0;
+      default: return hpm_counter_addr(addr) || hpm_event_addr(addr);
     endcase
+  endfunction
+
+  // mhpmcounter3 to 31 and mhpmevent3 to 31; those past 11 read 0
+  function automatic bit hpm_counter_addr(logic [11:0] addr);
+    return addr >= 12'hB03 && addr <= 12'hB1F;
+  endfunction
+
+  function automatic bit hpm_event_addr(logic [11:0] addr);
+    return addr >= 12'h323 && addr <= 12'h33F;
+  endfunction
+
+  function automatic bit hpm_built(logic [11:0] addr);
+    return addr[4:0] >= 5'd3 && addr[4:0] < 5'(3 + NUM_HPM);
+  endfunction
+
+  function automatic int hpm_index(logic [11:0] addr);
+    return int'(addr[4:0]) - 3;
   endfunction
 
   // Counters, time, mip and mooestatus change outside program order, so a
   // checked run reads them from the trace.
   function automatic bit csr_from_trace(logic [11:0] addr);
+    if (hpm_counter_addr(addr) && hpm_built(addr)) return !hpm_known[hpm_index(addr)];
     return addr inside {12'hC00, 12'hC01, 12'hB00, 12'h344, 12'h7C1};
   endfunction
 
@@ -198,7 +228,11 @@ module ooe_tb_isa_model;
       12'h344: return mip_now();
       12'h7C0: return csr_mspecctl;
       12'h7C1: return csr_mooestatus;
-      default: return '0;
+      default: begin
+        if (hpm_built(addr) && hpm_counter_addr(addr)) return csr_hpm[hpm_index(addr)];
+        if (hpm_built(addr) && hpm_event_addr(addr)) return 64'(addr[4:0] - 5'd2);
+        return '0;
+      end
     endcase
   endfunction
 
@@ -215,7 +249,10 @@ module ooe_tb_isa_model;
       12'h304: csr_mie = value & MIE_MASK;
       12'h305: csr_mtvec = {value[63:2], 1'b0, value[0]};
       12'h306: csr_mcounteren = value & 64'h7;
-      12'h320: csr_mcountinhibit = value & 64'h5;
+      12'h320: begin
+        csr_mcountinhibit = value & 64'hFFD;
+        for (int k = 0; k < NUM_HPM; k++) if (!csr_mcountinhibit[3+k]) hpm_known[k] = 0;
+      end
       12'h340: csr_mscratch = value;
       12'h341: csr_mepc = {value[63:2], 2'b00};
       12'h342: csr_mcause = {value[63], 58'b0, value[4:0]};
@@ -227,7 +264,13 @@ module ooe_tb_isa_model;
       end
       12'h7C0: csr_mspecctl = value & 64'hF3;
       12'h7C1: csr_mooestatus = value & 64'h3;
-      default: ;
+      default: begin
+        // mhpmevent writes are ignored
+        if (hpm_built(addr) && hpm_counter_addr(addr)) begin
+          csr_hpm[hpm_index(addr)] = value;
+          hpm_known[hpm_index(addr)] = csr_mcountinhibit[addr[4:0]];
+        end
+      end
     endcase
     return 0;
   endfunction
@@ -720,6 +763,7 @@ module ooe_tb_isa_model;
           logic [63:0] source = f3[2] ? {59'b0, rs1} : a;
           logic [63:0] old;
           logic [63:0] value;
+          bit old_known;
           bit counter_denied = 0;
           if (priv == OOE_PRIV_U_T && csr[11:2] == 10'b1100_0000_00)
             counter_denied = !csr_mcounteren[csr[1:0]];
@@ -727,8 +771,19 @@ module ooe_tb_isa_model;
               counter_denied) begin
             illegal = 1;
           end else begin
+            old_known = !(have_trace && csr_from_trace(csr)) || rd != 0;
             old = csr_read(csr);
             if (have_trace && csr_from_trace(csr)) old = tr.rd_value;
+            // An inhibited counter read into a register becomes known. The
+            // value of a read into x0 is not in the trace, so a set or clear
+            // of it leaves the counter unknown.
+            if (have_trace && hpm_counter_addr(csr) && hpm_built(csr) &&
+                !hpm_known[hpm_index(csr)]) begin
+              if (rd != 0 && csr_mcountinhibit[csr[4:0]]) begin
+                csr_hpm[hpm_index(csr)] = old;
+                hpm_known[hpm_index(csr)] = 1;
+              end
+            end
             case (f3[1:0])
               2'd1: value = source;
               2'd2: value = old | source;
@@ -738,6 +793,8 @@ module ooe_tb_isa_model;
             if (writes) begin
               no_count = csr_write(csr, value);
               resv_valid = 0;
+              if (hpm_counter_addr(csr) && hpm_built(csr) && !old_known && f3[1:0] != 2'd1)
+                hpm_known[hpm_index(csr)] = 0;
             end
             result = old;
             write_rd = 1;

@@ -476,6 +476,12 @@ module ooe_tb_top #(
     end
   end
 
+  // PERFORMANCE RECORD
+  // Measurement programs store their counter figures to seven words in the
+  // fromhost line (ooe_perf in the linker script), and each store is printed.
+  localparam logic [63:0] PERF_ADDR = 64'h8000_1048;
+  localparam int PERF_WORDS = 7;
+
   // TRACE CHECK
   function automatic commit_t trace_slot(int i);
     commit_t c;
@@ -573,6 +579,9 @@ module ooe_tb_top #(
           if (tr.mem_valid && tr.mem_write && tr.mem_size == 2'd3 &&
               (tr.mem_addr == MAILBOX_ADDR || tr.mem_addr == MTIMECMP_ADDR))
             u_irq.mailbox_store(tr.mem_addr, tr.mem_wdata);
+          if (tr.mem_valid && tr.mem_write && tr.mem_size == 2'd3 && tr.mem_addr >= PERF_ADDR &&
+              tr.mem_addr < PERF_ADDR + 8 * PERF_WORDS)
+            $display("tb: perf word %0d = %0d", (tr.mem_addr - PERF_ADDR) >> 3, tr.mem_wdata);
           if (tr.mem_valid && tr.mem_write && tr.mem_addr == TOHOST_ADDR) begin
             finished = 1;
             tohost_value = tr.mem_wdata;

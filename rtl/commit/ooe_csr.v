@@ -37,6 +37,17 @@ module ooe_csr (
     input wire                 write_error_event,
     input wire                 fill_error_event,
 
+    // COUNTER EVENTS, counts of this cycle
+    input wire [2:0] event_issue_count,
+    input wire [7:0] event_reissue_count,
+    input wire [5:0] event_misspeculate_count,
+    input wire [2:0] event_hit_spec_count,
+    input wire [2:0] event_predicted_count,
+    input wire [1:0] event_predict_pass_count,
+    input wire       event_order_flush,
+    input wire [1:0] event_throttle_level,
+    input wire       event_miss_stall,
+
     // STATE TO RETIRE
     output wire [             1:0] priv,
     output wire [   `OOE_XLEN-1:0] trap_base,
@@ -57,6 +68,15 @@ module ooe_csr (
   localparam [5:0] BIT_MTI = {1'b0, `OOE_IRQ_MTI};
   localparam [5:0] BIT_MEI = {1'b0, `OOE_IRQ_MEI};
   localparam [5:0] BIT_LOCAL = {1'b0, `OOE_IRQ_BUS_ERROR};
+
+  // mhpmcounter3 and up, and mhpmevent3 and up
+  localparam NUM_HPM = 9;
+  localparam HPM_FIRST = 3;
+  localparam [4:0] HPM_FIRST_OFFSET = 5'd3;
+  localparam [4:0] HPM_BUILT_COUNT = 5'd9;
+  localparam INCREMENT_W = 8;
+  localparam [6:0] HPM_COUNTER_PAGE = 7'b1011_000;  // 0xB00 to 0xB1F
+  localparam [6:0] HPM_EVENT_PAGE = 7'b0011_001;  // 0x320 to 0x33F
 
   // ---------------------------------------------------------------------------
   // REGISTERS
@@ -90,6 +110,7 @@ module ooe_csr (
   reg [             1:0] mooestatus_reg;
   reg                    irq_pending_reg;
   reg [`OOE_CAUSE_W-1:0] irq_cause_reg;
+  reg [     NUM_HPM-1:0] inhibit_hpm_reg;
 
   // ---------------------------------------------------------------------------
   // INTERRUPT VECTORS
@@ -131,11 +152,32 @@ module ooe_csr (
   // ---------------------------------------------------------------------------
   // READ AND ACCESS CHECK
   // ---------------------------------------------------------------------------
-  reg  [XLEN-1:0] read_value;
-  reg             csr_exists;
-  reg             counter_blocked;
-  wire            privilege_low = ~priv_m_reg & (csr_req_addr[9:8] != 2'b00);
-  wire            read_only = (csr_req_addr[11:10] == 2'b11);
+  reg [XLEN-1:0] read_value;
+  reg csr_exists;
+  reg counter_blocked;
+  wire privilege_low = ~priv_m_reg & (csr_req_addr[9:8] != 2'b00);
+  wire read_only = (csr_req_addr[11:10] == 2'b11);
+
+  // PERFORMANCE COUNTER DECODE
+  wire [NUM_HPM*XLEN-1:0] hpm_value;
+  wire [4:0] hpm_offset = csr_req_addr[4:0];
+  wire [4:0] hpm_index = hpm_offset - HPM_FIRST_OFFSET;
+  wire hpm_in_range = (hpm_offset >= HPM_FIRST_OFFSET);
+  wire hpm_built = hpm_in_range & (hpm_index < HPM_BUILT_COUNT);
+  wire hpm_counter_addr = (csr_req_addr[11:5] == HPM_COUNTER_PAGE) & hpm_in_range;
+  wire hpm_event_addr = (csr_req_addr[11:5] == HPM_EVENT_PAGE) & hpm_in_range;
+  reg [XLEN-1:0] hpm_read_value;
+
+  integer read_index;
+
+  always @(*) begin
+    hpm_read_value = {XLEN{1'b0}};
+    for (read_index = 0; read_index < NUM_HPM; read_index = read_index + 1) begin
+      if (hpm_index == read_index[4:0]) begin
+        hpm_read_value = hpm_value[read_index*XLEN+:XLEN];
+      end
+    end
+  end
 
   always @(*) begin
     read_value      = {XLEN{1'b0}};
@@ -162,32 +204,45 @@ module ooe_csr (
         read_value[`OOE_MSTATUS_MPIE]                         = mstatus_mpie_reg;
         read_value[`OOE_MSTATUS_MIE]                          = mstatus_mie_reg;
       end
-      `OOE_CSR_MISA:          read_value = MISA_VALUE;
-      `OOE_CSR_MIE:           read_value[16:0] = mie_value;
-      `OOE_CSR_MTVEC:         read_value = {mtvec_base_reg, 1'b0, mtvec_mode_reg};
-      `OOE_CSR_MCOUNTEREN:    read_value[2:0] = mcounteren_reg;
-      `OOE_CSR_MCOUNTINHIBIT: read_value[2:0] = {inhibit_ir_reg, 1'b0, inhibit_cy_reg};
-      `OOE_CSR_MSCRATCH:      read_value = mscratch_reg;
-      `OOE_CSR_MEPC:          read_value = {mepc_reg, 2'b00};
+      `OOE_CSR_MISA:       read_value = MISA_VALUE;
+      `OOE_CSR_MIE:        read_value[16:0] = mie_value;
+      `OOE_CSR_MTVEC:      read_value = {mtvec_base_reg, 1'b0, mtvec_mode_reg};
+      `OOE_CSR_MCOUNTEREN: read_value[2:0] = mcounteren_reg;
+      `OOE_CSR_MCOUNTINHIBIT: begin
+        read_value[HPM_FIRST+NUM_HPM-1:HPM_FIRST] = inhibit_hpm_reg;
+        read_value[2:0]                           = {inhibit_ir_reg, 1'b0, inhibit_cy_reg};
+      end
+      `OOE_CSR_MSCRATCH:   read_value = mscratch_reg;
+      `OOE_CSR_MEPC:       read_value = {mepc_reg, 2'b00};
       `OOE_CSR_MCAUSE: begin
         read_value[XLEN-1]           = mcause_int_reg;
         read_value[`OOE_CAUSE_W-1:0] = mcause_code_reg;
       end
-      `OOE_CSR_MTVAL:         read_value = mtval_reg;
-      `OOE_CSR_MIP:           read_value[16:0] = mip_value;
-      `OOE_CSR_MCYCLE:        read_value = mcycle_reg;
-      `OOE_CSR_MINSTRET:      read_value = minstret_reg;
-      `OOE_CSR_MVENDORID:     read_value = {XLEN{1'b0}};
-      `OOE_CSR_MARCHID:       read_value = {XLEN{1'b0}};
-      `OOE_CSR_MIMPID:        read_value = {XLEN{1'b0}};
-      `OOE_CSR_MHARTID:       read_value = {XLEN{1'b0}};
+      `OOE_CSR_MTVAL:      read_value = mtval_reg;
+      `OOE_CSR_MIP:        read_value[16:0] = mip_value;
+      `OOE_CSR_MCYCLE:     read_value = mcycle_reg;
+      `OOE_CSR_MINSTRET:   read_value = minstret_reg;
+      `OOE_CSR_MVENDORID:  read_value = {XLEN{1'b0}};
+      `OOE_CSR_MARCHID:    read_value = {XLEN{1'b0}};
+      `OOE_CSR_MIMPID:     read_value = {XLEN{1'b0}};
+      `OOE_CSR_MHARTID:    read_value = {XLEN{1'b0}};
       `OOE_CSR_MSPECCTL: begin
         read_value[`OOE_SPECCTL_RESERVE_MSB:`OOE_SPECCTL_RESERVE_LSB] = spec_reserve_reg;
         read_value[`OOE_SPECCTL_NO_HIT_SPEC]                          = spec_no_hit_reg;
         read_value[`OOE_SPECCTL_NO_ADDR_PRED]                         = spec_no_addr_reg;
       end
-      `OOE_CSR_MOOESTATUS:    read_value[1:0] = mooestatus_reg;
-      default:                csr_exists = 1'b0;
+      `OOE_CSR_MOOESTATUS: read_value[1:0] = mooestatus_reg;
+      // Counters past the last event read 0, and each mhpmevent reads its
+      // fixed event number, which is its counter number minus 2.
+      default: begin
+        if (hpm_counter_addr) begin
+          read_value = hpm_built ? hpm_read_value : {XLEN{1'b0}};
+        end else if (hpm_event_addr) begin
+          read_value[4:0] = hpm_built ? hpm_offset - 5'd2 : 5'd0;
+        end else begin
+          csr_exists = 1'b0;
+        end
+      end
     endcase
   end
 
@@ -221,6 +276,7 @@ module ooe_csr (
   wire write_minstret = write_fire & (csr_req_addr == `OOE_CSR_MINSTRET);
   wire write_mspecctl = write_fire & (csr_req_addr == `OOE_CSR_MSPECCTL);
   wire write_mooestatus = write_fire & (csr_req_addr == `OOE_CSR_MOOESTATUS);
+  wire write_hpm_counter = write_fire & hpm_counter_addr & hpm_built;
 
   // ---------------------------------------------------------------------------
   // PRIVILEGE AND MSTATUS
@@ -297,6 +353,7 @@ module ooe_csr (
       mcounteren_reg   <= 3'd0;
       inhibit_cy_reg   <= 1'b0;
       inhibit_ir_reg   <= 1'b0;
+      inhibit_hpm_reg  <= {NUM_HPM{1'b0}};
       mscratch_reg     <= {XLEN{1'b0}};
       spec_no_addr_reg <= 1'b0;
       spec_no_hit_reg  <= 1'b0;
@@ -316,8 +373,9 @@ module ooe_csr (
         mcounteren_reg <= write_value[2:0];
       end
       if (write_mcountinhibit) begin
-        inhibit_cy_reg <= write_value[0];
-        inhibit_ir_reg <= write_value[2];
+        inhibit_cy_reg  <= write_value[0];
+        inhibit_ir_reg  <= write_value[2];
+        inhibit_hpm_reg <= write_value[HPM_FIRST+NUM_HPM-1:HPM_FIRST];
       end
       if (write_mscratch) begin
         mscratch_reg <= write_value;
@@ -359,6 +417,103 @@ module ooe_csr (
       end
     end
   end
+
+  // ---------------------------------------------------------------------------
+  // EVENT STAGE
+  // ---------------------------------------------------------------------------
+  // Event counts are registered before the counter adders, so the popcounts
+  // of the select and reissue rows stay off the adder path. A counter
+  // therefore counts an event one cycle after it happens.
+  reg [2:0] issue_count_reg;
+  reg [7:0] reissue_count_reg;
+  reg [5:0] misspeculate_count_reg;
+  reg [2:0] hit_spec_count_reg;
+  reg [2:0] predicted_count_reg;
+  reg [1:0] predict_pass_count_reg;
+  reg order_flush_reg;
+  reg throttled_reg;
+  reg miss_stall_reg;
+
+  wire                   event_any = (event_issue_count != 3'd0) | (event_reissue_count != 8'd0) |
+      (event_misspeculate_count != 6'd0) | (event_hit_spec_count != 3'd0) |
+      (event_predicted_count != 3'd0) | (event_predict_pass_count != 2'd0) | event_order_flush |
+      (event_throttle_level != 2'd0) | event_miss_stall;
+  wire                   event_held = (issue_count_reg != 3'd0) | (reissue_count_reg != 8'd0) |
+      (misspeculate_count_reg != 6'd0) | (hit_spec_count_reg != 3'd0) |
+      (predicted_count_reg != 3'd0) | (predict_pass_count_reg != 2'd0) | order_flush_reg |
+      throttled_reg | miss_stall_reg;
+
+  always @(posedge clk) begin
+    if (!rst_n) begin
+      issue_count_reg        <= 3'd0;
+      reissue_count_reg      <= 8'd0;
+      misspeculate_count_reg <= 6'd0;
+      hit_spec_count_reg     <= 3'd0;
+      predicted_count_reg    <= 3'd0;
+      predict_pass_count_reg <= 2'd0;
+      order_flush_reg        <= 1'b0;
+      throttled_reg          <= 1'b0;
+      miss_stall_reg         <= 1'b0;
+    end else if (event_any | event_held) begin
+      issue_count_reg        <= event_issue_count;
+      reissue_count_reg      <= event_reissue_count;
+      misspeculate_count_reg <= event_misspeculate_count;
+      hit_spec_count_reg     <= event_hit_spec_count;
+      predicted_count_reg    <= event_predicted_count;
+      predict_pass_count_reg <= event_predict_pass_count;
+      order_flush_reg        <= event_order_flush;
+      throttled_reg          <= event_throttle_level != 2'd0;
+      miss_stall_reg         <= event_miss_stall;
+    end
+  end
+
+  // INCREMENTS, in counter order
+  wire [NUM_HPM*INCREMENT_W-1:0] hpm_increment = {
+    7'd0,
+    miss_stall_reg,
+    7'd0,
+    throttled_reg,
+    7'd0,
+    order_flush_reg,
+    6'd0,
+    predict_pass_count_reg,
+    5'd0,
+    predicted_count_reg,
+    5'd0,
+    hit_spec_count_reg,
+    2'd0,
+    misspeculate_count_reg,
+    reissue_count_reg,
+    5'd0,
+    issue_count_reg
+  };
+
+  // ---------------------------------------------------------------------------
+  // PERFORMANCE COUNTERS
+  // ---------------------------------------------------------------------------
+  // A software write wins over the increment of its cycle, as for mcycle.
+  genvar counter;
+  generate
+    for (counter = 0; counter < NUM_HPM; counter = counter + 1) begin : g_hpm
+      localparam [4:0] INDEX = counter;
+      reg [XLEN-1:0] value_reg;
+      wire [INCREMENT_W-1:0] increment = hpm_increment[counter*INCREMENT_W+:INCREMENT_W];
+      wire write_this = write_hpm_counter & (hpm_index == INDEX);
+      wire count_this = ~inhibit_hpm_reg[counter] & (increment != {INCREMENT_W{1'b0}});
+
+      always @(posedge clk) begin
+        if (!rst_n) begin
+          value_reg <= {XLEN{1'b0}};
+        end else if (write_this) begin
+          value_reg <= write_value;
+        end else if (count_this) begin
+          value_reg <= value_reg + {{(XLEN - INCREMENT_W) {1'b0}}, increment};
+        end
+      end
+
+      assign hpm_value[counter*XLEN+:XLEN] = value_reg;
+    end
+  endgenerate
 
   // ---------------------------------------------------------------------------
   // ENGINE STATUS AND PENDING INTERRUPT

@@ -961,6 +961,66 @@ module ooe_core #(
   );
 
   // ---------------------------------------------------------------------------
+  // COUNTER EVENTS
+  // ---------------------------------------------------------------------------
+  localparam [`OOE_ROB_IDX_W-1:0] ROB_EMPTY_FREE = ROB_DEPTH;
+
+  // Not built yet: the front end names the rename slots given the predicted
+  // kind, the load-store unit counts predicted loads whose address check
+  // passed, retire raises the ORDER flush and the governor drives the throttle
+  // level. Until then they are tied off here.
+  wire [`OOE_WIDTH-1:0]                    event_predicted_slots = {`OOE_WIDTH{1'b0}};  // ooe_front
+  wire [1:0]                               event_predict_pass_count = 2'd0;  // ooe_lsu
+  wire                                     event_order_flush = 1'b0;  // ooe_commit, ORDER flush
+  wire [1:0]                               event_throttle_level = 2'd0;  // ooe_governor
+
+  reg  [2:0]                               event_issue_count;
+  reg  [7:0]                               event_reissue_count;
+  reg  [5:0]                               event_misspeculate_count;
+  reg  [2:0]                               event_hit_spec_count;
+  reg  [2:0]                               event_predicted_count;
+  integer                                  event_row;
+  integer                                  event_tag;
+  integer                                  event_slot;
+
+  always @(*) begin
+    event_issue_count   = 3'd0;
+    event_reissue_count = 8'd0;
+    for (event_row = 0; event_row < INT_IQ_DEPTH; event_row = event_row + 1) begin
+      event_issue_count   = event_issue_count + {2'd0, iq0_select_rows[event_row]} +
+          {2'd0, iq1_select_rows[event_row]};
+      event_reissue_count = event_reissue_count + {7'd0, iq0_reissue_rows[event_row]} +
+          {7'd0, iq1_reissue_rows[event_row]};
+    end
+    for (event_row = 0; event_row < MEM_IQ_DEPTH; event_row = event_row + 1) begin
+      event_issue_count   = event_issue_count + {2'd0, mq_select_rows[event_row]};
+      event_reissue_count = event_reissue_count + {7'd0, mq_reissue_rows[event_row]};
+    end
+  end
+
+  always @(*) begin
+    event_misspeculate_count = 6'd0;
+    for (event_tag = 0; event_tag < NUM_TAGS; event_tag = event_tag + 1) begin
+      event_misspeculate_count = event_misspeculate_count + {5'd0, tag_misspeculate[event_tag]};
+    end
+  end
+
+  always @(*) begin
+    event_hit_spec_count  = 3'd0;
+    event_predicted_count = 3'd0;
+    for (event_slot = 0; event_slot < `OOE_WIDTH; event_slot = event_slot + 1) begin
+      event_hit_spec_count  = event_hit_spec_count +
+          {2'd0, tag_grant[event_slot] & ~event_predicted_slots[event_slot]};
+      event_predicted_count = event_predicted_count +
+          {2'd0, tag_grant[event_slot] & event_predicted_slots[event_slot]};
+    end
+  end
+
+  // nothing retires while the data cache has a miss or writeback outstanding
+  wire event_miss_stall = (commit_valid == {`OOE_WIDTH{1'b0}}) & (rob_free_count != ROB_EMPTY_FREE) &
+      ~dcache_idle;
+
+  // ---------------------------------------------------------------------------
   // REORDER BUFFER, RETIRE AND CSRS
   // ---------------------------------------------------------------------------
   ooe_commit #(
@@ -1010,6 +1070,15 @@ module ooe_core #(
       .dcache_clean_done     (dcache_clean_done),
       .write_error_event     (write_error_event),
       .fill_error_event      (fill_error_event),
+      .event_issue_count     (event_issue_count),
+      .event_reissue_count   (event_reissue_count),
+      .event_misspeculate_count(event_misspeculate_count),
+      .event_hit_spec_count  (event_hit_spec_count),
+      .event_predicted_count (event_predicted_count),
+      .event_predict_pass_count(event_predict_pass_count),
+      .event_order_flush     (event_order_flush),
+      .event_throttle_level  (event_throttle_level),
+      .event_miss_stall      (event_miss_stall),
       .trace_rf_read_en      (trace_rf_read_en),
       .trace_rf_read_preg    (trace_rf_read_preg),
       .trace_rf_read_data    (rf_read_data[`OOE_NUM_RF_PORTS*`OOE_XLEN-1:`OOE_NUM_RF_READ*`OOE_XLEN]),

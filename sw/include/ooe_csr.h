@@ -24,6 +24,8 @@
 #define OOE_CSR_MHARTID        0xF14
 #define OOE_CSR_MSPECCTL       0x7C0
 #define OOE_CSR_MOOESTATUS     0x7C1
+#define OOE_CSR_MHPMCOUNTER(n) (0xB00 + (n))   /* n = 3 to 31 */
+#define OOE_CSR_MHPMEVENT(n)   (0x320 + (n))   /* n = 3 to 31, read only in effect */
 
 /* MSTATUS */
 #define OOE_MSTATUS_MIE        (1ULL << 3)
@@ -75,12 +77,29 @@
 #define OOE_COUNTER_TM         (1ULL << 1)
 #define OOE_COUNTER_IR         (1ULL << 2)
 
+/* PERFORMANCE COUNTERS, mhpmcounter number and event */
+#define OOE_HPM_ISSUES           3   /* rows selected, all queues */
+#define OOE_HPM_REISSUES         4   /* rows reissued, all queues */
+#define OOE_HPM_MISSPECULATED    5   /* tags misspeculated */
+#define OOE_HPM_HIT_SPEC         6   /* loads given a tag as hit-speculated */
+#define OOE_HPM_PREDICTED        7   /* loads given a tag as predicted */
+#define OOE_HPM_PREDICT_PASS     8   /* predicted loads whose address check passed */
+#define OOE_HPM_ORDER_FLUSH      9   /* commit-time flushes with reason ORDER */
+#define OOE_HPM_THROTTLED        10  /* cycles at throttle level 1 or 2 */
+#define OOE_HPM_MISS_STALL       11  /* cycles stalled on a data-cache miss */
+#define OOE_HPM_FIRST            3
+#define OOE_HPM_LAST             11
+#define OOE_HPM_EVENT(n)         ((n) - 2)  /* what mhpmevent<n> reads */
+#define OOE_COUNTER_HPM(n)       (1ULL << (n))  /* mcountinhibit bit */
+#define OOE_COUNTER_HPM_ALL      0xFF8ULL
+
 /* MSPECCTL */
 #define OOE_SPECCTL_NO_ADDR_PRED  (1ULL << 0)
 #define OOE_SPECCTL_NO_HIT_SPEC   (1ULL << 1)
 #define OOE_SPECCTL_RESERVE_SHIFT 4
 #define OOE_SPECCTL_RESERVE_MASK  (0xFULL << 4)
 #define OOE_SPECCTL_RESET         0x20ULL
+#define OOE_SPECCTL_OFF           0x23ULL  /* both disabled, reserve 2 */
 
 /* MOOESTATUS */
 #define OOE_STATUS_WRITE_ERROR (1ULL << 0)

@@ -14,7 +14,7 @@ ooe_main:
   csrw mie, zero
   TEST_CASE(7, a0, 0x8000000000000010, li a1, 0x80000000000000f0; csrw mcause, a1; csrr a0, mcause)
   TEST_CASE(8, a0, 0x8000000000101101, csrwi misa, 0; csrr a0, misa)
-  TEST_TRAP(9, CAUSE_ILLEGAL, 0xb0302673, csrr a2, 0xb03)
+  TEST_TRAP(9, CAUSE_ILLEGAL, 0xc0302673, csrr a2, 0xc03)
 
   // minstret: a write sets the value the next op reads
   TEST_CASE(20, a0, 100, li a1, 100; csrw minstret, a1; csrr a0, minstret)

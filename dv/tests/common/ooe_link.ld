@@ -10,13 +10,15 @@ SECTIONS
 {
   .text.init 0x80000000 : { *(.text.init) } > ram
 
-  /* HTIF words, one line each; the mailbox sits in its own line as well */
+  /* HTIF words, one line each; the mailbox sits in its own line as well, and
+     measurement programs keep their figures after fromhost */
   .tohost 0x80001000 : ALIGN(64) {
     tohost = .;
     QUAD(0)
     . = 0x40;
     fromhost = .;
     QUAD(0)
+    ooe_perf = .;
     . = 0x80;
     ooe_mailbox = .;
     QUAD(0)

@@ -1,0 +1,26 @@
+# MEASURED TARGETS
+# The replay and speedup programs measure themselves with the performance
+# counters and fail when a limit of the specification is missed. The report
+# turns the records that the testbench prints into a table.
+
+.PHONY: test-perf
+
+TOP_TEST_TARGETS += test-perf
+
+PERF_REPORT := python3 dv/scripts/ooe_perf_report.py $(DV_BUILD)/runs/top
+
+# The lock keeps this build and the one of test-top from writing the same
+# testbench at once under make -j.
+test-perf: dv-programs
+	@mkdir -p $(DV_BUILD)
+	-@flock $(DV_BUILD)/tb_default.lock $(MAKE) $(DV_SUBMAKE) dv-tb
+	@$(DV_RUN) --mode top --group perf; status=$$?; $(PERF_REPORT) || status=1; exit $$status
+
+# PROGRAM SOURCES that the pattern rule does not name
+PERF_KERNELS := $(patsubst dv/tests/cases/perf_replay_%.S,%,$(wildcard dv/tests/cases/perf_replay_*.S)) \
+	$(patsubst dv/tests/cases/perf_speedup_%.S,%,$(wildcard dv/tests/cases/perf_speedup_*.S))
+
+$(foreach kernel,$(PERF_KERNELS),$(eval $(DV_BUILD)/progs/perf_replay_$(kernel).elf \
+	$(DV_BUILD)/progs/perf_speedup_$(kernel).elf: dv/tests/cases/kernel_$(kernel).S))
+$(patsubst dv/tests/cases/%.S,$(DV_BUILD)/progs/%.elf,$(wildcard dv/tests/cases/perf_*.S)) \
+	$(DV_BUILD)/progs/csr_counters.elf: dv/tests/common/ooe_perf.h

@@ -103,6 +103,7 @@ make ci
 | `make elab` | Yosys reads the whole design and fails on a latch, combinational loop, undriven or multiply driven net | yes |
 | `make test` | unit testbenches, the top-level programs at the default build, and six programs at each of the ten parameter end points, assertions on, random initial state | yes |
 | `make test-top-params` | the six programs of group `params` at the ten parameter end points (part of `make test`) | yes |
+| `make test-perf` | the measurement programs `perf_*`: replayed share of issues on the pointer-chasing and hash-table kernels, and committed ops per cycle with speculation off and on by `mspecctl` on five strided-array kernels, each a test line against its limit, then a table of the figures read from the performance counters (part of `make test`) | yes |
 | `make test-top-params-full` | the fifteen programs of groups `params` and `params-full` at the ten parameter end points | no |
 | `make mutants` | the one-line RTL faults of `dv/mutants/mutants.tsv` for the units in `dv/mutants/ci_units.txt`, each against the test named for it | yes |
 | `make mutants-draw` | adds `MUTANT_COUNT` rows to the mutant table, drawn from the units in `MUTANT_UNITS`. The table is committed before the new rows are run | no |
