@@ -1,0 +1,124 @@
+#include "ooe_test.h"
+
+// Loads that hit feed branches that go either way at random, so the branches
+// mispredict about half the time and resolve a few cycles after their loads
+// issue, close to the cycle in which the loads' tags verify. The four bodies
+// of the loop put zero to three ops and a second load between a load and its
+// branch, so the kill and the verification meet at several offsets. Hit
+// speculation is enough to reach the corner.
+#define WORDS 256
+#define ITERATIONS 512
+
+// expected sums
+#define SUM_TAKEN 0x15f0
+#define SUM_DATA 0x4df64b61b2437a00
+#define SUM_MUL 0x2acab00
+
+  .text
+  .globl ooe_main
+ooe_main:
+  // random words from a 64-bit LCG
+  li TESTNUM, 1
+  la s0, words
+  li t0, 0
+  li t1, WORDS
+  li t2, 0x5851f42d4c957f2d
+  li t3, 0x14057b7ef767814f
+  li t4, 1
+1:
+  mul t4, t4, t2
+  add t4, t4, t3
+  slli t5, t0, 3
+  add t5, t5, s0
+  sd t4, 0(t5)
+  addi t0, t0, 1
+  bne t0, t1, 1b
+
+  // one pass to warm the lines
+  li t0, 0
+2:
+  slli t5, t0, 3
+  add t5, t5, s0
+  ld t4, 0(t5)
+  addi t0, t0, 1
+  bne t0, t1, 2b
+  fence
+
+  li TESTNUM, 2
+  li s1, 0
+  li s2, ITERATIONS
+  li s3, 0
+  li s6, 0
+  li s7, 0
+3:
+  // body 0: branch right after the load
+  add a0, s0, s3
+  ld t0, 0(a0)
+  andi t2, t0, 1
+  beqz t2, 4f
+  addi s6, s6, 3
+4:
+  add s7, s7, t0
+  addi s3, s3, 8
+  andi s3, s3, WORDS * 8 - 1
+
+  // body 1: one op and a second load between
+  add a0, s0, s3
+  ld t0, 0(a0)
+  ld t1, 8(a0)
+  srli t2, t0, 7
+  andi t2, t2, 1
+  bnez t2, 5f
+  addi s6, s6, 5
+5:
+  add s7, s7, t1
+  addi s3, s3, 8
+  andi s3, s3, WORDS * 8 - 1
+
+  // body 2: a multiply beside the branch
+  add a0, s0, s3
+  ld t0, 0(a0)
+  mul t5, s2, s2
+  add s1, s1, t5
+  srli t2, t0, 13
+  andi t2, t2, 1
+  xori t3, t2, 1
+  add t3, t3, t2
+  beqz t2, 6f
+  addi s6, s6, 7
+6:
+  add s7, s7, t0
+  addi s3, s3, 8
+  andi s3, s3, WORDS * 8 - 1
+
+  // body 3: the branch on a load that depends on the first
+  add a0, s0, s3
+  ld t0, 0(a0)
+  andi t1, t0, (WORDS - 1) * 8
+  add t1, t1, s0
+  ld t4, 0(t1)
+  srli t2, t4, 21
+  andi t2, t2, 1
+  addi t3, t3, 1
+  bnez t2, 7f
+  addi s6, s6, 11
+7:
+  add s7, s7, t4
+  addi s3, s3, 8
+  andi s3, s3, WORDS * 8 - 1
+
+  addi s2, s2, -1
+  bnez s2, 3b
+
+  li TESTNUM, 3
+  OOE_CHECK(s6, SUM_TAKEN)
+  li TESTNUM, 4
+  OOE_CHECK(s7, SUM_DATA)
+  li TESTNUM, 5
+  OOE_CHECK(s1, SUM_MUL)
+  ret
+
+  .bss
+  .align 12
+words:
+  .fill WORDS + 1, 8, 0
