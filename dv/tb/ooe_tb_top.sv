@@ -371,6 +371,87 @@ module ooe_tb_top #(
       .sleep             (sleep)
   );
 
+  // ---------------------------------------------------------------------------
+  // DISPATCH BOUND MONITOR AND SPECULATION CORNER COUNTERS
+  // ---------------------------------------------------------------------------
+  bind ooe_issue_queue ooe_tb_queue_rows #(
+      .DEPTH(DEPTH)
+  ) u_rows (
+      .clk              (clk),
+      .rst_n            (rst_n),
+      .insert_accept    (insert_accept),
+      .insert_row_select(insert_row_select),
+      .select_rows      (select_rows),
+      .remove_rows      (remove_rows),
+      .reissue_rows     (reissue_rows),
+      .row_kill         (row_kill),
+      .free_count       (free_count)
+  );
+
+  ooe_tb_dispatch_bound_monitor u_dispatch_bound (
+      .clk        (clk),
+      .rst_n      (rst_n),
+      .sleep      (sleep),
+      .wait_valid (u_core.u_front.u_dispatch.slot_valid[0] && !u_core.u_front.u_dispatch.take[0]),
+      .wait_op    (u_core.u_front.u_dispatch.slot_op[`OOE_DOP_W-1:0]),
+      .kill_valid (u_core.u_front.u_dispatch.kill_valid),
+      .flush_valid(u_core.u_front.u_dispatch.flush_valid),
+      .iq0_blocked(u_core.u_iq0.u_rows.blocked),
+      .iq1_blocked(u_core.u_iq1.u_rows.blocked),
+      .mq_blocked (u_core.u_mq.u_rows.blocked)
+  );
+
+  longint kill_with_verify;  // kill cycles in which a tag verifies
+  longint predicted_load_issues;
+  longint line_reads_outstanding;
+  longint mshrs_busy_cycles;  // every MSHR holds a line read
+  longint misspeculate_mshrs_busy;
+  longint order_redirects;
+
+  initial begin
+    kill_with_verify = 0;
+    predicted_load_issues = 0;
+    line_reads_outstanding = 0;
+    mshrs_busy_cycles = 0;
+    misspeculate_mshrs_busy = 0;
+    order_redirects = 0;
+  end
+
+  always @(posedge clk) begin
+    if (!rst_n) line_reads_outstanding = 0;
+    else begin
+      if (u_core.u_front.u_dispatch.kill_valid &&
+          (u_core.u_mq_viq.tag_clear & ~u_core.u_mq_viq.tag_misspeculate) != '0)
+        kill_with_verify++;
+      if (u_core.u_mq.issue_valid[0] && u_core.u_mq.issue_mop[`OOE_MOP_PREDICTED])
+        predicted_load_issues++;
+      if (line_reads_outstanding >= NUM_MSHRS) begin
+        mshrs_busy_cycles++;
+        if (u_core.u_mq_viq.tag_misspeculate != '0) misspeculate_mshrs_busy++;
+      end
+      if (redirect_valid && redirect_reason == `OOE_RDR_ORDER) order_redirects++;
+      if (axi_arvalid && axi_arready) line_reads_outstanding++;
+      if (axi_rvalid && axi_rready && axi_rlast) line_reads_outstanding--;
+    end
+  end
+
+  function automatic int dispatch_bound_report();
+    $display("tb: %0d predicted loads issued, %0d kill cycles with a tag verifying, %0d ordering flushes",
+             predicted_load_issues, kill_with_verify, order_redirects);
+    $display("tb: %0d cycles with every MSHR reading a line, %0d of them with a misspeculate",
+             mshrs_busy_cycles, misspeculate_mshrs_busy);
+    $display("tb: iq0 rows: most %0d valid, most %0d issued, %0d cycles full and issued, %0d free-count mismatches",
+             u_core.u_iq0.u_rows.most_valid, u_core.u_iq0.u_rows.most_issued,
+             u_core.u_iq0.u_rows.blocked_cycles, u_core.u_iq0.u_rows.free_count_mismatches);
+    $display("tb: iq1 rows: most %0d valid, most %0d issued, %0d cycles full and issued, %0d free-count mismatches",
+             u_core.u_iq1.u_rows.most_valid, u_core.u_iq1.u_rows.most_issued,
+             u_core.u_iq1.u_rows.blocked_cycles, u_core.u_iq1.u_rows.free_count_mismatches);
+    $display("tb: mq rows: most %0d valid, most %0d issued, %0d cycles full and issued, %0d free-count mismatches",
+             u_core.u_mq.u_rows.most_valid, u_core.u_mq.u_rows.most_issued,
+             u_core.u_mq.u_rows.blocked_cycles, u_core.u_mq.u_rows.free_count_mismatches);
+    return u_dispatch_bound.report();
+  endfunction
+
   // RUN CONTROL
   string       image;
   string       log_name;
@@ -593,6 +674,7 @@ module ooe_tb_top #(
       $display("tb: first cycle after reset: %0d releases, ops presented after %0d, accepted after %0d",
                reset_releases, first_cycle_presented, first_cycle_accepted);
       tb_errors += viq_monitor_report();
+      tb_errors += dispatch_bound_report();
       if (tb_errors != 0) $display("TEST FAILED: %0d errors", tb_errors);
       else if (first_cycle_presented != reset_releases)
         $display("TEST FAILED: the front end presented nothing in a first cycle after reset");

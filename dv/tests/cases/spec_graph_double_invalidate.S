@@ -1,11 +1,12 @@
 #include "ooe_test.h"
 
 // Needs address prediction to reach its corner through the graph. The first
-// load takes its address from a table whose stride breaks every eighth entry,
-// so it is predicted and fails when its address is checked. The second load
-// has a ready base from a multiply and walks two cache sizes, so it is
-// hit-speculated and fails when it misses. The add of the two and the ops
-// after it hold both tags, and the two failures come at different times.
+// load takes its address from a table with one entry per cold line, so it is
+// predicted, its base arrives only after a miss, and its check fails late when
+// the stride of the table's addresses breaks, every eighth entry. The second
+// load has a ready base from a multiply and walks two cache sizes, so it is
+// hit-speculated and fails early when it misses. The add of the two and the
+// ops after it hold both tags and can be reissued by each failure in turn.
 #define STEPS 1024
 #define FAR_STRIDE 4160
 #define SECOND_LINES 1024
@@ -43,7 +44,7 @@ ooe_main:
   addi t5, t5, 5
 3:
   sd t5, 0(t4)
-  slli t2, t0, 3
+  slli t2, t0, 6
   add t2, t2, s2
   sd t4, 0(t2)
   addi t0, t0, 1
@@ -80,7 +81,7 @@ ooe_main:
   slli t5, t4, 1
   add t5, t5, t4
   add s6, s6, t5
-  addi s2, s2, 8
+  addi s2, s2, 64
   addi s4, s4, 1
   bne s4, s5, 5b
 
@@ -91,7 +92,7 @@ ooe_main:
   .bss
   .align 12
 table:
-  .fill STEPS, 8, 0
+  .fill STEPS * 8, 8, 0
 near:
   .fill STEPS * 8, 8, 0
 far:

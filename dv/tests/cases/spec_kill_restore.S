@@ -1,18 +1,16 @@
 #include "ooe_test.h"
 
 // Loads that hit feed branches that go either way at random, so the branches
-// mispredict about half the time and resolve a few cycles after their loads
-// issue, close to the cycle in which the loads' tags verify. The four bodies
-// of the loop put zero to three ops and a second load between a load and its
-// branch, so the kill and the verification meet at several offsets. Hit
-// speculation is enough to reach the corner.
+// mispredict about half the time. A second load waits one to four ops behind
+// each first load, so its tag verifies near the cycle in which the branch on
+// the first load resolves and its kill restores the graph from the
+// checkpoint. Hit speculation is enough to reach the corner.
 #define WORDS 256
 #define ITERATIONS 512
 
 // expected sums
-#define SUM_TAKEN 0x15f0
-#define SUM_DATA 0x4df64b61b2437a00
-#define SUM_MUL 0x2acab00
+#define SUM_NOT_TAKEN 0x1858
+#define SUM_DATA 0xa67539dfcc76020
 
   .text
   .globl ooe_main
@@ -45,27 +43,30 @@ ooe_main:
   fence
 
   li TESTNUM, 2
-  li s1, 0
   li s2, ITERATIONS
   li s3, 0
   li s6, 0
   li s7, 0
 3:
-  // body 0: branch right after the load
+  // body 0: second load 1 op behind the first
   add a0, s0, s3
   ld t0, 0(a0)
+  addi a1, a0, 8
+  ld t1, 0(a1)
   andi t2, t0, 1
   beqz t2, 4f
   addi s6, s6, 3
 4:
-  add s7, s7, t0
+  add s7, s7, t1
   addi s3, s3, 8
   andi s3, s3, WORDS * 8 - 1
 
-  // body 1: one op and a second load between
+  // body 1: second load 2 ops behind the first
   add a0, s0, s3
   ld t0, 0(a0)
-  ld t1, 8(a0)
+  addi a1, a0, 16
+  addi a1, a1, -8
+  ld t1, 0(a1)
   srli t2, t0, 7
   andi t2, t2, 1
   bnez t2, 5f
@@ -75,47 +76,45 @@ ooe_main:
   addi s3, s3, 8
   andi s3, s3, WORDS * 8 - 1
 
-  // body 2: a multiply beside the branch
+  // body 2: second load 3 ops behind the first
   add a0, s0, s3
   ld t0, 0(a0)
-  mul t5, s2, s2
-  add s1, s1, t5
+  addi a1, a0, 24
+  addi a1, a1, -8
+  addi a1, a1, -8
+  ld t1, 0(a1)
   srli t2, t0, 13
   andi t2, t2, 1
-  xori t3, t2, 1
-  add t3, t3, t2
   beqz t2, 6f
   addi s6, s6, 7
 6:
-  add s7, s7, t0
+  add s7, s7, t1
   addi s3, s3, 8
   andi s3, s3, WORDS * 8 - 1
 
-  // body 3: the branch on a load that depends on the first
+  // body 3: second load 4 ops behind the first
   add a0, s0, s3
   ld t0, 0(a0)
-  andi t1, t0, (WORDS - 1) * 8
-  add t1, t1, s0
-  ld t4, 0(t1)
-  srli t2, t4, 21
+  addi a1, a0, 32
+  addi a1, a1, -8
+  addi a1, a1, -8
+  addi a1, a1, -8
+  ld t1, 0(a1)
+  srli t2, t0, 21
   andi t2, t2, 1
-  addi t3, t3, 1
   bnez t2, 7f
   addi s6, s6, 11
 7:
-  add s7, s7, t4
+  add s7, s7, t1
   addi s3, s3, 8
   andi s3, s3, WORDS * 8 - 1
-
   addi s2, s2, -1
   bnez s2, 3b
 
   li TESTNUM, 3
-  OOE_CHECK(s6, SUM_TAKEN)
+  OOE_CHECK(s6, SUM_NOT_TAKEN)
   li TESTNUM, 4
   OOE_CHECK(s7, SUM_DATA)
-  li TESTNUM, 5
-  OOE_CHECK(s1, SUM_MUL)
   ret
 
   .bss

@@ -1,0 +1,185 @@
+`include "ooe_defs.vh"
+
+// QUEUE ROW SHADOW
+// A row is valid from its insert to its remove or kill, and issued from its
+// select to its reissue or remove. An insert always writes its row, so it wins
+// over a kill of the same row in that cycle. Outputs are the state at the start
+// of the cycle.
+module ooe_tb_queue_rows #(
+    parameter int DEPTH = 24
+) (
+    input logic                   clk,
+    input logic                   rst_n,
+    input logic [            3:0] insert_accept,
+    input logic [    4*DEPTH-1:0] insert_row_select,
+    input logic [      DEPTH-1:0] select_rows,
+    input logic [      DEPTH-1:0] remove_rows,
+    input logic [      DEPTH-1:0] reissue_rows,
+    input logic [      DEPTH-1:0] row_kill,
+    input logic [            5:0] free_count
+);
+
+  logic   [DEPTH-1:0] valid_reg;
+  logic   [DEPTH-1:0] issued_reg;
+  logic               full;
+  logic               all_issued;
+  logic               blocked;  // full with every row issued
+  longint             blocked_cycles;
+  longint             free_count_mismatches;  // shadow count against free_count
+  int                 most_valid;
+  int                 most_issued;
+
+  assign full       = &valid_reg;
+  assign all_issued = (valid_reg & ~issued_reg) == '0;
+  assign blocked    = full && all_issued;
+
+  initial begin
+    blocked_cycles = 0;
+    free_count_mismatches = 0;
+    most_valid = 0;
+    most_issued = 0;
+  end
+
+  always @(posedge clk) begin
+    logic [DEPTH-1:0] valid_next;
+    logic [DEPTH-1:0] issued_next;
+    if (!rst_n) begin
+      valid_reg  <= '0;
+      issued_reg <= '0;
+    end else begin
+      if (blocked) blocked_cycles++;
+      if (int'(free_count) != DEPTH - $countones(valid_reg)) free_count_mismatches++;
+      if ($countones(valid_reg) > most_valid) most_valid = $countones(valid_reg);
+      if ($countones(issued_reg) > most_issued) most_issued = $countones(issued_reg);
+
+      valid_next  = valid_reg & ~remove_rows & ~row_kill;
+      issued_next = (issued_reg | select_rows) & ~reissue_rows & valid_next;
+      for (int s = 0; s < 4; s++) begin
+        if (insert_accept[s]) begin
+          valid_next  |= insert_row_select[s*DEPTH+:DEPTH];
+          issued_next &= ~insert_row_select[s*DEPTH+:DEPTH];
+        end
+      end
+      valid_reg  <= valid_next;
+      issued_reg <= issued_next;
+    end
+  end
+
+endmodule
+
+// DISPATCH BOUND
+// An episode is a run of consecutive cycles in which slot 0 of the dispatch
+// group is valid and not taken, its op needs a queue, and that queue is full
+// with every valid row issued. An ALU op counts only while both integer queues
+// are so, because it can go to either. The episode ends in the first cycle
+// that breaks the condition, and in a kill, flush or reset cycle. Cycles with
+// the engine asleep are left out, because the queues' clock is stopped.
+module ooe_tb_dispatch_bound_monitor #(
+    parameter int LIMIT = 16
+) (
+    input logic                   clk,
+    input logic                   rst_n,
+    input logic                   sleep,
+    input logic                   wait_valid,
+    input logic [`OOE_DOP_W-1:0]  wait_op,
+    input logic                   kill_valid,
+    input logic                   flush_valid,
+    input logic                   iq0_blocked,
+    input logic                   iq1_blocked,
+    input logic                   mq_blocked
+);
+
+  // NEEDS
+  localparam int NEED_NONE = 0;
+  localparam int NEED_IQ0 = 1;
+  localparam int NEED_IQ1 = 2;
+  localparam int NEED_MQ = 3;
+  localparam int NEED_INT = 4;  // ALU, either integer queue
+  localparam int NUM_NEEDS = 5;
+
+  int     need;
+  logic   need_blocked;
+  int     length;
+  int     episode_need;
+  longint cycle;
+  longint episodes     [NUM_NEEDS];
+  int     worst        [NUM_NEEDS];
+  longint worst_cycle  [NUM_NEEDS];
+  int     errors;
+
+  initial begin
+    length = 0;
+    episode_need = NEED_NONE;
+    cycle = 0;
+    errors = 0;
+    for (int n = 0; n < NUM_NEEDS; n++) begin
+      episodes[n] = 0;
+      worst[n] = 0;
+      worst_cycle[n] = 0;
+    end
+  end
+
+  always_comb begin
+    need = NEED_NONE;
+    if (!wait_op[`OOE_DOP_FETCH_FAULT]) begin
+      case (wait_op[`OOE_DOP_OPC_MSB:`OOE_DOP_OPC_LSB])
+        `OOE_OPC_ALU: need = NEED_INT;
+        `OOE_OPC_BRANCH, `OOE_OPC_JAL, `OOE_OPC_JALR, `OOE_OPC_CSR, `OOE_OPC_MUL: need = NEED_IQ0;
+        `OOE_OPC_DIV: need = NEED_IQ1;
+        `OOE_OPC_LOAD, `OOE_OPC_STORE, `OOE_OPC_AMO: need = NEED_MQ;
+        default: need = NEED_NONE;
+      endcase
+    end
+    case (need)
+      NEED_IQ0: need_blocked = iq0_blocked;
+      NEED_IQ1: need_blocked = iq1_blocked;
+      NEED_MQ:  need_blocked = mq_blocked;
+      NEED_INT: need_blocked = iq0_blocked && iq1_blocked;
+      default:  need_blocked = 1'b0;
+    endcase
+  end
+
+  function automatic void close_episode();
+    if (length != 0) begin
+      episodes[episode_need]++;
+      if (length > worst[episode_need]) begin
+        worst[episode_need] = length;
+        worst_cycle[episode_need] = cycle;
+      end
+    end
+    length = 0;
+    episode_need = NEED_NONE;
+  endfunction
+
+  always @(posedge clk) begin
+    cycle++;
+    if (!rst_n || kill_valid || flush_valid) close_episode();
+    else if (!sleep) begin
+      if (wait_valid && need_blocked) begin
+        length++;
+        episode_need = need;
+        if (length == LIMIT + 1) begin
+          errors++;
+          $display("ERROR dispatch bound monitor: cycle %0d op at pc %h waited over %0d cycles for a full queue of issued rows",
+                   cycle, wait_op[`OOE_DOP_PC_MSB:`OOE_DOP_PC_LSB], LIMIT);
+        end
+      end else close_episode();
+    end
+  end
+
+  function automatic int report();
+    close_episode();
+    $display("tb: dispatch bound iq0: %0d episodes, worst %0d cycles (cycle %0d)", episodes[NEED_IQ0],
+             worst[NEED_IQ0], worst_cycle[NEED_IQ0]);
+    $display("tb: dispatch bound iq1: %0d episodes, worst %0d cycles (cycle %0d)", episodes[NEED_IQ1],
+             worst[NEED_IQ1], worst_cycle[NEED_IQ1]);
+    $display("tb: dispatch bound mq: %0d episodes, worst %0d cycles (cycle %0d)", episodes[NEED_MQ],
+             worst[NEED_MQ], worst_cycle[NEED_MQ]);
+    $display("tb: dispatch bound alu on iq0 and iq1: %0d episodes, worst %0d cycles (cycle %0d)",
+             episodes[NEED_INT], worst[NEED_INT], worst_cycle[NEED_INT]);
+    if (errors != 0)
+      $display("ERROR dispatch bound monitor: %0d episodes over %0d cycles", errors, LIMIT);
+    return errors;
+  endfunction
+
+endmodule
