@@ -183,6 +183,69 @@ in the first cycle with ``rst_n`` high, and whether the engine took any. The
 front end never stalls in that cycle, and a test fails if it presented
 nothing.
 
+Dispatch-bound monitor
+~~~~~~~~~~~~~~~~~~~~~~
+
+The oldest op waiting at dispatch must enter a queue within 16 cycles, even
+when every other row holds an issued, unverified op. We check this from ports
+in every top-level test. ``ooe_tb_queue_rows`` (``dv/tb/ooe_tb_dispatch_monitor.sv``)
+is bound into each ``ooe_issue_queue`` and keeps a shadow of its rows:
+
+- A row is valid from the cycle after an insert (``insert_accept`` of a slot
+  and its ``insert_row_select`` row) until the cycle after ``remove_rows`` or
+  ``row_kill`` names it. An insert wins over a kill of the same row in one
+  cycle.
+- A valid row is issued from the cycle after ``select_rows`` names it until
+  the cycle after ``reissue_rows`` or its removal. An insert clears it.
+
+A queue is *blocked* in a cycle when, at the start of that cycle, every row
+is valid and every valid row is issued.
+
+``ooe_tb_dispatch_bound_monitor`` reads the ports of ``ooe_dispatch``. An op
+waits at dispatch while ``slot_valid`` bit 0 is high and ``take`` bit 0 is
+low, and the queue it needs follows from its op class:
+
+==========================================  ================================
+op class of slot 0                          queue needed
+==========================================  ================================
+ALU                                         IQ0 or IQ1
+BRANCH, JAL, JALR, CSR, MUL                 IQ0
+DIV                                         IQ1
+LOAD, STORE, AMO (LR, SC and AMOs)          MQ
+FENCE, FENCE.I, SYSTEM, illegal, or an op   none, never counted
+with a fetch fault
+==========================================  ================================
+
+An episode is a run of consecutive cycles in which slot 0 waits and its queue
+is blocked. An ALU op counts only while IQ0 and IQ1 are both blocked, because
+it can be steered to either. The episode ends in the first cycle in which
+slot 0 is taken or empty or its queue is no longer blocked, and in any cycle
+with ``kill_valid`` or ``flush_valid`` at dispatch, which is not counted. Reset
+ends it too. Cycles with ``sleep`` high are neither counted nor end an
+episode, because the queues' clock is stopped. An episode that reaches 17
+cycles is reported in that cycle and fails the test.
+
+At the end of every test the testbench prints, for each of IQ0, IQ1, MQ and
+the ALU case, the number of episodes and the longest with the cycle in which
+it ended. For each queue it also prints the most valid and the most issued
+rows seen, the blocked cycles, and the cycles in which ``free_count`` differs
+from the number of free rows in the shadow. That last figure checks the
+shadow itself and does not fail a test.
+
+Until the governor is wired in, ``reserve_cap`` of every queue is its depth.
+Rows keep a tag for long only behind a predicted load, so a blocked queue is
+not expected before address prediction is wired in as well.
+
+The same block of ``ooe_tb_top`` counts, for the directed programs below:
+
+- predicted loads issued (MQ port P5 issuing an op with ``OOE_MOP_PREDICTED``);
+- kill cycles at dispatch in which ``tag_clear`` carries a tag without
+  ``tag_misspeculate``, at the MQ slice;
+- commit-time flushes with redirect reason ``ORDER``;
+- cycles in which the AXI read channel has at least ``NUM_MSHRS`` line reads
+  outstanding, so every MSHR is busy, and those of them with a
+  misspeculate.
+
 Spike comparison
 ----------------
 
@@ -288,6 +351,69 @@ and checks that they are executed correctly, and every run checks the branch
 port. ``flush_under_misses`` covers the flush case of the design review (R6).
 ``noisy_checkpoints`` and ``slow_l2_flush`` run the two new programs with
 noisy prediction and with a slow L2.
+
+Speculation corner programs
+~~~~~~~~~~~~~~~~~~~~~~~~~~~
+
+A second set of directed programs aims at the corners of address prediction,
+memory-ordering speculation and the governor. Each is written against the
+specification, checked by the ISA model on every retired op and by its own
+sums, and compared with Spike except ``spec_mspecctl_traffic``, which writes
+``mspecctl``. Most of them reach their corner only once the feature named in
+the table is wired into the engine. Until then they run as ordinary programs
+with hit speculation, and their counters show how far they get. The first line
+of each program names the feature it needs.
+
+==================================  ==========================================================  ==================================
+program                             corner                                                      needs
+==================================  ==========================================================  ==================================
+``spec_row_reserve``                a strided chase of cold nodes with twenty ALU ops on each   address prediction and the
+                                    node, so the integer queues fill with issued rows that      governor's row reserve
+                                    hold tags, while a MUL, a DIV and a load wait at dispatch
+``spec_addr_mispredict_mshr_full``  a load trained on a one-line stride from a table of         address prediction
+                                    addresses breaks its stride every 16th step to a cold
+                                    line, right after eight misses that take every MSHR
+``spec_graph_double_invalidate``    an add on a predicted load (base from a cold table entry,   address prediction
+                                    fails late on a stride break) and a hit-speculated load
+                                    (fails early on a miss), reissued by each in turn
+``spec_chase_tag_exhaustion``       a predicted chase, three lines per node, that holds every   address prediction (hit
+                                    tag, with eight loads behind each four steps                speculation for the exhaustion
+                                                                                                alone)
+``spec_pred_misaligned``            a load trained on aligned addresses from a table meets a    address prediction
+                                    misaligned address twice and an access fault once, and
+                                    must trap with its destination unchanged
+``spec_kill_restore``               a branch on a hit that mispredicts half the time, with a    hit speculation
+                                    second load one to four ops behind, so the kill meets the
+                                    verification of a tag
+``spec_store_set_pair``             a store whose address waits on a divide and a younger load  memory-ordering speculation and
+                                    of the same address, 400 times, and a word store inside a   the store-set predictor
+                                    doubleword load
+``spec_governor_throttle``          3,000 loads to random lines of 4 MiB with dependents, then  the governor
+                                    6,000 loads that hit
+``spec_mspecctl_traffic``           eight phases of ``mspecctl`` writes (both disable bits,     address prediction and the
+                                    ``RESERVE`` from 0 to 15) among loads, each read back       governor
+==================================  ==========================================================  ==================================
+
+On the current engine, where hit speculation is the only data speculation,
+``make test-top`` gives these counters. The dispatch-bound monitor saw no
+blocked queue in any of the nine programs, and no queue held more than five
+issued rows at once.
+
+==================================  ==============================================================  ================
+program                             evidence at the ports                                           corner reached
+==================================  ==============================================================  ================
+``spec_row_reserve``                no blocked queue, at most 4 issued rows in an integer queue     no
+``spec_addr_mispredict_mshr_full``  94 misspeculates with every MSHR busy, all from hit             partly
+                                    speculation, and no predicted load
+``spec_graph_double_invalidate``    no row reissued twice                                           no
+``spec_chase_tag_exhaustion``       1,911 tag requests found no free tag                            the exhaustion
+``spec_pred_misaligned``            seven traps, each precise at its load, and no predicted load    no
+``spec_kill_restore``               309 kill cycles with a tag verifying                            yes
+``spec_store_set_pair``             no ``ORDER`` flush, 802 misspeculates (two per iteration)       no
+``spec_governor_throttle``          2,664 replayed of 101,156 issues, and the throttle level is at  no
+                                    no port that the testbench reads
+``spec_mspecctl_traffic``           every value read back, and only ``NO_HIT_SPEC`` acts            no
+==================================  ==============================================================  ================
 
 Make targets
 ------------

@@ -1,22 +1,20 @@
 `include "ooe_defs.vh"
 
 // QUEUE ROW SHADOW
-// A row is valid from its insert to its remove or kill, and issued from its
-// select to its reissue or remove. An insert always writes its row, so it wins
-// over a kill of the same row in that cycle. Outputs are the state at the start
-// of the cycle.
+// An insert always writes its row, so it wins over a kill of the same row in
+// one cycle. The outputs are the row state at the start of the cycle.
 module ooe_tb_queue_rows #(
     parameter int DEPTH = 24
 ) (
-    input logic                   clk,
-    input logic                   rst_n,
-    input logic [            3:0] insert_accept,
-    input logic [    4*DEPTH-1:0] insert_row_select,
-    input logic [      DEPTH-1:0] select_rows,
-    input logic [      DEPTH-1:0] remove_rows,
-    input logic [      DEPTH-1:0] reissue_rows,
-    input logic [      DEPTH-1:0] row_kill,
-    input logic [            5:0] free_count
+    input logic               clk,
+    input logic               rst_n,
+    input logic [        3:0] insert_accept,
+    input logic [4*DEPTH-1:0] insert_row_select,
+    input logic [  DEPTH-1:0] select_rows,
+    input logic [  DEPTH-1:0] remove_rows,
+    input logic [  DEPTH-1:0] reissue_rows,
+    input logic [  DEPTH-1:0] row_kill,
+    input logic [        5:0] free_count
 );
 
   logic   [DEPTH-1:0] valid_reg;
@@ -56,7 +54,7 @@ module ooe_tb_queue_rows #(
       issued_next = (issued_reg | select_rows) & ~reissue_rows & valid_next;
       for (int s = 0; s < 4; s++) begin
         if (insert_accept[s]) begin
-          valid_next  |= insert_row_select[s*DEPTH+:DEPTH];
+          valid_next |= insert_row_select[s*DEPTH+:DEPTH];
           issued_next &= ~insert_row_select[s*DEPTH+:DEPTH];
         end
       end
@@ -68,25 +66,22 @@ module ooe_tb_queue_rows #(
 endmodule
 
 // DISPATCH BOUND
-// An episode is a run of consecutive cycles in which slot 0 of the dispatch
-// group is valid and not taken, its op needs a queue, and that queue is full
-// with every valid row issued. An ALU op counts only while both integer queues
-// are so, because it can go to either. The episode ends in the first cycle
-// that breaks the condition, and in a kill, flush or reset cycle. Cycles with
-// the engine asleep are left out, because the queues' clock is stopped.
+// An ALU op waits on both integer queues, because it can be steered to either.
+// Sleep cycles are skipped without ending an episode, because the queues'
+// clock is stopped then.
 module ooe_tb_dispatch_bound_monitor #(
     parameter int LIMIT = 16
 ) (
-    input logic                   clk,
-    input logic                   rst_n,
-    input logic                   sleep,
-    input logic                   wait_valid,
-    input logic [`OOE_DOP_W-1:0]  wait_op,
-    input logic                   kill_valid,
-    input logic                   flush_valid,
-    input logic                   iq0_blocked,
-    input logic                   iq1_blocked,
-    input logic                   mq_blocked
+    input logic                  clk,
+    input logic                  rst_n,
+    input logic                  sleep,
+    input logic                  wait_valid,
+    input logic [`OOE_DOP_W-1:0] wait_op,
+    input logic                  kill_valid,
+    input logic                  flush_valid,
+    input logic                  iq0_blocked,
+    input logic                  iq1_blocked,
+    input logic                  mq_blocked
 );
 
   // NEEDS
@@ -160,8 +155,9 @@ module ooe_tb_dispatch_bound_monitor #(
         episode_need = need;
         if (length == LIMIT + 1) begin
           errors++;
-          $display("ERROR dispatch bound monitor: cycle %0d op at pc %h waited over %0d cycles for a full queue of issued rows",
-                   cycle, wait_op[`OOE_DOP_PC_MSB:`OOE_DOP_PC_LSB], LIMIT);
+          $display(
+              "ERROR dispatch bound monitor: cycle %0d op at pc %h waited over %0d cycles for a full queue of issued rows",
+              cycle, wait_op[`OOE_DOP_PC_MSB:`OOE_DOP_PC_LSB], LIMIT);
         end
       end else close_episode();
     end
@@ -169,12 +165,12 @@ module ooe_tb_dispatch_bound_monitor #(
 
   function automatic int report();
     close_episode();
-    $display("tb: dispatch bound iq0: %0d episodes, worst %0d cycles (cycle %0d)", episodes[NEED_IQ0],
-             worst[NEED_IQ0], worst_cycle[NEED_IQ0]);
-    $display("tb: dispatch bound iq1: %0d episodes, worst %0d cycles (cycle %0d)", episodes[NEED_IQ1],
-             worst[NEED_IQ1], worst_cycle[NEED_IQ1]);
-    $display("tb: dispatch bound mq: %0d episodes, worst %0d cycles (cycle %0d)", episodes[NEED_MQ],
-             worst[NEED_MQ], worst_cycle[NEED_MQ]);
+    $display("tb: dispatch bound iq0: %0d episodes, worst %0d cycles (cycle %0d)",
+             episodes[NEED_IQ0], worst[NEED_IQ0], worst_cycle[NEED_IQ0]);
+    $display("tb: dispatch bound iq1: %0d episodes, worst %0d cycles (cycle %0d)",
+             episodes[NEED_IQ1], worst[NEED_IQ1], worst_cycle[NEED_IQ1]);
+    $display("tb: dispatch bound mq: %0d episodes, worst %0d cycles (cycle %0d)",
+             episodes[NEED_MQ], worst[NEED_MQ], worst_cycle[NEED_MQ]);
     $display("tb: dispatch bound alu on iq0 and iq1: %0d episodes, worst %0d cycles (cycle %0d)",
              episodes[NEED_INT], worst[NEED_INT], worst_cycle[NEED_INT]);
     if (errors != 0)

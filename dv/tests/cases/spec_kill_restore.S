@@ -1,10 +1,10 @@
 #include "ooe_test.h"
 
-// Loads that hit feed branches that go either way at random, so the branches
-// mispredict about half the time. A second load waits one to four ops behind
-// each first load, so its tag verifies near the cycle in which the branch on
-// the first load resolves and its kill restores the graph from the
-// checkpoint. Hit speculation is enough to reach the corner.
+// Needs hit speculation only. Loads that hit feed branches that go either
+// way at random, so the branches mispredict about half the time. A second load
+// waits one to four ops behind each first load, so its tag verifies near the
+// cycle in which the branch on the first load resolves and its kill restores
+// the graph from the checkpoint.
 #define WORDS 256
 #define ITERATIONS 512
 
