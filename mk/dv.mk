@@ -140,3 +140,30 @@ test-top-params-full: dv-programs
 test-long: dv-programs
 	-@$(MAKE) $(DV_SUBMAKE) dv-tb
 	$(DV_RUN) --mode top --group long
+
+# DATA-SPECULATION PROGRAMS
+# Seeds in DV_SPEC_CONTROL_SEEDS also write mspecctl, which Spike does not know.
+DV_SPEC_SEEDS := 1 2 3 4 5 6 7 8
+DV_SPEC_CONTROL_SEEDS := 1 2 3 4 201
+DV_SPEC_LONG_SEEDS := 201 202
+DV_SPEC_BLOCKS := 24
+DV_SPEC_LONG_BLOCKS := 600
+DV_SPEC_LONG_REGION := 128
+DV_SPEC := $(foreach seed,$(DV_SPEC_SEEDS),rand_spec_$(seed)) \
+	$(foreach seed,$(DV_SPEC_LONG_SEEDS),rand_spec_long_$(seed))
+DV_PROGRAMS += $(DV_SPEC)
+DV_HEX += $(foreach prog,$(DV_SPEC),$(DV_BUILD)/progs/$(prog).hex)
+dv_spec_control = $(if $(filter $(1),$(DV_SPEC_CONTROL_SEEDS)),--spec-control)
+
+dv-programs: $(foreach prog,$(DV_SPEC),$(DV_BUILD)/progs/$(prog).hex)
+
+$(DV_BUILD)/progs/rand_spec_long_%.S: dv/scripts/ooe_gen_random.py mk/dv.mk
+	@mkdir -p $(dir $@)
+	python3 $< --speculation --seed $* --blocks $(DV_SPEC_LONG_BLOCKS) --region $(DV_SPEC_LONG_REGION) \
+		$(call dv_spec_control,$*) -o $@
+
+$(DV_BUILD)/progs/rand_spec_%.S: dv/scripts/ooe_gen_random.py mk/dv.mk
+	@mkdir -p $(dir $@)
+	python3 $< --speculation --seed $* --blocks $(DV_SPEC_BLOCKS) $(call dv_spec_control,$*) -o $@
+
+.PRECIOUS: $(DV_BUILD)/progs/rand_spec_%.S $(DV_BUILD)/progs/rand_spec_long_%.S
