@@ -533,7 +533,8 @@ class SpecGenerator:
         if not self.csr_writes:
             return
         if source is None:
-            value = self.rng.getrandbits(2) | (self.rng.randrange(16) << 4) | (self.rng.getrandbits(2) << 2)
+            value = sum(1 << bit for bit in (0, 1) if self.rng.random() < 0.3)
+            value |= (self.rng.randrange(16) << 4) | (self.rng.getrandbits(2) << 2)
             self.emit(f"li x{TEMP}, {value}")
             source = TEMP
         self.emit(f"csrw {MSPECCTL}, x{source}")
@@ -544,6 +545,12 @@ class SpecGenerator:
         if self.csr_writes and self.rng.random() < 0.7:
             self.emit(f"li x{TEMP}, {(self.rng.randrange(1, 16) << 4)}")
             self.emit(f"csrw {MSPECCTL}, x{TEMP}")
+
+    # A new mspecctl value for one block of traffic
+    def control_block(self):
+        self.speculation_control()
+        self.rng.choice([self.walk_block, self.indirect_block, self.list_block, self.collide_block])()
+        self.restore_speculation()
 
     # BLOCKS
 
@@ -621,7 +628,8 @@ class SpecGenerator:
         if store_field is not None:
             self.emit(f"{self.rng.choice(list(STORES))} x{self.rng.choice(loaded + VALUES)}, "
                       f"{store_field}(x{pointer})")
-        if self.rng.random() < 0.05:
+        in_loop_control = self.csr_writes and self.rng.random() < 0.05
+        if in_loop_control:
             self.speculation_control(self.rng.choice(loaded))
         self.emit(f"add x{pointer}, x{pointer}, x{stride}")
         self.emit(f"addi x{COUNTER}, x{COUNTER}, -1")
@@ -629,6 +637,8 @@ class SpecGenerator:
         self.emit(f"addi x{params}, x{params}, 24")
         self.emit(f"addi x{outer}, x{outer}, -1")
         self.emit(f"bnez x{outer}, {phase_label}")
+        if in_loop_control:
+            self.restore_speculation()
 
     # Loads through an index read from a table
     def indirect_block(self):
@@ -864,17 +874,17 @@ class SpecGenerator:
             self.emit(f"li x{r}, {hex(value)}")
         kinds = [(self.walk_block, 0.26), (self.indirect_block, 0.14), (self.list_block, 0.12),
                  (self.hash_block, 0.1), (self.pair_block, 0.12), (self.collide_block, 0.1),
-                 (self.misaligned_block, 0.04), (self.alu_block, 0.06),
-                 (self.speculation_control, 0.06)]
-        for _ in range(blocks):
+                 (self.misaligned_block, 0.04), (self.alu_block, 0.02),
+                 (self.control_block, 0.1)]
+        for index in range(blocks):
+            if self.csr_writes and index % 6 == 5:
+                self.control_block()
             choice = self.rng.random()
             for block, weight in kinds:
                 if choice < weight:
                     block()
                     break
                 choice -= weight
-            else:
-                self.restore_speculation()
         for r in POINTERS:
             self.emit(f"li x{r}, 0")
 
