@@ -1028,6 +1028,197 @@ The note now holds ``set_valid``, ``wait_valid``, ``train_accept`` and
 ``wait_sq_index`` are not compared in reset cycles, since the note specifies
 only the valid bits there.
 
+Data-speculation programs
+-------------------------
+
+``ooe_gen_random.py --speculation`` writes random programs for the engine's
+data speculation: hit speculation, address prediction, memory-ordering
+speculation with store sets, the governor and the tag vectors in flight. The
+programs run on today's engine as well, since every op they retire is checked
+by the ISA model whether or not a feature speculated on it. The older
+``rand_*`` seeds are not affected by the mode and give the same programs as
+before.
+
+Each program works on a data region of 64 KiB (``--region``, in KiB), linked
+into the image with random contents:
+
+===========  ==========  ============================================================
+offset       size        contents
+===========  ==========  ============================================================
+0x0000       2 KiB       scratch for store-load pairs and misaligned accesses
+0x0800       2 KiB       phase tables of the strided walks, written by the program
+0x1000       512 B       identity table of 256 node indices (16-bit)
+0x1200       992 B       random permutations of 16, 32, 64, 128 and 256 node indices
+0x1600       6.5 KiB     random bytes, read as indices and hash keys
+0x3000       the rest    arrays, records, list nodes and hash tables
+===========  ==========  ============================================================
+
+The tables at 0x1000 to 0x2FFF are never stored to. Each block works either in
+a window of 2 to 16 KiB, which stays in the 32 KiB data cache once it has been
+touched, or across the whole data zone. Strides of 4 KiB and 8 KiB put up to
+12 lines into one set, which its eight ways cannot hold.
+
+============  =====  ===================================================================
+block         share  traffic
+============  =====  ===================================================================
+walk          26%    a loop over one to three phases, each with its own start, stride
+                     and count read from a phase table, so one load pc sees its stride
+                     change. Arrays of 1- to 8-byte elements at strides of -64 to 8,192
+                     bytes, or records of 24 to 96 bytes with two to four fields of
+                     mixed sizes. About one phase in 12 starts off alignment and traps on
+                     every wide access for at most three iterations.
+indirect      14%    an index loaded from the random or the identity table, masked
+                     into the window and scaled to 8- to 64-byte elements, then one or
+                     two loads and a store at the element
+list          12%    16 to 256 nodes of 16 to 256 bytes linked in sequential or random
+                     order by a loop that multiplies the loaded node index, then chased
+                     once or twice, with payload loads and stores
+hash          10%    probes of an open table of 64 to 2,048 slots, keyed by a multiply
+                     and shift or by a remainder by a prime. A hit loads the value and a
+                     miss inserts the key, and the same keys are probed twice.
+pair          10%    two to six stores and loads on one line of scratch, to the same
+                     bytes or overlapping ones, every size, in both orders, zero to two
+                     ops apart
+collide       10%    a loop whose store address comes from a loaded byte (at times
+                     through a divide) and whose load address is fixed among the same
+                     2 to 16 slots, the store before the load or after it
+misaligned    6%     one or two wide loads or stores off their alignment
+control       10%    a new ``mspecctl`` value (bits 0 and 1 set with probability 0.3
+                     each, ``RESERVE`` 0 to 15, bits 3:2 random), at times read back,
+                     then a walk, indirect, list or collide block, and in 70% of cases
+                     a value with both bits clear and ``RESERVE`` 1 to 15
+alu           2%     ALU ops on the value registers
+============  =====  ===================================================================
+
+Every loop body computes on its load results with multiplies, divides and
+ALU ops and branches forward on them. With ``--spec-control`` a control block
+also comes after every sixth block, and one walk body in 20 writes a loaded
+value to ``mspecctl`` in every iteration. Without the option no block touches
+the CSR.
+
+The generator runs the program text on its own interpreter, written from the
+RISC-V specification, and takes the expected values from it. It runs each
+program twice, with the region at two base addresses, and stops if any
+checked value differs, because the link address is not known when the
+program is written. List links therefore hold offsets from the region base,
+and the pointer registers are cleared at the end. A program ends with checks
+of the 14 value registers, of every doubleword that a store wrote (or, past
+2,000 of them, an XOR-rotate sum and a plain sum of the whole region) and of
+the number of misaligned traps. Misaligned accesses are taken by the start-up
+code's skip hook, which counts them in its trap record.
+
+Spike does not know ``mspecctl``, so the seeds with ``--spec-control`` are
+checked by the ISA model alone. ``mk/dv.mk`` holds the seeds:
+
+======================  ======  ======  ========  ===============  ======================
+program                 blocks  region  group     ``mspecctl``     checked by
+======================  ======  ======  ========  ===============  ======================
+rand_spec_1 to 4        24      64 KiB  top       written          ISA model
+rand_spec_5 to 8        24      64 KiB  top       not written      ISA model and Spike
+rand_spec_long_201      600     128 KiB long      written          ISA model
+rand_spec_long_202      600     128 KiB long      not written      ISA model and Spike
+======================  ======  ======  ========  ===============  ======================
+
+Replay model counterexamples
+----------------------------
+
+Each counterexample of the replay protocol's models (Replay protocol, sections
+Counterexamples and Review cases) has a top-level program ``model_<id>.S`` that
+drives the engine towards the same sequence. Before these programs, no
+top-level program was aimed at any of them. R1 and R2 were met on the way by
+every program with misses under hit speculation (``kernel_pointer_chase``,
+``spec_tag_exhaustion``), R5 by the branch programs, and (c) by the removal
+monitor in every run, but none was built around the sequence, so all nine have
+a program. The first line of each program names its sequence and the feature
+that must be in the engine before the sequence can be reached.
+
+=========  ===============================================  ======================================
+program    sequence                                         needed in the engine
+=========  ===============================================  ======================================
+model_r1   a hit-speculated load misses and its woken       hit speculation (built)
+           consumers, one and two levels deep and a store,
+           are invalidated; a stride of 16 bytes over
+           64 KiB of evicted lines keeps each load pc
+           hit-speculated when it misses
+model_r2   a pointer chase in which each fourth load        hit speculation (built); the form with
+           misses while the next one is in flight,          a wrong base in flight needs address
+           chased plain and behind a divide                 prediction and in-flight tag vectors
+model_r3   the use of a load that hits comes 0 to 7 ops     hit speculation and the collapsed
+           behind it, so its tag verifies in every rename   graph table (built)
+           cycle of the use and of a branch on it, half
+           of the branches mispredicting
+model_r5   untagged branches on random bits and on a        built
+           divide, removed before they resolve, with a
+           sentinel store on each wrong path
+model_r7   ``RESERVE`` 15, 8 and 1, with two loads and two  the governor's row reserve in the cap
+           stores per step on a missing load's value and    gates
+           a divide behind them
+model_r8   a predicted load whose base comes from a load    address prediction with predicted
+           that hits, with extra loads on the port, and a   accesses
+           stride that jumps on every eighth index
+model_a    the predicted load's value stored to a slot and  address prediction and forwarding only
+           read back at once whole and as its upper half    from stores with empty vectors
+model_b    a predicted load whose value is the base of a    address prediction with predicted
+           second predicted load, both jumping together     accesses
+model_c    eight untagged branches in ten ops, and four     built
+           branches on loads verified long before
+=========  ===============================================  ======================================
+
+Each program also computes its expected sums from its index formula with ALU
+ops alone and checks them. ``model_r7`` writes ``mspecctl`` and is checked by
+the ISA model alone. The others are also compared with Spike.
+
+Runs
+~~~~
+
+The programs were run with ``ooe_run_tests.py --mode top --only rand_spec`` and
+``--only model_`` on the default build of the current RTL, which has hit
+speculation only (interface specification, ``mspecctl``). The figures are the
+testbench's closing counters.
+
+=====================  =======  ========  ============  ========  =======  =======  ======
+test                   cycles   ops       misspeculate  replayed  issues   tags     result
+                                retired   events        issues             denied
+=====================  =======  ========  ============  ========  =======  =======  ======
+rand_spec_1            46,008   29,614    1,604         1,611     44,936   193      pass
+rand_spec_2            34,479   19,462    1,811         1,533     31,486   196      pass
+rand_spec_3            25,962   20,117    1,370         1,097     29,360   153      pass
+rand_spec_4            24,160   16,376    1,420         1,150     22,530   32       pass
+rand_spec_5            20,615   13,603    1,462         937       18,460   58       pass
+rand_spec_6            28,552   19,795    1,477         1,261     26,799   222      pass
+rand_spec_7            52,530   34,172    2,380         2,247     47,856   42       pass
+rand_spec_8            20,124   13,362    1,141         755       18,203   69       pass
+model_r1               109,878  151,621   8,182         1,887     153,626  0        pass
+model_r2               225,369  94,272    3,684         4,364     98,917   1,662    pass
+model_r3               13,987   18,614    9             7         24,765   0        pass
+model_r5               217,717  45,110    1             1         127,647  0        pass
+model_r7               104,477  113,776   3,089         2,970     117,236  0        pass
+model_r8               28,528   41,549    2,284         603       42,249   684      pass
+model_a                73,929   41,549    5,513         2,443     44,076   0        pass
+model_b                44,144   33,865    3,504         3,430     37,391   225      pass
+model_c                21,183   27,685    0             0         29,173   0        pass
+=====================  =======  ========  ============  ========  =======  =======  ======
+
+The eight ``rand_spec`` seeds took 58 s on two jobs and the nine ``model_``
+programs 205 s. Every removal came within the two-cycle limit, the recovery
+monitor found no error, and no row was invalidated twice in any of them.
+
+Not reached yet:
+
+- Address prediction, the store-set predictor, the row reserve and the tag
+  vectors in flight are not in the engine that was run. ``model_r7``,
+  ``model_r8``, ``model_a``, ``model_b`` and the in-flight form of
+  ``model_r2`` therefore run as hit-speculation programs and pass, but their
+  sequences are not reached. Likewise the collide and pair blocks meet no
+  ordering speculation, because a load still waits for every older store
+  address.
+- Whether a program reached its sequence cannot be seen from the ports. The
+  testbench counters show hit-speculation activity only, and the programs will
+  need counters of predicted accesses, cancelled accesses, blocked forwards and
+  ordering flushes once those features land.
+- ``model_r3`` cannot place a verification in a given rename cycle. It relies
+  on the spread of gaps, and a hang would show as a watchdog failure.
+
 What is not covered yet
 -----------------------
 

@@ -814,20 +814,21 @@ class SpecGenerator:
 
     # A store to an address known late and a load that it sometimes overlaps
     def collide_block(self):
-        indices, where = self.pointers(2)
+        indices, where, one = self.pointers(3)
         count = self.rng.randint(8, 40)
         slots = self.rng.choice([2, 4, 8, 16])
         area = self.rng.randrange(0, SCRATCH_END - 8 * slots, 8)
         table = RANDOM_TABLE + self.rng.randrange(0, TABLES_END - RANDOM_TABLE - count)
         self.pointer_to(indices, table)
+        self.emit(f"li x{one}, 1")
         self.emit(f"li x{COUNTER}, {count}")
         label = self.new_label()
         self.mark(label)
         self.emit(f"lbu x{where}, 0(x{indices})")
         self.emit(f"andi x{where}, x{where}, {8 * (slots - 1)}")
+        # a divide by one makes the store address late
         if self.rng.random() < 0.5:
-            self.emit(f"div x{where}, x{where}, x{where}")
-            self.emit(f"slli x{where}, x{where}, 3")
+            self.emit(f"divu x{where}, x{where}, x{one}")
         self.emit(f"add x{where}, x{where}, x{BASE}")
         store = self.rng.choice(list(STORES))
         store_at = self.rng.randrange(0, 8, STORES[store])
@@ -873,8 +874,8 @@ class SpecGenerator:
             value = self.rng.choice(CORNERS) & MASK if self.rng.random() < 0.4 else self.rng.getrandbits(64)
             self.emit(f"li x{r}, {hex(value)}")
         kinds = [(self.walk_block, 0.26), (self.indirect_block, 0.14), (self.list_block, 0.12),
-                 (self.hash_block, 0.1), (self.pair_block, 0.12), (self.collide_block, 0.1),
-                 (self.misaligned_block, 0.04), (self.alu_block, 0.02),
+                 (self.hash_block, 0.1), (self.pair_block, 0.1), (self.collide_block, 0.1),
+                 (self.misaligned_block, 0.06), (self.alu_block, 0.02),
                  (self.control_block, 0.1)]
         for index in range(blocks):
             if self.csr_writes and index % 6 == 5:
