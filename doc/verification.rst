@@ -1063,8 +1063,8 @@ block         share  traffic
 ============  =====  ===================================================================
 walk          26%    a loop over one to three phases, each with its own start, stride
                      and count read from a phase table, so one load pc sees its stride
-                     change. Arrays of 1- to 8-byte elements at strides of -64 to 8,192
-                     bytes, or records of 24 to 96 bytes with two to four fields of
+                     change. Arrays of 1- to 8-byte elements at strides of -4,160 to
+                     8,192 bytes, or records of 24 to 96 bytes with two to four fields of
                      mixed sizes. About one phase in 12 starts off alignment and traps on
                      every wide access for at most three iterations.
 indirect      14%    an index loaded from the random or the identity table, masked
@@ -1079,9 +1079,9 @@ hash          10%    probes of an open table of 64 to 2,048 slots, keyed by a mu
 pair          10%    two to six stores and loads on one line of scratch, to the same
                      bytes or overlapping ones, every size, in both orders, zero to two
                      ops apart
-collide       10%    a loop whose store address comes from a loaded byte (at times
-                     through a divide) and whose load address is fixed among the same
-                     2 to 16 slots, the store before the load or after it
+collide       10%    a loop whose store address comes from a loaded byte, at times
+                     through a divide by one, and whose load address is fixed among
+                     the same 2 to 16 slots, the store before the load or after it
 misaligned    6%     one or two wide loads or stores off their alignment
 control       10%    a new ``mspecctl`` value (bits 0 and 1 set with probability 0.3
                      each, ``RESERVE`` 0 to 15, bits 3:2 random), at times read back,
@@ -1110,14 +1110,14 @@ code's skip hook, which counts them in its trap record.
 Spike does not know ``mspecctl``, so the seeds with ``--spec-control`` are
 checked by the ISA model alone. ``mk/dv.mk`` holds the seeds:
 
-======================  ======  ======  ========  ===============  ======================
-program                 blocks  region  group     ``mspecctl``     checked by
-======================  ======  ======  ========  ===============  ======================
-rand_spec_1 to 4        24      64 KiB  top       written          ISA model
-rand_spec_5 to 8        24      64 KiB  top       not written      ISA model and Spike
-rand_spec_long_201      600     128 KiB long      written          ISA model
-rand_spec_long_202      600     128 KiB long      not written      ISA model and Spike
-======================  ======  ======  ========  ===============  ======================
+======================  ======  =======  ======  =============  ======================
+program                 blocks  region   group   ``mspecctl``   checked by
+======================  ======  =======  ======  =============  ======================
+rand_spec_1 to 4        24      64 KiB   top     written        ISA model
+rand_spec_5 to 8        24      64 KiB   top     not written    ISA model and Spike
+rand_spec_long_201      600     128 KiB  long    written        ISA model
+rand_spec_long_202      600     128 KiB  long    not written    ISA model and Spike
+======================  ======  =======  ======  =============  ======================
 
 Replay model counterexamples
 ----------------------------
@@ -1180,14 +1180,14 @@ testbench's closing counters.
 test                   cycles   ops       misspeculate  replayed  issues   tags     result
                                 retired   events        issues             denied
 =====================  =======  ========  ============  ========  =======  =======  ======
-rand_spec_1            46,008   29,614    1,604         1,611     44,936   193      pass
-rand_spec_2            34,479   19,462    1,811         1,533     31,486   196      pass
-rand_spec_3            25,962   20,117    1,370         1,097     29,360   153      pass
-rand_spec_4            24,160   16,376    1,420         1,150     22,530   32       pass
-rand_spec_5            20,615   13,603    1,462         937       18,460   58       pass
-rand_spec_6            28,552   19,795    1,477         1,261     26,799   222      pass
-rand_spec_7            52,530   34,172    2,380         2,247     47,856   42       pass
-rand_spec_8            20,124   13,362    1,141         755       18,203   69       pass
+rand_spec_1            30,618   19,766    1,155         1,212     30,300   138      pass
+rand_spec_2            42,816   23,440    1,682         1,494     36,123   255      pass
+rand_spec_3            22,379   16,416    1,191         925       25,671   49       pass
+rand_spec_4            32,463   16,959    1,544         1,229     25,053   30       pass
+rand_spec_5            16,811   13,962    1,393         1,196     20,718   110      pass
+rand_spec_6            34,261   25,507    2,247         1,795     36,917   59       pass
+rand_spec_7            48,938   33,766    2,374         2,247     47,326   42       pass
+rand_spec_8            25,497   15,996    1,226         885       23,203   162      pass
 model_r1               109,878  151,621   8,182         1,887     153,626  0        pass
 model_r2               225,369  94,272    3,684         4,364     98,917   1,662    pass
 model_r3               13,987   18,614    9             7         24,765   0        pass
@@ -1199,7 +1199,7 @@ model_b                44,144   33,865    3,504         3,430     37,391   225  
 model_c                21,183   27,685    0             0         29,173   0        pass
 =====================  =======  ========  ============  ========  =======  =======  ======
 
-The eight ``rand_spec`` seeds took 58 s on two jobs and the nine ``model_``
+The eight ``rand_spec`` seeds took 60 s on two jobs and the nine ``model_``
 programs 205 s. Every removal came within the two-cycle limit, the recovery
 monitor found no error, and no row was invalidated twice in any of them.
 
