@@ -1171,10 +1171,10 @@ the ISA model alone. The others are also compared with Spike.
 Runs
 ~~~~
 
-The programs were run with ``ooe_run_tests.py --mode top --only rand_spec`` and
-``--only model_`` on the default build of the current RTL, which has hit
-speculation only (interface specification, ``mspecctl``). The figures are the
-testbench's closing counters.
+The programs were run with ``ooe_run_tests.py --mode top --only rand_spec``
+(groups ``top`` and ``long``) and ``--only model_`` on the default build of the
+current RTL, which has hit speculation only (interface specification,
+``mspecctl``). The figures are the testbench's closing counters.
 
 =====================  =======  ========  ============  ========  =======  =======  ======
 test                   cycles   ops       misspeculate  replayed  issues   tags     result
@@ -1188,6 +1188,8 @@ rand_spec_5            16,811   13,962    1,393         1,196     20,718   110  
 rand_spec_6            34,261   25,507    2,247         1,795     36,917   59       pass
 rand_spec_7            48,938   33,766    2,374         2,247     47,326   42       pass
 rand_spec_8            25,497   15,996    1,226         885       23,203   162      pass
+rand_spec_long_201     717,576  487,073   54,000        33,442    614,566  2,557    pass
+rand_spec_long_202     472,805  377,418   47,783        24,361    478,936  1,531    pass
 model_r1               109,878  151,621   8,182         1,887     153,626  0        pass
 model_r2               225,369  94,272    3,684         4,364     98,917   1,662    pass
 model_r3               13,987   18,614    9             7         24,765   0        pass
@@ -1199,8 +1201,8 @@ model_b                44,144   33,865    3,504         3,430     37,391   225  
 model_c                21,183   27,685    0             0         29,173   0        pass
 =====================  =======  ========  ============  ========  =======  =======  ======
 
-The eight ``rand_spec`` seeds took 60 s on two jobs and the nine ``model_``
-programs 205 s. Every removal came within the two-cycle limit, the recovery
+The eight ``rand_spec`` seeds took 60 s on two jobs, the two long seeds 200 s
+and the nine ``model_`` programs 205 s. Every removal came within the two-cycle limit, the recovery
 monitor found no error, and no row was invalidated twice in any of them.
 
 Not reached yet:
