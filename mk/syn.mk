@@ -12,7 +12,7 @@ SYN_UNITS := $(shell awk '!/^\#/ && NF { print $$1 }' syn/units.txt)
 
 # UNIT FIELDS
 syn_top = $(shell awk '$$1 == "$(1)" { print $$2 }' syn/units.txt)
-syn_lists = rtl/common/common.f $(addprefix rtl/,$(shell awk '$$1 == "$(1)" { print $$3 }' syn/units.txt))
+syn_lists = rtl/common/common.f $(addprefix rtl/,$(shell awk '$$1 == "$(1)" { gsub(",", " ", $$3); print $$3 }' syn/units.txt))
 syn_params = $(shell awk '$$1 == "$(1)" { for (i = 4; i <= NF; i++) if ($$i != "-") { sub("=", " ", $$i); printf "%s ", $$i } }' syn/units.txt)
 
 # A run at reduced size gives SYN_PARAMS (NAME=VALUE ...) in place of the
