@@ -1142,14 +1142,36 @@ module ooe_core #(
   // ---------------------------------------------------------------------------
   localparam [`OOE_ROB_IDX_W-1:0] ROB_EMPTY_FREE = ROB_DEPTH;
 
-  // Not built yet: the front end names the rename slots given the predicted
-  // kind, the load-store unit counts predicted loads whose address check
-  // passed, retire raises the ORDER flush and the governor drives the throttle
-  // level. Until then they are tied off here.
-  wire [`OOE_WIDTH-1:0]                    event_predicted_slots = {`OOE_WIDTH{1'b0}};  // ooe_front
-  wire [1:0]                               event_predict_pass_count = 2'd0;  // ooe_lsu
-  wire                                     event_order_flush = 1'b0;  // ooe_commit, ORDER flush
-  wire [1:0]                               event_throttle_level = 2'd0;  // ooe_governor
+  // A load that owns a tag is counted when its memory-queue row is written.
+  // Its tag is remembered as predicted so that a passing check can be counted.
+  reg  [`OOE_WIDTH-1:0]                    event_predicted_slots;
+  reg  [`OOE_WIDTH-1:0]                    event_tagged_slots;
+  reg  [NUM_TAGS-1:0]                      tag_predicted_reg;
+  reg  [NUM_TAGS-1:0]                      tag_predicted_next;
+  integer                                  tagged_slot;
+
+  always @(*) begin
+    tag_predicted_next = tag_predicted_reg;
+    for (tagged_slot = 0; tagged_slot < `OOE_WIDTH; tagged_slot = tagged_slot + 1) begin
+      event_tagged_slots[tagged_slot] = mq_insert_valid[tagged_slot] &
+          insert_own_valid[tagged_slot];
+      event_predicted_slots[tagged_slot] = event_tagged_slots[tagged_slot] &
+          insert_mop[tagged_slot*`OOE_MOP_W+`OOE_MOP_PREDICTED];
+      if (event_tagged_slots[tagged_slot]) begin
+        tag_predicted_next[insert_own_tag[tagged_slot*TAG_W+:TAG_W]] =
+            event_predicted_slots[tagged_slot];
+      end
+    end
+  end
+
+  always @(posedge gclk) begin
+    if (!rst_n) tag_predicted_reg <= {NUM_TAGS{1'b0}};
+    else if (event_tagged_slots != {`OOE_WIDTH{1'b0}}) tag_predicted_reg <= tag_predicted_next;
+  end
+
+  wire [1:0] event_predict_pass_count = {1'b0, report_valid & report_pass & tag_predicted_reg[report_tag]};
+  wire       event_order_flush = unit_m_redirect_valid & (m_redirect_reason == `OOE_RDR_ORDER);
+  wire [1:0] event_throttle_level = throttle_level;
 
   reg  [2:0]                               event_issue_count;
   reg  [7:0]                               event_reissue_count;
@@ -1187,9 +1209,9 @@ module ooe_core #(
     event_predicted_count = 3'd0;
     for (event_slot = 0; event_slot < `OOE_WIDTH; event_slot = event_slot + 1) begin
       event_hit_spec_count  = event_hit_spec_count +
-          {2'd0, tag_grant[event_slot] & ~event_predicted_slots[event_slot]};
+          {2'd0, event_tagged_slots[event_slot] & ~event_predicted_slots[event_slot]};
       event_predicted_count = event_predicted_count +
-          {2'd0, tag_grant[event_slot] & event_predicted_slots[event_slot]};
+          {2'd0, event_predicted_slots[event_slot]};
     end
   end
 
