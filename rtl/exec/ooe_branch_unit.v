@@ -19,8 +19,13 @@ module ooe_branch_unit (
     output wire                 ex_misaligned,
     output wire [`OOE_XLEN-1:0] ex_target,
 
+    input wire [`OOE_BRMASK_W-1:0] ex_br_mask,
+
     // RECOVERY
-    input wire flush_valid,
+    input wire                     flush_valid,
+    input wire                     kill_valid,
+    input wire [`OOE_BRMASK_W-1:0] kill_mask,
+    input wire [`OOE_BRMASK_W-1:0] resolve_mask,
 
     // VIQ, checkpoints whose branch row was removed or reissued
     input wire [`OOE_NUM_CKPT-1:0] branch_verified,
@@ -66,11 +71,20 @@ module ooe_branch_unit (
 
   // PREDICTION TABLE AND CHECKPOINT STATE
   reg [`OOE_XLEN-1:0] pred_npc_reg[0:`OOE_NUM_CKPT-1];
-  /* verilator lint_off UNUSEDSIGNAL */
-  // Read by the bound checker only, because no resolution is held past execute.
   reg [`OOE_NUM_CKPT-1:0] resolved_reg;
-  /* verilator lint_on UNUSEDSIGNAL */
   reg [`OOE_NUM_CKPT-1:0] verified_reg;
+  reg [`OOE_NUM_CKPT-1:0] fired_reg;
+
+  // HELD RESOLUTIONS, one per checkpoint
+  reg [`OOE_NUM_CKPT-1:0] held_mispredict_reg;
+  reg [`OOE_NUM_CKPT-1:0] held_kill_reg;
+  reg [`OOE_NUM_CKPT-1:0] held_taken_reg;
+  reg [1:0] held_kind_reg[0:`OOE_NUM_CKPT-1];
+  reg [`OOE_XLEN-1:0] held_pc_reg[0:`OOE_NUM_CKPT-1];
+  reg [`OOE_XLEN-1:0] held_target_reg[0:`OOE_NUM_CKPT-1];
+  reg [`OOE_XLEN-1:0] held_redirect_reg[0:`OOE_NUM_CKPT-1];
+  reg [`OOE_ROB_IDX_W-1:0] held_rob_reg[0:`OOE_NUM_CKPT-1];
+  reg [`OOE_BRMASK_W-1:0] held_mask_reg[0:`OOE_NUM_CKPT-1];
 
   // DIRECTION
   wire equal = (ex_src1 == ex_src2);
@@ -101,17 +115,42 @@ module ooe_branch_unit (
   wire miss_fallthrough = (link != predicted);
   wire mispredict = taken ? miss_taken : miss_fallthrough;
   wire misaligned = taken && (target[1:0] != 2'b00);
+  wire [1:0] kind = is_jal ? KIND_JAL : (is_jalr ? KIND_JALR : KIND_BRANCH);
 
   // A target fault takes no redirect, and its checkpoint is released as if predicted right
-  // because the trap at the head flushes the younger ops anyway. The branch row is
-  // removed in the cycle after its select while speculative wakeup waits for the real
-  // data, so a branch is always verified by its execute cycle and nothing is held.
+  // because the trap at the head flushes the younger ops anyway. A branch that executes
+  // after its row is removed fires at once. One that executes first is held here until
+  // the VIQ removes its row, and a reissue of the row drops it.
   wire verified_now = verified_reg[ckpt] || branch_verified[ckpt];
-  wire fire = ex_valid && verified_now;
-  wire kill_next = fire && mispredict && !misaligned;
-  wire resolve_next = fire && !kill_next;
+  wire ex_fire = ex_valid && verified_now;
 
   integer entry;
+  reg [`OOE_NUM_CKPT-1:0] held_ready;
+  reg held_fire;
+  reg [`OOE_CKPT_W-1:0] held_ckpt;
+
+  always @(*) begin
+    held_fire = 1'b0;
+    held_ckpt = {`OOE_CKPT_W{1'b0}};
+    for (entry = 0; entry < `OOE_NUM_CKPT; entry = entry + 1) begin
+      held_ready[entry] = resolved_reg[entry] && !fired_reg[entry] &&
+          (verified_reg[entry] || branch_verified[entry]) && !branch_reissued[entry] &&
+          !(kill_valid && ((held_mask_reg[entry] & kill_mask) != {`OOE_BRMASK_W{1'b0}}));
+    end
+    for (entry = `OOE_NUM_CKPT - 1; entry >= 0; entry = entry - 1) begin
+      if (held_ready[entry]) begin
+        held_fire = 1'b1;
+        held_ckpt = entry[`OOE_CKPT_W-1:0];
+      end
+    end
+  end
+
+  // The executing branch goes first and a held one waits a cycle.
+  wire fire = ex_fire || (held_fire && !flush_valid);
+  wire [`OOE_CKPT_W-1:0] fire_ckpt = ex_fire ? ckpt : held_ckpt;
+  wire fire_kill = ex_fire ? (mispredict && !misaligned) : held_kill_reg[held_ckpt];
+  wire kill_next = fire && fire_kill;
+  wire resolve_next = fire && !fire_kill;
 
   always @(posedge clk) begin
     if (bru_write_valid) pred_npc_reg[bru_write_ckpt] <= bru_write_npc;
@@ -121,11 +160,13 @@ module ooe_branch_unit (
     if (!rst_n || flush_valid) begin
       resolved_reg <= {`OOE_NUM_CKPT{1'b0}};
       verified_reg <= {`OOE_NUM_CKPT{1'b0}};
+      fired_reg    <= {`OOE_NUM_CKPT{1'b0}};
     end else begin
       for (entry = 0; entry < `OOE_NUM_CKPT; entry = entry + 1) begin
         if (bru_write_valid && (bru_write_ckpt == entry[`OOE_CKPT_W-1:0])) begin
           resolved_reg[entry] <= 1'b0;
           verified_reg[entry] <= 1'b0;
+          fired_reg[entry]    <= 1'b0;
         end else begin
           if (branch_reissued[entry]) begin
             resolved_reg[entry] <= 1'b0;
@@ -135,7 +176,29 @@ module ooe_branch_unit (
           if (branch_verified[entry]) begin
             verified_reg[entry] <= 1'b1;
           end
+          if (fire && (fire_ckpt == entry[`OOE_CKPT_W-1:0])) begin
+            fired_reg[entry] <= 1'b1;
+          end
         end
+      end
+    end
+  end
+
+  // held fields, written by an execution that does not fire at once
+  always @(posedge clk) begin
+    for (entry = 0; entry < `OOE_NUM_CKPT; entry = entry + 1) begin
+      if (ex_valid && !ex_fire && (ckpt == entry[`OOE_CKPT_W-1:0])) begin
+        held_mispredict_reg[entry] <= mispredict;
+        held_kill_reg[entry]       <= mispredict && !misaligned;
+        held_taken_reg[entry]      <= taken;
+        held_kind_reg[entry]       <= kind;
+        held_pc_reg[entry]         <= pc;
+        held_target_reg[entry]     <= target;
+        held_redirect_reg[entry]   <= taken ? target : link;
+        held_rob_reg[entry]        <= rob;
+        held_mask_reg[entry]       <= ex_br_mask & ~resolve_mask;
+      end else if (resolved_reg[entry]) begin
+        held_mask_reg[entry] <= held_mask_reg[entry] & ~resolve_mask;
       end
     end
   end
@@ -166,7 +229,7 @@ module ooe_branch_unit (
   end
 
   always @(posedge clk) begin
-    if (fire) begin
+    if (ex_fire) begin
       ckpt_reg <= ckpt;
       rob_reg <= rob;
       redirect_pc_reg <= taken ? target : link;
@@ -174,7 +237,16 @@ module ooe_branch_unit (
       branch_taken_reg <= taken;
       branch_target_reg <= target;
       branch_mispredict_reg <= mispredict;
-      branch_kind_reg <= is_jal ? KIND_JAL : (is_jalr ? KIND_JALR : KIND_BRANCH);
+      branch_kind_reg <= kind;
+    end else if (fire) begin
+      ckpt_reg <= held_ckpt;
+      rob_reg <= held_rob_reg[held_ckpt];
+      redirect_pc_reg <= held_redirect_reg[held_ckpt];
+      branch_pc_reg <= held_pc_reg[held_ckpt];
+      branch_taken_reg <= held_taken_reg[held_ckpt];
+      branch_target_reg <= held_target_reg[held_ckpt];
+      branch_mispredict_reg <= held_mispredict_reg[held_ckpt];
+      branch_kind_reg <= held_kind_reg[held_ckpt];
     end
   end
 

@@ -29,9 +29,11 @@ module ooe_int_cluster_checker #(
     input logic                       skip_take,
     input logic [  `OOE_BRMASK_W-1:0] skip_head_mask,
     input logic                       branch_fire,
+    input logic                       branch_fire_at_execute,
     input logic [    `OOE_CKPT_W-1:0] branch_ckpt,
     input logic                       branch_execute,
     input logic                       branch_verified_now,
+    input logic                       branch_fire_verified,
     input logic [  `OOE_NUM_CKPT-1:0] branch_resolved,
     input logic                       brk_kill_valid,
     input logic [  `OOE_BRMASK_W-1:0] brk_kill_mask,
@@ -185,7 +187,7 @@ module ooe_int_cluster_checker #(
   // so a resolution never waits with a tag. A resolution held unverified would be dropped
   // by branch_reissued, which the same misspeculate raises.
   a_branch_fire_empty :
-  assert property (branch_fire |-> (ex_vector[0+:NUM_TAGS] == '0))
+  assert property (branch_fire_at_execute |-> (ex_vector[0+:NUM_TAGS] == '0))
   else $error("branch fires with tags in its vector");
 
   // RECOVERY BROADCASTS
@@ -211,12 +213,12 @@ module ooe_int_cluster_checker #(
 
   a_resolve_once :
   assert property (branch_fire |-> !branch_resolved[branch_ckpt])
-  else $error("checkpoint resolved twice without a new prediction");
+  else $error("checkpoint fired twice without a new prediction");
 
-  // A resolution is not held, so the branch row must be verified by execute.
-  a_verified_at_execute :
-  assert property (branch_execute |-> branch_verified_now)
-  else $error("branch executed before its row was verified");
+  // A branch fires only once its row is removed, whether at execute or later.
+  a_fire_verified :
+  assert property (branch_fire |-> branch_fire_verified)
+  else $error("branch fired before its row was verified");
 
   a_known_valids :
   assert property (!$isunknown({wb_valid, cmpl_valid, div_announce_valid, brk_kill_valid}))
@@ -252,10 +254,13 @@ bind ooe_int_cluster ooe_int_cluster_checker #(
     .skip_take         (skip_take),
     .skip_head_mask    (skip_mask_reg[0]),
     .branch_fire       (u_branch.fire),
-    .branch_ckpt       (u_branch.ckpt),
+    .branch_fire_at_execute(u_branch.ex_fire),
+    .branch_ckpt       (u_branch.fire_ckpt),
     .branch_execute    (u_branch.ex_valid),
     .branch_verified_now(u_branch.verified_now),
-    .branch_resolved   (u_branch.resolved_reg),
+    .branch_fire_verified(u_branch.verified_reg[u_branch.fire_ckpt] ||
+                          u_branch.branch_verified[u_branch.fire_ckpt]),
+    .branch_resolved   (u_branch.fired_reg),
     .brk_kill_valid    (brk_kill_valid),
     .brk_kill_mask     (brk_kill_mask),
     .brk_resolve_mask  (brk_resolve_mask),
