@@ -1180,16 +1180,16 @@ current RTL, which has hit speculation only (interface specification,
 test                   cycles   ops       misspeculate  replayed  issues   tags     result
                                 retired   events        issues             denied
 =====================  =======  ========  ============  ========  =======  =======  ======
-rand_spec_1            30,618   19,766    1,155         1,212     30,300   138      pass
-rand_spec_2            42,816   23,440    1,682         1,494     36,123   255      pass
-rand_spec_3            22,379   16,416    1,191         925       25,671   49       pass
-rand_spec_4            32,463   16,959    1,544         1,229     25,053   30       pass
-rand_spec_5            16,811   13,962    1,393         1,196     20,718   110      pass
-rand_spec_6            34,261   25,507    2,247         1,795     36,917   59       pass
-rand_spec_7            48,938   33,766    2,374         2,247     47,326   42       pass
-rand_spec_8            25,497   15,996    1,226         885       23,203   162      pass
-rand_spec_long_201     717,576  487,073   54,000        33,442    614,566  2,557    pass
-rand_spec_long_202     472,805  377,418   47,783        24,361    478,936  1,531    pass
+rand_spec_1            34,932   19,276    1,625         1,507     35,873   92       pass
+rand_spec_2            31,240   19,073    1,599         1,357     30,940   192      pass
+rand_spec_3            19,299   13,960    1,338         883       24,088   5        pass
+rand_spec_4            32,229   16,694    1,522         1,208     24,655   30       pass
+rand_spec_5            21,857   12,085    1,290         901       18,043   88       pass
+rand_spec_6            34,830   25,676    2,253         1,808     37,152   58       pass
+rand_spec_7            36,596   26,784    1,988         1,848     39,003   65       pass
+rand_spec_8            25,086   15,986    1,167         828       22,777   159      pass
+rand_spec_long_201     710,427  496,692   55,655        35,190    635,208  2,909    pass
+rand_spec_long_202     502,932  379,184   48,315        26,643    477,299  1,780    pass
 model_r1               109,878  151,621   8,182         1,887     153,626  0        pass
 model_r2               225,369  94,272    3,684         4,364     98,917   1,662    pass
 model_r3               13,987   18,614    9             7         24,765   0        pass
@@ -1201,8 +1201,8 @@ model_b                44,144   33,865    3,504         3,430     37,391   225  
 model_c                21,183   27,685    0             0         29,173   0        pass
 =====================  =======  ========  ============  ========  =======  =======  ======
 
-The eight ``rand_spec`` seeds took 60 s on two jobs, the two long seeds 200 s
-and the nine ``model_`` programs 205 s. Every removal came within the two-cycle limit, the recovery
+The two long seeds took 297 s on two jobs, and the eight others 13 to 27 s
+each. Every removal came within the two-cycle limit, the recovery
 monitor found no error, and no row was invalidated twice in any of them.
 
 Not reached yet:

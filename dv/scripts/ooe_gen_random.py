@@ -303,10 +303,6 @@ NODE_SIZES = [16, 24, 32, 64, 128, 192, 256]
 FILLER_REG_REG = [name for name in REG_REG if name not in ("sll", "srl", "sra")]
 
 
-class SpecTrap(Exception):
-    pass
-
-
 class Machine:
     def __init__(self, lines, memory, base, limit):
         self.memory = bytearray(memory)
@@ -649,16 +645,15 @@ class SpecGenerator:
         elements = min(2048, extent // element)
         mask = elements - 1 if elements & (elements - 1) == 0 else (1 << (elements.bit_length() - 1)) - 1
         sequential = self.rng.random() < 0.3
-        index_name = self.rng.choice(["lhu", "lbu"] if sequential else ["lhu", "lwu", "lbu", "lh"])
-        index_size = LOADS[index_name][0]
         count = self.rng.randint(8, 48)
         if sequential:
-            table = IDENTITY + 2 * self.rng.randrange(0, 256 - count)
             index_name = "lhu"
-            index_size = 2
+            table = IDENTITY + 2 * self.rng.randrange(0, 256 - count)
         else:
-            table = RANDOM_TABLE + index_size * self.rng.randrange(0, (TABLES_END - RANDOM_TABLE) // index_size
-                                                                   - count)
+            index_name = self.rng.choice(["lhu", "lwu", "lbu", "lh"])
+            entries = (TABLES_END - RANDOM_TABLE) // LOADS[index_name][0]
+            table = RANDOM_TABLE + LOADS[index_name][0] * self.rng.randrange(0, entries - count)
+        index_size = LOADS[index_name][0]
         self.pointer_to(indices, table)
         self.pointer_to(data, first)
         self.emit(f"li x{COUNTER}, {count}")
@@ -757,7 +752,8 @@ class SpecGenerator:
         key, value, accumulator = self.rng.sample(VALUES, 3)
         self.pointer_to(table, start)
         if by_remainder:
-            self.emit(f"li x{factor}, {self.rng.choice([p for p in (61, 127, 251, 509, 1021, 2039) if p < (1 << bits)])}")
+            primes = [p for p in (61, 127, 251, 509, 1021, 2039) if p < (1 << bits)]
+            self.emit(f"li x{factor}, {self.rng.choice(primes)}")
         else:
             self.emit(f"li x{factor}, {hex(self.rng.getrandbits(64) | 1)}")
         self.emit(f"li x{passes}, 2")

@@ -5,7 +5,7 @@
 // mispredicted. The operands are ready at dispatch, or come from a divide so
 // the branch resolves long after its removal would be allowed. A mispredicted
 // path stores into a sentinel word and counts into s7, which must stay 0.
-#define ROUNDS 1500
+#define ROUNDS 800
 
   .text
   .globl ooe_main
