@@ -1034,7 +1034,7 @@ Data-speculation programs
 ``ooe_gen_random.py --speculation`` writes random programs for the engine's
 data speculation: hit speculation, address prediction, memory-ordering
 speculation with store sets, the governor and the tag vectors in flight. The
-programs run on today's engine as well, since every op they retire is checked
+programs also run on the current engine, since every op they retire is checked
 by the ISA model whether or not a feature speculated on it. The older
 ``rand_*`` seeds are not affected by the mode and give the same programs as
 before.
@@ -1149,7 +1149,8 @@ model_r3   the use of a load that hits comes 0 to 7 ops     hit speculation and 
            of the branches mispredicting
 model_r5   untagged branches on random bits and on a        built
            divide, removed before they resolve, with a
-           sentinel store on each wrong path
+           sentinel store on a path only a misprediction
+           reaches
 model_r7   ``RESERVE`` 15, 8 and 1, with two loads and two  the governor's row reserve in the cap
            stores per step on a missing load's value and    gates
            a divide behind them
@@ -1193,7 +1194,7 @@ rand_spec_long_202     502,932  379,184   48,315        26,643    477,299  1,780
 model_r1               109,878  151,621   8,182         1,887     153,626  0        pass
 model_r2               225,369  94,272    3,684         4,364     98,917   1,662    pass
 model_r3               13,987   18,614    9             7         24,765   0        pass
-model_r5               217,717  45,110    1             1         127,647  0        pass
+model_r5               116,230  24,087    1             1         68,365   0        pass
 model_r7               104,477  113,776   3,089         2,970     117,236  0        pass
 model_r8               28,528   41,549    2,284         603       42,249   684      pass
 model_a                73,929   41,549    5,513         2,443     44,076   0        pass
@@ -1202,7 +1203,9 @@ model_c                21,183   27,685    0             0         29,173   0    
 =====================  =======  ========  ============  ========  =======  =======  ======
 
 The two long seeds took 297 s on two jobs, and the eight others 13 to 27 s
-each. Every removal came within the two-cycle limit, the recovery
+each. ``make test-top JOBS=2`` with the new programs passed all 73 tests in
+684 s, of which the eight ``rand_spec`` seeds took 10 to 17 s each and the
+nine ``model_`` programs 6 to 84 s. Every removal came within the two-cycle limit, the recovery
 monitor found no error, and no row was invalidated twice in any of them.
 
 Not reached yet:
