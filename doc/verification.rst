@@ -1205,7 +1205,8 @@ model_c                21,183   27,685    0             0         29,173   0    
 The two long seeds took 297 s on two jobs, and the eight others 13 to 27 s
 each. ``make test-top JOBS=2`` with the new programs passed all 73 tests in
 684 s, of which the eight ``rand_spec`` seeds took 10 to 17 s each and the
-nine ``model_`` programs 6 to 84 s. Every removal came within the two-cycle limit, the recovery
+nine ``model_`` programs 6 to 84 s. The standalone model (``--mode model``) also passed
+all 19 new entries, with Spike compared where the list says so. Every removal came within the two-cycle limit, the recovery
 monitor found no error, and no row was invalidated twice in any of them.
 
 Not reached yet:
