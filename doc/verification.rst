@@ -1197,7 +1197,7 @@ Data-speculation programs
 ``ooe_gen_random.py --speculation`` writes random programs for the engine's
 data speculation: hit speculation, address prediction, memory-ordering
 speculation with store sets, the governor and the tag vectors in flight. The
-programs run on today's engine as well, since every op they retire is checked
+programs also run on the current engine, since every op they retire is checked
 by the ISA model whether or not a feature speculated on it. The older
 ``rand_*`` seeds are not affected by the mode and give the same programs as
 before.
@@ -1312,7 +1312,8 @@ model_r3   the use of a load that hits comes 0 to 7 ops     hit speculation and 
            of the branches mispredicting
 model_r5   untagged branches on random bits and on a        built
            divide, removed before they resolve, with a
-           sentinel store on each wrong path
+           sentinel store on a path only a misprediction
+           reaches
 model_r7   ``RESERVE`` 15, 8 and 1, with two loads and two  the governor's row reserve in the cap
            stores per step on a missing load's value and    gates
            a divide behind them
@@ -1343,20 +1344,20 @@ current RTL, which has hit speculation only (interface specification,
 test                   cycles   ops       misspeculate  replayed  issues   tags     result
                                 retired   events        issues             denied
 =====================  =======  ========  ============  ========  =======  =======  ======
-rand_spec_1            30,618   19,766    1,155         1,212     30,300   138      pass
-rand_spec_2            42,816   23,440    1,682         1,494     36,123   255      pass
-rand_spec_3            22,379   16,416    1,191         925       25,671   49       pass
-rand_spec_4            32,463   16,959    1,544         1,229     25,053   30       pass
-rand_spec_5            16,811   13,962    1,393         1,196     20,718   110      pass
-rand_spec_6            34,261   25,507    2,247         1,795     36,917   59       pass
-rand_spec_7            48,938   33,766    2,374         2,247     47,326   42       pass
-rand_spec_8            25,497   15,996    1,226         885       23,203   162      pass
-rand_spec_long_201     717,576  487,073   54,000        33,442    614,566  2,557    pass
-rand_spec_long_202     472,805  377,418   47,783        24,361    478,936  1,531    pass
+rand_spec_1            34,932   19,276    1,625         1,507     35,873   92       pass
+rand_spec_2            31,240   19,073    1,599         1,357     30,940   192      pass
+rand_spec_3            19,299   13,960    1,338         883       24,088   5        pass
+rand_spec_4            32,229   16,694    1,522         1,208     24,655   30       pass
+rand_spec_5            21,857   12,085    1,290         901       18,043   88       pass
+rand_spec_6            34,830   25,676    2,253         1,808     37,152   58       pass
+rand_spec_7            36,596   26,784    1,988         1,848     39,003   65       pass
+rand_spec_8            25,086   15,986    1,167         828       22,777   159      pass
+rand_spec_long_201     710,427  496,692   55,655        35,190    635,208  2,909    pass
+rand_spec_long_202     502,932  379,184   48,315        26,643    477,299  1,780    pass
 model_r1               109,878  151,621   8,182         1,887     153,626  0        pass
 model_r2               225,369  94,272    3,684         4,364     98,917   1,662    pass
 model_r3               13,987   18,614    9             7         24,765   0        pass
-model_r5               217,717  45,110    1             1         127,647  0        pass
+model_r5               116,230  24,087    1             1         68,365   0        pass
 model_r7               104,477  113,776   3,089         2,970     117,236  0        pass
 model_r8               28,528   41,549    2,284         603       42,249   684      pass
 model_a                73,929   41,549    5,513         2,443     44,076   0        pass
@@ -1364,8 +1365,11 @@ model_b                44,144   33,865    3,504         3,430     37,391   225  
 model_c                21,183   27,685    0             0         29,173   0        pass
 =====================  =======  ========  ============  ========  =======  =======  ======
 
-The eight ``rand_spec`` seeds took 60 s on two jobs, the two long seeds 200 s
-and the nine ``model_`` programs 205 s. Every removal came within the two-cycle limit, the recovery
+The two long seeds took 297 s on two jobs, and the eight others 13 to 27 s
+each. ``make test-top JOBS=2`` with the new programs passed all 73 tests in
+684 s, of which the eight ``rand_spec`` seeds took 10 to 17 s each and the
+nine ``model_`` programs 6 to 84 s. The standalone model (``--mode model``) also passed
+all 19 new entries, with Spike compared where the list says so. Every removal came within the two-cycle limit, the recovery
 monitor found no error, and no row was invalidated twice in any of them.
 
 Not reached yet:
