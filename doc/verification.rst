@@ -1055,3 +1055,40 @@ What is not covered yet
 - The engine is not checked to accept dispatch in the first cycle after reset,
   since the interface specification allows it to wait. Every run so far has
   accepted ops in that cycle.
+
+Front-end predictor tests
+-------------------------
+
+``dv/unit/front/ooe_front_predict_tb.sv`` is a third build of ``make
+test-front``. It drives ``ooe_front`` with the real LAP, governor and
+store-set predictor inside, and its expectations come from the speculation
+units note (sections Load-address predictor, Speculation governor, Store-set
+predictor and Engine wiring), not from the RTL. The LAP is trained through
+its port with four addresses on one stride, so by that note the next renamed
+instance is predicted one stride past the last training and every later
+renamed instance one stride further. The tag pool is a model in the
+testbench that grants the first ``free_tags`` requesting slots in slot order.
+Each case checks the rename cycle (slots taken, ``tag_request`` and every
+``lq_alloc_*`` field up to ``lq_alloc_count``) and the dispatch cycle
+(``OOE_MOP_PREDICTED`` and ``insert_own_valid``).
+
+=======================  ==============================================================
+case                     what it covers
+=======================  ==============================================================
+``hit_default``          untrained loads are hit-speculated from the reset counters
+``mspecctl``             reset caps, caps for ``RESERVE`` of 5, ``NO_HIT_SPEC``,
+                         ``NO_ADDR_PRED`` and both
+``base_ready``           predicted with the base column clear, hit-speculated with it set
+``in_group_producer``    base written by an earlier slot of the group, and by none
+``tag_exhaustion``       one free tag and no free tag, the group is never held
+``packing``              a store, an LR and a load in one group fill fields in load order
+``accept_on_rename``     a load held by a full load queue does not advance the LAP
+``hit_training``         a missed load is no longer hit-speculated
+``store_set``            waits within the group, through the LFST with a wrapping
+                         store-queue index, and cleared by execution and by a kill
+=======================  ==============================================================
+
+The cases are directed and short. Branch kills, flushes and resets in the
+middle of predicted traffic are not driven by this testbench, and the
+``lq_alloc_*`` fields are not yet read by the load-store unit, so no
+top-level program predicts a load.
