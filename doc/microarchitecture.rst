@@ -656,6 +656,11 @@ queues' ``reserve_cap`` inputs take. With a ``RESERVE`` of 0 the cap is the
 queue depth and no row is kept for unissued ops.
 
 The engine feeds the replay monitor with the select count of each queue and
-the population count of each queue's ``reissue_rows``. The replay-energy
-target of at most 6% replayed issues has not been measured, because nothing
-trains the governor's tables until the load-store side is connected.
+the population count of each queue's ``reissue_rows``. With the tables
+untrained, every counter stays at 2, so any throttle level above 0 stops hit
+speculation until a quiet window lowers it again. In that state ``make
+test-top`` gave 2,263 replayed issues of 34,953 (6.5%) on
+``kernel_pointer_chase``, 297 of 46,850 (0.6%) on ``kernel_hash`` and 6 of
+85,377 on ``kernel_stride``. The replay-energy target of at most 6% is not
+yet met on the pointer chase, and it cannot be judged fairly until the
+load-store side trains the tables.

@@ -1086,9 +1086,12 @@ case                     what it covers
 ``hit_training``         a missed load is no longer hit-speculated
 ``store_set``            waits within the group, through the LFST with a wrapping
                          store-queue index, and cleared by execution and by a kill
+``flush_and_reset``      a flush restarts the LAP's instances from the entry, a reset in
+                         a group's rename cycle clears the predictors and the caps, and a
+                         group offered in the first cycle after the reset is renamed
 =======================  ==============================================================
 
-The cases are directed and short. Branch kills, flushes and resets in the
-middle of predicted traffic are not driven by this testbench, and the
+The cases are directed and short. Branch kills in the middle of predicted
+traffic are not driven by this testbench, and the
 ``lq_alloc_*`` fields are not yet read by the load-store unit, so no
 top-level program predicts a load.

@@ -17,6 +17,7 @@ module ooe_front_predict_tb;
   // ---------------------------------------------------------------------------
   logic                      clk = 1'b0;
   logic                      rst_n = 1'b0;
+  logic                      flush_valid;
   logic [             W-1:0] s_dispatch_valid;
   logic [  W*`OOE_DOP_W-1:0] s_dispatch_op;
   logic [             W-1:0] s_dispatch_ready;
@@ -71,7 +72,7 @@ module ooe_front_predict_tb;
       .s_dispatch_valid    (s_dispatch_valid),
       .s_dispatch_op       (s_dispatch_op),
       .s_dispatch_ready    (s_dispatch_ready),
-      .flush_valid         (1'b0),
+      .flush_valid         (flush_valid),
       .kill_valid          (1'b0),
       .kill_mask           ('0),
       .kill_ckpt           ('0),
@@ -238,6 +239,7 @@ module ooe_front_predict_tb;
   endtask
 
   task automatic quiet();
+    flush_valid = 1'b0;
     s_dispatch_valid = '0;
     s_dispatch_op = '0;
     lap_train_valid = 1'b0;
@@ -677,6 +679,46 @@ module ooe_front_predict_tb;
     finish_test("store_set", e);
   endtask
 
+  // A flush clears the LAP's in-flight records, so the next instance is predicted from the
+  // entry again. A reset in the rename cycle of a group clears the predictors, and a group
+  // offered in the first cycle after it is taken and looked up.
+  task automatic test_flush_and_reset();
+    int e = errors;
+    reset_all();
+    train_stride(PC_LOAD_A);
+    preg_ready[5] = 1'b0;
+    ops[0] = make_op(OP_LOAD, PC_LOAD_A, 5, 10);
+    for (int n = 1; n <= 2; n++) begin
+      present(ops, 1);
+      fields[0] = field(0, 1, 1, instance_addr(n), 0, 0);
+      check_rename("before_flush", 1, 4'b0001, 1, fields);
+      check_dispatch("before_flush", 4'b0001, 4'b0001);
+    end
+    flush_valid = 1'b1;
+    tick();
+    flush_valid = 1'b0;
+    present(ops, 1);
+    fields[0] = field(0, 1, 1, instance_addr(1), 0, 0);
+    check_rename("after_flush", 1, 4'b0001, 1, fields);
+    check_dispatch("after_flush", 4'b0001, 4'b0001);
+
+    spec_ctl = 8'h50;
+    present(ops, 1);
+    rst_n = 1'b0;
+    repeat (2) tick();
+    rst_n = 1'b1;
+    #1;
+    if (iq0_reserve_cap != 6'd22 || iq1_reserve_cap != 6'd22 || mq_reserve_cap != 6'd18)
+      error("caps not at their reset values in the first cycle after reset");
+    present(ops, 1);
+    fields[0] = field(0, 0, 0, '0, 0, 0);
+    check_rename("after_reset", 1, 4'b0001, 1, fields);
+    if (iq0_reserve_cap != 6'd19 || mq_reserve_cap != 6'd15)
+      error("caps do not follow RESERVE after reset");
+    check_dispatch("after_reset", 4'b0000, 4'b0001);
+    finish_test("flush_and_reset", e);
+  endtask
+
   initial begin
     passed = 0;
     failed = 0;
@@ -698,6 +740,7 @@ module ooe_front_predict_tb;
     test_accept_on_rename();
     test_hit_training();
     test_store_set();
+    test_flush_and_reset();
     $display("%0d passed, %0d failed", passed, failed);
     if (failed != 0) $fatal(1, "front predictor test failed");
     $finish;
