@@ -743,7 +743,8 @@ rename cycle a load slot is given one of three kinds:
 A load slot asks the tag pool for a tag when either of the first two
 conditions holds apart from the grant. ``NO_ADDR_PRED`` and ``NO_HIT_SPEC``
 act through the governor's outputs. Rename raises the LAP's ``lookup_accept``
-and the store-set predictor's ``rename_valid`` for exactly the slots it takes.
+and the store-set predictor's ``rename_valid`` only for the slots it takes, so
+a group held in the decode buffer is counted once, in the cycle it is renamed.
 
 Load-queue allocation
 ~~~~~~~~~~~~~~~~~~~~~
@@ -765,13 +766,13 @@ signal                                dir   width                meaning
 ``lq_alloc_wait_sq``                  f>l   4 x 5                store-queue entry the load waits for
 ====================================  ====  ===================  ===================================================
 
-(f>l: from the front end to the load-store unit.) The field of an LR has
+(f>l: from the front end to the load-store unit.) The fields are driven in
+the rename cycle, with ``lq_alloc_count``. The field of an LR has
 ``lq_alloc_predicted``, ``lq_alloc_lap_valid`` and ``lq_alloc_wait_valid``
-clear. ``lq_alloc_dst_preg`` is 0 for a
-load without a destination, and ``lq_alloc_own_tag`` is meaningful only with
-``lq_alloc_predicted``. The load queue and store queue take each load's and
-store's pc from the op at its address stage, where the training ports below
-need it.
+clear. ``lq_alloc_dst_preg`` is 0 for a load without a destination, and
+``lq_alloc_own_tag`` is meaningful only with ``lq_alloc_predicted``. The load
+queue and store queue take each load's and store's pc from the op at its
+address stage, where the training ports below need it.
 
 Training and events from the load-store unit
 ~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~
