@@ -36,6 +36,7 @@ module ooe_commit #(
     // QUEUE ROWS STILL HOLDING A HEAD SLOT
     output wire [`OOE_WIDTH*`OOE_ROB_IDX_W-1:0] head_rob,
     input  wire [               `OOE_WIDTH-1:0] head_busy,
+    input  wire                                 branch_fire_pending,
 
     // COMMIT-TIME FLUSH
     output wire flush_valid,
@@ -186,8 +187,9 @@ module ooe_commit #(
   // ---------------------------------------------------------------------------
   // An op is complete for retirement only once its queue row has been removed, so
   // a slot whose row is still valid is shown to retire as not done. Nothing
-  // retires in a branch-kill cycle, because a branch held until its row was
-  // removed can reach the head in the cycle its kill is broadcast.
+  // retires while a removed branch waits to fire or in a branch-kill cycle,
+  // because a branch held until its row was removed could otherwise retire with
+  // the wrong path behind it before its kill.
   reg     [`OOE_WIDTH*`OOE_ROB_IDX_W-1:0] head_index;
   reg     [             `OOE_ROB_IDX_W:0] head_sum;
   integer                                 head_slot;
@@ -200,7 +202,7 @@ module ooe_commit #(
         head_sum = head_sum - ROB_DEPTH[`OOE_ROB_IDX_W:0];
       end
       head_index[head_slot*`OOE_ROB_IDX_W+:`OOE_ROB_IDX_W] = head_sum[`OOE_ROB_IDX_W-1:0];
-      if (head_busy[head_slot] || kill_valid) begin
+      if (head_busy[head_slot] || kill_valid || branch_fire_pending) begin
         head_entry_ready[head_slot*`OOE_ROBE_W+`OOE_ROBE_DONE] = 1'b0;
       end
     end

@@ -158,6 +158,7 @@ module ooe_core #(
   wire [`OOE_ROB_IDX_W-1:0]                kill_rob;
   wire [`OOE_XLEN-1:0]                     kill_redirect_pc;
   wire [`OOE_BRMASK_W-1:0]                 resolve_mask;
+  wire                                     branch_fire_pending;
 
   // ---------------------------------------------------------------------------
   // FRONT TO BACK
@@ -941,6 +942,7 @@ module ooe_core #(
       .brk_kill_rob       (kill_rob),
       .brk_redirect_pc    (kill_redirect_pc),
       .brk_resolve_mask   (resolve_mask),
+      .branch_fire_pending(branch_fire_pending),
       .m_branch_valid     (unit_m_branch_valid),
       .m_branch_pc        (m_branch_pc),
       .m_branch_taken     (m_branch_taken),
@@ -1245,6 +1247,7 @@ module ooe_core #(
       .kill_redirect_pc      (kill_redirect_pc),
       .head_rob              (head_rob),
       .head_busy             (iq0_retire_busy | iq1_retire_busy | mq_retire_busy),
+      .branch_fire_pending   (branch_fire_pending),
       .flush_valid           (flush_valid),
       .m_redirect_valid      (unit_m_redirect_valid),
       .m_redirect_pc         (m_redirect_pc),

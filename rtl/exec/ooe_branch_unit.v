@@ -43,6 +43,7 @@ module ooe_branch_unit (
     output wire [`OOE_ROB_IDX_W-1:0] brk_kill_rob,
     output wire [     `OOE_XLEN-1:0] brk_redirect_pc,
     output wire [ `OOE_BRMASK_W-1:0] brk_resolve_mask,
+    output wire                      fire_pending,
 
     // BRANCH TRAINING
     output wire                 m_branch_valid,
@@ -120,11 +121,12 @@ module ooe_branch_unit (
   // A target fault takes no redirect, and its checkpoint is released as if predicted right
   // because the trap at the head flushes the younger ops anyway. A branch that executes
   // after its row is removed fires at once. One that executes first is held here until
-  // the VIQ removes its row, and a reissue of the row drops it.
+  // the VIQ removes its row, and a reissue of the row drops it. Held branches fire
+  // before the executing one, which is then held in turn, so none can starve.
   wire verified_now = verified_reg[ckpt] || branch_verified[ckpt];
-  wire ex_fire = ex_valid && verified_now;
 
   integer entry;
+  reg [`OOE_NUM_CKPT-1:0] entry_killed;
   reg [`OOE_NUM_CKPT-1:0] held_ready;
   reg held_fire;
   reg [`OOE_CKPT_W-1:0] held_ckpt;
@@ -133,9 +135,11 @@ module ooe_branch_unit (
     held_fire = 1'b0;
     held_ckpt = {`OOE_CKPT_W{1'b0}};
     for (entry = 0; entry < `OOE_NUM_CKPT; entry = entry + 1) begin
+      entry_killed[entry] = kill_valid &&
+          ((held_mask_reg[entry] & kill_mask) != {`OOE_BRMASK_W{1'b0}});
       held_ready[entry] = resolved_reg[entry] && !fired_reg[entry] &&
           (verified_reg[entry] || branch_verified[entry]) && !branch_reissued[entry] &&
-          !(kill_valid && ((held_mask_reg[entry] & kill_mask) != {`OOE_BRMASK_W{1'b0}}));
+          !entry_killed[entry];
     end
     for (entry = `OOE_NUM_CKPT - 1; entry >= 0; entry = entry - 1) begin
       if (held_ready[entry]) begin
@@ -145,15 +149,47 @@ module ooe_branch_unit (
     end
   end
 
-  // The executing branch goes first and a held one waits a cycle.
-  wire fire = ex_fire || (held_fire && !flush_valid);
-  wire [`OOE_CKPT_W-1:0] fire_ckpt = ex_fire ? ckpt : held_ckpt;
-  wire fire_kill = ex_fire ? (mispredict && !misaligned) : held_kill_reg[held_ckpt];
+  wire ex_fire = ex_valid && verified_now && !held_fire;
+  wire fire = !flush_valid && (held_fire || ex_fire);
+  wire [`OOE_CKPT_W-1:0] fire_ckpt = held_fire ? held_ckpt : ckpt;
+  wire fire_kill = held_fire ? held_kill_reg[held_ckpt] : (mispredict && !misaligned);
   wire kill_next = fire && fire_kill;
   wire resolve_next = fire && !fire_kill;
 
   always @(posedge clk) begin
     if (bru_write_valid) pred_npc_reg[bru_write_ckpt] <= bru_write_npc;
+  end
+
+  // CHECKPOINT STATE NEXT
+  reg [`OOE_NUM_CKPT-1:0] resolved_next;
+  reg [`OOE_NUM_CKPT-1:0] verified_next;
+  reg [`OOE_NUM_CKPT-1:0] fired_next;
+
+  always @(*) begin
+    for (entry = 0; entry < `OOE_NUM_CKPT; entry = entry + 1) begin
+      resolved_next[entry] = resolved_reg[entry];
+      verified_next[entry] = verified_reg[entry];
+      fired_next[entry]    = fired_reg[entry];
+      if (bru_write_valid && (bru_write_ckpt == entry[`OOE_CKPT_W-1:0])) begin
+        resolved_next[entry] = 1'b0;
+        verified_next[entry] = 1'b0;
+        fired_next[entry]    = 1'b0;
+      end else begin
+        if (branch_reissued[entry]) begin
+          resolved_next[entry] = 1'b0;
+        end else if (ex_valid && (ckpt == entry[`OOE_CKPT_W-1:0])) begin
+          resolved_next[entry] = 1'b1;
+        end else if (entry_killed[entry]) begin
+          resolved_next[entry] = 1'b0;
+        end
+        if (branch_verified[entry]) begin
+          verified_next[entry] = 1'b1;
+        end
+        if (fire && (fire_ckpt == entry[`OOE_CKPT_W-1:0])) begin
+          fired_next[entry] = 1'b1;
+        end
+      end
+    end
   end
 
   always @(posedge clk) begin
@@ -162,27 +198,22 @@ module ooe_branch_unit (
       verified_reg <= {`OOE_NUM_CKPT{1'b0}};
       fired_reg    <= {`OOE_NUM_CKPT{1'b0}};
     end else begin
-      for (entry = 0; entry < `OOE_NUM_CKPT; entry = entry + 1) begin
-        if (bru_write_valid && (bru_write_ckpt == entry[`OOE_CKPT_W-1:0])) begin
-          resolved_reg[entry] <= 1'b0;
-          verified_reg[entry] <= 1'b0;
-          fired_reg[entry]    <= 1'b0;
-        end else begin
-          if (branch_reissued[entry]) begin
-            resolved_reg[entry] <= 1'b0;
-          end else if (ex_valid && (ckpt == entry[`OOE_CKPT_W-1:0])) begin
-            resolved_reg[entry] <= 1'b1;
-          end
-          if (branch_verified[entry]) begin
-            verified_reg[entry] <= 1'b1;
-          end
-          if (fire && (fire_ckpt == entry[`OOE_CKPT_W-1:0])) begin
-            fired_reg[entry] <= 1'b1;
-          end
-        end
-      end
+      resolved_reg <= resolved_next;
+      verified_reg <= verified_next;
+      fired_reg    <= fired_next;
     end
   end
+
+  // A removed branch that has not fired holds retirement, because its kill would
+  // come after the wrong path behind it had retired.
+  reg fire_pending_reg;
+
+  always @(posedge clk) begin
+    if (!rst_n || flush_valid) fire_pending_reg <= 1'b0;
+    else fire_pending_reg <= (resolved_next & verified_next & ~fired_next) != {`OOE_NUM_CKPT{1'b0}};
+  end
+
+  assign fire_pending = fire_pending_reg;
 
   // held fields, written by an execution that does not fire at once
   always @(posedge clk) begin
@@ -229,7 +260,7 @@ module ooe_branch_unit (
   end
 
   always @(posedge clk) begin
-    if (ex_fire) begin
+    if (ex_fire && !flush_valid) begin
       ckpt_reg <= ckpt;
       rob_reg <= rob;
       redirect_pc_reg <= taken ? target : link;

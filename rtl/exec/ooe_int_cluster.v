@@ -69,6 +69,7 @@ module ooe_int_cluster #(
     output wire [`OOE_ROB_IDX_W-1:0] brk_kill_rob,
     output wire [     `OOE_XLEN-1:0] brk_redirect_pc,
     output wire [ `OOE_BRMASK_W-1:0] brk_resolve_mask,
+    output wire                      branch_fire_pending,
 
     // BRANCH TRAINING
     output wire                 m_branch_valid,
@@ -139,6 +140,7 @@ module ooe_int_cluster #(
       .brk_kill_rob       (brk_kill_rob),
       .brk_redirect_pc    (brk_redirect_pc),
       .brk_resolve_mask   (brk_resolve_mask),
+      .fire_pending       (branch_fire_pending),
       .m_branch_valid     (m_branch_valid),
       .m_branch_pc        (m_branch_pc),
       .m_branch_taken     (m_branch_taken),

@@ -147,6 +147,7 @@ module ooe_commit_tb;
       .kill_redirect_pc      (kill_redirect_pc),
       .head_rob              (),
       .head_busy             ('0),
+      .branch_fire_pending   (1'b0),
       .flush_valid           (flush_valid),
       .m_redirect_valid      (m_redirect_valid),
       .m_redirect_pc         (m_redirect_pc),
