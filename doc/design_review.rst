@@ -42,12 +42,19 @@ Findings
      - high
      - Every in-flight op carries its tag vector, and a misspeculate kills the
        ops that hold the tag.
-     - ``make model``. In RTL, with hit speculation only, every check comes
-       three cycles after its load's select, so the only in-flight holder of
-       a failing tag is in register read, where its packet is dropped. The
-       pipes carry no vector. This departure has not been reviewed and does
-       not hold for address prediction. ``viq_kill_report`` in
-       ``make test-viq``, ``spec_*`` programs in ``make test-top``.
+     - ``make model``. In RTL every issued op carries its vector from select
+       through register read, execute, the ALU, multiplier and divider
+       stages, the divide queue and the store pipe, and store-queue entries
+       keep theirs. A misspeculate kills the holders in the cycle it is
+       broadcast. ``make test-exec`` kills ops in every stage of every integer
+       unit, including a divide mid-division and after its announcement, and
+       its bound checkers assert that no killed op writes, announces or
+       completes. ``make test-issue`` checks the drop in register read.
+       ``viq_kill_report`` in ``make test-viq``, and ``spec_inflight_kill``
+       and the other ``spec_*`` programs in ``make test-top``, where with hit
+       speculation alone every holder is still caught in register read. Not
+       yet covered: the load pipe carries no vector past execute, so the
+       untagged-load and report parts wait for the load side.
    * - R3
      - A tag verifies in the cycle that a branch takes a checkpoint holding it,
        or that a mispredicted branch restores the graph from such a checkpoint.
@@ -58,7 +65,12 @@ Findings
      - ``make model``. For VIQ rows written in the resolve cycle,
        ``viq.rows4_tags4_pdr`` in ``make formal``. For the graph table and
        its checkpoints, ``kill_restore_clear`` and ``capture_clear`` in
-       ``make test-cgt``. ``viq_clear_same_cycle`` in ``make test-viq``.
+       ``make test-cgt``. ``viq_clear_same_cycle`` in ``make test-viq``. For
+       vectors in flight, which take the clear of every cycle including the
+       one in which they are written, ``make test-issue`` checks the issue
+       vector and the integer-cluster checker asserts in ``make test-exec``
+       and every ``make test-top`` program that no vector in the cluster
+       holds a tag that the pool does not own.
    * - R4
      - ``sd a0,0(sp)`` then ``ld a1,0(sp)``, with the load issued a cycle before
        the store. Neither search sees the other and the load returns stale

@@ -133,21 +133,115 @@ or an exception). A failing load then completes like an untagged load. The
 report is dropped with the load's execution by a kill or flush, and a replay
 sends none.
 
-A misspeculate reaches the engine in the cycle after the report. An op that
-holds the tag can only have been selected in the report cycle itself, because
-the earliest wakeup on the load is its counter, and ops selected in the
-misspeculate cycle are held by ``select_inhibit_rows``. Such an op is in its
-register-read stage, where its queue drops the issue packet when the VIQ
-reissues the row that was selected in the cycle before. It has then written
-no operand register and reached no unit, so it makes no register write,
-wakeup, announcement, completion or report. No op past register read, and no
-load- or store-queue entry, can hold a misspeculating tag, so the execution
-pipes, the divider and the load and store queues carry no vector. The
+The wakeup, select and scoreboard update form one single-cycle loop, which is
+the tightest path in the engine.
+
+A misspeculate reaches the engine in the cycle after the report, and the
 scoreboard side is covered by ``unavailable_pregs``: the failing load's own
 column and the columns of reissued rows.
 
-The wakeup, select and scoreboard update form one single-cycle loop, which is
-the tightest path in the engine.
+Tag vectors in flight
+---------------------
+
+Every issued op carries its vector from select to the end of its execution,
+so a misspeculate can find a holder in any stage. The vector is cleared by
+``tag_clear`` in every cycle, like a branch mask by ``resolve_mask``, and an
+op whose vector holds a ``tag_misspeculate`` column is killed in that cycle
+as a branch kill would kill it. A killed op writes no register, raises no
+wakeup or announcement and sends no completion.
+
+==============================  ============================================================
+stage                           vector
+==============================  ============================================================
+S, select                       the row's VIQ vector (``row_vector``), less the cycle's clear
+RR, ``issue_vector``            issue register of the queue, one per port
+EX, ``ex_vector``               register of ``ooe_bypass``, one per port, aligned with ``ex_valid``
+WB of ALU0 to ALU2              one register per ALU
+M2, M3 and result stage         one register per multiplier stage
+divider                         one register for the whole divide
+divide without a destination    one register per entry of its two-entry queue
+store completion stage          one register in ``ooe_store_pipe``
+store queue                     one register per entry
+==============================  ============================================================
+
+The table follows an op selected in cycle *t* and a misspeculate broadcast
+in cycle *m*.
+
+- *m* = *t+1*. The queue drops the issue packet (``issue_valid`` low), so
+  the op reads no register. This replaces the drop of a reissued row that
+  the queue made before.
+- *m* = *t+2*. ``ooe_bypass`` drops the op from ``ex_valid``, so no unit
+  takes it.
+- *m* later. The unit that holds the op kills it. An ALU result is not
+  written and not completed. A multiply dies in M2, M3 or its result stage.
+  The divider abandons the divide in any state, including after its early
+  announcement, and returns to idle. A divide to x0 leaves its queue
+  without completing. A store's completion is dropped, and its store-queue
+  entry loses its address valid bit.
+
+In every case the kill acts in *m* itself, the cycle in which the VIQ raises
+``reissue_rows`` for the op's row, so the op's second execution never meets
+its first. With hit speculation alone, every check comes three cycles after
+its load's select, so a holder of the failing tag can only be in register
+read when the misspeculate arrives. The later stages see kills once a load's
+dependents can run ahead of its check. The op's scoreboard column is already unavailable from the
+reissue, and every consumer that the killed op could have woken holds the
+same tag and is killed or reissued with it.
+
+The vector registers load only with a valid op or when one of their columns
+clears. Each stage register loads when its op moves in, and the divider and
+the store-queue entries reload when a held column is cleared.
+
+Store queue. Each entry keeps the vector of the store that wrote it.
+Allocation empties the vector, a write loads it, and ``tag_clear`` clears it.
+A valid entry whose vector holds a ``tag_misspeculate`` column loses its
+address valid bit at the end of the cycle, so younger loads see the store as
+not executed until its reissue writes the entry again. Address and data are
+written together, so one valid bit covers both. The store queue exports one
+bit per entry, ``sq_vector_empty``, for the load pipe's forwarding, which may
+take data only from an entry whose vector is empty at the start of the cycle.
+An AMO or SC writes its entry with an empty vector, because it runs only at
+the head.
+
+Branch resolution. The branch unit fires only when the branch's row is
+verified, and a verified row has an empty vector, so a resolution in the
+broadcast register never holds a tag. A bound checker asserts that a firing
+branch's vector is empty. The resolved bit of a branch that executed
+without firing is cleared by ``branch_reissued``. The VIQ row's vector is the
+execution's vector less the same clears, so that reissue comes in exactly
+the cycle in which a misspeculate would drop the held resolution, and no
+second copy of the vector is kept.
+
+The bound checkers assert that no ALU, multiplier, divider, divide queue or
+store completion writes, announces or completes an op holding a
+misspeculating column, that no vector in the integer cluster holds a tag
+that the tag pool does not own (``owned``), and that an abandoned divide
+leaves nothing in flight. The ports added for the vectors are:
+
+==============================  ==========  ======================  ==========================================
+module                          port        width                   meaning
+==============================  ==========  ======================  ==========================================
+``ooe_viq``                     out         DEPTH x ``NUM_TAGS``    ``row_vector``, every row's vector
+``ooe_issue_queue``             in          DEPTH x ``NUM_TAGS``    ``row_vector`` from its slice
+``ooe_issue_queue``             in          ``NUM_TAGS``            ``tag_misspeculate``
+``ooe_issue_queue``             out         ports x ``NUM_TAGS``    ``issue_vector``, cleared by the cycle
+``ooe_bypass``                  in          7 x ``NUM_TAGS``        ``issue_vector``
+``ooe_bypass``                  in          ``NUM_TAGS`` each       ``tag_clear``, ``tag_misspeculate``
+``ooe_bypass``                  out         7 x ``NUM_TAGS``        ``ex_vector``, cleared by the cycle
+``ooe_int_cluster``             in          5 x ``NUM_TAGS``        ``ex_vector`` of P0 to P4
+``ooe_int_cluster``             in          ``NUM_TAGS`` each       ``tag_clear``, ``tag_misspeculate``
+``ooe_int_cluster``             in          ``NUM_TAGS``            ``tag_owned``, read by its checker only
+``ooe_lsu``                     in          2 x ``NUM_TAGS``        ``ex_vector`` of P5 and P6
+``ooe_lsu``                     in          ``NUM_TAGS``            ``tag_misspeculate``
+``ooe_store_pipe``              in / out    ``NUM_TAGS``            ``ex_vector`` in, ``sq_write_vector`` out
+``ooe_store_queue``             in          2 x ``NUM_TAGS``        ``write_vector``, one per write port
+``ooe_store_queue``             out         32                      ``vector_empty`` (``sq_vector_empty``)
+==============================  ==========  ======================  ==========================================
+
+The multiplier and divider take ``ex_vector``, ``tag_clear`` and
+``tag_misspeculate`` of their own port. The load half of ``ex_vector`` and
+``sq_vector_empty`` are not yet read by the load pipe, so a load's execution
+past register read carries no vector in this build.
 
 Rename and dispatch
 -------------------

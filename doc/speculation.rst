@@ -798,6 +798,12 @@ op holding a ``tag_misspeculate`` column is killed as a branch kill kills it.
 A killed op writes no register, raises no wakeup or announcement, and sends
 no completion, check report, training or ordering event.
 
+The store queue keeps each entry's vector and invalidates an entry whose
+vector holds a ``tag_misspeculate`` column. It gives the load pipe
+``sq_vector_empty`` (32 bits, one per entry, at the start of the cycle), and a
+load forwards only from an entry whose bit is set. ``ooe_lsu`` takes
+``ex_vector`` (2 x ``NUM_TAGS``, P5 in the low bits) and ``tag_misspeculate``.
+
 Ordering violations and counters
 ~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~
 
