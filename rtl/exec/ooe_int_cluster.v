@@ -207,9 +207,9 @@ module ooe_int_cluster #(
       always @(posedge clk) begin
         if (ex_valid[PORT]) begin
           alu_write_reg[alu] <= mop[PORT][`OOE_MOP_DST_VALID] && !ex_exc;
-          alu_preg_reg[alu]  <= mop[PORT][`OOE_MOP_DST_MSB:`OOE_MOP_DST_LSB];
-          alu_rob_reg[alu]   <= mop[PORT][`OOE_MOP_ROB_MSB:`OOE_MOP_ROB_LSB];
-          alu_data_reg[alu]  <= ex_data;
+          alu_preg_reg[alu] <= mop[PORT][`OOE_MOP_DST_MSB:`OOE_MOP_DST_LSB];
+          alu_rob_reg[alu] <= mop[PORT][`OOE_MOP_ROB_MSB:`OOE_MOP_ROB_LSB];
+          alu_data_reg[alu] <= ex_data;
           alu_vector_reg[alu] <= vector[PORT];
         end
       end
@@ -252,26 +252,26 @@ module ooe_int_cluster #(
   ooe_multiplier #(
       .NUM_TAGS(NUM_TAGS)
   ) u_multiplier (
-      .clk          (clk),
-      .rst_n        (rst_n),
-      .ex_valid     (ex_valid[PORT_MUL]),
-      .ex_mop       (mop[PORT_MUL]),
-      .ex_br_mask   (br_mask[PORT_MUL]),
-      .ex_src1      (src1[PORT_MUL]),
-      .ex_src2      (src2[PORT_MUL]),
-      .ex_vector    (vector[PORT_MUL]),
-      .tag_clear    (tag_clear),
+      .clk             (clk),
+      .rst_n           (rst_n),
+      .ex_valid        (ex_valid[PORT_MUL]),
+      .ex_mop          (mop[PORT_MUL]),
+      .ex_br_mask      (br_mask[PORT_MUL]),
+      .ex_src1         (src1[PORT_MUL]),
+      .ex_src2         (src2[PORT_MUL]),
+      .ex_vector       (vector[PORT_MUL]),
+      .tag_clear       (tag_clear),
       .tag_misspeculate(tag_misspeculate),
-      .flush_valid  (flush_valid),
-      .kill_valid   (kill_valid),
-      .kill_mask    (kill_mask),
-      .resolve_mask (resolve_mask),
-      .out_valid    (mul_out_valid),
-      .out_dst_valid(mul_out_dst_valid),
-      .out_dst_preg (mul_out_preg),
-      .out_rob      (mul_out_rob),
-      .out_br_mask  (mul_out_mask),
-      .out_data     (mul_out_data)
+      .flush_valid     (flush_valid),
+      .kill_valid      (kill_valid),
+      .kill_mask       (kill_mask),
+      .resolve_mask    (resolve_mask),
+      .out_valid       (mul_out_valid),
+      .out_dst_valid   (mul_out_dst_valid),
+      .out_dst_preg    (mul_out_preg),
+      .out_rob         (mul_out_rob),
+      .out_br_mask     (mul_out_mask),
+      .out_data        (mul_out_data)
   );
 
   // DIVIDER
@@ -292,33 +292,33 @@ module ooe_int_cluster #(
   ooe_divider #(
       .NUM_TAGS(NUM_TAGS)
   ) u_divider (
-      .clk           (clk),
-      .rst_n         (rst_n),
-      .select_valid  (div_select_valid),
-      .ex_valid      (divider_ex_valid),
-      .ex_mop        (mop[PORT_DIV]),
-      .ex_br_mask    (br_mask[PORT_DIV]),
-      .ex_src1       (src1[PORT_DIV]),
-      .ex_src2       (src2[PORT_DIV]),
-      .ex_vector     (vector[PORT_DIV]),
-      .tag_clear     (tag_clear),
+      .clk             (clk),
+      .rst_n           (rst_n),
+      .select_valid    (div_select_valid),
+      .ex_valid        (divider_ex_valid),
+      .ex_mop          (mop[PORT_DIV]),
+      .ex_br_mask      (br_mask[PORT_DIV]),
+      .ex_src1         (src1[PORT_DIV]),
+      .ex_src2         (src2[PORT_DIV]),
+      .ex_vector       (vector[PORT_DIV]),
+      .tag_clear       (tag_clear),
       .tag_misspeculate(tag_misspeculate),
-      .flush_valid   (flush_valid),
-      .kill_valid    (kill_valid),
-      .kill_mask     (kill_mask),
-      .resolve_mask  (resolve_mask),
-      .mul_ex_valid  (ex_valid[PORT_MUL]),
-      .inhibit       (divider_inhibit),
-      .announce_valid(div_announce_valid),
-      .announce_preg (div_announce_preg),
-      .out_valid     (div_out_valid),
-      .out_dst_valid (div_out_dst_valid),
-      .out_dst_preg  (div_out_preg),
-      .out_rob       (div_out_rob),
-      .out_br_mask   (div_out_mask),
-      .out_data      (div_out_data),
-      .busy          (div_busy),
-      .abandon       (div_abandon)
+      .flush_valid     (flush_valid),
+      .kill_valid      (kill_valid),
+      .kill_mask       (kill_mask),
+      .resolve_mask    (resolve_mask),
+      .mul_ex_valid    (ex_valid[PORT_MUL]),
+      .inhibit         (divider_inhibit),
+      .announce_valid  (div_announce_valid),
+      .announce_preg   (div_announce_preg),
+      .out_valid       (div_out_valid),
+      .out_dst_valid   (div_out_dst_valid),
+      .out_dst_preg    (div_out_preg),
+      .out_rob         (div_out_rob),
+      .out_br_mask     (div_out_mask),
+      .out_data        (div_out_data),
+      .busy            (div_busy),
+      .abandon         (div_abandon)
   );
 
   // DIVIDES WITHOUT A DESTINATION
@@ -349,9 +349,9 @@ module ooe_int_cluster #(
 
   // surviving entries move to the head, the new one goes behind them
   always @(*) begin
-    skip_valid_next   = 2'b00;
-    skip_rob_next[0]  = skip_rob_reg[0];
-    skip_rob_next[1]  = skip_rob_reg[1];
+    skip_valid_next = 2'b00;
+    skip_rob_next[0] = skip_rob_reg[0];
+    skip_rob_next[1] = skip_rob_reg[1];
     skip_mask_next[0] = skip_mask_reg[0] & ~resolve_mask;
     skip_mask_next[1] = skip_mask_reg[1] & ~resolve_mask;
     skip_vector_next[0] = skip_vector_reg[0] & ~tag_clear;

@@ -38,18 +38,18 @@ module ooe_int_cluster_checker #(
     input logic [  `OOE_BRMASK_W-1:0] brk_resolve_mask,
 
     // TAG VECTORS IN FLIGHT
-    input logic [       NUM_TAGS-1:0] tag_misspeculate,
-    input logic [       NUM_TAGS-1:0] tag_owned,
-    input logic [                4:0] ex_valid,
-    input logic [     5*NUM_TAGS-1:0] ex_vector,
-    input logic [                2:0] alu_valid,
-    input logic [     3*NUM_TAGS-1:0] alu_vector,
-    input logic [                2:0] mul_valid,  // M2, M3, result
-    input logic [     3*NUM_TAGS-1:0] mul_vector,
-    input logic [       NUM_TAGS-1:0] div_vector,
-    input logic                       div_slot1,
-    input logic                       div_slot2,
-    input logic [     2*NUM_TAGS-1:0] skip_vector
+    input logic [  NUM_TAGS-1:0] tag_misspeculate,
+    input logic [  NUM_TAGS-1:0] tag_owned,
+    input logic [           4:0] ex_valid,
+    input logic [5*NUM_TAGS-1:0] ex_vector,
+    input logic [           2:0] alu_valid,
+    input logic [3*NUM_TAGS-1:0] alu_vector,
+    input logic [           2:0] mul_valid,         // M2, M3, result
+    input logic [3*NUM_TAGS-1:0] mul_vector,
+    input logic [  NUM_TAGS-1:0] div_vector,
+    input logic                  div_slot1,
+    input logic                  div_slot2,
+    input logic [2*NUM_TAGS-1:0] skip_vector
 );
 
   default clocking @(posedge clk);
@@ -125,8 +125,9 @@ module ooe_int_cluster_checker #(
   generate
     for (alu = 0; alu < 3; alu = alu + 1) begin : g_alu_vector
       a_alu_misspeculated :
-      assert property ((cmpl_valid[alu] || wb_valid[alu]) |->
-                       !doomed(alu_vector[alu*NUM_TAGS+:NUM_TAGS]))
+      assert property ((cmpl_valid[alu] || wb_valid[alu]) |-> !doomed(
+          alu_vector[alu*NUM_TAGS+:NUM_TAGS]
+      ))
       else $error("ALU%0d writes or completes an op holding a misspeculated tag", alu);
 
       a_alu_owned :
@@ -227,50 +228,52 @@ endmodule
 bind ooe_int_cluster ooe_int_cluster_checker #(
     .NUM_TAGS(NUM_TAGS)
 ) u_int_cluster_checker (
-    .clk               (clk),
-    .rst_n             (rst_n),
-    .div_ex_valid      (ex_valid[4]),
-    .flush_valid       (flush_valid),
-    .kill_valid        (kill_valid),
-    .kill_mask         (kill_mask),
-    .resolve_mask      (resolve_mask),
-    .wb_valid          (wb_valid),
-    .cmpl_valid        (cmpl_valid),
-    .alu_mask          ({alu_mask_reg[2], alu_mask_reg[1], alu_mask_reg[0]}),
-    .mul_out_valid     (mul_out_valid),
-    .mul_out_raw       (u_multiplier.out_valid_reg),
-    .mul_out_mask      (mul_out_mask),
-    .div_out_valid     (div_out_valid),
-    .div_out_raw       (u_divider.slot2_reg),
-    .div_out_mask      (div_out_mask),
-    .div_busy          (div_busy),
-    .div_abandon       (div_abandon),
-    .div_inhibit       (div_inhibit),
+    .clk(clk),
+    .rst_n(rst_n),
+    .div_ex_valid(ex_valid[4]),
+    .flush_valid(flush_valid),
+    .kill_valid(kill_valid),
+    .kill_mask(kill_mask),
+    .resolve_mask(resolve_mask),
+    .wb_valid(wb_valid),
+    .cmpl_valid(cmpl_valid),
+    .alu_mask({alu_mask_reg[2], alu_mask_reg[1], alu_mask_reg[0]}),
+    .mul_out_valid(mul_out_valid),
+    .mul_out_raw(u_multiplier.out_valid_reg),
+    .mul_out_mask(mul_out_mask),
+    .div_out_valid(div_out_valid),
+    .div_out_raw(u_divider.slot2_reg),
+    .div_out_mask(div_out_mask),
+    .div_busy(div_busy),
+    .div_abandon(div_abandon),
+    .div_inhibit(div_inhibit),
     .div_announce_valid(div_announce_valid),
-    .skip_enter        (skip_enter),
-    .skip_valid        (skip_valid_reg),
-    .skip_take         (skip_take),
-    .skip_head_mask    (skip_mask_reg[0]),
-    .branch_fire       (u_branch.fire),
-    .branch_ckpt       (u_branch.ckpt),
-    .branch_execute    (u_branch.ex_valid),
+    .skip_enter(skip_enter),
+    .skip_valid(skip_valid_reg),
+    .skip_take(skip_take),
+    .skip_head_mask(skip_mask_reg[0]),
+    .branch_fire(u_branch.fire),
+    .branch_ckpt(u_branch.ckpt),
+    .branch_execute(u_branch.ex_valid),
     .branch_verified_now(u_branch.verified_now),
-    .branch_resolved   (u_branch.resolved_reg),
-    .brk_kill_valid    (brk_kill_valid),
-    .brk_kill_mask     (brk_kill_mask),
-    .brk_resolve_mask  (brk_resolve_mask),
-    .tag_misspeculate  (tag_misspeculate),
-    .tag_owned         (tag_owned),
-    .ex_valid          (ex_valid),
-    .ex_vector         (ex_vector),
-    .alu_valid         (alu_valid_reg),
-    .alu_vector        ({alu_vector_reg[2], alu_vector_reg[1], alu_vector_reg[0]}),
-    .mul_valid         ({u_multiplier.out_valid_reg, u_multiplier.stage3_valid_reg,
-                         u_multiplier.stage2_valid_reg}),
-    .mul_vector        ({u_multiplier.out_vector_reg, u_multiplier.stage3_vector_reg,
-                         u_multiplier.stage2_vector_reg}),
-    .div_vector        (u_divider.vector_reg),
-    .div_slot1         (u_divider.slot1_reg),
-    .div_slot2         (u_divider.slot2_reg),
-    .skip_vector       ({skip_vector_reg[1], skip_vector_reg[0]})
+    .branch_resolved(u_branch.resolved_reg),
+    .brk_kill_valid(brk_kill_valid),
+    .brk_kill_mask(brk_kill_mask),
+    .brk_resolve_mask(brk_resolve_mask),
+    .tag_misspeculate(tag_misspeculate),
+    .tag_owned(tag_owned),
+    .ex_valid(ex_valid),
+    .ex_vector(ex_vector),
+    .alu_valid(alu_valid_reg),
+    .alu_vector({alu_vector_reg[2], alu_vector_reg[1], alu_vector_reg[0]}),
+    .mul_valid({
+      u_multiplier.out_valid_reg, u_multiplier.stage3_valid_reg, u_multiplier.stage2_valid_reg
+    }),
+    .mul_vector({
+      u_multiplier.out_vector_reg, u_multiplier.stage3_vector_reg, u_multiplier.stage2_vector_reg
+    }),
+    .div_vector(u_divider.vector_reg),
+    .div_slot1(u_divider.slot1_reg),
+    .div_slot2(u_divider.slot2_reg),
+    .skip_vector({skip_vector_reg[1], skip_vector_reg[0]})
 );

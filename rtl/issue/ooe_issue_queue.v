@@ -189,16 +189,16 @@ module ooe_issue_queue #(
   // ---------------------------------------------------------------------------
   // Each row is bound to one port, so a port's oldest requester is the row
   // with no older requester on the same port.
-  reg [ DEPTH*NUM_PORTS-1:0] grant_rows;  // [port*DEPTH+row]
-  reg [       NUM_PORTS-1:0] grant_any;
-  reg [           DEPTH-1:0] grant_union;
-  reg [       NUM_PORTS-1:0] select_valid_comb;
-  reg [NUM_PORTS*PREG_W-1:0] select_dst_comb;
-  reg [ NUM_PORTS*MOP_W-1:0] grant_mop;
-  reg [NUM_PORTS*MASK_W-1:0] grant_mask;
-  reg [           DEPTH-1:0] port_request;
-  reg [       NUM_PORTS-1:0] grant_own_valid;
-  reg [ NUM_PORTS*TAG_W-1:0] grant_own_tag;
+  reg [   DEPTH*NUM_PORTS-1:0] grant_rows;  // [port*DEPTH+row]
+  reg [         NUM_PORTS-1:0] grant_any;
+  reg [             DEPTH-1:0] grant_union;
+  reg [         NUM_PORTS-1:0] select_valid_comb;
+  reg [  NUM_PORTS*PREG_W-1:0] select_dst_comb;
+  reg [   NUM_PORTS*MOP_W-1:0] grant_mop;
+  reg [  NUM_PORTS*MASK_W-1:0] grant_mask;
+  reg [             DEPTH-1:0] port_request;
+  reg [         NUM_PORTS-1:0] grant_own_valid;
+  reg [   NUM_PORTS*TAG_W-1:0] grant_own_tag;
   reg [NUM_PORTS*NUM_TAGS-1:0] grant_vector;
 
   always @* begin
@@ -408,15 +408,15 @@ module ooe_issue_queue #(
   // ---------------------------------------------------------------------------
   // ISSUE PACKET
   // ---------------------------------------------------------------------------
-  reg [       NUM_PORTS-1:0] issue_valid_reg;
-  reg [ NUM_PORTS*MOP_W-1:0] issue_mop_reg;
-  reg [NUM_PORTS*MASK_W-1:0] issue_br_mask_reg;
-  reg [       NUM_PORTS-1:0] issue_live;
-  reg [       NUM_PORTS-1:0] issue_own_valid_reg;
-  reg [ NUM_PORTS*TAG_W-1:0] issue_own_tag_reg;
-  reg [       NUM_PORTS-1:0] issue_own_live;
+  reg [         NUM_PORTS-1:0] issue_valid_reg;
+  reg [   NUM_PORTS*MOP_W-1:0] issue_mop_reg;
+  reg [  NUM_PORTS*MASK_W-1:0] issue_br_mask_reg;
+  reg [         NUM_PORTS-1:0] issue_live;
+  reg [         NUM_PORTS-1:0] issue_own_valid_reg;
+  reg [   NUM_PORTS*TAG_W-1:0] issue_own_tag_reg;
+  reg [         NUM_PORTS-1:0] issue_own_live;
   reg [NUM_PORTS*NUM_TAGS-1:0] issue_vector_reg;
-  reg [       NUM_PORTS-1:0] issue_misspeculated;
+  reg [         NUM_PORTS-1:0] issue_misspeculated;
 
   always @(posedge clk) begin
     if (!rst_n) begin
@@ -446,8 +446,7 @@ module ooe_issue_queue #(
 
   always @* begin
     for (port = 0; port < NUM_PORTS; port = port + 1) begin
-      issue_misspeculated[port] =
-          |(issue_vector_reg[port*NUM_TAGS+:NUM_TAGS] & tag_misspeculate);
+      issue_misspeculated[port] = |(issue_vector_reg[port*NUM_TAGS+:NUM_TAGS] & tag_misspeculate);
       issue_live[port] = issue_valid_reg[port] && !flush_valid && !issue_misspeculated[port] &&
           !(kill_valid && |(issue_br_mask_reg[port*MASK_W+:MASK_W] & kill_mask));
       issue_own_live[port] = issue_own_valid_reg[port] &&

@@ -154,10 +154,10 @@ module ooe_store_pipe #(
 
   always @(posedge clk) begin
     if (plain || trap) begin
-      done_rob_reg   <= ex_mop[`OOE_MOP_ROB_MSB:`OOE_MOP_ROB_LSB];
-      done_exc_reg   <= exc;
+      done_rob_reg <= ex_mop[`OOE_MOP_ROB_MSB:`OOE_MOP_ROB_LSB];
+      done_exc_reg <= exc;
       done_cause_reg <= cause;
-      done_tval_reg  <= addr;
+      done_tval_reg <= addr;
       done_vector_reg <= ex_vector;
     end
     done_br_mask_reg <= ((plain || trap) ? ex_br_mask : done_br_mask_reg) & ~resolve_mask;

@@ -240,12 +240,12 @@ module ooe_store_queue #(
   reg [DEPTH-1:0] vector_enable;
   always @(*) begin
     for (e = 0; e < DEPTH; e = e + 1) begin
-      vector_next[e] = vector_reg[e] & ~tag_clear;
+      vector_next[e]   = vector_reg[e] & ~tag_clear;
       vector_enable[e] = is_alloc[e] || |(vector_reg[e] & tag_clear);
       if (is_alloc[e]) vector_next[e] = {NUM_TAGS{1'b0}};
       for (p = 0; p < 2; p = p + 1) begin
         if (write_valid[p] && write_idx[p*IDX_W+:IDX_W] == e[IDX_W-1:0]) begin
-          vector_next[e] = write_vector[p*NUM_TAGS+:NUM_TAGS] & ~tag_clear;
+          vector_next[e]   = write_vector[p*NUM_TAGS+:NUM_TAGS] & ~tag_clear;
           vector_enable[e] = 1'b1;
         end
       end

@@ -123,7 +123,7 @@ module ooe_bypass #(
 
       always @(posedge clk) begin
         if (issue_valid[port]) begin
-          ex_mop_reg  <= rr_mop;
+          ex_mop_reg <= rr_mop;
           ex_mask_reg <= rr_mask & ~resolve_mask;
           ex_vector_reg <= issue_vector[port*NUM_TAGS+:NUM_TAGS] & ~tag_clear;
           if (!rr_src1_valid) begin
