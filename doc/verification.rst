@@ -261,6 +261,8 @@ spec_double_invalidate      one add on two tag-owning loads over arrays twice th
 spec_irq_reissue            software interrupts during a chase over cold lines                model
 spec_branch_misspeculate    data-dependent branches next to loads that fail their check       model and Spike
 spec_tag_exhaustion         eight pointer chases at once, more loads in flight than tags      model and Spike
+spec_inflight_kill          multiply chain and divides on hit-speculated loads over cold      model and Spike
+                            lines, killed in flight when their load's check fails
 nospec_kernel_*             the three kernels with ``+no_hit_spec``                           engine
 rand_1 to rand_8            random programs, 60 blocks each                                   model and Spike
 rand_long_101 to 104        random programs, 20,000 blocks each (``test-long``)               model and Spike

@@ -178,9 +178,13 @@ module ooe_int_cluster_checker #(
   assert property (skip_take |-> !doomed(skip_vector[0+:NUM_TAGS]))
   else $error("divide without a destination completes holding a misspeculated tag");
 
-  a_skip_owned :
-  assert property (skip_valid[0] |-> !stale(skip_vector[0+:NUM_TAGS]))
-  else $error("divide queue holds a free tag");
+  generate
+    for (port = 0; port < 2; port = port + 1) begin : g_skip_vector
+      a_skip_owned :
+      assert property (skip_valid[port] |-> !stale(skip_vector[port*NUM_TAGS+:NUM_TAGS]))
+      else $error("divide queue entry %0d holds a free tag", port);
+    end
+  endgenerate
 
   // A branch fires only once its row is verified, and the row's vector is the execution's,
   // so a resolution never waits with a tag. A resolution held unverified would be dropped

@@ -14,6 +14,7 @@ module ooe_operand_path_tb;
   localparam READS = `OOE_NUM_RF_PORTS;
   localparam ISSUE_READS = `OOE_NUM_RF_READ;
   localparam SLOTS = `OOE_WIDTH;
+  localparam NUM_TAGS = 16;
 
   logic clk = 1'b0;
   logic rst_n;
@@ -56,6 +57,10 @@ module ooe_operand_path_tb;
   logic [                   PORTS-1:0] issue_valid;
   logic [             PORTS*MOP_W-1:0] issue_mop;
   logic [            PORTS*MASK_W-1:0] issue_br_mask;
+  logic [          PORTS*NUM_TAGS-1:0] issue_vector;
+  logic [                NUM_TAGS-1:0] tag_clear;
+  logic [                NUM_TAGS-1:0] tag_misspeculate;
+  wire  [          PORTS*NUM_TAGS-1:0] ex_vector;
   wire  [             ISSUE_READS-1:0] rf_read_en;
   wire  [      ISSUE_READS*PREG_W-1:0] rf_read_preg;
   wire  [        ISSUE_READS*XLEN-1:0] rf_read_data;
@@ -93,7 +98,7 @@ module ooe_operand_path_tb;
       .issue_valid  (issue_valid),
       .issue_mop    (issue_mop),
       .issue_br_mask(issue_br_mask),
-      .issue_vector ('0),
+      .issue_vector (issue_vector),
       .rf_read_en   (rf_read_en),
       .rf_read_preg (rf_read_preg),
       .rf_read_data (rf_read_data),
@@ -104,12 +109,12 @@ module ooe_operand_path_tb;
       .kill_valid   (kill_valid),
       .kill_mask    (kill_mask),
       .resolve_mask (resolve_mask),
-      .tag_clear    ('0),
-      .tag_misspeculate('0),
+      .tag_clear    (tag_clear),
+      .tag_misspeculate(tag_misspeculate),
       .ex_valid     (ex_valid),
       .ex_mop       (ex_mop),
       .ex_br_mask   (ex_br_mask),
-      .ex_vector    (),
+      .ex_vector    (ex_vector),
       .ex_src1      (ex_src1),
       .ex_src2      (ex_src2)
   );
@@ -128,6 +133,8 @@ module ooe_operand_path_tb;
   bit [MASK_W-1:0] rr_mask     [PORTS];
   bit [  XLEN-1:0] rr_value1   [PORTS];
   bit [  XLEN-1:0] rr_value2   [PORTS];
+  bit [NUM_TAGS-1:0] rr_vector [PORTS];  // as cleared by the register-read cycle
+  int              misspeculate_drops;
 
   int              cycle;
   int              errors;
@@ -199,6 +206,8 @@ module ooe_operand_path_tb;
     kill_valid = chance(5);
     kill_mask = MASK_W'(1) << rand_below(MASK_W);
     resolve_mask = chance(10) ? MASK_W'($urandom) & ~kill_mask : '0;
+    tag_clear = chance(30) ? NUM_TAGS'($urandom & $urandom) : '0;
+    tag_misspeculate = chance(30) ? tag_clear & NUM_TAGS'($urandom) : '0;
 
     for (int slot = 0; slot < SLOTS; slot++) begin
       alloc_valid[slot] = chance(30);
@@ -239,6 +248,7 @@ module ooe_operand_path_tb;
       issue_valid[port] = chance(60);
       issue_mop[port*MOP_W+:MOP_W] = mop;
       issue_br_mask[port*MASK_W+:MASK_W] = MASK_W'($urandom);
+      issue_vector[port*NUM_TAGS+:NUM_TAGS] = chance(50) ? NUM_TAGS'($urandom & $urandom) : '0;
     end
 
     for (int trace = 0; trace < `OOE_NUM_RF_TRACE; trace++) begin
@@ -273,8 +283,14 @@ module ooe_operand_path_tb;
 
     // execute stage
     for (int port = 0; port < PORTS; port++) begin
-      bit live = rr_valid[port] && !flush_valid && !(kill_valid && (rr_mask[port] & kill_mask) != 0);
+      bit misspeculated = (rr_vector[port] & tag_misspeculate) != 0;
+      bit live = rr_valid[port] && !flush_valid && !(kill_valid && (rr_mask[port] & kill_mask) != 0) &&
+          !misspeculated;
+      if (rr_valid[port] && misspeculated) misspeculate_drops++;
       checks++;
+      if (live && ex_vector[port*NUM_TAGS+:NUM_TAGS] !== (rr_vector[port] & ~tag_clear)) begin
+        report_error($sformatf("port %0d ex_vector", port));
+      end
       if (ex_valid[port] !== live) begin
         report_error($sformatf("port %0d ex_valid %b expected %b", port, ex_valid[port], live));
       end
@@ -312,6 +328,7 @@ module ooe_operand_path_tb;
       if (!issue_valid[port]) continue;
       rr_mop[port] = mop;
       rr_mask[port] = issue_br_mask[port*MASK_W+:MASK_W] & ~resolve_mask;
+      rr_vector[port] = issue_vector[port*NUM_TAGS+:NUM_TAGS] & ~tag_clear;
       rr_value1[port] = '0;
       rr_value2[port] = '0;
       if (mop[`OOE_MOP_SRC1_VALID]) begin
@@ -396,6 +413,10 @@ module ooe_operand_path_tb;
     issue_valid = '0;
     issue_mop = '0;
     issue_br_mask = '0;
+    issue_vector = '0;
+    tag_clear = '0;
+    tag_misspeculate = '0;
+    misspeculate_drops = 0;
     wb_valid = '0;
     wb_preg = '0;
     wb_data = '0;
@@ -416,9 +437,10 @@ module ooe_operand_path_tb;
     end
     @(negedge clk);
 
-    $display("operand path seed %0d: %0d cycles, %0d checks, %0d bypass hits in execute", seed,
-             cycles, checks, bypass_hits);
-    if (errors == 0 && bypass_hits > 0) $display("PASS");
+    $display(
+        "operand path seed %0d: %0d cycles, %0d checks, %0d bypass hits in execute, %0d misspeculate drops",
+        seed, cycles, checks, bypass_hits, misspeculate_drops);
+    if (errors == 0 && bypass_hits > 0 && misspeculate_drops > 0) $display("PASS");
     else $display("FAIL (%0d errors)", errors);
     $finish;
   end
