@@ -40,18 +40,18 @@ module ooe_int_cluster_checker #(
     input logic [  `OOE_BRMASK_W-1:0] brk_resolve_mask,
 
     // TAG VECTORS IN FLIGHT
-    input logic [       NUM_TAGS-1:0] tag_misspeculate,
-    input logic [       NUM_TAGS-1:0] tag_owned,
-    input logic [                4:0] ex_valid,
-    input logic [     5*NUM_TAGS-1:0] ex_vector,
-    input logic [                2:0] alu_valid,
-    input logic [     3*NUM_TAGS-1:0] alu_vector,
-    input logic [                2:0] mul_valid,  // M2, M3, result
-    input logic [     3*NUM_TAGS-1:0] mul_vector,
-    input logic [       NUM_TAGS-1:0] div_vector,
-    input logic                       div_slot1,
-    input logic                       div_slot2,
-    input logic [     2*NUM_TAGS-1:0] skip_vector
+    input logic [  NUM_TAGS-1:0] tag_misspeculate,
+    input logic [  NUM_TAGS-1:0] tag_owned,
+    input logic [           4:0] ex_valid,
+    input logic [5*NUM_TAGS-1:0] ex_vector,
+    input logic [           2:0] alu_valid,
+    input logic [3*NUM_TAGS-1:0] alu_vector,
+    input logic [           2:0] mul_valid,         // M2, M3, result
+    input logic [3*NUM_TAGS-1:0] mul_vector,
+    input logic [  NUM_TAGS-1:0] div_vector,
+    input logic                  div_slot1,
+    input logic                  div_slot2,
+    input logic [2*NUM_TAGS-1:0] skip_vector
 );
 
   default clocking @(posedge clk);
@@ -127,8 +127,9 @@ module ooe_int_cluster_checker #(
   generate
     for (alu = 0; alu < 3; alu = alu + 1) begin : g_alu_vector
       a_alu_misspeculated :
-      assert property ((cmpl_valid[alu] || wb_valid[alu]) |->
-                       !doomed(alu_vector[alu*NUM_TAGS+:NUM_TAGS]))
+      assert property ((cmpl_valid[alu] || wb_valid[alu]) |-> !doomed(
+          alu_vector[alu*NUM_TAGS+:NUM_TAGS]
+      ))
       else $error("ALU%0d writes or completes an op holding a misspeculated tag", alu);
 
       a_alu_owned :
@@ -179,9 +180,13 @@ module ooe_int_cluster_checker #(
   assert property (skip_take |-> !doomed(skip_vector[0+:NUM_TAGS]))
   else $error("divide without a destination completes holding a misspeculated tag");
 
-  a_skip_owned :
-  assert property (skip_valid[0] |-> !stale(skip_vector[0+:NUM_TAGS]))
-  else $error("divide queue holds a free tag");
+  generate
+    for (port = 0; port < 2; port = port + 1) begin : g_skip_vector
+      a_skip_owned :
+      assert property (skip_valid[port] |-> !stale(skip_vector[port*NUM_TAGS+:NUM_TAGS]))
+      else $error("divide queue entry %0d holds a free tag", port);
+    end
+  endgenerate
 
   // A branch fires only once its row is verified, and the row's vector is the execution's,
   // so a resolution never waits with a tag. A resolution held unverified would be dropped
@@ -229,25 +234,25 @@ endmodule
 bind ooe_int_cluster ooe_int_cluster_checker #(
     .NUM_TAGS(NUM_TAGS)
 ) u_int_cluster_checker (
-    .clk               (clk),
-    .rst_n             (rst_n),
-    .div_ex_valid      (ex_valid[4]),
-    .flush_valid       (flush_valid),
-    .kill_valid        (kill_valid),
-    .kill_mask         (kill_mask),
-    .resolve_mask      (resolve_mask),
-    .wb_valid          (wb_valid),
-    .cmpl_valid        (cmpl_valid),
-    .alu_mask          ({alu_mask_reg[2], alu_mask_reg[1], alu_mask_reg[0]}),
-    .mul_out_valid     (mul_out_valid),
-    .mul_out_raw       (u_multiplier.out_valid_reg),
-    .mul_out_mask      (mul_out_mask),
-    .div_out_valid     (div_out_valid),
-    .div_out_raw       (u_divider.slot2_reg),
-    .div_out_mask      (div_out_mask),
-    .div_busy          (div_busy),
-    .div_abandon       (div_abandon),
-    .div_inhibit       (div_inhibit),
+    .clk(clk),
+    .rst_n(rst_n),
+    .div_ex_valid(ex_valid[4]),
+    .flush_valid(flush_valid),
+    .kill_valid(kill_valid),
+    .kill_mask(kill_mask),
+    .resolve_mask(resolve_mask),
+    .wb_valid(wb_valid),
+    .cmpl_valid(cmpl_valid),
+    .alu_mask({alu_mask_reg[2], alu_mask_reg[1], alu_mask_reg[0]}),
+    .mul_out_valid(mul_out_valid),
+    .mul_out_raw(u_multiplier.out_valid_reg),
+    .mul_out_mask(mul_out_mask),
+    .div_out_valid(div_out_valid),
+    .div_out_raw(u_divider.slot2_reg),
+    .div_out_mask(div_out_mask),
+    .div_busy(div_busy),
+    .div_abandon(div_abandon),
+    .div_inhibit(div_inhibit),
     .div_announce_valid(div_announce_valid),
     .skip_enter        (skip_enter),
     .skip_valid        (skip_valid_reg),
