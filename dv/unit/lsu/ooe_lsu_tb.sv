@@ -52,6 +52,25 @@ module ooe_lsu_tb;
     int ckpt;
     int ready_cycle;
     bit shadow;
+    // address prediction
+    bit predicted;
+    bit lap_valid;
+    logic [63:0] pred_addr;
+    logic [63:0] exp_pa;
+    int tag;
+    logic [15:0] vector;
+    int clear_delay;
+    int kill_stage;
+    int issue_delay;
+    int select_cycle;
+    int ag_cycle;
+    int kill_cycle;
+    int announce_count;
+    bit wb_seen;
+    logic [63:0] last_wb;
+    int clear_cycle;
+    int pre_announce;
+    int access_cycle;
   } op_t;
 
   typedef struct {
@@ -106,6 +125,21 @@ module ooe_lsu_tb;
   wire dc_store_valid, dc_store_ready;
   wire [7:0] dc_store_mask;
   wire dc_fill_valid, dc_fill_error, dc_mshr_free, dc_starve;
+  logic [3:0] lq_alloc_predicted, lq_alloc_lap_valid;
+  logic [4*40-1:0] lq_alloc_lap_addr;
+  logic [4*8-1:0] lq_alloc_dst_preg;
+  logic [4*4-1:0] lq_alloc_own_tag;
+  logic [4*3-1:0] lq_alloc_func;
+  logic [4*5-1:0] lq_alloc_sq;
+  logic issue_own_valid;
+  logic [3:0] issue_own_tag;
+  logic [31:0] ex_vector;
+  logic [15:0] tag_clear, tag_misspeculate;
+  wire report_valid, report_pass;
+  wire [3:0] report_tag;
+  wire lap_train_valid, hit_train_valid, hit_train_hit, addr_train_valid, addr_train_correct;
+  wire [63:0] lap_train_pc, hit_train_pc, addr_train_pc;
+  wire [39:0] lap_train_addr;
 
   ooe_lsu u_dut (
       .clk                (clk),
@@ -118,9 +152,29 @@ module ooe_lsu_tb;
       .sq_tail            (sq_tail),
       .lq_free_count      (lq_free_count),
       .sq_free_count      (sq_free_count),
+      .lq_alloc_predicted (lq_alloc_predicted),
+      .lq_alloc_lap_valid (lq_alloc_lap_valid),
+      .lq_alloc_lap_addr  (lq_alloc_lap_addr),
+      .lq_alloc_dst_preg  (lq_alloc_dst_preg),
+      .lq_alloc_own_tag   (lq_alloc_own_tag),
+      .lq_alloc_func      (lq_alloc_func),
+      .lq_alloc_sq        (lq_alloc_sq),
+      .lq_alloc_wait_valid(4'd0),
+      .lq_alloc_wait_sq   (20'd0),
+      .ex_vector          (ex_vector),
+      .tag_misspeculate   (tag_misspeculate),
+      .lap_train_valid    (lap_train_valid),
+      .lap_train_pc       (lap_train_pc),
+      .lap_train_addr     (lap_train_addr),
+      .hit_train_valid    (hit_train_valid),
+      .hit_train_pc       (hit_train_pc),
+      .hit_train_hit      (hit_train_hit),
+      .addr_train_valid   (addr_train_valid),
+      .addr_train_pc      (addr_train_pc),
+      .addr_train_correct (addr_train_correct),
       .ex_valid           (ex_valid),
-      .issue_own_valid    (1'b0),
-      .issue_own_tag      ('0),
+      .issue_own_valid    (issue_own_valid),
+      .issue_own_tag      (issue_own_tag),
       .ex_mop             (ex_mop),
       .ex_br_mask         (ex_br_mask),
       .ex_src1            (ex_src1),
@@ -136,10 +190,10 @@ module ooe_lsu_tb;
       .wb_data            (wb_data),
       .announce_valid     (announce_valid),
       .announce_preg      (announce_preg),
-      .tag_clear          ('0),
-      .report_valid       (),
-      .report_pass        (),
-      .report_tag         (),
+      .tag_clear          (tag_clear),
+      .report_valid       (report_valid),
+      .report_pass        (report_pass),
+      .report_tag         (report_tag),
       .cmpl_valid         (cmpl_valid),
       .cmpl_rob           (cmpl_rob),
       .cmpl_exc           (cmpl_exc),
@@ -237,6 +291,24 @@ module ooe_lsu_tb;
   logic [63:0] store_prev_data;
   logic [7:0] store_prev_mask;
 
+  // tag broadcasts scheduled by the tests
+  typedef struct {
+    int cycle;
+    int tag;
+    bit misspeculate;
+    int op;
+  } tag_event_t;
+  tag_event_t tag_events[$];
+  int ag_op_now;
+  int ag_op_prev;
+  bit expect_hits;
+  int train_lap, train_hit, train_addr, report_count, report_passes;
+  int lq_map[48];
+
+  // per-test expectations on predicted loads
+  int expect_delivered;  // 1 every predicted access delivers, 0 none does, -1 either
+  int expect_requests;  // data-cache load requests of the test, -1 unchecked
+
   task automatic fail(input string msg);
     errors++;
     if (errors <= 10) $display("[%0d] %s: ERROR %s", cycle, test_name, msg);
@@ -249,6 +321,7 @@ module ooe_lsu_tb;
     op_t op;
     op = '{kind: K_LD, default: 0};
     op.kind = kind;
+    op.tag = -1;
     op.rd_valid = 1'b1;
     op.imm = 32'($urandom_range(64)) - 32'd32;
     return op;
@@ -258,6 +331,20 @@ module ooe_lsu_tb;
     op_t op = blank_op(K_LD);
     op.func = func;
     op.addr = addr;
+    prog.push_back(op);
+  endtask
+
+  // a load with an address prediction, issued issue_delay cycles after rename
+  task automatic push_pred(input logic [5:0] func, input logic [63:0] addr,
+                           input logic [63:0] pred_addr, input int tag, input int issue_delay);
+    op_t op = blank_op(K_LD);
+    op.func = func;
+    op.addr = addr;
+    op.predicted = 1'b1;
+    op.lap_valid = 1'b1;
+    op.pred_addr = pred_addr;
+    op.tag = tag;
+    op.issue_delay = issue_delay;
     prog.push_back(op);
   endtask
 
@@ -361,7 +448,11 @@ module ooe_lsu_tb;
       end
       old_value = ref_read(op.addr, size_log2);
       case (op.kind)
-        K_LD: op.exp_result = extend(old_value, size_log2, op.func[2]);
+        K_LD: begin
+          op.exp_result = extend(old_value, size_log2, op.func[2]);
+          if (op.predicted) op.exp_pa = extend(ref_read(op.pred_addr, size_log2), size_log2,
+                                               op.func[2]);
+        end
         K_ST: begin
           ref_write(op.addr, size_log2, op.data);
           op.exp_write = 1;
@@ -408,6 +499,10 @@ module ooe_lsu_tb;
   // ---------------------------------------------------------------------------
   // MICRO-OP ENCODING
   // ---------------------------------------------------------------------------
+  function automatic logic [63:0] pc_of(input int index);
+    return 64'h1000 + 64'(index * 4);
+  endfunction
+
   function automatic logic [`OOE_MOP_W-1:0] encode(input int index);
     logic [`OOE_MOP_W-1:0] mop = 0;
     op_t op = prog[index];
@@ -425,6 +520,8 @@ module ooe_lsu_tb;
     mop[`OOE_MOP_LQ_MSB:`OOE_MOP_LQ_LSB] = 6'(op.lq);
     mop[`OOE_MOP_SQ_MSB:`OOE_MOP_SQ_LSB] = 5'(op.sq);
     mop[`OOE_MOP_HEAD_ONLY] = op.kind == K_LR || op.kind == K_SC || op.kind == K_AMO;
+    mop[`OOE_MOP_PC_MSB:`OOE_MOP_PC_LSB] = pc_of(index);
+    mop[`OOE_MOP_PREDICTED] = op.predicted;
     return mop;
   endfunction
 
@@ -484,6 +581,48 @@ module ooe_lsu_tb;
     resolve_mask = 0;
     commit_load_count = 0;
     commit_store_count = 0;
+    lq_alloc_predicted = 0;
+    lq_alloc_lap_valid = 0;
+    lq_alloc_lap_addr = 0;
+    lq_alloc_dst_preg = 0;
+    lq_alloc_own_tag = 0;
+    lq_alloc_func = 0;
+    lq_alloc_sq = 0;
+    issue_own_valid = 0;
+    issue_own_tag = 0;
+    ex_vector = 0;
+    tag_clear = 0;
+    tag_misspeculate = 0;
+    ag_op_now = -1;
+
+    // Tag broadcasts reach every holder. A misspeculate reissues the issued,
+    // unfinished holders as the VIQ would.
+    for (int e = 0; e < tag_events.size(); e++) begin
+      if (tag_events[e].cycle == cycle) begin
+        int t = tag_events[e].tag;
+        tag_clear[t] = 1'b1;
+        if (tag_events[e].misspeculate) tag_misspeculate[t] = 1'b1;
+        for (int i = commit_ptr; i < rename_ptr; i++) begin
+          if (!prog[i].alloc || prog[i].dead || !prog[i].vector[t]) continue;
+          prog[i].vector[t] = 1'b0;
+          if (!tag_events[e].misspeculate) begin
+            if (prog[i].vector == 0) prog[i].clear_cycle = cycle;
+          end else if (prog[i].issued && !prog[i].done) begin
+            prog[i].kill_cycle = cycle;
+            prog[i].issued = 1'b0;
+            prog[i].gen++;
+            prog[i].ready_cycle = cycle + 2;
+          end
+        end
+      end
+    end
+
+    // register read of the load selected last cycle
+    if (load_line[0].valid && prog[load_line[0].op].gen == load_line[0].gen &&
+        prog[load_line[0].op].predicted && !prog[load_line[0].op].dead) begin
+      issue_own_valid = 1'b1;
+      issue_own_tag   = 4'(prog[load_line[0].op].tag);
+    end
 
     // flush decided last cycle
     if (flush_pending) begin
@@ -595,6 +734,15 @@ module ooe_lsu_tb;
                  ));
           stores++;
         end
+        if (op.kind == K_LD && op.predicted && op.rd_valid && !op.shadow &&
+            (!op.wb_seen || op.last_wb !== op.exp_result))
+          fail($sformatf(
+               "predicted load %0d retires with %h (written %0d), expected %h",
+               commit_ptr,
+               op.last_wb,
+               op.wb_seen,
+               op.exp_result
+               ));
         prog[commit_ptr].committed = 1'b1;
         if (op.preg != 0) preg_busy[op.preg] = 1'b0;
         commit_ptr++;
@@ -616,6 +764,18 @@ module ooe_lsu_tb;
         ex_br_mask[port*12+:12] = op.mask;
         ex_src1[port*64+:64] = (op.kind == K_LD || op.kind == K_ST) ? base : op.addr;
         ex_src2[port*64+:64] = op.data;
+        if (port == 0) begin
+          ex_vector[15:0] = op.vector;
+          ag_op_now = slot.op;
+          prog[slot.op].ag_cycle = cycle;
+          for (int t = 0; t < 16; t++) begin
+            if (op.vector[t] && op.kill_stage > 0)
+              tag_events.push_back('{cycle + op.kill_stage, t, 1'b1, slot.op});
+            else if (op.vector[t] && op.clear_delay > 0)
+              tag_events.push_back('{cycle + op.clear_delay, t, 1'b0, slot.op});
+          end
+          prog[slot.op].kill_stage = 0;
+        end
       end
     end
     load_line[1] = load_line[0];
@@ -641,6 +801,7 @@ module ooe_lsu_tb;
       choice = ($urandom_range(99) < in_order_percent) ? 0 : $urandom_range(candidates.size() - 1);
       slot_op = candidates[choice];
       prog[slot_op].issued = 1'b1;
+      prog[slot_op].select_cycle = cycle;
       if (port == 0) load_line[0] = '{1'b1, slot_op, prog[slot_op].gen};
       else store_line[0] = '{1'b1, slot_op, prog[slot_op].gen};
     end
@@ -670,6 +831,15 @@ module ooe_lsu_tb;
         op.shadow = op.wrong || ((ckpt_busy & ckpt_mispredict) != 0);
         op.ready_cycle = cycle + 2 +
             $urandom_range(is_store(op.kind) ? store_delay_max : load_delay_max);
+        if (op.issue_delay > 0) op.ready_cycle = cycle + op.issue_delay;
+        op.select_cycle = 0;
+        op.announce_count = 0;
+        op.pre_announce = 0;
+        op.access_cycle = 0;
+        op.clear_cycle = 0;
+        op.kill_cycle = 0;
+        op.wb_seen = 1'b0;
+        if (is_load(op.kind)) lq_map[op.lq] = rename_ptr;
         op.preg = 0;
         if (op.rd_valid && op.kind != K_ST && op.kind != K_BR) begin
           while (preg_busy[preg_next])
@@ -679,7 +849,16 @@ module ooe_lsu_tb;
           preg_busy[preg_next] = 1'b1;
           preg_next = preg_next == `OOE_NUM_PREGS - 1 ? 1 : preg_next + 1;
         end
-        if (is_load(op.kind)) loads++;
+        if (is_load(op.kind)) begin
+          lq_alloc_predicted[loads] = op.predicted;
+          lq_alloc_lap_valid[loads] = op.lap_valid;
+          lq_alloc_lap_addr[loads*40+:40] = op.pred_addr[39:0];
+          lq_alloc_dst_preg[loads*8+:8] = 8'(op.preg);
+          lq_alloc_own_tag[loads*4+:4] = 4'(op.tag);
+          lq_alloc_func[loads*3+:3] = op.func[2:0];
+          lq_alloc_sq[loads*5+:5] = 5'(op.sq);
+          loads++;
+        end
         if (is_store(op.kind)) stores++;
         prog[rename_ptr] = op;
         rename_ptr++;
@@ -699,12 +878,29 @@ module ooe_lsu_tb;
     end
   endtask
 
+  function automatic bit in_kill_window(input int i);
+    return prog[i].kill_cycle > 0 && cycle >= prog[i].kill_cycle &&
+        cycle <= prog[i].kill_cycle + 3;
+  endfunction
+
   task automatic observe_cycle();
     // announcements
     if (announce_valid) begin
       int i = preg_map[announce_preg];
       if (prog[i].dead || !prog[i].alloc || prog[i].preg != int'(announce_preg))
         fail($sformatf("announcement of preg %0d with no live load", announce_preg));
+      if (in_kill_window(i)) fail($sformatf("op %0d announced after its misspeculate", i));
+      if (prog[i].predicted && prog[i].select_cycle > 0 && cycle > prog[i].select_cycle &&
+          cycle <= prog[i].select_cycle + 2)
+        fail($sformatf("predicted access of op %0d announced after its row was selected", i));
+      if (prog[i].select_cycle == 0 || cycle <= prog[i].select_cycle) prog[i].pre_announce++;
+      else if (prog[i].predicted && prog[i].pred_addr != prog[i].addr &&
+               prog[i].vector != 0 && prog[i].clear_cycle == 0)
+        fail($sformatf("real data of op %0d announced before its vector emptied", i));
+      else if (prog[i].predicted && prog[i].pred_addr != prog[i].addr && prog[i].clear_cycle > 0 &&
+               cycle < prog[i].clear_cycle)
+        fail($sformatf("real data of op %0d announced before its vector emptied", i));
+      prog[i].announce_count++;
       announce_at.push_back(cycle);
       announce_preg_at.push_back(int'(announce_preg));
     end
@@ -720,9 +916,13 @@ module ooe_lsu_tb;
       foreach (announce_at[j])
       if (announce_at[j] == cycle - 2 && announce_preg_at[j] == int'(wb_preg)) found = 1;
       if (!found) fail($sformatf("load bus write of preg %0d without an announcement", wb_preg));
+      if (in_kill_window(i)) fail($sformatf("op %0d written after its misspeculate", i));
+      prog[i].wb_seen = 1'b1;
+      prog[i].last_wb = wb_data;
       if (prog[i].dead || !prog[i].alloc)
         fail($sformatf("load bus write of dead preg %0d", wb_preg));
-      else if (!prog[i].shadow && wb_data !== prog[i].exp_result) begin
+      else if (!prog[i].shadow && wb_data !== prog[i].exp_result &&
+               !(prog[i].predicted && wb_data === prog[i].exp_pa)) begin
         fail($sformatf(
              "op %0d (%s %h): data %h, expected %h",
              i,
@@ -757,6 +957,8 @@ module ooe_lsu_tb;
     for (int port = 0; port < 2; port++) begin
       if (cmpl_valid[port]) begin
         int i = rob_map[cmpl_rob[port*8+:8]];
+        if (port == 0 && in_kill_window(i))
+          fail($sformatf("op %0d completed after its misspeculate", i));
         if (prog[i].dead || !prog[i].alloc) fail($sformatf("completion of dead op %0d", i));
         else if (prog[i].done) fail($sformatf("op %0d completed twice", i));
         else begin
@@ -786,6 +988,64 @@ module ooe_lsu_tb;
       end
     end
 
+    // predicted access is never sent once the row is selected
+    if (u_dut.access_take) begin
+      int i = lq_map[u_dut.access_idx];
+      if (!prog[i].predicted) fail($sformatf("predicted access for unpredicted op %0d", i));
+      if (prog[i].select_cycle > 0 && cycle > prog[i].select_cycle)
+        fail($sformatf("predicted access of op %0d sent after its row was selected", i));
+      prog[i].access_cycle = cycle;
+    end
+
+    // check reports, one per verifying issue, pass exactly when the address matches
+    if (report_valid) begin
+      int i = ag_op_prev;
+      if (i < 0 || !prog[i].predicted) fail("check report from a load that owns no tag");
+      else begin
+        report_count++;
+        if (report_pass) report_passes++;
+        if (report_pass !== (prog[i].pred_addr[39:0] == prog[i].addr[39:0]))
+          fail($sformatf("op %0d: report pass %b, addresses %h and %h", i, report_pass,
+                         prog[i].pred_addr, prog[i].addr));
+        if (report_tag !== 4'(prog[i].tag))
+          fail($sformatf("op %0d: report tag %0d, expected %0d", i, report_tag, prog[i].tag));
+      end
+    end else if (ag_op_prev >= 0 && prog[ag_op_prev].predicted && prog[ag_op_prev].kill_cycle != cycle &&
+                 !flush_valid && !kill_valid)
+      fail($sformatf("op %0d: no check report", ag_op_prev));
+
+    // training from the queue-issued load in DC1
+    if (ag_op_prev >= 0 && prog[ag_op_prev].kind == K_LD && prog[ag_op_prev].kill_cycle != cycle &&
+        (flush_valid || kill_valid)) begin
+      if (lap_train_valid && lap_train_pc !== pc_of(ag_op_prev))
+        fail($sformatf("op %0d: address training pc %h", ag_op_prev, lap_train_pc));
+    end else if (ag_op_prev >= 0 && prog[ag_op_prev].kind == K_LD &&
+                 prog[ag_op_prev].kill_cycle != cycle) begin
+      int i = ag_op_prev;
+      bit skip = prog[i].predicted && prog[i].pred_addr == prog[i].addr && prog[i].pre_announce > 0;
+      bit trap = prog[i].addr[63:40] != 0 ||
+          (prog[i].addr & ((64'd1 << size_of(prog[i])) - 1)) != 0;
+      if (!lap_train_valid || lap_train_pc !== pc_of(i) || lap_train_addr !== prog[i].addr[39:0])
+        fail($sformatf("op %0d: address training %b %h %h", i, lap_train_valid, lap_train_pc,
+                       lap_train_addr));
+      if (hit_train_valid !== !(skip || trap) ||
+          (hit_train_valid && hit_train_pc !== pc_of(i)))
+        fail($sformatf("op %0d: hit training %b, expected %b", i, hit_train_valid, !(skip || trap)));
+      if (hit_train_valid && expect_hits && !hit_train_hit)
+        fail($sformatf("op %0d: hit training reports a miss", i));
+      if (addr_train_valid !== prog[i].lap_valid ||
+          (addr_train_valid && (addr_train_pc !== pc_of(i) ||
+                                addr_train_correct !== (prog[i].pred_addr[39:0] == prog[i].addr[39:0]))))
+        fail($sformatf("op %0d: predictor training %b/%b", i, addr_train_valid,
+                       addr_train_correct));
+      if (lap_train_valid) train_lap++;
+      if (hit_train_valid) train_hit++;
+      if (addr_train_valid) train_addr++;
+    end else if (lap_train_valid || hit_train_valid || addr_train_valid) begin
+      fail("training without a queue-issued load in DC1");
+    end
+    ag_op_prev = ag_op_now;
+
     // store port holds its payload until accepted
     if (store_prev_stall && (!dc_store_valid || dc_store_addr !== store_prev_addr ||
                              dc_store_data !== store_prev_data || dc_store_mask !== store_prev_mask))
@@ -801,6 +1061,7 @@ module ooe_lsu_tb;
   // ---------------------------------------------------------------------------
   task automatic run_test(input string name);
     int limit;
+    int requests_before = u_cache.load_count;
     test_name = name;
     errors = 0;
     for (int i = 0; i < MEM_BYTES; i++) u_cache.mem[i] = init_mem[i];
@@ -815,6 +1076,9 @@ module ooe_lsu_tb;
     store_line[1].valid = 0;
     last_progress = cycle;
     limit = 0;
+    tag_events.delete();
+    ag_op_prev = -1;
+    ag_op_now = -1;
     for (int i = 0; i < `OOE_NUM_PREGS; i++) preg_busy[i] = 1'b0;
     @(negedge clk);
     rst_n = 1'b0;
@@ -871,6 +1135,16 @@ module ooe_lsu_tb;
     end
     for (int i = 0; i < MEM_BYTES; i++) init_mem[i] = ref_mem[i];
 
+    foreach (prog[i]) begin
+      if (prog[i].predicted && !prog[i].wrong && expect_delivered >= 0 &&
+          (prog[i].pre_announce > 0) != (expect_delivered == 1))
+        fail($sformatf("op %0d: %0d predicted-access announcements, expected delivery %0d", i,
+                       prog[i].pre_announce, expect_delivered));
+    end
+    if (expect_requests >= 0 && u_cache.load_count - requests_before != expect_requests)
+      fail($sformatf("%0d data-cache load requests, expected %0d",
+                     u_cache.load_count - requests_before, expect_requests));
+
     if (errors == 0) begin
       passed++;
       $display("PASS %s (%0d ops)", name, prog.size());
@@ -893,6 +1167,9 @@ module ooe_lsu_tb;
     u_cache.store_hold = 1'b0;
     u_cache.all_resident = 1'b1;
     u_cache.clear_lines();
+    expect_hits = 1'b0;
+    expect_delivered = -1;
+    expect_requests = -1;
   endtask
 
   // ---------------------------------------------------------------------------
@@ -1194,6 +1471,94 @@ module ooe_lsu_tb;
     run_test("load_queue_full");
   endtask
 
+  // ADDRESS PREDICTION
+  task automatic test_predicted();
+    // correct predictions on late bases: one array read per load
+    default_knobs();
+    expect_hits = 1'b1;
+    expect_delivered = 1;
+    expect_requests = 16;
+    for (int i = 0; i < 16; i++) begin
+      logic [63:0] addr = BASE + 64'(2048 + i * 8);
+      push_pred(`OOE_MEM_D, addr, addr, i % 8, 60);
+    end
+    run_test("predicted_access_hit_and_verify");
+
+    // wrong predictions: the check fails and the real data waits for the vector
+    default_knobs();
+    expect_delivered = 1;
+    for (int i = 0; i < 8; i++) begin
+      push_pred(`OOE_MEM_W, BASE + 64'(2048 + i * 8 + 4), BASE + 64'(2560 + i * 8), i, 40);
+      prog[prog.size()-1].vector = 16'(1 << (8 + i % 8));
+      prog[prog.size()-1].clear_delay = 6 + 2 * i;
+    end
+    run_test("predicted_check_mismatch");
+
+    // a missing predicted access delivers nothing
+    default_knobs();
+    u_cache.all_resident = 1'b0;
+    u_cache.clear_lines();
+    expect_delivered = 0;
+    for (int i = 0; i < 8; i++) begin
+      logic [63:0] addr = BASE + 64'((8 + i) * 64 + 8);
+      push_pred(`OOE_MEM_D, addr, addr, i % 8, 40);
+    end
+    run_test("predicted_access_miss");
+
+    // so does a partial overlap with an older store
+    default_knobs();
+    u_cache.store_hold = 1'b1;
+    expect_delivered = 0;
+    for (int i = 0; i < 6; i++) begin
+      push_st(`OOE_MEM_B, BASE + 64'(3072 + i * 8 + 1), rand64());
+      push_pred(`OOE_MEM_D, BASE + 64'(3072 + i * 8), BASE + 64'(3072 + i * 8), i % 8, 40);
+    end
+    fork
+      begin
+        repeat (150) @(negedge clk);
+        u_cache.store_hold = 1'b0;
+      end
+    join_none
+    run_test("predicted_access_partial_overlap");
+
+    // rows selected close to their predicted access
+    default_knobs();
+    in_order_percent = 100;
+    for (int i = 0; i < 60; i++) begin
+      logic [63:0] addr = rand_addr(3, 512);
+      push_ld(`OOE_MEM_D, rand_addr(3, 512));
+      push_pred(`OOE_MEM_D, addr, $urandom_range(1) ? addr : rand_addr(3, 512), i % 8,
+                $urandom_range(2, 6));
+      if (i % 5 == 0) push_st(`OOE_MEM_D, rand_addr(3, 512), rand64());
+    end
+    run_test("predicted_access_cancel_by_select");
+  endtask
+
+  task automatic test_vector_kill();
+    default_knobs();
+    u_cache.all_resident = 1'b0;
+    u_cache.clear_lines();
+    for (int i = 0; i < 16; i++) begin
+      push_ld(`OOE_MEM_D, rand_addr(3, 1024));
+      prog[prog.size()-1].vector = 16'(1 << (8 + i % 8));
+      prog[prog.size()-1].kill_stage = 1 + i % 2;
+      push_ld(`OOE_MEM_W, rand_addr(2, 1024));
+    end
+    run_test("misspeculate_kills_dc1_dc2");
+  endtask
+
+  task automatic test_training();
+    default_knobs();
+    expect_hits = 1'b1;
+    for (int i = 0; i < 40; i++) begin
+      logic [63:0] addr = rand_addr(3, 1024);
+      push_ld(`OOE_MEM_D, addr);
+      prog[prog.size()-1].lap_valid = i % 3 != 0;
+      prog[prog.size()-1].pred_addr = i % 2 == 0 ? addr : addr + 8;
+    end
+    run_test("training_outputs");
+  endtask
+
   task automatic test_random(input int seed_index);
     default_knobs();
     u_cache.all_resident = 1'b0;
@@ -1254,6 +1619,56 @@ module ooe_lsu_tb;
       if (lq_free_count == 0) count_lq_full++;
     end
   end
+
+  // PREDICTED-LOAD EVENTS, each must be reached
+  int count_access_deliver, count_access_empty, count_access_cancel, count_skip, count_check_fail;
+  int count_kill_dc1, count_kill_dc2;
+  always @(posedge clk) begin
+    if (rst_n) begin
+      if (u_dut.access_done_valid && u_dut.access_done_deliver) count_access_deliver++;
+      if (u_dut.access_done_valid && !u_dut.access_done_deliver) count_access_empty++;
+      if (u_dut.u_load_pipe.d1_valid_reg && u_dut.u_load_pipe.d1_cancel) count_access_cancel++;
+      if (u_dut.u_load_pipe.d1_valid_reg && u_dut.u_load_pipe.d1_skip_reg) count_skip++;
+      if (report_valid && !report_pass) count_check_fail++;
+      if (u_dut.u_load_pipe.d1_valid_reg && u_dut.u_load_pipe.d1_vector_kill) count_kill_dc1++;
+      if (u_dut.u_load_pipe.d2_valid_reg &&
+          (u_dut.u_load_pipe.d2_vector_reg & tag_misspeculate) != 0)
+        count_kill_dc2++;
+    end
+  end
+
+  task automatic check_predicted_events();
+    int counts[7] = '{
+        count_access_deliver,
+        count_access_empty,
+        count_access_cancel,
+        count_skip,
+        count_check_fail,
+        count_kill_dc1,
+        count_kill_dc2
+    };
+    string names[7] = '{
+        "access delivered",
+        "access empty",
+        "access cancelled",
+        "array read skipped",
+        "check failed",
+        "kill in DC1",
+        "kill in DC2"
+    };
+    int missing = 0;
+    foreach (counts[i]) begin
+      $display("  %-20s %0d", names[i], counts[i]);
+      if (counts[i] == 0) missing++;
+    end
+    if (missing == 0) begin
+      passed++;
+      $display("PASS predicted_events");
+    end else begin
+      failed++;
+      $display("FAIL predicted_events (%0d never reached)", missing);
+    end
+  endtask
 
   task automatic check_events();
     int counts[13] = '{
@@ -1339,8 +1754,12 @@ module ooe_lsu_tb;
     test_atomics();
     test_reset_reservation();
     test_queue_full();
+    test_predicted();
+    test_vector_kill();
+    test_training();
     for (int s = 0; s < randoms; s++) test_random(s);
     check_events();
+    check_predicted_events();
 
     $display("%0d passed, %0d failed", passed, failed);
     if (failed != 0) $fatal(1, "lsu unit test failed");
