@@ -365,13 +365,14 @@ module ooe_load_pipe #(
     endcase
   end
 
-  assign replay_take        = take_replay;
-  assign request_take       = take_atomic;
-  assign access_take        = take_access;
-  assign check_idx          = ex_lq;
+  assign replay_take  = take_replay;
+  assign request_take = take_atomic;
+  assign access_take  = take_access;
+  assign check_idx    = ex_lq;
 
   // A verifying issue that matches delivered data does not read the arrays.
-  assign dc_load_valid      = ag_valid && !ag_exc && !ag_fault && !ag_sc && !(ex_in_pipe && ex_skip);
+  wire ag_skip = ex_in_pipe && ex_skip;
+  assign dc_load_valid      = ag_valid && !ag_exc && !ag_fault && !ag_sc && !ag_skip;
   assign dc_load_addr       = ag_addr[`OOE_PADDR_W-1:0];
 
   assign ag_write_valid     = (ex_load || ex_lr) && !ex_vector_kill;
@@ -481,8 +482,9 @@ module ooe_load_pipe #(
 
   wire d1_vector_kill = (d1_vector_reg & tag_misspeculate) != VECTOR_ZERO;
   wire d1_vector_empty = (d1_vector_reg & ~tag_clear) == VECTOR_ZERO;
-  wire d1_killed = is_killed(d1_br_mask_reg, flush_valid, kill_valid, kill_mask) ||
-      (d1_access_reg && entry_killed[d1_lq_reg]) || d1_vector_kill;
+  wire d1_branch_killed = is_killed(d1_br_mask_reg, flush_valid, kill_valid, kill_mask);
+  wire d1_entry_killed = d1_access_reg && entry_killed[d1_lq_reg];
+  wire d1_killed = d1_branch_killed || d1_entry_killed || d1_vector_kill;
   wire d1_live = d1_valid_reg && !d1_killed;
 
   // A store with a non-empty vector does not forward, and the load waits as blocked.
@@ -502,36 +504,36 @@ module ooe_load_pipe #(
   // Real data of a predicted load is used only after a matching check and with
   // an empty vector. Otherwise the entry replays once the vector is empty.
   wire d1_real_ok = !d1_predicted_reg || (d1_match_reg && d1_vector_empty);
-  reg d1_done;
+  reg  d1_done;
   always @(*) begin
     if (d1_access_reg) d1_done = d1_deliver && !d1_cancel;
     else d1_done = d1_skip_reg || (d1_deliver && d1_real_ok);
   end
 
-  assign announce_valid = d1_live && d1_done && d1_dst_valid_reg;
-  assign announce_preg  = d1_dst_reg;
+  assign announce_valid      = d1_live && d1_done && d1_dst_valid_reg;
+  assign announce_preg       = d1_dst_reg;
 
-  assign access_done_valid = d1_live && d1_access_reg;
-  assign access_done_idx = d1_lq_reg;
+  assign access_done_valid   = d1_live && d1_access_reg;
+  assign access_done_idx     = d1_lq_reg;
   assign access_done_deliver = d1_done;
 
   // The data is on the load bus in time for the wakeup that the select started only
   // when DC1 hits or forwards, so everything else fails the check. A predicted
   // load started no wakeup at select and is checked on its address alone.
-  assign report_valid   = d1_live && d1_own_valid_reg;
-  assign report_pass    = d1_predicted_reg ? d1_match_reg : d1_deliver;
-  assign report_tag     = d1_own_tag_reg;
+  assign report_valid        = d1_live && d1_own_valid_reg;
+  assign report_pass         = d1_predicted_reg ? d1_match_reg : d1_deliver;
+  assign report_tag          = d1_own_tag_reg;
 
   // TRAINING
-  assign lap_train_valid = d1_live && d1_queue_reg;
-  assign lap_train_pc = d1_pc_reg;
-  assign lap_train_addr = d1_addr_reg[`OOE_PADDR_W-1:0];
-  assign hit_train_valid = d1_live && d1_queue_reg && d1_lookup;
-  assign hit_train_pc = d1_pc_reg;
-  assign hit_train_hit = d1_deliver;
-  assign addr_train_valid = d1_live && d1_queue_reg && d1_lap_valid_reg;
-  assign addr_train_pc = d1_pc_reg;
-  assign addr_train_correct = d1_match_reg;
+  assign lap_train_valid     = d1_live && d1_queue_reg;
+  assign lap_train_pc        = d1_pc_reg;
+  assign lap_train_addr      = d1_addr_reg[`OOE_PADDR_W-1:0];
+  assign hit_train_valid     = d1_live && d1_queue_reg && d1_lookup;
+  assign hit_train_pc        = d1_pc_reg;
+  assign hit_train_hit       = d1_deliver;
+  assign addr_train_valid    = d1_live && d1_queue_reg && d1_lap_valid_reg;
+  assign addr_train_pc       = d1_pc_reg;
+  assign addr_train_correct  = d1_match_reg;
 
   // ---------------------------------------------------------------------------
   // DC2: cache response, merge, align
@@ -606,9 +608,10 @@ module ooe_load_pipe #(
     d2_br_mask_reg <= (d1_valid_reg ? d1_br_mask_reg : d2_br_mask_reg) & ~resolve_mask;
   end
 
-  wire d2_killed = is_killed(d2_br_mask_reg, flush_valid, kill_valid, kill_mask) ||
-      (d2_access_reg && entry_killed[d2_lq_reg]) ||
-      ((d2_vector_reg & tag_misspeculate) != VECTOR_ZERO);
+  wire d2_branch_killed = is_killed(d2_br_mask_reg, flush_valid, kill_valid, kill_mask);
+  wire d2_entry_killed = d2_access_reg && entry_killed[d2_lq_reg];
+  wire d2_vector_kill = (d2_vector_reg & tag_misspeculate) != VECTOR_ZERO;
+  wire d2_killed = d2_branch_killed || d2_entry_killed || d2_vector_kill;
   wire d2_complete = d2_deliver_reg || d2_exc_reg || d2_fault_reg;
 
   // a fill or a freed MSHR may race the response, so both this cycle and the last are honoured
@@ -707,9 +710,10 @@ module ooe_load_pipe #(
     wb_br_mask_reg <= (d2_valid_reg ? d2_br_mask_reg : wb_br_mask_reg) & ~resolve_mask;
   end
 
-  wire wb_killed = is_killed(wb_br_mask_reg, flush_valid, kill_valid, kill_mask) ||
-      (wb_access_reg && entry_killed[wb_lq_reg]) ||
-      ((wb_vector_reg & tag_misspeculate) != VECTOR_ZERO);
+  wire wb_branch_killed = is_killed(wb_br_mask_reg, flush_valid, kill_valid, kill_mask);
+  wire wb_entry_killed = wb_access_reg && entry_killed[wb_lq_reg];
+  wire wb_vector_kill = (wb_vector_reg & tag_misspeculate) != VECTOR_ZERO;
+  wire wb_killed = wb_branch_killed || wb_entry_killed || wb_vector_kill;
 
   assign wb_valid     = wb_write_reg && !wb_killed;
   assign wb_preg      = wb_preg_reg;

@@ -9,18 +9,18 @@ module ooe_load_queue #(
     input wire rst_n,
 
     // ALLOCATION AND CHECKPOINTS
-    input  wire [              2:0] alloc_count,
-    input  wire [  `OOE_WIDTH-1:0] alloc_predicted,
-    input  wire [  `OOE_WIDTH-1:0] alloc_lap_valid,
-    input  wire [`OOE_WIDTH*`OOE_PADDR_W-1:0] alloc_lap_addr,
-    input  wire [`OOE_WIDTH*`OOE_PREG_W-1:0] alloc_dst_preg,
-    input  wire [`OOE_WIDTH*TAG_W-1:0] alloc_own_tag,
-    input  wire [`OOE_WIDTH*3-1:0] alloc_func,
+    input  wire [                         2:0] alloc_count,
+    input  wire [              `OOE_WIDTH-1:0] alloc_predicted,
+    input  wire [              `OOE_WIDTH-1:0] alloc_lap_valid,
+    input  wire [ `OOE_WIDTH*`OOE_PADDR_W-1:0] alloc_lap_addr,
+    input  wire [  `OOE_WIDTH*`OOE_PREG_W-1:0] alloc_dst_preg,
+    input  wire [        `OOE_WIDTH*TAG_W-1:0] alloc_own_tag,
+    input  wire [            `OOE_WIDTH*3-1:0] alloc_func,
     input  wire [`OOE_WIDTH*`OOE_SQ_IDX_W-1:0] alloc_sq,
-    input  wire                     ckpt_take_valid,
-    input  wire [  `OOE_CKPT_W-1:0] ckpt_take_id,
-    output wire [`OOE_LQ_IDX_W-1:0] tail,
-    output wire [  `OOE_LQ_IDX_W:0] free_count,
+    input  wire                                ckpt_take_valid,
+    input  wire [             `OOE_CKPT_W-1:0] ckpt_take_id,
+    output wire [           `OOE_LQ_IDX_W-1:0] tail,
+    output wire [             `OOE_LQ_IDX_W:0] free_count,
 
     // RECOVERY AND COMMIT
     input wire                     flush_valid,
@@ -45,11 +45,11 @@ module ooe_load_queue #(
     output wire [ `OOE_LQ_DEPTH-1:0] sq_full_flags,
 
     // VERIFYING ISSUE, entry of the load at the address stage
-    input  wire [ `OOE_LQ_IDX_W-1:0] check_idx,
-    output wire                      check_predicted,
-    output wire                      check_delivered,
-    output wire                      check_lap_valid,
-    output wire [  `OOE_PADDR_W-1:0] check_lap_addr,
+    input  wire [`OOE_LQ_IDX_W-1:0] check_idx,
+    output wire                     check_predicted,
+    output wire                     check_delivered,
+    output wire                     check_lap_valid,
+    output wire [ `OOE_PADDR_W-1:0] check_lap_addr,
 
     // TAG BROADCASTS
     input wire [NUM_TAGS-1:0] tag_clear,
@@ -58,19 +58,19 @@ module ooe_load_queue #(
     input wire [   TAG_W-1:0] issue_own_tag,
 
     // PREDICTED ACCESS PICK AND RESULT
-    output wire                      access_valid,
-    output wire [ `OOE_LQ_IDX_W-1:0] access_idx,
-    output wire [  `OOE_PADDR_W-1:0] access_addr,
-    output wire [               2:0] access_func,
-    output wire [   `OOE_PREG_W-1:0] access_dst,
-    output wire [         TAG_W-1:0] access_tag,
-    output wire [ `OOE_SQ_IDX_W-1:0] access_sq,
-    output wire                      access_sq_full,
-    input  wire                      access_take,
-    input  wire                      access_done_valid,
-    input  wire [ `OOE_LQ_IDX_W-1:0] access_done_idx,
-    input  wire                      access_done_deliver,
-    output wire [ `OOE_LQ_DEPTH-1:0] entry_killed,
+    output wire                     access_valid,
+    output wire [`OOE_LQ_IDX_W-1:0] access_idx,
+    output wire [ `OOE_PADDR_W-1:0] access_addr,
+    output wire [              2:0] access_func,
+    output wire [  `OOE_PREG_W-1:0] access_dst,
+    output wire [        TAG_W-1:0] access_tag,
+    output wire [`OOE_SQ_IDX_W-1:0] access_sq,
+    output wire                     access_sq_full,
+    input  wire                     access_take,
+    input  wire                     access_done_valid,
+    input  wire [`OOE_LQ_IDX_W-1:0] access_done_idx,
+    input  wire                     access_done_deliver,
+    output wire [`OOE_LQ_DEPTH-1:0] entry_killed,
 
     // REPLAY PICK
     output wire                      pick_valid,
@@ -174,26 +174,26 @@ module ooe_load_queue #(
   // STATE
   reg  [         PTR_W-1:0] head_reg;
   reg  [         PTR_W-1:0] tail_reg;
-  reg  [         PTR_W-1:0] snap_reg                                      [`OOE_NUM_CKPT];
+  reg  [         PTR_W-1:0] snap_reg                                               [`OOE_NUM_CKPT];
 
-  reg  [               3:0] state_reg                                     [        DEPTH];
+  reg  [               3:0] state_reg                                              [        DEPTH];
   reg  [         DEPTH-1:0] sq_full_reg;
   reg  [         DEPTH-1:0] fault_reg;
 
   // payload, written at the address stage
-  reg  [`OOE_ROB_IDX_W-1:0] rob_reg                                       [        DEPTH];
-  reg  [   `OOE_PREG_W-1:0] dst_reg                                       [        DEPTH];
+  reg  [`OOE_ROB_IDX_W-1:0] rob_reg                                                [        DEPTH];
+  reg  [   `OOE_PREG_W-1:0] dst_reg                                                [        DEPTH];
   reg  [         DEPTH-1:0] dst_valid_reg;
-  reg  [               2:0] func_reg                                      [        DEPTH];
-  reg  [ `OOE_SQ_IDX_W-1:0] sq_reg                                        [        DEPTH];
-  reg  [  `OOE_PADDR_W-1:0] addr_reg                                      [        DEPTH];
-  reg  [ `OOE_BRMASK_W-1:0] br_mask_reg                                   [        DEPTH];
-  reg  [               3:0] mshr_reg                                      [        DEPTH];
-  reg  [ `OOE_SQ_IDX_W-1:0] store_reg                                     [        DEPTH];
+  reg  [               2:0] func_reg                                               [        DEPTH];
+  reg  [ `OOE_SQ_IDX_W-1:0] sq_reg                                                 [        DEPTH];
+  reg  [  `OOE_PADDR_W-1:0] addr_reg                                               [        DEPTH];
+  reg  [ `OOE_BRMASK_W-1:0] br_mask_reg                                            [        DEPTH];
+  reg  [               3:0] mshr_reg                                               [        DEPTH];
+  reg  [ `OOE_SQ_IDX_W-1:0] store_reg                                              [        DEPTH];
 
   // The pc is kept for the ordering-violation training, which is not wired in this build.
   /* verilator lint_off UNUSEDSIGNAL */
-  reg  [     `OOE_XLEN-1:0] pc_reg                                        [        DEPTH];
+  reg  [     `OOE_XLEN-1:0] pc_reg                                                 [        DEPTH];
   /* verilator lint_on UNUSEDSIGNAL */
 
   // predicted-access fields, written at allocation
@@ -201,12 +201,12 @@ module ooe_load_queue #(
   reg  [         DEPTH-1:0] lap_valid_reg;
   reg  [         DEPTH-1:0] pending_reg;  // predicted access not yet sent
   reg  [         DEPTH-1:0] delivered_reg;  // predicted data written and announced
-  reg  [  `OOE_PADDR_W-1:0] lap_addr_reg                                  [        DEPTH];
-  reg  [   `OOE_PREG_W-1:0] access_dst_reg                                [        DEPTH];
-  reg  [         TAG_W-1:0] own_tag_reg                                   [        DEPTH];
+  reg  [  `OOE_PADDR_W-1:0] lap_addr_reg                                           [        DEPTH];
+  reg  [   `OOE_PREG_W-1:0] access_dst_reg                                         [        DEPTH];
+  reg  [         TAG_W-1:0] own_tag_reg                                            [        DEPTH];
 
   // tags the load's address depends on, from its queue issue
-  reg  [      NUM_TAGS-1:0] vector_reg                                    [        DEPTH];
+  reg  [      NUM_TAGS-1:0] vector_reg                                             [        DEPTH];
 
   reg                       pick_valid_reg;
   reg  [         IDX_W-1:0] pick_idx_reg;
@@ -252,7 +252,7 @@ module ooe_load_queue #(
   assign free_count = DEPTH[IDX_W:0] - count_now;
 
   // PER-ENTRY POSITION
-  reg     [        IDX_W-1:0] rel          [DEPTH];
+  reg     [        IDX_W-1:0] rel                                            [DEPTH];
   reg     [        DEPTH-1:0] in_queue;
   reg     [        DEPTH-1:0] is_alloc;
   reg     [        DEPTH-1:0] is_commit;
@@ -265,7 +265,7 @@ module ooe_load_queue #(
   reg     [        DEPTH-1:0] vector_kill;
   reg     [        DEPTH-1:0] cancel_hit;
   reg     [        DEPTH-1:0] store_empty;
-  reg     [              1:0] alloc_slot       [DEPTH];
+  reg     [              1:0] alloc_slot                                     [DEPTH];
   /* verilator lint_off UNUSEDSIGNAL */
   reg     [        IDX_W-1:0] alloc_rel;  // a group holds at most four loads
   /* verilator lint_on UNUSEDSIGNAL */
@@ -287,7 +287,7 @@ module ooe_load_queue #(
       sq_gap = sq_reg[e] - sq_head;
       if (sq_full_reg[e] && sq_gap == {`OOE_SQ_IDX_W{1'b0}}) older_stores = `OOE_SQ_DEPTH;
       else older_stores = {1'b0, sq_gap};
-      sta_clear[e]  = sq_first_noaddr >= older_stores;
+      sta_clear[e] = sq_first_noaddr >= older_stores;
 
       // A drain wait compares the store's age with the head, not its entry
       // valid bit, because a store released in the load's DC2 cycle can have
@@ -486,18 +486,18 @@ module ooe_load_queue #(
   end
 
   assign pick_valid     = pick_valid_reg && ready_vec[pick_idx_reg];
-  assign pick_idx = pick_idx_reg;
-  assign pick_rob = rob_reg[pick_idx_reg];
-  assign pick_dst = dst_reg[pick_idx_reg];
+  assign pick_idx       = pick_idx_reg;
+  assign pick_rob       = rob_reg[pick_idx_reg];
+  assign pick_dst       = dst_reg[pick_idx_reg];
   assign pick_dst_valid = dst_valid_reg[pick_idx_reg];
-  assign pick_func = func_reg[pick_idx_reg];
-  assign pick_sq = sq_reg[pick_idx_reg];
-  assign pick_sq_full = sq_full_reg[pick_idx_reg];
-  assign pick_addr = addr_reg[pick_idx_reg];
-  assign pick_br_mask = br_mask_reg[pick_idx_reg];
-  assign pick_fault = fault_reg[pick_idx_reg];
-  assign pick_vector = vector_reg[pick_idx_reg];
-  assign sq_full_flags = sq_full_reg;
+  assign pick_func      = func_reg[pick_idx_reg];
+  assign pick_sq        = sq_reg[pick_idx_reg];
+  assign pick_sq_full   = sq_full_reg[pick_idx_reg];
+  assign pick_addr      = addr_reg[pick_idx_reg];
+  assign pick_br_mask   = br_mask_reg[pick_idx_reg];
+  assign pick_fault     = fault_reg[pick_idx_reg];
+  assign pick_vector    = vector_reg[pick_idx_reg];
+  assign sq_full_flags  = sq_full_reg;
 
   // PREDICTED-ACCESS PICK, oldest pending entry, registered
   reg [DEPTH-1:0] pending_rot;

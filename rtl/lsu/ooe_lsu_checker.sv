@@ -229,8 +229,7 @@ module ooe_lsu_checker (
     d1_valid && d1_vector_kill |-> !announce_valid && !report_valid);
 
   no_result_when_misspeculated :
-  assert property (@(posedge clk) disable iff (!rst_n)
-    wb_vector_kill |-> !wb_valid && !cmpl_valid);
+  assert property (@(posedge clk) disable iff (!rst_n) wb_vector_kill |-> !wb_valid && !cmpl_valid);
 
   starve_slot_left_free :
   assert property (@(posedge clk) disable iff (!rst_n) starve_slot |-> !dc_load_valid);
@@ -305,6 +304,6 @@ bind ooe_lsu ooe_lsu_checker u_lsu_checker (
     .d2_live            (u_load_pipe.d2_live),
     .d2_access          (u_load_pipe.d2_access_reg),
     .update_valid       (u_load_pipe.update_valid),
-    .wb_vector_kill     (u_load_pipe.wb_valid_reg && (u_load_pipe.wb_vector_reg & tag_misspeculate) != '0),
+    .wb_vector_kill     (u_load_pipe.wb_vector_kill),
     .cmpl_valid         (cmpl_valid[0])
 );
