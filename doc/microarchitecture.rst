@@ -119,7 +119,9 @@ bus that carries the register in that cycle. In EX the operand register is
 replaced by a result bus that carries the register in that cycle.
 
 A load that owns a tag starts its counter at select, so its dependents are
-selected three cycles later, in the cycle of its DC1. An untagged load, a load
+selected three cycles later, in the cycle of its DC1. A predicted load is the
+exception: its micro-op carries ``OOE_MOP_PREDICTED``, and its select starts no
+counter. An untagged load, a load
 replayed from the load queue and a load whose tag has resolved announce their
 data in DC1 once the tag compare and the store-queue search show that the data
 will be on the load bus two cycles later, so their dependents are selected
@@ -140,9 +142,11 @@ misspeculate cycle are held by ``select_inhibit_rows``. Such an op is in its
 register-read stage, where its queue drops the issue packet when the VIQ
 reissues the row that was selected in the cycle before. It has then written
 no operand register and reached no unit, so it makes no register write,
-wakeup, announcement, completion or report. No op past register read, and no
-load- or store-queue entry, can hold a misspeculating tag, so the execution
-pipes, the divider and the load and store queues carry no vector. The
+wakeup, announcement, completion or report. Without address prediction no op
+past register read can hold a misspeculating tag, so the execution pipes and
+the divider carry no vector. A predicted access can wake consumers long before
+the check, so the load pipeline and the load queue carry vectors and drop a
+load that holds a misspeculating tag (see Predicted loads). The
 scoreboard side is covered by ``unavailable_pregs``: the failing load's own
 column and the columns of reissued rows.
 
@@ -295,7 +299,8 @@ the entry to a younger store in the next cycle. Once woken, the load replays
 and gets a retry from the cache until the store buffer has written the word.
 
 The load pipeline takes, in priority order, a load selected by the memory
-queue, a replay from the load queue, and an atomic at the head. A replay
+queue, a replay from the load queue, a predicted access and an atomic at the
+head. A replay
 reserves its slot by inhibiting the memory queue's load select for one cycle,
 and the data cache asks for an array cycle the same way. Misaligned accesses
 and addresses at or above 2^40 trap, misalignment first.
