@@ -582,6 +582,63 @@ module ooe_core #(
   );
 
   // ---------------------------------------------------------------------------
+  // PREDICTOR WIRING
+  // ---------------------------------------------------------------------------
+  // The front end drives the allocation fields, so nothing is predicted until it
+  // is wired.
+  wire [`OOE_WIDTH-1:0]               lq_alloc_predicted = {`OOE_WIDTH{1'b0}};
+  wire [`OOE_WIDTH-1:0]               lq_alloc_lap_valid = {`OOE_WIDTH{1'b0}};
+  wire [`OOE_WIDTH*`OOE_PADDR_W-1:0]  lq_alloc_lap_addr = {`OOE_WIDTH * `OOE_PADDR_W{1'b0}};
+  wire [`OOE_WIDTH*`OOE_PREG_W-1:0]   lq_alloc_dst_preg = {`OOE_WIDTH * `OOE_PREG_W{1'b0}};
+  wire [`OOE_WIDTH*TAG_W-1:0]         lq_alloc_own_tag = {`OOE_WIDTH * TAG_W{1'b0}};
+  wire [`OOE_WIDTH*3-1:0]             lq_alloc_func = {`OOE_WIDTH * 3{1'b0}};
+  wire [`OOE_WIDTH*`OOE_SQ_IDX_W-1:0] lq_alloc_sq = {`OOE_WIDTH * `OOE_SQ_IDX_W{1'b0}};
+  wire [`OOE_WIDTH-1:0]               lq_alloc_wait_valid = {`OOE_WIDTH{1'b0}};
+  wire [`OOE_WIDTH*`OOE_SQ_IDX_W-1:0] lq_alloc_wait_sq = {`OOE_WIDTH * `OOE_SQ_IDX_W{1'b0}};
+  wire [2*NUM_TAGS-1:0]               lsu_ex_vector = {2 * NUM_TAGS{1'b0}};
+
+  // training outputs, read by the front end's predictors
+  /* verilator lint_off UNUSEDSIGNAL */
+  wire                                lap_train_valid;
+  wire [`OOE_XLEN-1:0]                lap_train_pc;
+  wire [`OOE_PADDR_W-1:0]             lap_train_addr;
+  wire                                hit_train_valid;
+  wire [`OOE_XLEN-1:0]                hit_train_pc;
+  wire                                hit_train_hit;
+  wire                                addr_train_valid;
+  wire [`OOE_XLEN-1:0]                addr_train_pc;
+  wire                                addr_train_correct;
+  /* verilator lint_on UNUSEDSIGNAL */
+
+  // Memory-queue rows that hold a predicted load. Their select starts no
+  // wakeup counter, because the predicted access or the real data announces.
+  reg  [MEM_IQ_DEPTH-1:0]             mq_predicted_rows_reg;
+  reg  [MEM_IQ_DEPTH-1:0]             mq_predicted_rows_next;
+  integer                             predicted_slot;
+
+  always @* begin
+    mq_predicted_rows_next = mq_predicted_rows_reg;
+    for (predicted_slot = 0; predicted_slot < `OOE_WIDTH; predicted_slot = predicted_slot + 1) begin
+      if (insert_mop[predicted_slot*`OOE_MOP_W+`OOE_MOP_PREDICTED]) begin
+        mq_predicted_rows_next = mq_predicted_rows_next |
+            mq_insert_rows[predicted_slot*MEM_IQ_DEPTH+:MEM_IQ_DEPTH];
+      end else begin
+        mq_predicted_rows_next = mq_predicted_rows_next &
+            ~mq_insert_rows[predicted_slot*MEM_IQ_DEPTH+:MEM_IQ_DEPTH];
+      end
+    end
+  end
+
+  always @(posedge gclk) begin
+    if (!rst_n) mq_predicted_rows_reg <= {MEM_IQ_DEPTH{1'b0}};
+    else mq_predicted_rows_reg <= mq_predicted_rows_next;
+  end
+
+  wire load_select_predicted = (mq_select_rows & mq_predicted_rows_reg) != {MEM_IQ_DEPTH{1'b0}};
+  wire [`OOE_NUM_PORTS-1:0] sb_select_own_valid = select_own_valid &
+      ~({{(`OOE_NUM_PORTS - 1) {1'b0}}, load_select_predicted} << `OOE_PORT_LOAD);
+
+  // ---------------------------------------------------------------------------
   // VERIFICATION ISSUE QUEUE AND TAG POOL
   // ---------------------------------------------------------------------------
   wire [`OOE_WIDTH-1:0]             insert_dst_valid;
@@ -830,63 +887,6 @@ module ooe_core #(
       .m_branch_mispredict(m_branch_mispredict),
       .m_branch_kind      (m_branch_kind)
   );
-
-  // ---------------------------------------------------------------------------
-  // PREDICTOR WIRING
-  // ---------------------------------------------------------------------------
-  // The front end drives the allocation fields, so nothing is predicted until it
-  // is wired.
-  wire [`OOE_WIDTH-1:0]               lq_alloc_predicted = {`OOE_WIDTH{1'b0}};
-  wire [`OOE_WIDTH-1:0]               lq_alloc_lap_valid = {`OOE_WIDTH{1'b0}};
-  wire [`OOE_WIDTH*`OOE_PADDR_W-1:0]  lq_alloc_lap_addr = {`OOE_WIDTH * `OOE_PADDR_W{1'b0}};
-  wire [`OOE_WIDTH*`OOE_PREG_W-1:0]   lq_alloc_dst_preg = {`OOE_WIDTH * `OOE_PREG_W{1'b0}};
-  wire [`OOE_WIDTH*TAG_W-1:0]         lq_alloc_own_tag = {`OOE_WIDTH * TAG_W{1'b0}};
-  wire [`OOE_WIDTH*3-1:0]             lq_alloc_func = {`OOE_WIDTH * 3{1'b0}};
-  wire [`OOE_WIDTH*`OOE_SQ_IDX_W-1:0] lq_alloc_sq = {`OOE_WIDTH * `OOE_SQ_IDX_W{1'b0}};
-  wire [`OOE_WIDTH-1:0]               lq_alloc_wait_valid = {`OOE_WIDTH{1'b0}};
-  wire [`OOE_WIDTH*`OOE_SQ_IDX_W-1:0] lq_alloc_wait_sq = {`OOE_WIDTH * `OOE_SQ_IDX_W{1'b0}};
-  wire [2*NUM_TAGS-1:0]               lsu_ex_vector = {2 * NUM_TAGS{1'b0}};
-
-  // training outputs, read by the front end's predictors
-  /* verilator lint_off UNUSEDSIGNAL */
-  wire                                lap_train_valid;
-  wire [`OOE_XLEN-1:0]                lap_train_pc;
-  wire [`OOE_PADDR_W-1:0]             lap_train_addr;
-  wire                                hit_train_valid;
-  wire [`OOE_XLEN-1:0]                hit_train_pc;
-  wire                                hit_train_hit;
-  wire                                addr_train_valid;
-  wire [`OOE_XLEN-1:0]                addr_train_pc;
-  wire                                addr_train_correct;
-  /* verilator lint_on UNUSEDSIGNAL */
-
-  // Memory-queue rows that hold a predicted load. Their select starts no
-  // wakeup counter, because the predicted access or the real data announces.
-  reg  [MEM_IQ_DEPTH-1:0]             mq_predicted_rows_reg;
-  reg  [MEM_IQ_DEPTH-1:0]             mq_predicted_rows_next;
-  integer                             predicted_slot;
-
-  always @* begin
-    mq_predicted_rows_next = mq_predicted_rows_reg;
-    for (predicted_slot = 0; predicted_slot < `OOE_WIDTH; predicted_slot = predicted_slot + 1) begin
-      if (insert_mop[predicted_slot*`OOE_MOP_W+`OOE_MOP_PREDICTED]) begin
-        mq_predicted_rows_next = mq_predicted_rows_next |
-            mq_insert_rows[predicted_slot*MEM_IQ_DEPTH+:MEM_IQ_DEPTH];
-      end else begin
-        mq_predicted_rows_next = mq_predicted_rows_next &
-            ~mq_insert_rows[predicted_slot*MEM_IQ_DEPTH+:MEM_IQ_DEPTH];
-      end
-    end
-  end
-
-  always @(posedge gclk) begin
-    if (!rst_n) mq_predicted_rows_reg <= {MEM_IQ_DEPTH{1'b0}};
-    else mq_predicted_rows_reg <= mq_predicted_rows_next;
-  end
-
-  wire load_select_predicted = (mq_select_rows & mq_predicted_rows_reg) != {MEM_IQ_DEPTH{1'b0}};
-  wire [`OOE_NUM_PORTS-1:0] sb_select_own_valid = select_own_valid &
-      ~({{(`OOE_NUM_PORTS - 1) {1'b0}}, load_select_predicted} << `OOE_PORT_LOAD);
 
   // ---------------------------------------------------------------------------
   // LOAD-STORE UNIT AND DATA CACHE

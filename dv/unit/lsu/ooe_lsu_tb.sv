@@ -1524,7 +1524,7 @@ module ooe_lsu_tb;
     // rows selected close to their predicted access
     default_knobs();
     in_order_percent = 100;
-    for (int i = 0; i < 60; i++) begin
+    for (int i = 0; i < 150; i++) begin
       logic [63:0] addr = rand_addr(3, 512);
       push_ld(`OOE_MEM_D, rand_addr(3, 512));
       push_pred(`OOE_MEM_D, addr, $urandom_range(1) ? addr : rand_addr(3, 512), i % 8,
