@@ -105,9 +105,9 @@ Findings
      - high
      - A predicted access is sent only when the base was not ready at dispatch
        and is cancelled with its write and wakeup once the row is selected.
-     - ``make model``. ``predicted_access_cancel_by_select`` in ``make
-       test-lsu``. At the top level the front end does not yet predict, so it
-       is not covered there.
+     - ``make model``. ``predicted_access_cancel_in_flight`` and
+       ``predicted_access_cancel_by_select`` in ``make test-lsu``. At the top
+       level the front end does not yet predict, so it is not covered there.
    * - R9
      - A 160 x 64 register file with 17 read and 5 write ports is about 214,000
        cells and does not place on this machine.

@@ -1521,6 +1521,16 @@ module ooe_lsu_tb;
     join_none
     run_test("predicted_access_partial_overlap");
 
+    // the row is selected in the cycle its access enters the address stage
+    default_knobs();
+    expect_delivered = 0;
+    for (int i = 0; i < 8; i++) begin
+      logic [63:0] addr = BASE + 64'(2048 + i * 8);
+      push_pred(`OOE_MEM_D, addr, i % 2 == 0 ? addr : addr + 512, i, 2);
+      for (int j = 0; j < 4; j++) push_br(1'b0, 2);
+    end
+    run_test("predicted_access_cancel_in_flight");
+
     // rows selected close to their predicted access
     default_knobs();
     in_order_percent = 100;
