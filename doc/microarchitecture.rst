@@ -124,7 +124,9 @@ bus that carries the register in that cycle. In EX the operand register is
 replaced by a result bus that carries the register in that cycle.
 
 A load that owns a tag starts its counter at select, so its dependents are
-selected three cycles later, in the cycle of its DC1. An untagged load, a load
+selected three cycles later, in the cycle of its DC1. A predicted load is the
+exception: its micro-op carries ``OOE_MOP_PREDICTED``, and its select starts no
+counter. An untagged load, a load
 replayed from the load queue and a load whose tag has resolved announce their
 data in DC1 once the tag compare and the store-queue search show that the data
 will be on the load bus two cycles later, so their dependents are selected
@@ -432,7 +434,8 @@ the entry to a younger store in the next cycle. Once woken, the load replays
 and gets a retry from the cache until the store buffer has written the word.
 
 The load pipeline takes, in priority order, a load selected by the memory
-queue, a replay from the load queue, and an atomic at the head. A replay
+queue, a replay from the load queue, a predicted access and an atomic at the
+head. A replay
 reserves its slot by inhibiting the memory queue's load select for one cycle,
 and the data cache asks for an array cycle the same way. Misaligned accesses
 and addresses at or above 2^40 trap, misalignment first.

@@ -686,6 +686,37 @@ module ooe_core #(
   );
 
   // ---------------------------------------------------------------------------
+  // PREDICTOR WIRING
+  // ---------------------------------------------------------------------------
+  // Memory-queue rows that hold a predicted load. Their select starts no
+  // wakeup counter, because the predicted access or the real data announces.
+  reg  [MEM_IQ_DEPTH-1:0]             mq_predicted_rows_reg;
+  reg  [MEM_IQ_DEPTH-1:0]             mq_predicted_rows_next;
+  integer                             predicted_slot;
+
+  always @* begin
+    mq_predicted_rows_next = mq_predicted_rows_reg;
+    for (predicted_slot = 0; predicted_slot < `OOE_WIDTH; predicted_slot = predicted_slot + 1) begin
+      if (insert_mop[predicted_slot*`OOE_MOP_W+`OOE_MOP_PREDICTED]) begin
+        mq_predicted_rows_next = mq_predicted_rows_next |
+            mq_insert_rows[predicted_slot*MEM_IQ_DEPTH+:MEM_IQ_DEPTH];
+      end else begin
+        mq_predicted_rows_next = mq_predicted_rows_next &
+            ~mq_insert_rows[predicted_slot*MEM_IQ_DEPTH+:MEM_IQ_DEPTH];
+      end
+    end
+  end
+
+  always @(posedge gclk) begin
+    if (!rst_n) mq_predicted_rows_reg <= {MEM_IQ_DEPTH{1'b0}};
+    else mq_predicted_rows_reg <= mq_predicted_rows_next;
+  end
+
+  assign load_select_predicted = (mq_select_rows & mq_predicted_rows_reg) != {MEM_IQ_DEPTH{1'b0}};
+  assign sb_select_own_valid = select_own_valid &
+      ~({{(`OOE_NUM_PORTS - 1) {1'b0}}, load_select_predicted} << `OOE_PORT_LOAD);
+
+  // ---------------------------------------------------------------------------
   // VERIFICATION ISSUE QUEUE AND TAG POOL
   // ---------------------------------------------------------------------------
   wire [`OOE_WIDTH-1:0]             insert_dst_valid;
@@ -950,37 +981,6 @@ module ooe_core #(
       .m_branch_mispredict(m_branch_mispredict),
       .m_branch_kind      (m_branch_kind)
   );
-
-  // ---------------------------------------------------------------------------
-  // PREDICTOR WIRING
-  // ---------------------------------------------------------------------------
-  // Memory-queue rows that hold a predicted load. Their select starts no
-  // wakeup counter, because the predicted access or the real data announces.
-  reg  [MEM_IQ_DEPTH-1:0]             mq_predicted_rows_reg;
-  reg  [MEM_IQ_DEPTH-1:0]             mq_predicted_rows_next;
-  integer                             predicted_slot;
-
-  always @* begin
-    mq_predicted_rows_next = mq_predicted_rows_reg;
-    for (predicted_slot = 0; predicted_slot < `OOE_WIDTH; predicted_slot = predicted_slot + 1) begin
-      if (insert_mop[predicted_slot*`OOE_MOP_W+`OOE_MOP_PREDICTED]) begin
-        mq_predicted_rows_next = mq_predicted_rows_next |
-            mq_insert_rows[predicted_slot*MEM_IQ_DEPTH+:MEM_IQ_DEPTH];
-      end else begin
-        mq_predicted_rows_next = mq_predicted_rows_next &
-            ~mq_insert_rows[predicted_slot*MEM_IQ_DEPTH+:MEM_IQ_DEPTH];
-      end
-    end
-  end
-
-  always @(posedge gclk) begin
-    if (!rst_n) mq_predicted_rows_reg <= {MEM_IQ_DEPTH{1'b0}};
-    else mq_predicted_rows_reg <= mq_predicted_rows_next;
-  end
-
-  assign load_select_predicted = (mq_select_rows & mq_predicted_rows_reg) != {MEM_IQ_DEPTH{1'b0}};
-  assign sb_select_own_valid = select_own_valid &
-      ~({{(`OOE_NUM_PORTS - 1) {1'b0}}, load_select_predicted} << `OOE_PORT_LOAD);
 
   // ---------------------------------------------------------------------------
   // LOAD-STORE UNIT AND DATA CACHE

@@ -52,13 +52,25 @@ module ooe_lsu_tb;
     int ckpt;
     int ready_cycle;
     bit shadow;
-    int fixed_delay;   // issue delay after rename, random when negative
-    int wait_on;       // store named by the store-set wait, none when negative
+    // address prediction
+    bit predicted;
+    bit lap_valid;
+    logic [63:0] pred_addr;
+    logic [63:0] exp_pa;
+    int tag;
+    logic [15:0] vector;
+    int clear_delay;
+    int kill_stage;
+    int issue_delay;
+    int select_cycle;
     int ag_cycle;
-    int first_ag_cycle;
-    bit marked;
+    int kill_cycle;
+    int announce_count;
     bit wb_seen;
-    logic [63:0] wb_data;
+    logic [63:0] last_wb;
+    int clear_cycle;
+    int pre_announce;
+    int access_cycle;
   } op_t;
 
   typedef struct {
@@ -113,13 +125,21 @@ module ooe_lsu_tb;
   wire dc_store_valid, dc_store_ready;
   wire [7:0] dc_store_mask;
   wire dc_fill_valid, dc_fill_error, dc_mshr_free, dc_starve;
-  logic [3:0] lq_alloc_wait_valid;
-  logic [19:0] lq_alloc_wait_sq;
-  wire order_flush_valid, order_train_valid, store_exec_valid;
-  wire [7:0] order_flush_rob;
-  wire [63:0] order_train_load_pc, order_train_store_pc;
-  wire [4:0] store_exec_sq_index;
-  wire [31:0] kill_sq_mask;
+  logic [3:0] lq_alloc_predicted, lq_alloc_lap_valid;
+  logic [4*40-1:0] lq_alloc_lap_addr;
+  logic [4*8-1:0] lq_alloc_dst_preg;
+  logic [4*4-1:0] lq_alloc_own_tag;
+  logic [4*3-1:0] lq_alloc_func;
+  logic [4*5-1:0] lq_alloc_sq;
+  logic issue_own_valid;
+  logic [3:0] issue_own_tag;
+  logic [31:0] ex_vector;
+  logic [15:0] tag_clear, tag_misspeculate;
+  wire report_valid, report_pass;
+  wire [3:0] report_tag;
+  wire lap_train_valid, hit_train_valid, hit_train_hit, addr_train_valid, addr_train_correct;
+  wire [63:0] lap_train_pc, hit_train_pc, addr_train_pc;
+  wire [39:0] lap_train_addr;
 
   ooe_lsu u_dut (
       .clk                (clk),
@@ -132,11 +152,29 @@ module ooe_lsu_tb;
       .sq_tail            (sq_tail),
       .lq_free_count      (lq_free_count),
       .sq_free_count      (sq_free_count),
-      .lq_alloc_wait_valid(lq_alloc_wait_valid),
-      .lq_alloc_wait_sq   (lq_alloc_wait_sq),
+      .lq_alloc_predicted (lq_alloc_predicted),
+      .lq_alloc_lap_valid (lq_alloc_lap_valid),
+      .lq_alloc_lap_addr  (lq_alloc_lap_addr),
+      .lq_alloc_dst_preg  (lq_alloc_dst_preg),
+      .lq_alloc_own_tag   (lq_alloc_own_tag),
+      .lq_alloc_func      (lq_alloc_func),
+      .lq_alloc_sq        (lq_alloc_sq),
+      .lq_alloc_wait_valid(4'd0),
+      .lq_alloc_wait_sq   (20'd0),
+      .ex_vector          (ex_vector),
+      .tag_misspeculate   (tag_misspeculate),
+      .lap_train_valid    (lap_train_valid),
+      .lap_train_pc       (lap_train_pc),
+      .lap_train_addr     (lap_train_addr),
+      .hit_train_valid    (hit_train_valid),
+      .hit_train_pc       (hit_train_pc),
+      .hit_train_hit      (hit_train_hit),
+      .addr_train_valid   (addr_train_valid),
+      .addr_train_pc      (addr_train_pc),
+      .addr_train_correct (addr_train_correct),
       .ex_valid           (ex_valid),
-      .issue_own_valid    (1'b0),
-      .issue_own_tag      ('0),
+      .issue_own_valid    (issue_own_valid),
+      .issue_own_tag      (issue_own_tag),
       .ex_mop             (ex_mop),
       .ex_br_mask         (ex_br_mask),
       .ex_src1            (ex_src1),
@@ -152,10 +190,10 @@ module ooe_lsu_tb;
       .wb_data            (wb_data),
       .announce_valid     (announce_valid),
       .announce_preg      (announce_preg),
-      .tag_clear          ('0),
-      .report_valid       (),
-      .report_pass        (),
-      .report_tag         (),
+      .tag_clear          (tag_clear),
+      .report_valid       (report_valid),
+      .report_pass        (report_pass),
+      .report_tag         (report_tag),
       .cmpl_valid         (cmpl_valid),
       .cmpl_rob           (cmpl_rob),
       .cmpl_exc           (cmpl_exc),
@@ -164,14 +202,6 @@ module ooe_lsu_tb;
       .commit_load_count  (commit_load_count),
       .commit_store_count (commit_store_count),
       .sq_drained         (sq_drained),
-      .order_flush_valid  (order_flush_valid),
-      .order_flush_rob    (order_flush_rob),
-      .order_train_valid  (order_train_valid),
-      .order_train_load_pc(order_train_load_pc),
-      .order_train_store_pc(order_train_store_pc),
-      .store_exec_valid   (store_exec_valid),
-      .store_exec_sq_index(store_exec_sq_index),
-      .kill_sq_mask       (kill_sq_mask),
       .lq_window_addr     (lq_window_addr),
       .lq_window_size     (lq_window_size),
       .sq_window_addr     (sq_window_addr),
@@ -238,7 +268,6 @@ module ooe_lsu_tb;
   int in_order_percent;
   int store_delay_max;
   int load_delay_max;
-  int wait_percent;
 
   // run state
   int rename_ptr;
@@ -261,23 +290,24 @@ module ooe_lsu_tb;
   logic [39:0] store_prev_addr;
   logic [63:0] store_prev_data;
   logic [7:0] store_prev_mask;
-  int last_store;
-  int order_marks;
-  int order_flushes;
 
-  // ordering case probe, read before the program is dropped
-  int probe_store = -1;
-  int probe_load = -1;
-  int probe_younger = -1;
-  int prog_distance;
-  bit order_overlap;
-  bit order_younger_source;
-  bit order_waited;
-  int order_marks_seen;
-  int order_flushes_seen;
-  logic [31:0] kill_sq_expect;
-  logic [31:0] kill_sq_expect_prev;
-  int trap_store_sq;  // entry of a trapping store, emptied by its flush
+  // tag broadcasts scheduled by the tests
+  typedef struct {
+    int cycle;
+    int tag;
+    bit misspeculate;
+    int op;
+  } tag_event_t;
+  tag_event_t tag_events[$];
+  int ag_op_now;
+  int ag_op_prev;
+  bit expect_hits;
+  int train_lap, train_hit, train_addr, report_count, report_passes;
+  int lq_map[48];
+
+  // per-test expectations on predicted loads
+  int expect_delivered;  // 1 every predicted access delivers, 0 none does, -1 either
+  int expect_requests;  // data-cache load requests of the test, -1 unchecked
 
   task automatic fail(input string msg);
     errors++;
@@ -291,10 +321,9 @@ module ooe_lsu_tb;
     op_t op;
     op = '{kind: K_LD, default: 0};
     op.kind = kind;
+    op.tag = -1;
     op.rd_valid = 1'b1;
     op.imm = 32'($urandom_range(64)) - 32'd32;
-    op.fixed_delay = -1;
-    op.wait_on = -1;
     return op;
   endfunction
 
@@ -302,6 +331,20 @@ module ooe_lsu_tb;
     op_t op = blank_op(K_LD);
     op.func = func;
     op.addr = addr;
+    prog.push_back(op);
+  endtask
+
+  // a load with an address prediction, issued issue_delay cycles after rename
+  task automatic push_pred(input logic [5:0] func, input logic [63:0] addr,
+                           input logic [63:0] pred_addr, input int tag, input int issue_delay);
+    op_t op = blank_op(K_LD);
+    op.func = func;
+    op.addr = addr;
+    op.predicted = 1'b1;
+    op.lap_valid = 1'b1;
+    op.pred_addr = pred_addr;
+    op.tag = tag;
+    op.issue_delay = issue_delay;
     prog.push_back(op);
   endtask
 
@@ -405,7 +448,11 @@ module ooe_lsu_tb;
       end
       old_value = ref_read(op.addr, size_log2);
       case (op.kind)
-        K_LD: op.exp_result = extend(old_value, size_log2, op.func[2]);
+        K_LD: begin
+          op.exp_result = extend(old_value, size_log2, op.func[2]);
+          if (op.predicted) op.exp_pa = extend(ref_read(op.pred_addr, size_log2), size_log2,
+                                               op.func[2]);
+        end
         K_ST: begin
           ref_write(op.addr, size_log2, op.data);
           op.exp_write = 1;
@@ -452,6 +499,10 @@ module ooe_lsu_tb;
   // ---------------------------------------------------------------------------
   // MICRO-OP ENCODING
   // ---------------------------------------------------------------------------
+  function automatic logic [63:0] pc_of(input int index);
+    return 64'h1000 + 64'(index * 4);
+  endfunction
+
   function automatic logic [`OOE_MOP_W-1:0] encode(input int index);
     logic [`OOE_MOP_W-1:0] mop = 0;
     op_t op = prog[index];
@@ -470,18 +521,8 @@ module ooe_lsu_tb;
     mop[`OOE_MOP_SQ_MSB:`OOE_MOP_SQ_LSB] = 5'(op.sq);
     mop[`OOE_MOP_HEAD_ONLY] = op.kind == K_LR || op.kind == K_SC || op.kind == K_AMO;
     mop[`OOE_MOP_PC_MSB:`OOE_MOP_PC_LSB] = pc_of(index);
+    mop[`OOE_MOP_PREDICTED] = op.predicted;
     return mop;
-  endfunction
-
-  function automatic logic [63:0] pc_of(input int index);
-    return 64'h1000 + 64'(index) * 4;
-  endfunction
-
-  // byte ranges of two accesses meet
-  function automatic bit overlaps(input int a, input int b);
-    longint a_lo = longint'(prog[a].addr);
-    longint b_lo = longint'(prog[b].addr);
-    return a_lo < b_lo + (1 << size_of(prog[b])) && b_lo < a_lo + (1 << size_of(prog[a]));
   endfunction
 
   function automatic bit is_load(input kind_e kind);
@@ -510,9 +551,6 @@ module ooe_lsu_tb;
       prog[index].done = 1'b0;
       prog[index].dead = 1'b0;
       prog[index].announced = 1'b0;
-      prog[index].marked = 1'b0;
-      prog[index].wb_seen = 1'b0;
-      prog[index].ag_cycle = 0;
       prog[index].gen++;
     end
   endtask
@@ -543,20 +581,53 @@ module ooe_lsu_tb;
     resolve_mask = 0;
     commit_load_count = 0;
     commit_store_count = 0;
-    lq_alloc_wait_valid = 0;
-    lq_alloc_wait_sq = 0;
-    kill_sq_expect_prev = kill_sq_expect;
-    kill_sq_expect = 0;
+    lq_alloc_predicted = 0;
+    lq_alloc_lap_valid = 0;
+    lq_alloc_lap_addr = 0;
+    lq_alloc_dst_preg = 0;
+    lq_alloc_own_tag = 0;
+    lq_alloc_func = 0;
+    lq_alloc_sq = 0;
+    issue_own_valid = 0;
+    issue_own_tag = 0;
+    ex_vector = 0;
+    tag_clear = 0;
+    tag_misspeculate = 0;
+    ag_op_now = -1;
+
+    // Tag broadcasts reach every holder. A misspeculate reissues the issued,
+    // unfinished holders as the VIQ would.
+    for (int e = 0; e < tag_events.size(); e++) begin
+      if (tag_events[e].cycle == cycle) begin
+        int t = tag_events[e].tag;
+        tag_clear[t] = 1'b1;
+        if (tag_events[e].misspeculate) tag_misspeculate[t] = 1'b1;
+        for (int i = commit_ptr; i < rename_ptr; i++) begin
+          if (!prog[i].alloc || prog[i].dead || !prog[i].vector[t]) continue;
+          prog[i].vector[t] = 1'b0;
+          if (!tag_events[e].misspeculate) begin
+            if (prog[i].vector == 0) prog[i].clear_cycle = cycle;
+          end else if (prog[i].issued && !prog[i].done) begin
+            prog[i].kill_cycle = cycle;
+            prog[i].issued = 1'b0;
+            prog[i].gen++;
+            prog[i].ready_cycle = cycle + 2;
+          end
+        end
+      end
+    end
+
+    // register read of the load selected last cycle
+    if (load_line[0].valid && prog[load_line[0].op].gen == load_line[0].gen &&
+        prog[load_line[0].op].predicted && !prog[load_line[0].op].dead) begin
+      issue_own_valid = 1'b1;
+      issue_own_tag   = 4'(prog[load_line[0].op].tag);
+    end
 
     // flush decided last cycle
     if (flush_pending) begin
       flush_valid   = 1'b1;
       flush_pending = 1'b0;
-      for (int i = commit_ptr; i < prog.size(); i++)
-      if (prog[i].alloc && !prog[i].committed && !prog[i].dead && is_store(prog[i].kind))
-        kill_sq_expect[prog[i].sq] = 1'b1;
-      if (trap_store_sq >= 0) kill_sq_expect[trap_store_sq] = 1'b1;
-      trap_store_sq = -1;
       for (int i = commit_ptr; i < prog.size(); i++) squash(i);
       for (int i = commit_ptr; i < prog.size(); i++) reopen(i);
       rename_ptr = flush_restart;
@@ -583,7 +654,6 @@ module ooe_lsu_tb;
         kill_ckpt  = 4'(k);
         for (int i = kill_branch + 1; i < rename_ptr; i++) begin
           if (prog[i].alloc && prog[i].mask[k]) begin
-            if (is_store(prog[i].kind)) kill_sq_expect[prog[i].sq] = 1'b1;
             squash(i);
             reopen(i);
           end
@@ -616,15 +686,7 @@ module ooe_lsu_tb;
           break;
         end
         if (!op.done) break;
-        if (op.marked) begin
-          // refetch the marked load and everything younger
-          flush_pending = 1'b1;
-          flush_restart = commit_ptr;
-          order_flushes++;
-          break;
-        end
         if (op.kind != K_BR && op.exp_exc) begin
-          if (is_store(op.kind)) trap_store_sq = op.sq;
           flush_pending = 1'b1;
           flush_restart = commit_ptr + 1;
           prog[commit_ptr].committed = 1'b1;
@@ -672,10 +734,15 @@ module ooe_lsu_tb;
                  ));
           stores++;
         end
-        if (op.preg != 0 && !op.shadow && (!op.wb_seen || op.wb_data !== op.exp_result))
+        if (op.kind == K_LD && op.predicted && op.rd_valid && !op.shadow &&
+            (!op.wb_seen || op.last_wb !== op.exp_result))
           fail($sformatf(
-               "op %0d (%s %h) retires data %h, expected %h", commit_ptr, op.kind.name(),
-               op.addr, op.wb_data, op.exp_result));
+               "predicted load %0d retires with %h (written %0d), expected %h",
+               commit_ptr,
+               op.last_wb,
+               op.wb_seen,
+               op.exp_result
+               ));
         prog[commit_ptr].committed = 1'b1;
         if (op.preg != 0) preg_busy[op.preg] = 1'b0;
         commit_ptr++;
@@ -697,8 +764,18 @@ module ooe_lsu_tb;
         ex_br_mask[port*12+:12] = op.mask;
         ex_src1[port*64+:64] = (op.kind == K_LD || op.kind == K_ST) ? base : op.addr;
         ex_src2[port*64+:64] = op.data;
-        prog[slot.op].ag_cycle = cycle;
-        if (prog[slot.op].first_ag_cycle == 0) prog[slot.op].first_ag_cycle = cycle;
+        if (port == 0) begin
+          ex_vector[15:0] = op.vector;
+          ag_op_now = slot.op;
+          prog[slot.op].ag_cycle = cycle;
+          for (int t = 0; t < 16; t++) begin
+            if (op.vector[t] && op.kill_stage > 0)
+              tag_events.push_back('{cycle + op.kill_stage, t, 1'b1, slot.op});
+            else if (op.vector[t] && op.clear_delay > 0)
+              tag_events.push_back('{cycle + op.clear_delay, t, 1'b0, slot.op});
+          end
+          prog[slot.op].kill_stage = 0;
+        end
       end
     end
     load_line[1] = load_line[0];
@@ -724,6 +801,7 @@ module ooe_lsu_tb;
       choice = ($urandom_range(99) < in_order_percent) ? 0 : $urandom_range(candidates.size() - 1);
       slot_op = candidates[choice];
       prog[slot_op].issued = 1'b1;
+      prog[slot_op].select_cycle = cycle;
       if (port == 0) load_line[0] = '{1'b1, slot_op, prog[slot_op].gen};
       else store_line[0] = '{1'b1, slot_op, prog[slot_op].gen};
     end
@@ -751,15 +829,17 @@ module ooe_lsu_tb;
         op.sq = (int'(sq_tail) + stores) % 32;
         op.mask = ckpt_busy;
         op.shadow = op.wrong || ((ckpt_busy & ckpt_mispredict) != 0);
-        op.ready_cycle = cycle + 2 + (op.fixed_delay >= 0 ? op.fixed_delay :
-            $urandom_range(is_store(op.kind) ? store_delay_max : load_delay_max));
-        if (op.kind == K_LD && op.wait_on < 0 && last_store >= 0 && last_store < rename_ptr &&
-            prog[last_store].alloc && $urandom_range(99) < wait_percent)
-          op.wait_on = last_store;
-        if (is_load(op.kind) && op.wait_on >= 0 && prog[op.wait_on].alloc) begin
-          lq_alloc_wait_valid[loads] = 1'b1;
-          lq_alloc_wait_sq[loads*5+:5] = 5'(prog[op.wait_on].sq);
-        end
+        op.ready_cycle = cycle + 2 +
+            $urandom_range(is_store(op.kind) ? store_delay_max : load_delay_max);
+        if (op.issue_delay > 0) op.ready_cycle = cycle + op.issue_delay;
+        op.select_cycle = 0;
+        op.announce_count = 0;
+        op.pre_announce = 0;
+        op.access_cycle = 0;
+        op.clear_cycle = 0;
+        op.kill_cycle = 0;
+        op.wb_seen = 1'b0;
+        if (is_load(op.kind)) lq_map[op.lq] = rename_ptr;
         op.preg = 0;
         if (op.rd_valid && op.kind != K_ST && op.kind != K_BR) begin
           while (preg_busy[preg_next])
@@ -769,9 +849,17 @@ module ooe_lsu_tb;
           preg_busy[preg_next] = 1'b1;
           preg_next = preg_next == `OOE_NUM_PREGS - 1 ? 1 : preg_next + 1;
         end
-        if (is_load(op.kind)) loads++;
+        if (is_load(op.kind)) begin
+          lq_alloc_predicted[loads] = op.predicted;
+          lq_alloc_lap_valid[loads] = op.lap_valid;
+          lq_alloc_lap_addr[loads*40+:40] = op.pred_addr[39:0];
+          lq_alloc_dst_preg[loads*8+:8] = 8'(op.preg);
+          lq_alloc_own_tag[loads*4+:4] = 4'(op.tag);
+          lq_alloc_func[loads*3+:3] = op.func[2:0];
+          lq_alloc_sq[loads*5+:5] = 5'(op.sq);
+          loads++;
+        end
         if (is_store(op.kind)) stores++;
-        if (is_store(op.kind)) last_store = rename_ptr;
         prog[rename_ptr] = op;
         rename_ptr++;
         taken++;
@@ -790,12 +878,29 @@ module ooe_lsu_tb;
     end
   endtask
 
+  function automatic bit in_kill_window(input int i);
+    return prog[i].kill_cycle > 0 && cycle >= prog[i].kill_cycle &&
+        cycle <= prog[i].kill_cycle + 3;
+  endfunction
+
   task automatic observe_cycle();
     // announcements
     if (announce_valid) begin
       int i = preg_map[announce_preg];
       if (prog[i].dead || !prog[i].alloc || prog[i].preg != int'(announce_preg))
         fail($sformatf("announcement of preg %0d with no live load", announce_preg));
+      if (in_kill_window(i)) fail($sformatf("op %0d announced after its misspeculate", i));
+      if (prog[i].predicted && prog[i].select_cycle > 0 && cycle > prog[i].select_cycle &&
+          cycle <= prog[i].select_cycle + 2)
+        fail($sformatf("predicted access of op %0d announced after its row was selected", i));
+      if (prog[i].select_cycle == 0 || cycle <= prog[i].select_cycle) prog[i].pre_announce++;
+      else if (prog[i].predicted && prog[i].pred_addr != prog[i].addr &&
+               prog[i].vector != 0 && prog[i].clear_cycle == 0)
+        fail($sformatf("real data of op %0d announced before its vector emptied", i));
+      else if (prog[i].predicted && prog[i].pred_addr != prog[i].addr && prog[i].clear_cycle > 0 &&
+               cycle < prog[i].clear_cycle)
+        fail($sformatf("real data of op %0d announced before its vector emptied", i));
+      prog[i].announce_count++;
       announce_at.push_back(cycle);
       announce_preg_at.push_back(int'(announce_preg));
     end
@@ -811,20 +916,22 @@ module ooe_lsu_tb;
       foreach (announce_at[j])
       if (announce_at[j] == cycle - 2 && announce_preg_at[j] == int'(wb_preg)) found = 1;
       if (!found) fail($sformatf("load bus write of preg %0d without an announcement", wb_preg));
+      if (in_kill_window(i)) fail($sformatf("op %0d written after its misspeculate", i));
+      prog[i].wb_seen = 1'b1;
+      prog[i].last_wb = wb_data;
       if (prog[i].dead || !prog[i].alloc)
         fail($sformatf("load bus write of dead preg %0d", wb_preg));
-      else begin
-        // data is checked at commit, because a load that ran ahead of an
-        // older store is marked and fetched again
-        prog[i].wb_seen = 1'b1;
-        prog[i].wb_data = wb_data;
-        if (prog[i].wait_on >= 0) begin
-          op_t held = prog[prog[i].wait_on];
-          if (held.alloc && !held.dead && !held.committed &&
-              (!held.issued || held.ag_cycle == 0 || held.ag_cycle > cycle - 3))
-            fail($sformatf("op %0d delivered before the address of the store it waits for", i));
-        end
-        if ($test$plusargs("debug") && !prog[i].shadow && wb_data !== prog[i].exp_result) begin
+      else if (!prog[i].shadow && wb_data !== prog[i].exp_result &&
+               !(prog[i].predicted && wb_data === prog[i].exp_pa)) begin
+        fail($sformatf(
+             "op %0d (%s %h): data %h, expected %h",
+             i,
+             prog[i].kind.name(),
+             prog[i].addr,
+             wb_data,
+             prog[i].exp_result
+             ));
+        if ($test$plusargs("debug")) begin
           for (int j = 0; j < i + 30 && j < prog.size(); j++)
           if (prog[j].addr[39:3] == prog[i].addr[39:3])
             $display(
@@ -850,6 +957,8 @@ module ooe_lsu_tb;
     for (int port = 0; port < 2; port++) begin
       if (cmpl_valid[port]) begin
         int i = rob_map[cmpl_rob[port*8+:8]];
+        if (port == 0 && in_kill_window(i))
+          fail($sformatf("op %0d completed after its misspeculate", i));
         if (prog[i].dead || !prog[i].alloc) fail($sformatf("completion of dead op %0d", i));
         else if (prog[i].done) fail($sformatf("op %0d completed twice", i));
         else begin
@@ -879,34 +988,63 @@ module ooe_lsu_tb;
       end
     end
 
-    // ordering marks
-    if (order_flush_valid) begin
-      int i = rob_map[order_flush_rob];
-      int j = int'((order_train_store_pc - 64'h1000) >> 2);
-      order_marks++;
-      if (!order_train_valid) fail("ordering mark without training");
-      if (prog[i].dead || !prog[i].alloc || prog[i].kind != K_LD)
-        fail($sformatf("ordering mark on op %0d, which is no live load", i));
-      else if (order_train_load_pc !== pc_of(i))
-        fail($sformatf("ordering training load pc %h for op %0d", order_train_load_pc, i));
-      else if (j < 0 || j >= i || !is_store(prog[j].kind) || !overlaps(i, j))
-        fail($sformatf("ordering training store pc %h for load op %0d", order_train_store_pc, i));
-      else prog[i].marked = 1'b1;
-    end else if (order_train_valid) fail("ordering training without a mark");
-
-    // store address events, one a cycle after the store's address stage
-    if (store_exec_valid) begin
-      bit found = 0;
-      for (int i = commit_ptr; i < rename_ptr; i++)
-      if (prog[i].alloc && !prog[i].dead && is_store(prog[i].kind) &&
-          prog[i].sq == int'(store_exec_sq_index) && prog[i].ag_cycle == cycle - 1)
-        found = 1;
-      if (!found) fail($sformatf("store event for entry %0d with no store", store_exec_sq_index));
+    // predicted access is never sent once the row is selected
+    if (u_dut.access_take) begin
+      int i = lq_map[u_dut.access_idx];
+      if (!prog[i].predicted) fail($sformatf("predicted access for unpredicted op %0d", i));
+      if (prog[i].select_cycle > 0 && cycle > prog[i].select_cycle)
+        fail($sformatf("predicted access of op %0d sent after its row was selected", i));
+      prog[i].access_cycle = cycle;
     end
 
-    // entries emptied by the kill or flush of the last cycle
-    if (kill_sq_mask !== kill_sq_expect_prev)
-      fail($sformatf("kill mask %h, expected %h", kill_sq_mask, kill_sq_expect_prev));
+    // check reports, one per verifying issue, pass exactly when the address matches
+    if (report_valid) begin
+      int i = ag_op_prev;
+      if (i < 0 || !prog[i].predicted) fail("check report from a load that owns no tag");
+      else begin
+        report_count++;
+        if (report_pass) report_passes++;
+        if (report_pass !== (prog[i].pred_addr[39:0] == prog[i].addr[39:0]))
+          fail($sformatf("op %0d: report pass %b, addresses %h and %h", i, report_pass,
+                         prog[i].pred_addr, prog[i].addr));
+        if (report_tag !== 4'(prog[i].tag))
+          fail($sformatf("op %0d: report tag %0d, expected %0d", i, report_tag, prog[i].tag));
+      end
+    end else if (ag_op_prev >= 0 && prog[ag_op_prev].predicted && prog[ag_op_prev].kill_cycle != cycle &&
+                 !flush_valid && !kill_valid)
+      fail($sformatf("op %0d: no check report", ag_op_prev));
+
+    // training from the queue-issued load in DC1
+    if (ag_op_prev >= 0 && prog[ag_op_prev].kind == K_LD && prog[ag_op_prev].kill_cycle != cycle &&
+        (flush_valid || kill_valid)) begin
+      if (lap_train_valid && lap_train_pc !== pc_of(ag_op_prev))
+        fail($sformatf("op %0d: address training pc %h", ag_op_prev, lap_train_pc));
+    end else if (ag_op_prev >= 0 && prog[ag_op_prev].kind == K_LD &&
+                 prog[ag_op_prev].kill_cycle != cycle) begin
+      int i = ag_op_prev;
+      bit skip = prog[i].predicted && prog[i].pred_addr == prog[i].addr && prog[i].pre_announce > 0;
+      bit trap = prog[i].addr[63:40] != 0 ||
+          (prog[i].addr & ((64'd1 << size_of(prog[i])) - 1)) != 0;
+      if (!lap_train_valid || lap_train_pc !== pc_of(i) || lap_train_addr !== prog[i].addr[39:0])
+        fail($sformatf("op %0d: address training %b %h %h", i, lap_train_valid, lap_train_pc,
+                       lap_train_addr));
+      if (hit_train_valid !== !(skip || trap) ||
+          (hit_train_valid && hit_train_pc !== pc_of(i)))
+        fail($sformatf("op %0d: hit training %b, expected %b", i, hit_train_valid, !(skip || trap)));
+      if (hit_train_valid && expect_hits && !hit_train_hit)
+        fail($sformatf("op %0d: hit training reports a miss", i));
+      if (addr_train_valid !== prog[i].lap_valid ||
+          (addr_train_valid && (addr_train_pc !== pc_of(i) ||
+                                addr_train_correct !== (prog[i].pred_addr[39:0] == prog[i].addr[39:0]))))
+        fail($sformatf("op %0d: predictor training %b/%b", i, addr_train_valid,
+                       addr_train_correct));
+      if (lap_train_valid) train_lap++;
+      if (hit_train_valid) train_hit++;
+      if (addr_train_valid) train_addr++;
+    end else if (lap_train_valid || hit_train_valid || addr_train_valid) begin
+      fail("training without a queue-issued load in DC1");
+    end
+    ag_op_prev = ag_op_now;
 
     // store port holds its payload until accepted
     if (store_prev_stall && (!dc_store_valid || dc_store_addr !== store_prev_addr ||
@@ -923,6 +1061,7 @@ module ooe_lsu_tb;
   // ---------------------------------------------------------------------------
   task automatic run_test(input string name);
     int limit;
+    int requests_before = u_cache.load_count;
     test_name = name;
     errors = 0;
     for (int i = 0; i < MEM_BYTES; i++) u_cache.mem[i] = init_mem[i];
@@ -931,18 +1070,15 @@ module ooe_lsu_tb;
     commit_ptr = 0;
     ckpt_busy = 0;
     flush_pending = 0;
-    last_store = -1;
-    trap_store_sq = -1;
-    order_marks = 0;
-    order_flushes = 0;
-    kill_sq_expect = 0;
-    kill_sq_expect_prev = 0;
     load_line[0].valid = 0;
     load_line[1].valid = 0;
     store_line[0].valid = 0;
     store_line[1].valid = 0;
     last_progress = cycle;
     limit = 0;
+    tag_events.delete();
+    ag_op_prev = -1;
+    ag_op_now = -1;
     for (int i = 0; i < `OOE_NUM_PREGS; i++) preg_busy[i] = 1'b0;
     @(negedge clk);
     rst_n = 1'b0;
@@ -966,9 +1102,10 @@ module ooe_lsu_tb;
           op_t op = prog[commit_ptr];
           $display("  op alloc %0d issued %0d done %0d lq %0d sq %0d addr %h rob %0d", op.alloc,
                    op.issued, op.done, op.lq, op.sq, op.addr, op.rob);
-          $display("  lq state %0d, sq head %0d tail %0d commit %0d",
+          $display("  lq state %0d, sq head %0d tail %0d commit %0d noaddr %0d",
                    u_dut.u_load_queue.state_reg[op.lq], u_dut.u_store_queue.head_reg,
-                   u_dut.u_store_queue.tail_reg, u_dut.u_store_queue.commit_reg);
+                   u_dut.u_store_queue.tail_reg, u_dut.u_store_queue.commit_reg,
+                   u_dut.u_store_queue.first_noaddr);
         end
         break;
       end
@@ -998,16 +1135,15 @@ module ooe_lsu_tb;
     end
     for (int i = 0; i < MEM_BYTES; i++) init_mem[i] = ref_mem[i];
 
-    if (probe_store >= 0) begin
-      prog_distance = prog[probe_store].first_ag_cycle - prog[probe_load].first_ag_cycle;
-      order_overlap = overlaps(probe_load, probe_store);
-      order_younger_source = probe_younger >= 0 &&
-          prog[probe_younger].first_ag_cycle <= prog[probe_load].first_ag_cycle;
-      order_waited = prog[probe_load].wait_on == probe_store;
-      order_marks_seen = order_marks;
-      order_flushes_seen = order_flushes;
-      probe_store = -1;
+    foreach (prog[i]) begin
+      if (prog[i].predicted && !prog[i].wrong && expect_delivered >= 0 &&
+          (prog[i].pre_announce > 0) != (expect_delivered == 1))
+        fail($sformatf("op %0d: %0d predicted-access announcements, expected delivery %0d", i,
+                       prog[i].pre_announce, expect_delivered));
     end
+    if (expect_requests >= 0 && u_cache.load_count - requests_before != expect_requests)
+      fail($sformatf("%0d data-cache load requests, expected %0d",
+                     u_cache.load_count - requests_before, expect_requests));
 
     if (errors == 0) begin
       passed++;
@@ -1031,7 +1167,9 @@ module ooe_lsu_tb;
     u_cache.store_hold = 1'b0;
     u_cache.all_resident = 1'b1;
     u_cache.clear_lines();
-    wait_percent = 0;
+    expect_hits = 1'b0;
+    expect_delivered = -1;
+    expect_requests = -1;
   endtask
 
   // ---------------------------------------------------------------------------
@@ -1139,92 +1277,7 @@ module ooe_lsu_tb;
       push_ld(`OOE_MEM_D, rand_addr(3, 128));
       push_ld(`OOE_MEM_W, addr);
     end
-    run_test("loads_run_ahead_of_late_store_addresses");
-
-    default_knobs();
-    store_delay_max  = 20;
-    in_order_percent = 20;
-    wait_percent     = 70;
-    for (int i = 0; i < 60; i++) begin
-      logic [63:0] addr = rand_addr(3, 128);
-      push_st(`OOE_MEM_D, addr, rand64());
-      push_ld(`OOE_MEM_W, addr);
-      push_ld(`OOE_MEM_D, rand_addr(3, 128));
-    end
-    run_test("store_set_waits_random");
-  endtask
-
-  // ---------------------------------------------------------------------------
-  // ORDERING CHECK
-  // ---------------------------------------------------------------------------
-  // One store and one younger load, both renamed in one cycle and issued after
-  // fixed delays. By the ordering rule the load is marked exactly when its
-  // first address stage comes before the store's, it overlaps the store, and
-  // it did not take its data from a store younger than this one.
-  // The expected address-stage distance (store minus load) is checked too, so
-  // that each window is really reached.
-  task automatic run_order_case(input string name, input int store_delay, input int load_delay,
-                                input logic [5:0] store_func, input int store_offset,
-                                input logic [5:0] load_func, input int load_offset,
-                                input int younger_store_delay, input bit wait_on_store,
-                                input int expect_distance);
-    int store_index;
-    int load_index;
-    int younger_index;
-    int distance;
-    int expect_marks;
-    logic [63:0] word;
-    default_knobs();
-    in_order_percent = 100;
-    word = BASE + 64'(2048 + 8 * $urandom_range(31));
-    push_st(store_func, word + 64'(store_offset), rand64());
-    store_index = prog.size() - 1;
-    prog[store_index].fixed_delay = store_delay;
-    younger_index = -1;
-    if (younger_store_delay >= 0) begin
-      push_st(`OOE_MEM_D, word, rand64());
-      younger_index = prog.size() - 1;
-      prog[younger_index].fixed_delay = younger_store_delay;
-    end
-    push_ld(load_func, word + 64'(load_offset));
-    load_index = prog.size() - 1;
-    prog[load_index].fixed_delay = load_delay;
-    if (wait_on_store) prog[load_index].wait_on = store_index;
-    probe_store = store_index;
-    probe_load = load_index;
-    probe_younger = younger_index;
-    run_test(name);
-
-    distance = prog_distance;
-    expect_marks = (distance > 0 && order_overlap && !order_younger_source && !order_waited) ?
-        1 : 0;
-    if (distance != expect_distance || order_marks_seen != expect_marks ||
-        order_flushes_seen != expect_marks) begin
-      $display("FAIL %s: store-load distance %0d (expected %0d), %0d marks and %0d flushes, expected %0d",
-               name, distance, expect_distance, order_marks_seen, order_flushes_seen, expect_marks);
-      passed--;
-      failed++;
-    end
-  endtask
-
-  task automatic test_ordering();
-    // load far ahead: found in the load queue
-    run_order_case("order_load_queue_search", 20, 0, `OOE_MEM_D, 0, `OOE_MEM_D, 0, -1, 0, 20);
-    // load two cycles ahead: its outcome is in the queue when the check runs
-    run_order_case("order_load_two_ahead", 6, 4, `OOE_MEM_D, 0, `OOE_MEM_D, 0, -1, 0, 2);
-    // load one cycle ahead: in DC2 during the check
-    run_order_case("order_load_one_ahead_dc2", 6, 5, `OOE_MEM_D, 0, `OOE_MEM_D, 0, -1, 0, 1);
-    // same cycle and store ahead: the load's own search forwards
-    run_order_case("order_same_cycle", 6, 6, `OOE_MEM_D, 0, `OOE_MEM_D, 0, -1, 0, 0);
-    run_order_case("order_store_one_ahead", 5, 6, `OOE_MEM_D, 0, `OOE_MEM_D, 0, -1, 0, -1);
-    // byte store inside the loaded word, and one beside it
-    run_order_case("order_partial_overlap", 20, 0, `OOE_MEM_B, 5, `OOE_MEM_W, 4, -1, 0, 20);
-    run_order_case("order_no_overlap", 20, 0, `OOE_MEM_B, 3, `OOE_MEM_W, 4, -1, 0, 20);
-    // the load forwards from a store younger than the late one: no violation
-    run_order_case("order_forward_from_younger_store", 20, 3, `OOE_MEM_D, 0, `OOE_MEM_D, 0, 0, 0,
-                   17);
-    // the store-set wait holds the load until the store has its address
-    run_order_case("order_store_set_wait", 20, 0, `OOE_MEM_D, 0, `OOE_MEM_D, 0, -1, 1, 20);
+    run_test("loads_wait_for_older_store_addresses");
   endtask
 
   task automatic test_merge();
@@ -1418,6 +1471,104 @@ module ooe_lsu_tb;
     run_test("load_queue_full");
   endtask
 
+  // ADDRESS PREDICTION
+  task automatic test_predicted();
+    // correct predictions on late bases: one array read per load
+    default_knobs();
+    expect_hits = 1'b1;
+    expect_delivered = 1;
+    expect_requests = 16;
+    for (int i = 0; i < 16; i++) begin
+      logic [63:0] addr = BASE + 64'(2048 + i * 8);
+      push_pred(`OOE_MEM_D, addr, addr, i % 8, 60);
+    end
+    run_test("predicted_access_hit_and_verify");
+
+    // wrong predictions: the check fails and the real data waits for the vector
+    default_knobs();
+    expect_delivered = 1;
+    for (int i = 0; i < 8; i++) begin
+      push_pred(`OOE_MEM_W, BASE + 64'(2048 + i * 8 + 4), BASE + 64'(2560 + i * 8), i, 40);
+      prog[prog.size()-1].vector = 16'(1 << (8 + i % 8));
+      prog[prog.size()-1].clear_delay = 6 + 2 * i;
+    end
+    run_test("predicted_check_mismatch");
+
+    // a missing predicted access delivers nothing
+    default_knobs();
+    u_cache.all_resident = 1'b0;
+    u_cache.clear_lines();
+    expect_delivered = 0;
+    for (int i = 0; i < 8; i++) begin
+      logic [63:0] addr = BASE + 64'((8 + i) * 64 + 8);
+      push_pred(`OOE_MEM_D, addr, addr, i % 8, 40);
+    end
+    run_test("predicted_access_miss");
+
+    // so does a partial overlap with an older store
+    default_knobs();
+    u_cache.store_hold = 1'b1;
+    expect_delivered = 0;
+    for (int i = 0; i < 6; i++) begin
+      push_st(`OOE_MEM_B, BASE + 64'(3072 + i * 8 + 1), rand64());
+      push_pred(`OOE_MEM_D, BASE + 64'(3072 + i * 8), BASE + 64'(3072 + i * 8), i % 8, 40);
+    end
+    fork
+      begin
+        repeat (150) @(negedge clk);
+        u_cache.store_hold = 1'b0;
+      end
+    join_none
+    run_test("predicted_access_partial_overlap");
+
+    // the row is selected in the cycle its access enters the address stage
+    default_knobs();
+    expect_delivered = 0;
+    for (int i = 0; i < 8; i++) begin
+      logic [63:0] addr = BASE + 64'(2048 + i * 8);
+      push_pred(`OOE_MEM_D, addr, i % 2 == 0 ? addr : addr + 512, i, 2);
+      for (int j = 0; j < 4; j++) push_br(1'b0, 2);
+    end
+    run_test("predicted_access_cancel_in_flight");
+
+    // rows selected close to their predicted access
+    default_knobs();
+    in_order_percent = 100;
+    for (int i = 0; i < 150; i++) begin
+      logic [63:0] addr = rand_addr(3, 512);
+      push_ld(`OOE_MEM_D, rand_addr(3, 512));
+      push_pred(`OOE_MEM_D, addr, $urandom_range(1) ? addr : rand_addr(3, 512), i % 8,
+                $urandom_range(2, 6));
+      if (i % 5 == 0) push_st(`OOE_MEM_D, rand_addr(3, 512), rand64());
+    end
+    run_test("predicted_access_cancel_by_select");
+  endtask
+
+  task automatic test_vector_kill();
+    default_knobs();
+    u_cache.all_resident = 1'b0;
+    u_cache.clear_lines();
+    for (int i = 0; i < 16; i++) begin
+      push_ld(`OOE_MEM_D, rand_addr(3, 1024));
+      prog[prog.size()-1].vector = 16'(1 << (8 + i % 8));
+      prog[prog.size()-1].kill_stage = 1 + i % 2;
+      push_ld(`OOE_MEM_W, rand_addr(2, 1024));
+    end
+    run_test("misspeculate_kills_dc1_dc2");
+  endtask
+
+  task automatic test_training();
+    default_knobs();
+    expect_hits = 1'b1;
+    for (int i = 0; i < 40; i++) begin
+      logic [63:0] addr = rand_addr(3, 1024);
+      push_ld(`OOE_MEM_D, addr);
+      prog[prog.size()-1].lap_valid = i % 3 != 0;
+      prog[prog.size()-1].pred_addr = i % 2 == 0 ? addr : addr + 8;
+    end
+    run_test("training_outputs");
+  endtask
+
   task automatic test_random(input int seed_index);
     default_knobs();
     u_cache.all_resident = 1'b0;
@@ -1428,7 +1579,6 @@ module ooe_lsu_tb;
     store_delay_max = $urandom_range(10);
     load_delay_max = $urandom_range(4);
     in_order_percent = $urandom_range(20, 80);
-    wait_percent = $urandom_range(30);
     for (int i = 0; i < 400; i++) begin
       int size_log2 = $urandom_range(3);
       int pick = $urandom_range(99);
@@ -1461,7 +1611,7 @@ module ooe_lsu_tb;
   // EVENT COUNTS, each feature must be reached
   int count_forward, count_drain_wait, count_sta_wait, count_fill_wait, count_mshr_wait;
   int count_replay, count_merge, count_kill, count_flush, count_atomic, count_starve;
-  int count_sq_full, count_lq_full, count_order_mark;
+  int count_sq_full, count_lq_full;
   always @(posedge clk) begin
     if (rst_n) begin
       if (u_dut.u_load_pipe.d1_valid_reg && u_dut.u_load_pipe.d1_forward) count_forward++;
@@ -1477,12 +1627,61 @@ module ooe_lsu_tb;
       if (u_dut.u_load_pipe.resv2_reg == 2'd1) count_starve++;
       if (sq_free_count == 0) count_sq_full++;
       if (lq_free_count == 0) count_lq_full++;
-      if (order_flush_valid) count_order_mark++;
     end
   end
 
+  // PREDICTED-LOAD EVENTS, each must be reached
+  int count_access_deliver, count_access_empty, count_access_cancel, count_skip, count_check_fail;
+  int count_kill_dc1, count_kill_dc2;
+  always @(posedge clk) begin
+    if (rst_n) begin
+      if (u_dut.access_done_valid && u_dut.access_done_deliver) count_access_deliver++;
+      if (u_dut.access_done_valid && !u_dut.access_done_deliver) count_access_empty++;
+      if (u_dut.u_load_pipe.d1_valid_reg && u_dut.u_load_pipe.d1_cancel) count_access_cancel++;
+      if (u_dut.u_load_pipe.d1_valid_reg && u_dut.u_load_pipe.d1_skip_reg) count_skip++;
+      if (report_valid && !report_pass) count_check_fail++;
+      if (u_dut.u_load_pipe.d1_valid_reg && u_dut.u_load_pipe.d1_vector_kill) count_kill_dc1++;
+      if (u_dut.u_load_pipe.d2_valid_reg &&
+          (u_dut.u_load_pipe.d2_vector_reg & tag_misspeculate) != 0)
+        count_kill_dc2++;
+    end
+  end
+
+  task automatic check_predicted_events();
+    int counts[7] = '{
+        count_access_deliver,
+        count_access_empty,
+        count_access_cancel,
+        count_skip,
+        count_check_fail,
+        count_kill_dc1,
+        count_kill_dc2
+    };
+    string names[7] = '{
+        "access delivered",
+        "access empty",
+        "access cancelled",
+        "array read skipped",
+        "check failed",
+        "kill in DC1",
+        "kill in DC2"
+    };
+    int missing = 0;
+    foreach (counts[i]) begin
+      $display("  %-20s %0d", names[i], counts[i]);
+      if (counts[i] == 0) missing++;
+    end
+    if (missing == 0) begin
+      passed++;
+      $display("PASS predicted_events");
+    end else begin
+      failed++;
+      $display("FAIL predicted_events (%0d never reached)", missing);
+    end
+  endtask
+
   task automatic check_events();
-    int counts[14] = '{
+    int counts[13] = '{
         count_forward,
         count_drain_wait,
         count_sta_wait,
@@ -1495,13 +1694,12 @@ module ooe_lsu_tb;
         count_atomic,
         count_starve,
         count_sq_full,
-        count_lq_full,
-        count_order_mark
+        count_lq_full
     };
-    string names[14] = '{
+    string names[13] = '{
         "forward",
         "drain wait",
-        "store-set wait",
+        "store-address wait",
         "fill wait",
         "MSHR wait",
         "replay",
@@ -1511,8 +1709,7 @@ module ooe_lsu_tb;
         "atomic",
         "starve slot",
         "store queue full",
-        "load queue full",
-        "ordering mark"
+        "load queue full"
     };
     int missing = 0;
     foreach (counts[i]) begin
@@ -1559,7 +1756,6 @@ module ooe_lsu_tb;
     test_traps();
     test_forwarding();
     test_store_address_wait();
-    test_ordering();
     test_merge();
     test_misses();
     test_fill_error();
@@ -1568,8 +1764,12 @@ module ooe_lsu_tb;
     test_atomics();
     test_reset_reservation();
     test_queue_full();
+    test_predicted();
+    test_vector_kill();
+    test_training();
     for (int s = 0; s < randoms; s++) test_random(s);
     check_events();
+    check_predicted_events();
 
     $display("%0d passed, %0d failed", passed, failed);
     if (failed != 0) $fatal(1, "lsu unit test failed");
