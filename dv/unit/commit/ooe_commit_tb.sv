@@ -35,6 +35,8 @@ module ooe_commit_tb;
   logic [`OOE_NUM_CMPL-1:0] cmpl_exc;
   logic [`OOE_NUM_CMPL*`OOE_CAUSE_W-1:0] cmpl_cause;
   logic [`OOE_NUM_CMPL*64-1:0] cmpl_tval;
+  logic order_flush_valid;
+  logic [IDX_W-1:0] order_flush_rob;
   logic kill_valid;
   logic [IDX_W-1:0] kill_rob;
   logic [63:0] kill_redirect_pc;
@@ -142,6 +144,8 @@ module ooe_commit_tb;
       .cmpl_exc              (cmpl_exc),
       .cmpl_cause            (cmpl_cause),
       .cmpl_tval             (cmpl_tval),
+      .order_flush_valid     (order_flush_valid),
+      .order_flush_rob       (order_flush_rob),
       .kill_valid            (kill_valid),
       .kill_rob              (kill_rob),
       .kill_redirect_pc      (kill_redirect_pc),
@@ -501,6 +505,8 @@ module ooe_commit_tb;
     kill_valid = 1'b0;
     kill_rob = '0;
     kill_redirect_pc = '0;
+    order_flush_valid = 1'b0;
+    order_flush_rob = '0;
     csr_req_valid = 1'b0;
     csr_req_addr = '0;
     csr_req_func = '0;
@@ -754,6 +760,7 @@ module ooe_commit_tb;
 
     // BRANCH KILL
     kill_test();
+    order_flush_test();
 
     // A COMPLETED OP KEEPS ITS STATE WHILE YOUNGER OPS ARE WRITTEN
     younger_write();
@@ -1012,6 +1019,124 @@ module ooe_commit_tb;
     check("kill free count", 64'(rob_free_count), 64'(ROB_DEPTH));
     next_pc = 64'h9000;
     traces.delete();
+  endtask
+
+  // ---------------------------------------------------------------------------
+  // ORDERING FLUSH
+  // ---------------------------------------------------------------------------
+  // Four ops with a load in slot 2. The load is marked in the cycle that the
+  // group completes, which is the latest a mark can come. The two older ops
+  // retire, the load does not, and the flush refetches the load's own pc with
+  // no trap in the trace.
+  task automatic order_group(input string name, input int load_slot, input bit mark_early,
+                             input bit older_exc);
+    logic [IDX_W-1:0] base;
+    logic [IDX_W-1:0] load_idx;
+    logic [`OOE_ROBE_W-1:0] entry;
+    logic [63:0] load_pc;
+    base = rob_tail;
+    load_idx = IDX_W'((int'(base) + load_slot) % ROB_DEPTH);
+    load_pc = next_pc + 64'(4 * load_slot);
+    traces.delete();
+    rob_alloc_count = 3'd4;
+    step();
+    rob_alloc_count = 3'd0;
+    rob_write_valid = 4'b1111;
+    for (int slot = 0; slot < W; slot++) begin
+      rob_write_idx[slot*IDX_W+:IDX_W] = IDX_W'((int'(base) + slot) % ROB_DEPTH);
+      entry = make_entry((slot == load_slot) ? `OOE_OPC_LOAD : `OOE_OPC_ALU, 6'd3,
+                         next_pc + 64'(4 * slot), 32'h3, 1'b0, 1'b0, 5'd0, 1'b0,
+                         8'(110 + slot));
+      entry[`OOE_ROBE_IS_LOAD] = (slot == load_slot);
+      rob_write_entry[slot*`OOE_ROBE_W+:`OOE_ROBE_W] = entry;
+    end
+    step();
+    rob_write_valid = '0;
+    if (mark_early) begin
+      order_flush_valid = 1'b1;
+      order_flush_rob = load_idx;
+      step();
+      order_flush_valid = 1'b0;
+      step(3);
+      check({name, " waits for completion"}, 64'(traces.size()), 64'd0);
+    end
+    cmpl_valid = 6'b001111;
+    for (int slot = 0; slot < W; slot++) begin
+      cmpl_rob[slot*IDX_W+:IDX_W] = IDX_W'((int'(base) + slot) % ROB_DEPTH);
+      cmpl_exc[slot] = older_exc && (slot == 0);
+      cmpl_cause[slot*5+:5] = `OOE_EXC_LOAD_ACCESS;
+      cmpl_tval[slot*64+:64] = 64'h8000_3000;
+    end
+    order_flush_valid = !mark_early;
+    order_flush_rob = load_idx;
+    step();
+    cmpl_valid = '0;
+    cmpl_exc = '0;
+    order_flush_valid = 1'b0;
+    step(6);
+    if (older_exc) begin
+      expect_redirect({name, " trap first"}, `OOE_RDR_TRAP, 64'h1000);
+      expect_trap_trace({name, " trap first"}, next_pc, 1'b0, `OOE_EXC_LOAD_ACCESS,
+                        64'h8000_3000);
+    end else begin
+      expect_redirect(name, `OOE_RDR_ORDER, load_pc);
+      check({name, " older retired"}, 64'(traces.size()), 64'(load_slot));
+      for (int t = 0; t < traces.size(); t++) begin
+        check({name, " trace pc"}, traces[t].pc, next_pc + 64'(4 * t));
+        check({name, " no trap"}, 64'(traces[t].trap), 64'd0);
+      end
+    end
+    expect_no_redirect(name);
+    check({name, " free count"}, 64'(rob_free_count), 64'(ROB_DEPTH));
+    traces.delete();
+    next_pc = load_pc;
+  endtask
+
+  // A mark on a load that a branch kill removes does not follow its entry.
+  task automatic order_mark_killed();
+    logic [IDX_W-1:0] branch_idx;
+    logic [IDX_W-1:0] load_idx;
+    logic [IDX_W-1:0] reuse_idx;
+    logic [`OOE_ROBE_W-1:0] entry;
+    traces.delete();
+    dispatch(make_entry(`OOE_OPC_BRANCH, 6'd0, next_pc, 32'h63, 1'b0, 1'b0, 5'd0, 1'b0, 8'd0),
+             branch_idx);
+    entry = make_entry(`OOE_OPC_LOAD, 6'd3, next_pc + 4, 32'h3, 1'b0, 1'b0, 5'd0, 1'b0, 8'd120);
+    entry[`OOE_ROBE_IS_LOAD] = 1'b1;
+    dispatch(entry, load_idx);
+    complete(load_idx, `OOE_CMPL_LOAD, 1'b0, 5'd0, 64'd0);
+    order_flush_valid = 1'b1;
+    order_flush_rob = load_idx;
+    cmpl_valid = '0;
+    cmpl_valid[0] = 1'b1;
+    cmpl_rob[0+:IDX_W] = branch_idx;
+    cmpl_exc = '0;
+    kill_valid = 1'b1;
+    kill_rob = branch_idx;
+    kill_redirect_pc = 64'hA000;
+    step();
+    order_flush_valid = 1'b0;
+    cmpl_valid = '0;
+    kill_valid = 1'b0;
+    dispatch(make_entry(`OOE_OPC_ALU, 6'd0, 64'hA000, 32'h13, 1'b0, 1'b0, 5'd0, 1'b0, 8'd121),
+             reuse_idx);
+    check("order killed entry reused", 64'(reuse_idx), 64'(load_idx));
+    complete(reuse_idx, 0, 1'b0, 5'd0, 64'd0);
+    step(6);
+    expect_redirect("order killed", `OOE_RDR_BRANCH, 64'hA000);
+    expect_no_redirect("order killed");
+    check("order killed retired", 64'(traces.size()), 64'd2);
+    check("order killed free count", 64'(rob_free_count), 64'(ROB_DEPTH));
+    traces.delete();
+    next_pc = 64'hA004;
+  endtask
+
+  task automatic order_flush_test();
+    order_group("order slot 2", 2, 1'b0, 1'b0);
+    order_group("order slot 0", 0, 1'b0, 1'b0);
+    order_group("order slot 3 marked early", 3, 1'b1, 1'b0);
+    order_group("order behind trap", 2, 1'b0, 1'b1);
+    order_mark_killed();
   endtask
 
   // The middle op completes with an exception behind an unfinished head, then a
