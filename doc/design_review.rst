@@ -64,10 +64,16 @@ Findings
        the store. Neither search sees the other and the load returns stale
        memory.
      - high
-     - The store's search also covers younger loads in DC1 and DC2. In this
-       build a load also waits for every older store address, so the case
-       cannot arise.
-     - Not yet covered: ordering speculation is not built.
+     - The store's search runs the cycle after its address is written, so a
+       load in DC1 then already sees the address. It covers done loads and the
+       load in DC2, taken from its outcome, and the store completes a cycle
+       after its check so that no marked load can retire first.
+     - ``order_load_queue_search``, ``order_load_two_ahead``,
+       ``order_load_one_ahead_dc2``, ``order_same_cycle``,
+       ``order_store_one_ahead`` and ``order_forward_from_younger_store`` in
+       ``make test-lsu``, each checked for its address-stage distance. The
+       ``order_*`` cases of ``make test-commit`` for the flush.
+       ``order_violation`` and ``order_one_cycle`` in ``make test-top``.
    * - R5
      - A branch with no tags is removed before it resolves, so its held
        redirect never fires and the wrong path retires.

@@ -174,9 +174,10 @@ reason         cause
 ``WAKE``       the engine woke from WFI, pc is the pc of the WFI + 4
 =============  ==========================================================
 
-The ``ORDER`` reason is reserved for memory-ordering speculation, which is not
-built yet. In this build a load waits for every older store address, so no
-ordering violation can happen.
+An ``ORDER`` redirect follows a load that read its data before an older store
+to an overlapping address had its address. The older ops have retired, the
+load has not, and the trace shows no trap for it. The load retires later from
+the refetched path.
 
 Branch port
 -----------
@@ -334,6 +335,26 @@ to the implementation, or that verification needs.
   sleeps. On wake it lowers ``sleep`` and redirects with reason ``WAKE`` to
   the op after the WFI, and the interrupt is taken there if it is enabled.
   WFI in user mode is illegal.
+- Loads and stores to one address retire in program order with program-order
+  values. A store and a younger load that overlap by at least one byte are
+  ordered as follows, whatever order their addresses are computed in:
+
+  ==========================================  =====================================================
+  when the store's address is known           the load's value
+  ==========================================  =====================================================
+  before the load's store-queue search        forwarded from the store, or from a younger store
+                                              between the two, or read after the store has been
+                                              written to the data cache when it covers the load
+                                              only in part
+  after the load has read its data            the load is refetched with reason ``ORDER`` and
+                                              reads again
+  ==========================================  =====================================================
+
+  A load never waits for an older store's address except for the one store
+  that the store-set predictor names. Loads to addresses that no older store
+  overlaps are not held, and their order against older stores is free.
+- A younger load that overlaps an SC or AMO waits until the atomic has been
+  written to the data cache or has failed.
 - FENCE retires once every older store has been written to the data cache.
 - FENCE.I retires once every older store has been written to the data cache and
   every dirty line has been written back with an OKAY or error response, and
@@ -349,7 +370,8 @@ to the implementation, or that verification needs.
 - LR sets a reservation on its address. SC succeeds, writes memory and returns
   0 when the reservation is valid for its address and size, and otherwise
   returns 1 and writes nothing. Any SC and any commit-time flush clear the
-  reservation, which covers traps, MRET, CSR writes, FENCE.I and WFI. AMOs, LR and SC execute at the head of the reorder buffer after
+  reservation, which covers traps, MRET, CSR writes, FENCE.I, WFI and ordering
+  refetches. AMOs, LR and SC execute at the head of the reorder buffer after
   every older store has been written to the data cache.
 - ``minstret`` counts retired ops. A trap is not a retired op. ``mcycle``
   counts cycles in which the engine clock runs. A CSR read of ``minstret``

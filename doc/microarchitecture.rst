@@ -128,8 +128,8 @@ four cycles after the load.
 The tag-owning load reports its check to the memory queue's slice in DC1. It
 passes when DC1 hits or a forward completes, because the data then reaches the
 load bus in the dependents' execute cycle, and fails otherwise (a miss, a full
-set of MSHRs, a partial overlap, an unknown older store address, a busy array
-or an exception). A failing load then completes like an untagged load. The
+set of MSHRs, a partial overlap, a store-set wait, a busy array or an
+exception). A failing load then completes like an untagged load. The
 report is dropped with the load's execution by a kill or flush, and a replay
 sends none.
 
@@ -258,6 +258,14 @@ head slots, so an op retires only after it executed and its row was removed. Exc
 the head before a head-only op starts executing. Once the retire logic has
 allowed a head-only op to execute, it does not take an interrupt at that op.
 
+A load marked by an ordering check does not retire. When it reaches the head
+and is done, the older ops have retired, and the engine flushes and redirects
+to the load's own pc with the reason ``ORDER``, through the same path as the
+FENCE.I and CSR flushes. Nothing is written to the trace for the load, and an
+exception or interrupt at the same op is taken first. The mark is a bit per
+reorder-buffer entry, set by ``order_flush_valid``, merged into the head
+window like a completion and cleared when the entry is allocated.
+
 CSR ops execute on ALU0 while at the head. The CSR is read and written in ALU0's
 EX cycle, and the old value returns on the ALU0 bus. A CSR op that writes a CSR
 retires and then flushes with a redirect to pc + 4. FENCE waits for the store
@@ -280,15 +288,16 @@ Load-store unit
 
 Loads and stores take load-queue and store-queue entries in program order in
 rename. A load computes its address in AG and searches the store queue in DC1
-for the youngest older store that overlaps it, including committed stores that
-have not drained. A store that covers the load forwards its bytes. A partial
-overlap holds the load in the load queue until that store has been written to
-the cache. In this build a load also waits until every older store has its
-address, so no memory-ordering violation can happen.
+for the youngest older store that overlaps it and has its address, including
+committed stores that have not drained. A store that covers the load forwards
+its bytes. A partial overlap holds the load in the load queue until that store
+has been written to the cache. Older stores whose address is still unknown are
+ignored, so a load can run ahead of them. The ordering check below catches the
+loads that should not have.
 
 A load held by a partial overlap keeps the store's entry number and is woken
 once the store-queue head has passed that entry, by the same age comparison as
-the wait for older store addresses. The entry's valid bit cannot be used,
+the store-set wait. The entry's valid bit cannot be used,
 because a store can leave the queue in the load's DC2 cycle, when the
 load-queue entry takes its outcome and ignores wakeups, and a full queue gives
 the entry to a younger store in the next cycle. Once woken, the load replays
@@ -302,7 +311,60 @@ and addresses at or above 2^40 trap, misalignment first.
 
 Committed stores drain in order, one 64-bit word at a time, and consecutive
 committed stores to one word are merged before they drain. AMOs, LR and SC
-execute at the head once the store queue has drained.
+execute at the head once the store queue has drained. An SC or AMO writes its
+address into its store-queue entry from the store pipe, long before it
+executes, with a flag that its data is still to come. A younger load that
+overlaps it sees a partial overlap and waits until the atomic has left the
+queue, and the address takes part in the ordering check like a store's.
+
+Store-set wait
+~~~~~~~~~~~~~~
+
+The front end gives each allocated load the store-queue entry that the
+store-set predictor names (``lq_alloc_wait_valid`` and ``lq_alloc_wait_sq``),
+and the load-queue entry keeps it. The wait holds while the named entry is
+among the load's older stores (by the same age comparison as above) and has no
+address. It therefore ends when the store writes its address, when the store
+leaves the queue, or when a kill empties the entry. A younger store that takes
+the entry later is never older than the load and never holds it. A load whose
+wait holds in DC1 goes to the wait state and replays once it ends. Atomics at
+the head never wait.
+
+Ordering check
+~~~~~~~~~~~~~~
+
+A store's address is written into its store-queue entry at the end of its
+address stage (cycle T). In T+1 the store searches the load queue for younger
+loads that overlap it by at least one byte and already have their data. A load
+has its data when its entry is done, or when its DC2 outcome is written in
+T+1. A load whose data was forwarded from a store between this store and the
+load is skipped, because its data is current. The matching entries are
+registered, and in T+2 the oldest of them is picked from the load-queue head
+and its reorder-buffer index is sent on ``order_flush_valid`` and
+``order_flush_rob``. Entries killed in T+1 or T+2 are dropped.
+
+The windows line up as follows, with the load's address stage in cycle A:
+
+=============  ==========================================================
+load           how the violation is found
+=============  ==========================================================
+A <= T-2       the entry is done in T+1 and found by the load-queue search
+A = T-1        the load is in DC2 in T+1, found from its outcome
+A = T          the load's DC1 search in T+1 sees the store's address
+A >= T+1       the load's own search sees the store
+=============  ==========================================================
+
+The store's completion is held one cycle after its check (T+2), so no load
+younger than the store can retire before its mark reaches the reorder buffer.
+A load that misses is not done and will search the store queue again on its
+replay, so only loads with data are marked. A DC2 load is marked even when its
+outcome is an exception, which costs a needless refetch and nothing else.
+
+The same pipeline drives the store-set training: ``order_train_valid`` with
+the load's pc (kept in its load-queue entry from AG) and the store's pc (kept
+with the check) in T+2, and ``store_exec_valid`` with the store's entry in
+T+1. ``kill_sq_mask`` shows, one cycle after a branch kill or a commit-time
+flush, the store-queue entries that it emptied.
 
 Data cache
 ----------

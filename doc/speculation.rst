@@ -760,9 +760,11 @@ signal                                dir   width                meaning
 ``lq_alloc_wait_sq``                  f>l   4 x 5                store-queue entry the load waits for
 ====================================  ====  ===================  ===================================================
 
-(f>l: from the front end to the load-store unit.) The load queue and store
-queue take each load's and store's pc from the op at its address stage,
-where the training ports below need it.
+(f>l: from the front end to the load-store unit.) The load queue takes each
+load's pc from the op at its address stage. The store's pc is needed only for
+the store that finds a violation, so it travels with the store's check and is
+not kept in the store queue. A wait that names an entry which is not among the
+load's older stores, or whose store already has its address, holds nothing.
 
 Training and events from the load-store unit
 ~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~
@@ -780,9 +782,9 @@ signal                                dir   width                meaning
 ``order_train_valid``                 l>f   1                    an ordering violation was found
 ``order_train_load_pc``               l>f   64                   the violating load's pc
 ``order_train_store_pc``              l>f   64                   the store's pc
-``store_exec_valid``                  l>f   1                    a store's address became known
+``store_exec_valid``                  l>f   1                    a store's address became known, the cycle after its address stage
 ``store_exec_sq_index``               l>f   5                    its store-queue entry
-``kill_sq_mask``                      l>f   32                   store-queue entries emptied by a branch kill
+``kill_sq_mask``                      l>f   32                   entries emptied by a branch kill or flush, the cycle after it
 ====================================  ====  ===================  ===================================================
 
 Tag vectors in flight
@@ -801,8 +803,10 @@ no completion, check report, training or ordering event.
 Ordering violations and counters
 ~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~
 
-A load found by a store's search is marked in its reorder-buffer entry. When
-the marked load reaches the head of the reorder buffer it does not retire,
-and the engine takes a commit-time flush with redirect reason ``ORDER`` to
-the load's own pc. The performance counters that count these events are
+A load found by a store's search is marked in its reorder-buffer entry
+(``order_flush_valid`` and ``order_flush_rob`` from the load-store unit to
+the commit unit, two cycles after the store's address stage, in the same
+cycle as ``order_train_valid``). When the marked load reaches the head of the
+reorder buffer it does not retire, and the engine takes a commit-time flush
+with redirect reason ``ORDER`` to the load's own pc. The performance counters that count these events are
 specified in the interface note.

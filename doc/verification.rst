@@ -257,6 +257,10 @@ rob_fill                    divide chains at the head with independent work behi
 kernel_stride               strided sums over 64 KiB at three strides                         model and Spike
 kernel_pointer_chase        3,000-step chase over 1,024 lines                                 model and Spike
 kernel_hash                 open-addressing hash table, 2,000 lookups                         model and Spike
+order_violation             stores whose address comes late from a divide or a missing load,  model and Spike
+                            with younger loads of the same word that run ahead of them
+order_one_cycle             store and younger load addresses computed up to four cycles       model and Spike
+                            apart in both orders, whole words and a byte inside a word
 spec_double_invalidate      one add on two tag-owning loads over arrays twice the cache       model and Spike
 spec_irq_reissue            software interrupts during a chase over cold lines                model
 spec_branch_misspeculate    data-dependent branches next to loads that fail their check       model and Spike
