@@ -6,13 +6,13 @@ module ooe_load_queue (
     input wire rst_n,
 
     // ALLOCATION AND CHECKPOINTS
-    input  wire [              2:0] alloc_count,
-    input  wire [   `OOE_WIDTH-1:0] alloc_wait_valid,
+    input  wire [                         2:0] alloc_count,
+    input  wire [              `OOE_WIDTH-1:0] alloc_wait_valid,
     input  wire [`OOE_WIDTH*`OOE_SQ_IDX_W-1:0] alloc_wait_sq,
-    input  wire                     ckpt_take_valid,
-    input  wire [  `OOE_CKPT_W-1:0] ckpt_take_id,
-    output wire [`OOE_LQ_IDX_W-1:0] tail,
-    output wire [  `OOE_LQ_IDX_W:0] free_count,
+    input  wire                                ckpt_take_valid,
+    input  wire [             `OOE_CKPT_W-1:0] ckpt_take_id,
+    output wire [           `OOE_LQ_IDX_W-1:0] tail,
+    output wire [             `OOE_LQ_IDX_W:0] free_count,
 
     // RECOVERY AND COMMIT
     input wire                     flush_valid,
@@ -36,8 +36,8 @@ module ooe_load_queue (
     output wire [ `OOE_LQ_DEPTH-1:0] sq_full_flags,
 
     // STORE-SET WAIT of the load in DC1
-    input  wire [ `OOE_LQ_IDX_W-1:0] dc1_idx,
-    output wire                      dc1_wait,
+    input  wire [`OOE_LQ_IDX_W-1:0] dc1_idx,
+    output wire                     dc1_wait,
 
     // REPLAY PICK
     output wire                      pick_valid,
@@ -151,28 +151,28 @@ module ooe_load_queue (
   // STATE
   reg  [         PTR_W-1:0] head_reg;
   reg  [         PTR_W-1:0] tail_reg;
-  reg  [         PTR_W-1:0] snap_reg                                      [`OOE_NUM_CKPT];
+  reg  [         PTR_W-1:0] snap_reg                                              [`OOE_NUM_CKPT];
 
-  reg  [               3:0] state_reg                                     [        DEPTH];
+  reg  [               3:0] state_reg                                             [        DEPTH];
   reg  [         DEPTH-1:0] sq_full_reg;
   reg  [         DEPTH-1:0] fault_reg;
 
   // payload, written at the address stage
-  reg  [`OOE_ROB_IDX_W-1:0] rob_reg                                       [        DEPTH];
-  reg  [   `OOE_PREG_W-1:0] dst_reg                                       [        DEPTH];
+  reg  [`OOE_ROB_IDX_W-1:0] rob_reg                                               [        DEPTH];
+  reg  [   `OOE_PREG_W-1:0] dst_reg                                               [        DEPTH];
   reg  [         DEPTH-1:0] dst_valid_reg;
-  reg  [               2:0] func_reg                                      [        DEPTH];
-  reg  [ `OOE_SQ_IDX_W-1:0] sq_reg                                        [        DEPTH];
-  reg  [  `OOE_PADDR_W-1:0] addr_reg                                      [        DEPTH];
-  reg  [ `OOE_BRMASK_W-1:0] br_mask_reg                                   [        DEPTH];
-  reg  [               3:0] mshr_reg                                      [        DEPTH];
-  reg  [ `OOE_SQ_IDX_W-1:0] store_reg                                     [        DEPTH];
+  reg  [               2:0] func_reg                                              [        DEPTH];
+  reg  [ `OOE_SQ_IDX_W-1:0] sq_reg                                                [        DEPTH];
+  reg  [  `OOE_PADDR_W-1:0] addr_reg                                              [        DEPTH];
+  reg  [ `OOE_BRMASK_W-1:0] br_mask_reg                                           [        DEPTH];
+  reg  [               3:0] mshr_reg                                              [        DEPTH];
+  reg  [ `OOE_SQ_IDX_W-1:0] store_reg                                             [        DEPTH];
   reg  [         DEPTH-1:0] forward_reg;  // data came from the store in store_reg
-  reg  [     `OOE_XLEN-1:0] pc_reg                                        [        DEPTH];
+  reg  [     `OOE_XLEN-1:0] pc_reg                                                [        DEPTH];
 
   // store-set wait, written at allocation
   reg  [         DEPTH-1:0] wait_valid_reg;
-  reg  [ `OOE_SQ_IDX_W-1:0] wait_sq_reg                                   [        DEPTH];
+  reg  [ `OOE_SQ_IDX_W-1:0] wait_sq_reg                                           [        DEPTH];
 
   reg                       pick_valid_reg;
   reg  [         IDX_W-1:0] pick_idx_reg;
@@ -256,7 +256,7 @@ module ooe_load_queue (
       // its entry reused by a younger store in the next cycle.
       store_gone[e] = {1'b0, store_reg[e] - sq_head} >= older_stores;
 
-      ready_vec[e]  = in_queue[e] && (state_reg[e] == ST_READY);
+      ready_vec[e] = in_queue[e] && (state_reg[e] == ST_READY);
     end
   end
 

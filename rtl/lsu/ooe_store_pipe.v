@@ -125,16 +125,16 @@ module ooe_store_pipe (
   assign sq_write_write     = !exc;
   assign sq_write_data_wait = atomic_early;
 
-  assign atomic_valid     = ex_valid && is_atomic && !exc;
-  assign atomic_func      = func;
-  assign atomic_word      = word;
-  assign atomic_rob       = ex_mop[`OOE_MOP_ROB_MSB:`OOE_MOP_ROB_LSB];
-  assign atomic_dst       = ex_mop[`OOE_MOP_DST_MSB:`OOE_MOP_DST_LSB];
-  assign atomic_dst_valid = ex_mop[`OOE_MOP_DST_VALID];
-  assign atomic_addr      = addr[`OOE_PADDR_W-1:0];
-  assign atomic_data      = ex_src2;
-  assign atomic_sq        = ex_mop[`OOE_MOP_SQ_MSB:`OOE_MOP_SQ_LSB];
-  assign atomic_br_mask   = ex_br_mask;
+  assign atomic_valid       = ex_valid && is_atomic && !exc;
+  assign atomic_func        = func;
+  assign atomic_word        = word;
+  assign atomic_rob         = ex_mop[`OOE_MOP_ROB_MSB:`OOE_MOP_ROB_LSB];
+  assign atomic_dst         = ex_mop[`OOE_MOP_DST_MSB:`OOE_MOP_DST_LSB];
+  assign atomic_dst_valid   = ex_mop[`OOE_MOP_DST_VALID];
+  assign atomic_addr        = addr[`OOE_PADDR_W-1:0];
+  assign atomic_data        = ex_src2;
+  assign atomic_sq          = ex_mop[`OOE_MOP_SQ_MSB:`OOE_MOP_SQ_LSB];
+  assign atomic_br_mask     = ex_br_mask;
 
   // CHECK STAGE
   reg check_valid_reg;

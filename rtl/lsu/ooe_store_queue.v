@@ -42,7 +42,7 @@ module ooe_store_queue (
 
     // STATE FOR LOAD-QUEUE WAKEUP
     output wire [`OOE_SQ_IDX_W-1:0] head,
-    output wire [ `OOE_SQ_DEPTH-1:0] addr_pending,
+    output wire [`OOE_SQ_DEPTH-1:0] addr_pending,
     output wire                     release_event,
     output wire                     full_next,
 
@@ -221,12 +221,12 @@ module ooe_store_queue (
     for (x = 0; x < DEPTH; x = x + 1) begin
       for (p = 0; p < 2; p = p + 1) begin
         if (write_valid[p] && write_idx[p*IDX_W+:IDX_W] == x[IDX_W-1:0]) begin
-          word_reg[x]   <= write_addr[p*`OOE_PADDR_W+3+:WORD_W];
+          word_reg[x] <= write_addr[p*`OOE_PADDR_W+3+:WORD_W];
           offset_reg[x] <= write_addr[p*`OOE_PADDR_W+:3];
-          data_reg[x]   <= write_data[p*`OOE_XLEN+:`OOE_XLEN];
-          mask_reg[x]   <= write_mask[p*8+:8];
-          size_reg[x]   <= write_size[p*2+:2];
-          write_reg[x]  <= write_write[p];
+          data_reg[x] <= write_data[p*`OOE_XLEN+:`OOE_XLEN];
+          mask_reg[x] <= write_mask[p*8+:8];
+          size_reg[x] <= write_size[p*2+:2];
+          write_reg[x] <= write_write[p];
           data_wait_reg[x] <= write_data_wait[p];
         end
       end
@@ -294,9 +294,9 @@ module ooe_store_queue (
   assign sq_drained    = head_reg == commit_reg;
 
   // KILL MASK, entries between the restored tail and the old tail
-  wire [IDX_W:0] emptied_count = tail_reg - tail_next;
-  reg [DEPTH-1:0] emptied_vec;
-  reg [DEPTH-1:0] kill_sq_mask_reg;
+  wire [  IDX_W:0] emptied_count = tail_reg - tail_next;
+  reg  [DEPTH-1:0] emptied_vec;
+  reg  [DEPTH-1:0] kill_sq_mask_reg;
   always @(*) begin
     for (m = 0; m < DEPTH; m = m + 1) begin
       emptied_vec[m] = (flush_valid || kill_valid) &&
