@@ -221,14 +221,22 @@ module ooe_store_queue (
     for (x = 0; x < DEPTH; x = x + 1) begin
       for (p = 0; p < 2; p = p + 1) begin
         if (write_valid[p] && write_idx[p*IDX_W+:IDX_W] == x[IDX_W-1:0]) begin
-          word_reg[x] <= write_addr[p*`OOE_PADDR_W+3+:WORD_W];
+          word_reg[x]   <= write_addr[p*`OOE_PADDR_W+3+:WORD_W];
           offset_reg[x] <= write_addr[p*`OOE_PADDR_W+:3];
-          data_reg[x] <= write_data[p*`OOE_XLEN+:`OOE_XLEN];
-          mask_reg[x] <= write_mask[p*8+:8];
-          size_reg[x] <= write_size[p*2+:2];
-          write_reg[x] <= write_write[p];
-          data_wait_reg[x] <= write_data_wait[p];
+          data_reg[x]   <= write_data[p*`OOE_XLEN+:`OOE_XLEN];
+          mask_reg[x]   <= write_mask[p*8+:8];
+          size_reg[x]   <= write_size[p*2+:2];
+          write_reg[x]  <= write_write[p];
         end
+      end
+    end
+  end
+
+  always @(posedge clk) begin
+    for (x = 0; x < DEPTH; x = x + 1) begin
+      for (p = 0; p < 2; p = p + 1) begin
+        if (write_valid[p] && write_idx[p*IDX_W+:IDX_W] == x[IDX_W-1:0])
+          data_wait_reg[x] <= write_data_wait[p];
       end
     end
   end
