@@ -6,13 +6,15 @@ module ooe_load_queue (
     input wire rst_n,
 
     // ALLOCATION AND CHECKPOINTS
-    input  wire [                         2:0] alloc_count,
-    input  wire [              `OOE_WIDTH-1:0] alloc_wait_valid,
-    input  wire [`OOE_WIDTH*`OOE_SQ_IDX_W-1:0] alloc_wait_sq,
-    input  wire                                ckpt_take_valid,
-    input  wire [             `OOE_CKPT_W-1:0] ckpt_take_id,
-    output wire [           `OOE_LQ_IDX_W-1:0] tail,
-    output wire [             `OOE_LQ_IDX_W:0] free_count,
+    input  wire [              2:0] alloc_count,
+    input  wire                     ckpt_take_valid,
+    input  wire [  `OOE_CKPT_W-1:0] ckpt_take_id,
+    output wire [`OOE_LQ_IDX_W-1:0] tail,
+    output wire [  `OOE_LQ_IDX_W:0] free_count,
+
+    // STORE-SET WAIT of each allocated load
+    input wire [              `OOE_WIDTH-1:0] alloc_wait_valid,
+    input wire [`OOE_WIDTH*`OOE_SQ_IDX_W-1:0] alloc_wait_sq,
 
     // RECOVERY AND COMMIT
     input wire                     flush_valid,
@@ -151,28 +153,28 @@ module ooe_load_queue (
   // STATE
   reg  [         PTR_W-1:0] head_reg;
   reg  [         PTR_W-1:0] tail_reg;
-  reg  [         PTR_W-1:0] snap_reg                                              [`OOE_NUM_CKPT];
+  reg  [         PTR_W-1:0] snap_reg                                      [`OOE_NUM_CKPT];
 
-  reg  [               3:0] state_reg                                             [        DEPTH];
+  reg  [               3:0] state_reg                                     [        DEPTH];
   reg  [         DEPTH-1:0] sq_full_reg;
   reg  [         DEPTH-1:0] fault_reg;
 
   // payload, written at the address stage
-  reg  [`OOE_ROB_IDX_W-1:0] rob_reg                                               [        DEPTH];
-  reg  [   `OOE_PREG_W-1:0] dst_reg                                               [        DEPTH];
+  reg  [`OOE_ROB_IDX_W-1:0] rob_reg                                       [        DEPTH];
+  reg  [   `OOE_PREG_W-1:0] dst_reg                                       [        DEPTH];
   reg  [         DEPTH-1:0] dst_valid_reg;
-  reg  [               2:0] func_reg                                              [        DEPTH];
-  reg  [ `OOE_SQ_IDX_W-1:0] sq_reg                                                [        DEPTH];
-  reg  [  `OOE_PADDR_W-1:0] addr_reg                                              [        DEPTH];
-  reg  [ `OOE_BRMASK_W-1:0] br_mask_reg                                           [        DEPTH];
-  reg  [               3:0] mshr_reg                                              [        DEPTH];
-  reg  [ `OOE_SQ_IDX_W-1:0] store_reg                                             [        DEPTH];
-  reg  [         DEPTH-1:0] forward_reg;  // data came from the store in store_reg
-  reg  [     `OOE_XLEN-1:0] pc_reg                                                [        DEPTH];
+  reg  [               2:0] func_reg                                      [        DEPTH];
+  reg  [ `OOE_SQ_IDX_W-1:0] sq_reg                                        [        DEPTH];
+  reg  [  `OOE_PADDR_W-1:0] addr_reg                                      [        DEPTH];
+  reg  [ `OOE_BRMASK_W-1:0] br_mask_reg                                   [        DEPTH];
+  reg  [               3:0] mshr_reg                                      [        DEPTH];
+  reg  [ `OOE_SQ_IDX_W-1:0] store_reg                                     [        DEPTH];
+  reg  [         DEPTH-1:0] forward_reg;
+  reg  [     `OOE_XLEN-1:0] pc_reg                                        [        DEPTH];
 
   // store-set wait, written at allocation
   reg  [         DEPTH-1:0] wait_valid_reg;
-  reg  [ `OOE_SQ_IDX_W-1:0] wait_sq_reg                                           [        DEPTH];
+  reg  [ `OOE_SQ_IDX_W-1:0] wait_sq_reg                                   [        DEPTH];
 
   reg                       pick_valid_reg;
   reg  [         IDX_W-1:0] pick_idx_reg;

@@ -28,7 +28,7 @@ module ooe_store_pipe (
     output wire [              7:0] sq_write_mask,
     output wire [              1:0] sq_write_size,
     output wire                     sq_write_write,
-    output wire                     sq_write_data_wait,
+    output wire                     sq_write_atomic,
 
     // ORDERING CHECK, the cycle after the store-queue write
     output wire                     check_valid,
@@ -116,25 +116,25 @@ module ooe_store_pipe (
   wire atomic_early = ex_valid && is_atomic && !exc;
   wire addr_write = plain || trap || atomic_early;
 
-  assign sq_write_valid     = addr_write;
-  assign sq_write_idx       = ex_mop[`OOE_MOP_SQ_MSB:`OOE_MOP_SQ_LSB];
-  assign sq_write_addr      = addr[`OOE_PADDR_W-1:0];
-  assign sq_write_data      = data_sized << {addr[2:0], 3'b000};
-  assign sq_write_mask      = exc ? 8'd0 : size_mask << addr[2:0];
-  assign sq_write_size      = size;
-  assign sq_write_write     = !exc;
-  assign sq_write_data_wait = atomic_early;
+  assign sq_write_valid   = addr_write;
+  assign sq_write_idx     = ex_mop[`OOE_MOP_SQ_MSB:`OOE_MOP_SQ_LSB];
+  assign sq_write_addr    = addr[`OOE_PADDR_W-1:0];
+  assign sq_write_data    = data_sized << {addr[2:0], 3'b000};
+  assign sq_write_mask    = exc ? 8'd0 : size_mask << addr[2:0];
+  assign sq_write_size    = size;
+  assign sq_write_write   = !exc;
+  assign sq_write_atomic  = atomic_early;
 
-  assign atomic_valid       = ex_valid && is_atomic && !exc;
-  assign atomic_func        = func;
-  assign atomic_word        = word;
-  assign atomic_rob         = ex_mop[`OOE_MOP_ROB_MSB:`OOE_MOP_ROB_LSB];
-  assign atomic_dst         = ex_mop[`OOE_MOP_DST_MSB:`OOE_MOP_DST_LSB];
-  assign atomic_dst_valid   = ex_mop[`OOE_MOP_DST_VALID];
-  assign atomic_addr        = addr[`OOE_PADDR_W-1:0];
-  assign atomic_data        = ex_src2;
-  assign atomic_sq          = ex_mop[`OOE_MOP_SQ_MSB:`OOE_MOP_SQ_LSB];
-  assign atomic_br_mask     = ex_br_mask;
+  assign atomic_valid     = ex_valid && is_atomic && !exc;
+  assign atomic_func      = func;
+  assign atomic_word      = word;
+  assign atomic_rob       = ex_mop[`OOE_MOP_ROB_MSB:`OOE_MOP_ROB_LSB];
+  assign atomic_dst       = ex_mop[`OOE_MOP_DST_MSB:`OOE_MOP_DST_LSB];
+  assign atomic_dst_valid = ex_mop[`OOE_MOP_DST_VALID];
+  assign atomic_addr      = addr[`OOE_PADDR_W-1:0];
+  assign atomic_data      = ex_src2;
+  assign atomic_sq        = ex_mop[`OOE_MOP_SQ_MSB:`OOE_MOP_SQ_LSB];
+  assign atomic_br_mask   = ex_br_mask;
 
   // CHECK STAGE
   reg check_valid_reg;

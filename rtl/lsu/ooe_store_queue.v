@@ -27,7 +27,7 @@ module ooe_store_queue (
     input wire [               15:0] write_mask,
     input wire [                3:0] write_size,
     input wire [                1:0] write_write,
-    input wire [                1:0] write_data_wait,
+    input wire [                1:0] write_data_pending,
 
     // LOAD SEARCH, DC1
     input  wire [ `OOE_PADDR_W-4:0] search_word,
@@ -236,7 +236,7 @@ module ooe_store_queue (
     for (x = 0; x < DEPTH; x = x + 1) begin
       for (p = 0; p < 2; p = p + 1) begin
         if (write_valid[p] && write_idx[p*IDX_W+:IDX_W] == x[IDX_W-1:0])
-          data_wait_reg[x] <= write_data_wait[p];
+          data_wait_reg[x] <= write_data_pending[p];
       end
     end
   end
