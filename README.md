@@ -30,9 +30,11 @@ verification issue queue slice per issue queue removes rows and reissues them
 selectively. `mspecctl` bit NO_HIT_SPEC turns hit speculation off. The
 load-address predictor, the store-set predictor and the speculation governor
 are built and tested as units against their own reference models, but are not
-yet instantiated in the engine, so address prediction, memory-ordering
-speculation and throttling are not active and a load still waits for every
-older store address. The replay protocol is specified in
+yet instantiated in the engine, so address prediction and throttling are not
+active. Memory-ordering speculation is: a load runs ahead of older stores
+whose address is unknown, and a store that finds a younger overlapping load
+with stale data has it refetched at commit. With the store-set predictor not
+yet wired in, no load is held for a predicted store. The replay protocol is specified in
 `doc/replay_protocol.rst` and model-checked by `make model`, and the ports of
 the speculation units are in `doc/speculation.rst`.
 
@@ -161,8 +163,9 @@ not been measured.
 ## Known issues
 
 - Not in the engine yet: the load-address predictor, the store-set predictor
-  and the speculation governor (each built and unit-tested), memory-ordering
-  speculation and the performance counters `mhpmcounter3` to
+  and the speculation governor (each built and unit-tested; the load-store
+  unit's store-set wait and training ports are tied off in `ooe_core`), and
+  the performance counters `mhpmcounter3` to
   `mhpmcounter7`. Only `mspecctl` bit NO_HIT_SPEC has an effect, and the
   queues' cap gate runs at the full queue depth, so no rows are reserved.
 - In-flight ops do not carry their tag vectors, unlike the architecture's
