@@ -133,10 +133,10 @@ tree, never to the product.
 
 | result | figure | measured by |
 |---|---|---|
-| top-level programs, default build, hit speculation on | 56 of 56 pass, each checked against the ISA model and, where marked, Spike | `make test-top` |
+| top-level programs, default build, hit speculation on | 58 of 58 pass, each checked against the ISA model and, where marked, Spike | `make test-top` |
 | removal latency (limit 2 cycles) | worst 1 cycle in every slice of every top-level test | VIQ monitors in `make test-top` |
 | selective recovery | every misspeculate reissued exactly the issued rows holding the tag, 0 monitor errors | VIQ monitors in `make test-top` |
-| committed ops per cycle, hit speculation on / off | `kernel_stride` 1.255 / 1.255, `kernel_pointer_chase` 0.195 / 0.195, `kernel_hash` 1.467 / 1.442 | `kernel_*` and `nospec_kernel_*` in `make test-top` |
+| committed ops per cycle, hit speculation on / off | `kernel_stride` 1.255 / 1.256, `kernel_pointer_chase` 0.198 / 0.199, `kernel_hash` 1.467 / 1.441 | `kernel_*` and `nospec_kernel_*` in `make test-top` |
 | replayed share of issues, hit speculation on | `kernel_stride` 0.01%, `kernel_pointer_chase` 14.2%, `kernel_hash` 1.0% (no governor) | `make test-top` |
 | ISA model against Spike | 43 programs, 35 compared line by line | `make dv-model-selftest` |
 | unit tests of the main path | front 16, commit 2,085 checks, issue queue 9, integer cluster 27, LSU 22, data cache 15 (6 random, 9 directed), all pass | `make test-front` and the other `test-*` targets |
