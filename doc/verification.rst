@@ -550,7 +550,7 @@ the Verilator runtime objects are shared through ccache. In a clean clone,
 target                   build               result                  notes
 =======================  ==================  ======================  =========================================
 ``dv-model-selftest``    standalone model    43 passed, 0 failed     35 compared with Spike
-``test-top``             default             56 passed, 0 failed     hit speculation on, 608 s on two jobs
+``test-top``             default             58 passed, 0 failed     hit and ordering speculation on, 456 s on two jobs
 ``test-long``            default             7 passed, 0 failed      260 s on two jobs, before hit
                                                                      speculation
 ``test-top-params``      ten end points      70 passed, 0 failed     seven programs each, hit speculation on, in ``make ci``
