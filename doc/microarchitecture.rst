@@ -297,10 +297,10 @@ loads that should not have.
 
 A load held by a partial overlap keeps the store's entry number and is woken
 once the store-queue head has passed that entry, by the same age comparison as
-the store-set wait. The entry's valid bit cannot be used,
-because a store can leave the queue in the load's DC2 cycle, when the
-load-queue entry takes its outcome and ignores wakeups, and a full queue gives
-the entry to a younger store in the next cycle. Once woken, the load replays
+the store-set wait. The entry's valid bit cannot be used, because a store can
+leave the queue in the load's DC2 cycle, when the load-queue entry takes its
+outcome and ignores wakeups, and a full queue gives the entry to a younger
+store in the next cycle. Once woken, the load replays
 and gets a retry from the cache until the store buffer has written the word.
 
 The load pipeline takes, in priority order, a load selected by the memory
@@ -328,7 +328,8 @@ address. It therefore ends when the store writes its address, when the store
 leaves the queue, or when a kill empties the entry. A younger store that takes
 the entry later is never older than the load and never holds it. A load whose
 wait holds in DC1 goes to the wait state and replays once it ends. Atomics at
-the head never wait.
+the head never wait. Until the store-set predictor is wired into the front
+end, ``ooe_core`` ties these inputs low and no load waits.
 
 Ordering check
 ~~~~~~~~~~~~~~
@@ -341,7 +342,9 @@ T+1. A load whose data was forwarded from a store between this store and the
 load is skipped, because its data is current. The matching entries are
 registered, and in T+2 the oldest of them is picked from the load-queue head
 and its reorder-buffer index is sent on ``order_flush_valid`` and
-``order_flush_rob``. Entries killed in T+1 or T+2 are dropped.
+``order_flush_rob``. Entries killed in T+1 or T+2 are dropped. The search
+runs a cycle after the address stage rather than in it, because the address
+add and the 48-entry compare do not fit in one cycle at the target clock.
 
 The windows line up as follows, with the load's address stage in cycle A:
 
