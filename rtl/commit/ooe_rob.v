@@ -25,8 +25,8 @@ module ooe_rob #(
     input wire [     `OOE_NUM_CMPL*`OOE_XLEN-1:0] cmpl_tval,
 
     // ORDERING VIOLATION MARK
-    input wire                      order_flush_valid,
-    input wire [`OOE_ROB_IDX_W-1:0] order_flush_rob,
+    input wire                      order_valid,
+    input wire [`OOE_ROB_IDX_W-1:0] order_rob,
 
     // RECOVERY
     input wire                      kill_valid,
@@ -177,7 +177,7 @@ module ooe_rob #(
           order_next[entry]   = 1'b0;
         end
       end
-      if (order_flush_valid && (order_flush_rob == entry[IDX_W-1:0])) begin
+      if (order_valid && (order_rob == entry[IDX_W-1:0])) begin
         order_next[entry] = 1'b1;
       end
       for (slot = 0; slot < `OOE_WIDTH; slot = slot + 1) begin
@@ -306,8 +306,7 @@ module ooe_rob #(
       cand_valid[slot] = written_wide[cand_entry];
       cand_done[slot] = done_wide[cand_entry];
       cand_exc[slot] = exc_wide[cand_entry];
-      cand_order[slot] = order_wide[cand_entry] ||
-          (order_flush_valid && (order_flush_rob == cand_entry));
+      cand_order[slot] = order_wide[cand_entry] || (order_valid && (order_rob == cand_entry));
       cand_cause[slot*CAUSE_W+:CAUSE_W] = cause_of_entry[cand_entry];
       for (port = 0; port < `OOE_WIDTH; port = port + 1) begin
         if (rob_write_valid[port] && (rob_write_idx[port*IDX_W+:IDX_W] == cand_entry)) begin
