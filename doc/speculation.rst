@@ -796,9 +796,9 @@ signal                                dir   width                meaning
 ``order_train_valid``                 l>f   1                    an ordering violation was found
 ``order_train_load_pc``               l>f   64                   the violating load's pc
 ``order_train_store_pc``              l>f   64                   the store's pc
-``store_exec_valid``                  l>f   1                    a store's address became known
+``store_exec_valid``                  l>f   1                    a store's address became known, the cycle after its address stage
 ``store_exec_sq_index``               l>f   5                    its store-queue entry
-``kill_sq_mask``                      l>f   32                   store-queue entries emptied by a branch kill
+``kill_sq_mask``                      l>f   32                   entries emptied by a branch kill or flush, the cycle after it
 ====================================  ====  ===================  ===================================================
 
 Tag vectors in flight
@@ -824,8 +824,10 @@ load forwards only from an entry whose bit is set. ``ooe_lsu`` takes
 Ordering violations and counters
 ~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~
 
-A load found by a store's search is marked in its reorder-buffer entry. When
-the marked load reaches the head of the reorder buffer it does not retire,
-and the engine takes a commit-time flush with redirect reason ``ORDER`` to
-the load's own pc. The performance counters that count these events are
+A load found by a store's search is marked in its reorder-buffer entry
+(``order_flush_valid`` and ``order_flush_rob`` from the load-store unit to
+the commit unit, two cycles after the store's address stage, in the same
+cycle as ``order_train_valid``). When the marked load reaches the head of the
+reorder buffer it does not retire, and the engine takes a commit-time flush
+with redirect reason ``ORDER`` to the load's own pc. The performance counters that count these events are
 specified in the interface note.

@@ -24,6 +24,10 @@ module ooe_load_queue #(
     output wire [`OOE_LQ_IDX_W-1:0] tail,
     output wire [  `OOE_LQ_IDX_W:0] free_count,
 
+    // STORE-SET WAIT of each allocated load
+    input wire [              `OOE_WIDTH-1:0] alloc_wait_valid,
+    input wire [`OOE_WIDTH*`OOE_SQ_IDX_W-1:0] alloc_wait_sq,
+
     // RECOVERY AND COMMIT
     input wire                     flush_valid,
     input wire                     kill_valid,
@@ -75,8 +79,8 @@ module ooe_load_queue #(
     output wire [`OOE_LQ_DEPTH-1:0] entry_killed,
 
     // STORE-SET WAIT of the load in DC1
-    input  wire [ `OOE_LQ_IDX_W-1:0] dc1_idx,
-    output wire                      dc1_wait,
+    input  wire [`OOE_LQ_IDX_W-1:0] dc1_idx,
+    output wire                     dc1_wait,
 
     // REPLAY PICK
     output wire                      pick_valid,
@@ -210,7 +214,7 @@ module ooe_load_queue #(
   reg  [ `OOE_BRMASK_W-1:0] br_mask_reg                                   [        DEPTH];
   reg  [               3:0] mshr_reg                                      [        DEPTH];
   reg  [ `OOE_SQ_IDX_W-1:0] store_reg                                     [        DEPTH];
-  reg  [         DEPTH-1:0] forward_reg;  // data came from the store in store_reg
+  reg  [         DEPTH-1:0] forward_reg;
   reg  [     `OOE_XLEN-1:0] pc_reg                                        [        DEPTH];
 
   // store-set wait, written at allocation

@@ -49,7 +49,7 @@ module ooe_store_queue #(
 
     // STATE FOR LOAD-QUEUE WAKEUP
     output wire [`OOE_SQ_IDX_W-1:0] head,
-    output wire [ `OOE_SQ_DEPTH-1:0] addr_pending,
+    output wire [`OOE_SQ_DEPTH-1:0] addr_pending,
     output wire                     release_event,
     output wire                     full_next,
 
@@ -271,8 +271,16 @@ module ooe_store_queue #(
           mask_reg[x]   <= write_mask[p*8+:8];
           size_reg[x]   <= write_size[p*2+:2];
           write_reg[x]  <= write_write[p];
-          data_wait_reg[x] <= write_data_wait[p];
         end
+      end
+    end
+  end
+
+  always @(posedge clk) begin
+    for (x = 0; x < DEPTH; x = x + 1) begin
+      for (p = 0; p < 2; p = p + 1) begin
+        if (write_valid[p] && write_idx[p*IDX_W+:IDX_W] == x[IDX_W-1:0])
+          data_wait_reg[x] <= write_data_pending[p];
       end
     end
   end
@@ -343,9 +351,9 @@ module ooe_store_queue #(
     end
   endgenerate
   // KILL MASK, entries between the restored tail and the old tail
-  wire [IDX_W:0] emptied_count = tail_reg - tail_next;
-  reg [DEPTH-1:0] emptied_vec;
-  reg [DEPTH-1:0] kill_sq_mask_reg;
+  wire [  IDX_W:0] emptied_count = tail_reg - tail_next;
+  reg  [DEPTH-1:0] emptied_vec;
+  reg  [DEPTH-1:0] kill_sq_mask_reg;
   always @(*) begin
     for (m = 0; m < DEPTH; m = m + 1) begin
       emptied_vec[m] = (flush_valid || kill_valid) &&

@@ -30,9 +30,11 @@ verification issue queue slice per issue queue removes rows and reissues them
 selectively. `mspecctl` bit NO_HIT_SPEC turns hit speculation off. The
 load-address predictor, the store-set predictor and the speculation governor
 are built and tested as units against their own reference models, but are not
-yet instantiated in the engine, so address prediction, memory-ordering
-speculation and throttling are not active and a load still waits for every
-older store address. The replay protocol is specified in
+yet instantiated in the engine, so address prediction and throttling are not
+active. Memory-ordering speculation is: a load runs ahead of older stores
+whose address is unknown, and a store that finds a younger overlapping load
+with stale data has it refetched at commit. With the store-set predictor not
+yet wired in, no load is held for a predicted store. The replay protocol is specified in
 `doc/replay_protocol.rst` and model-checked by `make model`, and the ports of
 the speculation units are in `doc/speculation.rst`.
 
@@ -132,10 +134,10 @@ tree, never to the product.
 
 | result | figure | measured by |
 |---|---|---|
-| top-level programs, default build, hit speculation on | 56 of 56 pass, each checked against the ISA model and, where marked, Spike | `make test-top` |
+| top-level programs, default build, hit speculation on | 58 of 58 pass, each checked against the ISA model and, where marked, Spike | `make test-top` |
 | removal latency (limit 2 cycles) | worst 1 cycle in every slice of every top-level test | VIQ monitors in `make test-top` |
 | selective recovery | every misspeculate reissued exactly the issued rows holding the tag, 0 monitor errors | VIQ monitors in `make test-top` |
-| committed ops per cycle, hit speculation on / off | `kernel_stride` 1.255 / 1.255, `kernel_pointer_chase` 0.195 / 0.195, `kernel_hash` 1.467 / 1.442 | `kernel_*` and `nospec_kernel_*` in `make test-top` |
+| committed ops per cycle, hit speculation on / off | `kernel_stride` 1.255 / 1.256, `kernel_pointer_chase` 0.198 / 0.199, `kernel_hash` 1.467 / 1.441 | `kernel_*` and `nospec_kernel_*` in `make test-top` |
 | replayed share of issues, hit speculation on | `kernel_stride` 0.01%, `kernel_pointer_chase` 14.2%, `kernel_hash` 1.0% (no governor) | `make test-top` |
 | ISA model against Spike | 43 programs, 35 compared line by line | `make dv-model-selftest` |
 | unit tests of the main path | front 16, commit 2,085 checks, issue queue 9, integer cluster 27, LSU 22, data cache 15 (6 random, 9 directed), all pass | `make test-front` and the other `test-*` targets |
@@ -162,8 +164,9 @@ not been measured.
 ## Known issues
 
 - Not in the engine yet: the load-address predictor, the store-set predictor
-  and the speculation governor (each built and unit-tested), memory-ordering
-  speculation and the performance counters `mhpmcounter3` to
+  and the speculation governor (each built and unit-tested; the load-store
+  unit's store-set wait and training ports are tied off in `ooe_core`), and
+  the performance counters `mhpmcounter3` to
   `mhpmcounter7`. Only `mspecctl` bit NO_HIT_SPEC has an effect, and the
   queues' cap gate runs at the full queue depth, so no rows are reserved.
 - In-flight ops do not carry their tag vectors, unlike the architecture's
