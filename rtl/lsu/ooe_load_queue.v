@@ -17,8 +17,6 @@ module ooe_load_queue #(
     input  wire [        `OOE_WIDTH*TAG_W-1:0] alloc_own_tag,
     input  wire [            `OOE_WIDTH*3-1:0] alloc_func,
     input  wire [`OOE_WIDTH*`OOE_SQ_IDX_W-1:0] alloc_sq,
-    input  wire [   `OOE_WIDTH-1:0] alloc_wait_valid,
-    input  wire [`OOE_WIDTH*`OOE_SQ_IDX_W-1:0] alloc_wait_sq,
     input  wire                     ckpt_take_valid,
     input  wire [  `OOE_CKPT_W-1:0] ckpt_take_id,
     output wire [`OOE_LQ_IDX_W-1:0] tail,

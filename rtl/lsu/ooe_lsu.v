@@ -249,7 +249,7 @@ module ooe_lsu #(
   wire [7:0] sp_sq_write_mask;
   wire [1:0] sp_sq_write_size;
   wire sp_sq_write_write;
-  wire sp_sq_write_atomic;
+  wire sp_sq_write_data_wait;
 
   wire check_valid;
   wire [`OOE_SQ_IDX_W-1:0] check_sq;

@@ -280,7 +280,7 @@ module ooe_store_queue #(
     for (x = 0; x < DEPTH; x = x + 1) begin
       for (p = 0; p < 2; p = p + 1) begin
         if (write_valid[p] && write_idx[p*IDX_W+:IDX_W] == x[IDX_W-1:0])
-          data_wait_reg[x] <= write_data_pending[p];
+          data_wait_reg[x] <= write_data_wait[p];
       end
     end
   end
