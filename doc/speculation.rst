@@ -806,3 +806,19 @@ the marked load reaches the head of the reorder buffer it does not retire,
 and the engine takes a commit-time flush with redirect reason ``ORDER`` to
 the load's own pc. The performance counters that count these events are
 specified in the interface note.
+
+The counters take their events in ``ooe_core``. Four of them come from the
+units above and are tied to 0 until those units drive them:
+
+====================================  ====  ===================  ===================================================
+signal                                dir   width                meaning
+====================================  ====  ===================  ===================================================
+``event_predicted_slots``             f>c   4                    rename slots given the predicted kind this cycle
+``event_predict_pass_count``          l>c   2                    predicted loads whose address check passed this cycle
+``event_order_flush``                 r>c   1                    the commit-time flush of this cycle has reason ``ORDER``
+``event_throttle_level``              g>c   2                    the governor's ``throttle_level``
+====================================  ====  ===================  ===================================================
+
+(f, l, r, g and c: front end, load-store unit, retire, governor and the
+counters.) A tag grant in a slot of ``event_predicted_slots`` counts as a
+predicted load, and every other grant as a hit-speculated load.
