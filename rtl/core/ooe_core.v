@@ -963,8 +963,6 @@ module ooe_core #(
   // ---------------------------------------------------------------------------
   // COUNTER EVENTS
   // ---------------------------------------------------------------------------
-  localparam [`OOE_ROB_IDX_W-1:0] ROB_EMPTY_FREE = ROB_DEPTH;
-
   // Not built yet: the front end names the rename slots given the predicted
   // kind, the load-store unit counts predicted loads whose address check
   // passed, retire raises the ORDER flush and the governor drives the throttle
@@ -1017,8 +1015,9 @@ module ooe_core #(
   end
 
   // nothing retires while the data cache has a miss or writeback outstanding
-  wire event_miss_stall = (commit_valid == {`OOE_WIDTH{1'b0}}) & (rob_free_count != ROB_EMPTY_FREE) &
-      ~dcache_idle;
+  wire [31:0]                              event_rob_free = {{(32 - `OOE_ROB_IDX_W) {1'b0}}, rob_free_count};
+  wire                                     event_miss_stall = (commit_valid == {`OOE_WIDTH{1'b0}}) &
+      (event_rob_free != ROB_DEPTH) & ~dcache_idle;
 
   // ---------------------------------------------------------------------------
   // REORDER BUFFER, RETIRE AND CSRS

@@ -68,6 +68,19 @@ ooe_main:
   csrr a0, 0xb03
   OOE_CHECK_REG(a0, s2)
 
+  // a load that misses stalls retirement, counted in mhpmcounter11
+  li TESTNUM, 23
+  csrw 0xb0b, zero
+  li a1, ALL_HPM_INHIBIT & ~0x800
+  csrw mcountinhibit, a1
+  la t0, cold
+  ld t1, 0(t0)
+  add t1, t1, t1
+  li a1, ALL_HPM_INHIBIT
+  csrw mcountinhibit, a1
+  csrr a0, 0xb0b
+  beqz a0, fail_counting
+
   // the user-mode copies are not built
   TEST_TRAP(30, CAUSE_ILLEGAL, 0xc0302673, csrr a2, 0xc03)
 
@@ -94,3 +107,8 @@ run_loads:
   .align 6
 data:
   .dword 3
+
+  .bss
+  .align 12
+cold:
+  .fill 512, 8, 0
