@@ -1142,7 +1142,6 @@ module ooe_core #(
   // ---------------------------------------------------------------------------
   // COUNTER EVENTS
   // ---------------------------------------------------------------------------
-  localparam [`OOE_ROB_IDX_W-1:0] ROB_EMPTY_FREE = ROB_DEPTH;
 
   // A load that owns a tag is counted when its memory-queue row is written.
   // Its tag is remembered as predicted so that a passing check can be counted.
@@ -1218,8 +1217,9 @@ module ooe_core #(
   end
 
   // nothing retires while the data cache has a miss or writeback outstanding
-  wire event_miss_stall = (commit_valid == {`OOE_WIDTH{1'b0}}) & (rob_free_count != ROB_EMPTY_FREE) &
-      ~dcache_idle;
+  wire [31:0]                              event_rob_free = {{(32 - `OOE_ROB_IDX_W) {1'b0}}, rob_free_count};
+  wire                                     event_miss_stall = (commit_valid == {`OOE_WIDTH{1'b0}}) &
+      (event_rob_free != ROB_DEPTH) & ~dcache_idle;
 
   // ---------------------------------------------------------------------------
   // REORDER BUFFER, RETIRE AND CSRS
