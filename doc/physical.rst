@@ -14,7 +14,11 @@ Flow
 ``make synth`` runs the flow's synthesis step for each unit and then times the
 netlist at the slow corner with OpenSTA. ``make pnr`` takes each unit to a
 routed layout, one unit at a time, and ``make pnr-<unit>`` runs one unit. All
-runs happen in ``build/syn/<unit>``, never in the source tree.
+runs happen in ``build/syn/<unit>``, never in the source tree, and every log
+stays there. ``make synth`` ends with ``syn/ooe_summary.sh``, which prints
+each unit's cells, flops, area, worst setup slack, whether it is within
+the 50,000-cell budget, and the start and end of its worst path. A unit
+without a timing report fails the summary.
 
 The configuration sets the following:
 
@@ -64,163 +68,251 @@ Units
 -----
 
 ``syn/units.txt`` lists the place-and-route units with their top module, file
-list and parameters. Each is a leaf block that is meant to stay below about
-50,000 cells. Every unit also reads ``rtl/common/common.f``.
+lists and parameters. Each is a leaf block that is meant to stay below
+50,000 cells. Every unit also reads ``rtl/common/common.f``, and a unit
+that contains another unit's top reads that unit's file list as well.
 
-================  ===================  ====================  ======================
-unit              top module           file list             parameters
-================  ===================  ====================  ======================
-regfile_slice     ooe_regfile_slice    regfile/regfile.f     SLICE_W=8 (8 instances)
-iq_int0           ooe_issue_queue      issue/issue.f         DEPTH=24, NUM_PORTS=2
-iq_int1           ooe_issue_queue      issue/issue.f         DEPTH=24, NUM_PORTS=3
-iq_mem            ooe_issue_queue      issue/issue.f         DEPTH=20, NUM_PORTS=2
+================  ===================  =========================  ======================
+unit              top module           file lists                 parameters
+================  ===================  =========================  ======================
+regfile_slice     ooe_regfile_slice    regfile/regfile.f          SLICE_W=8 (8 instances)
+iq_int0           ooe_issue_queue      issue/issue.f              DEPTH=24, NUM_PORTS=2
+iq_int1           ooe_issue_queue      issue/issue.f              DEPTH=24, NUM_PORTS=3
+iq_mem            ooe_issue_queue      issue/issue.f              DEPTH=20, NUM_PORTS=2
+scoreboard        ooe_scoreboard       issue/issue.f
 int_cluster       ooe_int_cluster      exec/exec.f
 load_queue        ooe_load_queue       lsu/lsu.f
 store_queue       ooe_store_queue      lsu/lsu.f
-dcache            ooe_dcache           dcache/dcache.f       NUM_MSHRS=8
-commit            ooe_commit           commit/commit.f       ROB_DEPTH=128
-front             ooe_front            front/front.f         ROB_DEPTH=128
-viq_int           ooe_viq              viq/viq.f             DEPTH=24, NUM_TAGS=16
-tag_pool          ooe_tag_pool         viq/viq.f             NUM_TAGS=16
+lsu               ooe_lsu              lsu/lsu.f                  NUM_TAGS=16
+dcache            ooe_dcache           dcache/dcache.f            NUM_MSHRS=8
+commit            ooe_commit           commit/commit.f            ROB_DEPTH=128
+front             ooe_front            front/front.f, cgt/cgt.f   ROB_DEPTH=128
+cgt               ooe_cgt              cgt/cgt.f                  NUM_TAGS=16
+lap               ooe_lap              predict/predict.f
+viq_int           ooe_viq              viq/viq.f                  DEPTH=24, NUM_TAGS=16
+tag_pool          ooe_tag_pool         viq/viq.f                  NUM_TAGS=16
 store_set         ooe_store_set        predict/store_set.f
 governor          ooe_governor         predict/governor.f
-================  ===================  ====================  ======================
+================  ===================  =========================  ======================
+
+The load-store unit contains both queues, so its figure includes theirs. The
+front end contains the collapsed graph table, so its figure includes the
+CGT's.
 
 Results after synthesis
 -----------------------
 
-Each unit was synthesized by ``make synth-<unit>`` on the RTL as it stood on
-the day of the run, and timed by OpenSTA at the slow corner (WC) without
-placement. Cells are the instance count of the mapped netlist, buffers from
-ABC included. Slack is the worst setup slack over every timed path, with
-``rst_n`` excluded as described above.
+Each unit below was synthesized by its ``make synth-<unit>`` target, one
+unit at a time on two cores, on the RTL of this tree, and timed by OpenSTA
+at the slow corner (WC) without placement. Cells are the instance count of
+the mapped netlist, the BUFx2 cells that ABC inserts included. Area is the
+cell area that Yosys reports, macros included. Slack is the worst setup
+slack over every timed path, with ``rst_n`` excluded as described above.
+The budget column compares the cell count with the 50,000-cell limit for
+one place-and-route unit.
 
-=============  ========  ========  ======  ============  ==============================
-unit           cells     buffers   flops   setup slack   measured by
-=============  ========  ========  ======  ============  ==============================
-regfile_slice  51,479    8,326     1,280   +1,402.9 ps   ``make synth-regfile_slice``
-store_queue    78,137    10,252    3,948   +537.5 ps     ``make synth-store_queue``
-front          50,209    6,268     6,630   +237.3 ps     ``make synth-front``
-iq_int0        82,985    13,498    9,117   +893.3 ps     ``make synth-iq_int0``
-commit         134,146   16,800    19,578  +501.3 ps     ``make synth-commit``
-int_cluster    57,621    4,566     2,665   +960.3 ps     ``make synth-int_cluster``
-viq_int        16,053    2,312     912     +1,312.6 ps   ``make synth-viq_int``
-tag_pool       3,575     500       261     +1,509.8 ps   ``make synth-tag_pool``
-store_set      50,243    6,276     7,640   +1,075.4 ps   ``make synth-store_set``
-governor       30,079    4,881     2,090   +1,804.6 ps   ``make synth-governor``
-=============  ========  ========  ======  ============  ==============================
+==============  ========  ======  ========  =============  ======  ==============================
+unit            cells     flops   area um²  setup slack    budget  measured by
+==============  ========  ======  ========  =============  ======  ==============================
+tag_pool        3,575     261     423       +1,509.8 ps    met     ``make synth-tag_pool``
+scoreboard      3,590     477     511       +2,190.7 ps    met     ``make synth-scoreboard``
+cgt             35,206    6,640   5,017     +1,150.0 ps    met     ``make synth-cgt``
+viq_int         16,053    912     1,917     +1,312.6 ps    met     ``make synth-viq_int``
+lap             41,659    3,094   11,468    +1,337.8 ps    met     ``make synth-lap``
+governor        30,079    2,090   3,253     +1,804.6 ps    met     ``make synth-governor``
+load_queue      44,686    4,549   5,339     +1,310.2 ps    met     ``make synth-load_queue``
+store_set       50,243    7,640   6,839     +1,075.4 ps    over    ``make synth-store_set``
+store_queue     77,264    3,948   8,187     +520.0 ps      over    ``make synth-store_queue``
+front           81,304    13,358  11,315    +178.9 ps      over    ``make synth-front``
+iq_int0         86,852    9,321   11,056    +905.6 ps      over    ``make synth-iq_int0``
+==============  ========  ======  ========  =============  ======  ==============================
 
-Buffers are the BUFx2 cells that ABC inserts, which the floorplan step
-removes. These units have no timing result:
+The load-store unit (``make synth-lsu``) was started after the others and
+had not finished when this table was written, so it has no figure. The data
+cache has none either. Its synthesis stalled in ABC mapping twice, after the
+tag array and then the MSHR fill buffer had been moved from memories into
+registers.
 
-* dcache, whose third run had not finished ABC mapping (see below);
-* iq_int1, stopped after 7 minutes to make room for the other units;
-* iq_mem, load_queue and ``ooe_core``, not started.
+Without the ABC buffers, which the floorplan step removes, the store-set
+predictor is at 43,967 cells and inside the budget. The store queue (67,112),
+the front end (71,770) and the integer issue queue (72,502) stay over it.
 
-The VIQ slice's worst path runs from ``report_tag`` through the tag compare
-and the failing row's destination mux to ``unavailable_pregs``, both ports
-carrying the fifth-of-a-cycle port budget. Its remove, reissue and inhibit
-outputs start at flops. The integer slice stands for all three, because the
-memory slice (20 rows) is smaller and the rows are identical.
+* The front end now contains the CGT (35,206 cells and 6,640 flops on its
+  own), which takes it from 50,209 cells to 81,304. The CGT and the rest of
+  the front end must be placed as two units.
+* The issue queue with the VIQ changes has 9,321 flops (9,117 before) and
+  86,852 cells. The dependence matrix (24 rows of 160 columns) is still the
+  part to split into a unit of its own.
+* The store queue is unchanged and still needs its address search and data
+  forwarding split from the entry storage.
+* The LAP's tables are 24 ``fakeregfile_128x64`` macros, which are most of
+  its area.
 
-Every slack is measured before placement, with no wire delay. A path with
-less than about a quarter of the cycle to spare is at risk after placement,
-and the front's is the first to watch.
+These figures replace the earlier ones of the same units. The integer
+cluster, the commit unit and the register-file slice were not run again,
+and their last figures (57,621, 134,146 and 51,479 cells) are from older
+RTL.
 
-The register-file slice has 1,280 flops. Its 17 read ports of 160 to 1
-multiplexers and 5 write ports give about 43,000 cells once the ABC buffers
-are gone. That is inside the limit, but well above the architecture's
-estimate of about 30,000.
+Paths with the least margin
+---------------------------
 
-The integer issue queue with two ports has 9,117 flops, of which the
-dependence matrix (24 rows of 160 columns) is 3,840. The store queue, the
-issue queue, the commit unit and, narrowly, the integer cluster (53,000) are
-over the limit even without buffers, so
-the split into units must be revisited. The
-dependence matrix of each queue can become a unit of its own, as the
-register-file slices are.
+No unit that finished synthesis misses 320 MHz before placement. Every slack
+is measured with no wire delay, so a path with less than about a quarter of
+the cycle to spare is at risk after placement. Each path below is the
+unit's worst one, with its start, its end and the logic between them.
 
-The store-set predictor is at the limit with buffers and about 44,000 cells
-without them. Of its 7,640 flops, 6,144 are the SSIT's set IDs in four
-``ooe_ram_1r1w`` banks of 256 x 6, which fall back to flops because no ASAP7
-macro of that shape is available. The SSIT banks are the part to move if the
-unit grows.
+==============  ===========================  ============================  ======  ===============================================
+unit            start                        end                           stages  logic
+==============  ===========================  ============================  ======  ===============================================
+front           ``iq0_free_count``           ``lq_alloc_count``            38      queue steering on the free counts, the
+                                                                                   dispatch prefix and the allocation counts,
+                                                                                   1,696 ps
+store_queue     ``search_word``              ``search_data``               29      address compare per entry, rotation to head
+                                                                                   order, youngest older store, add of
+                                                                                   ``head_reg`` and the 32 to 1 data multiplexer,
+                                                                                   1,355 ps
+iq_int0         ``rob_head``                 ``select_dst_preg``           21      compare with each head-only row's ROB index,
+                                                                                   row request, age-matrix select and grant
+                                                                                   multiplexer, 969 ps
+store_set       ``kill_sq_mask``             ``wait_sq_index``             18      kill check of each LFST entry, 64 to 1 read of
+                                                                                   the slot's set and the in-group override, 800 ps
+cgt             ``rename_rs1``               ``source_vector``             17      table row read by the source register and the
+                                                                                   merge with the older slots of the group, 725 ps
+lap             ``predict_key_reg``          ``predict_addr``              23      key compare with each in-flight record, the
+                                                                                   record's base and stride, the chooser and the
+                                                                                   base-plus-stride add, 1,162 ps from the flop
+load_queue      ``kill_ckpt``                ``state_reg``                 24      snapshot read of the kill tail, compare of
+                                                                                   every entry with it and the state update,
+                                                                                   1,180 ps
+viq_int         ``report_tag``               ``unavailable_pregs``         12      tag compare and the failing row's destination
+                                                                                   multiplexer, 562 ps
+governor        ``hit_train_pc``             ``hit_counter_reg``           16      index decode of the training write to a hit
+                                                                                   counter's enable, 677 ps
+tag_pool        ``alloc_request``            ``alloc_tag``                 8       free-tag pick, 365 ps
+scoreboard      ``alloc_preg``               ``count_reg``                 7       register decode to the count enable, 289 ps
+==============  ===========================  ============================  ======  ===============================================
 
-The store queue has 3,948 flops and is half again over the limit. Its
-address search and data forwarding can be split from the entry storage into
-a unit of their own.
+The front end's path is the first to watch (+179 ps). It starts at the
+issue queue's free count and ends at the load queue's allocation count, so
+it crosses three units in one cycle. Registering the free counts (steering
+on last cycle's counts, less the rows granted since) would take it out of
+the cycle. The store queue's path would lose the encode, the add and the
+second decode if the data were selected with the one-hot pick, rotated back
+to entry order. Only the LAP's worst path starts at a flop. The others start
+at an input port, so the logic of the driving unit adds to them.
 
-The commit unit is the largest. Its 19,578 flops are mostly the 128 ROB
-entries, and the ROB must be split from retire, the CSRs and the trace, or
-its entry storage moved behind RAM wrappers.
+Flop hold
+---------
 
-Paths that miss 320 MHz
------------------------
+The requirement asks that at least 90% of flops hold, with their enable
+low, in WFI and while the engine is stalled on a miss. We measure it on a
+netlist rather than on the RTL, because what counts is the enable that
+synthesis finds for each register.
 
-No unit that finished synthesis misses 320 MHz before placement. The paths
-with the least margin are listed here so that their owners can act before
-layout adds wire delay. Each one is a combinational path from an input port
-to an output port, so its delay adds to the logic on both sides of the unit.
+``make test-flop-hold`` runs the measurement:
 
-* Front (+237 ps). From ``iq1_free_count`` through queue steering and the
-  dispatch prefix to ``s_dispatch_ready`` and ``sq_alloc_count``, 33 cell
-  stages and 1,640 ps of logic. The path starts at the issue queue's free
-  count and leaves the engine as the front end's ready, so it crosses three
-  blocks in one cycle. Registering the free counts (steering on last cycle's
-  counts, less the rows granted since) would take it out of the cycle.
-* Store queue (+538 ps). From ``search_word`` through the per-entry address
-  compare, the rotation to head order, the youngest-older-store pick, the
-  add of ``head_reg`` to the picked position (``hit_idx``) and the 32 to 1
-  multiplexer of ``data_reg`` to ``search_data``, 28 cell stages and
-  1,340 ps of logic. Selecting the data with the one-hot pick, rotated back
-  to entry order, would remove the encode, the add and the second decode.
-* Integer issue queue, two ports (+893 ps). From ``rob_head`` through the
-  compare with each head-only row's ROB index, the row request, the
-  age-matrix select and the grant multiplexer to ``select_dst_preg``, 21
-  cell stages and 980 ps of logic.
-* Commit (+501 ps). From ``u_rob.rob_head`` through the retire slot index,
-  the 128 to 1 entry read multiplexer and the retire checks to
-  ``commit_dst_preg``, 39 cell stages. Of those, 28 are the buffer tree on
-  the read select, which placement will rebuild, but the mux over 128
-  entries stays. Reading the four retire slots from registers loaded one
-  cycle ahead would take it out of the output path.
-* Integer cluster (+960 ps). From ``ex_src2`` into the multiplier's first
-  stages to ``u_multiplier.stage2_partial_reg``, 32 cell stages and
-  1,516 ps of logic, in a unit whose input arrives at a fifth of the cycle.
-* Store-set predictor (+1,075 ps). From ``kill_sq_mask`` through the kill
-  check of each LFST entry, the 64 to 1 read of the slot's set and the
-  in-group override to ``wait_sq_index``, 19 cell stages and 800 ps of
-  logic. It is an input-to-output path, so the load-store unit's logic on
-  both sides adds to it.
-* Governor (+1,805 ps). From ``hit_train_pc`` through the index decode of
-  the training write to a hit counter's enable, 16 cell stages. The lookup
-  read multiplexers (512 to 1, four slots and two tables) have more margin.
-  It is not at risk.
-* Register-file slice (+1,403 ps). From ``read_preg`` through the read
-  decoder and the 160 to 1 multiplexer to ``read_data``, 11 stages. It is not
-  at risk.
+* Yosys reads the whole engine (``rtl/ooe_core.f``, default parameters),
+  flattens it and runs ``proc; opt; wreduce; memory -nomap -nordff;
+  opt_dff`` (``syn/ooe_flop_hold.tcl``). Every register is then a word-level
+  ``$dffe``, ``$sdffe`` or ``$sdffce`` cell with an enable, a ``$dff`` or
+  ``$sdff`` cell without one, or a write port of a ``$mem_v2`` memory. The
+  clock gates are read as black boxes, so each keeps its enable as a port.
+* ``dv/scripts/ooe_flop_hold.py`` adds a named wire for every flop enable,
+  every memory write enable and every clock-gate enable. The netlist is
+  written as Verilog, and a counter block is added to its ``ooe_core``.
+* The top-level testbench runs the netlist in Verilator in place of the
+  RTL. The copy that it uses drops the engine parameters and the monitors
+  that are bound into ``ooe_viq`` or that reach inside the engine, because
+  the flat netlist has neither. Every other check of the testbench, the
+  ISA model comparison included, stays on.
+* At each rising edge of ``clk`` the block classifies the cycle and, in the
+  two states below, adds up the bits that hold, weighted by width. A report
+  step prints both figures and the groups that load most, and fails if a
+  figure is below 90% or a run did not pass.
 
-Two units failed synthesis at first:
+==========  ==================================================================
+state       cycles counted
+==========  ==================================================================
+WFI         ``sleep`` is asserted (``wfi_wake``, and ``wfi_sleep_reset`` with
+            ``+reset_in_sleep``)
+miss stall  an AXI read is outstanding, no op retires and none is dispatched
+            (``kernel_pointer_chase`` with ``+l2_lat_min=40 +l2_lat_max=200
+            +l2_ready=40``)
+==========  ==================================================================
 
-* ``ooe_dcache``. The first run stopped because ``tag_reg`` in
-  ``ooe_dcache_tags`` (512 lines of 28 bits, 14,336 bits, read by 16 ports)
-  was inferred as one memory, which the flow refuses above 4,096 bits. Each
-  line's tag is now a register of its own with a write enable. A second run
-  then spent more than 90 minutes in ``opt_mem_priority`` without finishing.
-  The MSHR fill buffer was one array written byte by byte by the allocating
-  store, the fill beats and merging stores, 32 write ports per entry and 256
-  in all, and the pass weighs them against each other in pairs. Each MSHR
-  now holds its line as eight 64-bit word registers with byte enables, and
-  each writeback entry as four 128-bit beat registers with one enable each.
-  The memories left in the unit are the PLRU bits (64 x 7) and the small
-  per-entry state of the MSHRs and the writeback buffer. The third run got
-  through the memory passes and was still in ABC mapping after 55 minutes,
-  so the unit has no cell count or slack yet.
-* ``ooe_commit``. The first run failed because ``wrap_add`` and
-  ``wrap_dist`` in ``ooe_rob`` were static functions called three times in one
-  ``always`` block, which gave their local ``sum`` several drivers and a
-  logic loop through ``head_next``. The functions were made ``automatic``
-  later that day, and the second run, reported above, passed.
+A flop bit holds in a cycle when its enable is low. A memory holds every bit
+except those that a write port writes in that cycle. A flop without an
+enable never holds on its own. A flop on a gated clock whose gate is off
+(the engine gate, or the engine gate and a CGT checkpoint's copy gate) holds
+whatever its enable is, because its clock does not toggle. We count such
+flops as holding and report that share apart from the share held by
+enables. For WFI we also print what the enables alone would give, with
+the engine clock running.
+
+The clock-gate latches are not counted. The pointer chase stands for a
+chain of missing loads because its 64 KiB list is twice the cache and each
+load's address comes from the previous load.
+
+Results of the flop-hold count
+------------------------------
+
+The netlist has 375,644 flop and memory bits. All but one (``sleep_reg`` in
+``ooe_sleep_ctrl``, which runs on the free clock) sit behind the engine
+clock gate, and 5,952 of them (the CGT's twelve checkpoint copies) sit
+behind a second gate as well.
+
+==========  ========  ========  ==================  ==============  ===========  ======
+state       cycles    hold      by a stopped clock  by an enable    enables      result
+                                                                    alone
+==========  ========  ========  ==================  ==============  ===========  ======
+WFI         543       100.0%    100.0%              0.0%            97.3%        pass
+miss stall  17,781    99.0%     1.6%                97.4%           97.4%        fail
+==========  ========  ========  ==================  ==============  ===========  ======
+
+The WFI figure passes. The two WFI runs pass every testbench check on the
+netlist.
+
+The miss-stall figure is not accepted, because the netlist run of the
+pointer chase fails the ISA model comparison at cycle 27,877. From that
+point, loads of the second doubleword of a line return zero. The same
+program passes on the RTL in the same testbench. ``mem_loadstore``,
+``kernel_stride``, ``rand_1`` and ``flush_under_misses`` fail the same way
+on the netlist, while ``wfi_wake``, ``mem_drain_reuse``, ``rob_fill`` and
+``kernel_hash`` pass. The cause, in the Yosys netlist or in how it is
+simulated, has not been found. Merging read registers into the memories
+(``memory_dff``) was ruled out, because the failure is the same with
+``-nordff``. The check therefore fails, and it is listed in
+``dv/known_issues.txt``. As a further figure, ``kernel_hash`` with the same
+slow L2 passes on the netlist and gives 99.0% over 9,125 stall cycles,
+with the same split. It does not replace the pointer chase.
+
+In WFI every loading bit is ``sleep_reg``. In the miss stall, the registers
+that load most are the following, in bits a cycle out of 375,644:
+
+=============================================  ============
+register                                       bits a cycle
+=============================================  ============
+``u_lsu.u_load_queue.br_mask_reg``             576
+``u_iq0.br_mask_reg``                          288
+``u_iq1.br_mask_reg``                          288
+``u_front.u_rename.rat_reg``                   248
+``u_front.u_rename.rrat_reg``                  248
+``u_mq.br_mask_reg``                           240
+``u_scoreboard.ready_reg``                     159
+``u_front.u_rename.ckpt_older_reg``            144
+``u_iq0.pick_reg``, ``u_iq1.pick_reg``         96 each
+``u_mq.pick_reg``                              80
+=============================================  ============
+
+By module, the rename unit (652 bits a cycle), the load queue (599) and the
+three issue queues (561, 531 and 440) load most. Each of these registers is
+written on every cycle with a computed next value (for example
+``br_mask_reg[q] <= br_mask_reg[q] & ~resolve_mask``, or ``rat_reg <=
+rat_next``), so synthesis finds no enable for it. Writing a branch mask only
+when ``resolve_mask`` is non-zero, and the RAT and the ready bits only when
+an op renames or a register is written, would give them enables. Together
+they are about 0.7% of the bits, so they do not decide the figure, but they
+are the part of the stall power that the enables do not remove.
 
 Place and route
 ---------------
@@ -259,37 +351,40 @@ on negative setup or hold slack at WC or BC. The script was tried on the
 clock-tree database of this run, where it reported the unrouted nets and the
 router violations as failures, as it should.
 
+
 What was run and what was not
 -----------------------------
 
-Run:
+Run on the RTL of this tree:
 
-* ``make synth-<unit>`` for regfile_slice, store_queue, front, iq_int0,
-  commit (twice), dcache and int_cluster, two at a time on two cores;
-* ``make synth-viq_int`` and ``make synth-tag_pool``, one after the other on
-  two cores;
-* ``make synth-dcache`` again with the tags in registers, stopped in
-  ``opt_mem_priority`` on the MSHR fill buffer;
-* ``make synth-store_set SYN_CORES=1`` and ``make synth-governor
-  SYN_CORES=1``, at the same time, on the RTL of those units as committed
-  with this table (the store set spent 27 minutes in ABC);
-* ``make synth-dcache`` a third time with the fill and writeback buffers in
-  registers, on two cores of a loaded machine, still in ABC mapping after 55
-  minutes (34 minutes of CPU);
+* ``make synth-<unit>`` for tag_pool, scoreboard, cgt, viq_int, lap,
+  governor, front, load_queue, store_queue, store_set and iq_int0, one after
+  the other with ``SYN_CORES=2`` and ``TMPDIR=/tmp``;
+* ``make test-flop-hold``, which fails as described above. Yosys takes about
+  6 minutes and 1.5 GB for the netlist, and Verilator about 18 minutes on a
+  loaded machine, so the target runs outside CI;
+* ``kernel_pointer_chase``, ``mem_loadstore`` and ``kernel_hash`` on the RTL
+  build of the same testbench (``make dv-tb``), all of which pass, to tell
+  a netlist failure from an RTL one.
+
+Run earlier, on older RTL (figures in the sections above):
+
+* ``make synth-<unit>`` for regfile_slice, int_cluster, commit and dcache,
+  the last stopped in ABC;
 * ``make pnr-regfile_slice SYN_PARAMS="SLICE_W=1"`` through clock-tree
-  synthesis and global routing, with detailed routing stopped in its second
-  pass.
+  synthesis and global routing.
 
 Not run:
 
-* synthesis to the end of iq_int1, iq_mem and load_queue, for
-  lack of time in the session (the issue queue alone spent over 40 minutes
-  of CPU in ABC);
+* ``make synth-lsu`` to the end, which was still in synthesis when these
+  notes were written;
+* ``make synth-<unit>`` again for iq_mem, iq_int1, int_cluster,
+  regfile_slice and commit, queued behind the load-store unit, for lack of
+  time;
+* ``make synth-dcache``, whose synthesis stalled in ABC twice;
 * ``make synth-core``. From the unit results the whole engine is above
-  600,000 cells (eight register-file slices are 412,000), which is past what
-  this machine synthesizes in a few hours. It must be run on its own;
-* ``make pnr`` on any full-size unit, and the sign-off checks on a routed
-  database;
+  600,000 cells, which is past what this machine synthesizes in a few hours;
+* ``make pnr`` on any unit, and the sign-off checks on a routed database;
 * the gate-level test of a synthesized netlist in Icarus from unknown
   values, which the flow here does not yet cover;
 * a comparison run without ``-noabc`` on ASAP7.

@@ -1,7 +1,5 @@
 # FLOP HOLD
-# The whole engine as a word-level netlist whose registers keep their enables,
-# run by the top-level testbench on a WFI program pair and on a pointer chase
-# over a slow L2. The requirement's figure is checked in both states.
+# The top Makefile provides RTL_FILES, and mk/dv.mk the testbench files and programs.
 
 POWER_BUILD := $(BUILD_DIR)/power
 POWER_SCRIPT := dv/scripts/ooe_flop_hold.py
@@ -27,8 +25,8 @@ $(POWER_BUILD)/probed.il $(POWER_BUILD)/flops.json &: $(POWER_BUILD)/core.il $(P
 	python3 $(POWER_SCRIPT) probe $< --out $(POWER_BUILD)/probed.il --table $(POWER_BUILD)/flops.json
 
 # Clock gates stay black boxes, and their own model is compiled beside the netlist.
-$(POWER_BUILD)/netlist.v: $(POWER_BUILD)/probed.il $(POWER_BUILD)/flops.json $(POWER_SCRIPT)
-	TMPDIR=/tmp $(YOSYS) -q -p "read_rtlil $<; write_verilog -noattr $(POWER_BUILD)/netlist_plain.v"
+$(POWER_BUILD)/netlist.v: $(POWER_BUILD)/probed.il $(POWER_BUILD)/flops.json $(POWER_SCRIPT) mk/power.mk
+	TMPDIR=/tmp $(YOSYS) -q -p "read_rtlil $<; bwmuxmap; write_verilog -noattr $(POWER_BUILD)/netlist_plain.v"
 	python3 $(POWER_SCRIPT) netlist $(POWER_BUILD)/netlist_plain.v --table $(POWER_BUILD)/flops.json --out $@
 
 $(POWER_BUILD)/ooe_tb_top.sv: dv/tb/ooe_tb_top.sv $(POWER_SCRIPT)

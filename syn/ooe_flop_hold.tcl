@@ -9,9 +9,10 @@ yosys flatten
 yosys opt_clean
 
 # WORD-LEVEL NETLIST WITH ENABLE FLOPS
+# Read registers are kept out of the memories, so each stays a flop with its own enable.
 yosys opt
 yosys wreduce
-yosys memory -nomap
+yosys memory -nomap -nordff
 yosys opt_dff
 yosys opt_clean
 yosys stat

@@ -64,9 +64,10 @@ def public_name(signal):
 
 
 def place(cell):
-    name = public_name(cell["conns"].get("\\Q", "")) or public_name(cell["conns"].get("\\RD_DATA", ""))
-    if name is None and cell["params"].get("\\MEMID"):
+    if cell["params"].get("\\MEMID"):
         name = cell["params"]["\\MEMID"].strip('"').lstrip("\\")
+    else:
+        name = public_name(cell["conns"].get("\\Q", ""))
     if name is None:
         parts = re.findall(r"\\([A-Za-z_][A-Za-z0-9_]*)\.", cell["name"])
         name = ".".join(parts + ["(unnamed)"])
@@ -176,6 +177,7 @@ def monitor_text(table):
     add(f"  longint unsigned flop_hold_cycles[2];")
     add(f"  longint unsigned flop_hold_gate_bits[2];")
     add(f"  longint unsigned flop_hold_enable_bits[2];")
+    add(f"  longint unsigned flop_hold_gated_low_bits[2];")
     add(f"  longint unsigned flop_hold_load_bits[2][{count}];")
     for number, gate in enumerate(gates):
         parent = f" && flop_hold_on_{gate['parent']}" if gate["parent"] >= 0 else ""
@@ -188,6 +190,7 @@ def monitor_text(table):
     add("      flop_hold_cycles[flop_hold_index] = 0;")
     add("      flop_hold_gate_bits[flop_hold_index] = 0;")
     add("      flop_hold_enable_bits[flop_hold_index] = 0;")
+    add("      flop_hold_gated_low_bits[flop_hold_index] = 0;")
     add("    end")
     add(f"    for (flop_hold_index = 0; flop_hold_index < {count}; flop_hold_index = flop_hold_index + 1) begin")
     add("      flop_hold_load_bits[0][flop_hold_index] = 0;")
@@ -214,7 +217,13 @@ def monitor_text(table):
         if bits == 0:
             continue
         if flop["domain"] >= 0:
-            add(f"      if (!flop_hold_on_{flop['domain']}) flop_hold_gate_bits[flop_hold_state] += {bits};")
+            add(f"      if (!flop_hold_on_{flop['domain']}) begin")
+            add(f"        flop_hold_gate_bits[flop_hold_state] += {bits};")
+            if flop["kind"] in MEMORIES:
+                add(f"        flop_hold_gated_low_bits[flop_hold_state] += {bits} - $countones(flop_hold_en_{index});")
+            elif flop["enable_width"]:
+                add(f"        if (flop_hold_en_{index} != 1'b{flop['polarity']}) flop_hold_gated_low_bits[flop_hold_state] += {bits};")
+            add("      end")
             add("      else")
         if flop["kind"] in MEMORIES:
             add("      begin")
@@ -231,9 +240,9 @@ def monitor_text(table):
     add("")
     add("  final begin")
     add("    for (flop_hold_index = 0; flop_hold_index < 2; flop_hold_index = flop_hold_index + 1)")
-    add('      $display("flop_hold: state %0d cycles %0d gate_bits %0d enable_bits %0d", flop_hold_index,')
-    add("               flop_hold_cycles[flop_hold_index], flop_hold_gate_bits[flop_hold_index],")
-    add("               flop_hold_enable_bits[flop_hold_index]);")
+    add('      $display("flop_hold: state %0d cycles %0d gate_bits %0d enable_bits %0d gated_low_bits %0d",')
+    add("               flop_hold_index, flop_hold_cycles[flop_hold_index], flop_hold_gate_bits[flop_hold_index],")
+    add("               flop_hold_enable_bits[flop_hold_index], flop_hold_gated_low_bits[flop_hold_index]);")
     add(f"    for (flop_hold_index = 0; flop_hold_index < {count}; flop_hold_index = flop_hold_index + 1) begin")
     add("      if (flop_hold_load_bits[0][flop_hold_index] != 0 || flop_hold_load_bits[1][flop_hold_index] != 0)")
     add('        $display("flop_hold_load: %0d %0d %0d", flop_hold_index, flop_hold_load_bits[0][flop_hold_index],')
@@ -289,8 +298,9 @@ def testbench(args):
 # REPORT
 # ---------------------------------------------------------------------------
 def read_runs(paths, state):
-    cycles = gate = enable = 0
+    cycles = gate = enable = gated_low = 0
     loads = {}
+    failed = []
     for path in paths:
         passed = False
         for line in open(path):
@@ -299,14 +309,15 @@ def read_runs(paths, state):
                 cycles += int(words[4])
                 gate += int(words[6])
                 enable += int(words[8])
+                gated_low += int(words[10])
             elif line.startswith("flop_hold_load:"):
                 number = int(words[1])
                 loads[number] = loads.get(number, 0) + int(words[2 + STATES.index(state)])
             elif "TEST PASSED" in line:
                 passed = True
         if not passed:
-            raise OSError(f"{path} did not pass")
-    return cycles, gate, enable, loads
+            failed.append(path)
+    return cycles, gate, enable, gated_low, loads, failed
 
 
 def report(args):
@@ -318,7 +329,7 @@ def report(args):
           f"{sum(f['bits'] for f in flops if f['domain'] >= 0)} on gated clocks")
     for state, paths in (("wfi", args.wfi), ("stall", args.stall)):
         try:
-            cycles, gate, enable, loads = read_runs(paths, state)
+            cycles, gate, enable, gated_low, loads, broken = read_runs(paths, state)
         except OSError as error:
             print(f"flop-hold {state}: FAIL, {error}")
             failed = True
@@ -329,10 +340,18 @@ def report(args):
             continue
         scale = 100.0 / (cycles * total)
         percent = (gate + enable) * scale
-        verdict = "PASS" if percent >= REQUIRED else "FAIL"
-        failed |= percent < REQUIRED
-        print(f"flop-hold {state}: {percent:.1f}% of bits hold ({verdict}, at least {REQUIRED:.0f}% required), "
-              f"{cycles} cycles, {gate * scale:.1f}% by the clock gate and {enable * scale:.1f}% by an enable")
+        # A run that fails its own checks gives a figure that is printed but never passes.
+        if broken:
+            verdict = "FAIL, the run did not pass: " + " ".join(broken)
+        elif percent < REQUIRED:
+            verdict = f"FAIL, at least {REQUIRED:.0f}% required"
+        else:
+            verdict = f"PASS, at least {REQUIRED:.0f}% required"
+        failed |= verdict.startswith("FAIL")
+        print(f"flop-hold {state}: {percent:.1f}% of bits hold ({verdict}), "
+              f"{cycles} cycles, {gate * scale:.1f}% by a stopped clock and {enable * scale:.1f}% by an enable")
+        if gate:
+            print(f"  {state}: counted by enables alone, {(enable + gated_low) * scale:.1f}% of bits would hold")
         groups = {}
         registers = {}
         for number, bits in loads.items():
