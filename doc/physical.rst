@@ -138,15 +138,15 @@ predictor is at 43,967 cells and inside the budget. The store queue (67,112),
 the front end (71,770) and the integer issue queue (72,502) stay over it.
 
 * The front end now contains the CGT (35,206 cells and 6,640 flops on its
-  own), which takes it from 50,209 cells to 81,304. The CGT and the rest of
-  the front end must be placed as two units.
+  own), which takes it from 50,209 cells to 81,304. The CGT can be placed
+  as a unit of its own, beside the rest of the front end.
 * The issue queue with the VIQ changes has 9,321 flops (9,117 before) and
   86,852 cells. The dependence matrix (24 rows of 160 columns) is still the
   part to split into a unit of its own.
 * The store queue is unchanged and still needs its address search and data
   forwarding split from the entry storage.
-* The LAP's tables are 24 ``fakeregfile_128x64`` macros, which are most of
-  its area.
+* The LAP's tables are 24 ``fakeregfile_128x64`` macros, which are more
+  than half of its area.
 
 These figures replace the earlier ones of the same units. The integer
 cluster, the commit unit and the register-file slice were not run again,
@@ -270,15 +270,17 @@ miss stall  17,781    99.0%     1.6%                97.4%           97.4%       
 ==========  ========  ========  ==================  ==============  ===========  ======
 
 The WFI figure passes. The two WFI runs pass every testbench check on the
-netlist.
+netlist. In the miss stall, the share held by a stopped clock is the CGT's
+checkpoint copies, whose gates are off while no checkpoint is taken.
 
 The miss-stall figure is not accepted, because the netlist run of the
-pointer chase fails the ISA model comparison at cycle 27,877. From that
-point, loads of the second doubleword of a line return zero. The same
-program passes on the RTL in the same testbench. ``mem_loadstore``,
-``kernel_stride``, ``rand_1`` and ``flush_under_misses`` fail the same way
-on the netlist, while ``wfi_wake``, ``mem_drain_reuse``, ``rob_fill`` and
-``kernel_hash`` pass. The cause, in the Yosys netlist or in how it is
+pointer chase fails the ISA model comparison at cycle 27,877, where a load
+of a node's value returns zero. The same program passes on the RTL in the
+same testbench. ``mem_loadstore``, ``kernel_stride``, ``rand_1`` and
+``flush_under_misses`` also fail on the netlist with wrong load data (zero,
+or some bytes wrong), each first on a load of data that the program had
+stored. ``wfi_wake``, ``mem_drain_reuse``, ``rob_fill`` and ``kernel_hash``
+pass. The cause, in the Yosys netlist or in how it is
 simulated, has not been found. Merging read registers into the memories
 (``memory_dff``) was ruled out, because the failure is the same with
 ``-nordff``. The check therefore fails, and it is listed in
