@@ -125,17 +125,17 @@ store_set       50,243    7,640   6,839     +1,075.4 ps    over    ``make synth-
 store_queue     77,264    3,948   8,187     +520.0 ps      over    ``make synth-store_queue``
 front           81,304    13,358  11,315    +178.9 ps      over    ``make synth-front``
 iq_int0         86,852    9,321   11,056    +905.6 ps      over    ``make synth-iq_int0``
+lsu             134,381   9,280   14,846    +594.7 ps      over    ``make synth-lsu``
 ==============  ========  ======  ========  =============  ======  ==============================
 
-The load-store unit (``make synth-lsu``) was started after the others and
-had not finished when this table was written, so it has no figure. The data
-cache has none either. Its synthesis stalled in ABC mapping twice, after the
-tag array and then the MSHR fill buffer had been moved from memories into
-registers.
+The data cache has no figure. Its synthesis stalled in ABC mapping twice,
+after the tag array and then the MSHR fill buffer had been moved from
+memories into registers.
 
 Without the ABC buffers, which the floorplan step removes, the store-set
 predictor is at 43,967 cells and inside the budget. The store queue (67,112),
-the front end (71,770) and the integer issue queue (72,502) stay over it.
+the front end (71,770), the integer issue queue (72,502) and the load-store
+unit (118,666) stay over it.
 
 * The front end now contains the CGT (35,206 cells and 6,640 flops on its
   own), which takes it from 50,209 cells to 81,304. The CGT can be placed
@@ -145,6 +145,9 @@ the front end (71,770) and the integer issue queue (72,502) stay over it.
   part to split into a unit of its own.
 * The store queue is unchanged and still needs its address search and data
   forwarding split from the entry storage.
+* The load-store unit is the two queues, the load and store pipes and the
+  atomic unit in one block, 134,381 cells. It is a measurement of the whole
+  rather than a unit to place, and its queues are placed on their own.
 * The LAP's tables are 24 ``fakeregfile_128x64`` macros, which are more
   than half of its area.
 
@@ -188,6 +191,9 @@ viq_int         ``report_tag``               ``unavailable_pregs``         12   
                                                                                    multiplexer, 562 ps
 governor        ``hit_train_pc``             ``hit_counter_reg``           16      index decode of the training write to a hit
                                                                                    counter's enable, 677 ps
+lsu             ``ex_mop``                   ``dc_load_valid``             27      the micro-op's kind and size through the
+                                                                                   address-generation stage's exception and fault
+                                                                                   checks to the cache load request, 1,280 ps
 tag_pool        ``alloc_request``            ``alloc_tag``                 8       free-tag pick, 365 ps
 scoreboard      ``alloc_preg``               ``count_reg``                 7       register decode to the count enable, 289 ps
 ==============  ===========================  ============================  ======  ===============================================
@@ -361,7 +367,7 @@ Run on the RTL of this tree:
 
 * ``make synth-<unit>`` for tag_pool, scoreboard, cgt, viq_int, lap,
   governor, front, load_queue, store_queue, store_set and iq_int0, one after
-  the other with ``SYN_CORES=2`` and ``TMPDIR=/tmp``;
+  the other with ``SYN_CORES=2`` and ``TMPDIR=/tmp``, and lsu after them;
 * ``make test-flop-hold``, which fails as described above. Yosys takes about
   6 minutes and 1.5 GB for the netlist, and Verilator about 18 minutes on a
   loaded machine, so the target runs outside CI;
@@ -378,11 +384,9 @@ Run earlier, on older RTL (figures in the sections above):
 
 Not run:
 
-* ``make synth-lsu`` to the end, which was still in synthesis when these
-  notes were written;
 * ``make synth-<unit>`` again for iq_mem, iq_int1, int_cluster,
-  regfile_slice and commit, queued behind the load-store unit, for lack of
-  time;
+  regfile_slice and commit. They were queued after the load-store unit and
+  had not finished when these notes were written;
 * ``make synth-dcache``, whose synthesis stalled in ABC twice;
 * ``make synth-core``. From the unit results the whole engine is above
   600,000 cells, which is past what this machine synthesizes in a few hours;
