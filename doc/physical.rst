@@ -95,7 +95,8 @@ store_set         ooe_store_set        predict/store_set.f
 governor          ooe_governor         predict/governor.f
 ================  ===================  =========================  ======================
 
-The load-store unit contains both queues, so its figure includes theirs. The
+The load-store unit contains both queues, so its figure includes theirs. It
+is synthesized only for that figure, and ``make pnr`` leaves it out. The
 front end contains the collapsed graph table, so its figure includes the
 CGT's.
 

@@ -5,6 +5,11 @@ SYN_CORES ?= 2
 SYN_CONFIG := $(CURDIR)/syn/ooe_config.mk
 SYN_UNITS := $(shell awk '!/^\#/ && NF { print $$1 }' syn/units.txt)
 
+# The load-store unit is synthesized as a whole for its figure only, because
+# its queues are placed as units of their own.
+SYN_ONLY_UNITS := lsu
+PNR_UNITS := $(filter-out $(SYN_ONLY_UNITS),$(SYN_UNITS))
+
 # Units run one after another, whatever -j is given, to bound memory.
 .NOTPARALLEL: synth pnr
 
@@ -68,7 +73,7 @@ synth-core:
 # final database: every net routed, no router DRC violation, and no negative
 # setup or hold slack at WC and BC.
 pnr:
-	@for unit in $(SYN_UNITS); do \
+	@for unit in $(PNR_UNITS); do \
 	  $(MAKE) --no-print-directory pnr-$$unit || exit 1; \
 	done
 
