@@ -287,13 +287,17 @@ same testbench. ``mem_loadstore``, ``kernel_stride``, ``rand_1`` and
 ``flush_under_misses`` also fail on the netlist with wrong load data (zero,
 or some bytes wrong), each first on a load of data that the program had
 stored. ``wfi_wake``, ``mem_drain_reuse``, ``rob_fill`` and ``kernel_hash``
-pass. The cause, in the Yosys netlist or in how it is
-simulated, has not been found. Merging read registers into the memories
-(``memory_dff``) was ruled out, because the failure is the same with
-``-nordff``. The check therefore fails, and it is listed in
-``dv/known_issues.txt``. As a further figure, ``kernel_hash`` with the same
-slow L2 passes on the netlist and gives 99.0% over 9,125 stall cycles,
-with the same split. It does not replace the pointer chase.
+pass. The cause has not been found, but it is not in the passes that keep
+the enables. A netlist written straight after ``proc; flatten``, with no
+optimization, fails ``mem_loadstore`` and ``kernel_pointer_chase`` at the
+same cycles with the same values. It lies either in the netlist that the
+slang front end, ``proc`` and ``flatten`` produce, or in how Verilator runs
+it. The
+check therefore fails, and it is listed in ``dv/known_issues.txt``.
+
+As a further figure, ``kernel_hash`` with the same slow L2 passes on the
+netlist and gives 99.0% over 9,125 stall cycles, with the same split. It
+does not replace the pointer chase.
 
 In WFI every loading bit is ``sleep_reg``. In the miss stall, the registers
 that load most are the following, in bits a cycle out of 375,644:
@@ -372,6 +376,9 @@ Run on the RTL of this tree:
 * ``make test-flop-hold``, which fails as described above. Yosys takes about
   6 minutes and 1.5 GB for the netlist, and Verilator about 18 minutes on a
   loaded machine, so the target runs outside CI;
+* the same testbench on a netlist of the engine written right after
+  ``proc; flatten``, with ``mem_loadstore`` and ``kernel_pointer_chase``, to
+  place the netlist failure (both fail as on the flop-hold netlist);
 * ``kernel_pointer_chase``, ``mem_loadstore`` and ``kernel_hash`` on the RTL
   build of the same testbench (``make dv-tb``), all of which pass, to tell
   a netlist failure from an RTL one.
