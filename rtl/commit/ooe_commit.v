@@ -23,6 +23,8 @@ module ooe_commit #(
     input wire [               `OOE_NUM_CMPL-1:0] cmpl_exc,
     input wire [  `OOE_NUM_CMPL*`OOE_CAUSE_W-1:0] cmpl_cause,
     input wire [     `OOE_NUM_CMPL*`OOE_XLEN-1:0] cmpl_tval,
+    input wire [               `OOE_NUM_PORTS-1:0] issue_valid,
+    input wire [`OOE_NUM_PORTS*`OOE_ROB_IDX_W-1:0] issue_rob,
 
     // ORDERING VIOLATION from the load-store unit
     input wire                      order_flush_valid,
@@ -169,6 +171,8 @@ module ooe_commit #(
       .cmpl_exc       (cmpl_exc),
       .cmpl_cause     (cmpl_cause),
       .cmpl_tval      (cmpl_tval),
+      .issue_valid    (issue_valid),
+      .issue_rob      (issue_rob),
       .order_valid    (order_flush_valid),
       .order_rob      (order_flush_rob),
       .kill_valid     (kill_valid),

@@ -24,6 +24,10 @@ module ooe_rob #(
     input wire [  `OOE_NUM_CMPL*`OOE_CAUSE_W-1:0] cmpl_cause,
     input wire [     `OOE_NUM_CMPL*`OOE_XLEN-1:0] cmpl_tval,
 
+    // ISSUE, register-read stage of every port
+    input wire [               `OOE_NUM_PORTS-1:0] issue_valid,
+    input wire [`OOE_NUM_PORTS*`OOE_ROB_IDX_W-1:0] issue_rob,
+
     // ORDERING VIOLATION MARK
     input wire                      order_valid,
     input wire [`OOE_ROB_IDX_W-1:0] order_rob,
@@ -162,7 +166,9 @@ module ooe_rob #(
   end
 
   // A freshly allocated entry is marked unwritten, so a stale bit from a
-  // killed occupant never makes it look dispatched.
+  // killed occupant never makes it look dispatched. An issue clears the done
+  // bit, because an op that completed and was then reissued must not retire
+  // before its new execution completes.
   always @(*) begin
     written_next = written_reg;
     done_next    = done_reg;
@@ -195,6 +201,11 @@ module ooe_rob #(
           done_next[entry] = 1'b1;
           exc_next[entry] = cmpl_exc[port];
           cause_next[entry*CAUSE_W+:CAUSE_W] = cmpl_cause[port*CAUSE_W+:CAUSE_W];
+        end
+      end
+      for (port = 0; port < `OOE_NUM_PORTS; port = port + 1) begin
+        if (issue_valid[port] && (issue_rob[port*IDX_W+:IDX_W] == entry[IDX_W-1:0])) begin
+          done_next[entry] = 1'b0;
         end
       end
     end
@@ -322,6 +333,11 @@ module ooe_rob #(
           cand_done[slot] = 1'b1;
           cand_exc[slot] = cmpl_exc[port];
           cand_cause[slot*CAUSE_W+:CAUSE_W] = cmpl_cause[port*CAUSE_W+:CAUSE_W];
+        end
+      end
+      for (port = 0; port < `OOE_NUM_PORTS; port = port + 1) begin
+        if (issue_valid[port] && (issue_rob[port*IDX_W+:IDX_W] == cand_entry)) begin
+          cand_done[slot] = 1'b0;
         end
       end
       // entries allocated this cycle cannot be written yet

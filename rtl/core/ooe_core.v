@@ -723,6 +723,17 @@ module ooe_core #(
   wire [`OOE_WIDTH*`OOE_PREG_W-1:0] insert_dst_preg;
   wire [`OOE_WIDTH*`OOE_CKPT_W-1:0] insert_checkpoint;
 
+  // reorder-buffer index of each port's issue, to clear its done bit
+  wire [`OOE_NUM_PORTS*`OOE_ROB_IDX_W-1:0] issue_rob;
+
+  genvar port_index;
+  generate
+    for (port_index = 0; port_index < `OOE_NUM_PORTS; port_index = port_index + 1) begin : g_issue_rob
+      assign issue_rob[port_index*`OOE_ROB_IDX_W+:`OOE_ROB_IDX_W] =
+          issue_mop[port_index*`OOE_MOP_W+`OOE_MOP_ROB_LSB+:`OOE_ROB_IDX_W];
+    end
+  endgenerate
+
   genvar slot_index;
   generate
     for (slot_index = 0; slot_index < `OOE_WIDTH; slot_index = slot_index + 1) begin : g_viq_slot
@@ -1240,6 +1251,8 @@ module ooe_core #(
       .cmpl_exc              ({lsu_cmpl_exc, int_cmpl_exc}),
       .cmpl_cause            ({lsu_cmpl_cause, int_cmpl_cause}),
       .cmpl_tval             ({lsu_cmpl_tval, int_cmpl_tval}),
+      .issue_valid           (issue_valid),
+      .issue_rob             (issue_rob),
       .order_flush_valid     (order_flush_valid),
       .order_flush_rob       (order_flush_rob),
       .kill_valid            (kill_valid),

@@ -144,6 +144,8 @@ module ooe_commit_tb;
       .cmpl_exc              (cmpl_exc),
       .cmpl_cause            (cmpl_cause),
       .cmpl_tval             (cmpl_tval),
+      .issue_valid           ('0),
+      .issue_rob             ('0),
       .order_flush_valid     (order_flush_valid),
       .order_flush_rob       (order_flush_rob),
       .kill_valid            (kill_valid),

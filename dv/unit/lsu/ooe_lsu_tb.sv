@@ -1102,10 +1102,9 @@ module ooe_lsu_tb;
           op_t op = prog[commit_ptr];
           $display("  op alloc %0d issued %0d done %0d lq %0d sq %0d addr %h rob %0d", op.alloc,
                    op.issued, op.done, op.lq, op.sq, op.addr, op.rob);
-          $display("  lq state %0d, sq head %0d tail %0d commit %0d noaddr %0d",
+          $display("  lq state %0d, sq head %0d tail %0d commit %0d",
                    u_dut.u_load_queue.state_reg[op.lq], u_dut.u_store_queue.head_reg,
-                   u_dut.u_store_queue.tail_reg, u_dut.u_store_queue.commit_reg,
-                   u_dut.u_store_queue.first_noaddr);
+                   u_dut.u_store_queue.tail_reg, u_dut.u_store_queue.commit_reg);
         end
         break;
       end
