@@ -979,7 +979,10 @@ rows and never draws a line again. A row leaves the table only if it does not
 build or its line is gone. Its test column changes only when another target
 is found to catch it (M06, M08, M09 and M29). M11 left the table when the
 MSHR fill buffer it mutated was rewritten as per-byte registers, because its
-line is gone. It was killed by ``test-dcache`` before that.
+line is gone. It was killed by ``test-dcache`` before that. M24 left the
+table when the load pipe's array-read enable gained the term that skips the
+read for a verifying issue whose predicted data was delivered, because its
+line is gone. It was killed by ``test-lsu`` before that.
 
 ``make mutants`` applies every mutant of the units in
 ``dv/mutants/ci_units.txt`` to its own copy of the tree and runs the row's
@@ -996,7 +999,7 @@ unit     mutants       make target                                   result
 front    M16 to M19    ``test-front``                                4 killed
 exec     M12 to M15    ``test-exec``                                 3 killed, M12 survives
 dcache   M08 to M10    ``test-dcache-directed``, ``test-dcache``     2 killed, M10 survives
-lsu      M24 to M27    ``test-lsu``                                  4 killed
+lsu      M25 to M27    ``test-lsu``                                  3 killed
 commit   M01 to M04    ``test-commit``                               3 killed, M03 survives
 issue    M20 to M23    ``test-issue``                                4 killed
 regfile  M28 to M30    ``test-top``, ``test-issue`` (M29)            3 killed
