@@ -9,7 +9,7 @@ module ooe_store_pipe_vector_checker #(
     input wire                sq_write_valid,
     input wire [NUM_TAGS-1:0] ex_vector,
     input wire                cmpl_valid,
-    input wire [NUM_TAGS-1:0] done_vector,
+    input wire [NUM_TAGS-1:0] cmpl_vector,
     input wire [NUM_TAGS-1:0] tag_misspeculate
 );
 
@@ -20,7 +20,7 @@ module ooe_store_pipe_vector_checker #(
 
   a_completion_misspeculated :
   assert property (@(posedge clk) disable iff (!rst_n)
-                   cmpl_valid |-> ((done_vector & tag_misspeculate) == '0))
+                   cmpl_valid |-> ((cmpl_vector & tag_misspeculate) == '0))
   else $error("store completes holding a misspeculated tag");
 
 endmodule
@@ -33,6 +33,6 @@ bind ooe_store_pipe ooe_store_pipe_vector_checker #(
     .sq_write_valid  (sq_write_valid),
     .ex_vector       (ex_vector),
     .cmpl_valid      (cmpl_valid),
-    .done_vector     (done_vector_reg),
+    .cmpl_vector     (cmpl_vector_reg),
     .tag_misspeculate(tag_misspeculate)
 );
