@@ -490,14 +490,20 @@ module ooe_load_pipe #(
   wire d1_live = d1_valid_reg && !d1_killed;
 
   // A store with a non-empty vector does not forward, and the load waits as blocked.
+  // A verifying issue that skips the arrays still searches the store queue. An
+  // older overlapping store found now was not seen by the predicted access, so
+  // the delivered data is stale. The check fails and the load goes on as a real
+  // access without the array read, forwarding or waiting for that store.
   wire d1_plain = !d1_exc_reg && !d1_fault_reg && !d1_sc_reg;
-  wire d1_lookup = d1_plain && !d1_skip_reg;
+  wire d1_skip_conflict = d1_skip_reg && d1_plain && (!search_older_known || search_hit);
+  wire d1_lookup = d1_plain && (!d1_skip_reg || d1_skip_conflict);
   wire d1_sta = d1_lookup && !search_older_known;
   wire d1_store = d1_lookup && search_older_known && search_hit;
   wire d1_block = d1_store && !search_store_empty;
   wire d1_forward = d1_store && search_store_empty && search_full;
   wire d1_drain = d1_store && search_store_empty && !search_full;
-  wire d1_cache_hit = d1_lookup && search_older_known && !search_hit && dc_load_dc1_hit;
+  wire d1_cache_hit = d1_lookup && !d1_skip_reg && search_older_known && !search_hit &&
+      dc_load_dc1_hit;
   wire d1_deliver = d1_forward || d1_cache_hit || (d1_sc_reg && !d1_fault_reg);
 
   // The row's select cancels a predicted access that has not announced yet.
@@ -505,11 +511,11 @@ module ooe_load_pipe #(
 
   // Real data of a predicted load is used only after a matching check and with
   // an empty vector. Otherwise the entry replays once the vector is empty.
-  wire d1_real_ok = !d1_predicted_reg || (d1_match_reg && d1_vector_empty);
+  wire d1_real_ok = !d1_predicted_reg || (d1_match_reg && !d1_skip_conflict && d1_vector_empty);
   reg  d1_done;
   always @(*) begin
     if (d1_access_reg) d1_done = d1_deliver && !d1_cancel;
-    else d1_done = d1_skip_reg || (d1_deliver && d1_real_ok);
+    else d1_done = (d1_skip_reg && !d1_skip_conflict) || (d1_deliver && d1_real_ok);
   end
 
   assign announce_valid      = d1_live && d1_done && d1_dst_valid_reg;
@@ -523,14 +529,14 @@ module ooe_load_pipe #(
   // when DC1 hits or forwards, so everything else fails the check. A predicted
   // load started no wakeup at select and is checked on its address alone.
   assign report_valid        = d1_live && d1_own_valid_reg;
-  assign report_pass         = d1_predicted_reg ? d1_match_reg : d1_deliver;
+  assign report_pass         = d1_predicted_reg ? (d1_match_reg && !d1_skip_conflict) : d1_deliver;
   assign report_tag          = d1_own_tag_reg;
 
   // TRAINING
   assign lap_train_valid     = d1_live && d1_queue_reg;
   assign lap_train_pc        = d1_pc_reg;
   assign lap_train_addr      = d1_addr_reg[`OOE_PADDR_W-1:0];
-  assign hit_train_valid     = d1_live && d1_queue_reg && d1_lookup;
+  assign hit_train_valid     = d1_live && d1_queue_reg && d1_lookup && !d1_skip_reg;
   assign hit_train_pc        = d1_pc_reg;
   assign hit_train_hit       = d1_deliver;
   assign addr_train_valid    = d1_live && d1_queue_reg && d1_lap_valid_reg;
