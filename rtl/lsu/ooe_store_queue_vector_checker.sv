@@ -15,6 +15,13 @@ module ooe_store_queue_vector_checker #(
     input wire [              NUM_TAGS-1:0] tag_misspeculate
 );
 
+  // The previous cycle's terms are kept in flops of this checker, because the
+  // simulator (version 5.052) shares the state of |=> and $past across the
+  // iterations of a generate loop.
+  reg [`OOE_SQ_DEPTH-1:0] doomed_reg;
+  reg [`OOE_SQ_DEPTH-1:0] held_reg;
+  reg [NUM_TAGS-1:0] clear_reg;
+
   genvar entry;
   generate
     for (entry = 0; entry < `OOE_SQ_DEPTH; entry = entry + 1) begin : g_entry
@@ -22,20 +29,26 @@ module ooe_store_queue_vector_checker #(
           (write_valid[1] && (write_idx[`OOE_SQ_IDX_W+:`OOE_SQ_IDX_W] == entry));
       wire doomed = valid_entries[entry] && |(vectors[entry*NUM_TAGS+:NUM_TAGS] & tag_misspeculate);
 
+      always @(posedge clk) begin
+        doomed_reg[entry] <= rst_n && doomed && !written;
+        held_reg[entry]   <= rst_n && valid_entries[entry] && !written;
+      end
+
       a_invalidated :
       assert property (@(posedge clk) disable iff (!rst_n)
-                       doomed && !written |=> !addr_valid[entry])
+                       doomed_reg[entry] |-> !addr_valid[entry])
       else $error("store-queue entry %0d keeps its address after a misspeculate", entry);
 
       a_cleared :
       assert property (@(posedge clk) disable iff (!rst_n)
-                       valid_entries[entry] && !written |=>
-                       ((vectors[entry*NUM_TAGS+:NUM_TAGS] & $past(
-          tag_clear
-      )) == '0))
+                       held_reg[entry] |-> ((vectors[entry*NUM_TAGS+:NUM_TAGS] & clear_reg) == '0))
       else $error("store-queue entry %0d keeps a cleared tag", entry);
     end
   endgenerate
+
+  always @(posedge clk) begin
+    clear_reg <= tag_clear;
+  end
 
 endmodule
 
