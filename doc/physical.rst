@@ -127,6 +127,7 @@ store_queue     77,264    3,948   8,187     +520.0 ps      over    ``make synth-
 front           81,304    13,358  11,315    +178.9 ps      over    ``make synth-front``
 iq_int0         86,852    9,321   11,056    +905.6 ps      over    ``make synth-iq_int0``
 lsu             134,381   9,280   14,846    +594.7 ps      over    ``make synth-lsu``
+iq_mem          72,249    7,749   9,128     +897.1 ps      over    ``make synth-iq_mem``
 ==============  ========  ======  ========  =============  ======  ==============================
 
 The data cache has no figure. Its synthesis stalled in ABC mapping twice,
@@ -135,8 +136,8 @@ memories into registers.
 
 Without the ABC buffers, which the floorplan step removes, the store-set
 predictor is at 43,967 cells and inside the budget. The store queue (67,112),
-the front end (71,770), the integer issue queue (72,502) and the load-store
-unit (118,666) stay over it.
+the front end (71,770), the integer issue queue (72,502), the memory issue
+queue (60,094) and the load-store unit (118,666) stay over it.
 
 * The front end now contains the CGT (35,206 cells and 6,640 flops on its
   own), which takes it from 50,209 cells to 81,304. The CGT can be placed
@@ -177,7 +178,8 @@ store_queue     ``search_word``              ``search_data``               29   
                                                                                    1,355 ps
 iq_int0         ``rob_head``                 ``select_dst_preg``           21      compare with each head-only row's ROB index,
                                                                                    row request, age-matrix select and grant
-                                                                                   multiplexer, 969 ps
+                                                                                   multiplexer, 969 ps (iq_mem, 19 stages and
+                                                                                   978 ps)
 store_set       ``kill_sq_mask``             ``wait_sq_index``             18      kill check of each LFST entry, 64 to 1 read of
                                                                                    the slot's set and the in-group override, 800 ps
 cgt             ``rename_rs1``               ``source_vector``             17      table row read by the source register and the
@@ -218,8 +220,8 @@ synthesis finds for each register.
 
 ``make test-flop-hold`` runs the measurement:
 
-* Yosys reads the whole engine (``rtl/ooe_core.f``, default parameters),
-  flattens it and runs ``proc; opt; wreduce; memory -nomap -nordff;
+* Yosys reads the whole engine (``rtl/ooe_core.f``, default parameters)
+  with its own front end (``read_verilog -sv``), flattens it and runs ``proc; opt; wreduce; memory -nomap -nordff;
   opt_dff`` (``syn/ooe_flop_hold.tcl``). Every register is then a word-level
   ``$dffe``, ``$sdffe`` or ``$sdffce`` cell with an enable, a ``$dff`` or
   ``$sdff`` cell without one, or a write port of a ``$mem_v2`` memory. The
@@ -263,7 +265,7 @@ load's address comes from the previous load.
 Results of the flop-hold count
 ------------------------------
 
-The netlist has 375,644 flop and memory bits. All but one (``sleep_reg`` in
+The netlist has 373,028 flop and memory bits. All but one (``sleep_reg`` in
 ``ooe_sleep_ctrl``, which runs on the free clock) sit behind the engine
 clock gate, and 5,952 of them (the CGT's twelve checkpoint copies) sit
 behind a second gate as well.
@@ -273,34 +275,29 @@ state       cycles    hold      by a stopped clock  by an enable    enables     
                                                                     alone
 ==========  ========  ========  ==================  ==============  ===========  ======
 WFI         543       100.0%    100.0%              0.0%            97.3%        pass
-miss stall  17,781    99.0%     1.6%                97.4%           97.4%        fail
+miss stall  436,003   99.1%     1.6%                97.5%           97.5%        pass
 ==========  ========  ========  ==================  ==============  ===========  ======
 
-The WFI figure passes. The two WFI runs pass every testbench check on the
-netlist. In the miss stall, the share held by a stopped clock is the CGT's
+Both figures pass, and the three runs pass every testbench check on the
+netlist, the ISA model comparison included. In the miss stall, the share held by a stopped clock is the CGT's
 checkpoint copies, whose gates are off while no checkpoint is taken.
 
-The miss-stall figure is not accepted, because the netlist run of the
-pointer chase fails the ISA model comparison at cycle 27,877, where a load
-of a node's value returns zero. The same program passes on the RTL in the
-same testbench. ``mem_loadstore``, ``kernel_stride``, ``rand_1`` and
-``flush_under_misses`` also fail on the netlist with wrong load data (zero,
-or some bytes wrong), each first on a load of data that the program had
-stored. ``wfi_wake``, ``mem_drain_reuse``, ``rob_fill`` and ``kernel_hash``
-pass. The cause has not been found, but it is not in the passes that keep
-the enables. A netlist written straight after ``proc; flatten``, with no
+The flow first read the RTL with the slang front end, as ``make elab`` and
+the ASAP7 synthesis do. That netlist failed the ISA model comparison on
+``kernel_pointer_chase``, ``mem_loadstore``, ``kernel_stride``, ``rand_1``
+and ``flush_under_misses``, each first on a load of data that the program
+had stored (zero, or some bytes wrong), while the RTL passes them in the same
+testbench. A slang netlist written right after ``proc; flatten``, with no
 optimization, fails ``mem_loadstore`` and ``kernel_pointer_chase`` at the
-same cycles with the same values. It lies either in the netlist that the
-slang front end, ``proc`` and ``flatten`` produce, or in how Verilator runs
-it. The
-check therefore fails, and it is listed in ``dv/known_issues.txt``.
-
-As a further figure, ``kernel_hash`` with the same slow L2 passes on the
-netlist and gives 99.0% over 9,125 stall cycles, with the same split. It
-does not replace the pointer chase.
+same cycles, and a ``read_verilog`` netlist written the same way passes
+both. The fault is therefore in the netlist that the slang front end gives
+(or in how Verilator runs it), not in the enable passes, and the flow reads
+the RTL with ``read_verilog``. The ASAP7 netlists of every unit still come
+from the slang front end, and no gate-level test has run on them, so the
+same fault may be in them.
 
 In WFI every loading bit is ``sleep_reg``. In the miss stall, the registers
-that load most are the following, in bits a cycle out of 375,644:
+that load most are the following, in bits a cycle out of 373,028:
 
 =============================================  ============
 register                                       bits a cycle
@@ -317,8 +314,8 @@ register                                       bits a cycle
 ``u_mq.pick_reg``                              80
 =============================================  ============
 
-By module, the rename unit (652 bits a cycle), the load queue (599) and the
-three issue queues (561, 531 and 440) load most. Each of these registers is
+By module, the rename unit (652 bits a cycle), the load queue (597) and the
+three issue queues (522, 502 and 437) load most. Each of these registers is
 written on every cycle with a computed next value (for example
 ``br_mask_reg[q] <= br_mask_reg[q] & ~resolve_mask``, or ``rat_reg <=
 rat_next``), so synthesis finds no enable for it. Writing a branch mask only
@@ -372,16 +369,17 @@ Run on the RTL of this tree:
 
 * ``make synth-<unit>`` for tag_pool, scoreboard, cgt, viq_int, lap,
   governor, front, load_queue, store_queue, store_set and iq_int0, one after
-  the other with ``SYN_CORES=2`` and ``TMPDIR=/tmp``, and lsu after them;
-* ``make test-flop-hold``, which fails as described above. Yosys takes about
-  6 minutes and 1.5 GB for the netlist, and Verilator about 18 minutes on a
-  loaded machine, so the target runs outside CI;
-* the same testbench on a netlist of the engine written right after
-  ``proc; flatten``, with ``mem_loadstore`` and ``kernel_pointer_chase``, to
-  place the netlist failure (both fail as on the flop-hold netlist);
-* ``kernel_pointer_chase``, ``mem_loadstore`` and ``kernel_hash`` on the RTL
-  build of the same testbench (``make dv-tb``), all of which pass, to tell
-  a netlist failure from an RTL one.
+  the other with ``SYN_CORES=2`` and ``TMPDIR=/tmp``, then lsu and iq_mem;
+* the flop-hold flow with the read_verilog front end, which passes. Yosys
+  takes about 6 minutes and 1.5 GB for the netlist, and Verilator 10 to 20
+  minutes on a loaded machine, so ``make test-flop-hold`` runs outside CI;
+* the same flow with the slang front end, which failed as described above,
+  and the same testbench on slang and read_verilog netlists written right
+  after ``proc; flatten``, with ``mem_loadstore`` and
+  ``kernel_pointer_chase``, to place the failure;
+* ``kernel_pointer_chase`` and ``mem_loadstore`` on the RTL build of the
+  same testbench (``make dv-tb``), both of which pass, to tell a netlist
+  failure from an RTL one.
 
 Run earlier, on older RTL (figures in the sections above):
 
@@ -392,9 +390,8 @@ Run earlier, on older RTL (figures in the sections above):
 
 Not run:
 
-* ``make synth-<unit>`` again for iq_mem, iq_int1, int_cluster,
-  regfile_slice and commit. They were queued after the load-store unit and
-  had not finished when these notes were written;
+* ``make synth-<unit>`` again for iq_int1, int_cluster, regfile_slice and
+  commit, for lack of time;
 * ``make synth-dcache``, whose synthesis stalled in ABC twice;
 * ``make synth-core``. From the unit results the whole engine is above
   600,000 cells, which is past what this machine synthesizes in a few hours;

@@ -1,8 +1,14 @@
 yosys -import
 
+# The RTL is read by Yosys's own front end, not slang. The netlist that the
+# slang front end gives fails top-level programs that pass on the RTL (loads
+# return wrong data), while one read by read_verilog passes them.
 # Clock gates stay black boxes, so the netlist keeps each gate's enable as a
 # port that the flop-hold count can see.
-read_slang -f rtl/ooe_core.f --top ooe_core --blackboxed-module ooe_clock_gate
+set gate_model rtl/common/ooe_clock_gate.v
+set rtl_files [lsearch -all -inline -not -exact [exec sh syn/ooe_flist.sh . rtl/ooe_core.f] ./$gate_model]
+yosys read_verilog -lib $gate_model
+yosys read_verilog -sv -Irtl/include {*}$rtl_files
 hierarchy -top ooe_core
 yosys proc
 yosys flatten

@@ -357,7 +357,7 @@ def report(args):
         for number, bits in loads.items():
             flop = flops[number]
             groups[flop["path"]] = groups.get(flop["path"], 0) + bits
-            key = flop["path"] + "." + flop["register"]
+            key = flop["path"] + "." + re.sub(r"\[\d+\]$", "", flop["register"])
             registers[key] = registers.get(key, 0) + bits
         for name, bits in sorted(groups.items(), key=lambda item: -item[1])[:args.top]:
             if bits:
