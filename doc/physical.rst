@@ -370,9 +370,10 @@ Run on the RTL of this tree:
 * ``make synth-<unit>`` for tag_pool, scoreboard, cgt, viq_int, lap,
   governor, front, load_queue, store_queue, store_set and iq_int0, one after
   the other with ``SYN_CORES=2`` and ``TMPDIR=/tmp``, then lsu and iq_mem;
-* the flop-hold flow with the read_verilog front end, which passes. Yosys
-  takes about 6 minutes and 1.5 GB for the netlist, and Verilator 10 to 20
-  minutes on a loaded machine, so ``make test-flop-hold`` runs outside CI;
+* ``make test-flop-hold`` with the read_verilog front end, which passes
+  (23 minutes in all). Yosys takes about 6 minutes and 1.5 GB for the
+  netlist, and Verilator 10 to 20 minutes on a loaded machine, so the
+  target runs outside CI;
 * the same flow with the slang front end, which failed as described above,
   and the same testbench on slang and read_verilog netlists written right
   after ``proc; flatten``, with ``mem_loadstore`` and
