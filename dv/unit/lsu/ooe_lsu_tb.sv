@@ -71,6 +71,10 @@ module ooe_lsu_tb;
     int clear_cycle;
     int pre_announce;
     int access_cycle;
+    int fixed_delay;  // issue delay after rename, random when negative
+    int wait_on;  // store named by the store-set wait, none when negative
+    int first_ag_cycle;
+    bit marked;
   } op_t;
 
   typedef struct {
@@ -140,6 +144,13 @@ module ooe_lsu_tb;
   wire lap_train_valid, hit_train_valid, hit_train_hit, addr_train_valid, addr_train_correct;
   wire [63:0] lap_train_pc, hit_train_pc, addr_train_pc;
   wire [39:0] lap_train_addr;
+  logic [3:0] lq_alloc_wait_valid;
+  logic [19:0] lq_alloc_wait_sq;
+  wire order_flush_valid, order_train_valid, store_exec_valid;
+  wire [7:0] order_flush_rob;
+  wire [63:0] order_train_load_pc, order_train_store_pc;
+  wire [4:0] store_exec_sq_index;
+  wire [31:0] kill_sq_mask;
 
   ooe_lsu u_dut (
       .clk                (clk),
@@ -159,8 +170,6 @@ module ooe_lsu_tb;
       .lq_alloc_own_tag   (lq_alloc_own_tag),
       .lq_alloc_func      (lq_alloc_func),
       .lq_alloc_sq        (lq_alloc_sq),
-      .lq_alloc_wait_valid(4'd0),
-      .lq_alloc_wait_sq   (20'd0),
       .ex_vector          (ex_vector),
       .tag_misspeculate   (tag_misspeculate),
       .lap_train_valid    (lap_train_valid),
@@ -172,6 +181,8 @@ module ooe_lsu_tb;
       .addr_train_valid   (addr_train_valid),
       .addr_train_pc      (addr_train_pc),
       .addr_train_correct (addr_train_correct),
+      .lq_alloc_wait_valid(lq_alloc_wait_valid),
+      .lq_alloc_wait_sq   (lq_alloc_wait_sq),
       .ex_valid           (ex_valid),
       .issue_own_valid    (issue_own_valid),
       .issue_own_tag      (issue_own_tag),
@@ -202,6 +213,14 @@ module ooe_lsu_tb;
       .commit_load_count  (commit_load_count),
       .commit_store_count (commit_store_count),
       .sq_drained         (sq_drained),
+      .order_flush_valid  (order_flush_valid),
+      .order_flush_rob    (order_flush_rob),
+      .order_train_valid  (order_train_valid),
+      .order_train_load_pc(order_train_load_pc),
+      .order_train_store_pc(order_train_store_pc),
+      .store_exec_valid   (store_exec_valid),
+      .store_exec_sq_index(store_exec_sq_index),
+      .kill_sq_mask       (kill_sq_mask),
       .lq_window_addr     (lq_window_addr),
       .lq_window_size     (lq_window_size),
       .sq_window_addr     (sq_window_addr),
@@ -268,6 +287,7 @@ module ooe_lsu_tb;
   int in_order_percent;
   int store_delay_max;
   int load_delay_max;
+  int wait_percent;
 
   // run state
   int rename_ptr;
@@ -290,6 +310,23 @@ module ooe_lsu_tb;
   logic [39:0] store_prev_addr;
   logic [63:0] store_prev_data;
   logic [7:0] store_prev_mask;
+  int last_store;
+  int order_marks;
+  int order_flushes;
+
+  // ordering case probe, read before the program is dropped
+  int probe_store = -1;
+  int probe_load = -1;
+  int probe_younger = -1;
+  int prog_distance;
+  bit order_overlap;
+  bit order_younger_source;
+  bit order_waited;
+  int order_marks_seen;
+  int order_flushes_seen;
+  logic [31:0] kill_sq_expect;
+  logic [31:0] kill_sq_expect_prev;
+  int trap_store_sq;  // entry of a trapping store, emptied by its flush
 
   // tag broadcasts scheduled by the tests
   typedef struct {
@@ -324,6 +361,8 @@ module ooe_lsu_tb;
     op.tag = -1;
     op.rd_valid = 1'b1;
     op.imm = 32'($urandom_range(64)) - 32'd32;
+    op.fixed_delay = -1;
+    op.wait_on = -1;
     return op;
   endfunction
 
@@ -525,6 +564,17 @@ module ooe_lsu_tb;
     return mop;
   endfunction
 
+  function automatic logic [63:0] pc_of(input int index);
+    return 64'h1000 + 64'(index) * 4;
+  endfunction
+
+  // byte ranges of two accesses meet
+  function automatic bit overlaps(input int a, input int b);
+    longint a_lo = longint'(prog[a].addr);
+    longint b_lo = longint'(prog[b].addr);
+    return a_lo < b_lo + (1 << size_of(prog[b])) && b_lo < a_lo + (1 << size_of(prog[a]));
+  endfunction
+
   function automatic bit is_load(input kind_e kind);
     return kind == K_LD || kind == K_LR;
   endfunction
@@ -551,6 +601,9 @@ module ooe_lsu_tb;
       prog[index].done = 1'b0;
       prog[index].dead = 1'b0;
       prog[index].announced = 1'b0;
+      prog[index].marked = 1'b0;
+      prog[index].wb_seen = 1'b0;
+      prog[index].ag_cycle = 0;
       prog[index].gen++;
     end
   endtask
@@ -624,10 +677,20 @@ module ooe_lsu_tb;
       issue_own_tag   = 4'(prog[load_line[0].op].tag);
     end
 
+    lq_alloc_wait_valid = 0;
+    lq_alloc_wait_sq = 0;
+    kill_sq_expect_prev = kill_sq_expect;
+    kill_sq_expect = 0;
+
     // flush decided last cycle
     if (flush_pending) begin
       flush_valid   = 1'b1;
       flush_pending = 1'b0;
+      for (int i = commit_ptr; i < prog.size(); i++)
+      if (prog[i].alloc && !prog[i].committed && !prog[i].dead && is_store(prog[i].kind))
+        kill_sq_expect[prog[i].sq] = 1'b1;
+      if (trap_store_sq >= 0) kill_sq_expect[trap_store_sq] = 1'b1;
+      trap_store_sq = -1;
       for (int i = commit_ptr; i < prog.size(); i++) squash(i);
       for (int i = commit_ptr; i < prog.size(); i++) reopen(i);
       rename_ptr = flush_restart;
@@ -654,6 +717,7 @@ module ooe_lsu_tb;
         kill_ckpt  = 4'(k);
         for (int i = kill_branch + 1; i < rename_ptr; i++) begin
           if (prog[i].alloc && prog[i].mask[k]) begin
+            if (is_store(prog[i].kind)) kill_sq_expect[prog[i].sq] = 1'b1;
             squash(i);
             reopen(i);
           end
@@ -686,7 +750,15 @@ module ooe_lsu_tb;
           break;
         end
         if (!op.done) break;
+        if (op.marked) begin
+          // refetch the marked load and everything younger
+          flush_pending = 1'b1;
+          flush_restart = commit_ptr;
+          order_flushes++;
+          break;
+        end
         if (op.kind != K_BR && op.exp_exc) begin
+          if (is_store(op.kind)) trap_store_sq = op.sq;
           flush_pending = 1'b1;
           flush_restart = commit_ptr + 1;
           prog[commit_ptr].committed = 1'b1;
@@ -734,15 +806,10 @@ module ooe_lsu_tb;
                  ));
           stores++;
         end
-        if (op.kind == K_LD && op.predicted && op.rd_valid && !op.shadow &&
-            (!op.wb_seen || op.last_wb !== op.exp_result))
+        if (op.preg != 0 && !op.shadow && (!op.wb_seen || op.last_wb !== op.exp_result))
           fail($sformatf(
-               "predicted load %0d retires with %h (written %0d), expected %h",
-               commit_ptr,
-               op.last_wb,
-               op.wb_seen,
-               op.exp_result
-               ));
+               "op %0d (%s %h) retires data %h, expected %h", commit_ptr, op.kind.name(),
+               op.addr, op.last_wb, op.exp_result));
         prog[commit_ptr].committed = 1'b1;
         if (op.preg != 0) preg_busy[op.preg] = 1'b0;
         commit_ptr++;
@@ -764,10 +831,11 @@ module ooe_lsu_tb;
         ex_br_mask[port*12+:12] = op.mask;
         ex_src1[port*64+:64] = (op.kind == K_LD || op.kind == K_ST) ? base : op.addr;
         ex_src2[port*64+:64] = op.data;
+        prog[slot.op].ag_cycle = cycle;
+        if (prog[slot.op].first_ag_cycle == 0) prog[slot.op].first_ag_cycle = cycle;
         if (port == 0) begin
           ex_vector[15:0] = op.vector;
           ag_op_now = slot.op;
-          prog[slot.op].ag_cycle = cycle;
           for (int t = 0; t < 16; t++) begin
             if (op.vector[t] && op.kill_stage > 0)
               tag_events.push_back('{cycle + op.kill_stage, t, 1'b1, slot.op});
@@ -829,8 +897,8 @@ module ooe_lsu_tb;
         op.sq = (int'(sq_tail) + stores) % 32;
         op.mask = ckpt_busy;
         op.shadow = op.wrong || ((ckpt_busy & ckpt_mispredict) != 0);
-        op.ready_cycle = cycle + 2 +
-            $urandom_range(is_store(op.kind) ? store_delay_max : load_delay_max);
+        op.ready_cycle = cycle + 2 + (op.fixed_delay >= 0 ? op.fixed_delay :
+            $urandom_range(is_store(op.kind) ? store_delay_max : load_delay_max));
         if (op.issue_delay > 0) op.ready_cycle = cycle + op.issue_delay;
         op.select_cycle = 0;
         op.announce_count = 0;
@@ -840,6 +908,13 @@ module ooe_lsu_tb;
         op.kill_cycle = 0;
         op.wb_seen = 1'b0;
         if (is_load(op.kind)) lq_map[op.lq] = rename_ptr;
+        if (op.kind == K_LD && op.wait_on < 0 && last_store >= 0 && last_store < rename_ptr &&
+            prog[last_store].alloc && $urandom_range(99) < wait_percent)
+          op.wait_on = last_store;
+        if (is_load(op.kind) && op.wait_on >= 0 && prog[op.wait_on].alloc) begin
+          lq_alloc_wait_valid[loads] = 1'b1;
+          lq_alloc_wait_sq[loads*5+:5] = 5'(prog[op.wait_on].sq);
+        end
         op.preg = 0;
         if (op.rd_valid && op.kind != K_ST && op.kind != K_BR) begin
           while (preg_busy[preg_next])
@@ -860,6 +935,7 @@ module ooe_lsu_tb;
           loads++;
         end
         if (is_store(op.kind)) stores++;
+        if (is_store(op.kind)) last_store = rename_ptr;
         prog[rename_ptr] = op;
         rename_ptr++;
         taken++;
@@ -921,17 +997,22 @@ module ooe_lsu_tb;
       prog[i].last_wb = wb_data;
       if (prog[i].dead || !prog[i].alloc)
         fail($sformatf("load bus write of dead preg %0d", wb_preg));
-      else if (!prog[i].shadow && wb_data !== prog[i].exp_result &&
-               !(prog[i].predicted && wb_data === prog[i].exp_pa)) begin
-        fail($sformatf(
-             "op %0d (%s %h): data %h, expected %h",
-             i,
-             prog[i].kind.name(),
-             prog[i].addr,
-             wb_data,
-             prog[i].exp_result
-             ));
-        if ($test$plusargs("debug")) begin
+      else begin
+        // Queue-issued data is checked at commit, because a load that ran
+        // ahead of an older store is marked and fetched again. A predicted
+        // access waits for every older store address, so its data is current.
+        if (prog[i].predicted && !prog[i].shadow &&
+            (prog[i].select_cycle == 0 || cycle - 2 <= prog[i].select_cycle) &&
+            wb_data !== prog[i].exp_pa && wb_data !== prog[i].exp_result)
+          fail($sformatf("predicted access of op %0d: data %h, expected %h", i, wb_data,
+                         prog[i].exp_pa));
+        if (prog[i].wait_on >= 0) begin
+          op_t held = prog[prog[i].wait_on];
+          if (held.alloc && !held.dead && !held.committed &&
+              (!held.issued || held.ag_cycle == 0 || held.ag_cycle > cycle - 3))
+            fail($sformatf("op %0d delivered before the address of the store it waits for", i));
+        end
+        if ($test$plusargs("debug") && !prog[i].shadow && wb_data !== prog[i].exp_result) begin
           for (int j = 0; j < i + 30 && j < prog.size(); j++)
           if (prog[j].addr[39:3] == prog[i].addr[39:3])
             $display(
@@ -1046,6 +1127,35 @@ module ooe_lsu_tb;
     end
     ag_op_prev = ag_op_now;
 
+    // ordering marks
+    if (order_flush_valid) begin
+      int i = rob_map[order_flush_rob];
+      int j = int'((order_train_store_pc - 64'h1000) >> 2);
+      order_marks++;
+      if (!order_train_valid) fail("ordering mark without training");
+      if (prog[i].dead || !prog[i].alloc || prog[i].kind != K_LD)
+        fail($sformatf("ordering mark on op %0d, which is no live load", i));
+      else if (order_train_load_pc !== pc_of(i))
+        fail($sformatf("ordering training load pc %h for op %0d", order_train_load_pc, i));
+      else if (j < 0 || j >= i || !is_store(prog[j].kind) || !overlaps(i, j))
+        fail($sformatf("ordering training store pc %h for load op %0d", order_train_store_pc, i));
+      else prog[i].marked = 1'b1;
+    end else if (order_train_valid) fail("ordering training without a mark");
+
+    // store address events, one a cycle after the store's address stage
+    if (store_exec_valid) begin
+      bit found = 0;
+      for (int i = commit_ptr; i < rename_ptr; i++)
+      if (prog[i].alloc && !prog[i].dead && is_store(prog[i].kind) &&
+          prog[i].sq == int'(store_exec_sq_index) && prog[i].ag_cycle == cycle - 1)
+        found = 1;
+      if (!found) fail($sformatf("store event for entry %0d with no store", store_exec_sq_index));
+    end
+
+    // entries emptied by the kill or flush of the last cycle
+    if (kill_sq_mask !== kill_sq_expect_prev)
+      fail($sformatf("kill mask %h, expected %h", kill_sq_mask, kill_sq_expect_prev));
+
     // store port holds its payload until accepted
     if (store_prev_stall && (!dc_store_valid || dc_store_addr !== store_prev_addr ||
                              dc_store_data !== store_prev_data || dc_store_mask !== store_prev_mask))
@@ -1070,6 +1180,12 @@ module ooe_lsu_tb;
     commit_ptr = 0;
     ckpt_busy = 0;
     flush_pending = 0;
+    last_store = -1;
+    trap_store_sq = -1;
+    order_marks = 0;
+    order_flushes = 0;
+    kill_sq_expect = 0;
+    kill_sq_expect_prev = 0;
     load_line[0].valid = 0;
     load_line[1].valid = 0;
     store_line[0].valid = 0;
@@ -1143,6 +1259,16 @@ module ooe_lsu_tb;
     if (expect_requests >= 0 && u_cache.load_count - requests_before != expect_requests)
       fail($sformatf("%0d data-cache load requests, expected %0d",
                      u_cache.load_count - requests_before, expect_requests));
+    if (probe_store >= 0) begin
+      prog_distance = prog[probe_store].first_ag_cycle - prog[probe_load].first_ag_cycle;
+      order_overlap = overlaps(probe_load, probe_store);
+      order_younger_source = probe_younger >= 0 &&
+          prog[probe_younger].first_ag_cycle <= prog[probe_load].first_ag_cycle;
+      order_waited = prog[probe_load].wait_on == probe_store;
+      order_marks_seen = order_marks;
+      order_flushes_seen = order_flushes;
+      probe_store = -1;
+    end
 
     if (errors == 0) begin
       passed++;
@@ -1169,6 +1295,7 @@ module ooe_lsu_tb;
     expect_hits = 1'b0;
     expect_delivered = -1;
     expect_requests = -1;
+    wait_percent = 0;
   endtask
 
   // ---------------------------------------------------------------------------
@@ -1276,7 +1403,92 @@ module ooe_lsu_tb;
       push_ld(`OOE_MEM_D, rand_addr(3, 128));
       push_ld(`OOE_MEM_W, addr);
     end
-    run_test("loads_wait_for_older_store_addresses");
+    run_test("loads_run_ahead_of_late_store_addresses");
+
+    default_knobs();
+    store_delay_max  = 20;
+    in_order_percent = 20;
+    wait_percent     = 70;
+    for (int i = 0; i < 60; i++) begin
+      logic [63:0] addr = rand_addr(3, 128);
+      push_st(`OOE_MEM_D, addr, rand64());
+      push_ld(`OOE_MEM_W, addr);
+      push_ld(`OOE_MEM_D, rand_addr(3, 128));
+    end
+    run_test("store_set_waits_random");
+  endtask
+
+  // ---------------------------------------------------------------------------
+  // ORDERING CHECK
+  // ---------------------------------------------------------------------------
+  // One store and one younger load, both renamed in one cycle and issued after
+  // fixed delays. By the ordering rule the load is marked exactly when its
+  // first address stage comes before the store's, it overlaps the store, and
+  // it did not take its data from a store younger than this one.
+  // The expected address-stage distance (store minus load) is checked too, so
+  // that each window is really reached.
+  task automatic run_order_case(input string name, input int store_delay, input int load_delay,
+                                input logic [5:0] store_func, input int store_offset,
+                                input logic [5:0] load_func, input int load_offset,
+                                input int younger_store_delay, input bit wait_on_store,
+                                input int expect_distance);
+    int store_index;
+    int load_index;
+    int younger_index;
+    int distance;
+    int expect_marks;
+    logic [63:0] word;
+    default_knobs();
+    in_order_percent = 100;
+    word = BASE + 64'(2048 + 8 * $urandom_range(31));
+    push_st(store_func, word + 64'(store_offset), rand64());
+    store_index = prog.size() - 1;
+    prog[store_index].fixed_delay = store_delay;
+    younger_index = -1;
+    if (younger_store_delay >= 0) begin
+      push_st(`OOE_MEM_D, word, rand64());
+      younger_index = prog.size() - 1;
+      prog[younger_index].fixed_delay = younger_store_delay;
+    end
+    push_ld(load_func, word + 64'(load_offset));
+    load_index = prog.size() - 1;
+    prog[load_index].fixed_delay = load_delay;
+    if (wait_on_store) prog[load_index].wait_on = store_index;
+    probe_store = store_index;
+    probe_load = load_index;
+    probe_younger = younger_index;
+    run_test(name);
+
+    distance = prog_distance;
+    expect_marks = (distance > 0 && order_overlap && !order_younger_source && !order_waited) ?
+        1 : 0;
+    if (distance != expect_distance || order_marks_seen != expect_marks ||
+        order_flushes_seen != expect_marks) begin
+      $display("FAIL %s: store-load distance %0d (expected %0d), %0d marks and %0d flushes, expected %0d",
+               name, distance, expect_distance, order_marks_seen, order_flushes_seen, expect_marks);
+      passed--;
+      failed++;
+    end
+  endtask
+
+  task automatic test_ordering();
+    // load far ahead: found in the load queue
+    run_order_case("order_load_queue_search", 20, 0, `OOE_MEM_D, 0, `OOE_MEM_D, 0, -1, 0, 20);
+    // load two cycles ahead: its outcome is in the queue when the check runs
+    run_order_case("order_load_two_ahead", 6, 4, `OOE_MEM_D, 0, `OOE_MEM_D, 0, -1, 0, 2);
+    // load one cycle ahead: in DC2 during the check
+    run_order_case("order_load_one_ahead_dc2", 6, 5, `OOE_MEM_D, 0, `OOE_MEM_D, 0, -1, 0, 1);
+    // same cycle and store ahead: the load's own search forwards
+    run_order_case("order_same_cycle", 6, 6, `OOE_MEM_D, 0, `OOE_MEM_D, 0, -1, 0, 0);
+    run_order_case("order_store_one_ahead", 5, 6, `OOE_MEM_D, 0, `OOE_MEM_D, 0, -1, 0, -1);
+    // byte store inside the loaded word, and one beside it
+    run_order_case("order_partial_overlap", 20, 0, `OOE_MEM_B, 5, `OOE_MEM_W, 4, -1, 0, 20);
+    run_order_case("order_no_overlap", 20, 0, `OOE_MEM_B, 3, `OOE_MEM_W, 4, -1, 0, 20);
+    // the load forwards from a store younger than the late one: no violation
+    run_order_case("order_forward_from_younger_store", 20, 3, `OOE_MEM_D, 0, `OOE_MEM_D, 0, 0, 0,
+                   17);
+    // the store-set wait holds the load until the store has its address
+    run_order_case("order_store_set_wait", 20, 0, `OOE_MEM_D, 0, `OOE_MEM_D, 0, -1, 1, 20);
   endtask
 
   task automatic test_merge();
@@ -1578,6 +1790,7 @@ module ooe_lsu_tb;
     store_delay_max = $urandom_range(10);
     load_delay_max = $urandom_range(4);
     in_order_percent = $urandom_range(20, 80);
+    wait_percent = $urandom_range(30);
     for (int i = 0; i < 400; i++) begin
       int size_log2 = $urandom_range(3);
       int pick = $urandom_range(99);
@@ -1610,7 +1823,7 @@ module ooe_lsu_tb;
   // EVENT COUNTS, each feature must be reached
   int count_forward, count_drain_wait, count_sta_wait, count_fill_wait, count_mshr_wait;
   int count_replay, count_merge, count_kill, count_flush, count_atomic, count_starve;
-  int count_sq_full, count_lq_full;
+  int count_sq_full, count_lq_full, count_order_mark;
   always @(posedge clk) begin
     if (rst_n) begin
       if (u_dut.u_load_pipe.d1_valid_reg && u_dut.u_load_pipe.d1_forward) count_forward++;
@@ -1626,6 +1839,7 @@ module ooe_lsu_tb;
       if (u_dut.u_load_pipe.resv2_reg == 2'd1) count_starve++;
       if (sq_free_count == 0) count_sq_full++;
       if (lq_free_count == 0) count_lq_full++;
+      if (order_flush_valid) count_order_mark++;
     end
   end
 
@@ -1680,7 +1894,7 @@ module ooe_lsu_tb;
   endtask
 
   task automatic check_events();
-    int counts[13] = '{
+    int counts[14] = '{
         count_forward,
         count_drain_wait,
         count_sta_wait,
@@ -1693,12 +1907,13 @@ module ooe_lsu_tb;
         count_atomic,
         count_starve,
         count_sq_full,
-        count_lq_full
+        count_lq_full,
+        count_order_mark
     };
-    string names[13] = '{
+    string names[14] = '{
         "forward",
         "drain wait",
-        "store-address wait",
+        "store-set wait",
         "fill wait",
         "MSHR wait",
         "replay",
@@ -1708,7 +1923,8 @@ module ooe_lsu_tb;
         "atomic",
         "starve slot",
         "store queue full",
-        "load queue full"
+        "load queue full",
+        "ordering mark"
     };
     int missing = 0;
     foreach (counts[i]) begin
@@ -1755,6 +1971,7 @@ module ooe_lsu_tb;
     test_traps();
     test_forwarding();
     test_store_address_wait();
+    test_ordering();
     test_merge();
     test_misses();
     test_fill_error();
