@@ -564,10 +564,6 @@ module ooe_lsu_tb;
     return mop;
   endfunction
 
-  function automatic logic [63:0] pc_of(input int index);
-    return 64'h1000 + 64'(index) * 4;
-  endfunction
-
   // byte ranges of two accesses meet
   function automatic bit overlaps(input int a, input int b);
     longint a_lo = longint'(prog[a].addr);
@@ -1004,8 +1000,15 @@ module ooe_lsu_tb;
         if (prog[i].predicted && !prog[i].shadow &&
             (prog[i].select_cycle == 0 || cycle - 2 <= prog[i].select_cycle) &&
             wb_data !== prog[i].exp_pa && wb_data !== prog[i].exp_result)
-          fail($sformatf("predicted access of op %0d: data %h, expected %h", i, wb_data,
-                         prog[i].exp_pa));
+        begin
+          int older = -1;
+          for (int j = i - 1; j >= commit_ptr && older < 0; j--)
+          if (is_store(prog[j].kind) && !prog[j].wrong && overlaps(i, j)) older = j;
+          fail($sformatf(
+               "predicted access of op %0d (AG %0d): data %h, expected %h; older store %0d AG %0d",
+               i, prog[i].access_cycle, wb_data, prog[i].exp_pa, older,
+               older >= 0 ? prog[older].ag_cycle : 0));
+        end
         if (prog[i].wait_on >= 0) begin
           op_t held = prog[prog[i].wait_on];
           if (held.alloc && !held.dead && !held.committed &&
@@ -1731,6 +1734,17 @@ module ooe_lsu_tb;
       end
     join_none
     run_test("predicted_access_partial_overlap");
+
+    // and so does an older overlapping store whose address is not known yet
+    default_knobs();
+    expect_delivered = 0;
+    for (int i = 0; i < 6; i++) begin
+      logic [63:0] addr = BASE + 64'(3328 + i * 8);
+      push_st(`OOE_MEM_D, addr, rand64());
+      prog[prog.size()-1].fixed_delay = 30;
+      push_pred(`OOE_MEM_D, addr, addr, i % 8, 60);
+    end
+    run_test("predicted_access_behind_unknown_store_address");
 
     // the row is selected in the cycle its access enters the address stage
     default_knobs();
