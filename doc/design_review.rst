@@ -51,10 +51,13 @@ Findings
        its bound checkers assert that no killed op writes, announces or
        completes. ``make test-issue`` checks the drop in register read.
        ``viq_kill_report`` in ``make test-viq``, and ``spec_inflight_kill``
-       and the other ``spec_*`` programs in ``make test-top``, where with hit
-       speculation alone every holder is still caught in register read. Not
-       yet covered: the load pipe carries no vector past execute, so the
-       untagged-load and report parts wait for the load side.
+       and the other ``spec_*`` programs in ``make test-top``. The load pipe
+       carries the vector through AG, DC1, DC2 and write-back and drops a
+       killed load's write, announcement, report, completion and training,
+       covered by the misspeculate-kill cases of ``make test-lsu``. With
+       address prediction on, ``model_r2``, ``rand_spec_1`` and
+       ``spec_kill_restore`` in ``make test-top`` invalidate rows by two
+       different tags.
    * - R3
      - A tag verifies in the cycle that a branch takes a checkpoint holding it,
        or that a mispredicted branch restores the graph from such a checkpoint.
@@ -94,9 +97,13 @@ Findings
        redirect or checkpoint release fires when both are set, and the branch
        row leaves its queue by the normal removal rule (see S6).
      - ``make model``. ``viq_branch_early_remove`` in ``make test-viq``. At
-       the top level the verified bit comes from the IQ0 slice, and
-       ``spec_branch_misspeculate``, ``branch_mispredict``, ``branch_chain``
-       and ``branch_checkpoints`` in ``make test-top``.
+       the top level the verified bit comes from the IQ0 slice, and the
+       branch unit holds a resolution that executes before its row is
+       removed and fires it when the row is removed, while retirement waits
+       for every held resolution to fire. ``spec_branch_misspeculate``,
+       ``branch_mispredict``, ``branch_chain``, ``branch_checkpoints`` and the
+       ``user_mode`` and ``irq_*`` programs in ``make test-top``, which
+       retired wrong-path ops before the hold was built.
    * - R6
      - A flush empties an MSHR with a read outstanding and a writeback halfway
        through its burst. The dirty line is lost and a reused ID receives old
@@ -115,7 +122,10 @@ Findings
        port count could pass the cap.
      - ``make test-issue`` (cap blocks with every port selecting), ``make model``.
        At the top level the caps come from the governor (queue depth less
-       ``RESERVE``), but no top-level test checks the 16-cycle bound yet.
+       ``RESERVE``), and the dispatch-bound monitor runs in every
+       ``make test-top`` program, ``spec_row_reserve`` among them. No
+       program has yet filled a queue with issued rows only, so the bound is
+       watched but not reached.
    * - R8
      - A row wins the load port before its predicted access. Its check fails
        and frees the tag, and the predicted access then writes the register
@@ -125,7 +135,9 @@ Findings
        and is cancelled with its write and wakeup once the row is selected.
      - ``make model``. ``predicted_access_cancel_in_flight`` and
        ``predicted_access_cancel_by_select`` in ``make test-lsu``. At the top
-       level the front end does not yet predict, so it is not covered there.
+       level, predicted loads in ``kernel_stride``, ``spec_row_reserve``,
+       ``model_r8`` and the ``rand_spec_*`` programs, each checked by the ISA
+       model.
    * - R9
      - A 160 x 64 register file with 17 read and 5 write ports is about 214,000
        cells and does not place on this machine.
@@ -141,7 +153,9 @@ Findings
      - high
      - The entry holds the context component's next prediction, and banks have
        one read and one write port.
-     - Not yet covered: the predictor is not built.
+     - ``make test-lap`` against its own model of the stride and context
+       components, including trainings and lookups in the same bank and
+       cycle.
    * - R11
      - With a one-port data array, prediction doubles the array reads of a
        strided loop and makes speculation slower than none. Byte stores each
@@ -152,8 +166,11 @@ Findings
        to one word merge before they drain.
      - Store merging and the skipped array read
        (``predicted_access_hit_and_verify`` counts one array read per load):
-       ``make test-lsu``. The choice of loads to predict is the front end's and
-       is not yet covered.
+       ``make test-lsu``. The choice of loads to predict (base not ready at
+       rename) is covered by the predictor cases of ``make test-front``. A
+       skipped read still searches the store queue, and an older overlapping
+       store found there fails the check (``spec_governor_throttle`` in
+       ``make test-top`` retired stale data before this rule).
    * - R12
      - Rename with graph checkpoints and the load-store unit are near the
        placement memory limit.
@@ -170,9 +187,11 @@ Findings
      - A store forwards only while its own tag vector is empty. Until then an
        overlapping load waits as a blocked forward. A reissued store clears its
        address and data valid bits.
-     - ``make model``. Not yet covered in RTL: the load queue waits on
-       ``sq_vector_empty``, which stays tied high until the store queue holds
-       vectors.
+     - ``make model``. In RTL the store queue holds each entry's vector and
+       a misspeculate clears the entry's address, and the load pipe forwards
+       only from an entry whose vector is empty and otherwise waits as
+       blocked. The store-queue vector checker asserts both in every
+       ``make test-top`` program.
    * - S2
      - A predicted load whose data comes from its real access wakes a consumer
        that lacks the base's tags. The base's tag later misspeculates, the load

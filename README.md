@@ -10,33 +10,35 @@ non-blocking 32 KiB L1 data cache, and retires up to four a cycle with precise
 exceptions and a commit trace. The L2 is reached over a 128-bit AXI4 port.
 
 ```
- front end --4 ops--> [decode buffer]-[rename: RAT, free list, 12 checkpoints, CGT, tag pool]-[dispatch]--+--> [ROB 128 / retire / CSRs] --> m_trace
-                                                                                                          |        |  m_redirect
-                                   [VIQ slice]  [IQ0 24]    [VIQ slice]  [IQ1 24]    [VIQ slice]  [MQ 20] <---+    [scoreboard]
+ front end --4 ops--> [decode buffer]-[predictors: LAP, governor, store sets]-[rename: RAT, free list, 12 checkpoints, CGT, tag pool]-[dispatch]--+--> [ROB 128 / retire / CSRs] --> m_trace
+                                                                                                                                             |        |  m_redirect
+                                   [VIQ slice]  [IQ0 24]    [VIQ slice]  [IQ1 24]    [VIQ slice]  [MQ 20] <---------------------------------------+    [scoreboard]
                                                  |    |                   |   |   |                 |     |
                                                ALU0  MUL                ALU1 ALU2 DIV             LOAD  STORE
                                                +BRU  \___________ register file 160 x 64 + bypass ___________/
                                                                                             [LSU: LQ 48, SQ 32] -- [L1D 32 KiB 8-way, MSHRs] == AXI4 128 ==> L2
-
- built and unit-tested, not yet in the engine: load-address predictor, store-set predictor, speculation governor
 ```
 
 ## Status
 
-This build runs end to end with hit speculation. Loads issue on an assumed L1
-hit under a speculation tag, dependents wake for the three-cycle load-to-use,
-the collapsed graph table gives every op its tag vector in rename, and one
-verification issue queue slice per issue queue removes rows and reissues them
-selectively. `mspecctl` bit NO_HIT_SPEC turns hit speculation off. The
-load-address predictor, the store-set predictor and the speculation governor
-are built and tested as units against their own reference models, but are not
-yet instantiated in the engine, so address prediction and throttling are not
-active. Memory-ordering speculation is: a load runs ahead of older stores
-whose address is unknown, and a store that finds a younger overlapping load
-with stale data has it refetched at commit. With the store-set predictor not
-yet wired in, no load is held for a predicted store. The replay protocol is specified in
-`doc/replay_protocol.rst` and model-checked by `make model`, and the ports of
-the speculation units are in `doc/speculation.rst`.
+Every unit of the first release is in the RTL and wired into the engine.
+Loads are issued on a predicted address or on an assumed L1 hit under a
+speculation tag, the collapsed graph table gives every op its tag vector in
+rename, every op carries its vector down its pipeline, and one verification
+issue queue slice per issue queue removes rows and reissues them selectively.
+A load whose base register is not ready at rename and whose address the
+load-address predictor knows sends a predicted access from its load-queue
+entry, and its verifying issue skips the array read when the address matches.
+Loads run ahead of older stores whose address is unknown, a store that finds a
+younger load with stale data has it refetched at commit, and the store-set
+predictor holds loads that did so before. The governor throttles hit
+speculation and address prediction per pc and on the replay rate, and sets
+the queues' row-reserve caps. `mspecctl` turns address prediction and hit
+speculation off separately. Nine performance counters count the speculation
+events. Targets that are not met, and tests that are known to fail, are listed
+under Known issues below. The replay protocol is specified in
+`doc/replay_protocol.rst` and model-checked by `make model`, and the wiring
+of the speculation units is in `doc/speculation.rst`.
 
 ## Features
 
@@ -54,26 +56,33 @@ the speculation units are in `doc/speculation.rst`.
 - Register file of eight byte-wide slices with 13 issue and 4 trace read ports
   and 5 write ports, operand bypass from every result bus, reads gated on valid
   issue.
-- Three ALUs with Zba and Zbb, a branch unit with per-checkpoint resolved and
-  verified bits, a three-stage multiplier and a radix-2 divider with early exit.
+- Three ALUs with Zba and Zbb, a branch unit that holds a resolution per
+  checkpoint until the branch's row is removed, a three-stage multiplier and a
+  radix-2 divider with early exit.
 - Load queue of 48 and store queue of 32 entries, store-to-load forwarding
-  (including from committed stores), merging of committed stores before they
-  drain, AMO, LR and SC at the head.
+  (including from committed stores, and only from a store whose tag vector is
+  empty), merging of committed stores before they drain, AMO, LR and SC at the
+  head.
 - Data cache of 32 KiB, 8 ways, 64-byte lines, tree PLRU, `NUM_MSHRS` MSHRs
   (4 to 16, default 8) with secondary misses, a writeback buffer, AXI4 WRAP
   fills and INCR writebacks, error handling as `doc/interface.rst` states.
-- Hit speculation with `NUM_TAGS` speculation tags (8 to 32, default 16), the
-  collapsed graph table with checkpoint copies, and a verification issue
-  queue slice per issue queue with removal, selective reissue, select inhibit
-  and the memorization bit.
-- Units not yet in the engine: the load-address predictor (1,024 entries,
-  stride and context components with confidence counters and a chooser), the
-  store-set predictor (1,024-entry SSIT, 64-entry LFST, periodic clearing) and
-  the speculation governor (per-PC hit and address confidence, replay-rate
-  monitor, row-reserve caps).
-- Machine and user mode CSRs, the speculation-control CSR `mspecctl` (only
-  NO_HIT_SPEC has an effect in this build) and the sticky bus-error CSR
-  `mooestatus`. Software sees them through `sw/include/ooe_csr.h`.
+- `NUM_TAGS` speculation tags (8 to 32, default 16), the collapsed graph table
+  with checkpoint copies, and a verification issue queue slice per issue queue
+  with removal, selective reissue, select inhibit and the memorization bit.
+  Every op in flight carries its tag vector and is killed by a misspeculate of
+  any tag in it.
+- Load-address predictor (1,024 entries, stride and context components with
+  confidence counters and a chooser), predicted accesses from the load queue,
+  cancelled by the row's select, and a verifying issue that skips the array
+  read on a match.
+- Memory-ordering speculation with a store-address search of younger loads
+  and a commit-time refetch, and a store-set predictor (1,024-entry SSIT,
+  64-entry LFST, periodic clearing).
+- Speculation governor: per-pc hit and address confidence, a replay-rate
+  monitor with throttle levels, and the row-reserve caps.
+- Machine and user mode CSRs, the speculation-control CSR `mspecctl`, the
+  sticky bus-error CSR `mooestatus`, and performance counters `mhpmcounter3`
+  to `mhpmcounter11`. Software sees them through `sw/include/ooe_csr.h`.
 
 ## Repository
 
