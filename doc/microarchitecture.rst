@@ -525,7 +525,10 @@ The access searches the store queue and reads the arrays like any load. When
 DC1 hits or a forward completes, it announces the destination in DC1, drives
 the load bus two cycles later, and the entry records that its data was
 delivered. A miss, a full set of MSHRs, a retry, a partial overlap, a blocked
-forward or an older store without an address delivers nothing. The access
+forward or a store-set wait delivers nothing. Like every load, the access
+ignores older stores whose address is not yet known, so it can deliver stale
+data. The verifying issue or the ordering check makes that good, as the next
+paragraphs describe. The access
 writes no load-queue state apart from the delivered bit, sends no completion
 and starts no fill wait. It carries no tag vector, because its data does not
 depend on the base, and it is killed by a branch kill or flush of its entry.
@@ -554,11 +557,20 @@ consumers are woken by the predicted access or by the real data.
      - AG. Address compare. A match with delivered data makes no data-cache
        request.
    * - *t+3*
-     - DC1. Report, pass exactly when the addresses match. A match with
-       delivered data announces the destination again. Real data is announced
-       only after a match and with an empty vector.
+     - DC1. Store-queue search, also after a skipped read. Report, pass when
+       the addresses match and, for a skipped read, no older overlapping store
+       is found. A passing match with delivered data announces the destination
+       again. Real data is announced only after a match and with an empty
+       vector.
    * - *t+5*
      - WB. Completion. The register is written only by real data.
+
+A store whose address became known after the predicted access was not seen
+by it, so a skipped read that finds an older overlapping store in the store
+queue fails its check and goes on as a real access without the array read,
+forwarding from that store or waiting for it. A store whose address becomes
+known after the verifying issue finds the load done, and the ordering check
+marks it for a refetch.
 
 The repeated announcement after a skipped read makes the column ready again
 after an invalidation of the load, and the register file already holds the

@@ -202,7 +202,7 @@ module ooe_commit #(
     head_entry_ready = head_entry;
     for (head_slot = 0; head_slot < `OOE_WIDTH; head_slot = head_slot + 1) begin
       head_sum = {1'b0, rob_head} + head_slot[`OOE_ROB_IDX_W:0];
-      if (head_sum >= ROB_DEPTH) begin
+      if (head_sum >= ROB_DEPTH[`OOE_ROB_IDX_W:0]) begin
         head_sum = head_sum - ROB_DEPTH[`OOE_ROB_IDX_W:0];
       end
       head_index[head_slot*`OOE_ROB_IDX_W+:`OOE_ROB_IDX_W] = head_sum[`OOE_ROB_IDX_W-1:0];

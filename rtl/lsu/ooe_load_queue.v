@@ -531,6 +531,7 @@ module ooe_load_queue #(
   reg entry_forward;
   reg [`OOE_SQ_IDX_W-1:0] entry_store;
   reg entry_overlap;
+  reg entry_predicted_overlap;
   reg entry_younger;
   reg forward_after;
   integer o;
@@ -545,9 +546,14 @@ module ooe_load_queue #(
         2'd2:    entry_mask = 8'h0f;
         default: entry_mask = 8'hff;
       endcase
-      entry_mask = entry_mask << addr_reg[o][2:0];
       entry_overlap = (addr_reg[o][`OOE_PADDR_W-1:3] == check_word) &&
-          ((entry_mask & check_mask) != 8'd0);
+          (((entry_mask << addr_reg[o][2:0]) & check_mask) != 8'd0);
+
+      // Data of a predicted access was read at the predicted address, which
+      // ignored older stores without an address, so it counts as read early.
+      entry_predicted_overlap = predicted_reg[o] && delivered_reg[o] &&
+          (lap_addr_reg[o][`OOE_PADDR_W-1:3] == check_word) &&
+          (((entry_mask << lap_addr_reg[o][2:0]) & check_mask) != 8'd0);
 
       // the store is among the load's older stores
       entry_gap = sq_reg[o] - sq_head;
@@ -569,8 +575,8 @@ module ooe_load_queue #(
       forward_after = entry_forward && (forward_dist != {`OOE_SQ_IDX_W{1'b0}}) &&
           ({1'b0, forward_dist} < load_span);
 
-      order_cand[o] = check_valid && in_queue[o] && !is_killed[o] && entry_delivered &&
-          entry_younger && entry_overlap && !forward_after;
+      order_cand[o] = check_valid && in_queue[o] && !is_killed[o] && entry_younger &&
+          ((entry_delivered && entry_overlap && !forward_after) || entry_predicted_overlap);
     end
   end
 

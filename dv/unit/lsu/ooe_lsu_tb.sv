@@ -579,6 +579,26 @@ module ooe_lsu_tb;
     return kind == K_ST || kind == K_SC || kind == K_AMO;
   endfunction
 
+  // an older overlapping store had no address when the predicted access of op
+  // a reached its address stage
+  function automatic bit store_unknown_at_access(input int a);
+    for (int j = 0; j < a; j++) begin
+      if (is_store(prog[j].kind) && !prog[j].wrong && overlaps(a, j) &&
+          (prog[j].first_ag_cycle == 0 || prog[a].access_cycle == 0 ||
+           prog[j].first_ag_cycle >= prog[a].access_cycle))
+        return 1'b1;
+    end
+    return 1'b0;
+  endfunction
+
+  // some older store overlaps op a
+  function automatic bit older_overlapping_store(input int a);
+    for (int j = 0; j < a; j++) begin
+      if (is_store(prog[j].kind) && !prog[j].wrong && overlaps(a, j)) return 1'b1;
+    end
+    return 1'b0;
+  endfunction
+
   // ---------------------------------------------------------------------------
   // RECOVERY BOOKKEEPING
   // ---------------------------------------------------------------------------
@@ -996,10 +1016,15 @@ module ooe_lsu_tb;
       else begin
         // Queue-issued data is checked at commit, because a load that ran
         // ahead of an older store is marked and fetched again. A predicted
-        // access waits for every older store address, so its data is current.
+        // access ignores older stores whose address is unknown, as every load
+        // does, so its data is checked here only when no older overlapping
+        // store was still without an address at the access. Stale data is
+        // made good by the verifying issue or the ordering check, and the
+        // commit check covers it.
         if (prog[i].predicted && !prog[i].shadow &&
             (prog[i].select_cycle == 0 || cycle - 2 <= prog[i].select_cycle) &&
-            wb_data !== prog[i].exp_pa && wb_data !== prog[i].exp_result)
+            wb_data !== prog[i].exp_pa && wb_data !== prog[i].exp_result &&
+            !store_unknown_at_access(i))
         begin
           int older = -1;
           for (int j = i - 1; j >= commit_ptr && older < 0; j--)
@@ -1088,7 +1113,11 @@ module ooe_lsu_tb;
       else begin
         report_count++;
         if (report_pass) report_passes++;
-        if (report_pass !== (prog[i].pred_addr[39:0] == prog[i].addr[39:0]))
+        // On a matching address the check may still fail when an older
+        // overlapping store is in the store queue, because the predicted
+        // access could not have seen it.
+        if (report_pass ? (prog[i].pred_addr[39:0] != prog[i].addr[39:0]) :
+            ((prog[i].pred_addr[39:0] == prog[i].addr[39:0]) && !older_overlapping_store(i)))
           fail($sformatf("op %0d: report pass %b, addresses %h and %h", i, report_pass,
                          prog[i].pred_addr, prog[i].addr));
         if (report_tag !== 4'(prog[i].tag))
@@ -1255,6 +1284,7 @@ module ooe_lsu_tb;
 
     foreach (prog[i]) begin
       if (prog[i].predicted && !prog[i].wrong && expect_delivered >= 0 &&
+          !(expect_delivered == 0 && store_unknown_at_access(i)) &&
           (prog[i].pre_announce > 0) != (expect_delivered == 1))
         fail($sformatf("op %0d: %0d predicted-access announcements, expected delivery %0d", i,
                        prog[i].pre_announce, expect_delivered));
