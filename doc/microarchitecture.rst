@@ -558,19 +558,22 @@ consumers are woken by the predicted access or by the real data.
        request.
    * - *t+3*
      - DC1. Store-queue search, also after a skipped read. Report, pass when
-       the addresses match and, for a skipped read, no older overlapping store
-       is found. A passing match with delivered data announces the destination
+       the addresses match, the entry is not stale and, for a skipped read, no
+       older overlapping store is found. A passing match with delivered data announces the destination
        again. Real data is announced only after a match and with an empty
        vector.
    * - *t+5*
      - WB. Completion. The register is written only by real data.
 
 A store whose address became known after the predicted access was not seen
-by it, so a skipped read that finds an older overlapping store in the store
-queue fails its check and goes on as a real access without the array read,
-forwarding from that store or waiting for it. A store whose address becomes
-known after the verifying issue finds the load done, and the ordering check
-marks it for a refetch.
+by it. Its ordering check marks every younger entry whose delivered predicted
+data overlaps it as stale, and the verifying issue of a stale entry fails its
+check and reads again. A skipped read that finds an older overlapping store in
+the store queue also fails its check and goes on as a real access without the
+array read, forwarding from that store or waiting for it, which covers a
+store whose check comes while the verifying issue is in flight. A store
+whose address becomes known after the verifying issue finds the load done,
+and the ordering check marks it for a refetch.
 
 The repeated announcement after a skipped read makes the column ready again
 after an invalidation of the load, and the register file already holds the

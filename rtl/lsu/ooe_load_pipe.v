@@ -70,6 +70,7 @@ module ooe_load_pipe #(
     output wire [`OOE_LQ_IDX_W-1:0] check_idx,
     input  wire                     check_predicted,
     input  wire                     check_delivered,
+    input  wire                     check_stale,
     input  wire                     check_lap_valid,
     input  wire [ `OOE_PADDR_W-1:0] check_lap_addr,
 
@@ -262,7 +263,7 @@ module ooe_load_pipe #(
   // verifying issue of a predicted load
   wire ex_match = check_lap_valid && !ex_exc && ex_addr[`OOE_PADDR_W-1:0] == check_lap_addr;
   wire ex_predicted = ex_load && check_predicted;
-  wire ex_skip = ex_predicted && check_delivered && ex_match;
+  wire ex_skip = ex_predicted && check_delivered && !check_stale && ex_match;
 
   // source select: queue-issued load, replay, predicted access, atomic
   wire slot_free = !ex_in_pipe && resv2_reg != RESV_STARVE;
@@ -417,6 +418,7 @@ module ooe_load_pipe #(
   reg                      d1_predicted_reg;  // verifying issue of a predicted load
   reg                      d1_skip_reg;  // verifying issue that skips the arrays
   reg                      d1_match_reg;
+  reg                      d1_stale_reg;  // predicted data met by a later store address
   reg                      d1_lap_valid_reg;
   reg [      NUM_TAGS-1:0] d1_vector_reg;
   reg [     `OOE_XLEN-1:0] d1_pc_reg;
@@ -449,6 +451,7 @@ module ooe_load_pipe #(
     if (ex_in_pipe || take_access) d1_own_tag_reg <= ag_own_tag;
     if (ex_load) begin
       d1_match_reg     <= ex_match;
+      d1_stale_reg     <= check_stale;
       d1_lap_valid_reg <= check_lap_valid;
       d1_pc_reg        <= ex_mop[`OOE_MOP_PC_MSB:`OOE_MOP_PC_LSB];
     end
@@ -511,7 +514,8 @@ module ooe_load_pipe #(
 
   // Real data of a predicted load is used only after a matching check and with
   // an empty vector. Otherwise the entry replays once the vector is empty.
-  wire d1_real_ok = !d1_predicted_reg || (d1_match_reg && !d1_skip_conflict && d1_vector_empty);
+  wire d1_check_pass = d1_match_reg && !d1_stale_reg && !d1_skip_conflict;
+  wire d1_real_ok = !d1_predicted_reg || (d1_check_pass && d1_vector_empty);
   reg  d1_done;
   always @(*) begin
     if (d1_access_reg) d1_done = d1_deliver && !d1_cancel;
@@ -529,7 +533,7 @@ module ooe_load_pipe #(
   // when DC1 hits or forwards, so everything else fails the check. A predicted
   // load started no wakeup at select and is checked on its address alone.
   assign report_valid        = d1_live && d1_own_valid_reg;
-  assign report_pass         = d1_predicted_reg ? (d1_match_reg && !d1_skip_conflict) : d1_deliver;
+  assign report_pass         = d1_predicted_reg ? d1_check_pass : d1_deliver;
   assign report_tag          = d1_own_tag_reg;
 
   // TRAINING

@@ -52,6 +52,7 @@ module ooe_load_queue #(
     input  wire [`OOE_LQ_IDX_W-1:0] check_idx,
     output wire                     check_predicted,
     output wire                     check_delivered,
+    output wire                     check_stale,
     output wire                     check_lap_valid,
     output wire [ `OOE_PADDR_W-1:0] check_lap_addr,
 
@@ -225,6 +226,7 @@ module ooe_load_queue #(
   reg  [         DEPTH-1:0] lap_valid_reg;
   reg  [         DEPTH-1:0] pending_reg;  // predicted access not yet sent
   reg  [         DEPTH-1:0] delivered_reg;  // predicted data written and announced
+  reg  [         DEPTH-1:0] stale_reg;  // an older store's address met the predicted access later
   reg  [  `OOE_PADDR_W-1:0] lap_addr_reg                                           [        DEPTH];
   reg  [   `OOE_PREG_W-1:0] access_dst_reg                                         [        DEPTH];
   reg  [         TAG_W-1:0] own_tag_reg                                            [        DEPTH];
@@ -398,12 +400,14 @@ module ooe_load_queue #(
       predicted_reg <= {DEPTH{1'b0}};
       pending_reg   <= {DEPTH{1'b0}};
       delivered_reg <= {DEPTH{1'b0}};
+      stale_reg     <= {DEPTH{1'b0}};
     end else begin
       for (s = 0; s < DEPTH; s = s + 1) begin
         if (is_alloc[s]) begin
           predicted_reg[s] <= alloc_predicted[alloc_slot[s]];
           pending_reg[s]   <= alloc_predicted[alloc_slot[s]];
           delivered_reg[s] <= 1'b0;
+          stale_reg[s]     <= 1'b0;
         end else if (is_killed[s]) begin
           pending_reg[s] <= 1'b0;
         end else begin
@@ -412,6 +416,7 @@ module ooe_load_queue #(
             pending_reg[s] <= 1'b0;
           if (access_done_valid && access_done_deliver && access_done_idx == s[IDX_W-1:0])
             delivered_reg[s] <= 1'b1;
+          if (stale_mark[s]) stale_reg[s] <= 1'b1;
         end
       end
     end
@@ -532,6 +537,7 @@ module ooe_load_queue #(
   reg [`OOE_SQ_IDX_W-1:0] entry_store;
   reg entry_overlap;
   reg entry_predicted_overlap;
+  reg [DEPTH-1:0] stale_mark;
   reg entry_younger;
   reg forward_after;
   integer o;
@@ -549,8 +555,8 @@ module ooe_load_queue #(
       entry_overlap = (addr_reg[o][`OOE_PADDR_W-1:3] == check_word) &&
           (((entry_mask << addr_reg[o][2:0]) & check_mask) != 8'd0);
 
-      // Data of a predicted access was read at the predicted address, which
-      // ignored older stores without an address, so it counts as read early.
+      // A predicted access ignored older stores without an address, so a store
+      // that meets its data before the verifying issue makes that data stale.
       entry_predicted_overlap = predicted_reg[o] && delivered_reg[o] &&
           (lap_addr_reg[o][`OOE_PADDR_W-1:3] == check_word) &&
           (((entry_mask << lap_addr_reg[o][2:0]) & check_mask) != 8'd0);
@@ -576,7 +582,11 @@ module ooe_load_queue #(
           ({1'b0, forward_dist} < load_span);
 
       order_cand[o] = check_valid && in_queue[o] && !is_killed[o] && entry_younger &&
-          ((entry_delivered && entry_overlap && !forward_after) || entry_predicted_overlap);
+          entry_delivered && entry_overlap && !forward_after;
+
+      // The verifying issue of such an entry fails its check and reads again.
+      stale_mark[o] = check_valid && in_queue[o] && !is_killed[o] && entry_younger &&
+          entry_predicted_overlap;
     end
   end
 
@@ -710,6 +720,7 @@ module ooe_load_queue #(
   // VERIFYING ISSUE LOOKUP
   assign check_predicted = predicted_reg[check_idx];
   assign check_delivered = delivered_reg[check_idx];
+  assign check_stale = stale_reg[check_idx];
   assign check_lap_valid = lap_valid_reg[check_idx];
   assign check_lap_addr = lap_addr_reg[check_idx];
 

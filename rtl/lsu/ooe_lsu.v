@@ -192,6 +192,7 @@ module ooe_lsu #(
   wire [`OOE_LQ_IDX_W-1:0] check_idx;
   wire check_predicted;
   wire check_delivered;
+  wire check_stale;
   wire check_lap_valid;
   wire [`OOE_PADDR_W-1:0] check_lap_addr;
 
@@ -359,6 +360,7 @@ module ooe_lsu #(
       .check_idx         (check_idx),
       .check_predicted   (check_predicted),
       .check_delivered   (check_delivered),
+      .check_stale       (check_stale),
       .check_lap_valid   (check_lap_valid),
       .check_lap_addr    (check_lap_addr),
       .tag_clear         (tag_clear),
@@ -515,6 +517,7 @@ module ooe_lsu #(
       .check_idx          (check_idx),
       .check_predicted    (check_predicted),
       .check_delivered    (check_delivered),
+      .check_stale        (check_stale),
       .check_lap_valid    (check_lap_valid),
       .check_lap_addr     (check_lap_addr),
       .report_valid       (report_valid),

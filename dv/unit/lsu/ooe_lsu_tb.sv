@@ -584,8 +584,8 @@ module ooe_lsu_tb;
   function automatic bit store_unknown_at_access(input int a);
     for (int j = 0; j < a; j++) begin
       if (is_store(prog[j].kind) && !prog[j].wrong && overlaps(a, j) &&
-          (prog[j].first_ag_cycle == 0 || prog[a].access_cycle == 0 ||
-           prog[j].first_ag_cycle >= prog[a].access_cycle))
+          (prog[j].ag_cycle == 0 || prog[a].access_cycle == 0 ||
+           prog[j].ag_cycle >= prog[a].access_cycle))
         return 1'b1;
     end
     return 1'b0;

@@ -124,6 +124,7 @@ make ci
 | `make coverage` | line and branch coverage of the RTL over the unit and top-level tests | no |
 | `make synth`, `make pnr` | ASAP7 synthesis and place and route, unit by unit, from `syn/ooe_config.mk` and `syn/ooe_constraints.sdc` | no |
 | `make test-long` | long random programs | no |
+| `make test-flop-hold` | share of flop bits holding with their enable low in WFI and while stalled on a miss, from a simulation of the engine's word-level Yosys netlist | no |
 
 `make ci` runs lint, elab, test, formal and mutants side by side under one
 job limit (`JOBS`, the number of cores by default) and closes with one line
@@ -143,79 +144,81 @@ tree, never to the product.
 
 | result | figure | measured by |
 |---|---|---|
-| top-level programs, default build, hit speculation on | 58 of 58 pass, each checked against the ISA model and, where marked, Spike | `make test-top` |
+| top-level programs, default build, all speculation on | @TOPCOUNT@ pass, each checked against the ISA model and, where marked, Spike | `make test-top` |
 | removal latency (limit 2 cycles) | worst 1 cycle in every slice of every top-level test | VIQ monitors in `make test-top` |
 | selective recovery | every misspeculate reissued exactly the issued rows holding the tag, 0 monitor errors | VIQ monitors in `make test-top` |
-| committed ops per cycle, hit speculation on / off | `kernel_stride` 1.255 / 1.256, `kernel_pointer_chase` 0.198 / 0.199, `kernel_hash` 1.467 / 1.441 | `kernel_*` and `nospec_kernel_*` in `make test-top` |
-| replayed share of issues, hit speculation on | `kernel_stride` 0.01%, `kernel_pointer_chase` 14.2%, `kernel_hash` 1.0% (no governor) | `make test-top` |
-| ISA model against Spike | 43 programs, 35 compared line by line | `make dv-model-selftest` |
-| unit tests of the main path | front 16, commit 2,085 checks, issue queue 9, integer cluster 27, LSU 22, data cache 15 (6 random, 9 directed), all pass | `make test-front` and the other `test-*` targets |
+| rows invalidated by two different tags | 19 rows, in `model_r2`, `model_r7`, `rand_spec_1` and `spec_kill_restore` | VIQ corner counters in `make test-top` |
+| 16-cycle dispatch bound | no episode in any top-level program: no queue was ever full with every row issued, so the bound is watched and not reached | dispatch-bound monitor in `make test-top` |
+| replayed share of issues, governor on (limit 6%) | `perf_replay_pointer_chase` 0.31%, `perf_replay_hash` 0.05% | `make test-perf` |
+| committed ops per cycle, speculation on / off by `mspecctl` (limit +6%) | `perf_speedup_aos` 1.476 / 1.478, `perf_speedup_array_sum` 2.422 / 2.448, `perf_speedup_indirect` 2.515 / 2.569, `perf_speedup_stride` 1.254 / 1.257, `perf_speedup_two_array` 2.151 / 2.093 (+2.8%): missed on all five | `make test-perf` |
+| flops holding with their enable low (limit 90%) | WFI 100.0%, stalled on a miss 99.1%, on the RTL before address prediction and ordering speculation were merged (the target does not run on this tree, see Known issues) | `make test-flop-hold` (outside CI) |
+| ISA model against Spike | 43 programs, 35 compared line by line, before the programs added with the speculation units | `make dv-model-selftest` |
+| unit tests | @UNITS@ | `make test-front` and the other `test-*` targets |
 | VIQ and tag pool against their reference model | 15 of 15 runs pass (five sizes from 16 to 32 rows and 8 to 32 tags, three seeds, ten directed tests each), worst removal 1 cycle over 611,943 removals, no recovery error over 94,978 misspeculate cycles | `make test-viq` |
 | collapsed graph table and load-address predictor against their models | 20 of 20 and 12 of 12 pass | `make test-cgt`, `make test-lap` |
 | store-set predictor and governor against their models | 60 of 60 and 72 of 72 pass | `make test-store-set`, `make test-governor` |
-| top-level programs at parameter end points, hit speculation on | 70 of 70 pass, seven programs at each of the ten end points (`NUM_TAGS` 8 and 32 included); before hit speculation was wired in, the fourteen programs of the full set passed at all ten (140 runs), as did the other 34 programs of `make test-top` | `make test-top-params`, `make test-top-params-full` |
-| whole CI run in a clean clone, empty HOME | passes in 28 min 7 s on this 8-core machine (test 1,679 s, mutants 1,344 s, lint 918 s, formal 411 s and elab 273 s, side by side), part of it beside a second run; 2,541 checks and runs pass, none fail | `.ci/run` (`make ci`) |
+| top-level programs at parameter end points | @PARAMS@ | `make test-top-params` |
+| whole CI run in a clean clone, empty HOME | @CI@ | `.ci/run` (`make ci`) |
 | RTL coverage | 638 of 639 line points and 1,099 of 1,100 branch points over the top-level and five unit sets, measured before the speculation units existed | `make coverage` |
-| mutants, all eleven units (37 rows) | 34 of 37 killed, each on its own run; M03, M10 and M12 survive with reasons; the eqy check of M10 did not finish | `make mutants`, `make mutant-eqy-m10` |
-| formal proofs | issue queue (4 and 6 rows), MSHRs, and a VIQ slice of 4 rows with a pool of 4 tags proved with abc pdr, rename bounded at depth 4, 11 runs pass | `make formal` |
+| mutants | @MUTANTS@ | `make mutants` |
+| formal proofs | issue queue (4 and 6 rows), MSHRs, and a VIQ slice of 4 rows with a pool of 4 tags proved with abc pdr, rename bounded at depth 4 | `make formal` |
 | replay protocol | messages model 6,866 states, pipeline model 6,964 states, no error; each review fix removed gives an error trace | `make model`, `make model-faults` |
-| pre-placement timing at 3,125 ps (slow corner) | every unit that finished synthesis meets it, worst slack +237 ps (front) | `make synth` |
-| unit sizes after ASAP7 synthesis | register-file slice 51,479 cells, front 50,209 (before the collapsed graph table joined it), integer cluster 57,621, issue queue 82,985, store queue 78,137, commit 134,146, VIQ slice 16,053, tag pool 3,575, collapsed graph table 35,206, load-address predictor 41,659 and 24 macros, store-set predictor 50,243, governor 30,079 | `make synth-<unit>` |
-| data cache after ASAP7 synthesis | no figure: with the tags, fill and writeback buffers in registers synthesis no longer stalls on memories, but the run was still in ABC mapping after 55 minutes | `make synth-dcache` |
+| pre-placement timing at 3,125 ps (slow corner) | every unit synthesized meets it, worst slack +178.9 ps (front end, from the queue free counts to the allocation counts) | `make synth` |
+| unit sizes after ASAP7 synthesis (cells) | tag pool 3,575, scoreboard 3,590, VIQ slice 16,053, governor 30,079, collapsed graph table 35,206, load-address predictor 41,659 with 24 macros, load queue 44,686, store-set predictor 50,243, memory queue 72,249, store queue 77,264, front end with the collapsed graph table 81,304, integer issue queue 86,852; older RTL: register-file slice 51,479, integer cluster 57,621, commit 134,146 | `make synth-<unit>` |
 
-The removal-latency and selective-recovery targets are met on every top-level
-test. The speedup target (6% on strided programs) is not met, because hit
-speculation alone does not help a kernel that streams from the L2, and the
-replay-energy target (6% with the governor) cannot be measured while the
-governor is not in the engine. The flop-hold figure in WFI and on a miss has
-not been measured.
+The removal-latency, selective-recovery and replay-energy targets are met on
+every program that measures them, and the flop-hold target was met on the RTL
+before the last two speculation features were merged. The speedup target is
+missed on all five strided programs. Every synthesis figure was taken on the
+RTL before the predictors, the predicted access, the in-flight vectors and the
+ordering check were wired in, so the front end, the queues, the integer
+cluster and the load-store unit have grown since.
 
 ## Known issues
 
-- Not in the engine yet: the load-address predictor, the store-set predictor
-  and the speculation governor (each built and unit-tested; the load-store
-  unit's store-set wait and training ports are tied off in `ooe_core`), and
-  the performance counters `mhpmcounter3` to
-  `mhpmcounter7`. Only `mspecctl` bit NO_HIT_SPEC has an effect, and the
-  queues' cap gate runs at the full queue depth, so no rows are reserved.
-- In-flight ops do not carry their tag vectors, unlike the architecture's
-  rule for in-flight kills. Every check is made exactly three cycles after
-  its load's select, so an op that holds a failing tag can only be in register
-  read when the misspeculate arrives, and it is dropped there (the
-  microarchitecture note, section Wakeup and select). This departure from
-  the architecture has not been through a design review, and it holds for
-  hit speculation only. Address prediction checks a load at
-  its verifying issue, later than that, and needs the vectors in flight.
-- Hit speculation gives no speedup on the strided kernel and 2% on the hash
-  kernel, and the pointer chase replays 14% of its issues. The speedup and
-  replay-energy targets assume address prediction and the governor.
-- Not measured: the 16-cycle dispatch bound with every other row issued and
-  unverified, and the 90% flop-hold figure in WFI and on a miss.
-- With hit speculation alone an op cannot be invalidated by two different
-  tags, because every check comes exactly three cycles after its load's select
-  and only the load port issues loads. `spec_double_invalidate` passes but does
-  not reach that case.
+- The speedup target is missed: committed ops per cycle with speculation on
+  against off by `mspecctl` are -0.2% to +2.8% on the five strided programs
+  of `make test-perf`, against the 6% limit. Memory-ordering speculation is on
+  in both runs, because `mspecctl` does not turn it off. Why the gain is
+  missed has not been analysed.
+- The 16-cycle dispatch bound is watched by a monitor in every top-level
+  program, but no program has yet filled a queue with issued rows only, so
+  the bound has not been reached or measured at its limit.
+- The flop-hold figures were measured by `make test-flop-hold` (outside CI,
+  23 minutes) on the RTL before address prediction, the in-flight vectors and
+  ordering speculation were merged. On this tree the target fails before it
+  simulates: the top-level testbench gained monitors and counters that reach
+  inside the engine, which the script that adapts it to the netlist does not
+  remove. The figures have not been measured again.
+- Register groups written with a computed value every cycle (the branch masks
+  of the load queue and issue queues, the RAT and retirement RAT, the
+  scoreboard ready bits) have no enable and load in every stalled cycle.
+- The slang front end of Yosys gives a netlist that fails five top-level
+  programs with wrong load data that the RTL passes, found by the flop-hold
+  run. The flop-hold flow reads the RTL with `read_verilog` instead. The ASAP7
+  synthesis and `make elab` still use slang, and no gate-level test of an
+  ASAP7 netlist has been run, so its netlists may carry the same fault.
+- An `ORDER` flush is a commit-time flush and clears an LR reservation, so an
+  ordering flush between an LR and its SC makes the SC fail where an in-order
+  machine would succeed.
 - Under saturated lookup traffic in its unit testbench, the load-address
   predictor's constant-stride accuracy falls from 97.8% to 25.4%, because an
   accepted instance without an in-flight record is not counted and a record
-  allocated late starts from the last trained address. It has not been run
-  on programs.
+  allocated late starts from the last trained address.
+- The load queue file (`rtl/lsu/ooe_load_queue.v`) is past the house limit
+  of about 600 lines of logic and is not yet split.
 - `make pnr` has not passed. A reduced one-bit register-file slice placed and
   routed to global route with positive slack, and detailed routing did not
   converge. No full-size unit has been placed.
-- Units over the 50,000-cell place-and-route budget after synthesis: issue
-  queue, store queue, commit, the integer cluster (narrowly) and the store-set
-  predictor (narrowly). The register-file slice is 51,479 cells against an
-  estimate of about 30,000.
-- The data cache has no synthesis figure. Its tags, MSHR fill buffers and
-  writeback buffers are now enabled registers, and `make synth-dcache` no
-  longer stalls in `opt_mem_priority`, but its run had not finished ABC
-  mapping after 55 minutes on a loaded machine (see the physical build note,
-  section Results after synthesis).
+- Units over the 50,000-cell place-and-route budget after synthesis: the
+  integer issue queue, the memory queue, the store queue, the front end with
+  the collapsed graph table, the commit unit, the integer cluster, the
+  register-file slice (narrowly) and the store-set predictor (narrowly, and
+  inside it without the ABC buffers).
+- The data cache has no synthesis figure: its run stalled in ABC mapping
+  twice (see the physical build note, section Results after synthesis).
 - The full engine has not been synthesized (`make synth-core`), and the
-  gate-level run from X in Icarus has not been done. The units changed by hit
-  speculation (front, issue queue, scoreboard, load pipe, commit) have not
-  been synthesized again.
+  gate-level run from X in Icarus has not been done.
 - The data cache and its AXI interface run on the gated engine clock and stop
   with the engine in WFI. The cache is idle before the clock stops, so no
   transfer is lost, but the interface is not on the free-running clock.
@@ -223,7 +226,6 @@ not been measured.
   one sequencer, and a busy divider takes about 70 cycles for a full 64-bit
   divide.
 - The program of `irq_random_stride` masks interrupts, so it takes none.
-  `spec_irq_reissue` takes an interrupt while reissues are pending, twice.
 - The rename proof is bounded at depth 4, which is too shallow for a kill of
   nested checkpoints. That case is caught only in simulation.
 - `make coverage` fails: the test plan has no cover points yet, and the
@@ -231,18 +233,13 @@ not been measured.
   branch figures count Verilator's block points and overstate the testing,
   so it is not in `make ci`.
 - The programs of group `params-full` at the ten end points
-  (`make test-top-params-full`) are outside CI, and have not been run since
+  (`make test-top-params-full`) are outside CI and have not been run since
   hit speculation was wired in.
 - Mutants M03 (reorder buffer), M10 (data cache) and M12 (branch unit)
   survive, and the reason for each is in `dv/mutants/known_survivors.tsv`.
-  The eqy check of M10 (`make mutant-eqy-m10`) splits the data cache into
-  about 78,000 partitions and has not finished, M03 has no equivalence check,
-  and M12 still survives `test-exec` now that the VIQ drives the verified
-  bit, for a reason not yet analysed.
+  The eqy check of M10 (`make mutant-eqy-m10`) has not finished, M03 has no
+  equivalence check, and the reason M12 survives has not been analysed.
 - `make ci` does not meet the specification's ten-minute aim for lint, elab
-  and test: `make test` alone took 28 minutes in the latest clean-clone run,
-  most of it in the eleven engine builds. With formal and mutants side by
-  side the whole run took 28 minutes, inside the half-hour aim on eight
-  cores, and would take much longer on two.
-- Tests that fail and are kept are listed in `dv/known_issues.txt` (none
-  today), surviving mutants in `dv/mutants/known_survivors.tsv`.
+  and test. See the measured results for the latest clean-clone run.
+- Tests that fail and are kept are listed in `dv/known_issues.txt`, surviving
+  mutants in `dv/mutants/known_survivors.tsv`.
