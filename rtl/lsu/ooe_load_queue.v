@@ -227,6 +227,7 @@ module ooe_load_queue #(
   reg  [         DEPTH-1:0] pending_reg;  // predicted access not yet sent
   reg  [         DEPTH-1:0] delivered_reg;  // predicted data written and announced
   reg  [         DEPTH-1:0] stale_reg;  // an older store's address met the predicted access later
+  reg  [         DEPTH-1:0] stale_mark;
   reg  [  `OOE_PADDR_W-1:0] lap_addr_reg                                           [        DEPTH];
   reg  [   `OOE_PREG_W-1:0] access_dst_reg                                         [        DEPTH];
   reg  [         TAG_W-1:0] own_tag_reg                                            [        DEPTH];
@@ -537,7 +538,6 @@ module ooe_load_queue #(
   reg [`OOE_SQ_IDX_W-1:0] entry_store;
   reg entry_overlap;
   reg entry_predicted_overlap;
-  reg [DEPTH-1:0] stale_mark;
   reg entry_younger;
   reg forward_after;
   integer o;
