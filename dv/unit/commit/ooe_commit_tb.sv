@@ -579,7 +579,8 @@ module ooe_commit_tb;
     csr_write("mcounteren ones", `OOE_CSR_MCOUNTEREN, '1);
     read_expect("mcounteren ones", `OOE_CSR_MCOUNTEREN, 64'h7);
     csr_write("mcountinhibit ones", `OOE_CSR_MCOUNTINHIBIT, '1);
-    read_expect("mcountinhibit ones", `OOE_CSR_MCOUNTINHIBIT, 64'h5);
+    // CY, IR and the nine event counters 3 to 11 can be inhibited
+    read_expect("mcountinhibit ones", `OOE_CSR_MCOUNTINHIBIT, 64'hFFD);
     csr_write("minstret", `OOE_CSR_MINSTRET, 64'd1000);
     read_expect("minstret inhibited", `OOE_CSR_MINSTRET, 64'd1000);
     read_expect("minstret still", `OOE_CSR_MINSTRET, 64'd1000);
@@ -611,7 +612,7 @@ module ooe_commit_tb;
 
     // ILLEGAL ACCESSES
     csr_illegal("missing csr", 12'h7FF, `OOE_CSR_RS, 1'b0, 64'h1000);
-    csr_illegal("mhpmcounter3", 12'hB03, `OOE_CSR_RS, 1'b0, 64'h1000);
+    csr_illegal("hpmcounter3", 12'hC03, `OOE_CSR_RS, 1'b0, 64'h1000);
     csr_illegal("write mvendorid", `OOE_CSR_MVENDORID, `OOE_CSR_RW, 1'b1, 64'h1000);
     csr_illegal("write cycle", `OOE_CSR_CYCLE, `OOE_CSR_RW, 1'b1, 64'h1000);
     read_expect("mstatus after illegal", `OOE_CSR_MSTATUS, MSTATUS_UXL | MSTATUS_MPP_M);

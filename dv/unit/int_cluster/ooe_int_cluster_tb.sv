@@ -111,6 +111,8 @@ module ooe_int_cluster_tb;
   assign csr_resp_illegal = (csr_req_addr[2:0] == 3'b111);
   assign csr_resp_rdata = {csr_req_addr, 20'h5a5a5, csr_req_addr, 20'h0c3c3} ^ {52'b0, csr_req_addr};
 
+  wire branch_fire_pending;
+
   ooe_int_cluster dut (.*);
 
   // ------------------------------------------------------------------
