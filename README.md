@@ -144,7 +144,7 @@ tree, never to the product.
 
 | result | figure | measured by |
 |---|---|---|
-| top-level programs, default build, all speculation on | @TOPCOUNT@ pass, each checked against the ISA model and, where marked, Spike | `make test-top` |
+| top-level programs, default build, all speculation on | 90 of 90 programs of group `top` and the 2 replay programs of group `perf` pass, each checked against the ISA model and, where marked, Spike | `make test-top` |
 | removal latency (limit 2 cycles) | worst 1 cycle in every slice of every top-level test | VIQ monitors in `make test-top` |
 | selective recovery | every misspeculate reissued exactly the issued rows holding the tag, 0 monitor errors | VIQ monitors in `make test-top` |
 | rows invalidated by two different tags | 19 rows, in `model_r2`, `model_r7`, `rand_spec_1` and `spec_kill_restore` | VIQ corner counters in `make test-top` |
@@ -153,7 +153,7 @@ tree, never to the product.
 | committed ops per cycle, speculation on / off by `mspecctl` (limit +6%) | `perf_speedup_aos` 1.476 / 1.478, `perf_speedup_array_sum` 2.422 / 2.448, `perf_speedup_indirect` 2.515 / 2.569, `perf_speedup_stride` 1.254 / 1.257, `perf_speedup_two_array` 2.151 / 2.093 (+2.8%): missed on all five | `make test-perf` |
 | flops holding with their enable low (limit 90%) | WFI 100.0%, stalled on a miss 99.1%, on the RTL before address prediction and ordering speculation were merged (the target does not run on this tree, see Known issues) | `make test-flop-hold` (outside CI) |
 | ISA model against Spike | 43 programs, 35 compared line by line, before the programs added with the speculation units | `make dv-model-selftest` |
-| unit tests | @UNITS@ | `make test-front` and the other `test-*` targets |
+| unit tests | front 26, commit 2,208 checks over three ROB depths, issue queue 9, integer cluster 27, LSU 40 with 2 listed known failures, LSU ordering 32, data cache 15, all others pass | `make test-front` and the other `test-*` targets |
 | VIQ and tag pool against their reference model | 15 of 15 runs pass (five sizes from 16 to 32 rows and 8 to 32 tags, three seeds, ten directed tests each), worst removal 1 cycle over 611,943 removals, no recovery error over 94,978 misspeculate cycles | `make test-viq` |
 | collapsed graph table and load-address predictor against their models | 20 of 20 and 12 of 12 pass | `make test-cgt`, `make test-lap` |
 | store-set predictor and governor against their models | 60 of 60 and 72 of 72 pass | `make test-store-set`, `make test-governor` |
@@ -237,8 +237,14 @@ cluster and the load-store unit have grown since.
   hit speculation was wired in.
 - Mutants M03 (reorder buffer), M10 (data cache) and M12 (branch unit)
   survive, and the reason for each is in `dv/mutants/known_survivors.tsv`.
-  The eqy check of M10 (`make mutant-eqy-m10`) has not finished, M03 has no
-  equivalence check, and the reason M12 survives has not been analysed.
+  The eqy check of M10 (`make mutant-eqy-m10`) has not finished, and M03 and
+  M12 have no equivalence check. M24 left the table when its line was
+  rewritten.
+- Two LSU unit tests (`predicted_access_partial_overlap` and
+  `predicted_access_behind_unknown_store_address`) fail on the hit-training
+  output only, which the testbench model and the RTL set differently for a
+  verifying issue that reads again after a stale predicted access. The data
+  they retire is right. They are listed in `dv/known_issues.txt`.
 - `make ci` does not meet the specification's ten-minute aim for lint, elab
   and test. See the measured results for the latest clean-clone run.
 - Tests that fail and are kept are listed in `dv/known_issues.txt`, surviving
