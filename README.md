@@ -157,10 +157,10 @@ tree, never to the product.
 | VIQ and tag pool against their reference model | 15 of 15 runs pass (five sizes from 16 to 32 rows and 8 to 32 tags, three seeds, ten directed tests each), worst removal 1 cycle over 611,943 removals, no recovery error over 94,978 misspeculate cycles | `make test-viq` |
 | collapsed graph table and load-address predictor against their models | 20 of 20 and 12 of 12 pass | `make test-cgt`, `make test-lap` |
 | store-set predictor and governor against their models | 60 of 60 and 72 of 72 pass | `make test-store-set`, `make test-governor` |
-| top-level programs at parameter end points | @PARAMS@ | `make test-top-params` |
-| whole CI run in a clean clone, empty HOME | @CI@ | `.ci/run` (`make ci`) |
+| top-level programs at parameter end points | 70 of 70 pass, seven programs at each of the ten end points (`NUM_TAGS` 8 and 32 included) | `make test-top-params` |
+| whole CI run in a clean clone, empty HOME | passes in 33 min 20 s on this 8-core machine (test 2,000 s, mutants 1,725 s, lint 349 s, formal 220 s and elab 150 s, side by side); 2,759 checks and runs pass, none fail | `.ci/run` (`make ci`) |
 | RTL coverage | 638 of 639 line points and 1,099 of 1,100 branch points over the top-level and five unit sets, measured before the speculation units existed | `make coverage` |
-| mutants | @MUTANTS@ | `make mutants` |
+| mutants | 36 rows over all units: 33 killed, each on its own run; M03, M10 and M12 survive with reasons; M24 left the table when its line was rewritten; the eqy check of M10 did not finish | `make mutants` |
 | formal proofs | issue queue (4 and 6 rows), MSHRs, and a VIQ slice of 4 rows with a pool of 4 tags proved with abc pdr, rename bounded at depth 4 | `make formal` |
 | replay protocol | messages model 6,866 states, pipeline model 6,964 states, no error; each review fix removed gives an error trace | `make model`, `make model-faults` |
 | pre-placement timing at 3,125 ps (slow corner) | every unit synthesized meets it, worst slack +178.9 ps (front end, from the queue free counts to the allocation counts) | `make synth` |
@@ -246,6 +246,7 @@ cluster and the load-store unit have grown since.
   verifying issue that reads again after a stale predicted access. The data
   they retire is right. They are listed in `dv/known_issues.txt`.
 - `make ci` does not meet the specification's ten-minute aim for lint, elab
-  and test. See the measured results for the latest clean-clone run.
+  and test: `make test` alone took 2,000 s in the latest clean-clone run, and
+  the whole run took 33 minutes, past the half-hour aim, on eight cores.
 - Tests that fail and are kept are listed in `dv/known_issues.txt`, surviving
   mutants in `dv/mutants/known_survivors.tsv`.
