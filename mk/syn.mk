@@ -18,7 +18,8 @@ PNR_UNITS := $(filter-out $(SYN_ONLY_UNITS),$(SYN_UNITS))
 # UNIT FIELDS
 syn_top = $(shell awk '$$1 == "$(1)" { print $$2 }' syn/units.txt)
 syn_lists = rtl/common/common.f $(addprefix rtl/,$(shell awk '$$1 == "$(1)" { gsub(",", " ", $$3); print $$3 }' syn/units.txt))
-syn_params = $(shell awk '$$1 == "$(1)" { for (i = 4; i <= NF; i++) if ($$i != "-") { sub("=", " ", $$i); printf "%s ", $$i } }' syn/units.txt)
+syn_params = $(shell awk '$$1 == "$(1)" && $$4 != "-" { gsub(",", " ", $$4); gsub("=", " ", $$4); print $$4 }' syn/units.txt)
+syn_blackboxes = $(shell awk '$$1 == "$(1)" && $$5 != "-" { gsub(",", " ", $$5); print $$5 }' syn/units.txt)
 
 # A run at reduced size gives SYN_PARAMS (NAME=VALUE ...) in place of the
 # unit's parameters, and its folder and design name carry them.
@@ -38,7 +39,7 @@ syn_flow = mkdir -p $(SYN_BUILD)/$(1) && cd $(SYN_BUILD)/$(1) && \
   DESIGN_CONFIG=$(SYN_CONFIG) NUM_CORES=$(SYN_CORES) \
   OOE_ROOT=$(CURDIR) OOE_UNIT=$(1) OOE_TOP=$(2) \
   OOE_FILES="$(shell syn/ooe_flist.sh $(CURDIR) $(3))" \
-  OOE_PARAMS="$(4)"
+  OOE_PARAMS="$(4)" SYNTH_BLACKBOXES="$(5)"
 
 # ---------------------------------------------------------------------------
 # SYNTHESIS
@@ -49,9 +50,9 @@ synth: $(addprefix synth-,$(SYN_UNITS)) synth-core
 	@syn/ooe_summary.sh $(SYN_BUILD) $(SYN_UNITS) core
 
 $(addprefix synth-,$(SYN_UNITS)): synth-%:
-	$(call syn_flow,$(call syn_name,$*),$(call syn_top,$*),$(call syn_lists,$*),$(call syn_params,$*)) synth > $(SYN_BUILD)/$(call syn_name,$*).synth.log 2>&1 \
+	$(call syn_flow,$(call syn_name,$*),$(call syn_top,$*),$(call syn_lists,$*),$(call syn_params,$*),$(call syn_blackboxes,$*)) synth > $(SYN_BUILD)/$(call syn_name,$*).synth.log 2>&1 \
 	  || { tail -n 30 $(SYN_BUILD)/$(call syn_name,$*).synth.log; exit 1; }
-	$(call syn_flow,$(call syn_name,$*),$(call syn_top,$*),$(call syn_lists,$*),$(call syn_params,$*)) \
+	$(call syn_flow,$(call syn_name,$*),$(call syn_top,$*),$(call syn_lists,$*),$(call syn_params,$*),$(call syn_blackboxes,$*)) \
 	  OOE_PRE_PLACEMENT=1 OOE_STA_REPORT=$(SYN_BUILD)/$(call syn_name,$*)/sta.rpt \
 	  RUN_SCRIPT=$(CURDIR)/syn/ooe_sta.tcl RUN_LOG_NAME_STEM=sta run > $(SYN_BUILD)/$(call syn_name,$*).sta.log 2>&1 \
 	  || { tail -n 30 $(SYN_BUILD)/$(call syn_name,$*).sta.log; exit 1; }
@@ -78,9 +79,9 @@ pnr:
 	done
 
 $(addprefix pnr-,$(SYN_UNITS)): pnr-%:
-	$(call syn_flow,$(call syn_name,$*),$(call syn_top,$*),$(call syn_lists,$*),$(call syn_params,$*)) finish > $(SYN_BUILD)/$(call syn_name,$*).pnr.log 2>&1 \
+	$(call syn_flow,$(call syn_name,$*),$(call syn_top,$*),$(call syn_lists,$*),$(call syn_params,$*),$(call syn_blackboxes,$*)) finish > $(SYN_BUILD)/$(call syn_name,$*).pnr.log 2>&1 \
 	  || { tail -n 30 $(SYN_BUILD)/$(call syn_name,$*).pnr.log; exit 1; }
-	$(call syn_flow,$(call syn_name,$*),$(call syn_top,$*),$(call syn_lists,$*),$(call syn_params,$*)) \
+	$(call syn_flow,$(call syn_name,$*),$(call syn_top,$*),$(call syn_lists,$*),$(call syn_params,$*),$(call syn_blackboxes,$*)) \
 	  OOE_SIGNOFF_REPORT=$(SYN_BUILD)/$(call syn_name,$*)/signoff.rpt \
 	  RUN_SCRIPT=$(CURDIR)/syn/ooe_signoff.tcl RUN_LOG_NAME_STEM=signoff run > $(SYN_BUILD)/$(call syn_name,$*).signoff.log 2>&1 \
 	  || { tail -n 30 $(SYN_BUILD)/$(call syn_name,$*).signoff.log; exit 1; }
