@@ -26,6 +26,10 @@ module ooe_tb_queue_rows #(
   longint             free_count_mismatches;  // shadow count against free_count
   int                 most_valid;
   int                 most_issued;
+  longint             full_cycles;
+  int                 full_run;
+  int                 longest_full;  // consecutive full cycles
+  int                 most_issued_full;  // most issued rows in a full cycle
 
   assign full       = &valid_reg;
   assign all_issued = (valid_reg & ~issued_reg) == '0;
@@ -36,6 +40,10 @@ module ooe_tb_queue_rows #(
     free_count_mismatches = 0;
     most_valid = 0;
     most_issued = 0;
+    full_cycles = 0;
+    full_run = 0;
+    longest_full = 0;
+    most_issued_full = 0;
   end
 
   always @(posedge clk) begin
@@ -49,6 +57,12 @@ module ooe_tb_queue_rows #(
       if (int'(free_count) != DEPTH - $countones(valid_reg)) free_count_mismatches++;
       if ($countones(valid_reg) > most_valid) most_valid = $countones(valid_reg);
       if ($countones(issued_reg) > most_issued) most_issued = $countones(issued_reg);
+      if (full) begin
+        full_cycles++;
+        full_run++;
+        if (full_run > longest_full) longest_full = full_run;
+        if ($countones(issued_reg) > most_issued_full) most_issued_full = $countones(issued_reg);
+      end else full_run = 0;
 
       valid_next  = valid_reg & ~remove_rows & ~row_kill;
       issued_next = (issued_reg | select_rows) & ~reissue_rows & valid_next;
@@ -62,6 +76,11 @@ module ooe_tb_queue_rows #(
       issued_reg <= issued_next;
     end
   end
+
+  // The top prints the blocked figures, and these show how near a full queue came.
+  final
+    $display("tb: %m full: %0d cycles, longest run %0d, most %0d issued while full",
+             full_cycles, longest_full, most_issued_full);
 
 endmodule
 
@@ -101,16 +120,22 @@ module ooe_tb_dispatch_bound_monitor #(
   int     worst        [NUM_NEEDS];
   longint worst_cycle  [NUM_NEEDS];
   int     errors;
+  int     entry_wait;  // cycles since the waiting op first met a blocked queue
+  int     entry_need;
+  int     worst_entry  [NUM_NEEDS];
 
   initial begin
     length = 0;
     episode_need = NEED_NONE;
     cycle = 0;
     errors = 0;
+    entry_wait = 0;
+    entry_need = NEED_NONE;
     for (int n = 0; n < NUM_NEEDS; n++) begin
       episodes[n] = 0;
       worst[n] = 0;
       worst_cycle[n] = 0;
+      worst_entry[n] = 0;
     end
   end
 
@@ -146,6 +171,25 @@ module ooe_tb_dispatch_bound_monitor #(
     episode_need = NEED_NONE;
   endfunction
 
+  // An op that met a blocked queue is followed until it is taken, also
+  // through cycles in which a reissue left an older row unissued, because
+  // episodes alone would split such a wait in two.
+  function automatic void close_entry_wait(bit taken);
+    if (taken && entry_wait > worst_entry[entry_need]) worst_entry[entry_need] = entry_wait;
+    entry_wait = 0;
+    entry_need = NEED_NONE;
+  endfunction
+
+  always @(posedge clk) begin
+    if (!rst_n || kill_valid || flush_valid) close_entry_wait(0);
+    else if (!sleep) begin
+      if (wait_valid && (entry_wait != 0 || need_blocked)) begin
+        entry_wait++;
+        if (need_blocked) entry_need = need;
+      end else close_entry_wait(1);
+    end
+  end
+
   always @(posedge clk) begin
     cycle++;
     if (!rst_n || kill_valid || flush_valid) close_episode();
@@ -173,6 +217,8 @@ module ooe_tb_dispatch_bound_monitor #(
              episodes[NEED_MQ], worst[NEED_MQ], worst_cycle[NEED_MQ]);
     $display("tb: dispatch bound alu on iq0 and iq1: %0d episodes, worst %0d cycles (cycle %0d)",
              episodes[NEED_INT], worst[NEED_INT], worst_cycle[NEED_INT]);
+    $display("tb: dispatch bound entry after a blocked queue: worst %0d cycles iq0, %0d iq1, %0d mq, %0d alu",
+             worst_entry[NEED_IQ0], worst_entry[NEED_IQ1], worst_entry[NEED_MQ], worst_entry[NEED_INT]);
     if (errors != 0)
       $display("ERROR dispatch bound monitor: %0d episodes over %0d cycles", errors, LIMIT);
     return errors;

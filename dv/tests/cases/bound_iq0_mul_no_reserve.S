@@ -1,0 +1,148 @@
+#include "ooe_test.h"
+
+// Needs address prediction. RESERVE is 0, so the cap of IQ0 is its depth.
+// Each step loads a pointer from a line that is not in the cache, then the
+// word it points to, which is predicted from its stride and hits. Four
+// chains of 22 multiplies on the word issue and hold IQ0 unverified until the
+// pointer returns from the L2. Pairs of a multiply and a branch that need
+// none of them then take the last two rows, issue together, and leave IQ0
+// full of issued rows for a cycle while the next pair waits at dispatch.
+#define RESERVE 0
+#define STEPS 64
+#define WORDS STEPS
+
+// expected sum
+#define SUM_PRODUCTS 0x46c08b80
+
+  .text
+  .globl ooe_main
+ooe_main:
+  li t0, RESERVE << 4
+  csrw CSR_MSPECCTL, t0
+
+  // value table, 3i + 1, left in the cache
+  li TESTNUM, 1
+  la s0, values
+  li t0, 0
+  li t1, WORDS
+1:
+  slli t2, t0, 1
+  add t2, t2, t0
+  addi t2, t2, 1
+  sd t2, 0(s0)
+  addi s0, s0, 8
+  addi t0, t0, 1
+  bne t0, t1, 1b
+  fence
+
+  // multiplies on every predicted word
+  li TESTNUM, 2
+  la s0, pointers
+  li s1, STEPS
+  li s2, 0
+  li s3, 3
+  li s4, 5
+  li s5, 7
+  li s6, 11
+2:
+  ld a0, 0(s0)
+  ld a1, 0(a0)
+  mul t0, a1, s3
+  mul t1, a1, s4
+  mul t2, a1, s5
+  mul t3, a1, s6
+  mul t0, t0, s3
+  mul t1, t1, s4
+  mul t2, t2, s5
+  mul t3, t3, s6
+  mul t0, t0, s3
+  mul t1, t1, s4
+  mul t2, t2, s5
+  mul t3, t3, s6
+  mul t0, t0, s3
+  mul t1, t1, s4
+  mul t2, t2, s5
+  mul t3, t3, s6
+  mul t0, t0, s3
+  mul t1, t1, s4
+  mul t2, t2, s5
+  mul t3, t3, s6
+  mul t0, t0, s3
+  mul t1, t1, s4
+  mul a2, s3, s4
+  beq s3, zero, 9f
+  mul a2, s3, s4
+  beq s3, zero, 9f
+  mul a2, s3, s4
+  beq s3, zero, 9f
+  mul a2, s3, s4
+  beq s3, zero, 9f
+  mul a2, s3, s4
+  beq s3, zero, 9f
+  mul a2, s3, s4
+  beq s3, zero, 9f
+  mul a2, s3, s4
+  beq s3, zero, 9f
+  mul a2, s3, s4
+  beq s3, zero, 9f
+  mul a2, s3, s4
+  beq s3, zero, 9f
+  mul a2, s3, s4
+  beq s3, zero, 9f
+  mul a2, s3, s4
+  beq s3, zero, 9f
+  mul a2, s3, s4
+  beq s3, zero, 9f
+  mul a2, s3, s4
+  beq s3, zero, 9f
+  mul a2, s3, s4
+  beq s3, zero, 9f
+  mul a2, s3, s4
+  beq s3, zero, 9f
+  mul a2, s3, s4
+  beq s3, zero, 9f
+  mul a2, s3, s4
+  beq s3, zero, 9f
+  mul a2, s3, s4
+  beq s3, zero, 9f
+  mul a2, s3, s4
+  beq s3, zero, 9f
+  mul a2, s3, s4
+  beq s3, zero, 9f
+  mul a2, s3, s4
+  beq s3, zero, 9f
+  mul a2, s3, s4
+  beq s3, zero, 9f
+  mul a2, s3, s4
+  beq s3, zero, 9f
+  mul a2, s3, s4
+  beq s3, zero, 9f
+  add t0, t0, t1
+  add t2, t2, t3
+  add s2, s2, t0
+  add s2, s2, t2
+  addi s0, s0, 64
+  addi s1, s1, -1
+  bnez s1, 2b
+
+  li TESTNUM, 3
+  OOE_CHECK(s2, SUM_PRODUCTS)
+  ret
+9:
+  j ooe_fail
+
+  // one pointer per line, never touched before the loop
+  .data
+  .align 6
+pointers:
+  .set step, 0
+  .rept STEPS
+  .dword values + 8 * step
+  .fill 7, 8, 0
+  .set step, step + 1
+  .endr
+
+  .bss
+  .align 6
+values:
+  .fill WORDS, 8, 0
