@@ -255,8 +255,8 @@ shadow itself and does not fail a test.
 
 Until the governor is wired in, ``reserve_cap`` of every queue is its depth.
 Rows keep a tag for long only behind a predicted load, so a blocked queue is
-not expected before address prediction is wired in as well. No top-level
-program has blocked a queue so far. To check the episode logic itself we
+not expected before address prediction is wired in as well. Only the
+dispatch-bound programs below have blocked a queue. To check the episode logic itself we
 built the testbench once with the blocked condition weakened to a full queue.
 ``spec_row_reserve`` then gave IQ0 episodes of up to 27 cycles, behind rows
 that had not issued, and failed as it should. The shadow's row count matched
@@ -455,6 +455,85 @@ program                             evidence at the ports                       
                                     no port that the testbench reads
 ``spec_mspecctl_traffic``           every value read back, and only ``NO_HIT_SPEC`` acts            no
 ==================================  ==============================================================  ================
+
+Dispatch-bound programs
+~~~~~~~~~~~~~~~~~~~~~~~
+
+These programs try to fill one queue with issued, unverified rows while an
+op that needs the queue waits at dispatch. Each step loads a pointer from a
+line that is not in the cache, with the L2 latency fixed at 200 cycles
+(``+l2_lat_min=200 +l2_lat_max=200``), and then loads the word it points to.
+That load is predicted from its stride and its predicted access hits, so its
+consumers issue within a few cycles and hold its tag until the pointer
+returns and the load passes its address check. The next step's pointer load
+waits at dispatch behind them, so the steps run one after another and every
+step holds its queue for about the L2 latency.
+
+A queue cannot be held full of issued rows for long, for two reasons:
+
+- The cap gate leaves room for a select on every port of the queue, so the
+  issued rows with pending tags stay at most the cap less the ports. With the
+  reset ``RESERVE`` of 2 that is 20 rows in IQ0, 19 in IQ1 and 16 in the MQ.
+- An issued row with an empty vector leaves one cycle after its select,
+  unless it is a load that owns an unresolved tag. Such a load leaves five
+  cycles after the select of its own check.
+
+So IQ0 and IQ1 can be blocked only with a ``RESERVE`` of 0, and then only for
+the cycle after a group of ops that need no tag has issued on every port at
+once. The MQ can be blocked with the reset ``RESERVE``: the root of every
+pending tag is a predicted load that waits, unissued, for its base, and once
+the base arrives several roots issue one a cycle and every row is issued
+until the first of them is removed. In every program the op at dispatch waits
+about 200 cycles for a row, but in almost all of those cycles the queue
+holds older rows that have not issued (rows held by the cap gate, or roots
+waiting for their base), so the oldest unissued op is already in a queue and
+the monitor does not count them.
+
+==============================  =========  ============================================================
+program                         RESERVE    what waits at dispatch, and what holds the queue
+==============================  =========  ============================================================
+``bound_iq0_mul``               2          multiplies, behind 24 multiplies in four chains on the word
+``bound_iq1_div``               2          a divide, behind 24 ALU ops in four chains on the word, with
+                                           IQ0 full of multiplies so that the ALU ops go to IQ1
+``bound_mq_store``              2          stores, behind 16 stores of the word and four predicted loads
+                                           from the same pointer, whose checks issue one a cycle
+``bound_iq0_mul_no_reserve``    0          22 multiplies on the word, then pairs of a multiply and a
+                                           branch that need no tag
+``bound_iq1_div_no_reserve``    0          21 ALU ops on the word in IQ1, then groups of a divide to x0
+                                           and two ALU ops that need no tag
+==============================  =========  ============================================================
+
+The three programs with the reset ``RESERVE`` are compared with Spike. The two
+that write ``mspecctl`` are checked by the ISA model and their own sums only.
+Besides the figures described above, the monitor prints for each queue the
+cycles it was full, its longest full run and the most issued rows in a full
+cycle, and, for an op that met a blocked queue, its wait until dispatch took
+it, counted through any later cycles in which the queue was not blocked.
+The runner on the default build (``--mode top --group top --only bound_``)
+gave:
+
+==============================  ==============================  =======  ========  ==========  =======
+program                         queue, most issued while full   blocked  episodes  worst wait  result
+==============================  ==============================  =======  ========  ==========  =======
+``bound_iq0_mul``               IQ0, 20 of 24                   0        0         none        pass
+``bound_iq1_div``               IQ1, 21 of 24                   0        0         none        pass
+``bound_mq_store``              MQ, 20 of 20                    120      60        2 cycles    pass
+``bound_iq0_mul_no_reserve``    IQ0, 23 of 24                   0        0         none        pass
+``bound_iq1_div_no_reserve``    IQ1, 24 of 24                   708      708       1 cycle     pass
+==============================  ==============================  =======  ========  ==========  =======
+
+Blocked is the number of cycles in which the queue was blocked, and in both
+programs that blocked a queue every such cycle was counted in an episode. The
+wait until dispatch took the op equalled the worst episode. Run by hand with
+seeds 11 to 13, ``bound_mq_store`` and ``bound_iq1_div_no_reserve`` gave the
+same figures.
+
+IQ0 was never blocked. With 22 multiplies held on the tag and a stream of
+multiply and branch pairs behind them it reached 23 issued rows, and with 20
+multiplies it reached 21, so the two ops of a pair were never both issued at
+the start of one cycle. Why they are not is not visible at the ports the
+monitor reads. The ALU case, which needs both integer queues blocked at
+once, was therefore not reached either.
 
 Make targets
 ------------
