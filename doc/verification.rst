@@ -487,7 +487,7 @@ until the first of them is removed. In every program the op at dispatch waits
 about 200 cycles for a row, but in almost all of those cycles the queue
 holds older rows that have not issued (rows held by the cap gate, or roots
 waiting for their base), so the oldest unissued op is already in a queue and
-the monitor does not count them.
+the monitor does not count those cycles.
 
 ==============================  =========  ============================================================
 program                         RESERVE    what waits at dispatch, and what holds the queue
@@ -531,9 +531,9 @@ MQs full with 18 of 20 rows issued (``rand_spec_6`` and
 ``spec_irq_reissue``).
 
 IQ0 was never blocked. With 22 multiplies held on the tag and a stream of
-multiply and branch pairs behind them it reached 23 issued rows, and with 20
-multiplies it reached 21, so the two ops of a pair were never both issued at
-the start of one cycle. Why they are not is not visible at the ports the
+multiply and branch pairs behind them it reached 23 issued rows, and a copy
+run by hand with 20 multiplies reached 21, so the two ops of a pair were
+never both issued at the start of one cycle. Why they are not is not visible at the ports the
 monitor reads. The ALU case, which needs both integer queues blocked at
 once, was therefore not reached either.
 
