@@ -533,7 +533,9 @@ MQs full with 18 of 20 rows issued (``rand_spec_6`` and
 IQ0 was never blocked. With 22 multiplies held on the tag and a stream of
 multiply and branch pairs behind them it reached 23 issued rows, and a copy
 run by hand with 20 multiplies reached 21, so the two ops of a pair were
-never both issued at the start of one cycle. Why they are not is not visible at the ports the
+never both issued at the start of one cycle. Copies run by hand with pairs of
+a multiply and an ALU op, steered to IQ0 because IQ1 was full, also stopped at
+23. Why they are not is not visible at the ports the
 monitor reads. The ALU case, which needs both integer queues blocked at
 once, was therefore not reached either.
 
