@@ -393,8 +393,9 @@ What is not proved
 - The issue-queue progress bound assumes no reissues, as in this build. With
   reissues, two older rows can take turns and starve a younger row, which is
   the VIQ's concern.
-- ``ok_reserve_cap`` relies on a row's tag vector being fixed at select. Tags
-  are not built yet, and the core ties ``row_pending_tags`` low.
+- ``ok_reserve_cap`` relies on a row's tag vector being fixed at select. The
+  harness lets a row's pending tags clear at any time but never rise once it
+  has issued, which is the rule the VIQ keeps in the engine.
 - The issue-queue proofs cover 4 and 6 rows with 2 ports. The three-port
   queue (IQ1) and the full depths are covered only by ``test-issue``.
 - Payload values (MOP fields, fill data) are free and are not checked.

@@ -428,8 +428,7 @@ bits    field              meaning
 
 ``NO_HIT_SPEC`` and ``NO_ADDR_PRED`` act through the speculation governor, and
 ``RESERVE`` sets each issue queue's row-reserve cap to its depth less
-``RESERVE``. Address prediction has no effect yet, because the load-store
-side of it is not connected. With ``NO_HIT_SPEC`` set, loads that are not
+``RESERVE``. With ``NO_ADDR_PRED`` set, no load is predicted. With ``NO_HIT_SPEC`` set, loads that are not
 predicted take no tag and wake their dependents by the load-store unit's
 announcement. The write flushes the engine after it retires, so no tag is
 owned when the new value takes effect. The other fields read back what was

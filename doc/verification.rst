@@ -253,10 +253,9 @@ rows seen, the blocked cycles, and the cycles in which ``free_count`` differs
 from the number of free rows in the shadow. That last figure checks the
 shadow itself and does not fail a test.
 
-Until the governor is wired in, ``reserve_cap`` of every queue is its depth.
-Rows keep a tag for long only behind a predicted load, so a blocked queue is
-not expected before address prediction is wired in as well. Only the
-dispatch-bound programs below have blocked a queue. To check the episode logic itself we
+The governor drives ``reserve_cap`` of every queue from ``mspecctl.RESERVE``.
+Rows keep a tag for long only behind a predicted load whose check waits, and
+only the dispatch-bound programs below have blocked a queue. To check the episode logic itself we
 built the testbench once with the blocked condition weakened to a full queue.
 ``spec_row_reserve`` then gave IQ0 episodes of up to 27 cycles, behind rows
 that had not issued, and failed as it should. The shadow's row count matched
