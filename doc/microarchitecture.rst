@@ -915,7 +915,7 @@ tags than its depth less its port count.
 
 The engine feeds the replay monitor with the select count of each queue and
 the population count of each queue's ``reissue_rows``. A throttle level above 0
-stops hit speculation on load PCs whose counter is below the level, until a
-quiet window lowers it again. With the tables trained by the load-store unit,
+raises the counter a load PC needs before it is speculated, as the governor's
+table in the speculation notes gives, until a quiet window lowers it again. With the tables trained by the load-store unit,
 ``make test-perf`` gives 0.31% replayed issues on the pointer chase and 0.05%
 on the hash program, against the 6% limit.
