@@ -603,6 +603,28 @@ Training is sent from DC1 of every queue-issued load that is not killed
 read). The load queue also keeps each load's pc from its address stage for the
 ordering training.
 
+The load-store unit is built from the modules below. The store queue keeps its
+entries and pointers and passes every entry's fields as flat buses to three
+modules that only read them, so each of those can be placed as a unit of its
+own.
+
+==========================  ======================================================
+module                      contents
+==========================  ======================================================
+``ooe_lsu_load``            load queue and load pipeline, with the own-tag staging
+``ooe_load_queue``          entries, wait states, store-set wait
+``ooe_lq_order_check``      ordering check of a new store address and the oldest violating load
+``ooe_lq_oldest_pick``      registered oldest-first pick, used for the replay and the predicted access
+``ooe_load_pipe``           source select, AG, DC1 and DC2, result bus
+``ooe_load_align``          forwarded-byte merge, alignment and extension in DC2
+``ooe_store_queue``         entries, pointers, vectors, drain register
+``ooe_sq_forward``          load search: overlap compare, youngest older store, data select
+``ooe_sq_drain_merge``      drain group of up to four committed stores to one word
+``ooe_sq_window``           trace window of the four oldest uncommitted stores
+``ooe_store_pipe``          address generation, store-queue write, traps and completion
+``ooe_lsu_atomic``          head-of-ROB sequencer for LR, SC and AMOs, with the reservation
+==========================  ======================================================
+
 Data cache
 ----------
 

@@ -636,33 +636,18 @@ module ooe_load_pipe #(
   wire d2_wait_mshr = !d2_complete && !d2_sta_reg && !d2_drain_reg && !d2_block_reg && d2_full;
 
   // merge forwarded bytes, align and extend
-  reg [`OOE_XLEN-1:0] merged;
-  integer b;
-  always @(*) begin
-    for (b = 0; b < 8; b = b + 1) begin
-      merged[b*8+:8] = d2_forward_mask_reg[b] ? d2_forward_data_reg[b*8+:8] :
-          dc_load_resp_data[b*8+:8];
-    end
-  end
+  wire [`OOE_XLEN-1:0] d2_result;
 
-  wire [`OOE_XLEN-1:0] aligned = merged >> {d2_addr_reg[2:0], 3'b000};
-  reg  [`OOE_XLEN-1:0] extended;
-  always @(*) begin
-    case ({
-      3'b000, d2_func_reg
-    })
-      `OOE_MEM_B:  extended = {{56{aligned[7]}}, aligned[7:0]};
-      `OOE_MEM_H:  extended = {{48{aligned[15]}}, aligned[15:0]};
-      `OOE_MEM_W:  extended = {{32{aligned[31]}}, aligned[31:0]};
-      `OOE_MEM_BU: extended = {56'd0, aligned[7:0]};
-      `OOE_MEM_HU: extended = {48'd0, aligned[15:0]};
-      `OOE_MEM_WU: extended = {32'd0, aligned[31:0]};
-      default:     extended = aligned;
-    endcase
-  end
-
-  wire [`OOE_XLEN-1:0] d2_result = d2_sc_reg ? {{(`OOE_XLEN - 1) {1'b0}}, !d2_sc_success_reg} :
-      extended;
+  ooe_load_align u_align (
+      .cache_data  (dc_load_resp_data),
+      .forward_mask(d2_forward_mask_reg),
+      .forward_data(d2_forward_data_reg),
+      .offset      (d2_addr_reg[2:0]),
+      .func        (d2_func_reg),
+      .sc          (d2_sc_reg),
+      .sc_success  (d2_sc_success_reg),
+      .result      (d2_result)
+  );
   wire d2_live = d2_valid_reg && !d2_killed;
 
   assign update_valid     = d2_live && !d2_atomic_reg && !d2_access_reg;

@@ -227,7 +227,7 @@ module ooe_load_queue #(
   reg  [         DEPTH-1:0] pending_reg;  // predicted access not yet sent
   reg  [         DEPTH-1:0] delivered_reg;  // predicted data written and announced
   reg  [         DEPTH-1:0] stale_reg;  // an older store's address met the predicted access later
-  reg  [         DEPTH-1:0] stale_mark;
+  wire [         DEPTH-1:0] stale_mark;
   reg  [  `OOE_PADDR_W-1:0] lap_addr_reg                                           [        DEPTH];
   reg  [   `OOE_PREG_W-1:0] access_dst_reg                                         [        DEPTH];
   reg  [         TAG_W-1:0] own_tag_reg                                            [        DEPTH];
@@ -235,10 +235,11 @@ module ooe_load_queue #(
   // tags the load's address depends on, from its queue issue
   reg  [      NUM_TAGS-1:0] vector_reg                                             [        DEPTH];
 
-  reg                       pick_valid_reg;
-  reg  [         IDX_W-1:0] pick_idx_reg;
-  reg                       access_valid_reg;
-  reg  [         IDX_W-1:0] access_idx_reg;
+  // registered picks
+  wire                      replay_picked;
+  wire [         IDX_W-1:0] replay_idx;
+  wire                      access_picked;
+  wire [         IDX_W-1:0] access_pick_idx;
 
   // POINTERS
   wire [           IDX_W:0] count_now = ptr_dist(tail_reg, head_reg);
@@ -365,7 +366,7 @@ module ooe_load_queue #(
             state_reg[s] <= ag_write_atomic ? ST_ATOMIC : ST_PIPE;
           end else if (vector_kill[s]) begin
             state_reg[s] <= ST_ALLOC;
-          end else if (replay_take && pick_idx_reg == s[IDX_W-1:0]) begin
+          end else if (replay_take && replay_idx == s[IDX_W-1:0]) begin
             state_reg[s] <= ST_PIPE;
           end else if (update_valid && update_idx == s[IDX_W-1:0]) begin
             if (update_done) state_reg[s] <= ST_DONE;
@@ -412,7 +413,7 @@ module ooe_load_queue #(
         end else if (is_killed[s]) begin
           pending_reg[s] <= 1'b0;
         end else begin
-          if (cancel_hit[s] || (access_take && access_idx_reg == s[IDX_W-1:0]) ||
+          if (cancel_hit[s] || (access_take && access_pick_idx == s[IDX_W-1:0]) ||
               (ag_write_valid && ag_write_idx == s[IDX_W-1:0]))
             pending_reg[s] <= 1'b0;
           if (access_done_valid && access_done_deliver && access_done_idx == s[IDX_W-1:0])
@@ -514,207 +515,115 @@ module ooe_load_queue #(
 
   assign dc1_wait = wait_pending[dc1_idx];
 
-  // ---------------------------------------------------------------------------
   // ORDERING CHECK
-  // ---------------------------------------------------------------------------
-  // The check runs the cycle after the store's address is written. A load in
-  // DC1 then already sees that address, and the load in DC2 is taken from its
-  // outcome, so it counts as delivered in the same cycle as an entry in
-  // ST_DONE. Candidates are registered and the oldest is picked a cycle later.
-  localparam [`OOE_SQ_IDX_W:0] SQ_FULL_COUNT = `OOE_SQ_DEPTH;
+  wire [            DEPTH*2-1:0] order_size;
+  wire [ DEPTH*`OOE_PADDR_W-1:0] order_addr;
+  wire [ DEPTH*`OOE_PADDR_W-1:0] order_lap_addr;
+  wire [              DEPTH-1:0] order_done;
+  wire [DEPTH*`OOE_SQ_IDX_W-1:0] order_sq;
+  wire [DEPTH*`OOE_SQ_IDX_W-1:0] order_store;
+  wire [              IDX_W-1:0] order_idx;
 
-  reg [DEPTH-1:0] order_cand;
-  reg [DEPTH-1:0] order_cand_reg;
-  reg [`OOE_XLEN-1:0] order_store_pc_reg;
-  reg [7:0] entry_mask;
-  reg [`OOE_SQ_IDX_W-1:0] entry_gap;
-  reg [`OOE_SQ_IDX_W:0] entry_older;
-  reg [`OOE_SQ_IDX_W-1:0] load_dist;
-  reg [`OOE_SQ_IDX_W:0] load_span;
-  reg [`OOE_SQ_IDX_W-1:0] forward_dist;
-  reg entry_updated;
-  reg entry_delivered;
-  reg entry_forward;
-  reg [`OOE_SQ_IDX_W-1:0] entry_store;
-  reg entry_overlap;
-  reg entry_predicted_overlap;
-  reg entry_younger;
-  reg forward_after;
-  integer o;
-
-  wire [`OOE_SQ_IDX_W-1:0] check_gap = check_sq - sq_head;
-
-  always @(*) begin
-    for (o = 0; o < DEPTH; o = o + 1) begin
-      case (func_reg[o][1:0])
-        2'd0:    entry_mask = 8'h01;
-        2'd1:    entry_mask = 8'h03;
-        2'd2:    entry_mask = 8'h0f;
-        default: entry_mask = 8'hff;
-      endcase
-      entry_overlap = (addr_reg[o][`OOE_PADDR_W-1:3] == check_word) &&
-          (((entry_mask << addr_reg[o][2:0]) & check_mask) != 8'd0);
-
-      // A predicted access ignored older stores without an address, so a store
-      // that meets its data before the verifying issue makes that data stale.
-      entry_predicted_overlap = predicted_reg[o] && delivered_reg[o] &&
-          (lap_addr_reg[o][`OOE_PADDR_W-1:3] == check_word) &&
-          (((entry_mask << lap_addr_reg[o][2:0]) & check_mask) != 8'd0);
-
-      // the store is among the load's older stores
-      entry_gap = sq_reg[o] - sq_head;
-      if (sq_full_reg[o] && entry_gap == {`OOE_SQ_IDX_W{1'b0}}) entry_older = SQ_FULL_COUNT;
-      else entry_older = {1'b0, entry_gap};
-      entry_younger = {1'b0, check_gap} < entry_older;
-
-      entry_updated = update_valid && update_idx == o[IDX_W-1:0];
-      entry_delivered = (state_reg[o] == ST_DONE) || (entry_updated && update_done);
-      entry_forward = entry_updated ? update_forward : forward_reg[o];
-      entry_store = entry_updated ? update_store : store_reg[o];
-
-      // Data forwarded from a store between this store and the load is current.
-      // Distances are taken from this store, and a load distance of zero means
-      // that all 32 entries are older than the load.
-      load_dist = sq_reg[o] - check_sq;
-      load_span = (load_dist == {`OOE_SQ_IDX_W{1'b0}}) ? SQ_FULL_COUNT : {1'b0, load_dist};
-      forward_dist = entry_store - check_sq;
-      forward_after = entry_forward && (forward_dist != {`OOE_SQ_IDX_W{1'b0}}) &&
-          ({1'b0, forward_dist} < load_span);
-
-      order_cand[o] = check_valid && in_queue[o] && !is_killed[o] && entry_younger &&
-          entry_delivered && entry_overlap && !forward_after;
-
-      // The verifying issue of such an entry fails its check and reads again.
-      stale_mark[o] = check_valid && in_queue[o] && !is_killed[o] && entry_younger &&
-          entry_predicted_overlap;
+  generate
+    for (g = 0; g < DEPTH; g = g + 1) begin : g_order_fields
+      assign order_size[g*2+:2] = func_reg[g][1:0];
+      assign order_addr[g*`OOE_PADDR_W+:`OOE_PADDR_W] = addr_reg[g];
+      assign order_lap_addr[g*`OOE_PADDR_W+:`OOE_PADDR_W] = lap_addr_reg[g];
+      assign order_done[g] = state_reg[g] == ST_DONE;
+      assign order_sq[g*`OOE_SQ_IDX_W+:`OOE_SQ_IDX_W] = sq_reg[g];
+      assign order_store[g*`OOE_SQ_IDX_W+:`OOE_SQ_IDX_W] = store_reg[g];
     end
-  end
+  endgenerate
 
-  always @(posedge clk) begin
-    if (!rst_n) order_cand_reg <= {DEPTH{1'b0}};
-    else order_cand_reg <= order_cand;
-  end
+  ooe_lq_order_check #(
+      .DEPTH(DEPTH),
+      .IDX_W(IDX_W)
+  ) u_order_check (
+      .clk            (clk),
+      .rst_n          (rst_n),
+      .head           (head_reg[IDX_W-1:0]),
+      .sq_head        (sq_head),
+      .in_queue       (in_queue),
+      .is_killed      (is_killed),
+      .entry_size     (order_size),
+      .entry_addr     (order_addr),
+      .entry_lap_addr (order_lap_addr),
+      .entry_predicted(predicted_reg),
+      .entry_delivered(delivered_reg),
+      .entry_done     (order_done),
+      .entry_sq       (order_sq),
+      .entry_sq_full  (sq_full_reg),
+      .entry_forward  (forward_reg),
+      .entry_store    (order_store),
+      .update_valid   (update_valid),
+      .update_idx     (update_idx),
+      .update_done    (update_done),
+      .update_store   (update_store),
+      .update_forward (update_forward),
+      .check_valid    (check_valid),
+      .check_sq       (check_sq),
+      .check_word     (check_word),
+      .check_mask     (check_mask),
+      .check_pc       (check_pc),
+      .stale_mark     (stale_mark),
+      .order_valid    (order_valid),
+      .order_idx      (order_idx),
+      .order_store_pc (order_store_pc)
+  );
 
-  always @(posedge clk) begin
-    if (check_valid) order_store_pc_reg <= check_pc;
-  end
+  assign order_rob     = rob_reg[order_idx];
+  assign order_load_pc = pc_reg[order_idx];
 
-  // OLDEST CANDIDATE, first from the head up, else first from entry 0
-  wire [DEPTH-1:0] order_live = order_cand_reg & in_queue & ~is_killed;
-  reg [DEPTH-1:0] order_upper;
-  reg upper_found;
-  reg lower_found;
-  reg [IDX_W-1:0] upper_idx;
-  reg [IDX_W-1:0] lower_idx;
-  integer u;
-  always @(*) begin
-    upper_found = 1'b0;
-    lower_found = 1'b0;
-    upper_idx   = {IDX_W{1'b0}};
-    lower_idx   = {IDX_W{1'b0}};
-    for (u = DEPTH - 1; u >= 0; u = u - 1) begin
-      order_upper[u] = order_live[u] && (u[IDX_W-1:0] >= head_reg[IDX_W-1:0]);
-      if (order_upper[u]) begin
-        upper_found = 1'b1;
-        upper_idx   = u[IDX_W-1:0];
-      end
-      if (order_live[u]) begin
-        lower_found = 1'b1;
-        lower_idx   = u[IDX_W-1:0];
-      end
-    end
-  end
+  // REPLAY PICK, oldest ready entry
+  ooe_lq_oldest_pick #(
+      .DEPTH(DEPTH),
+      .IDX_W(IDX_W)
+  ) u_replay_pick (
+      .clk       (clk),
+      .rst_n     (rst_n),
+      .head      (head_reg[IDX_W-1:0]),
+      .request   (ready_vec),
+      .cancel    (flush_valid || kill_valid),
+      .pick_valid(replay_picked),
+      .pick_idx  (replay_idx)
+  );
 
-  wire [IDX_W-1:0] order_idx = upper_found ? upper_idx : lower_idx;
-
-  assign order_valid    = lower_found;
-  assign order_rob      = rob_reg[order_idx];
-  assign order_load_pc  = pc_reg[order_idx];
-  assign order_store_pc = order_store_pc_reg;
-
-  // REPLAY PICK, oldest ready entry, registered
-  reg [DEPTH-1:0] ready_rot;
-  reg pick_found;
-  reg [IDX_W-1:0] pick_offset;
-  reg [IDX_W-1:0] pick_next;
-  integer k;
-  always @(*) begin
-    for (k = 0; k < DEPTH; k = k + 1) begin
-      ready_rot[k] = ready_vec[idx_wrap({1'b0, head_reg[IDX_W-1:0]}+k[IDX_W:0])];
-    end
-    pick_found  = 1'b0;
-    pick_offset = {IDX_W{1'b0}};
-    for (k = DEPTH - 1; k >= 0; k = k - 1) begin
-      if (ready_rot[k]) begin
-        pick_found  = 1'b1;
-        pick_offset = k[IDX_W-1:0];
-      end
-    end
-    pick_next = idx_wrap({1'b0, head_reg[IDX_W-1:0]} + {1'b0, pick_offset});
-  end
-
-  always @(posedge clk) begin
-    if (!rst_n) begin
-      pick_valid_reg <= 1'b0;
-      pick_idx_reg   <= {IDX_W{1'b0}};
-    end else begin
-      pick_valid_reg <= pick_found && !flush_valid && !kill_valid;
-      pick_idx_reg   <= pick_next;
-    end
-  end
-
-  assign pick_valid     = pick_valid_reg && ready_vec[pick_idx_reg];
-  assign pick_idx       = pick_idx_reg;
-  assign pick_rob       = rob_reg[pick_idx_reg];
-  assign pick_dst       = dst_reg[pick_idx_reg];
-  assign pick_dst_valid = dst_valid_reg[pick_idx_reg];
-  assign pick_func      = func_reg[pick_idx_reg];
-  assign pick_sq        = sq_reg[pick_idx_reg];
-  assign pick_sq_full   = sq_full_reg[pick_idx_reg];
-  assign pick_addr      = addr_reg[pick_idx_reg];
-  assign pick_br_mask   = br_mask_reg[pick_idx_reg];
-  assign pick_fault     = fault_reg[pick_idx_reg];
-  assign pick_vector    = vector_reg[pick_idx_reg];
+  assign pick_valid     = replay_picked && ready_vec[replay_idx];
+  assign pick_idx       = replay_idx;
+  assign pick_rob       = rob_reg[replay_idx];
+  assign pick_dst       = dst_reg[replay_idx];
+  assign pick_dst_valid = dst_valid_reg[replay_idx];
+  assign pick_func      = func_reg[replay_idx];
+  assign pick_sq        = sq_reg[replay_idx];
+  assign pick_sq_full   = sq_full_reg[replay_idx];
+  assign pick_addr      = addr_reg[replay_idx];
+  assign pick_br_mask   = br_mask_reg[replay_idx];
+  assign pick_fault     = fault_reg[replay_idx];
+  assign pick_vector    = vector_reg[replay_idx];
   assign sq_full_flags  = sq_full_reg;
 
-  // PREDICTED-ACCESS PICK, oldest pending entry, registered
-  reg [DEPTH-1:0] pending_rot;
-  reg access_found;
-  reg [IDX_W-1:0] access_offset;
-  reg [IDX_W-1:0] access_next;
-  always @(*) begin
-    for (a = 0; a < DEPTH; a = a + 1) begin
-      pending_rot[a] = pending_vec[idx_wrap({1'b0, head_reg[IDX_W-1:0]}+a[IDX_W:0])];
-    end
-    access_found  = 1'b0;
-    access_offset = {IDX_W{1'b0}};
-    for (a = DEPTH - 1; a >= 0; a = a - 1) begin
-      if (pending_rot[a]) begin
-        access_found  = 1'b1;
-        access_offset = a[IDX_W-1:0];
-      end
-    end
-    access_next = idx_wrap({1'b0, head_reg[IDX_W-1:0]} + {1'b0, access_offset});
-  end
+  // PREDICTED-ACCESS PICK, oldest pending entry
+  ooe_lq_oldest_pick #(
+      .DEPTH(DEPTH),
+      .IDX_W(IDX_W)
+  ) u_access_pick (
+      .clk       (clk),
+      .rst_n     (rst_n),
+      .head      (head_reg[IDX_W-1:0]),
+      .request   (pending_vec),
+      .cancel    (flush_valid || kill_valid),
+      .pick_valid(access_picked),
+      .pick_idx  (access_pick_idx)
+  );
 
-  always @(posedge clk) begin
-    if (!rst_n) begin
-      access_valid_reg <= 1'b0;
-      access_idx_reg   <= {IDX_W{1'b0}};
-    end else begin
-      access_valid_reg <= access_found && !flush_valid && !kill_valid;
-      access_idx_reg   <= access_next;
-    end
-  end
-
-  assign access_valid = access_valid_reg && pending_vec[access_idx_reg] && !is_killed[access_idx_reg];
-  assign access_idx = access_idx_reg;
-  assign access_addr = lap_addr_reg[access_idx_reg];
-  assign access_func = func_reg[access_idx_reg];
-  assign access_dst = access_dst_reg[access_idx_reg];
-  assign access_tag = own_tag_reg[access_idx_reg];
-  assign access_sq = sq_reg[access_idx_reg];
-  assign access_sq_full = sq_full_reg[access_idx_reg];
+  assign access_valid = access_picked && pending_vec[access_pick_idx] && !is_killed[access_pick_idx];
+  assign access_idx = access_pick_idx;
+  assign access_addr = lap_addr_reg[access_pick_idx];
+  assign access_func = func_reg[access_pick_idx];
+  assign access_dst = access_dst_reg[access_pick_idx];
+  assign access_tag = own_tag_reg[access_pick_idx];
+  assign access_sq = sq_reg[access_pick_idx];
+  assign access_sq_full = sq_full_reg[access_pick_idx];
   assign entry_killed = is_killed;
 
   // VERIFYING ISSUE LOOKUP

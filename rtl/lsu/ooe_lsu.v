@@ -133,24 +133,6 @@ module ooe_lsu #(
 
   // P5 AND P6 SLICES
   wire [`OOE_MOP_W-1:0] load_mop = ex_mop[0+:`OOE_MOP_W];
-
-  // Own tag of the queue-issued load, staged from register read to the address stage
-  reg                   ex_own_valid_reg;
-  reg  [     TAG_W-1:0] ex_own_tag_reg;
-
-  always @(posedge clk) begin
-    if (!rst_n) begin
-      ex_own_valid_reg <= 1'b0;
-    end else begin
-      ex_own_valid_reg <= issue_own_valid && !tag_clear[issue_own_tag];
-    end
-  end
-
-  always @(posedge clk) begin
-    if (issue_own_valid) begin
-      ex_own_tag_reg <= issue_own_tag;
-    end
-  end
   wire [`OOE_MOP_W-1:0] store_mop = ex_mop[`OOE_MOP_W+:`OOE_MOP_W];
   wire [`OOE_BRMASK_W-1:0] load_br_mask = ex_br_mask[0+:`OOE_BRMASK_W];
   wire [`OOE_BRMASK_W-1:0] store_br_mask = ex_br_mask[`OOE_BRMASK_W+:`OOE_BRMASK_W];
@@ -159,84 +141,21 @@ module ooe_lsu #(
   wire [`OOE_XLEN-1:0] store_src2 = ex_src2[`OOE_XLEN+:`OOE_XLEN];
 
   // INTERNAL WIRES
-  wire lq_ag_write_valid;
-  wire [`OOE_LQ_IDX_W-1:0] lq_ag_write_idx;
-  wire lq_ag_write_atomic;
-  wire [`OOE_ROB_IDX_W-1:0] lq_ag_write_rob;
-  wire [`OOE_PREG_W-1:0] lq_ag_write_dst;
-  wire lq_ag_write_dst_valid;
-  wire [2:0] lq_ag_write_func;
-  wire [`OOE_SQ_IDX_W-1:0] lq_ag_write_sq;
-  wire [`OOE_PADDR_W-1:0] lq_ag_write_addr;
-  wire [`OOE_BRMASK_W-1:0] lq_ag_write_br_mask;
-  wire [`OOE_LQ_DEPTH-1:0] lq_sq_full_flags;
-  wire [`OOE_XLEN-1:0] lq_ag_write_pc;
-  wire [NUM_TAGS-1:0] lq_ag_write_vector;
-  wire [NUM_TAGS-1:0] pick_vector;
-  wire update_block;
-
-  // predicted access and verifying issue
-  wire access_valid;
-  wire [`OOE_LQ_IDX_W-1:0] access_idx;
-  wire [`OOE_PADDR_W-1:0] access_addr;
-  wire [2:0] access_func;
-  wire [`OOE_PREG_W-1:0] access_dst;
-  wire [TAG_W-1:0] access_tag;
-  wire [`OOE_SQ_IDX_W-1:0] access_sq;
-  wire access_sq_full;
-  wire access_take;
-  wire access_done_valid;
-  wire [`OOE_LQ_IDX_W-1:0] access_done_idx;
-  wire access_done_deliver;
-  wire [`OOE_LQ_DEPTH-1:0] lq_entry_killed;
-  wire [`OOE_LQ_IDX_W-1:0] check_idx;
-  wire check_predicted;
-  wire check_delivered;
-  wire check_stale;
-  wire check_lap_valid;
-  wire [`OOE_PADDR_W-1:0] check_lap_addr;
-
-  // Store vectors are not held in the store queue yet, so every store counts as
-  // having an empty vector and forwards as before.
   wire [`OOE_SQ_DEPTH-1:0] sq_vector_empty;
 
-  wire pick_valid;
-  wire [`OOE_LQ_IDX_W-1:0] pick_idx;
-  wire [`OOE_ROB_IDX_W-1:0] pick_rob;
-  wire [`OOE_PREG_W-1:0] pick_dst;
-  wire pick_dst_valid;
-  wire [2:0] pick_func;
-  wire [`OOE_SQ_IDX_W-1:0] pick_sq;
-  wire pick_sq_full;
-  wire [`OOE_PADDR_W-1:0] pick_addr;
-  wire [`OOE_BRMASK_W-1:0] pick_br_mask;
-  wire pick_fault;
-  wire replay_take;
-
-  wire update_valid;
-  wire [`OOE_LQ_IDX_W-1:0] update_idx;
-  wire update_done;
-  wire update_sta;
   wire update_fill;
   wire update_mshr_wait;
-  wire update_drain;
   wire [3:0] update_mshr;
-  wire [`OOE_SQ_IDX_W-1:0] update_store;
 
   wire [`OOE_PADDR_W-4:0] search_word;
   wire [7:0] search_mask;
   wire [`OOE_SQ_IDX_W-1:0] search_sq;
   wire search_sq_full;
   wire search_none;
-  wire [`OOE_LQ_IDX_W-1:0] search_lq;
-  wire search_wait;
-  // atomics execute at the head and never wait
-  wire search_older_known = search_none || !search_wait;
   wire search_hit;
   wire search_full;
   wire [`OOE_SQ_IDX_W-1:0] search_idx;
   wire [`OOE_XLEN-1:0] search_data;
-  wire search_store_empty = sq_vector_empty[search_idx];
 
   wire [`OOE_SQ_IDX_W-1:0] sq_head;
   wire [`OOE_SQ_DEPTH-1:0] sq_addr_pending;
@@ -311,121 +230,123 @@ module ooe_lsu #(
       sp_atomic_addr;
   wire [`OOE_BRMASK_W-1:0] capture_br_mask = lr_capture_valid ? load_br_mask : sp_atomic_br_mask;
 
-  // FORWARD SOURCE, staged from the DC1 search to the DC2 outcome
-  reg dc2_forward_reg;
-
-  always @(posedge clk) begin
-    dc2_forward_reg <= search_hit && search_full;
-  end
-
-  // LOAD QUEUE
-  ooe_load_queue #(
+  // LOAD QUEUE AND LOAD PIPELINE
+  ooe_lsu_load #(
       .NUM_TAGS(NUM_TAGS),
       .TAG_W   (TAG_W)
-  ) u_load_queue (
-      .clk               (clk),
-      .rst_n             (rst_n),
-      .alloc_count       (lq_alloc_count),
-      .alloc_predicted   (lq_alloc_predicted),
-      .alloc_lap_valid   (lq_alloc_lap_valid),
-      .alloc_lap_addr    (lq_alloc_lap_addr),
-      .alloc_dst_preg    (lq_alloc_dst_preg),
-      .alloc_own_tag     (lq_alloc_own_tag),
-      .alloc_func        (lq_alloc_func),
-      .alloc_sq          (lq_alloc_sq),
-      .alloc_wait_valid  (lq_alloc_wait_valid),
-      .alloc_wait_sq     (lq_alloc_wait_sq),
-      .ckpt_take_valid   (ckpt_take_valid),
-      .ckpt_take_id      (ckpt_take_id),
-      .tail              (lq_tail),
-      .free_count        (lq_free_count),
-      .flush_valid       (flush_valid),
-      .kill_valid        (kill_valid),
-      .kill_ckpt         (kill_ckpt),
-      .resolve_mask      (resolve_mask),
-      .commit_count      (commit_load_count),
-      .ag_write_valid    (lq_ag_write_valid),
-      .ag_write_idx      (lq_ag_write_idx),
-      .ag_write_atomic   (lq_ag_write_atomic),
-      .ag_write_rob      (lq_ag_write_rob),
-      .ag_write_dst      (lq_ag_write_dst),
-      .ag_write_dst_valid(lq_ag_write_dst_valid),
-      .ag_write_func     (lq_ag_write_func),
-      .ag_write_sq       (lq_ag_write_sq),
-      .ag_write_addr     (lq_ag_write_addr),
-      .ag_write_br_mask  (lq_ag_write_br_mask),
-      .ag_write_pc       (lq_ag_write_pc),
-      .ag_write_vector   (lq_ag_write_vector),
-      .sq_full_flags     (lq_sq_full_flags),
-      .check_idx         (check_idx),
-      .check_predicted   (check_predicted),
-      .check_delivered   (check_delivered),
-      .check_stale       (check_stale),
-      .check_lap_valid   (check_lap_valid),
-      .check_lap_addr    (check_lap_addr),
-      .tag_clear         (tag_clear),
-      .tag_misspeculate  (tag_misspeculate),
-      .issue_own_valid   (issue_own_valid),
-      .issue_own_tag     (issue_own_tag),
-      .access_valid      (access_valid),
-      .access_idx        (access_idx),
-      .access_addr       (access_addr),
-      .access_func       (access_func),
-      .access_dst        (access_dst),
-      .access_tag        (access_tag),
-      .access_sq         (access_sq),
-      .access_sq_full    (access_sq_full),
-      .access_take       (access_take),
-      .access_done_valid (access_done_valid),
-      .access_done_idx   (access_done_idx),
-      .access_done_deliver(access_done_deliver),
-      .entry_killed      (lq_entry_killed),
-      .dc1_idx           (search_lq),
-      .dc1_wait          (search_wait),
-      .pick_valid        (pick_valid),
-      .pick_idx          (pick_idx),
-      .pick_rob          (pick_rob),
-      .pick_dst          (pick_dst),
-      .pick_dst_valid    (pick_dst_valid),
-      .pick_func         (pick_func),
-      .pick_sq           (pick_sq),
-      .pick_sq_full      (pick_sq_full),
-      .pick_addr         (pick_addr),
-      .pick_br_mask      (pick_br_mask),
-      .pick_fault        (pick_fault),
-      .pick_vector       (pick_vector),
-      .replay_take       (replay_take),
-      .update_valid      (update_valid),
-      .update_idx        (update_idx),
-      .update_done       (update_done),
-      .update_sta        (update_sta),
-      .update_fill       (update_fill),
-      .update_mshr_wait  (update_mshr_wait),
-      .update_drain      (update_drain),
-      .update_block      (update_block),
-      .update_mshr       (update_mshr),
-      .update_store      (update_store),
-      .update_forward    (dc2_forward_reg),
-      .fill_valid        (dc_fill_valid),
-      .fill_mshr         (dc_fill_mshr),
-      .fill_error        (dc_fill_error),
-      .mshr_free         (dc_mshr_free),
-      .sq_head           (sq_head),
-      .sq_addr_pending   (sq_addr_pending),
-      .sq_release        (sq_release),
-      .sq_full_next      (sq_full_next),
-      .sq_vector_empty   (sq_vector_empty),
-      .check_valid       (check_valid),
-      .check_sq          (check_sq),
-      .check_word        (check_word),
-      .check_mask        (check_mask),
-      .check_pc          (check_pc),
-      .order_valid       (order_valid),
-      .order_rob         (order_flush_rob),
-      .order_load_pc     (order_train_load_pc),
-      .order_store_pc    (order_train_store_pc),
-      .lq_window_addr    (lq_window_addr),
-      .lq_window_size    (lq_window_size)
+  ) u_load (
+      .clk                (clk),
+      .rst_n              (rst_n),
+      .lq_alloc_count     (lq_alloc_count),
+      .ckpt_take_valid    (ckpt_take_valid),
+      .ckpt_take_id       (ckpt_take_id),
+      .lq_tail            (lq_tail),
+      .lq_free_count      (lq_free_count),
+      .lq_alloc_predicted (lq_alloc_predicted),
+      .lq_alloc_lap_valid (lq_alloc_lap_valid),
+      .lq_alloc_lap_addr  (lq_alloc_lap_addr),
+      .lq_alloc_dst_preg  (lq_alloc_dst_preg),
+      .lq_alloc_own_tag   (lq_alloc_own_tag),
+      .lq_alloc_func      (lq_alloc_func),
+      .lq_alloc_sq        (lq_alloc_sq),
+      .lq_alloc_wait_valid(lq_alloc_wait_valid),
+      .lq_alloc_wait_sq   (lq_alloc_wait_sq),
+      .ex_valid           (ex_valid[0]),
+      .issue_own_valid    (issue_own_valid),
+      .issue_own_tag      (issue_own_tag),
+      .ex_mop             (load_mop),
+      .ex_br_mask         (load_br_mask),
+      .ex_src1            (load_src1),
+      .ex_vector          (ex_vector[0+:NUM_TAGS]),
+      .load_select_inhibit(load_select_inhibit),
+      .flush_valid        (flush_valid),
+      .kill_valid         (kill_valid),
+      .kill_mask          (kill_mask),
+      .kill_ckpt          (kill_ckpt),
+      .resolve_mask       (resolve_mask),
+      .commit_load_count  (commit_load_count),
+      .tag_clear          (tag_clear),
+      .tag_misspeculate   (tag_misspeculate),
+      .report_valid       (report_valid),
+      .report_pass        (report_pass),
+      .report_tag         (report_tag),
+      .wb_valid           (wb_valid),
+      .wb_preg            (wb_preg),
+      .wb_data            (wb_data),
+      .announce_valid     (announce_valid),
+      .announce_preg      (announce_preg),
+      .cmpl_valid         (cmpl_valid[0]),
+      .cmpl_rob           (cmpl_rob[0+:`OOE_ROB_IDX_W]),
+      .cmpl_exc           (cmpl_exc[0]),
+      .cmpl_cause         (cmpl_cause[0+:`OOE_CAUSE_W]),
+      .cmpl_tval          (cmpl_tval[0+:`OOE_XLEN]),
+      .lap_train_valid    (lap_train_valid),
+      .lap_train_pc       (lap_train_pc),
+      .lap_train_addr     (lap_train_addr),
+      .hit_train_valid    (hit_train_valid),
+      .hit_train_pc       (hit_train_pc),
+      .hit_train_hit      (hit_train_hit),
+      .addr_train_valid   (addr_train_valid),
+      .addr_train_pc      (addr_train_pc),
+      .addr_train_correct (addr_train_correct),
+      .search_word        (search_word),
+      .search_mask        (search_mask),
+      .search_sq          (search_sq),
+      .search_sq_full     (search_sq_full),
+      .search_none        (search_none),
+      .search_hit         (search_hit),
+      .search_full        (search_full),
+      .search_idx         (search_idx),
+      .search_data        (search_data),
+      .sq_head            (sq_head),
+      .sq_addr_pending    (sq_addr_pending),
+      .sq_release         (sq_release),
+      .sq_full_next       (sq_full_next),
+      .sq_vector_empty    (sq_vector_empty),
+      .check_valid        (check_valid),
+      .check_sq           (check_sq),
+      .check_word         (check_word),
+      .check_mask         (check_mask),
+      .check_pc           (check_pc),
+      .order_valid        (order_valid),
+      .order_rob          (order_flush_rob),
+      .order_load_pc      (order_train_load_pc),
+      .order_store_pc     (order_train_store_pc),
+      .request_valid      (request_valid),
+      .request_pending    (request_pending),
+      .request_rob        (request_rob),
+      .request_dst        (request_dst),
+      .request_dst_valid  (request_dst_valid),
+      .request_word       (request_word),
+      .request_lr         (request_lr),
+      .request_sc         (request_sc),
+      .request_sc_success (request_sc_success),
+      .request_addr       (request_addr),
+      .request_br_mask    (request_br_mask),
+      .request_fault      (request_fault),
+      .request_take       (request_take),
+      .lr_capture_valid   (lr_capture_valid),
+      .outcome_valid      (outcome_valid),
+      .update_fill        (update_fill),
+      .update_mshr_wait   (update_mshr_wait),
+      .update_mshr        (update_mshr),
+      .result_valid       (result_valid),
+      .result_exc         (result_exc),
+      .result_old         (result_old),
+      .dc_load_valid      (dc_load_valid),
+      .dc_load_addr       (dc_load_addr),
+      .dc_load_dc1_hit    (dc_load_dc1_hit),
+      .dc_load_resp_valid (dc_load_resp_valid),
+      .dc_load_resp_status(dc_load_resp_status),
+      .dc_load_resp_data  (dc_load_resp_data),
+      .dc_load_resp_mshr  (dc_load_resp_mshr),
+      .dc_fill_valid      (dc_fill_valid),
+      .dc_fill_mshr       (dc_fill_mshr),
+      .dc_fill_error      (dc_fill_error),
+      .dc_mshr_free       (dc_mshr_free),
+      .dc_starve          (dc_starve),
+      .lq_window_addr     (lq_window_addr),
+      .lq_window_size     (lq_window_size)
   );
 
   // STORE QUEUE
@@ -483,149 +404,6 @@ module ooe_lsu #(
       .sq_window_size    (sq_window_size),
       .sq_window_data    (sq_window_data),
       .sq_window_write   (sq_window_write)
-  );
-
-  // LOAD PIPELINE
-  ooe_load_pipe #(
-      .NUM_TAGS(NUM_TAGS),
-      .TAG_W   (TAG_W)
-  ) u_load_pipe (
-      .clk                (clk),
-      .rst_n              (rst_n),
-      .ex_valid           (ex_valid[0]),
-      .ex_mop             (load_mop),
-      .ex_own_valid       (ex_own_valid_reg),
-      .ex_own_tag         (ex_own_tag_reg),
-      .ex_vector          (ex_vector[0+:NUM_TAGS]),
-      .tag_clear          (tag_clear),
-      .tag_misspeculate   (tag_misspeculate),
-      .issue_own_valid    (issue_own_valid),
-      .issue_own_tag      (issue_own_tag),
-      .access_valid       (access_valid),
-      .access_idx         (access_idx),
-      .access_addr        (access_addr),
-      .access_func        (access_func),
-      .access_dst         (access_dst),
-      .access_tag         (access_tag),
-      .access_sq          (access_sq),
-      .access_sq_full     (access_sq_full),
-      .access_take        (access_take),
-      .access_done_valid  (access_done_valid),
-      .access_done_idx    (access_done_idx),
-      .access_done_deliver(access_done_deliver),
-      .entry_killed       (lq_entry_killed),
-      .check_idx          (check_idx),
-      .check_predicted    (check_predicted),
-      .check_delivered    (check_delivered),
-      .check_stale        (check_stale),
-      .check_lap_valid    (check_lap_valid),
-      .check_lap_addr     (check_lap_addr),
-      .report_valid       (report_valid),
-      .report_pass        (report_pass),
-      .report_tag         (report_tag),
-      .ex_br_mask         (load_br_mask),
-      .ex_src1            (load_src1),
-      .flush_valid        (flush_valid),
-      .kill_valid         (kill_valid),
-      .kill_mask          (kill_mask),
-      .resolve_mask       (resolve_mask),
-      .dc_starve          (dc_starve),
-      .load_select_inhibit(load_select_inhibit),
-      .pick_valid         (pick_valid),
-      .pick_idx           (pick_idx),
-      .pick_rob           (pick_rob),
-      .pick_dst           (pick_dst),
-      .pick_dst_valid     (pick_dst_valid),
-      .pick_func          (pick_func),
-      .pick_sq            (pick_sq),
-      .pick_sq_full       (pick_sq_full),
-      .pick_addr          (pick_addr),
-      .pick_br_mask       (pick_br_mask),
-      .pick_fault         (pick_fault),
-      .pick_vector        (pick_vector),
-      .replay_take        (replay_take),
-      .sq_full_flags      (lq_sq_full_flags),
-      .request_valid      (request_valid),
-      .request_pending    (request_pending),
-      .request_rob        (request_rob),
-      .request_dst        (request_dst),
-      .request_dst_valid  (request_dst_valid),
-      .request_word       (request_word),
-      .request_lr         (request_lr),
-      .request_sc         (request_sc),
-      .request_sc_success (request_sc_success),
-      .request_addr       (request_addr),
-      .request_br_mask    (request_br_mask),
-      .request_fault      (request_fault),
-      .request_take       (request_take),
-      .ag_write_valid     (lq_ag_write_valid),
-      .ag_write_idx       (lq_ag_write_idx),
-      .ag_write_atomic    (lq_ag_write_atomic),
-      .ag_write_rob       (lq_ag_write_rob),
-      .ag_write_dst       (lq_ag_write_dst),
-      .ag_write_dst_valid (lq_ag_write_dst_valid),
-      .ag_write_func      (lq_ag_write_func),
-      .ag_write_sq        (lq_ag_write_sq),
-      .ag_write_addr      (lq_ag_write_addr),
-      .ag_write_br_mask   (lq_ag_write_br_mask),
-      .ag_write_pc        (lq_ag_write_pc),
-      .ag_write_vector    (lq_ag_write_vector),
-      .lr_capture_valid   (lr_capture_valid),
-      .search_word        (search_word),
-      .search_mask        (search_mask),
-      .search_sq          (search_sq),
-      .search_sq_full     (search_sq_full),
-      .search_none        (search_none),
-      .search_lq          (search_lq),
-      .search_older_known (search_older_known),
-      .search_hit         (search_hit),
-      .search_full        (search_full),
-      .search_store_empty (search_store_empty),
-      .search_idx         (search_idx),
-      .search_data        (search_data),
-      .update_valid       (update_valid),
-      .update_idx         (update_idx),
-      .update_done        (update_done),
-      .update_sta         (update_sta),
-      .update_fill        (update_fill),
-      .update_mshr_wait   (update_mshr_wait),
-      .update_drain       (update_drain),
-      .update_block       (update_block),
-      .update_mshr        (update_mshr),
-      .update_store       (update_store),
-      .outcome_valid      (outcome_valid),
-      .result_valid       (result_valid),
-      .result_exc         (result_exc),
-      .result_old         (result_old),
-      .dc_load_valid      (dc_load_valid),
-      .dc_load_addr       (dc_load_addr),
-      .dc_load_dc1_hit    (dc_load_dc1_hit),
-      .dc_load_resp_valid (dc_load_resp_valid),
-      .dc_load_resp_status(dc_load_resp_status),
-      .dc_load_resp_data  (dc_load_resp_data),
-      .dc_load_resp_mshr  (dc_load_resp_mshr),
-      .dc_fill_valid      (dc_fill_valid),
-      .dc_fill_mshr       (dc_fill_mshr),
-      .dc_mshr_free       (dc_mshr_free),
-      .wb_valid           (wb_valid),
-      .wb_preg            (wb_preg),
-      .wb_data            (wb_data),
-      .announce_valid     (announce_valid),
-      .announce_preg      (announce_preg),
-      .cmpl_valid         (cmpl_valid[0]),
-      .cmpl_rob           (cmpl_rob[0+:`OOE_ROB_IDX_W]),
-      .cmpl_exc           (cmpl_exc[0]),
-      .cmpl_cause         (cmpl_cause[0+:`OOE_CAUSE_W]),
-      .cmpl_tval          (cmpl_tval[0+:`OOE_XLEN]),
-      .lap_train_valid    (lap_train_valid),
-      .lap_train_pc       (lap_train_pc),
-      .lap_train_addr     (lap_train_addr),
-      .hit_train_valid    (hit_train_valid),
-      .hit_train_pc       (hit_train_pc),
-      .hit_train_hit      (hit_train_hit),
-      .addr_train_valid   (addr_train_valid),
-      .addr_train_pc      (addr_train_pc),
-      .addr_train_correct (addr_train_correct)
   );
 
   // STORE PIPELINE

@@ -97,6 +97,24 @@ module ooe_store_queue #(
   reg [1:0] size_reg[DEPTH];
   reg [NUM_TAGS-1:0] vector_reg[DEPTH];  // tags the store depends on
 
+  // ENTRY FIELDS AS BUSES
+  wire [DEPTH*WORD_W-1:0] entry_word;
+  wire [DEPTH*3-1:0] entry_offset;
+  wire [DEPTH*`OOE_XLEN-1:0] entry_data;
+  wire [DEPTH*8-1:0] entry_mask;
+  wire [DEPTH*2-1:0] entry_size;
+
+  genvar f;
+  generate
+    for (f = 0; f < DEPTH; f = f + 1) begin : g_entry_bus
+      assign entry_word[f*WORD_W+:WORD_W] = word_reg[f];
+      assign entry_offset[f*3+:3] = offset_reg[f];
+      assign entry_data[f*`OOE_XLEN+:`OOE_XLEN] = data_reg[f];
+      assign entry_mask[f*8+:8] = mask_reg[f];
+      assign entry_size[f*2+:2] = size_reg[f];
+    end
+  endgenerate
+
   // DRAIN REGISTER
   reg drain_valid_reg;
   reg [WORD_W-1:0] drain_word_reg;
@@ -110,32 +128,27 @@ module ooe_store_queue #(
 
   // DRAIN GROUP, consecutive committed stores to the word at the pick pointer
   wire [IDX_W:0] committed_left = commit_reg - pick_reg;
-  reg [MERGE-1:0] in_group;
-  reg [IDX_W-1:0] member[MERGE];
-  reg [2:0] group_size;
-  reg [`OOE_XLEN-1:0] group_data;
-  reg [7:0] group_mask;
-  integer k, b;
-  always @(*) begin
-    group_size = 3'd0;
-    group_data = {`OOE_XLEN{1'b0}};
-    group_mask = 8'd0;
-    for (k = 0; k < MERGE; k = k + 1) begin
-      member[k] = pick_reg[IDX_W-1:0] + k[IDX_W-1:0];
-    end
-    in_group[0] = committed_left != {(IDX_W + 1) {1'b0}};
-    for (k = 1; k < MERGE; k = k + 1) begin
-      in_group[k] = in_group[k-1] && ({{(IDX_W - 2) {1'b0}}, k[2:0]} < committed_left) &&
-          (word_reg[member[k]] == word_reg[member[0]]);
-    end
-    for (k = 0; k < MERGE; k = k + 1) begin
-      if (in_group[k]) group_size = k[2:0] + 3'd1;
-      for (b = 0; b < 8; b = b + 1) begin
-        if (in_group[k] && mask_reg[member[k]][b]) group_data[b*8+:8] = data_reg[member[k]][b*8+:8];
-      end
-      if (in_group[k]) group_mask = group_mask | mask_reg[member[k]];
-    end
-  end
+  wire [2:0] group_size;
+  wire [WORD_W-1:0] group_word;
+  wire [`OOE_XLEN-1:0] group_data;
+  wire [7:0] group_mask;
+
+  ooe_sq_drain_merge #(
+      .DEPTH (DEPTH),
+      .IDX_W (IDX_W),
+      .WORD_W(WORD_W),
+      .MERGE (MERGE)
+  ) u_drain_merge (
+      .entry_word    (entry_word),
+      .entry_mask    (entry_mask),
+      .entry_data    (entry_data),
+      .pick          (pick_reg[IDX_W-1:0]),
+      .committed_left(committed_left),
+      .group_size    (group_size),
+      .group_word    (group_word),
+      .group_data    (group_data),
+      .group_mask    (group_mask)
+  );
 
   wire load_slot = !drain_valid_reg || dc_store_ready;
   wire group_take = load_slot && (group_size != 3'd0);
@@ -193,7 +206,7 @@ module ooe_store_queue #(
 
   always @(posedge clk) begin
     if (group_send) begin
-      drain_word_reg <= word_reg[member[0]];
+      drain_word_reg <= group_word;
       drain_data_reg <= group_data;
       drain_mask_reg <= group_mask;
     end
@@ -205,7 +218,7 @@ module ooe_store_queue #(
   assign dc_store_mask  = drain_mask_reg;
 
   // ENTRY WRITES
-  integer e, p, v, x, r, h, m;
+  integer e, p, v, x, m;
   reg [DEPTH-1:0] is_alloc;
   always @(*) begin
     for (e = 0; e < DEPTH; e = e + 1) begin
@@ -287,51 +300,36 @@ module ooe_store_queue #(
 
   // POSITIONS RELATIVE TO THE RELEASE HEAD
   reg [DEPTH-1:0] noaddr_vec;
-  reg [DEPTH-1:0] overlap_vec;
   always @(*) begin
     for (e = 0; e < DEPTH; e = e + 1) begin
-      valid_vec[e] = {1'b0, e[IDX_W-1:0] - head_reg[IDX_W-1:0]} < count_now;
+      valid_vec[e]  = {1'b0, e[IDX_W-1:0] - head_reg[IDX_W-1:0]} < count_now;
       noaddr_vec[e] = valid_vec[e] && !addr_valid_reg[e];
-      overlap_vec[e] = valid_vec[e] && addr_valid_reg[e] && (word_reg[e] == search_word) &&
-          ((mask_reg[e] & search_mask) != 8'd0);
-    end
-  end
-
-  // rotate so that bit 0 is the oldest entry
-  reg [DEPTH-1:0] overlap_rot;
-  reg [IDX_W-1:0] rot_idx;
-  always @(*) begin
-    for (r = 0; r < DEPTH; r = r + 1) begin
-      rot_idx = head_reg[IDX_W-1:0] + r[IDX_W-1:0];
-      overlap_rot[r] = overlap_vec[rot_idx];
     end
   end
 
   // SEARCH, youngest older overlapping store
-  wire [IDX_W-1:0] search_gap = search_sq - head_reg[IDX_W-1:0];
-  wire [IDX_W:0] older_count = search_none ? {(IDX_W + 1) {1'b0}} :
-      (search_sq_full && search_gap == {IDX_W{1'b0}}) ? DEPTH[IDX_W:0] : {1'b0, search_gap};
-
-  reg hit_found;
-  reg [IDX_W-1:0] hit_pos;
-  always @(*) begin
-    hit_found = 1'b0;
-    hit_pos   = {IDX_W{1'b0}};
-    for (h = 0; h < DEPTH; h = h + 1) begin
-      if (overlap_rot[h] && ({1'b0, h[IDX_W-1:0]} < older_count)) begin
-        hit_found = 1'b1;
-        hit_pos   = h[IDX_W-1:0];
-      end
-    end
-  end
-
-  wire [IDX_W-1:0] hit_idx = head_reg[IDX_W-1:0] + hit_pos;
-
-  // An atomic's entry overlaps without data, so a load waits for it as for a partial store.
-  assign search_hit = hit_found;
-  assign search_full = ((mask_reg[hit_idx] & search_mask) == search_mask) && !data_wait_reg[hit_idx];
-  assign search_idx = hit_idx;
-  assign search_data = data_reg[hit_idx];
+  ooe_sq_forward #(
+      .DEPTH (DEPTH),
+      .IDX_W (IDX_W),
+      .WORD_W(WORD_W)
+  ) u_forward (
+      .head            (head_reg[IDX_W-1:0]),
+      .entry_valid     (valid_vec),
+      .entry_addr_valid(addr_valid_reg),
+      .entry_data_wait (data_wait_reg),
+      .entry_word      (entry_word),
+      .entry_mask      (entry_mask),
+      .entry_data      (entry_data),
+      .search_word     (search_word),
+      .search_mask     (search_mask),
+      .search_sq       (search_sq),
+      .search_sq_full  (search_sq_full),
+      .search_none     (search_none),
+      .search_hit      (search_hit),
+      .search_full     (search_full),
+      .search_idx      (search_idx),
+      .search_data     (search_data)
+  );
 
   // STATE OUTPUTS
   wire [IDX_W:0] count_next = tail_next - sent_reg;
@@ -369,15 +367,21 @@ module ooe_store_queue #(
   assign kill_sq_mask = kill_sq_mask_reg;
 
   // TRACE WINDOW, oldest uncommitted entries
-  genvar w;
-  generate
-    for (w = 0; w < `OOE_WIDTH; w = w + 1) begin : g_window
-      wire [IDX_W-1:0] slot = commit_reg[IDX_W-1:0] + w;
-      assign sq_window_addr[w*`OOE_PADDR_W+:`OOE_PADDR_W] = {word_reg[slot], offset_reg[slot]};
-      assign sq_window_size[w*2+:2] = size_reg[slot];
-      assign sq_window_data[w*`OOE_XLEN+:`OOE_XLEN] = data_reg[slot] >> {offset_reg[slot], 3'b000};
-      assign sq_window_write[w] = write_reg[slot];
-    end
-  endgenerate
+  ooe_sq_window #(
+      .DEPTH (DEPTH),
+      .IDX_W (IDX_W),
+      .WORD_W(WORD_W)
+  ) u_window (
+      .entry_word     (entry_word),
+      .entry_offset   (entry_offset),
+      .entry_size     (entry_size),
+      .entry_data     (entry_data),
+      .entry_write    (write_reg),
+      .commit         (commit_reg[IDX_W-1:0]),
+      .sq_window_addr (sq_window_addr),
+      .sq_window_size (sq_window_size),
+      .sq_window_data (sq_window_data),
+      .sq_window_write(sq_window_write)
+  );
 
 endmodule

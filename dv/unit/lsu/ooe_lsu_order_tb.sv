@@ -840,7 +840,7 @@ module ooe_lsu_order_tb;
                 prog[j].gen
             );
           $display("   load lq %0d sq %0d sqfull %0d; sq head %0d tail %0d", prog[i].lq,
-                   prog[i].sq, u_dut.u_load_queue.sq_full_reg[prog[i].lq],
+                   prog[i].sq, u_dut.u_load.u_load_queue.sq_full_reg[prog[i].lq],
                    u_dut.u_store_queue.head_reg, u_dut.u_store_queue.tail_reg);
         end
       end
@@ -967,7 +967,7 @@ module ooe_lsu_order_tb;
           $display("  op alloc %0d issued %0d done %0d lq %0d sq %0d addr %h rob %0d", op.alloc,
                    op.issued, op.done, op.lq, op.sq, op.addr, op.rob);
           $display("  lq state %0d, sq head %0d tail %0d commit %0d",
-                   u_dut.u_load_queue.state_reg[op.lq], u_dut.u_store_queue.head_reg,
+                   u_dut.u_load.u_load_queue.state_reg[op.lq], u_dut.u_store_queue.head_reg,
                    u_dut.u_store_queue.tail_reg, u_dut.u_store_queue.commit_reg);
         end
         break;
@@ -1464,7 +1464,7 @@ module ooe_lsu_order_tb;
   int count_sq_full, count_lq_full, count_order_mark;
   always @(posedge clk) begin
     if (rst_n) begin
-      if (u_dut.u_load_pipe.d1_valid_reg && u_dut.u_load_pipe.d1_forward) count_forward++;
+      if (u_dut.u_load.u_load_pipe.d1_valid_reg && u_dut.u_load.u_load_pipe.d1_forward) count_forward++;
       if (u_dut.update_valid && u_dut.update_drain) count_drain_wait++;
       if (u_dut.update_valid && u_dut.update_sta) count_sta_wait++;
       if (u_dut.update_valid && u_dut.update_fill) count_fill_wait++;
@@ -1474,7 +1474,7 @@ module ooe_lsu_order_tb;
       if (kill_valid) count_kill++;
       if (flush_valid) count_flush++;
       if (u_dut.request_take) count_atomic++;
-      if (u_dut.u_load_pipe.resv2_reg == 2'd1) count_starve++;
+      if (u_dut.u_load.u_load_pipe.resv2_reg == 2'd1) count_starve++;
       if (sq_free_count == 0) count_sq_full++;
       if (lq_free_count == 0) count_lq_full++;
       if (order_flush_valid) count_order_mark++;

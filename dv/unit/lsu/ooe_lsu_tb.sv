@@ -1056,7 +1056,7 @@ module ooe_lsu_tb;
                 prog[j].gen
             );
           $display("   load lq %0d sq %0d sqfull %0d; sq head %0d tail %0d", prog[i].lq,
-                   prog[i].sq, u_dut.u_load_queue.sq_full_reg[prog[i].lq],
+                   prog[i].sq, u_dut.u_load.u_load_queue.sq_full_reg[prog[i].lq],
                    u_dut.u_store_queue.head_reg, u_dut.u_store_queue.tail_reg);
         end
       end
@@ -1251,7 +1251,7 @@ module ooe_lsu_tb;
           $display("  op alloc %0d issued %0d done %0d lq %0d sq %0d addr %h rob %0d", op.alloc,
                    op.issued, op.done, op.lq, op.sq, op.addr, op.rob);
           $display("  lq state %0d, sq head %0d tail %0d commit %0d",
-                   u_dut.u_load_queue.state_reg[op.lq], u_dut.u_store_queue.head_reg,
+                   u_dut.u_load.u_load_queue.state_reg[op.lq], u_dut.u_store_queue.head_reg,
                    u_dut.u_store_queue.tail_reg, u_dut.u_store_queue.commit_reg);
         end
         break;
@@ -1870,7 +1870,7 @@ module ooe_lsu_tb;
   int count_sq_full, count_lq_full, count_order_mark;
   always @(posedge clk) begin
     if (rst_n) begin
-      if (u_dut.u_load_pipe.d1_valid_reg && u_dut.u_load_pipe.d1_forward) count_forward++;
+      if (u_dut.u_load.u_load_pipe.d1_valid_reg && u_dut.u_load.u_load_pipe.d1_forward) count_forward++;
       if (u_dut.update_valid && u_dut.update_drain) count_drain_wait++;
       if (u_dut.update_valid && u_dut.update_sta) count_sta_wait++;
       if (u_dut.update_valid && u_dut.update_fill) count_fill_wait++;
@@ -1880,7 +1880,7 @@ module ooe_lsu_tb;
       if (kill_valid) count_kill++;
       if (flush_valid) count_flush++;
       if (u_dut.request_take) count_atomic++;
-      if (u_dut.u_load_pipe.resv2_reg == 2'd1) count_starve++;
+      if (u_dut.u_load.u_load_pipe.resv2_reg == 2'd1) count_starve++;
       if (sq_free_count == 0) count_sq_full++;
       if (lq_free_count == 0) count_lq_full++;
       if (order_flush_valid) count_order_mark++;
@@ -1894,12 +1894,12 @@ module ooe_lsu_tb;
     if (rst_n) begin
       if (u_dut.access_done_valid && u_dut.access_done_deliver) count_access_deliver++;
       if (u_dut.access_done_valid && !u_dut.access_done_deliver) count_access_empty++;
-      if (u_dut.u_load_pipe.d1_valid_reg && u_dut.u_load_pipe.d1_cancel) count_access_cancel++;
-      if (u_dut.u_load_pipe.d1_valid_reg && u_dut.u_load_pipe.d1_skip_reg) count_skip++;
+      if (u_dut.u_load.u_load_pipe.d1_valid_reg && u_dut.u_load.u_load_pipe.d1_cancel) count_access_cancel++;
+      if (u_dut.u_load.u_load_pipe.d1_valid_reg && u_dut.u_load.u_load_pipe.d1_skip_reg) count_skip++;
       if (report_valid && !report_pass) count_check_fail++;
-      if (u_dut.u_load_pipe.d1_valid_reg && u_dut.u_load_pipe.d1_vector_kill) count_kill_dc1++;
-      if (u_dut.u_load_pipe.d2_valid_reg &&
-          (u_dut.u_load_pipe.d2_vector_reg & tag_misspeculate) != 0)
+      if (u_dut.u_load.u_load_pipe.d1_valid_reg && u_dut.u_load.u_load_pipe.d1_vector_kill) count_kill_dc1++;
+      if (u_dut.u_load.u_load_pipe.d2_valid_reg &&
+          (u_dut.u_load.u_load_pipe.d2_vector_reg & tag_misspeculate) != 0)
         count_kill_dc2++;
     end
   end

@@ -1,0 +1,39 @@
+// Store-queue trace window: the oldest uncommitted entries.
+`include "ooe_defs.vh"
+
+module ooe_sq_window #(
+    parameter DEPTH  = `OOE_SQ_DEPTH,
+    parameter IDX_W  = `OOE_SQ_IDX_W,
+    parameter WORD_W = `OOE_PADDR_W - 3
+) (
+    // ENTRIES
+    input wire [   DEPTH*WORD_W-1:0] entry_word,
+    input wire [        DEPTH*3-1:0] entry_offset,
+    input wire [        DEPTH*2-1:0] entry_size,
+    input wire [DEPTH*`OOE_XLEN-1:0] entry_data,
+    input wire [          DEPTH-1:0] entry_write,
+    input wire [          IDX_W-1:0] commit,
+
+    // TRACE WINDOW
+    output wire [`OOE_WIDTH*`OOE_PADDR_W-1:0] sq_window_addr,
+    output wire [           `OOE_WIDTH*2-1:0] sq_window_size,
+    output wire [   `OOE_WIDTH*`OOE_XLEN-1:0] sq_window_data,
+    output wire [             `OOE_WIDTH-1:0] sq_window_write
+);
+
+  genvar w;
+  generate
+    for (w = 0; w < `OOE_WIDTH; w = w + 1) begin : g_window
+      wire [IDX_W-1:0] slot = commit + w;
+      wire [2:0] offset = entry_offset[slot*3+:3];
+      assign sq_window_addr[w*`OOE_PADDR_W+:`OOE_PADDR_W] = {
+        entry_word[slot*WORD_W+:WORD_W], offset
+      };
+      assign sq_window_size[w*2+:2] = entry_size[slot*2+:2];
+      assign sq_window_data[w*`OOE_XLEN+:`OOE_XLEN] =
+          entry_data[slot*`OOE_XLEN+:`OOE_XLEN] >> {offset, 3'b000};
+      assign sq_window_write[w] = entry_write[slot];
+    end
+  endgenerate
+
+endmodule
