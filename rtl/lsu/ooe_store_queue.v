@@ -76,7 +76,6 @@ module ooe_store_queue #(
   localparam IDX_W = `OOE_SQ_IDX_W;
   localparam PTR_W = `OOE_SQ_IDX_W + 1;
   localparam WORD_W = `OOE_PADDR_W - 3;
-  localparam MERGE = 4;  // entries looked at for one drained word
 
   // POINTERS, each with a wrap bit: release <= sent <= picked <= commit <= tail
   reg [PTR_W-1:0] head_reg;
@@ -133,12 +132,10 @@ module ooe_store_queue #(
   wire [`OOE_XLEN-1:0] group_data;
   wire [7:0] group_mask;
 
-  ooe_sq_drain_merge #(
-      .DEPTH (DEPTH),
-      .IDX_W (IDX_W),
-      .WORD_W(WORD_W),
-      .MERGE (MERGE)
-  ) u_drain_merge (
+  // The three read-only modules are placed as units of their own and take
+  // their default sizes, because a black box in the netlist read by the timing
+  // step cannot carry parameters.
+  ooe_sq_drain_merge u_drain_merge (
       .entry_word    (entry_word),
       .entry_mask    (entry_mask),
       .entry_data    (entry_data),
@@ -308,11 +305,7 @@ module ooe_store_queue #(
   end
 
   // SEARCH, youngest older overlapping store
-  ooe_sq_forward #(
-      .DEPTH (DEPTH),
-      .IDX_W (IDX_W),
-      .WORD_W(WORD_W)
-  ) u_forward (
+  ooe_sq_forward u_forward (
       .head            (head_reg[IDX_W-1:0]),
       .entry_valid     (valid_vec),
       .entry_addr_valid(addr_valid_reg),
@@ -367,11 +360,7 @@ module ooe_store_queue #(
   assign kill_sq_mask = kill_sq_mask_reg;
 
   // TRACE WINDOW, oldest uncommitted entries
-  ooe_sq_window #(
-      .DEPTH (DEPTH),
-      .IDX_W (IDX_W),
-      .WORD_W(WORD_W)
-  ) u_window (
+  ooe_sq_window u_window (
       .entry_word     (entry_word),
       .entry_offset   (entry_offset),
       .entry_size     (entry_size),
