@@ -1465,11 +1465,11 @@ module ooe_lsu_order_tb;
   always @(posedge clk) begin
     if (rst_n) begin
       if (u_dut.u_load.u_load_pipe.d1_valid_reg && u_dut.u_load.u_load_pipe.d1_forward) count_forward++;
-      if (u_dut.update_valid && u_dut.update_drain) count_drain_wait++;
-      if (u_dut.update_valid && u_dut.update_sta) count_sta_wait++;
-      if (u_dut.update_valid && u_dut.update_fill) count_fill_wait++;
-      if (u_dut.update_valid && u_dut.update_mshr_wait) count_mshr_wait++;
-      if (u_dut.replay_take) count_replay++;
+      if (u_dut.u_load.update_valid && u_dut.u_load.update_drain) count_drain_wait++;
+      if (u_dut.u_load.update_valid && u_dut.u_load.update_sta) count_sta_wait++;
+      if (u_dut.u_load.update_valid && u_dut.update_fill) count_fill_wait++;
+      if (u_dut.u_load.update_valid && u_dut.update_mshr_wait) count_mshr_wait++;
+      if (u_dut.u_load.replay_take) count_replay++;
       if (u_dut.u_store_queue.group_send && u_dut.u_store_queue.group_size > 1) count_merge++;
       if (kill_valid) count_kill++;
       if (flush_valid) count_flush++;

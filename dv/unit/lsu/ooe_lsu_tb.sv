@@ -1098,8 +1098,8 @@ module ooe_lsu_tb;
     end
 
     // predicted access is never sent once the row is selected
-    if (u_dut.access_take) begin
-      int i = lq_map[u_dut.access_idx];
+    if (u_dut.u_load.access_take) begin
+      int i = lq_map[u_dut.u_load.access_idx];
       if (!prog[i].predicted) fail($sformatf("predicted access for unpredicted op %0d", i));
       if (prog[i].select_cycle > 0 && cycle > prog[i].select_cycle)
         fail($sformatf("predicted access of op %0d sent after its row was selected", i));
@@ -1871,11 +1871,11 @@ module ooe_lsu_tb;
   always @(posedge clk) begin
     if (rst_n) begin
       if (u_dut.u_load.u_load_pipe.d1_valid_reg && u_dut.u_load.u_load_pipe.d1_forward) count_forward++;
-      if (u_dut.update_valid && u_dut.update_drain) count_drain_wait++;
-      if (u_dut.update_valid && u_dut.update_sta) count_sta_wait++;
-      if (u_dut.update_valid && u_dut.update_fill) count_fill_wait++;
-      if (u_dut.update_valid && u_dut.update_mshr_wait) count_mshr_wait++;
-      if (u_dut.replay_take) count_replay++;
+      if (u_dut.u_load.update_valid && u_dut.u_load.update_drain) count_drain_wait++;
+      if (u_dut.u_load.update_valid && u_dut.u_load.update_sta) count_sta_wait++;
+      if (u_dut.u_load.update_valid && u_dut.update_fill) count_fill_wait++;
+      if (u_dut.u_load.update_valid && u_dut.update_mshr_wait) count_mshr_wait++;
+      if (u_dut.u_load.replay_take) count_replay++;
       if (u_dut.u_store_queue.group_send && u_dut.u_store_queue.group_size > 1) count_merge++;
       if (kill_valid) count_kill++;
       if (flush_valid) count_flush++;
@@ -1892,8 +1892,8 @@ module ooe_lsu_tb;
   int count_kill_dc1, count_kill_dc2;
   always @(posedge clk) begin
     if (rst_n) begin
-      if (u_dut.access_done_valid && u_dut.access_done_deliver) count_access_deliver++;
-      if (u_dut.access_done_valid && !u_dut.access_done_deliver) count_access_empty++;
+      if (u_dut.u_load.access_done_valid && u_dut.u_load.access_done_deliver) count_access_deliver++;
+      if (u_dut.u_load.access_done_valid && !u_dut.u_load.access_done_deliver) count_access_empty++;
       if (u_dut.u_load.u_load_pipe.d1_valid_reg && u_dut.u_load.u_load_pipe.d1_cancel) count_access_cancel++;
       if (u_dut.u_load.u_load_pipe.d1_valid_reg && u_dut.u_load.u_load_pipe.d1_skip_reg) count_skip++;
       if (report_valid && !report_pass) count_check_fail++;
