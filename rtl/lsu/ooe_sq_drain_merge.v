@@ -1,27 +1,26 @@
 // Store-queue drain group: committed stores to one word merged into one write.
 `include "ooe_defs.vh"
 
-module ooe_sq_drain_merge #(
-    parameter DEPTH  = `OOE_SQ_DEPTH,
-    parameter IDX_W  = `OOE_SQ_IDX_W,
-    parameter WORD_W = `OOE_PADDR_W - 3,
-    parameter MERGE  = 4                  // entries looked at for one drained word
-) (
+module ooe_sq_drain_merge (
     // ENTRIES
-    input wire [   DEPTH*WORD_W-1:0] entry_word,
-    input wire [        DEPTH*8-1:0] entry_mask,
-    input wire [DEPTH*`OOE_XLEN-1:0] entry_data,
+    input wire [`OOE_SQ_DEPTH*(`OOE_PADDR_W-3)-1:0] entry_word,
+    input wire [               `OOE_SQ_DEPTH*8-1:0] entry_mask,
+    input wire [       `OOE_SQ_DEPTH*`OOE_XLEN-1:0] entry_data,
 
     // PICK POINTER
-    input wire [IDX_W-1:0] pick,
-    input wire [  IDX_W:0] committed_left,
+    input wire [`OOE_SQ_IDX_W-1:0] pick,
+    input wire [  `OOE_SQ_IDX_W:0] committed_left,
 
     // GROUP
-    output reg  [          2:0] group_size,
-    output wire [   WORD_W-1:0] group_word,
-    output reg  [`OOE_XLEN-1:0] group_data,
-    output reg  [          7:0] group_mask
+    output reg  [             2:0] group_size,
+    output wire [`OOE_PADDR_W-4:0] group_word,
+    output reg  [   `OOE_XLEN-1:0] group_data,
+    output reg  [             7:0] group_mask
 );
+
+  localparam IDX_W = `OOE_SQ_IDX_W;
+  localparam WORD_W = `OOE_PADDR_W - 3;
+  localparam MERGE = 4;  // entries looked at for one drained word
 
   // DRAIN GROUP, consecutive committed stores to the word at the pick pointer
   reg [MERGE-1:0] in_group;

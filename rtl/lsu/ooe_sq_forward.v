@@ -1,31 +1,31 @@
 // Store-queue load search: youngest older overlapping store and its data.
 `include "ooe_defs.vh"
 
-module ooe_sq_forward #(
-    parameter DEPTH  = `OOE_SQ_DEPTH,
-    parameter IDX_W  = `OOE_SQ_IDX_W,
-    parameter WORD_W = `OOE_PADDR_W - 3
-) (
+module ooe_sq_forward (
     // ENTRIES
-    input wire [          IDX_W-1:0] head,
-    input wire [          DEPTH-1:0] entry_valid,
-    input wire [          DEPTH-1:0] entry_addr_valid,
-    input wire [          DEPTH-1:0] entry_data_wait,
-    input wire [   DEPTH*WORD_W-1:0] entry_word,
-    input wire [        DEPTH*8-1:0] entry_mask,
-    input wire [DEPTH*`OOE_XLEN-1:0] entry_data,
+    input wire [                 `OOE_SQ_IDX_W-1:0] head,
+    input wire [                 `OOE_SQ_DEPTH-1:0] entry_valid,
+    input wire [                 `OOE_SQ_DEPTH-1:0] entry_addr_valid,
+    input wire [                 `OOE_SQ_DEPTH-1:0] entry_data_wait,
+    input wire [`OOE_SQ_DEPTH*(`OOE_PADDR_W-3)-1:0] entry_word,
+    input wire [               `OOE_SQ_DEPTH*8-1:0] entry_mask,
+    input wire [       `OOE_SQ_DEPTH*`OOE_XLEN-1:0] entry_data,
 
     // LOAD SEARCH, DC1
-    input  wire [   WORD_W-1:0] search_word,
-    input  wire [          7:0] search_mask,
-    input  wire [    IDX_W-1:0] search_sq,
-    input  wire                 search_sq_full,
-    input  wire                 search_none,
-    output wire                 search_hit,
-    output wire                 search_full,
-    output wire [    IDX_W-1:0] search_idx,
-    output wire [`OOE_XLEN-1:0] search_data
+    input  wire [ `OOE_PADDR_W-4:0] search_word,
+    input  wire [              7:0] search_mask,
+    input  wire [`OOE_SQ_IDX_W-1:0] search_sq,
+    input  wire                     search_sq_full,
+    input  wire                     search_none,
+    output wire                     search_hit,
+    output wire                     search_full,
+    output wire [`OOE_SQ_IDX_W-1:0] search_idx,
+    output wire [    `OOE_XLEN-1:0] search_data
 );
+
+  localparam DEPTH = `OOE_SQ_DEPTH;
+  localparam IDX_W = `OOE_SQ_IDX_W;
+  localparam WORD_W = `OOE_PADDR_W - 3;
 
   // OVERLAP COMPARE
   reg [DEPTH-1:0] overlap_vec;

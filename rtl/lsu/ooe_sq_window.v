@@ -1,18 +1,14 @@
 // Store-queue trace window: the oldest uncommitted entries.
 `include "ooe_defs.vh"
 
-module ooe_sq_window #(
-    parameter DEPTH  = `OOE_SQ_DEPTH,
-    parameter IDX_W  = `OOE_SQ_IDX_W,
-    parameter WORD_W = `OOE_PADDR_W - 3
-) (
+module ooe_sq_window (
     // ENTRIES
-    input wire [   DEPTH*WORD_W-1:0] entry_word,
-    input wire [        DEPTH*3-1:0] entry_offset,
-    input wire [        DEPTH*2-1:0] entry_size,
-    input wire [DEPTH*`OOE_XLEN-1:0] entry_data,
-    input wire [          DEPTH-1:0] entry_write,
-    input wire [          IDX_W-1:0] commit,
+    input wire [`OOE_SQ_DEPTH*(`OOE_PADDR_W-3)-1:0] entry_word,
+    input wire [               `OOE_SQ_DEPTH*3-1:0] entry_offset,
+    input wire [               `OOE_SQ_DEPTH*2-1:0] entry_size,
+    input wire [       `OOE_SQ_DEPTH*`OOE_XLEN-1:0] entry_data,
+    input wire [                 `OOE_SQ_DEPTH-1:0] entry_write,
+    input wire [                 `OOE_SQ_IDX_W-1:0] commit,
 
     // TRACE WINDOW
     output wire [`OOE_WIDTH*`OOE_PADDR_W-1:0] sq_window_addr,
@@ -20,6 +16,9 @@ module ooe_sq_window #(
     output wire [   `OOE_WIDTH*`OOE_XLEN-1:0] sq_window_data,
     output wire [             `OOE_WIDTH-1:0] sq_window_write
 );
+
+  localparam IDX_W = `OOE_SQ_IDX_W;
+  localparam WORD_W = `OOE_PADDR_W - 3;
 
   genvar w;
   generate

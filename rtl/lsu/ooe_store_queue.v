@@ -132,9 +132,10 @@ module ooe_store_queue #(
   wire [`OOE_XLEN-1:0] group_data;
   wire [7:0] group_mask;
 
-  // The three read-only modules are placed as units of their own and take
-  // their default sizes, because a black box in the netlist read by the timing
-  // step cannot carry parameters.
+  // The three read-only modules are placed as units of their own, so they are
+  // sized from the defines and have no parameters. The synthesis front end
+  // writes every parameter of a black box into the netlist, and the timing
+  // step cannot read an instance that carries them.
   ooe_sq_drain_merge u_drain_merge (
       .entry_word    (entry_word),
       .entry_mask    (entry_mask),
