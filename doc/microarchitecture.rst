@@ -617,6 +617,7 @@ module                      contents
 ``ooe_lq_oldest_pick``      registered oldest-first pick, used for the replay and the predicted access
 ``ooe_load_pipe``           source select, AG, DC1 and DC2, result bus
 ``ooe_load_align``          forwarded-byte merge, alignment and extension in DC2
+``ooe_load_slot_reserve``   address-stage slot reservation two cycles ahead
 ``ooe_store_queue``         entries, pointers, vectors, drain register
 ``ooe_sq_forward``          load search: overlap compare, youngest older store, data select
 ``ooe_sq_drain_merge``      drain group of up to four committed stores to one word

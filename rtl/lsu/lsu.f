@@ -7,6 +7,7 @@ rtl/lsu/ooe_sq_drain_merge.v
 rtl/lsu/ooe_sq_window.v
 rtl/lsu/ooe_load_pipe.v
 rtl/lsu/ooe_load_align.v
+rtl/lsu/ooe_load_slot_reserve.v
 rtl/lsu/ooe_store_pipe.v
 rtl/lsu/ooe_lsu_atomic.v
 rtl/lsu/ooe_lsu_load.v

@@ -180,12 +180,6 @@ module ooe_load_pipe #(
   localparam BRMASK_ZERO = {`OOE_BRMASK_W{1'b0}};
   localparam VECTOR_ZERO = {NUM_TAGS{1'b0}};
 
-  // slot reservation reasons
-  localparam [1:0] RESV_NONE = 2'd0;
-  localparam [1:0] RESV_STARVE = 2'd1;
-  localparam [1:0] RESV_REPLAY = 2'd2;
-  localparam [1:0] RESV_ATOMIC = 2'd3;
-
   function automatic is_killed;
     input [`OOE_BRMASK_W-1:0] mask;
     input flush;
@@ -199,36 +193,19 @@ module ooe_load_pipe #(
   // ---------------------------------------------------------------------------
   // SLOT RESERVATION
   // ---------------------------------------------------------------------------
-  // Reserved two cycles ahead: an inhibited select leaves the address stage
-  // of the cycle after next free for the reason recorded here.
-  reg [1:0] resv0_reg;
-  reg [1:0] resv1_reg;
-  reg [1:0] resv2_reg;
-  reg [1:0] resv_next;
+  wire slot_starve;
+  wire slot_atomic;
 
-  always @(*) begin
-    resv_next = RESV_NONE;
-    if (dc_starve) resv_next = RESV_STARVE;
-    else if (pick_valid && resv0_reg != RESV_REPLAY && resv1_reg != RESV_REPLAY)
-      resv_next = RESV_REPLAY;
-    else if (request_pending && resv0_reg != RESV_ATOMIC && resv1_reg != RESV_ATOMIC &&
-             resv2_reg != RESV_ATOMIC)
-      resv_next = RESV_ATOMIC;
-  end
-
-  always @(posedge clk) begin
-    if (!rst_n) begin
-      resv0_reg <= RESV_NONE;
-      resv1_reg <= RESV_NONE;
-      resv2_reg <= RESV_NONE;
-    end else begin
-      resv0_reg <= resv_next;
-      resv1_reg <= resv0_reg;
-      resv2_reg <= resv1_reg;
-    end
-  end
-
-  assign load_select_inhibit = resv0_reg != RESV_NONE;
+  ooe_load_slot_reserve u_slot_reserve (
+      .clk                (clk),
+      .rst_n              (rst_n),
+      .dc_starve          (dc_starve),
+      .pick_valid         (pick_valid),
+      .request_pending    (request_pending),
+      .load_select_inhibit(load_select_inhibit),
+      .slot_starve        (slot_starve),
+      .slot_atomic        (slot_atomic)
+  );
 
   // ---------------------------------------------------------------------------
   // ADDRESS STAGE
@@ -266,9 +243,9 @@ module ooe_load_pipe #(
   wire ex_skip = ex_predicted && check_delivered && !check_stale && ex_match;
 
   // source select: queue-issued load, replay, predicted access, atomic
-  wire slot_free = !ex_in_pipe && resv2_reg != RESV_STARVE;
+  wire slot_free = !ex_in_pipe && !slot_starve;
   wire replay_ok = pick_valid && !is_killed(pick_br_mask, flush_valid, kill_valid, kill_mask);
-  wire atomic_first = request_valid && resv2_reg == RESV_ATOMIC;
+  wire atomic_first = request_valid && slot_atomic;
   wire take_replay = slot_free && replay_ok && !atomic_first;
   wire take_access = slot_free && access_valid && !take_replay && !atomic_first;
   wire take_atomic = slot_free && request_valid && !take_replay && !take_access;

@@ -296,7 +296,7 @@ bind ooe_lsu ooe_lsu_checker u_lsu_checker (
     .wb_br_mask         (u_load.u_load_pipe.wb_br_mask_reg),
     .take_replay        (u_load.u_load_pipe.take_replay),
     .take_atomic        (u_load.u_load_pipe.take_atomic),
-    .starve_slot        (u_load.u_load_pipe.resv2_reg == 2'd1),
+    .starve_slot        (u_load.u_load_pipe.slot_starve),
     .take_access        (u_load.u_load_pipe.take_access),
     .ex_skip            (u_load.u_load_pipe.ex_skip),
     .d1_access          (u_load.u_load_pipe.d1_access_reg),

@@ -1880,7 +1880,7 @@ module ooe_lsu_tb;
       if (kill_valid) count_kill++;
       if (flush_valid) count_flush++;
       if (u_dut.request_take) count_atomic++;
-      if (u_dut.u_load.u_load_pipe.resv2_reg == 2'd1) count_starve++;
+      if (u_dut.u_load.u_load_pipe.slot_starve) count_starve++;
       if (sq_free_count == 0) count_sq_full++;
       if (lq_free_count == 0) count_lq_full++;
       if (order_flush_valid) count_order_mark++;
