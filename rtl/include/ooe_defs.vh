@@ -401,4 +401,10 @@
 `define OOE_DC_FULL           2'd2    // no MSHR free, wait for any to free
 `define OOE_DC_RETRY          2'd3    // replay the load later
 
+// ---------------------------------------------------------------------------
+// STORE-QUEUE SUB-UNITS
+// ---------------------------------------------------------------------------
+`define OOE_SQ_WORD_W       (`OOE_PADDR_W - 3)  // address of an 8-byte word
+`define OOE_SQ_MERGE        4       // entries looked at for one drained word
+
 `endif

@@ -3,9 +3,9 @@
 
 module ooe_sq_drain_merge (
     // ENTRIES
-    input wire [`OOE_SQ_DEPTH*(`OOE_PADDR_W-3)-1:0] entry_word,
-    input wire [               `OOE_SQ_DEPTH*8-1:0] entry_mask,
-    input wire [       `OOE_SQ_DEPTH*`OOE_XLEN-1:0] entry_data,
+    input wire [`OOE_SQ_DEPTH*`OOE_SQ_WORD_W-1:0] entry_word,
+    input wire [             `OOE_SQ_DEPTH*8-1:0] entry_mask,
+    input wire [     `OOE_SQ_DEPTH*`OOE_XLEN-1:0] entry_data,
 
     // PICK POINTER
     input wire [`OOE_SQ_IDX_W-1:0] pick,
@@ -18,27 +18,25 @@ module ooe_sq_drain_merge (
     output reg  [             7:0] group_mask
 );
 
-  localparam IDX_W = `OOE_SQ_IDX_W;
-  localparam WORD_W = `OOE_PADDR_W - 3;
-  localparam MERGE = 4;  // entries looked at for one drained word
-
   // DRAIN GROUP, consecutive committed stores to the word at the pick pointer
-  reg [MERGE-1:0] in_group;
-  reg [IDX_W-1:0] member[MERGE];
+  reg [`OOE_SQ_MERGE-1:0] in_group;
+  reg [`OOE_SQ_IDX_W-1:0] member[`OOE_SQ_MERGE];
+  reg [`OOE_SQ_WORD_W-1:0] member_word[`OOE_SQ_MERGE];
   integer k, b;
   always @(*) begin
     group_size = 3'd0;
     group_data = {`OOE_XLEN{1'b0}};
     group_mask = 8'd0;
-    for (k = 0; k < MERGE; k = k + 1) begin
-      member[k] = pick + k[IDX_W-1:0];
+    for (k = 0; k < `OOE_SQ_MERGE; k = k + 1) begin
+      member[k] = pick + k[`OOE_SQ_IDX_W-1:0];
+      member_word[k] = entry_word[member[k]*`OOE_SQ_WORD_W+:`OOE_SQ_WORD_W];
     end
-    in_group[0] = committed_left != {(IDX_W + 1) {1'b0}};
-    for (k = 1; k < MERGE; k = k + 1) begin
-      in_group[k] = in_group[k-1] && ({{(IDX_W - 2) {1'b0}}, k[2:0]} < committed_left) &&
-          (entry_word[member[k]*WORD_W+:WORD_W] == entry_word[member[0]*WORD_W+:WORD_W]);
+    in_group[0] = committed_left != {(`OOE_SQ_IDX_W + 1) {1'b0}};
+    for (k = 1; k < `OOE_SQ_MERGE; k = k + 1) begin
+      in_group[k] = in_group[k-1] && ({{(`OOE_SQ_IDX_W - 2) {1'b0}}, k[2:0]} < committed_left) &&
+          (member_word[k] == member_word[0]);
     end
-    for (k = 0; k < MERGE; k = k + 1) begin
+    for (k = 0; k < `OOE_SQ_MERGE; k = k + 1) begin
       if (in_group[k]) group_size = k[2:0] + 3'd1;
       for (b = 0; b < 8; b = b + 1) begin
         if (in_group[k] && entry_mask[member[k]*8+b])
@@ -48,6 +46,6 @@ module ooe_sq_drain_merge (
     end
   end
 
-  assign group_word = entry_word[pick*WORD_W+:WORD_W];
+  assign group_word = member_word[0];
 
 endmodule

@@ -3,13 +3,13 @@
 
 module ooe_sq_forward (
     // ENTRIES
-    input wire [                 `OOE_SQ_IDX_W-1:0] head,
-    input wire [                 `OOE_SQ_DEPTH-1:0] entry_valid,
-    input wire [                 `OOE_SQ_DEPTH-1:0] entry_addr_valid,
-    input wire [                 `OOE_SQ_DEPTH-1:0] entry_data_wait,
-    input wire [`OOE_SQ_DEPTH*(`OOE_PADDR_W-3)-1:0] entry_word,
-    input wire [               `OOE_SQ_DEPTH*8-1:0] entry_mask,
-    input wire [       `OOE_SQ_DEPTH*`OOE_XLEN-1:0] entry_data,
+    input wire [               `OOE_SQ_IDX_W-1:0] head,
+    input wire [               `OOE_SQ_DEPTH-1:0] entry_valid,
+    input wire [               `OOE_SQ_DEPTH-1:0] entry_addr_valid,
+    input wire [               `OOE_SQ_DEPTH-1:0] entry_data_wait,
+    input wire [`OOE_SQ_DEPTH*`OOE_SQ_WORD_W-1:0] entry_word,
+    input wire [             `OOE_SQ_DEPTH*8-1:0] entry_mask,
+    input wire [     `OOE_SQ_DEPTH*`OOE_XLEN-1:0] entry_data,
 
     // LOAD SEARCH, DC1
     input  wire [ `OOE_PADDR_W-4:0] search_word,
@@ -23,52 +23,49 @@ module ooe_sq_forward (
     output wire [    `OOE_XLEN-1:0] search_data
 );
 
-  localparam DEPTH = `OOE_SQ_DEPTH;
-  localparam IDX_W = `OOE_SQ_IDX_W;
-  localparam WORD_W = `OOE_PADDR_W - 3;
-
   // OVERLAP COMPARE
-  reg [DEPTH-1:0] overlap_vec;
+  reg [`OOE_SQ_DEPTH-1:0] overlap_vec;
   integer e;
   always @(*) begin
-    for (e = 0; e < DEPTH; e = e + 1) begin
+    for (e = 0; e < `OOE_SQ_DEPTH; e = e + 1) begin
       overlap_vec[e] = entry_valid[e] && entry_addr_valid[e] &&
-          (entry_word[e*WORD_W+:WORD_W] == search_word) &&
+          (entry_word[e*`OOE_SQ_WORD_W+:`OOE_SQ_WORD_W] == search_word) &&
           ((entry_mask[e*8+:8] & search_mask) != 8'd0);
     end
   end
 
   // rotate so that bit 0 is the oldest entry
-  reg [DEPTH-1:0] overlap_rot;
-  reg [IDX_W-1:0] rot_idx;
+  reg [`OOE_SQ_DEPTH-1:0] overlap_rot;
+  reg [`OOE_SQ_IDX_W-1:0] rot_idx;
   integer r;
   always @(*) begin
-    for (r = 0; r < DEPTH; r = r + 1) begin
-      rot_idx = head + r[IDX_W-1:0];
+    for (r = 0; r < `OOE_SQ_DEPTH; r = r + 1) begin
+      rot_idx = head + r[`OOE_SQ_IDX_W-1:0];
       overlap_rot[r] = overlap_vec[rot_idx];
     end
   end
 
   // YOUNGEST OLDER OVERLAPPING STORE
-  wire [IDX_W-1:0] search_gap = search_sq - head;
-  wire [IDX_W:0] older_count = search_none ? {(IDX_W + 1) {1'b0}} :
-      (search_sq_full && search_gap == {IDX_W{1'b0}}) ? DEPTH[IDX_W:0] : {1'b0, search_gap};
+  wire [`OOE_SQ_IDX_W-1:0] search_gap = search_sq - head;
+  wire [`OOE_SQ_IDX_W:0] full_count = `OOE_SQ_DEPTH;
+  wire [`OOE_SQ_IDX_W:0] older_count = search_none ? {(`OOE_SQ_IDX_W + 1) {1'b0}} :
+      (search_sq_full && search_gap == {`OOE_SQ_IDX_W{1'b0}}) ? full_count : {1'b0, search_gap};
 
   reg hit_found;
-  reg [IDX_W-1:0] hit_pos;
+  reg [`OOE_SQ_IDX_W-1:0] hit_pos;
   integer h;
   always @(*) begin
     hit_found = 1'b0;
-    hit_pos   = {IDX_W{1'b0}};
-    for (h = 0; h < DEPTH; h = h + 1) begin
-      if (overlap_rot[h] && ({1'b0, h[IDX_W-1:0]} < older_count)) begin
+    hit_pos   = {`OOE_SQ_IDX_W{1'b0}};
+    for (h = 0; h < `OOE_SQ_DEPTH; h = h + 1) begin
+      if (overlap_rot[h] && ({1'b0, h[`OOE_SQ_IDX_W-1:0]} < older_count)) begin
         hit_found = 1'b1;
-        hit_pos   = h[IDX_W-1:0];
+        hit_pos   = h[`OOE_SQ_IDX_W-1:0];
       end
     end
   end
 
-  wire [IDX_W-1:0] hit_idx = head + hit_pos;
+  wire [`OOE_SQ_IDX_W-1:0] hit_idx = head + hit_pos;
 
   // DATA SELECT
   // An atomic's entry overlaps without data, so a load waits for it as for a partial store.

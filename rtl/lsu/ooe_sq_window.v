@@ -3,12 +3,12 @@
 
 module ooe_sq_window (
     // ENTRIES
-    input wire [`OOE_SQ_DEPTH*(`OOE_PADDR_W-3)-1:0] entry_word,
-    input wire [               `OOE_SQ_DEPTH*3-1:0] entry_offset,
-    input wire [               `OOE_SQ_DEPTH*2-1:0] entry_size,
-    input wire [       `OOE_SQ_DEPTH*`OOE_XLEN-1:0] entry_data,
-    input wire [                 `OOE_SQ_DEPTH-1:0] entry_write,
-    input wire [                 `OOE_SQ_IDX_W-1:0] commit,
+    input wire [`OOE_SQ_DEPTH*`OOE_SQ_WORD_W-1:0] entry_word,
+    input wire [             `OOE_SQ_DEPTH*3-1:0] entry_offset,
+    input wire [             `OOE_SQ_DEPTH*2-1:0] entry_size,
+    input wire [     `OOE_SQ_DEPTH*`OOE_XLEN-1:0] entry_data,
+    input wire [               `OOE_SQ_DEPTH-1:0] entry_write,
+    input wire [               `OOE_SQ_IDX_W-1:0] commit,
 
     // TRACE WINDOW
     output wire [`OOE_WIDTH*`OOE_PADDR_W-1:0] sq_window_addr,
@@ -17,16 +17,13 @@ module ooe_sq_window (
     output wire [             `OOE_WIDTH-1:0] sq_window_write
 );
 
-  localparam IDX_W = `OOE_SQ_IDX_W;
-  localparam WORD_W = `OOE_PADDR_W - 3;
-
   genvar w;
   generate
     for (w = 0; w < `OOE_WIDTH; w = w + 1) begin : g_window
-      wire [IDX_W-1:0] slot = commit + w;
+      wire [`OOE_SQ_IDX_W-1:0] slot = commit + w;
       wire [2:0] offset = entry_offset[slot*3+:3];
       assign sq_window_addr[w*`OOE_PADDR_W+:`OOE_PADDR_W] = {
-        entry_word[slot*WORD_W+:WORD_W], offset
+        entry_word[slot*`OOE_SQ_WORD_W+:`OOE_SQ_WORD_W], offset
       };
       assign sq_window_size[w*2+:2] = entry_size[slot*2+:2];
       assign sq_window_data[w*`OOE_XLEN+:`OOE_XLEN] =

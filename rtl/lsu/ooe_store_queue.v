@@ -133,9 +133,9 @@ module ooe_store_queue #(
   wire [7:0] group_mask;
 
   // The three read-only modules are placed as units of their own, so they are
-  // sized from the defines and have no parameters. The synthesis front end
-  // writes every parameter of a black box into the netlist, and the timing
-  // step cannot read an instance that carries them.
+  // sized from the defines alone and declare no parameters. The synthesis
+  // front end writes every parameter and local parameter of a black box onto
+  // its instance, and the timing step cannot read such an instance.
   ooe_sq_drain_merge u_drain_merge (
       .entry_word    (entry_word),
       .entry_mask    (entry_mask),
