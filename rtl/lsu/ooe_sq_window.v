@@ -11,25 +11,29 @@ module ooe_sq_window (
     input wire [               `OOE_SQ_IDX_W-1:0] commit,
 
     // TRACE WINDOW
-    output wire [`OOE_WIDTH*`OOE_PADDR_W-1:0] sq_window_addr,
-    output wire [           `OOE_WIDTH*2-1:0] sq_window_size,
-    output wire [   `OOE_WIDTH*`OOE_XLEN-1:0] sq_window_data,
-    output wire [             `OOE_WIDTH-1:0] sq_window_write
+    output reg [`OOE_WIDTH*`OOE_PADDR_W-1:0] sq_window_addr,
+    output reg [           `OOE_WIDTH*2-1:0] sq_window_size,
+    output reg [   `OOE_WIDTH*`OOE_XLEN-1:0] sq_window_data,
+    output reg [             `OOE_WIDTH-1:0] sq_window_write
 );
 
-  genvar w;
-  generate
-    for (w = 0; w < `OOE_WIDTH; w = w + 1) begin : g_window
-      wire [`OOE_SQ_IDX_W-1:0] slot = commit + w;
-      wire [2:0] offset = entry_offset[slot*3+:3];
-      assign sq_window_addr[w*`OOE_PADDR_W+:`OOE_PADDR_W] = {
+  // A generate loop would leave its index on the black box of this unit, so
+  // the four slots are built in one combinational block.
+  reg [`OOE_SQ_IDX_W-1:0] slot;
+  reg [2:0] offset;
+  integer w;
+  always @(*) begin
+    for (w = 0; w < `OOE_WIDTH; w = w + 1) begin
+      slot = commit + w[`OOE_SQ_IDX_W-1:0];
+      offset = entry_offset[slot*3+:3];
+      sq_window_addr[w*`OOE_PADDR_W+:`OOE_PADDR_W] = {
         entry_word[slot*`OOE_SQ_WORD_W+:`OOE_SQ_WORD_W], offset
       };
-      assign sq_window_size[w*2+:2] = entry_size[slot*2+:2];
-      assign sq_window_data[w*`OOE_XLEN+:`OOE_XLEN] =
+      sq_window_size[w*2+:2] = entry_size[slot*2+:2];
+      sq_window_data[w*`OOE_XLEN+:`OOE_XLEN] =
           entry_data[slot*`OOE_XLEN+:`OOE_XLEN] >> {offset, 3'b000};
-      assign sq_window_write[w] = entry_write[slot];
+      sq_window_write[w] = entry_write[slot];
     end
-  endgenerate
+  end
 
 endmodule
