@@ -180,12 +180,6 @@ module ooe_load_pipe #(
   localparam BRMASK_ZERO = {`OOE_BRMASK_W{1'b0}};
   localparam VECTOR_ZERO = {NUM_TAGS{1'b0}};
 
-  // slot reservation reasons
-  localparam [1:0] RESV_NONE = 2'd0;
-  localparam [1:0] RESV_STARVE = 2'd1;
-  localparam [1:0] RESV_REPLAY = 2'd2;
-  localparam [1:0] RESV_ATOMIC = 2'd3;
-
   function automatic is_killed;
     input [`OOE_BRMASK_W-1:0] mask;
     input flush;
@@ -199,36 +193,19 @@ module ooe_load_pipe #(
   // ---------------------------------------------------------------------------
   // SLOT RESERVATION
   // ---------------------------------------------------------------------------
-  // Reserved two cycles ahead: an inhibited select leaves the address stage
-  // of the cycle after next free for the reason recorded here.
-  reg [1:0] resv0_reg;
-  reg [1:0] resv1_reg;
-  reg [1:0] resv2_reg;
-  reg [1:0] resv_next;
+  wire slot_starve;
+  wire slot_atomic;
 
-  always @(*) begin
-    resv_next = RESV_NONE;
-    if (dc_starve) resv_next = RESV_STARVE;
-    else if (pick_valid && resv0_reg != RESV_REPLAY && resv1_reg != RESV_REPLAY)
-      resv_next = RESV_REPLAY;
-    else if (request_pending && resv0_reg != RESV_ATOMIC && resv1_reg != RESV_ATOMIC &&
-             resv2_reg != RESV_ATOMIC)
-      resv_next = RESV_ATOMIC;
-  end
-
-  always @(posedge clk) begin
-    if (!rst_n) begin
-      resv0_reg <= RESV_NONE;
-      resv1_reg <= RESV_NONE;
-      resv2_reg <= RESV_NONE;
-    end else begin
-      resv0_reg <= resv_next;
-      resv1_reg <= resv0_reg;
-      resv2_reg <= resv1_reg;
-    end
-  end
-
-  assign load_select_inhibit = resv0_reg != RESV_NONE;
+  ooe_load_slot_reserve u_slot_reserve (
+      .clk                (clk),
+      .rst_n              (rst_n),
+      .dc_starve          (dc_starve),
+      .pick_valid         (pick_valid),
+      .request_pending    (request_pending),
+      .load_select_inhibit(load_select_inhibit),
+      .slot_starve        (slot_starve),
+      .slot_atomic        (slot_atomic)
+  );
 
   // ---------------------------------------------------------------------------
   // ADDRESS STAGE
@@ -266,9 +243,9 @@ module ooe_load_pipe #(
   wire ex_skip = ex_predicted && check_delivered && !check_stale && ex_match;
 
   // source select: queue-issued load, replay, predicted access, atomic
-  wire slot_free = !ex_in_pipe && resv2_reg != RESV_STARVE;
+  wire slot_free = !ex_in_pipe && !slot_starve;
   wire replay_ok = pick_valid && !is_killed(pick_br_mask, flush_valid, kill_valid, kill_mask);
-  wire atomic_first = request_valid && resv2_reg == RESV_ATOMIC;
+  wire atomic_first = request_valid && slot_atomic;
   wire take_replay = slot_free && replay_ok && !atomic_first;
   wire take_access = slot_free && access_valid && !take_replay && !atomic_first;
   wire take_atomic = slot_free && request_valid && !take_replay && !take_access;
@@ -636,33 +613,18 @@ module ooe_load_pipe #(
   wire d2_wait_mshr = !d2_complete && !d2_sta_reg && !d2_drain_reg && !d2_block_reg && d2_full;
 
   // merge forwarded bytes, align and extend
-  reg [`OOE_XLEN-1:0] merged;
-  integer b;
-  always @(*) begin
-    for (b = 0; b < 8; b = b + 1) begin
-      merged[b*8+:8] = d2_forward_mask_reg[b] ? d2_forward_data_reg[b*8+:8] :
-          dc_load_resp_data[b*8+:8];
-    end
-  end
+  wire [`OOE_XLEN-1:0] d2_result;
 
-  wire [`OOE_XLEN-1:0] aligned = merged >> {d2_addr_reg[2:0], 3'b000};
-  reg  [`OOE_XLEN-1:0] extended;
-  always @(*) begin
-    case ({
-      3'b000, d2_func_reg
-    })
-      `OOE_MEM_B:  extended = {{56{aligned[7]}}, aligned[7:0]};
-      `OOE_MEM_H:  extended = {{48{aligned[15]}}, aligned[15:0]};
-      `OOE_MEM_W:  extended = {{32{aligned[31]}}, aligned[31:0]};
-      `OOE_MEM_BU: extended = {56'd0, aligned[7:0]};
-      `OOE_MEM_HU: extended = {48'd0, aligned[15:0]};
-      `OOE_MEM_WU: extended = {32'd0, aligned[31:0]};
-      default:     extended = aligned;
-    endcase
-  end
-
-  wire [`OOE_XLEN-1:0] d2_result = d2_sc_reg ? {{(`OOE_XLEN - 1) {1'b0}}, !d2_sc_success_reg} :
-      extended;
+  ooe_load_align u_align (
+      .cache_data  (dc_load_resp_data),
+      .forward_mask(d2_forward_mask_reg),
+      .forward_data(d2_forward_data_reg),
+      .offset      (d2_addr_reg[2:0]),
+      .func        (d2_func_reg),
+      .sc          (d2_sc_reg),
+      .sc_success  (d2_sc_success_reg),
+      .result      (d2_result)
+  );
   wire d2_live = d2_valid_reg && !d2_killed;
 
   assign update_valid     = d2_live && !d2_atomic_reg && !d2_access_reg;
