@@ -11,7 +11,6 @@ POWER_ARGS_miss_chain := +l2_lat_min=40 +l2_lat_max=200 +l2_ready=40
 POWER_PROG_wfi_wake := wfi_wake
 POWER_PROG_wfi_sleep_reset := wfi_sleep_reset
 POWER_PROG_miss_chain := kernel_pointer_chase
-POWER_TB_FILES := $(filter-out dv/tb/ooe_tb_top.sv,$(DV_TB_FILES)) $(POWER_BUILD)/ooe_tb_top.sv
 
 .PHONY: test-flop-hold flop-hold-netlist flop-hold-force
 
@@ -29,14 +28,11 @@ $(POWER_BUILD)/netlist.v: $(POWER_BUILD)/probed.il $(POWER_BUILD)/flops.json $(P
 	TMPDIR=/tmp $(YOSYS) -q -p "read_rtlil $<; bwmuxmap; write_verilog -noattr $(POWER_BUILD)/netlist_plain.v"
 	python3 $(POWER_SCRIPT) netlist $(POWER_BUILD)/netlist_plain.v --table $(POWER_BUILD)/flops.json --out $@
 
-$(POWER_BUILD)/ooe_tb_top.sv: dv/tb/ooe_tb_top.sv $(POWER_SCRIPT)
-	@mkdir -p $(dir $@)
-	python3 $(POWER_SCRIPT) tb $< --out $@
-
-$(POWER_BUILD)/ooe_tb: $(POWER_BUILD)/netlist.v $(POWER_TB_FILES) rtl/common/ooe_clock_gate.v
+# The testbench leaves out what reaches inside the engine when OOE_NETLIST is defined.
+$(POWER_BUILD)/ooe_tb: $(POWER_BUILD)/netlist.v $(DV_TB_FILES) rtl/common/ooe_clock_gate.v
 	@rm -f $@
-	$(VERILATOR) $(DV_VFLAGS) -j $(DV_BUILD_JOBS) +incdir+rtl/include $(POWER_BUILD)/netlist.v \
-		rtl/common/ooe_clock_gate.v --top-module ooe_tb_top -Mdir $(POWER_BUILD)/obj -o ../ooe_tb $(POWER_TB_FILES)
+	$(VERILATOR) $(DV_VFLAGS) -j $(DV_BUILD_JOBS) +define+OOE_NETLIST +incdir+rtl/include $(POWER_BUILD)/netlist.v \
+		rtl/common/ooe_clock_gate.v --top-module ooe_tb_top -Mdir $(POWER_BUILD)/obj -o ../ooe_tb $(DV_TB_FILES)
 
 # The runs are repeated on every call, and a failed run fails the report.
 $(POWER_BUILD)/%.out: $(POWER_BUILD)/ooe_tb flop-hold-force

@@ -264,37 +264,6 @@ def netlist(args):
 
 
 # ---------------------------------------------------------------------------
-# TESTBENCH COPY
-# ---------------------------------------------------------------------------
-# The netlist has no parameters and no inner hierarchy, so the copy drops the
-# parameter list, the monitors bound into ooe_viq and every statement that
-# reaches inside the engine. Each edit must match exactly once, so a change
-# of the testbench stops the flow instead of passing unnoticed.
-def replace_once(text, pattern, replacement, what):
-    result, count = re.subn(pattern, replacement, text, flags=re.S | re.M)
-    if count != 1:
-        sys.exit(f"flop_hold: testbench edit '{what}' matched {count} times")
-    return result
-
-
-def testbench(args):
-    text = open(args.tb).read()
-    text = replace_once(text, r"ooe_core #\(.*?\) u_core \(", "ooe_core u_core (", "engine parameters")
-    for monitor in ("ooe_viq_removal_monitor", "ooe_viq_recovery_monitor", "ooe_tb_viq_counters"):
-        text = replace_once(text, r"^  bind ooe_viq %s #\(.*?\n  \);\n" % monitor, "", monitor)
-    text = replace_once(text, r"^  always @\(posedge clk\) begin\n    if \(rst_n && u_core\.u_commit\.trap_valid.*?\n  end\n",
-                        "", "corner-case counters")
-    text = replace_once(text, r"^  always @\(posedge clk\) begin\n    if \(rst_n\) begin\n      viq_issues.*?\n    end\n  end\n",
-                        "", "issue counters")
-    text = replace_once(text, r"(function automatic int viq_monitor_report\(\);\n).*?(  endfunction)",
-                        r"\1    return 0;\n\2", "monitor report")
-    text = replace_once(text, r"^\s*u_core\.u_commit\.u_csr\.spec_no_hit_reg = 1'b1;\n", "", "hit speculation switch")
-    if "u_core." in text:
-        sys.exit("flop_hold: the testbench still reaches inside the engine")
-    open(args.out, "w").write(text)
-
-
-# ---------------------------------------------------------------------------
 # REPORT
 # ---------------------------------------------------------------------------
 def read_runs(paths, state):
@@ -379,16 +348,13 @@ def main():
     step.add_argument("netlist")
     step.add_argument("--table", required=True)
     step.add_argument("--out", required=True)
-    step = commands.add_parser("tb")
-    step.add_argument("tb")
-    step.add_argument("--out", required=True)
     step = commands.add_parser("report")
     step.add_argument("--table", required=True)
     step.add_argument("--wfi", nargs="+", required=True)
     step.add_argument("--stall", nargs="+", required=True)
     step.add_argument("--top", type=int, default=10)
     args = parser.parse_args()
-    {"probe": probe, "netlist": netlist, "tb": testbench, "report": report}[args.command](args)
+    {"probe": probe, "netlist": netlist, "report": report}[args.command](args)
 
 
 if __name__ == "__main__":

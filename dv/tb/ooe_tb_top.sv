@@ -79,6 +79,11 @@ module ooe_tb_top #(
   logic                              sleep;
 
   // ENGINE
+  // OOE_NETLIST builds the testbench around a flat netlist of ooe_core, which
+  // has no parameters and no inner hierarchy. Every statement that reaches
+  // inside u_core is left out of that build. The port checks, the ISA model
+  // and the commit trace stay on.
+`ifndef OOE_NETLIST
   ooe_core #(
       .ROB_DEPTH   (ROB_DEPTH),
       .INT_IQ_DEPTH(INT_IQ_DEPTH),
@@ -86,6 +91,9 @@ module ooe_tb_top #(
       .NUM_TAGS    (NUM_TAGS),
       .NUM_MSHRS   (NUM_MSHRS)
   ) u_core (
+`else
+  ooe_core u_core (
+`endif
       .clk                   (clk),
       .rst_n                 (rst_n),
       .s_dispatch_valid      (dispatch_valid),
@@ -219,6 +227,7 @@ module ooe_tb_top #(
   // ---------------------------------------------------------------------------
   // VIQ MONITORS, one pair on each slice
   // ---------------------------------------------------------------------------
+`ifndef OOE_NETLIST
   bind ooe_viq ooe_viq_removal_monitor #(
       .DEPTH   (DEPTH),
       .NUM_TAGS(NUM_TAGS)
@@ -308,6 +317,7 @@ module ooe_tb_top #(
           $countones(u_core.u_iq1_viq.reissue_rows) + $countones(u_core.u_mq_viq.reissue_rows);
     end
   end
+`endif
 
   // ordering marks and commit-time ordering flushes
   longint order_marks;
@@ -319,10 +329,13 @@ module ooe_tb_top #(
   end
 
   always @(posedge clk) begin
+`ifndef OOE_NETLIST
     if (rst_n && u_core.order_flush_valid) order_marks++;
+`endif
     if (rst_n && redirect_valid && redirect_reason == `OOE_RDR_ORDER) order_flushes++;
   end
 
+`ifndef OOE_NETLIST
   function automatic int viq_monitor_report();
     int errors;
     int worst;
@@ -357,6 +370,13 @@ module ooe_tb_top #(
              kill_with_misspeculate, tag_requests_denied, irq_with_reissue_pending);
     return errors;
   endfunction
+`else
+  function automatic int viq_monitor_report();
+    $display("tb: netlist build, VIQ monitors and counters left out");
+    $display("tb: %0d ordering flushes", order_flushes);
+    return 0;
+  endfunction
+`endif
 
   bind ooe_core ooe_tb_checkers u_checkers (
       .clk               (clk),
@@ -389,6 +409,7 @@ module ooe_tb_top #(
   // ---------------------------------------------------------------------------
   // DISPATCH BOUND MONITOR AND SPECULATION CORNER COUNTERS
   // ---------------------------------------------------------------------------
+`ifndef OOE_NETLIST
   bind ooe_issue_queue ooe_tb_queue_rows #(
       .DEPTH(DEPTH)
   ) u_rows (
@@ -415,6 +436,7 @@ module ooe_tb_top #(
       .iq1_blocked(u_core.u_iq1.u_rows.blocked),
       .mq_blocked (u_core.u_mq.u_rows.blocked)
   );
+`endif
 
   longint kill_with_verify;  // kill cycles in which a tag verifies
   longint predicted_load_issues;
@@ -435,14 +457,18 @@ module ooe_tb_top #(
   always @(posedge clk) begin
     if (!rst_n) line_reads_outstanding = 0;
     else begin
+`ifndef OOE_NETLIST
       if (u_core.u_front.u_dispatch.kill_valid &&
           (u_core.u_mq_viq.tag_clear & ~u_core.u_mq_viq.tag_misspeculate) != '0)
         kill_with_verify++;
       if (u_core.u_mq.issue_valid[0] && u_core.u_mq.issue_mop[`OOE_MOP_PREDICTED])
         predicted_load_issues++;
+`endif
       if (line_reads_outstanding >= NUM_MSHRS) begin
         mshrs_busy_cycles++;
+`ifndef OOE_NETLIST
         if (u_core.u_mq_viq.tag_misspeculate != '0) misspeculate_mshrs_busy++;
+`endif
       end
       if (redirect_valid && redirect_reason == `OOE_RDR_ORDER) order_redirects++;
       if (axi_arvalid && axi_arready) line_reads_outstanding++;
@@ -450,6 +476,7 @@ module ooe_tb_top #(
     end
   end
 
+`ifndef OOE_NETLIST
   function automatic int dispatch_bound_report();
     $display("tb: %0d predicted loads issued, %0d kill cycles with a tag verifying, %0d ordering flushes",
              predicted_load_issues, kill_with_verify, order_redirects);
@@ -466,6 +493,13 @@ module ooe_tb_top #(
              u_core.u_mq.u_rows.blocked_cycles, u_core.u_mq.u_rows.free_count_mismatches);
     return u_dispatch_bound.report();
   endfunction
+`else
+  function automatic int dispatch_bound_report();
+    $display("tb: netlist build, dispatch bound monitor left out");
+    $display("tb: %0d cycles with every MSHR reading a line", mshrs_busy_cycles);
+    return 0;
+  endfunction
+`endif
 
   // RUN CONTROL
   string       image;
@@ -564,6 +598,7 @@ module ooe_tb_top #(
     no_hit_spec_done = 0;
   end
 
+`ifndef OOE_NETLIST
   always @(negedge clk) begin
     if (!rst_n) no_hit_spec_done = 0;
     else if (no_hit_spec_arg && !no_hit_spec_done) begin
@@ -571,6 +606,9 @@ module ooe_tb_top #(
       no_hit_spec_done = 1;
     end
   end
+`else
+  initial if ($test$plusargs("no_hit_spec")) tb_error("+no_hit_spec needs the RTL build, because it sets a CSR flop");
+`endif
 
   // PERFORMANCE RECORD
   // Measurement programs store their counter figures to seven words in the
