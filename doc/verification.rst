@@ -1464,3 +1464,79 @@ The cases are directed and short. Branch kills in the middle of predicted
 traffic are not driven by this testbench, and the
 ``lq_alloc_*`` fields are not yet read by the load-store unit, so no
 top-level program predicts a load.
+
+Netlist build of the top-level testbench
+----------------------------------------
+
+The top-level testbench can run a flat netlist of ``ooe_core`` in place of
+the RTL. Such a build defines ``OOE_NETLIST`` (``+define+OOE_NETLIST``). The
+netlist has no parameters and no inner hierarchy, so under that define the
+engine is instantiated without a parameter list, and every statement that
+reaches inside ``u_core`` is left out. Without the define the testbench is
+unchanged.
+
+======================  ======================================================
+netlist build           parts of the testbench
+======================  ======================================================
+on                      port checkers bound to ``ooe_core``, ISA model, commit
+                        trace, branch-report check, first-cycle check, L2
+                        model and interrupt source
+on, from the ports      count of ordering flushes, count of cycles with every
+                        MSHR reading a line
+left out                VIQ removal and recovery monitors, VIQ counters,
+                        issue and replay counts
+left out                queue-row shadows and the dispatch-bound monitor
+left out                counts of predicted-load issues, kill cycles with a
+                        verify or a misspeculate, ordering marks, denied tag
+                        requests and interrupts taken with reissued rows
+                        waiting
+fails the run           ``+no_hit_spec``, because it sets a CSR flop inside the
+                        engine
+======================  ======================================================
+
+A netlist run therefore checks every retired op against the ISA model, and
+its commit log can be compared with Spike, but it does not check the removal
+limit, selective recovery or the dispatch bound. Those are checked on the RTL.
+
+Flop-hold measurement
+~~~~~~~~~~~~~~~~~~~~~
+
+``make test-flop-hold`` runs outside CI. Its method is given in Physical build,
+section Flop hold. The testbench for its netlist is the
+``OOE_NETLIST`` build above, compiled from the same files as the default
+build. The counter block that the flow adds to the netlist's ``ooe_core``
+picks the sampled cycles from the engine's own ports (``sleep`` for WFI, and
+the AXI read channel, ``m_trace_valid`` and the dispatch handshake for a miss
+stall), and it sizes each flop and memory from the probe table that the flow
+writes. No figure of the count comes from the testbench.
+
+We ran ``make -j2 test-flop-hold`` on the default parameters. All three runs
+passed the testbench's checks.
+
+==========  ========  ======  ==================  ============  ============  ======
+state       cycles    hold    by a stopped clock  by an enable  enables       result
+                                                                alone
+==========  ========  ======  ==================  ============  ============  ======
+WFI         564       100.0%  100.0%              0.0%          97.8%         pass
+miss stall  443,280   99.0%   1.1%                97.9%         97.9%         pass
+==========  ========  ======  ==================  ============  ============  ======
+
+The netlist has 560,441 flop and memory bits on 13 gated clocks (the engine
+gate and the twelve CGT checkpoint copy gates). Only ``sleep_reg`` runs on the
+free clock. In a miss stall about 5,600 bits load in each cycle, which is 1.0%
+of the total. They come mostly from the units below.
+
+==================================  ==============  ====================================
+unit                                bits a cycle    largest registers
+==================================  ==============  ====================================
+``u_front``                         2,463           ``u_store_set.ssit_valid_reg`` (1,024),
+                                                    ``u_rename.rat_reg`` and
+                                                    ``rrat_reg`` (248 each),
+                                                    ``u_rename.ckpt_older_reg`` (144)
+``u_lsu``                           1,151           ``u_load_queue.br_mask_reg`` (576),
+                                                    ``u_load_queue.store_reg`` (240)
+``u_iq0``, ``u_iq1``, ``u_mq``      473, 473, 395   ``br_mask_reg`` (288, 288, 240)
+``u_commit``                        232
+``u_int_cluster``                   219
+``u_scoreboard``                    159             ``ready_reg`` (159)
+==================================  ==============  ====================================
