@@ -1482,19 +1482,18 @@ Not reached yet:
 What is not covered yet
 -----------------------
 
-- The flop-enable target and the 16-cycle dispatch bound are not measured.
-- The two directed cases of the requirements that need address prediction
-  (address misprediction with all MSHRs busy, predicted-aligned load turning
-  misaligned) have no program, because the predictor is not in the engine.
-- ``spec_double_invalidate`` does not reach its case. With hit speculation
-  alone a selected op can hold only the tag of a load selected exactly three
-  cycles before it, because every check is made in DC1 and that tag resolves
-  in the next cycle, and an op whose sources are all final is never reissued.
-  An op is therefore invalidated at most once, and its counters read 0.
+- ``spec_double_invalidate`` does not reach its case with hit speculation
+  alone, because an op whose sources are all final is never reissued. The
+  case is reached by ``spec_graph_double_invalidate`` through the collapsed
+  graph table.
+- The dispatch bound has been reached only in the memory queue, and in IQ1
+  with a ``RESERVE`` of 0. IQ0 has never been blocked (see Dispatch-bound
+  programs).
 - ``irq_random_stride`` runs ``kernel_stride``, which never enables
   interrupts, so it checks only that random interrupt lines do not disturb a
   program that masks them.
-- Coverage is not collected.
+- Coverage of the speculation units is not collected (``make coverage`` is
+  outside CI and fails).
 - ``m_branch_mispredict`` is not checked, and a wrong-path report is never
   checked against anything.
 - Whether more than 12 branches were in flight in ``branch_checkpoints``, or
