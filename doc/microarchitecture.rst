@@ -38,6 +38,7 @@ module                      contents
 ``ooe_front``               decode buffer, rename, free list, checkpoints, dispatch
 ``ooe_predict_stage``       predictor lookups and the speculation decision, in ``ooe_front``
 ``ooe_issue_queue``         one module, three instances (IQ0, IQ1, MQ)
+``ooe_issue_matrix``        dependence and age matrices and the select, in ``ooe_issue_queue``
 ``ooe_issue_release``       two-cycle release of issued rows, used only by the queue's unit testbench and proof
 ``ooe_tag_pool``            speculation tags, grants and the resolve broadcast
 ``ooe_viq``                 verification issue queue slice, one per issue queue
@@ -56,6 +57,7 @@ module                      contents
 ``ooe_clock_gate``          clock-gate wrapper
 ``ooe_ram_1r1w``            one-read one-write RAM wrapper (flops, or macros with a registered read)
 ``ooe_ram_1p``              one-port RAM wrapper (data-array macro)
+``ooe_ram_multiport``       multi-port RAM wrapper with registered reads (flops), the issue-queue payload store
 ==========================  ======================================================
 
 Shared widths, op encodings and the two packed formats are in
@@ -100,6 +102,14 @@ the oldest requesting row bound to that port, using an age matrix. Selection
 sets the row's no-request bit, and a reissue clears it. A row is freed only by
 a remove. Remove, reissue and the select inhibit come from the queue's VIQ
 slice, and the slice's pending rows feed the queue's cap gate.
+
+A row's destination, ROB index and head-only bit are kept beside its
+no-request bit, because select and the retire check read them. The rest of the
+micro-op is written into a payload store (``ooe_ram_multiport``) with one write
+port per dispatch slot. Each port reads the granted row in the select cycle
+into its issue register, so the store is never read combinationally after
+select. A granted row cannot be written or freed in its select cycle, so the
+word read is the one that was selected.
 
 The scoreboard keeps a ready bit and a latency counter per physical register.
 

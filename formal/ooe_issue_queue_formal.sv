@@ -290,9 +290,9 @@ module ooe_issue_queue_formal #(
   wire [DEPTH-1:0] valid_next = u_queue.valid_next;
   wire [DEPTH-1:0] issued_reg = u_queue.issued_reg;
   wire [DEPTH-1:0] row_killed = u_queue.row_killed;
-  wire [DEPTH-1:0] row_request = u_queue.row_request;
-  wire [DEPTH*DEPTH-1:0] older_reg = u_queue.older_reg;
-  wire [DEPTH*NUM_PORTS-1:0] bound_reg = u_queue.bound_reg;
+  wire [DEPTH-1:0] row_request = u_queue.u_matrix.row_request;
+  wire [DEPTH*DEPTH-1:0] older_reg = u_queue.u_matrix.older_reg;
+  wire [DEPTH*NUM_PORTS-1:0] bound_reg = u_queue.u_matrix.bound_reg;
   wire [DEPTH*NUM_PORTS-1:0] grant_rows = u_queue.grant_rows;
 
   wire [DEPTH-1:0] inserted = valid_next & ~valid_reg;

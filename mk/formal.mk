@@ -116,3 +116,9 @@ $(FORMAL_BUILD)/%.sim: formal-force
 	detail=$$(grep -m1 -o 'Assertion failed in [^:]*' $$log); \
 	echo "$$status sim_$* $$seconds $$detail" > $@; \
 	echo "$$status sim_$* $${seconds}s"
+
+# ISSUE-QUEUE PARTS
+# The queue's matrices and payload store are modules of their own.
+FORMAL_ISSUE_PARTS := rtl/common/ooe_ram_multiport.v rtl/issue/ooe_issue_matrix.v
+FORMAL_SIM_FILES_issue_queue_depth6 += $(FORMAL_ISSUE_PARTS)
+FORMAL_SIM_FILES_issue_queue_depth4_noreissue += $(FORMAL_ISSUE_PARTS)

@@ -14,6 +14,9 @@ REGFILE_RTL := $(shell cat rtl/regfile/regfile.f)
 ISSUE_CHECKERS := $(shell cat rtl/issue/checkers.f)
 REGFILE_CHECKERS := $(shell cat rtl/regfile/checkers.f)
 ISSUE_TB := dv/unit/issue_queue/ooe_issue_queue_tb.sv
+ISSUE_QUEUE_RTL := rtl/common/ooe_ram_multiport.v rtl/issue/ooe_issue_matrix.v rtl/issue/ooe_issue_queue.v
+ISSUE_QUEUE_CHECKERS := rtl/common/ooe_ram_multiport_checker.sv rtl/issue/ooe_issue_matrix_checker.sv \
+	rtl/issue/ooe_issue_queue_checker.sv
 
 # depth_ports_seed; both integer queues, the memory queue and the depth limits
 ISSUE_CONFIGS := 24_2_1 24_3_2 20_2_3 16_2_4 16_3_5 32_2_6 32_3_7
@@ -37,7 +40,7 @@ $(ISSUE_BUILD)/tb_%/Vooe_issue_queue_tb: $(ISSUE_TB) $(ISSUE_RTL) $(ISSUE_CHECKE
 	@mkdir -p $(@D)
 	$(VERILATOR) $(ISSUE_VFLAGS) --Mdir $(@D) --top-module ooe_issue_queue_tb \
 		-GDEPTH=$(call issue_depth,$*) -GNUM_PORTS=$(call issue_ports,$*) \
-		$(ISSUE_TB) rtl/issue/ooe_issue_queue.v rtl/issue/ooe_issue_queue_checker.sv \
+		$(ISSUE_TB) $(ISSUE_QUEUE_RTL) $(ISSUE_QUEUE_CHECKERS) \
 		> $(@D)/build.log 2>&1 || (tail -20 $(@D)/build.log; exit 1)
 
 $(OPERAND_BIN): $(OPERAND_TB) $(ISSUE_RTL) $(REGFILE_RTL) $(ISSUE_CHECKERS) $(REGFILE_CHECKERS) rtl/include/ooe_defs.vh
@@ -80,7 +83,7 @@ test-issue:
 UNIT_TEST_TARGETS += test-issue
 
 # LINT
-ISSUE_TOPS := ooe_issue_queue ooe_issue_release ooe_scoreboard
+ISSUE_TOPS := ooe_issue_queue ooe_issue_matrix ooe_ram_multiport ooe_issue_release ooe_scoreboard
 REGFILE_TOPS := ooe_regfile ooe_bypass
 
 .PHONY: lint-issue
@@ -114,7 +117,7 @@ synth-units:
 		    synth -flatten -top ooe_regfile_slice; \
 		    tee -o $(ISSUE_BUILD)/regfile_slice.stat stat"
 	TMPDIR=/tmp $(YOSYS) -q -l $(ISSUE_BUILD)/synth_issue_queue.log \
-		-p "read_verilog -sv -Irtl/include rtl/issue/ooe_issue_queue.v; \
+		-p "read_verilog -sv -Irtl/include $(ISSUE_QUEUE_RTL); \
 		    synth -flatten -top ooe_issue_queue; \
 		    tee -o $(ISSUE_BUILD)/issue_queue.stat stat"
 	@for unit in regfile_slice issue_queue; do \

@@ -68,12 +68,26 @@ module ooe_issue_queue #(
   localparam SLOTS = `OOE_WIDTH;
   localparam MOP_W = `OOE_MOP_W;
   localparam MASK_W = `OOE_BRMASK_W;
-  localparam PREGS = `OOE_NUM_PREGS;
   localparam PREG_W = `OOE_PREG_W;
+  localparam ROB_W = `OOE_ROB_IDX_W;
+  localparam ROW_W = (DEPTH > 1) ? $clog2(DEPTH) : 1;
   localparam COUNT_W = 6;
   localparam CAP_SUM_W = COUNT_W + 1;
   localparam PICKS_LOW = (SLOTS + 1) / 2;
   localparam PICKS_HIGH = SLOTS / 2;
+
+  // Select reads the destination, ROB index and head-only bit of a row, so
+  // those fields live here. The payload store keeps the rest of the micro-op.
+  localparam DST_LSB = `OOE_MOP_DST_LSB;
+  localparam DST_VALID = `OOE_MOP_DST_VALID;
+  localparam ROB_LSB = `OOE_MOP_ROB_LSB;
+  localparam ROB_MSB = `OOE_MOP_ROB_MSB;
+  localparam HEAD_ONLY = `OOE_MOP_HEAD_ONLY;
+  localparam LOW_W = DST_LSB;  // operation and sources
+  localparam MIDDLE_W = ROB_LSB - DST_VALID - 1;  // immediate and PC
+  localparam UPPER_W = HEAD_ONLY - ROB_MSB - 1;  // checkpoint and queue indices
+  localparam TOP_W = MOP_W - HEAD_ONLY - 1;
+  localparam PAYLOAD_W = LOW_W + MIDDLE_W + UPPER_W + TOP_W;
 
   // Cap slack covers this cycle's selects and the selects of the cycle that
   // the registered count has not seen yet.
@@ -83,77 +97,71 @@ module ooe_issue_queue #(
   // ---------------------------------------------------------------------------
   // ROW STATE
   // ---------------------------------------------------------------------------
-  reg     [          DEPTH-1:0] valid_reg;
-  reg     [          DEPTH-1:0] issued_reg;  // no-request bit
-  reg     [    DEPTH*MOP_W-1:0] payload_reg;
-  reg     [   DEPTH*MASK_W-1:0] br_mask_reg;
-  reg     [    DEPTH*PREGS-1:0] dep_reg;  // one column per physical register
-  reg     [DEPTH*NUM_PORTS-1:0] bound_reg;  // one-hot local port per row
-  reg     [    DEPTH*DEPTH-1:0] older_reg;  // [i*DEPTH+j]: row j is older than row i
-  reg     [    SLOTS*DEPTH-1:0] pick_reg;  // free row offered to each insert position
-  reg     [        COUNT_W-1:0] free_count_reg;
-  reg     [        COUNT_W-1:0] pending_count_reg;
-  reg     [          DEPTH-1:0] own_valid_reg;  // row owns an unresolved tag
-  reg     [    DEPTH*TAG_W-1:0] own_tag_reg;
+  reg     [       DEPTH-1:0] valid_reg;
+  reg     [       DEPTH-1:0] issued_reg;  // no-request bit
+  reg     [DEPTH*MASK_W-1:0] br_mask_reg;
+  reg     [DEPTH*PREG_W-1:0] dst_reg;
+  reg     [       DEPTH-1:0] dst_valid_reg;
+  reg     [ DEPTH*ROB_W-1:0] rob_reg;
+  reg     [       DEPTH-1:0] head_only_reg;
+  reg     [ SLOTS*DEPTH-1:0] pick_reg;  // free row offered to each insert position
+  reg     [     COUNT_W-1:0] free_count_reg;
+  reg     [     COUNT_W-1:0] pending_count_reg;
+  reg     [       DEPTH-1:0] own_valid_reg;  // row owns an unresolved tag
+  reg     [ DEPTH*TAG_W-1:0] own_tag_reg;
 
-  reg     [          DEPTH-1:0] valid_next;
-  reg     [          DEPTH-1:0] issued_next;
-  reg     [    DEPTH*MOP_W-1:0] payload_next;
-  reg     [   DEPTH*MASK_W-1:0] br_mask_next;
-  reg     [    DEPTH*PREGS-1:0] dep_next;
-  reg     [DEPTH*NUM_PORTS-1:0] bound_next;
-  reg     [    DEPTH*DEPTH-1:0] older_next;
-  reg     [    SLOTS*DEPTH-1:0] pick_next;
-  reg     [        COUNT_W-1:0] free_count_next;
-  reg     [        COUNT_W-1:0] pending_count_next;
-  reg     [          DEPTH-1:0] own_valid_next;
-  reg     [    DEPTH*TAG_W-1:0] own_tag_next;
+  reg     [       DEPTH-1:0] valid_next;
+  reg     [       DEPTH-1:0] issued_next;
+  reg     [DEPTH*MASK_W-1:0] br_mask_next;
+  reg     [DEPTH*PREG_W-1:0] dst_next;
+  reg     [       DEPTH-1:0] dst_valid_next;
+  reg     [ DEPTH*ROB_W-1:0] rob_next;
+  reg     [       DEPTH-1:0] head_only_next;
+  reg     [ SLOTS*DEPTH-1:0] pick_next;
+  reg     [     COUNT_W-1:0] free_count_next;
+  reg     [     COUNT_W-1:0] pending_count_next;
+  reg     [       DEPTH-1:0] own_valid_next;
+  reg     [ DEPTH*TAG_W-1:0] own_tag_next;
 
-  // ---------------------------------------------------------------------------
-  // INSERT
-  // ---------------------------------------------------------------------------
-  reg     [          SLOTS-1:0] insert_live;
-  reg     [    SLOTS*DEPTH-1:0] insert_rows;  // one-hot row per insert slot
-  reg     [          DEPTH-1:0] insert_any;
-  reg     [    SLOTS*PREGS-1:0] insert_dep;
-  reg     [SLOTS*NUM_PORTS-1:0] insert_bound;
+  integer                    slot;
+  integer                    position;
+  integer                    row;
+  integer                    port;
 
-  integer                       slot;
-  integer                       position;
-  integer                       row;
-  integer                       col;
-  integer                       port;
-
-  function automatic [PREGS-1:0] preg_onehot;
-    input [PREG_W-1:0] preg;
-    input valid;
+  function automatic [ROW_W-1:0] row_index;
+    input [DEPTH-1:0] rows;
+    integer bit_index;
     begin
-      preg_onehot = {PREGS{1'b0}};
-      if (valid && (preg != {PREG_W{1'b0}})) begin
-        preg_onehot[preg] = 1'b1;
+      row_index = {ROW_W{1'b0}};
+      for (bit_index = 0; bit_index < DEPTH; bit_index = bit_index + 1) begin
+        row_index = row_index | (bit_index[ROW_W-1:0] & {ROW_W{rows[bit_index]}});
       end
     end
   endfunction
 
+  // ---------------------------------------------------------------------------
+  // INSERT
+  // ---------------------------------------------------------------------------
+  reg [SLOTS-1:0] insert_live;
+  reg [SLOTS*DEPTH-1:0] insert_rows;  // one-hot row per insert slot
+  reg [DEPTH-1:0] insert_any;
+  reg [SLOTS-1:0] insert_write;
+  reg [SLOTS*ROW_W-1:0] insert_index;
+  reg [SLOTS*PREG_W-1:0] insert_src1_preg;
+  reg [SLOTS-1:0] insert_src1_valid;
+  reg [SLOTS*PREG_W-1:0] insert_src2_preg;
+  reg [SLOTS-1:0] insert_src2_valid;
+  reg [SLOTS*PAYLOAD_W-1:0] insert_payload;
+
   always @* begin
-    insert_rows  = {SLOTS * DEPTH{1'b0}};
-    insert_dep   = {SLOTS * PREGS{1'b0}};
-    insert_bound = {SLOTS * NUM_PORTS{1'b0}};
-    position     = 0;
+    insert_rows = {SLOTS * DEPTH{1'b0}};
+    position    = 0;
     for (slot = 0; slot < SLOTS; slot = slot + 1) begin
       insert_live[slot] = insert_valid[slot] && !flush_valid &&
           !(kill_valid && |(insert_br_mask[slot*MASK_W+:MASK_W] & kill_mask));
       if (insert_live[slot]) begin
         insert_rows[slot*DEPTH+:DEPTH] = pick_reg[position*DEPTH+:DEPTH];
         position = position + 1;
-      end
-      insert_dep[slot*PREGS+:PREGS] = preg_onehot(insert_mop[slot*MOP_W+`OOE_MOP_SRC1_LSB+:PREG_W],
-                                                  insert_mop[slot*MOP_W+`OOE_MOP_SRC1_VALID]) |
-          preg_onehot(insert_mop[slot*MOP_W+`OOE_MOP_SRC2_LSB+:PREG_W],
-                      insert_mop[slot*MOP_W+`OOE_MOP_SRC2_VALID]);
-      for (port = 0; port < NUM_PORTS; port = port + 1) begin
-        insert_bound[slot*NUM_PORTS+port] =
-            (insert_port[slot*`OOE_IQ_PORT_W+:`OOE_IQ_PORT_W] == port[`OOE_IQ_PORT_W-1:0]);
       end
     end
     insert_any = {DEPTH{1'b0}};
@@ -162,12 +170,28 @@ module ooe_issue_queue #(
     end
   end
 
+  always @* begin
+    for (slot = 0; slot < SLOTS; slot = slot + 1) begin
+      insert_write[slot] = |insert_rows[slot*DEPTH+:DEPTH];
+      insert_index[slot*ROW_W+:ROW_W] = row_index(insert_rows[slot*DEPTH+:DEPTH]);
+      insert_src1_preg[slot*PREG_W+:PREG_W] = insert_mop[slot*MOP_W+`OOE_MOP_SRC1_LSB+:PREG_W];
+      insert_src1_valid[slot] = insert_mop[slot*MOP_W+`OOE_MOP_SRC1_VALID];
+      insert_src2_preg[slot*PREG_W+:PREG_W] = insert_mop[slot*MOP_W+`OOE_MOP_SRC2_LSB+:PREG_W];
+      insert_src2_valid[slot] = insert_mop[slot*MOP_W+`OOE_MOP_SRC2_VALID];
+      insert_payload[slot*PAYLOAD_W+:PAYLOAD_W] = {
+        insert_mop[slot*MOP_W+HEAD_ONLY+1+:TOP_W],
+        insert_mop[slot*MOP_W+ROB_MSB+1+:UPPER_W],
+        insert_mop[slot*MOP_W+DST_VALID+1+:MIDDLE_W],
+        insert_mop[slot*MOP_W+:LOW_W]
+      };
+    end
+  end
+
   // ---------------------------------------------------------------------------
   // REQUEST
   // ---------------------------------------------------------------------------
   reg  [DEPTH-1:0] row_killed;
-  reg  [DEPTH-1:0] row_ready;
-  reg  [DEPTH-1:0] row_request;
+  reg  [DEPTH-1:0] row_eligible;
   wire             cap_block;
 
   assign cap_block = ({1'b0, pending_count_reg} + CAP_SLACK) > {1'b0, reserve_cap};
@@ -175,56 +199,64 @@ module ooe_issue_queue #(
   always @* begin
     for (row = 0; row < DEPTH; row = row + 1) begin
       row_killed[row] = kill_valid && |(br_mask_reg[row*MASK_W+:MASK_W] & kill_mask);
-      row_ready[row] = &(preg_ready | ~dep_reg[row*PREGS+:PREGS]);
-      row_request[row] = valid_reg[row] && !issued_reg[row] && !row_killed[row] &&
-          !flush_valid && row_ready[row] && !(row_pending_tags[row] && cap_block) &&
+      row_eligible[row] = valid_reg[row] && !issued_reg[row] && !row_killed[row] &&
+          !flush_valid && !(row_pending_tags[row] && cap_block) &&
           !select_inhibit_rows[row] &&
-          (!payload_reg[row*MOP_W+`OOE_MOP_HEAD_ONLY] || (head_exec_enable &&
-          (payload_reg[row*MOP_W+`OOE_MOP_ROB_LSB+:`OOE_ROB_IDX_W] == rob_head)));
+          (!head_only_reg[row] || (head_exec_enable && (rob_reg[row*ROB_W+:ROB_W] == rob_head)));
     end
   end
 
   // ---------------------------------------------------------------------------
-  // SELECT
+  // WAKEUP AND SELECT
   // ---------------------------------------------------------------------------
-  // Each row is bound to one port, so a port's oldest requester is the row
-  // with no older requester on the same port.
-  reg [   DEPTH*NUM_PORTS-1:0] grant_rows;  // [port*DEPTH+row]
+  wire [DEPTH*NUM_PORTS-1:0] grant_rows;  // [port*DEPTH+row]
+
+  ooe_issue_matrix #(
+      .DEPTH    (DEPTH),
+      .NUM_PORTS(NUM_PORTS)
+  ) u_matrix (
+      .clk              (clk),
+      .rst_n            (rst_n),
+      .insert_rows      (insert_rows),
+      .insert_src1_preg (insert_src1_preg),
+      .insert_src1_valid(insert_src1_valid),
+      .insert_src2_preg (insert_src2_preg),
+      .insert_src2_valid(insert_src2_valid),
+      .insert_port      (insert_port),
+      .valid_rows       (valid_reg),
+      .preg_ready       (preg_ready),
+      .row_eligible     (row_eligible),
+      .select_inhibit   (select_inhibit),
+      .grant_rows       (grant_rows)
+  );
+
+  // one-hot read of the granted rows
   reg [         NUM_PORTS-1:0] grant_any;
   reg [             DEPTH-1:0] grant_union;
-  reg [         NUM_PORTS-1:0] select_valid_comb;
-  reg [  NUM_PORTS*PREG_W-1:0] select_dst_comb;
-  reg [   NUM_PORTS*MOP_W-1:0] grant_mop;
+  reg [   NUM_PORTS*ROW_W-1:0] grant_index;
+  reg [  NUM_PORTS*PREG_W-1:0] grant_dst;
+  reg [         NUM_PORTS-1:0] grant_dst_valid;
+  reg [   NUM_PORTS*ROB_W-1:0] grant_rob;
+  reg [         NUM_PORTS-1:0] grant_head_only;
   reg [  NUM_PORTS*MASK_W-1:0] grant_mask;
-  reg [             DEPTH-1:0] port_request;
   reg [         NUM_PORTS-1:0] grant_own_valid;
   reg [   NUM_PORTS*TAG_W-1:0] grant_own_tag;
   reg [NUM_PORTS*NUM_TAGS-1:0] grant_vector;
 
   always @* begin
     grant_union = {DEPTH{1'b0}};
-    for (port = 0; port < NUM_PORTS; port = port + 1) begin
-      for (row = 0; row < DEPTH; row = row + 1) begin
-        port_request[row] = row_request[row] && bound_reg[row*NUM_PORTS+port] &&
-            !select_inhibit[port];
-      end
-      for (row = 0; row < DEPTH; row = row + 1) begin
-        grant_rows[port*DEPTH+row] = port_request[row] &&
-            !(|(port_request & older_reg[row*DEPTH+:DEPTH]));
-      end
-      grant_any[port] = |grant_rows[port*DEPTH+:DEPTH];
-      grant_union = grant_union | grant_rows[port*DEPTH+:DEPTH];
-    end
-  end
-
-  // one-hot read of the granted rows
-  always @* begin
-    grant_mop = {NUM_PORTS * MOP_W{1'b0}};
+    grant_dst = {NUM_PORTS * PREG_W{1'b0}};
+    grant_dst_valid = {NUM_PORTS{1'b0}};
+    grant_rob = {NUM_PORTS * ROB_W{1'b0}};
+    grant_head_only = {NUM_PORTS{1'b0}};
     grant_mask = {NUM_PORTS * MASK_W{1'b0}};
     grant_own_valid = {NUM_PORTS{1'b0}};
     grant_own_tag = {NUM_PORTS * TAG_W{1'b0}};
     grant_vector = {NUM_PORTS * NUM_TAGS{1'b0}};
     for (port = 0; port < NUM_PORTS; port = port + 1) begin
+      grant_any[port] = |grant_rows[port*DEPTH+:DEPTH];
+      grant_union = grant_union | grant_rows[port*DEPTH+:DEPTH];
+      grant_index[port*ROW_W+:ROW_W] = row_index(grant_rows[port*DEPTH+:DEPTH]);
       for (row = 0; row < DEPTH; row = row + 1) begin
         grant_vector[port*NUM_TAGS+:NUM_TAGS] = grant_vector[port*NUM_TAGS+:NUM_TAGS] |
             (row_vector[row*NUM_TAGS+:NUM_TAGS] & {NUM_TAGS{grant_rows[port*DEPTH+row]}});
@@ -232,18 +264,22 @@ module ooe_issue_queue #(
             (own_valid_next[row] & grant_rows[port*DEPTH+row]);
         grant_own_tag[port*TAG_W+:TAG_W] = grant_own_tag[port*TAG_W+:TAG_W] |
             (own_tag_reg[row*TAG_W+:TAG_W] & {TAG_W{grant_rows[port*DEPTH+row]}});
-        grant_mop[port*MOP_W+:MOP_W] = grant_mop[port*MOP_W+:MOP_W] |
-            (payload_reg[row*MOP_W+:MOP_W] & {MOP_W{grant_rows[port*DEPTH+row]}});
+        grant_dst[port*PREG_W+:PREG_W] = grant_dst[port*PREG_W+:PREG_W] |
+            (dst_reg[row*PREG_W+:PREG_W] & {PREG_W{grant_rows[port*DEPTH+row]}});
+        grant_dst_valid[port] = grant_dst_valid[port] |
+            (dst_valid_reg[row] & grant_rows[port*DEPTH+row]);
+        grant_rob[port*ROB_W+:ROB_W] = grant_rob[port*ROB_W+:ROB_W] |
+            (rob_reg[row*ROB_W+:ROB_W] & {ROB_W{grant_rows[port*DEPTH+row]}});
+        grant_head_only[port] = grant_head_only[port] |
+            (head_only_reg[row] & grant_rows[port*DEPTH+row]);
         grant_mask[port*MASK_W+:MASK_W] = grant_mask[port*MASK_W+:MASK_W] |
             (br_mask_reg[row*MASK_W+:MASK_W] & {MASK_W{grant_rows[port*DEPTH+row]}});
       end
-      select_valid_comb[port] = grant_mop[port*MOP_W+`OOE_MOP_DST_VALID];
-      select_dst_comb[port*PREG_W+:PREG_W] = grant_mop[port*MOP_W+`OOE_MOP_DST_LSB+:PREG_W];
     end
   end
 
-  assign select_valid     = select_valid_comb;
-  assign select_dst_preg  = select_dst_comb;
+  assign select_valid     = grant_dst_valid;
+  assign select_dst_preg  = grant_dst;
   assign select_own_valid = grant_own_valid;
   assign select_rows      = grant_union;
 
@@ -251,10 +287,11 @@ module ooe_issue_queue #(
   // ROW UPDATE
   // ---------------------------------------------------------------------------
   always @* begin
-    payload_next = payload_reg;
-    dep_next     = dep_reg;
-    bound_next   = bound_reg;
-    own_tag_next = own_tag_reg;
+    dst_next       = dst_reg;
+    dst_valid_next = dst_valid_reg;
+    rob_next       = rob_reg;
+    head_only_next = head_only_reg;
+    own_tag_next   = own_tag_reg;
     for (row = 0; row < DEPTH; row = row + 1) begin
       own_valid_next[row] = own_valid_reg[row] && !tag_clear[own_tag_reg[row*TAG_W+:TAG_W]];
       valid_next[row] = insert_any[row] || (valid_reg[row] && !flush_valid && !row_killed[row] &&
@@ -264,42 +301,14 @@ module ooe_issue_queue #(
       br_mask_next[row*MASK_W+:MASK_W] = br_mask_reg[row*MASK_W+:MASK_W] & ~resolve_mask;
       for (slot = 0; slot < SLOTS; slot = slot + 1) begin
         if (insert_rows[slot*DEPTH+row]) begin
-          payload_next[row*MOP_W+:MOP_W] = insert_mop[slot*MOP_W+:MOP_W];
-          dep_next[row*PREGS+:PREGS] = insert_dep[slot*PREGS+:PREGS];
-          bound_next[row*NUM_PORTS+:NUM_PORTS] = insert_bound[slot*NUM_PORTS+:NUM_PORTS];
+          dst_next[row*PREG_W+:PREG_W] = insert_mop[slot*MOP_W+DST_LSB+:PREG_W];
+          dst_valid_next[row] = insert_mop[slot*MOP_W+DST_VALID];
+          rob_next[row*ROB_W+:ROB_W] = insert_mop[slot*MOP_W+ROB_LSB+:ROB_W];
+          head_only_next[row] = insert_mop[slot*MOP_W+HEAD_ONLY];
           br_mask_next[row*MASK_W+:MASK_W] = insert_br_mask[slot*MASK_W+:MASK_W] & ~resolve_mask;
           own_valid_next[row] = insert_own_valid[slot] &&
               !tag_clear[insert_own_tag[slot*TAG_W+:TAG_W]];
           own_tag_next[row*TAG_W+:TAG_W] = insert_own_tag[slot*TAG_W+:TAG_W];
-        end
-      end
-    end
-  end
-
-  // ---------------------------------------------------------------------------
-  // AGE MATRIX
-  // ---------------------------------------------------------------------------
-  // A new row is younger than every valid row and than the rows written by
-  // lower insert slots in the same cycle.
-  reg [SLOTS*DEPTH-1:0] earlier_rows;
-
-  always @* begin
-    earlier_rows = {SLOTS * DEPTH{1'b0}};
-    for (slot = 1; slot < SLOTS; slot = slot + 1) begin
-      earlier_rows[slot*DEPTH+:DEPTH] = earlier_rows[(slot-1)*DEPTH+:DEPTH] |
-          insert_rows[(slot-1)*DEPTH+:DEPTH];
-    end
-    older_next = older_reg;
-    for (row = 0; row < DEPTH; row = row + 1) begin
-      for (col = 0; col < DEPTH; col = col + 1) begin
-        if (insert_any[col] && !insert_any[row]) begin
-          older_next[row*DEPTH+col] = 1'b0;
-        end
-      end
-      for (slot = 0; slot < SLOTS; slot = slot + 1) begin
-        if (insert_rows[slot*DEPTH+row]) begin
-          older_next[row*DEPTH+:DEPTH] = (valid_reg & ~insert_any) |
-              earlier_rows[slot*DEPTH+:DEPTH];
         end
       end
     end
@@ -378,7 +387,6 @@ module ooe_issue_queue #(
     if (!rst_n) begin
       valid_reg         <= {DEPTH{1'b0}};
       issued_reg        <= {DEPTH{1'b0}};
-      older_reg         <= {DEPTH * DEPTH{1'b0}};
       free_count_reg    <= DEPTH_COUNT;
       pending_count_reg <= {COUNT_W{1'b0}};
       pick_reg          <= pick_reset;
@@ -387,7 +395,6 @@ module ooe_issue_queue #(
       own_valid_reg     <= own_valid_next;
       valid_reg         <= valid_next;
       issued_reg        <= issued_next;
-      older_reg         <= older_next;
       free_count_reg    <= free_count_next;
       pending_count_reg <= pending_count_next;
       pick_reg          <= pick_next;
@@ -396,27 +403,55 @@ module ooe_issue_queue #(
 
   // row contents change only on insert and resolve
   always @(posedge clk) begin
-    payload_reg <= payload_next;
-    dep_reg     <= dep_next;
-    bound_reg   <= bound_next;
-    br_mask_reg <= br_mask_next;
-    own_tag_reg <= own_tag_next;
+    br_mask_reg   <= br_mask_next;
+    dst_reg       <= dst_next;
+    dst_valid_reg <= dst_valid_next;
+    rob_reg       <= rob_next;
+    head_only_reg <= head_only_next;
+    own_tag_reg   <= own_tag_next;
   end
 
   assign free_count = free_count_reg;
 
   // ---------------------------------------------------------------------------
+  // PAYLOAD STORE
+  // ---------------------------------------------------------------------------
+  // A granted row is neither written nor freed in its select cycle, so the
+  // store reads it at the grant and the word is the issue packet's micro-op.
+  wire [NUM_PORTS*PAYLOAD_W-1:0] issue_payload;
+
+  ooe_ram_multiport #(
+      .DEPTH    (DEPTH),
+      .WIDTH    (PAYLOAD_W),
+      .NUM_WRITE(SLOTS),
+      .NUM_READ (NUM_PORTS),
+      .ADDR_W   (ROW_W)
+  ) u_payload (
+      .clk       (clk),
+      .write_en  (insert_write),
+      .write_addr(insert_index),
+      .write_data(insert_payload),
+      .read_en   (grant_any),
+      .read_addr (grant_index),
+      .read_data (issue_payload)
+  );
+
+  // ---------------------------------------------------------------------------
   // ISSUE PACKET
   // ---------------------------------------------------------------------------
   reg [         NUM_PORTS-1:0] issue_valid_reg;
-  reg [   NUM_PORTS*MOP_W-1:0] issue_mop_reg;
   reg [  NUM_PORTS*MASK_W-1:0] issue_br_mask_reg;
+  reg [  NUM_PORTS*PREG_W-1:0] issue_dst_reg;
+  reg [         NUM_PORTS-1:0] issue_dst_valid_reg;
+  reg [   NUM_PORTS*ROB_W-1:0] issue_rob_reg;
+  reg [         NUM_PORTS-1:0] issue_head_only_reg;
   reg [         NUM_PORTS-1:0] issue_live;
   reg [         NUM_PORTS-1:0] issue_own_valid_reg;
   reg [   NUM_PORTS*TAG_W-1:0] issue_own_tag_reg;
   reg [         NUM_PORTS-1:0] issue_own_live;
   reg [NUM_PORTS*NUM_TAGS-1:0] issue_vector_reg;
   reg [         NUM_PORTS-1:0] issue_misspeculated;
+  reg [   NUM_PORTS*MOP_W-1:0] issue_mop_word;
 
   always @(posedge clk) begin
     if (!rst_n) begin
@@ -433,9 +468,12 @@ module ooe_issue_queue #(
     for (issue_port = 0; issue_port < NUM_PORTS; issue_port = issue_port + 1) begin : g_issue
       always @(posedge clk) begin
         if (grant_any[issue_port]) begin
-          issue_mop_reg[issue_port*MOP_W+:MOP_W] <= grant_mop[issue_port*MOP_W+:MOP_W];
           issue_br_mask_reg[issue_port*MASK_W+:MASK_W] <=
               grant_mask[issue_port*MASK_W+:MASK_W] & ~resolve_mask;
+          issue_dst_reg[issue_port*PREG_W+:PREG_W] <= grant_dst[issue_port*PREG_W+:PREG_W];
+          issue_dst_valid_reg[issue_port] <= grant_dst_valid[issue_port];
+          issue_rob_reg[issue_port*ROB_W+:ROB_W] <= grant_rob[issue_port*ROB_W+:ROB_W];
+          issue_head_only_reg[issue_port] <= grant_head_only[issue_port];
           issue_own_tag_reg[issue_port*TAG_W+:TAG_W] <= grant_own_tag[issue_port*TAG_W+:TAG_W];
           issue_vector_reg[issue_port*NUM_TAGS+:NUM_TAGS] <=
               grant_vector[issue_port*NUM_TAGS+:NUM_TAGS] & ~tag_clear;
@@ -451,11 +489,21 @@ module ooe_issue_queue #(
           !(kill_valid && |(issue_br_mask_reg[port*MASK_W+:MASK_W] & kill_mask));
       issue_own_live[port] = issue_own_valid_reg[port] &&
           !tag_clear[issue_own_tag_reg[port*TAG_W+:TAG_W]];
+      issue_mop_word[port*MOP_W+:MOP_W] = {
+        issue_payload[port*PAYLOAD_W+LOW_W+MIDDLE_W+UPPER_W+:TOP_W],
+        issue_head_only_reg[port],
+        issue_payload[port*PAYLOAD_W+LOW_W+MIDDLE_W+:UPPER_W],
+        issue_rob_reg[port*ROB_W+:ROB_W],
+        issue_payload[port*PAYLOAD_W+LOW_W+:MIDDLE_W],
+        issue_dst_valid_reg[port],
+        issue_dst_reg[port*PREG_W+:PREG_W],
+        issue_payload[port*PAYLOAD_W+:LOW_W]
+      };
     end
   end
 
   assign issue_valid = issue_live;
-  assign issue_mop = issue_mop_reg;
+  assign issue_mop = issue_mop_word;
   assign issue_br_mask = issue_br_mask_reg & {NUM_PORTS{~resolve_mask}};
   assign issue_own_valid = issue_own_live;
   assign issue_own_tag = issue_own_tag_reg;
@@ -471,8 +519,7 @@ module ooe_issue_queue #(
       busy[slot] = 1'b0;
       for (row = 0; row < DEPTH; row = row + 1) begin
         busy[slot] = busy[slot] || (valid_reg[row] &&
-            (payload_reg[row*MOP_W+`OOE_MOP_ROB_LSB+:`OOE_ROB_IDX_W] ==
-            retire_rob[slot*`OOE_ROB_IDX_W+:`OOE_ROB_IDX_W]));
+            (rob_reg[row*ROB_W+:ROB_W] == retire_rob[slot*ROB_W+:ROB_W]));
       end
     end
   end

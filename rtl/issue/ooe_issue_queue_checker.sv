@@ -5,25 +5,19 @@ module ooe_issue_queue_checker #(
     parameter DEPTH     = 24,
     parameter NUM_PORTS = 2
 ) (
-    input wire                            clk,
-    input wire                            rst_n,
-    input wire                            flush_valid,
-    input wire [          `OOE_WIDTH-1:0] insert_valid,
-    input wire [                     5:0] free_count,
-    input wire [      `OOE_NUM_PREGS-1:0] preg_ready,
-    input wire [               DEPTH-1:0] select_rows,
-    input wire [               DEPTH-1:0] reissue_rows,
-    input wire [               DEPTH-1:0] valid_reg,
-    input wire [               DEPTH-1:0] valid_next,
-    input wire [               DEPTH-1:0] issued_reg,
-    input wire [               DEPTH-1:0] row_killed,
-    input wire [         DEPTH*DEPTH-1:0] older_reg,
-    input wire [DEPTH*`OOE_NUM_PREGS-1:0] dep_reg,
-    input wire [     DEPTH*NUM_PORTS-1:0] bound_reg,
-    input wire [     DEPTH*NUM_PORTS-1:0] grant_rows
+    input wire                       clk,
+    input wire                       rst_n,
+    input wire                       flush_valid,
+    input wire [     `OOE_WIDTH-1:0] insert_valid,
+    input wire [                5:0] free_count,
+    input wire [          DEPTH-1:0] select_rows,
+    input wire [          DEPTH-1:0] reissue_rows,
+    input wire [          DEPTH-1:0] valid_reg,
+    input wire [          DEPTH-1:0] valid_next,
+    input wire [          DEPTH-1:0] issued_reg,
+    input wire [          DEPTH-1:0] row_killed,
+    input wire [DEPTH*NUM_PORTS-1:0] grant_rows
 );
-
-  localparam PREGS = `OOE_NUM_PREGS;
 
   // rows selected since their last insert or reissue
   reg [DEPTH-1:0] selected_reg;
@@ -37,29 +31,11 @@ module ooe_issue_queue_checker #(
     end
   end
 
-  function automatic bit age_consistent(input bit [DEPTH-1:0] valid,
-                                        input bit [DEPTH*DEPTH-1:0] older);
-    for (int i = 0; i < DEPTH; i++) begin
-      if (valid[i] && older[i*DEPTH+i]) return 1'b0;
-      for (int j = i + 1; j < DEPTH; j++) begin
-        if (valid[i] && valid[j] && (older[i*DEPTH+j] == older[j*DEPTH+i])) return 1'b0;
-      end
-    end
-    return 1'b1;
-  endfunction
-
   function automatic bit grants_legal(input bit [DEPTH*NUM_PORTS-1:0] grants,
-                                      input bit [DEPTH*NUM_PORTS-1:0] bound,
-                                      input bit [DEPTH-1:0] valid, input bit [DEPTH-1:0] issued,
-                                      input bit [DEPTH*PREGS-1:0] dep, input bit [PREGS-1:0] ready);
+                                      input bit [DEPTH-1:0] valid, input bit [DEPTH-1:0] issued);
     for (int port = 0; port < NUM_PORTS; port++) begin
       if ($countones(grants[port*DEPTH+:DEPTH]) > 1) return 1'b0;
-      for (int row = 0; row < DEPTH; row++) begin
-        if (grants[port*DEPTH+row]) begin
-          if (!valid[row] || issued[row] || !bound[row*NUM_PORTS+port]) return 1'b0;
-          if ((dep[row*PREGS+:PREGS] & ~ready) != '0) return 1'b0;
-        end
-      end
+      if ((grants[port*DEPTH+:DEPTH] & ~(valid & ~issued)) != '0) return 1'b0;
     end
     return 1'b1;
   endfunction
@@ -73,10 +49,6 @@ module ooe_issue_queue_checker #(
       flush_valid || ((valid_reg & ~valid_next & ~row_killed & ~issued_reg) == '0))
   else $error("row freed without being issued");
 
-  a_age_matrix :
-  assert property (@(posedge clk) disable iff (!rst_n) age_consistent(valid_reg, older_reg))
-  else $error("age matrix not antisymmetric and total over valid rows");
-
   a_free_count :
   assert property (@(posedge clk) disable iff (!rst_n) int'(free_count) == DEPTH - $countones(
       valid_reg
@@ -89,9 +61,9 @@ module ooe_issue_queue_checker #(
 
   a_grants :
   assert property (@(posedge clk) disable iff (!rst_n) grants_legal(
-      grant_rows, bound_reg, valid_reg, issued_reg, dep_reg, preg_ready
+      grant_rows, valid_reg, issued_reg
   ))
-  else $error("grant of a row that is not ready, or two grants on one port");
+  else $error("grant of a row that is not waiting, or two grants on one port");
 
 endmodule
 
@@ -104,15 +76,11 @@ bind ooe_issue_queue ooe_issue_queue_checker #(
     .flush_valid (flush_valid),
     .insert_valid(insert_valid),
     .free_count  (free_count),
-    .preg_ready  (preg_ready),
     .select_rows (select_rows),
     .reissue_rows(reissue_rows),
     .valid_reg   (valid_reg),
     .valid_next  (valid_next),
     .issued_reg  (issued_reg),
     .row_killed  (row_killed),
-    .older_reg   (older_reg),
-    .dep_reg     (dep_reg),
-    .bound_reg   (bound_reg),
     .grant_rows  (grant_rows)
 );
