@@ -15,8 +15,7 @@ ISSUE_CHECKERS := $(shell cat rtl/issue/checkers.f)
 REGFILE_CHECKERS := $(shell cat rtl/regfile/checkers.f)
 ISSUE_TB := dv/unit/issue_queue/ooe_issue_queue_tb.sv
 ISSUE_QUEUE_RTL := rtl/common/ooe_ram_multiport.v rtl/issue/ooe_issue_matrix.v rtl/issue/ooe_issue_queue.v
-ISSUE_QUEUE_CHECKERS := rtl/common/ooe_ram_multiport_checker.sv rtl/issue/ooe_issue_matrix_checker.sv \
-	rtl/issue/ooe_issue_queue_checker.sv
+ISSUE_QUEUE_CHECKERS := rtl/issue/ooe_issue_matrix_checker.sv rtl/issue/ooe_issue_queue_checker.sv
 
 # depth_ports_seed; both integer queues, the memory queue and the depth limits
 ISSUE_CONFIGS := 24_2_1 24_3_2 20_2_3 16_2_4 16_3_5 32_2_6 32_3_7

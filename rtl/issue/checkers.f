@@ -1,4 +1,3 @@
-rtl/common/ooe_ram_multiport_checker.sv
 rtl/issue/ooe_issue_matrix_checker.sv
 rtl/issue/ooe_issue_queue_checker.sv
 rtl/issue/ooe_issue_release_checker.sv

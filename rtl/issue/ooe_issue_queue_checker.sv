@@ -3,20 +3,25 @@
 
 module ooe_issue_queue_checker #(
     parameter DEPTH     = 24,
-    parameter NUM_PORTS = 2
+    parameter NUM_PORTS = 2,
+    parameter ROW_W     = 5
 ) (
-    input wire                       clk,
-    input wire                       rst_n,
-    input wire                       flush_valid,
-    input wire [     `OOE_WIDTH-1:0] insert_valid,
-    input wire [                5:0] free_count,
-    input wire [          DEPTH-1:0] select_rows,
-    input wire [          DEPTH-1:0] reissue_rows,
-    input wire [          DEPTH-1:0] valid_reg,
-    input wire [          DEPTH-1:0] valid_next,
-    input wire [          DEPTH-1:0] issued_reg,
-    input wire [          DEPTH-1:0] row_killed,
-    input wire [DEPTH*NUM_PORTS-1:0] grant_rows
+    input wire                        clk,
+    input wire                        rst_n,
+    input wire                        flush_valid,
+    input wire [      `OOE_WIDTH-1:0] insert_valid,
+    input wire [                 5:0] free_count,
+    input wire [           DEPTH-1:0] select_rows,
+    input wire [           DEPTH-1:0] reissue_rows,
+    input wire [           DEPTH-1:0] valid_reg,
+    input wire [           DEPTH-1:0] valid_next,
+    input wire [           DEPTH-1:0] issued_reg,
+    input wire [           DEPTH-1:0] row_killed,
+    input wire [ DEPTH*NUM_PORTS-1:0] grant_rows,
+    input wire [      `OOE_WIDTH-1:0] insert_write,
+    input wire [`OOE_WIDTH*ROW_W-1:0] insert_index,
+    input wire [       NUM_PORTS-1:0] grant_any,
+    input wire [ NUM_PORTS*ROW_W-1:0] grant_index
 );
 
   // rows selected since their last insert or reissue
@@ -39,6 +44,37 @@ module ooe_issue_queue_checker #(
     end
     return 1'b1;
   endfunction
+
+  // payload store port rules
+  function automatic bit writes_distinct(input bit [`OOE_WIDTH-1:0] write,
+                                         input bit [`OOE_WIDTH*ROW_W-1:0] index);
+    for (int first = 0; first < `OOE_WIDTH; first++) begin
+      if (write[first] && (int'(index[first*ROW_W+:ROW_W]) >= DEPTH)) return 1'b0;
+      for (int second = first + 1; second < `OOE_WIDTH; second++) begin
+        if (write[first] && write[second] &&
+            (index[first*ROW_W+:ROW_W] == index[second*ROW_W+:ROW_W])) begin
+          return 1'b0;
+        end
+      end
+    end
+    return 1'b1;
+  endfunction
+
+  function automatic bit reads_in_range(input bit [NUM_PORTS-1:0] read,
+                                        input bit [NUM_PORTS*ROW_W-1:0] index);
+    for (int port = 0; port < NUM_PORTS; port++) begin
+      if (read[port] && (int'(index[port*ROW_W+:ROW_W]) >= DEPTH)) return 1'b0;
+    end
+    return 1'b1;
+  endfunction
+
+  a_payload_writes :
+  assert property (@(posedge clk) disable iff (!rst_n) writes_distinct(insert_write, insert_index))
+  else $error("two payload writes to one row, or a write past the last row");
+
+  a_payload_reads :
+  assert property (@(posedge clk) disable iff (!rst_n) reads_in_range(grant_any, grant_index))
+  else $error("payload read past the last row");
 
   a_no_double_select :
   assert property (@(posedge clk) disable iff (!rst_n) (select_rows & selected_reg) == '0)
@@ -69,7 +105,8 @@ endmodule
 
 bind ooe_issue_queue ooe_issue_queue_checker #(
     .DEPTH    (DEPTH),
-    .NUM_PORTS(NUM_PORTS)
+    .NUM_PORTS(NUM_PORTS),
+    .ROW_W    (ROW_W)
 ) u_issue_queue_checker (
     .clk         (clk),
     .rst_n       (rst_n),
@@ -82,5 +119,9 @@ bind ooe_issue_queue ooe_issue_queue_checker #(
     .valid_next  (valid_next),
     .issued_reg  (issued_reg),
     .row_killed  (row_killed),
-    .grant_rows  (grant_rows)
+    .grant_rows  (grant_rows),
+    .insert_write(insert_write),
+    .insert_index(insert_index),
+    .grant_any   (grant_any),
+    .grant_index (grant_index)
 );
