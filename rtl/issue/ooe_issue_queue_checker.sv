@@ -3,27 +3,26 @@
 
 module ooe_issue_queue_checker #(
     parameter DEPTH     = 24,
-    parameter NUM_PORTS = 2
+    parameter NUM_PORTS = 2,
+    parameter ROW_W     = 5
 ) (
-    input wire                            clk,
-    input wire                            rst_n,
-    input wire                            flush_valid,
-    input wire [          `OOE_WIDTH-1:0] insert_valid,
-    input wire [                     5:0] free_count,
-    input wire [      `OOE_NUM_PREGS-1:0] preg_ready,
-    input wire [               DEPTH-1:0] select_rows,
-    input wire [               DEPTH-1:0] reissue_rows,
-    input wire [               DEPTH-1:0] valid_reg,
-    input wire [               DEPTH-1:0] valid_next,
-    input wire [               DEPTH-1:0] issued_reg,
-    input wire [               DEPTH-1:0] row_killed,
-    input wire [         DEPTH*DEPTH-1:0] older_reg,
-    input wire [DEPTH*`OOE_NUM_PREGS-1:0] dep_reg,
-    input wire [     DEPTH*NUM_PORTS-1:0] bound_reg,
-    input wire [     DEPTH*NUM_PORTS-1:0] grant_rows
+    input wire                        clk,
+    input wire                        rst_n,
+    input wire                        flush_valid,
+    input wire [      `OOE_WIDTH-1:0] insert_valid,
+    input wire [                 5:0] free_count,
+    input wire [           DEPTH-1:0] select_rows,
+    input wire [           DEPTH-1:0] reissue_rows,
+    input wire [           DEPTH-1:0] valid_reg,
+    input wire [           DEPTH-1:0] valid_next,
+    input wire [           DEPTH-1:0] issued_reg,
+    input wire [           DEPTH-1:0] row_killed,
+    input wire [ DEPTH*NUM_PORTS-1:0] grant_rows,
+    input wire [      `OOE_WIDTH-1:0] insert_write,
+    input wire [`OOE_WIDTH*ROW_W-1:0] insert_index,
+    input wire [       NUM_PORTS-1:0] grant_any,
+    input wire [ NUM_PORTS*ROW_W-1:0] grant_index
 );
-
-  localparam PREGS = `OOE_NUM_PREGS;
 
   // rows selected since their last insert or reissue
   reg [DEPTH-1:0] selected_reg;
@@ -37,32 +36,45 @@ module ooe_issue_queue_checker #(
     end
   end
 
-  function automatic bit age_consistent(input bit [DEPTH-1:0] valid,
-                                        input bit [DEPTH*DEPTH-1:0] older);
-    for (int i = 0; i < DEPTH; i++) begin
-      if (valid[i] && older[i*DEPTH+i]) return 1'b0;
-      for (int j = i + 1; j < DEPTH; j++) begin
-        if (valid[i] && valid[j] && (older[i*DEPTH+j] == older[j*DEPTH+i])) return 1'b0;
-      end
+  function automatic bit grants_legal(input bit [DEPTH*NUM_PORTS-1:0] grants,
+                                      input bit [DEPTH-1:0] valid, input bit [DEPTH-1:0] issued);
+    for (int port = 0; port < NUM_PORTS; port++) begin
+      if ($countones(grants[port*DEPTH+:DEPTH]) > 1) return 1'b0;
+      if ((grants[port*DEPTH+:DEPTH] & ~(valid & ~issued)) != '0) return 1'b0;
     end
     return 1'b1;
   endfunction
 
-  function automatic bit grants_legal(input bit [DEPTH*NUM_PORTS-1:0] grants,
-                                      input bit [DEPTH*NUM_PORTS-1:0] bound,
-                                      input bit [DEPTH-1:0] valid, input bit [DEPTH-1:0] issued,
-                                      input bit [DEPTH*PREGS-1:0] dep, input bit [PREGS-1:0] ready);
-    for (int port = 0; port < NUM_PORTS; port++) begin
-      if ($countones(grants[port*DEPTH+:DEPTH]) > 1) return 1'b0;
-      for (int row = 0; row < DEPTH; row++) begin
-        if (grants[port*DEPTH+row]) begin
-          if (!valid[row] || issued[row] || !bound[row*NUM_PORTS+port]) return 1'b0;
-          if ((dep[row*PREGS+:PREGS] & ~ready) != '0) return 1'b0;
+  // payload store port rules
+  function automatic bit writes_distinct(input bit [`OOE_WIDTH-1:0] write,
+                                         input bit [`OOE_WIDTH*ROW_W-1:0] index);
+    for (int first = 0; first < `OOE_WIDTH; first++) begin
+      if (write[first] && (int'(index[first*ROW_W+:ROW_W]) >= DEPTH)) return 1'b0;
+      for (int second = first + 1; second < `OOE_WIDTH; second++) begin
+        if (write[first] && write[second] &&
+            (index[first*ROW_W+:ROW_W] == index[second*ROW_W+:ROW_W])) begin
+          return 1'b0;
         end
       end
     end
     return 1'b1;
   endfunction
+
+  function automatic bit reads_in_range(input bit [NUM_PORTS-1:0] read,
+                                        input bit [NUM_PORTS*ROW_W-1:0] index);
+    for (int port = 0; port < NUM_PORTS; port++) begin
+      if (read[port] && (int'(index[port*ROW_W+:ROW_W]) >= DEPTH)) return 1'b0;
+    end
+    return 1'b1;
+  endfunction
+
+  a_payload_writes :
+  assert property (@(posedge clk) disable iff (!rst_n) writes_distinct(insert_write, insert_index))
+  else $error("two payload writes to one row, or a write past the last row");
+
+  a_payload_reads :
+  assert property (@(posedge clk) disable iff (!rst_n) reads_in_range(grant_any, grant_index))
+  else $error("payload read past the last row");
 
   a_no_double_select :
   assert property (@(posedge clk) disable iff (!rst_n) (select_rows & selected_reg) == '0)
@@ -72,10 +84,6 @@ module ooe_issue_queue_checker #(
   assert property (@(posedge clk) disable iff (!rst_n)
       flush_valid || ((valid_reg & ~valid_next & ~row_killed & ~issued_reg) == '0))
   else $error("row freed without being issued");
-
-  a_age_matrix :
-  assert property (@(posedge clk) disable iff (!rst_n) age_consistent(valid_reg, older_reg))
-  else $error("age matrix not antisymmetric and total over valid rows");
 
   a_free_count :
   assert property (@(posedge clk) disable iff (!rst_n) int'(free_count) == DEPTH - $countones(
@@ -89,30 +97,31 @@ module ooe_issue_queue_checker #(
 
   a_grants :
   assert property (@(posedge clk) disable iff (!rst_n) grants_legal(
-      grant_rows, bound_reg, valid_reg, issued_reg, dep_reg, preg_ready
+      grant_rows, valid_reg, issued_reg
   ))
-  else $error("grant of a row that is not ready, or two grants on one port");
+  else $error("grant of a row that is not waiting, or two grants on one port");
 
 endmodule
 
 bind ooe_issue_queue ooe_issue_queue_checker #(
     .DEPTH    (DEPTH),
-    .NUM_PORTS(NUM_PORTS)
+    .NUM_PORTS(NUM_PORTS),
+    .ROW_W    (ROW_W)
 ) u_issue_queue_checker (
     .clk         (clk),
     .rst_n       (rst_n),
     .flush_valid (flush_valid),
     .insert_valid(insert_valid),
     .free_count  (free_count),
-    .preg_ready  (preg_ready),
     .select_rows (select_rows),
     .reissue_rows(reissue_rows),
     .valid_reg   (valid_reg),
     .valid_next  (valid_next),
     .issued_reg  (issued_reg),
     .row_killed  (row_killed),
-    .older_reg   (older_reg),
-    .dep_reg     (dep_reg),
-    .bound_reg   (bound_reg),
-    .grant_rows  (grant_rows)
+    .grant_rows  (grant_rows),
+    .insert_write(insert_write),
+    .insert_index(insert_index),
+    .grant_any   (grant_any),
+    .grant_index (grant_index)
 );
