@@ -44,6 +44,7 @@ lint-commit:
 	verilator --lint-only -Wall -Irtl/include rtl/common/ooe_sleep_ctrl.v --top-module ooe_sleep_ctrl
 	verilator --lint-only -Wall rtl/common/ooe_clock_gate.v --top-module ooe_clock_gate
 	verilator --lint-only -Wall rtl/common/ooe_ram_1r1w.v --top-module ooe_ram_1r1w
+	verilator --lint-only -Wall -GREAD_REG=1 -GBYPASS=1 rtl/common/ooe_ram_1r1w.v --top-module ooe_ram_1r1w
 	slang -Irtl/include $(COMMIT_RTL) $(COMMIT_CHECKERS) --top ooe_commit
 	slang -Irtl/include rtl/common/ooe_sleep_ctrl.v --top ooe_sleep_ctrl
 

@@ -43,3 +43,11 @@ export MACRO_PLACE_HALO  = 2 2
 
 # Hold is repaired at both corners with a margin for the routed parasitics.
 export HOLD_SLACK_MARGIN ?= 20
+
+# REORDER-BUFFER MACROS
+# The reorder-buffer banks hold 32 or 64 rows at the supported depths, so they
+# take the two smaller register-file macros.
+export ADDITIONAL_LEFS  += $(PLATFORM_DIR)/lef/fakeregfile_32x46.lef \
+                           $(PLATFORM_DIR)/lef/fakeregfile_64x64.lef
+export ADDITIONAL_LIBS  += $(PLATFORM_DIR)/lib/NLDM/fakeregfile_32x46.lib \
+                           $(PLATFORM_DIR)/lib/NLDM/fakeregfile_64x64.lib

@@ -391,85 +391,108 @@ module ooe_rob #(
   // ---------------------------------------------------------------------------
   // Bank b holds the entries whose index is b modulo 4, so the four head
   // entries and the four dispatch writes each touch every bank at most once.
-  wire [`OOE_WIDTH*`OOE_XLEN-1:0] bank_pc;
-  wire [   `OOE_WIDTH*META_W-1:0] bank_meta;
-  reg  [    `OOE_WIDTH*ROW_W-1:0] bank_read_row;
-  reg  [    `OOE_WIDTH*ROW_W-1:0] bank_write_row;
-  reg  [          `OOE_WIDTH-1:0] bank_write_en;
-  reg  [`OOE_WIDTH*`OOE_XLEN-1:0] bank_write_pc;
-  reg  [   `OOE_WIDTH*META_W-1:0] bank_write_meta;
-  reg  [                 ROW_W:0] row_step;
-  wire [               ROW_W-1:0] head_row;
-  wire [                     1:0] head_bank;
+  // A bank is read one cycle ahead, at the rows of the next head window.
+  localparam FIELD_W = `OOE_XLEN + META_W;
+  localparam LAST_ROW = ROWS - 1;
+
+  wire [`OOE_WIDTH*FIELD_W-1:0] bank_data;
+  reg  [  `OOE_WIDTH*ROW_W-1:0] bank_read_row;
+  reg  [  `OOE_WIDTH*ROW_W-1:0] bank_write_row;
+  reg  [        `OOE_WIDTH-1:0] bank_write_en;
+  reg  [`OOE_WIDTH*FIELD_W-1:0] bank_write_data;
+  reg  [             ROW_W-1:0] near_row;
+  reg  [             ROW_W-1:0] far_row;
+  reg  [             ROW_W-1:0] tail_near_row;
+  reg  [                   1:0] bank_offset;
+  wire [             ROW_W-1:0] head_row;
+  wire [                   1:0] head_bank;
+  wire [             ROW_W-1:0] tail_row;
+  wire [                   1:0] tail_bank;
 
   // Rows use index bits above the bank bits, so the upper index bit stays
   // unused for the smaller depths.
   /* verilator lint_off UNUSEDSIGNAL */
-  wire [               IDX_W-1:0] head_idx_bits = head_reg;
+  wire [             IDX_W-1:0] head_idx_bits = head_reg;
+  wire [             IDX_W-1:0] tail_idx_bits = tail_reg;
   /* verilator lint_on UNUSEDSIGNAL */
 
   assign head_row  = head_idx_bits[2+:ROW_W];
   assign head_bank = head_idx_bits[1:0];
+  assign tail_row  = tail_idx_bits[2+:ROW_W];
+  assign tail_bank = tail_idx_bits[1:0];
+
+  function automatic [ROW_W-1:0] row_after;
+    input [ROW_W-1:0] row;
+    begin
+      if (row == LAST_ROW[ROW_W-1:0]) begin
+        row_after = {ROW_W{1'b0}};
+      end else begin
+        row_after = row + 1'b1;
+      end
+    end
+  endfunction
 
   integer bank;
 
+  // READ ROWS
+  // Each bank holds one entry of the window head+0..3 and the next of
+  // head+4..7. The retire count only picks between the two rows, so it meets
+  // the macro address setup through one small mux. A flush moves the head to
+  // the tail.
   always @(*) begin
     for (bank = 0; bank < `OOE_WIDTH; bank = bank + 1) begin
-      row_step = {1'b0, head_row};
-      if (bank[1:0] < head_bank) begin
-        row_step = row_step + 1'b1;
-        if (row_step == ROWS[ROW_W:0]) begin
-          row_step = {(ROW_W + 1) {1'b0}};
-        end
+      near_row = (bank[1:0] < head_bank) ? row_after(head_row) : head_row;
+      far_row = row_after(near_row);
+      tail_near_row = (bank[1:0] < tail_bank) ? row_after(tail_row) : tail_row;
+      bank_offset = bank[1:0] - head_bank;
+      if (flush_valid) begin
+        bank_read_row[bank*ROW_W+:ROW_W] = tail_near_row;
+      end else if ({1'b0, bank_offset} < retire_count) begin
+        bank_read_row[bank*ROW_W+:ROW_W] = far_row;
+      end else begin
+        bank_read_row[bank*ROW_W+:ROW_W] = near_row;
       end
-      bank_read_row[bank*ROW_W+:ROW_W] = row_step[ROW_W-1:0];
+    end
+  end
 
+  // WRITES
+  always @(*) begin
+    for (bank = 0; bank < `OOE_WIDTH; bank = bank + 1) begin
       bank_write_en[bank] = 1'b0;
       bank_write_row[bank*ROW_W+:ROW_W] = {ROW_W{1'b0}};
-      bank_write_pc[bank*`OOE_XLEN+:`OOE_XLEN] = {`OOE_XLEN{1'b0}};
-      bank_write_meta[bank*META_W+:META_W] = {META_W{1'b0}};
+      bank_write_data[bank*FIELD_W+:FIELD_W] = {FIELD_W{1'b0}};
       for (slot = 0; slot < `OOE_WIDTH; slot = slot + 1) begin
         if (rob_write_valid[slot] && (rob_write_idx[slot*IDX_W+:2] == bank[1:0])) begin
           bank_write_en[bank] = 1'b1;
           bank_write_row[bank*ROW_W+:ROW_W] = rob_write_idx[slot*IDX_W+2+:ROW_W];
-          bank_write_pc[bank*`OOE_XLEN+:`OOE_XLEN] =
-              rob_write_entry[slot*`OOE_ROBE_W+`OOE_ROBE_PC_LSB+:`OOE_XLEN];
-          bank_write_meta[bank*META_W+:META_W] = {
+          bank_write_data[bank*FIELD_W+:FIELD_W] = {
             rob_write_entry[slot*`OOE_ROBE_W+`OOE_ROBE_SERIALIZE],
-            rob_write_entry[slot*`OOE_ROBE_W+META_LSB+:META_W-1]
+            rob_write_entry[slot*`OOE_ROBE_W+META_LSB+:META_W-1],
+            rob_write_entry[slot*`OOE_ROBE_W+`OOE_ROBE_PC_LSB+:`OOE_XLEN]
           };
         end
       end
     end
   end
 
+  // An entry written in the cycle that it is read for the next window comes
+  // from the bypass, because it can retire in that next cycle.
   genvar gbank;
   generate
     for (gbank = 0; gbank < `OOE_WIDTH; gbank = gbank + 1) begin : g_bank
       ooe_ram_1r1w #(
-          .DEPTH (ROWS),
-          .WIDTH (`OOE_XLEN),
-          .ADDR_W(ROW_W)
-      ) u_pc_ram (
+          .DEPTH   (ROWS),
+          .WIDTH   (FIELD_W),
+          .ADDR_W  (ROW_W),
+          .READ_REG(1),
+          .BYPASS  (1)
+      ) u_entry_ram (
           .clk       (clk),
           .write_en  (bank_write_en[gbank]),
           .write_addr(bank_write_row[gbank*ROW_W+:ROW_W]),
-          .write_data(bank_write_pc[gbank*`OOE_XLEN+:`OOE_XLEN]),
+          .write_data(bank_write_data[gbank*FIELD_W+:FIELD_W]),
           .read_addr (bank_read_row[gbank*ROW_W+:ROW_W]),
-          .read_data (bank_pc[gbank*`OOE_XLEN+:`OOE_XLEN])
-      );
-
-      ooe_ram_1r1w #(
-          .DEPTH (ROWS),
-          .WIDTH (META_W),
-          .ADDR_W(ROW_W)
-      ) u_meta_ram (
-          .clk       (clk),
-          .write_en  (bank_write_en[gbank]),
-          .write_addr(bank_write_row[gbank*ROW_W+:ROW_W]),
-          .write_data(bank_write_meta[gbank*META_W+:META_W]),
-          .read_addr (bank_read_row[gbank*ROW_W+:ROW_W]),
-          .read_data (bank_meta[gbank*META_W+:META_W])
+          .read_data (bank_data[gbank*FIELD_W+:FIELD_W])
       );
     end
   endgenerate
@@ -477,15 +500,15 @@ module ooe_rob #(
   // ---------------------------------------------------------------------------
   // HEAD ENTRIES
   // ---------------------------------------------------------------------------
-  reg [`OOE_WIDTH*`OOE_ROBE_W-1:0] head_entry_mux;
-  reg [1:0] slot_bank;
-  wire [`OOE_XLEN-1:0] pc_of_bank[0:`OOE_WIDTH-1];
-  wire [META_W-1:0] meta_of_bank[0:`OOE_WIDTH-1];
+  reg  [`OOE_WIDTH*`OOE_ROBE_W-1:0] head_entry_mux;
+  reg  [                       1:0] slot_bank;
+  wire [             `OOE_XLEN-1:0] pc_of_bank     [0:`OOE_WIDTH-1];
+  wire [                META_W-1:0] meta_of_bank   [0:`OOE_WIDTH-1];
 
   generate
     for (gbank = 0; gbank < `OOE_WIDTH; gbank = gbank + 1) begin : g_bank_view
-      assign pc_of_bank[gbank]   = bank_pc[gbank*`OOE_XLEN+:`OOE_XLEN];
-      assign meta_of_bank[gbank] = bank_meta[gbank*META_W+:META_W];
+      assign pc_of_bank[gbank]   = bank_data[gbank*FIELD_W+:`OOE_XLEN];
+      assign meta_of_bank[gbank] = bank_data[gbank*FIELD_W+`OOE_XLEN+:META_W];
     end
   endgenerate
 

@@ -3,7 +3,8 @@ module ooe_ram_1r1w #(
     parameter DEPTH = 32,
     parameter WIDTH = 64,
     parameter ADDR_W = (DEPTH > 1) ? $clog2(DEPTH) : 1,
-    parameter READ_REG = 0  // 1: read_data is for the read_addr of the cycle before
+    parameter READ_REG = 0,  // 1: read_data is for the read_addr of the cycle before
+    parameter BYPASS = 0  // 1: with READ_REG, a word written as it is read is returned new
 ) (
     input  wire              clk,
     input  wire              write_en,
@@ -26,23 +27,39 @@ module ooe_ram_1r1w #(
       assign read_data = mem[read_addr];
 
     end else begin : g_registered
+      wire [WIDTH-1:0] array_data;
+
 `ifdef OOE_ASAP7
-      // Tiles of 128 x 64 register-file macros. A read in the cycle of a write
-      // to the same word is not used, because the callers bypass it.
-      localparam TILE_DEPTH = 128;
-      localparam TILE_WIDTH = 64;
-      localparam TILE_ADDR_W = 7;
-      localparam ROWS = DEPTH / TILE_DEPTH;
+      // Tiles of register-file macros, the smallest that holds DEPTH in one
+      // row of tiles where it can. The old word a macro gives for a read in the
+      // cycle of a write to it is never used, because the bypass below or the
+      // caller replaces it.
+      localparam TILE_DEPTH = (DEPTH <= 32) ? 32 : ((DEPTH <= 64) ? 64 : 128);
+      localparam TILE_WIDTH = (TILE_DEPTH == 32) ? 46 : 64;
+      localparam TILE_ADDR_W = $clog2(TILE_DEPTH);
+      localparam ROWS = (DEPTH + TILE_DEPTH - 1) / TILE_DEPTH;
       localparam COLUMNS = (WIDTH + TILE_WIDTH - 1) / TILE_WIDTH;
       localparam ROW_W = (ROWS > 1) ? $clog2(ROWS) : 1;
       localparam PAD_W = COLUMNS * TILE_WIDTH;
 
-      wire [PAD_W-1:0] pad_data = {{(PAD_W - WIDTH) {1'b0}}, write_data};
-      wire [PAD_W-1:0] row_data                                          [0:ROWS-1];
-      reg  [ROW_W-1:0] read_row_reg;
-      wire [ROW_W-1:0] read_row;
-      wire [ROW_W-1:0] write_row;
+      wire [      PAD_W-1:0] pad_data = {{(PAD_W - WIDTH) {1'b0}}, write_data};
+      wire [      PAD_W-1:0] row_data                                          [0:ROWS-1];
+      wire [TILE_ADDR_W-1:0] tile_read_addr;
+      wire [TILE_ADDR_W-1:0] tile_write_addr;
+      reg  [      ROW_W-1:0] read_row_reg;
+      wire [      ROW_W-1:0] read_row;
+      wire [      ROW_W-1:0] write_row;
 
+      // WORD ADDRESS IN A TILE
+      if (ADDR_W < TILE_ADDR_W) begin : g_narrow
+        assign tile_read_addr  = {{(TILE_ADDR_W - ADDR_W) {1'b0}}, read_addr};
+        assign tile_write_addr = {{(TILE_ADDR_W - ADDR_W) {1'b0}}, write_addr};
+      end else begin : g_wide
+        assign tile_read_addr  = read_addr[TILE_ADDR_W-1:0];
+        assign tile_write_addr = write_addr[TILE_ADDR_W-1:0];
+      end
+
+      // TILE ROW
       if (ROWS > 1) begin : g_rows
         assign read_row  = read_addr[ADDR_W-1:TILE_ADDR_W];
         assign write_row = write_addr[ADDR_W-1:TILE_ADDR_W];
@@ -59,21 +76,49 @@ module ooe_ram_1r1w #(
       genvar column;
       for (row = 0; row < ROWS; row = row + 1) begin : g_row
         for (column = 0; column < COLUMNS; column = column + 1) begin : g_column
-          fakeregfile_128x64 u_macro (
-              .rclk     (clk),
-              .wclk     (clk),
-              .ren_in   (1'b1),
-              .raddr_in (read_addr[TILE_ADDR_W-1:0]),
-              .rdata_out(row_data[row][column*TILE_WIDTH+:TILE_WIDTH]),
-              .wen_in   (write_en && (write_row == row)),
-              .waddr_in (write_addr[TILE_ADDR_W-1:0]),
-              .wdata_in (pad_data[column*TILE_WIDTH+:TILE_WIDTH]),
-              .wmask_in ({TILE_WIDTH{1'b1}})
-          );
+          wire tile_write_en = write_en && (write_row == row);
+
+          if (TILE_DEPTH == 32) begin : g_32x46
+            fakeregfile_32x46 u_macro (
+                .rclk     (clk),
+                .wclk     (clk),
+                .ren_in   (1'b1),
+                .raddr_in (tile_read_addr),
+                .rdata_out(row_data[row][column*TILE_WIDTH+:TILE_WIDTH]),
+                .wen_in   (tile_write_en),
+                .waddr_in (tile_write_addr),
+                .wdata_in (pad_data[column*TILE_WIDTH+:TILE_WIDTH]),
+                .wmask_in ({TILE_WIDTH{1'b1}})
+            );
+          end else if (TILE_DEPTH == 64) begin : g_64x64
+            fakeregfile_64x64 u_macro (
+                .rclk     (clk),
+                .wclk     (clk),
+                .ren_in   (1'b1),
+                .raddr_in (tile_read_addr),
+                .rdata_out(row_data[row][column*TILE_WIDTH+:TILE_WIDTH]),
+                .wen_in   (tile_write_en),
+                .waddr_in (tile_write_addr),
+                .wdata_in (pad_data[column*TILE_WIDTH+:TILE_WIDTH]),
+                .wmask_in ({TILE_WIDTH{1'b1}})
+            );
+          end else begin : g_128x64
+            fakeregfile_128x64 u_macro (
+                .rclk     (clk),
+                .wclk     (clk),
+                .ren_in   (1'b1),
+                .raddr_in (tile_read_addr),
+                .rdata_out(row_data[row][column*TILE_WIDTH+:TILE_WIDTH]),
+                .wen_in   (tile_write_en),
+                .waddr_in (tile_write_addr),
+                .wdata_in (pad_data[column*TILE_WIDTH+:TILE_WIDTH]),
+                .wmask_in ({TILE_WIDTH{1'b1}})
+            );
+          end
         end
       end
 
-      assign read_data = row_data[read_row_reg][WIDTH-1:0];
+      assign array_data = row_data[read_row_reg][WIDTH-1:0];
 `else
       // SIMULATION MODEL
       // A read in the cycle of a write to the same word returns the old word.
@@ -87,8 +132,31 @@ module ooe_ram_1r1w #(
         read_reg <= mem[read_addr];
       end
 
-      assign read_data = read_reg;
+      assign array_data = read_reg;
 `endif
+
+      // WRITE-TO-READ BYPASS
+      if (BYPASS != 0) begin : g_bypass
+        wire             bypass_hit = write_en && (write_addr == read_addr);
+        reg              bypass_reg;
+        reg  [WIDTH-1:0] bypass_data_reg;
+
+        // The select is rewritten every cycle, like the macro's read address
+        // register, so it needs no reset.
+        always @(posedge clk) begin
+          bypass_reg <= bypass_hit;
+        end
+
+        always @(posedge clk) begin
+          if (bypass_hit) begin
+            bypass_data_reg <= write_data;
+          end
+        end
+
+        assign read_data = bypass_reg ? bypass_data_reg : array_data;
+      end else begin : g_no_bypass
+        assign read_data = array_data;
+      end
     end
   endgenerate
 

@@ -769,6 +769,9 @@ module ooe_commit_tb;
     // A COMPLETED OP KEEPS ITS STATE WHILE YOUNGER OPS ARE WRITTEN
     younger_write();
 
+    // RANDOM STREAM THROUGH THE WRAP
+    random_stream(6 * ROB_DEPTH + 37);
+
     // RESET IN MID-OPERATION
     pc = next_pc;
     dispatch(make_entry(`OOE_OPC_ALU, 6'd0, pc, 32'h13, 1'b1, 1'b0, 5'd0, 1'b0, 8'd60), idx);
@@ -1178,6 +1181,157 @@ module ooe_commit_tb;
     expect_trap_trace("younger write", fault_pc, 1'b0, `OOE_EXC_LOAD_MISALIGNED, 64'h8000_2001);
     check("younger write free count", 64'(rob_free_count), 64'(ROB_DEPTH));
     check("younger write young idx", 64'(young_idx), 64'((int'(fault_idx) + 1) % ROB_DEPTH));
+  endtask
+
+  // ---------------------------------------------------------------------------
+  // RANDOM STREAM
+  // ---------------------------------------------------------------------------
+  // Groups of up to four ops are allocated, written a cycle later and completed
+  // in random order, some at dispatch. Quiet phases let the buffer drain, so an
+  // op is written and read at the head in one cycle, and busy phases fill it
+  // past the wrap. The trace and the commit ports must give every op back in
+  // order with the fields it was written with.
+  typedef struct {
+    logic [63:0] pc;
+    logic [31:0] insn;
+    logic [4:0]  rd;
+    logic        dst_valid;
+    logic [7:0]  dst;
+    logic [7:0]  stale;
+  } stream_op_t;
+
+  stream_op_t stream_traced[$];
+  stream_op_t stream_committed[$];
+  bit stream_on = 1'b0;
+
+  always @(negedge clk) begin
+    stream_op_t op;
+    if (rst_n && gclk_ran && stream_on) begin
+      for (int slot = 0; slot < W; slot++) begin
+        if (commit_valid[slot]) begin
+          if (stream_committed.size() == 0) begin
+            failed++;
+            $display("FAIL stream: unexpected commit in slot %0d", slot);
+          end else begin
+            op = stream_committed.pop_front();
+            check("stream commit rd", 64'(commit_rd[slot*5+:5]), 64'(op.rd));
+            check("stream commit dst valid", 64'(commit_dst_valid[slot]), 64'(op.dst_valid));
+            check("stream commit dst", 64'(commit_dst_preg[slot*8+:8]), 64'(op.dst));
+            check("stream commit stale", 64'(commit_stale_preg[slot*8+:8]), 64'(op.stale));
+          end
+        end
+      end
+    end
+  end
+
+  function automatic logic [`OOE_ROBE_W-1:0] stream_entry(input stream_op_t op, input logic done);
+    logic [`OOE_ROBE_W-1:0] entry;
+    entry = '0;
+    entry[`OOE_ROBE_PC_MSB:`OOE_ROBE_PC_LSB] = op.pc;
+    entry[`OOE_ROBE_INSN_MSB:`OOE_ROBE_INSN_LSB] = op.insn;
+    entry[`OOE_ROBE_OPC_MSB:`OOE_ROBE_OPC_LSB] = `OOE_OPC_ALU;
+    entry[`OOE_ROBE_RD_MSB:`OOE_ROBE_RD_LSB] = op.rd;
+    entry[`OOE_ROBE_DST_VALID] = op.dst_valid;
+    entry[`OOE_ROBE_DST_MSB:`OOE_ROBE_DST_LSB] = op.dst;
+    entry[`OOE_ROBE_STALE_MSB:`OOE_ROBE_STALE_LSB] = op.stale;
+    entry[`OOE_ROBE_DONE] = done;
+    return entry;
+  endfunction
+
+  task automatic random_stream(input int total);
+    stream_op_t group_op[W];
+    logic [IDX_W-1:0] group_idx[W];
+    logic group_done[W];
+    int group_size;
+    logic [IDX_W-1:0] waiting[$];
+    logic [IDX_W-1:0] written[$];
+    int allocated;
+    int picked;
+    int busy;
+    int cycle;
+    void'($urandom(32'h0C0FFEE));
+    traces.delete();
+    redirects.delete();
+    stream_traced.delete();
+    stream_committed.delete();
+    stream_on = 1'b1;
+    group_size = 0;
+    allocated = 0;
+    cycle = 0;
+    busy = 1;
+    while ((allocated < total) || (group_size != 0) || (waiting.size() != 0)) begin
+      if (cycle % 97 == 0) busy = $urandom_range(0, 2);
+
+      // WRITE THE GROUP ALLOCATED LAST CYCLE
+      rob_write_valid = '0;
+      written.delete();
+      for (int slot = 0; slot < group_size; slot++) begin
+        rob_write_valid[slot] = 1'b1;
+        rob_write_idx[slot*IDX_W+:IDX_W] = group_idx[slot];
+        rob_write_entry[slot*`OOE_ROBE_W+:`OOE_ROBE_W] =
+            stream_entry(group_op[slot], group_done[slot]);
+        if (!group_done[slot]) written.push_back(group_idx[slot]);
+      end
+
+      // COMPLETE OPS WRITTEN IN EARLIER CYCLES
+      cmpl_valid = '0;
+      cmpl_exc   = '0;
+      for (int port = 0; port < `OOE_NUM_CMPL; port++) begin
+        if ((waiting.size() != 0) && ($urandom_range(0, 3) < ((busy == 0) ? 1 : 3))) begin
+          picked = $urandom_range(0, waiting.size() - 1);
+          cmpl_valid[port] = 1'b1;
+          cmpl_rob[port*IDX_W+:IDX_W] = waiting[picked];
+          waiting.delete(picked);
+        end
+      end
+      foreach (written[i]) waiting.push_back(written[i]);
+
+      // ALLOCATE THE NEXT GROUP
+      group_size = (busy == 2) ? $urandom_range(0, 1) : $urandom_range(0, 4);
+      if (group_size > total - allocated) group_size = total - allocated;
+      if (group_size > int'(rob_free_count)) group_size = int'(rob_free_count);
+      for (int slot = 0; slot < group_size; slot++) begin
+        group_idx[slot] = IDX_W'((int'(rob_tail) + slot) % ROB_DEPTH);
+        group_op[slot].pc = {$urandom(), $urandom()};
+        group_op[slot].pc[1:0] = 2'b00;
+        group_op[slot].insn = $urandom();
+        group_op[slot].rd = 5'($urandom_range(0, 31));
+        group_op[slot].dst_valid = ($urandom_range(0, 3) != 0);
+        group_op[slot].dst = 8'($urandom_range(1, 159));
+        group_op[slot].stale = 8'($urandom_range(0, 159));
+        group_done[slot] = ($urandom_range(0, 2) == 0);
+        stream_traced.push_back(group_op[slot]);
+        stream_committed.push_back(group_op[slot]);
+      end
+      rob_alloc_count = 3'(group_size);
+      allocated += group_size;
+      step();
+      cycle++;
+    end
+    rob_write_valid = '0;
+    rob_alloc_count = '0;
+    cmpl_valid = '0;
+    for (int wait_cycle = 0; wait_cycle < 20; wait_cycle++) begin
+      if (stream_committed.size() == 0) break;
+      step();
+    end
+    step(2);
+    stream_on = 1'b0;
+    check("stream all committed", 64'(stream_committed.size()), 64'd0);
+    check("stream traced count", 64'(traces.size()), 64'(total));
+    for (int op = 0; (op < total) && (op < traces.size()); op++) begin
+      check("stream trace pc", traces[op].pc, stream_traced[op].pc);
+      check("stream trace insn", 64'(traces[op].insn), 64'(stream_traced[op].insn));
+      check("stream trace rd valid", 64'(traces[op].rd_valid),
+            64'(stream_traced[op].dst_valid && (stream_traced[op].rd != 5'd0)));
+      if (stream_traced[op].dst_valid && (stream_traced[op].rd != 5'd0)) begin
+        check("stream trace rd value", traces[op].rd_value, 64'h5A00 + 64'(stream_traced[op].dst));
+      end
+      check("stream trace no trap", 64'(traces[op].trap), 64'd0);
+    end
+    check("stream free count", 64'(rob_free_count), 64'(ROB_DEPTH));
+    expect_no_redirect("stream");
+    traces.delete();
   endtask
 
   initial begin
