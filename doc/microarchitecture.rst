@@ -422,6 +422,33 @@ the register file through four trace read ports that are enabled only for
 valid slots. Memory fields come from the load-store unit, which shows its four
 oldest uncommitted load-queue and store-queue entries.
 
+Reorder-buffer storage
+~~~~~~~~~~~~~~~~~~~~~~
+
+An entry's status (written, done, exception, cause and ordering mark) is kept
+in flops, because completions, issues and marks change it at any index. The
+fields that dispatch writes and only the head reads are the pc, the
+instruction, opcode and function, rd, the destination and stale registers, the
+load and store bits and the serialize bit, 131 bits in all. They are kept in
+four banks, and bank b holds the entries whose index is b modulo 4, so the four
+dispatch writes and the four head reads of a cycle each meet every bank at
+most once. A bank is an ``ooe_ram_1r1w`` with the registered read and the
+write-to-read bypass, ``ROB_DEPTH``/4 rows deep.
+
+A bank is read one cycle ahead, at the row that its entry of the next head
+window will have. Within head+0..7 a bank holds two entries, so the retire
+count only chooses between two precomputed rows, and after a flush the rows
+follow the tail. A word written in the cycle that it is read is taken from the
+bypass, so an op written done at dispatch can still retire in the next cycle.
+
+==============  ==============  ===========================================
+``ROB_DEPTH``   rows per bank   macros per bank under ``OOE_ASAP7``
+==============  ==============  ===========================================
+64              16              three ``fakeregfile_32x46``, half used
+128             32              three ``fakeregfile_32x46``
+192             48              three ``fakeregfile_64x64``
+==============  ==============  ===========================================
+
 Load-store unit
 ---------------
 

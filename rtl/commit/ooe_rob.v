@@ -165,6 +165,57 @@ module ooe_rob #(
     end
   end
 
+  // PORT DECODES
+  // Each index port is decoded once into a vector over the entries, from two
+  // 16-way predecodes, and every entry takes its bit from that vector.
+  localparam LOW_W = 4;
+  localparam LOW_WAYS = 1 << LOW_W;
+  localparam HIGH_WAYS = 1 << (IDX_W - LOW_W);
+
+  function automatic [ROB_DEPTH-1:0] entry_select;
+    input [IDX_W-1:0] idx;
+    input enable;
+    reg     [ LOW_WAYS-1:0] low;
+    reg     [HIGH_WAYS-1:0] high;
+    reg     [    IDX_W-1:0] entry_bits;
+    integer                 index;
+    begin
+      low = {LOW_WAYS{1'b0}};
+      high = {HIGH_WAYS{1'b0}};
+      low[idx[LOW_W-1:0]] = enable;
+      high[idx[IDX_W-1:LOW_W]] = 1'b1;
+      for (index = 0; index < ROB_DEPTH; index = index + 1) begin
+        entry_bits = index[IDX_W-1:0];
+        entry_select[index] = low[entry_bits[LOW_W-1:0]] & high[entry_bits[IDX_W-1:LOW_W]];
+      end
+    end
+  endfunction
+
+  reg [              ROB_DEPTH-1:0] alloc_select;
+  reg [              ROB_DEPTH-1:0] order_select;
+  reg [   `OOE_WIDTH*ROB_DEPTH-1:0] write_select;
+  reg [`OOE_NUM_CMPL*ROB_DEPTH-1:0] cmpl_select;
+  reg [              ROB_DEPTH-1:0] issue_select;
+
+  always @(*) begin
+    alloc_select = {ROB_DEPTH{1'b0}};
+    issue_select = {ROB_DEPTH{1'b0}};
+    for (slot = 0; slot < `OOE_WIDTH; slot = slot + 1) begin
+      alloc_select = alloc_select |
+          entry_select(alloc_idx[slot*IDX_W+:IDX_W], {1'b0, slot[1:0]} < alloc_count);
+      write_select[slot*ROB_DEPTH+:ROB_DEPTH] =
+          entry_select(rob_write_idx[slot*IDX_W+:IDX_W], rob_write_valid[slot] && !flush_valid);
+    end
+    order_select = entry_select(order_rob, order_valid);
+    for (port = 0; port < `OOE_NUM_CMPL; port = port + 1) begin
+      cmpl_select[port*ROB_DEPTH+:ROB_DEPTH] =
+          entry_select(cmpl_rob[port*IDX_W+:IDX_W], cmpl_valid[port]);
+    end
+    for (port = 0; port < `OOE_NUM_PORTS; port = port + 1) begin
+      issue_select = issue_select | entry_select(issue_rob[port*IDX_W+:IDX_W], issue_valid[port]);
+    end
+  end
+
   // A freshly allocated entry is marked unwritten, so a stale bit from a
   // killed occupant never makes it look dispatched. An issue clears the done
   // bit, because an op that completed and was then reissued must not retire
@@ -176,19 +227,15 @@ module ooe_rob #(
     cause_next   = cause_reg;
     order_next   = order_reg;
     for (entry = 0; entry < ROB_DEPTH; entry = entry + 1) begin
-      for (slot = 0; slot < `OOE_WIDTH; slot = slot + 1) begin
-        if (({1'b0, slot[1:0]} < alloc_count) &&
-            (alloc_idx[slot*IDX_W+:IDX_W] == entry[IDX_W-1:0])) begin
-          written_next[entry] = 1'b0;
-          order_next[entry]   = 1'b0;
-        end
+      if (alloc_select[entry]) begin
+        written_next[entry] = 1'b0;
+        order_next[entry]   = 1'b0;
       end
-      if (order_valid && (order_rob == entry[IDX_W-1:0])) begin
+      if (order_select[entry]) begin
         order_next[entry] = 1'b1;
       end
       for (slot = 0; slot < `OOE_WIDTH; slot = slot + 1) begin
-        if (rob_write_valid[slot] && !flush_valid &&
-            (rob_write_idx[slot*IDX_W+:IDX_W] == entry[IDX_W-1:0])) begin
+        if (write_select[slot*ROB_DEPTH+entry]) begin
           written_next[entry] = 1'b1;
           done_next[entry] = rob_write_entry[slot*`OOE_ROBE_W+`OOE_ROBE_DONE];
           exc_next[entry] = rob_write_entry[slot*`OOE_ROBE_W+`OOE_ROBE_EXC];
@@ -197,16 +244,14 @@ module ooe_rob #(
         end
       end
       for (port = 0; port < `OOE_NUM_CMPL; port = port + 1) begin
-        if (cmpl_valid[port] && (cmpl_rob[port*IDX_W+:IDX_W] == entry[IDX_W-1:0])) begin
+        if (cmpl_select[port*ROB_DEPTH+entry]) begin
           done_next[entry] = 1'b1;
           exc_next[entry] = cmpl_exc[port];
           cause_next[entry*CAUSE_W+:CAUSE_W] = cmpl_cause[port*CAUSE_W+:CAUSE_W];
         end
       end
-      for (port = 0; port < `OOE_NUM_PORTS; port = port + 1) begin
-        if (issue_valid[port] && (issue_rob[port*IDX_W+:IDX_W] == entry[IDX_W-1:0])) begin
-          done_next[entry] = 1'b0;
-        end
+      if (issue_select[entry]) begin
+        done_next[entry] = 1'b0;
       end
     end
   end
@@ -281,31 +326,86 @@ module ooe_rob #(
   // ---------------------------------------------------------------------------
   // HEAD WINDOW
   // ---------------------------------------------------------------------------
-  // The status of head+0..7 is read from the registered head and merged with
-  // this cycle's writes and completions, then shifted by the retire count, so
-  // the retire decision never feeds a read of the status array.
-  reg [        CAND-1:0] cand_valid;
-  reg [        CAND-1:0] cand_done;
-  reg [        CAND-1:0] cand_exc;
-  reg [        CAND-1:0] cand_order;
-  reg [CAND*CAUSE_W-1:0] cand_cause;
-  reg [       IDX_W-1:0] cand_entry;
+  // The next status of head+0..7, which already holds this cycle's writes,
+  // completions and marks, is read at the registered head and then shifted by
+  // the retire count, so the retire decision never feeds a read of the status
+  // array. Status is read by bank like the entry fields. A bank holds one entry
+  // of head+0..3, in its near row, and the next of head+4..7, in its far row.
+  localparam STATUS_W = 4 + CAUSE_W;  // written, done, exception, mark, cause
+  localparam LAST_ROW = ROWS - 1;
+  localparam ROW_WAYS = 1 << ROW_W;
 
-  // status arrays padded to the full index range for the head reads
-  localparam PAD = (1 << IDX_W) - ROB_DEPTH;
-  wire [        (1<<IDX_W)-1:0] written_wide = {{PAD{1'b0}}, written_reg};
-  wire [        (1<<IDX_W)-1:0] done_wide = {{PAD{1'b0}}, done_reg};
-  wire [        (1<<IDX_W)-1:0] exc_wide = {{PAD{1'b0}}, exc_reg};
-  wire [        (1<<IDX_W)-1:0] order_wide = {{PAD{1'b0}}, order_reg};
-  wire [(1<<IDX_W)*CAUSE_W-1:0] cause_wide = {{(PAD * CAUSE_W) {1'b0}}, cause_reg};
-  wire [           CAUSE_W-1:0] cause_of_entry                                     [0:(1<<IDX_W)-1];
-  wire [           CAUSE_W-1:0] cand_cause_of                                      [      0:CAND-1];
+  reg  [               CAND-1:0] cand_valid;
+  reg  [               CAND-1:0] cand_done;
+  reg  [               CAND-1:0] cand_exc;
+  reg  [               CAND-1:0] cand_order;
+  reg  [       CAND*CAUSE_W-1:0] cand_cause;
+  reg  [               CAND-1:0] cand_far;
+  reg  [                    1:0] cand_bank;
+  reg  [           STATUS_W-1:0] cand_status;
+  reg  [   `OOE_WIDTH*ROW_W-1:0] near_rows;
+  reg  [   `OOE_WIDTH*ROW_W-1:0] far_rows;
+  wire [`OOE_WIDTH*STATUS_W-1:0] near_status;
+  wire [`OOE_WIDTH*STATUS_W-1:0] far_status;
+  wire [              ROW_W-1:0] head_row;
+  wire [                    1:0] head_bank;
+  wire [            CAUSE_W-1:0] cand_cause_of            [0:CAND-1];
 
-  genvar gentry;
-  generate
-    for (gentry = 0; gentry < (1 << IDX_W); gentry = gentry + 1) begin : g_cause_view
-      assign cause_of_entry[gentry] = cause_wide[gentry*CAUSE_W+:CAUSE_W];
+  // Rows use index bits above the bank bits, so the upper index bit stays
+  // unused for the smaller depths.
+  /* verilator lint_off UNUSEDSIGNAL */
+  wire [              IDX_W-1:0] head_idx_bits = head_reg;
+  /* verilator lint_on UNUSEDSIGNAL */
+
+  assign head_row  = head_idx_bits[2+:ROW_W];
+  assign head_bank = head_idx_bits[1:0];
+
+  function automatic [ROW_W-1:0] row_after;
+    input [ROW_W-1:0] row;
+    begin
+      if (row == LAST_ROW[ROW_W-1:0]) begin
+        row_after = {ROW_W{1'b0}};
+      end else begin
+        row_after = row + 1'b1;
+      end
     end
+  endfunction
+
+  integer bank;
+
+  // HEAD ROWS
+  always @(*) begin
+    for (bank = 0; bank < `OOE_WIDTH; bank = bank + 1) begin
+      near_rows[bank*ROW_W+:ROW_W] = (bank[1:0] < head_bank) ? row_after(head_row) : head_row;
+      far_rows[bank*ROW_W+:ROW_W]  = row_after(near_rows[bank*ROW_W+:ROW_W]);
+    end
+  end
+
+  // STATUS BY BANK
+  genvar gentry;
+  genvar gstatus;
+  generate
+    for (gstatus = 0; gstatus < `OOE_WIDTH; gstatus = gstatus + 1) begin : g_status_bank
+      wire [STATUS_W-1:0] row_status[0:ROW_WAYS-1];
+
+      for (gentry = 0; gentry < ROW_WAYS; gentry = gentry + 1) begin : g_row
+        if (gentry < ROWS) begin : g_used
+          assign row_status[gentry] = {
+            written_next[gentry*`OOE_WIDTH+gstatus],
+            done_next[gentry*`OOE_WIDTH+gstatus],
+            exc_next[gentry*`OOE_WIDTH+gstatus],
+            order_next[gentry*`OOE_WIDTH+gstatus],
+            cause_next[(gentry*`OOE_WIDTH+gstatus)*CAUSE_W+:CAUSE_W]
+          };
+        end else begin : g_unused
+          assign row_status[gentry] = {STATUS_W{1'b0}};
+        end
+      end
+
+      assign near_status[gstatus*STATUS_W+:STATUS_W] = row_status[near_rows[gstatus*ROW_W+:ROW_W]];
+      assign far_status[gstatus*STATUS_W+:STATUS_W]  = row_status[far_rows[gstatus*ROW_W+:ROW_W]];
+    end
+
     for (gentry = 0; gentry < CAND; gentry = gentry + 1) begin : g_cand_view
       assign cand_cause_of[gentry] = cand_cause[gentry*CAUSE_W+:CAUSE_W];
     end
@@ -313,33 +413,18 @@ module ooe_rob #(
 
   always @(*) begin
     for (slot = 0; slot < CAND; slot = slot + 1) begin
-      cand_entry = wrap_add(head_reg, slot[IDX_W-1:0]);
-      cand_valid[slot] = written_wide[cand_entry];
-      cand_done[slot] = done_wide[cand_entry];
-      cand_exc[slot] = exc_wide[cand_entry];
-      cand_order[slot] = order_wide[cand_entry] || (order_valid && (order_rob == cand_entry));
-      cand_cause[slot*CAUSE_W+:CAUSE_W] = cause_of_entry[cand_entry];
-      for (port = 0; port < `OOE_WIDTH; port = port + 1) begin
-        if (rob_write_valid[port] && (rob_write_idx[port*IDX_W+:IDX_W] == cand_entry)) begin
-          cand_valid[slot] = 1'b1;
-          cand_done[slot] = rob_write_entry[port*`OOE_ROBE_W+`OOE_ROBE_DONE];
-          cand_exc[slot] = rob_write_entry[port*`OOE_ROBE_W+`OOE_ROBE_EXC];
-          cand_cause[slot*CAUSE_W+:CAUSE_W] =
-              rob_write_entry[port*`OOE_ROBE_W+`OOE_ROBE_CAUSE_LSB+:CAUSE_W];
-        end
+      cand_bank = head_bank + slot[1:0];
+      cand_far[slot] = slot[2];
+      if (cand_far[slot]) begin
+        cand_status = far_status[cand_bank*STATUS_W+:STATUS_W];
+      end else begin
+        cand_status = near_status[cand_bank*STATUS_W+:STATUS_W];
       end
-      for (port = 0; port < `OOE_NUM_CMPL; port = port + 1) begin
-        if (cmpl_valid[port] && (cmpl_rob[port*IDX_W+:IDX_W] == cand_entry)) begin
-          cand_done[slot] = 1'b1;
-          cand_exc[slot] = cmpl_exc[port];
-          cand_cause[slot*CAUSE_W+:CAUSE_W] = cmpl_cause[port*CAUSE_W+:CAUSE_W];
-        end
-      end
-      for (port = 0; port < `OOE_NUM_PORTS; port = port + 1) begin
-        if (issue_valid[port] && (issue_rob[port*IDX_W+:IDX_W] == cand_entry)) begin
-          cand_done[slot] = 1'b0;
-        end
-      end
+      cand_valid[slot] = cand_status[STATUS_W-1];
+      cand_done[slot] = cand_status[STATUS_W-2];
+      cand_exc[slot] = cand_status[STATUS_W-3];
+      cand_order[slot] = cand_status[STATUS_W-4];
+      cand_cause[slot*CAUSE_W+:CAUSE_W] = cand_status[CAUSE_W-1:0];
       // entries allocated this cycle cannot be written yet
       if (({{(IDX_W - 2) {1'b0}}, slot[2:0]} >= count_reg) ||
           (kill_valid && ({{(IDX_W - 3) {1'b0}}, slot[2:0]} > kill_age)) || flush_valid) begin
@@ -393,46 +478,23 @@ module ooe_rob #(
   // entries and the four dispatch writes each touch every bank at most once.
   // A bank is read one cycle ahead, at the rows of the next head window.
   localparam FIELD_W = `OOE_XLEN + META_W;
-  localparam LAST_ROW = ROWS - 1;
 
   wire [`OOE_WIDTH*FIELD_W-1:0] bank_data;
   reg  [  `OOE_WIDTH*ROW_W-1:0] bank_read_row;
   reg  [  `OOE_WIDTH*ROW_W-1:0] bank_write_row;
   reg  [        `OOE_WIDTH-1:0] bank_write_en;
   reg  [`OOE_WIDTH*FIELD_W-1:0] bank_write_data;
-  reg  [             ROW_W-1:0] near_row;
-  reg  [             ROW_W-1:0] far_row;
   reg  [             ROW_W-1:0] tail_near_row;
   reg  [                   1:0] bank_offset;
-  wire [             ROW_W-1:0] head_row;
-  wire [                   1:0] head_bank;
   wire [             ROW_W-1:0] tail_row;
   wire [                   1:0] tail_bank;
 
-  // Rows use index bits above the bank bits, so the upper index bit stays
-  // unused for the smaller depths.
   /* verilator lint_off UNUSEDSIGNAL */
-  wire [             IDX_W-1:0] head_idx_bits = head_reg;
   wire [             IDX_W-1:0] tail_idx_bits = tail_reg;
   /* verilator lint_on UNUSEDSIGNAL */
 
-  assign head_row  = head_idx_bits[2+:ROW_W];
-  assign head_bank = head_idx_bits[1:0];
   assign tail_row  = tail_idx_bits[2+:ROW_W];
   assign tail_bank = tail_idx_bits[1:0];
-
-  function automatic [ROW_W-1:0] row_after;
-    input [ROW_W-1:0] row;
-    begin
-      if (row == LAST_ROW[ROW_W-1:0]) begin
-        row_after = {ROW_W{1'b0}};
-      end else begin
-        row_after = row + 1'b1;
-      end
-    end
-  endfunction
-
-  integer bank;
 
   // READ ROWS
   // Each bank holds one entry of the window head+0..3 and the next of
@@ -441,16 +503,14 @@ module ooe_rob #(
   // the tail.
   always @(*) begin
     for (bank = 0; bank < `OOE_WIDTH; bank = bank + 1) begin
-      near_row = (bank[1:0] < head_bank) ? row_after(head_row) : head_row;
-      far_row = row_after(near_row);
       tail_near_row = (bank[1:0] < tail_bank) ? row_after(tail_row) : tail_row;
-      bank_offset = bank[1:0] - head_bank;
+      bank_offset   = bank[1:0] - head_bank;
       if (flush_valid) begin
         bank_read_row[bank*ROW_W+:ROW_W] = tail_near_row;
       end else if ({1'b0, bank_offset} < retire_count) begin
-        bank_read_row[bank*ROW_W+:ROW_W] = far_row;
+        bank_read_row[bank*ROW_W+:ROW_W] = far_rows[bank*ROW_W+:ROW_W];
       end else begin
-        bank_read_row[bank*ROW_W+:ROW_W] = near_row;
+        bank_read_row[bank*ROW_W+:ROW_W] = near_rows[bank*ROW_W+:ROW_W];
       end
     end
   end
