@@ -24,6 +24,15 @@ module ooe_ram_1p #(
           .wd_in  (write_data),
           .rd_out (read_data)
       );
+    end else if (DEPTH == 64 && WIDTH == 28) begin : g_macro_64x28
+      fakeram7_64x28 u_macro (
+          .clk    (clk),
+          .ce_in  (enable),
+          .we_in  (write_enable),
+          .addr_in(address),
+          .wd_in  (write_data),
+          .rd_out (read_data)
+      );
     end else begin : g_unsupported
       ooe_ram_1p_no_macro_for_this_size u_missing ();
     end

@@ -83,12 +83,13 @@ module ooe_dcache #(
   localparam WORD_W = `OOE_PADDR_W - 3;
 
   // AG STAGE, array read with the request
-  wire [       ROW_W-1:0] load_row = load_addr[`OOE_DC_OFFSET_W+`OOE_DC_INDEX_W-1:4];
-  wire                    load_bank = load_addr[3];
+  wire [          ROW_W-1:0] load_row = load_addr[`OOE_DC_OFFSET_W+`OOE_DC_INDEX_W-1:4];
+  wire                       load_bank = load_addr[3];
+  wire [`OOE_DC_INDEX_W-1:0] load_set = load_addr[`OOE_DC_OFFSET_W+:`OOE_DC_INDEX_W];
 
   // DC1 STAGE
-  reg                     dc1_valid_reg;
-  reg  [`OOE_PADDR_W-1:3] dc1_addr_reg;
+  reg                        dc1_valid_reg;
+  reg  [   `OOE_PADDR_W-1:3] dc1_addr_reg;
 
   always @(posedge clk) begin
     if (!rst_n) begin
@@ -215,7 +216,9 @@ module ooe_dcache #(
 
   // TAGS
   wire [           `OOE_DC_INDEX_W-1:0] job_set;
+  wire [           `OOE_DC_INDEX_W-1:0] job_read_set;
   wire [`OOE_DC_WAYS*`OOE_DC_TAG_W-1:0] job_tags;
+  wire                                  job_tags_ready;
   wire [              `OOE_DC_WAYS-1:0] job_valid;
   wire [              `OOE_DC_WAYS-1:0] job_dirty;
   wire                                  tag_write_enable;
@@ -229,11 +232,15 @@ module ooe_dcache #(
   ooe_dcache_tags u_tags (
       .clk             (clk),
       .rst_n           (rst_n),
+      .load_read       (load_valid),
+      .load_read_set   (load_set),
       .load_set        (dc1_set),
       .load_tags       (load_tags),
       .load_valid      (load_tag_valid),
+      .job_read_set    (job_read_set),
       .job_set         (job_set),
       .job_tags        (job_tags),
+      .job_tags_ready  (job_tags_ready),
       .job_valid       (job_valid),
       .job_dirty       (job_dirty),
       .write_enable    (tag_write_enable),
@@ -443,7 +450,9 @@ module ooe_dcache #(
       .pending_store_valid  (pending_store_valid),
       .pending_store_word   (pending_store_word),
       .job_set              (job_set),
+      .job_read_set         (job_read_set),
       .job_tags             (job_tags),
+      .job_tags_ready       (job_tags_ready),
       .job_valid            (job_valid),
       .job_dirty            (job_dirty),
       .tag_write_enable     (tag_write_enable),

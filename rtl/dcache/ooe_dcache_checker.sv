@@ -51,7 +51,8 @@ module ooe_dcache_checker #(
     input logic                                array_write,
     input logic [                         2:0] array_way,
     input logic [                         1:0] array_bank_enable,
-    input logic [            `OOE_DC_WAYS-1:0] job_valid
+    input logic [            `OOE_DC_WAYS-1:0] job_valid,
+    input logic                                tag_value_write
 );
 
   // PARAMETERS
@@ -200,6 +201,9 @@ module ooe_dcache_checker #(
   a_array_free :
   assert property (@(posedge clk) disable iff (!rst_n) array_access |-> !load_valid);
 
+  a_tag_write_free :
+  assert property (@(posedge clk) disable iff (!rst_n) tag_value_write |-> !load_valid);
+
   a_fill_into_invalid_way :
   assert property (@(posedge clk) disable iff (!rst_n)
       array_access && array_write && array_bank_enable == 2'b11 |-> !job_valid[array_way]);
@@ -257,5 +261,6 @@ bind ooe_dcache ooe_dcache_checker #(
     .array_write      (array_write),
     .array_way        (array_way),
     .array_bank_enable(array_bank_enable),
-    .job_valid        (job_valid)
+    .job_valid        (job_valid),
+    .tag_value_write  (tag_write_enable && tag_write_tag_enable)
 );

@@ -25,7 +25,9 @@ module ooe_dcache_ctrl #(
 
     // TAGS
     output wire [           `OOE_DC_INDEX_W-1:0] job_set,
+    output wire [           `OOE_DC_INDEX_W-1:0] job_read_set,
     input  wire [`OOE_DC_WAYS*`OOE_DC_TAG_W-1:0] job_tags,
+    input  wire                                  job_tags_ready,
     input  wire [              `OOE_DC_WAYS-1:0] job_valid,
     input  wire [              `OOE_DC_WAYS-1:0] job_dirty,
     output reg                                   tag_write_enable,
@@ -193,6 +195,13 @@ module ooe_dcache_ctrl #(
                    (job_state_reg != J_IDLE) ? job_set_reg :
                    sb_valid_reg ? sb_set : clean_set_reg;
 
+  // The tags of an accepted store are read in its accept cycle, so a store
+  // hit is known in the next cycle as it was with tags in flops.
+  wire store_accept;
+  wire [`OOE_DC_INDEX_W-1:0] store_set = store_addr[`OOE_DC_OFFSET_W+:`OOE_DC_INDEX_W];
+
+  assign job_read_set = store_accept ? store_set : job_set;
+
   // WAY LOOKUPS
   reg       store_hit;
   reg [2:0] store_hit_way;
@@ -263,8 +272,12 @@ module ooe_dcache_ctrl #(
   reg store_turn_reg;
   wire store_can_start = store_hit || (mshr_store_match && mshr_store_match_open) ||
       (!mshr_store_match && !wbb_store_match && mshr_free_any);
-  wire idle_store = sb_valid_reg && store_can_start && (store_turn_reg || !filled_any);
+  wire idle_store = sb_valid_reg && job_tags_ready && store_can_start && (store_turn_reg || !filled_any);
   wire idle_scan = !sb_valid_reg && clean_state_reg == C_SCAN;
+
+  // A store whose turn it is holds the fills back while its tags are read.
+  wire idle_store_wait = sb_valid_reg && !job_tags_ready && store_turn_reg;
+  wire idle_fill = filled_any && !idle_store_wait;
 
   // STORE MERGE
   wire [`OOE_XLEN-1:0] read_word = array_read_data[(job_way_reg*2+sb_bank)*`OOE_XLEN+:`OOE_XLEN];
@@ -367,12 +380,12 @@ module ooe_dcache_ctrl #(
         end else if (idle_scan) begin
           if (!dirty_any) begin
             clean_advance = 1'b1;
-          end else if (wbb_free_any && !wbb_clean_match) begin
+          end else if (job_tags_ready && wbb_free_any && !wbb_clean_match) begin
             wbb_alloc_valid = 1'b1;
             wbb_alloc_line  = clean_line;
             job_state_next  = J_EVICT;
           end
-        end else if (filled_any) begin
+        end else if (idle_fill) begin
           job_state_next = J_VICTIM;
         end
       end
@@ -408,7 +421,7 @@ module ooe_dcache_ctrl #(
           mshr_install_start = 1'b1;
           job_state_next     = J_DROP;
         end else if (job_valid[fill_way] && job_dirty[fill_way]) begin
-          if (wbb_free_any && !wbb_victim_match) begin
+          if (job_tags_ready && wbb_free_any && !wbb_victim_match) begin
             mshr_install_start = 1'b1;
             wbb_alloc_valid    = 1'b1;
             job_state_next     = J_EVICT;
@@ -501,7 +514,7 @@ module ooe_dcache_ctrl #(
             wbb_id_reg          <= wbb_free_id;
             chunk_reg           <= 3'd0;
             evict_for_clean_reg <= 1'b1;
-          end else if (!idle_store && !idle_scan && filled_any) begin
+          end else if (!idle_store && !idle_scan && idle_fill) begin
             job_mshr_reg <= filled_id;
           end
         end
@@ -542,7 +555,7 @@ module ooe_dcache_ctrl #(
     end
   end
 
-  wire store_accept = store_valid && store_ready_reg;
+  assign store_accept = store_valid && store_ready_reg;
   wire sb_valid_next = (sb_valid_reg && !store_done) || store_accept;
 
   always @(posedge clk) begin
