@@ -609,11 +609,18 @@ Data cache
 The cache is 32 KiB, 8-way, with 64-byte lines and 64 sets, tree PLRU,
 write-back and write-allocate. The data array is sixteen 256 x 64 one-port
 macros (eight ways in two word-interleaved banks) without a write mask, so a
-partial store reads and merges the word before writing it. Tags, valid, dirty
-and PLRU bits are in flops. Each line's tag is a register of its own with a
-write enable, and every way has its own read multiplexers for the load and
-job lookups, so synthesis sees no tag memory and each enable can become a
-clock gate.
+partial store reads and merges the word before writing it. The tags are held
+twice, in two sets of eight 64 x 28 one-port macros (one per way) that are
+written together. The load copy is read in the address stage with the data
+array, and the job copy serves the store, fill and clean sequencer. Valid,
+dirty and PLRU bits are in flops.
+
+The job copy is read only when the set it holds is not the one the sequencer
+asks for, and its data is used only while that set matches. A store's set is
+read in the cycle the store is accepted, so a store hit costs no extra cycle.
+A dirty victim and a dirty set found by the clean walker wait one cycle for
+their tags. A tag is written only by the last write of a fill, which never
+shares a cycle with a load read, and the job copy is read again after it.
 
 The tree PLRU keeps seven node bits per set. Way bit 2 picks the subtree below
 the root and way bit 0 the leaf, and each node bit points to the subtree that

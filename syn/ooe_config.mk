@@ -43,3 +43,8 @@ export MACRO_PLACE_HALO  = 2 2
 
 # Hold is repaired at both corners with a margin for the routed parasitics.
 export HOLD_SLACK_MARGIN ?= 20
+
+# DATA CACHE MACROS
+# The tag RAMs of the data cache are one-port 64 x 28 macros.
+export ADDITIONAL_LEFS  += $(PLATFORM_DIR)/lef/fakeram7_64x28.lef
+export ADDITIONAL_LIBS  += $(PLATFORM_DIR)/lib/NLDM/fakeram7_64x28.lib
