@@ -51,6 +51,7 @@ export ADDITIONAL_LEFS  += $(PLATFORM_DIR)/lef/fakeregfile_32x46.lef \
                            $(PLATFORM_DIR)/lef/fakeregfile_64x64.lef
 export ADDITIONAL_LIBS  += $(PLATFORM_DIR)/lib/NLDM/fakeregfile_32x46.lib \
                            $(PLATFORM_DIR)/lib/NLDM/fakeregfile_64x64.lib
+
 # DATA CACHE MACROS
 # The tag RAMs of the data cache are one-port 64 x 28 macros.
 export ADDITIONAL_LEFS  += $(PLATFORM_DIR)/lef/fakeram7_64x28.lef
