@@ -1064,7 +1064,10 @@ MSHR fill buffer it mutated was rewritten as per-byte registers, because its
 line is gone. It was killed by ``test-dcache`` before that. M24 left the
 table when the load pipe's array-read enable gained the term that skips the
 read for a verifying issue whose predicted data was delivered, because its
-line is gone. It was killed by ``test-lsu`` before that.
+line is gone. It was killed by ``test-lsu`` before that. M02 left the table
+when the reorder buffer's entry writes moved into banked RAMs and its
+condition became the enable of one shared write decode, because its line is
+gone. It was killed by ``test-commit`` before that.
 
 ``make mutants`` applies every mutant of the units in
 ``dv/mutants/ci_units.txt`` to its own copy of the tree and runs the row's
