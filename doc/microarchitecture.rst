@@ -872,9 +872,11 @@ Store-set predictor
 ``ooe_store_set`` sits in ``ooe_predict_stage``. Its ports, tables and update
 rules are in the speculation units note.
 
-The SSIT is four banks of 256 set IDs, each bank an ``ooe_ram_1r1w`` of 1,536
-bits, with the 1,024 valid bits in flops so that the periodic clear takes one
-cycle. One read port per bank serves the lookups of a group and the training
+The SSIT is four banks of 256 set IDs, each bank an ``ooe_store_set_ram`` of
+1,536 bits, with the 1,024 valid bits in flops so that the periodic clear takes
+one cycle. A bank is a flop array with one clock gate per six-bit word, so no
+bit needs a load multiplexer and the predictor fits in one place-and-route
+unit. A read in the cycle of a write to the same word returns the old word. One read port per bank serves the lookups of a group and the training
 reads, so we steal the port for training and let the losing lookups go
 unpredicted. A training occupies the table for three cycles. Each violation
 already costs a commit-time flush, so a dropped training only delays the

@@ -4,7 +4,7 @@
 BUILD_DIR ?= build
 FRONT_BUILD := $(BUILD_DIR)/front
 FRONT_RTL := rtl/common/ooe_clock_gate.v rtl/common/ooe_ram_1r1w.v $(shell cat rtl/predict/predict.f \
-	rtl/predict/governor.f) rtl/predict/ooe_store_set.v $(shell cat rtl/front/front.f rtl/cgt/cgt.f)
+	rtl/predict/governor.f) rtl/predict/ooe_store_set_ram.v rtl/predict/ooe_store_set.v $(shell cat rtl/front/front.f rtl/cgt/cgt.f)
 FRONT_CHECKERS := $(shell cat rtl/front/checkers.f rtl/predict/checkers.f)
 FRONT_TB := dv/unit/front/ooe_front_tb.sv
 FRONT_PREDICT_TB := dv/unit/front/ooe_front_predict_tb.sv

@@ -43,7 +43,7 @@ lint-ssgov:
 	  echo "lint clean: ooe_governor $$param"; \
 	done; \
 	TMPDIR=/tmp $(YOSYS) -q -l $(SSGOV_BUILD)/elab_store_set.log \
-	  -p "read_verilog -sv -Irtl/include $(STORE_SET_RTL); hierarchy -check -top ooe_store_set; $(SSGOV_ELAB_CHECK)"; \
+	  -p "read_verilog -sv -Irtl/include $(STORE_SET_RTL); blackbox ooe_clock_gate; hierarchy -check -top ooe_store_set; $(SSGOV_ELAB_CHECK)"; \
 	TMPDIR=/tmp $(YOSYS) -q -l $(SSGOV_BUILD)/elab_governor.log \
 	  -p "read_verilog -sv -Irtl/include $(GOVERNOR_RTL); hierarchy -check -top ooe_governor; $(SSGOV_ELAB_CHECK)"; \
 	echo "elab clean: ooe_store_set, ooe_governor"

@@ -2,6 +2,7 @@
 -f rtl/common/common.f
 -f rtl/predict/predict.f
 -f rtl/predict/governor.f
+rtl/predict/ooe_store_set_ram.v
 rtl/predict/ooe_store_set.v
 -f rtl/front/front.f
 -f rtl/commit/commit.f

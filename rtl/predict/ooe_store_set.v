@@ -124,7 +124,7 @@ module ooe_store_set #(
 
   generate
     for (g = 0; g < NUM_BANKS; g = g + 1) begin : g_bank
-      ooe_ram_1r1w #(
+      ooe_store_set_ram #(
           .DEPTH (BANK_DEPTH),
           .WIDTH (SET_W),
           .ADDR_W(INDEX_W)

@@ -1,2 +1,3 @@
-rtl/common/ooe_ram_1r1w.v
+rtl/common/ooe_clock_gate.v
+rtl/predict/ooe_store_set_ram.v
 rtl/predict/ooe_store_set.v
