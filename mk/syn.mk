@@ -21,6 +21,13 @@ syn_lists = rtl/common/common.f $(addprefix rtl/,$(shell awk '$$1 == "$(1)" { gs
 syn_params = $(shell awk '$$1 == "$(1)" && $$4 != "-" { gsub(",", " ", $$4); gsub("=", " ", $$4); print $$4 }' syn/units.txt)
 syn_blackboxes = $(shell awk '$$1 == "$(1)" && $$5 != "-" { gsub(",", " ", $$5); print $$5 }' syn/units.txt)
 
+# BLACK-BOX NETLISTS
+# The timing run reads each black box from the netlist of the first unit whose
+# top it is, so that unit is synthesized first.
+syn_box_unit = $(shell awk '!/^\#/ && $$2 == "$(1)" { print $$1; exit }' syn/units.txt)
+syn_box_netlist = $(SYN_BUILD)/$(1)/results/asap7/$(1)/base/1_2_yosys.v
+syn_box_netlists = $(foreach box,$(call syn_blackboxes,$(1)),$(call syn_box_netlist,$(call syn_box_unit,$(box))))
+
 # A run at reduced size gives SYN_PARAMS (NAME=VALUE ...) in place of the
 # unit's parameters, and its folder and design name carry them.
 ifneq ($(SYN_PARAMS),)
@@ -54,6 +61,7 @@ $(addprefix synth-,$(SYN_UNITS)): synth-%:
 	  || { tail -n 30 $(SYN_BUILD)/$(call syn_name,$*).synth.log; exit 1; }
 	$(call syn_flow,$(call syn_name,$*),$(call syn_top,$*),$(call syn_lists,$*),$(call syn_params,$*),$(call syn_blackboxes,$*)) \
 	  OOE_PRE_PLACEMENT=1 OOE_STA_REPORT=$(SYN_BUILD)/$(call syn_name,$*)/sta.rpt \
+	  OOE_BLACKBOX_NETLISTS="$(call syn_box_netlists,$*)" \
 	  RUN_SCRIPT=$(CURDIR)/syn/ooe_sta.tcl RUN_LOG_NAME_STEM=sta run > $(SYN_BUILD)/$(call syn_name,$*).sta.log 2>&1 \
 	  || { tail -n 30 $(SYN_BUILD)/$(call syn_name,$*).sta.log; exit 1; }
 	@head -n 3 $(SYN_BUILD)/$(call syn_name,$*)/sta.rpt

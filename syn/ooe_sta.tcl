@@ -8,18 +8,48 @@ foreach lef [concat $::env(TECH_LEF) $::env(SC_LEF) $::env(ADDITIONAL_LEFS)] {
   read_lef $lef
 }
 read_verilog $::env(RESULTS_DIR)/1_2_yosys.v
+
+# BLACK BOXES
+# A black-box module is read from its own unit's netlist, so that the paths
+# through its ports are timed. Its cells sit below its instance and are not
+# counted as the unit's.
+set box_netlists {}
+if {[info exists ::env(OOE_BLACKBOX_NETLISTS)]} {
+  set box_netlists $::env(OOE_BLACKBOX_NETLISTS)
+}
+foreach netlist $box_netlists {
+  if {![file exists $netlist]} {
+    error "black-box netlist $netlist is missing, so its unit must be synthesized first"
+  }
+  read_verilog $netlist
+}
 link_design $::env(DESIGN_NAME)
 read_sdc $::env(SDC_FILE)
 
 # REPORTS
 set report $::env(OOE_STA_REPORT)
-set cells [llength [get_cells *]]
+set cells 0
+set box_cells 0
+set box_instances {}
+foreach cell [get_cells *] {
+  set name [get_full_name $cell]
+  if {[regexp {^(.*?[^\\])/} $name -> instance]} {
+    incr box_cells
+    if {[lsearch -exact $box_instances $instance] < 0} {
+      lappend box_instances $instance
+    }
+  } else {
+    incr cells
+  }
+}
 set worst [sta::worst_slack -max]
 
 set channel [open $report w]
 puts $channel "unit $::env(DESIGN_NICKNAME)"
 puts $channel "cells $cells"
 puts $channel "worst_setup_slack_ps [format %.1f $worst]"
+puts $channel "black_box_instances [llength $box_instances] [join $box_instances { }]"
+puts $channel "black_box_cells $box_cells"
 close $channel
 
 report_checks -path_delay max -group_path_count 5 -fields {fanout cap slew} -digits 1 >> $report
