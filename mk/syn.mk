@@ -28,6 +28,10 @@ syn_box_unit = $(shell awk '!/^\#/ && $$2 == "$(1)" { print $$1; exit }' syn/uni
 syn_box_netlist = $(SYN_BUILD)/$(1)/results/asap7/$(1)/base/1_2_yosys.v
 syn_box_netlists = $(foreach box,$(call syn_blackboxes,$(1)),$(call syn_box_netlist,$(call syn_box_unit,$(box))))
 
+# The flow's database step links the netlist against LEF masters, and a black
+# box has none until it is a macro of its own, so such a unit stops at the netlist.
+syn_target = $(if $(call syn_blackboxes,$(1)),results/asap7/$(call syn_name,$(1))/base/1_2_yosys.v,synth)
+
 # A run at reduced size gives SYN_PARAMS (NAME=VALUE ...) in place of the
 # unit's parameters, and its folder and design name carry them.
 ifneq ($(SYN_PARAMS),)
@@ -57,7 +61,7 @@ synth: $(addprefix synth-,$(SYN_UNITS)) synth-core
 	@syn/ooe_summary.sh $(SYN_BUILD) $(SYN_UNITS) core
 
 $(addprefix synth-,$(SYN_UNITS)): synth-%:
-	$(call syn_flow,$(call syn_name,$*),$(call syn_top,$*),$(call syn_lists,$*),$(call syn_params,$*),$(call syn_blackboxes,$*)) synth > $(SYN_BUILD)/$(call syn_name,$*).synth.log 2>&1 \
+	$(call syn_flow,$(call syn_name,$*),$(call syn_top,$*),$(call syn_lists,$*),$(call syn_params,$*),$(call syn_blackboxes,$*)) $(call syn_target,$*) > $(SYN_BUILD)/$(call syn_name,$*).synth.log 2>&1 \
 	  || { tail -n 30 $(SYN_BUILD)/$(call syn_name,$*).synth.log; exit 1; }
 	$(call syn_flow,$(call syn_name,$*),$(call syn_top,$*),$(call syn_lists,$*),$(call syn_params,$*),$(call syn_blackboxes,$*)) \
 	  OOE_PRE_PLACEMENT=1 OOE_STA_REPORT=$(SYN_BUILD)/$(call syn_name,$*)/sta.rpt \

@@ -7,16 +7,31 @@ foreach library $::env(LIB_FILES) {
 foreach lef [concat $::env(TECH_LEF) $::env(SC_LEF) $::env(ADDITIONAL_LEFS)] {
   read_lef $lef
 }
-read_verilog $::env(RESULTS_DIR)/1_2_yosys.v
 
 # BLACK BOXES
 # A black-box module is read from its own unit's netlist, so that the paths
 # through its ports are timed. Its cells sit below its instance and are not
-# counted as the unit's.
+# counted as the unit's. The netlist reader takes no parameter values on an
+# instance, so they are dropped from the black-box instances, whose own
+# netlists were synthesized with the same values.
+set top_netlist $::env(RESULTS_DIR)/1_2_yosys.v
 set box_netlists {}
 if {[info exists ::env(OOE_BLACKBOX_NETLISTS)]} {
   set box_netlists $::env(OOE_BLACKBOX_NETLISTS)
 }
+if {[llength $box_netlists]} {
+  set channel [open $top_netlist r]
+  set text [read $channel]
+  close $channel
+  foreach box $::env(SYNTH_BLACKBOXES) {
+    regsub -all "$box #\\(.*?\\) (\\S+) \\(" $text "$box \\1 (" text
+  }
+  set top_netlist $::env(RESULTS_DIR)/1_2_yosys_boxes.v
+  set channel [open $top_netlist w]
+  puts -nonewline $channel $text
+  close $channel
+}
+read_verilog $top_netlist
 foreach netlist $box_netlists {
   if {![file exists $netlist]} {
     error "black-box netlist $netlist is missing, so its unit must be synthesized first"
