@@ -24,7 +24,7 @@ if {[llength $box_netlists]} {
   set text [read $channel]
   close $channel
   foreach box $::env(SYNTH_BLACKBOXES) {
-    regsub -all "$box #\\(.*?\\) (\\S+) \\(" $text "$box \\1 (" text
+    regsub -all "$box #\\(.*?\\)\\s+(\\S+)\\s+\\(" $text "$box \\1 (" text
   }
   set top_netlist $::env(RESULTS_DIR)/1_2_yosys_boxes.v
   set channel [open $top_netlist w]
