@@ -21,6 +21,17 @@ syn_lists = rtl/common/common.f $(addprefix rtl/,$(shell awk '$$1 == "$(1)" { gs
 syn_params = $(shell awk '$$1 == "$(1)" && $$4 != "-" { gsub(",", " ", $$4); gsub("=", " ", $$4); print $$4 }' syn/units.txt)
 syn_blackboxes = $(shell awk '$$1 == "$(1)" && $$5 != "-" { gsub(",", " ", $$5); print $$5 }' syn/units.txt)
 
+# BLACK-BOX NETLISTS
+# The timing run reads each black box from the netlist of the first unit whose
+# top it is, so that unit is synthesized first.
+syn_box_unit = $(shell awk '!/^\#/ && $$2 == "$(1)" { print $$1; exit }' syn/units.txt)
+syn_box_netlist = $(SYN_BUILD)/$(1)/results/asap7/$(1)/base/1_2_yosys.v
+syn_box_netlists = $(foreach box,$(call syn_blackboxes,$(1)),$(call syn_box_netlist,$(call syn_box_unit,$(box))))
+
+# The flow's database step links the netlist against LEF masters, and a black
+# box has none until it is a macro of its own, so such a unit stops at the netlist.
+syn_target = $(if $(call syn_blackboxes,$(1)),results/asap7/$(call syn_name,$(1))/base/1_2_yosys.v,synth)
+
 # A run at reduced size gives SYN_PARAMS (NAME=VALUE ...) in place of the
 # unit's parameters, and its folder and design name carry them.
 ifneq ($(SYN_PARAMS),)
@@ -50,10 +61,11 @@ synth: $(addprefix synth-,$(SYN_UNITS)) synth-core
 	@syn/ooe_summary.sh $(SYN_BUILD) $(SYN_UNITS) core
 
 $(addprefix synth-,$(SYN_UNITS)): synth-%:
-	$(call syn_flow,$(call syn_name,$*),$(call syn_top,$*),$(call syn_lists,$*),$(call syn_params,$*),$(call syn_blackboxes,$*)) synth > $(SYN_BUILD)/$(call syn_name,$*).synth.log 2>&1 \
+	$(call syn_flow,$(call syn_name,$*),$(call syn_top,$*),$(call syn_lists,$*),$(call syn_params,$*),$(call syn_blackboxes,$*)) $(call syn_target,$*) > $(SYN_BUILD)/$(call syn_name,$*).synth.log 2>&1 \
 	  || { tail -n 30 $(SYN_BUILD)/$(call syn_name,$*).synth.log; exit 1; }
 	$(call syn_flow,$(call syn_name,$*),$(call syn_top,$*),$(call syn_lists,$*),$(call syn_params,$*),$(call syn_blackboxes,$*)) \
 	  OOE_PRE_PLACEMENT=1 OOE_STA_REPORT=$(SYN_BUILD)/$(call syn_name,$*)/sta.rpt \
+	  OOE_BLACKBOX_NETLISTS="$(call syn_box_netlists,$*)" \
 	  RUN_SCRIPT=$(CURDIR)/syn/ooe_sta.tcl RUN_LOG_NAME_STEM=sta run > $(SYN_BUILD)/$(call syn_name,$*).sta.log 2>&1 \
 	  || { tail -n 30 $(SYN_BUILD)/$(call syn_name,$*).sta.log; exit 1; }
 	@head -n 3 $(SYN_BUILD)/$(call syn_name,$*)/sta.rpt
