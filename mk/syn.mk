@@ -22,11 +22,13 @@ syn_params = $(shell awk '$$1 == "$(1)" && $$4 != "-" { gsub(",", " ", $$4); gsu
 syn_blackboxes = $(shell awk '$$1 == "$(1)" && $$5 != "-" { gsub(",", " ", $$5); print $$5 }' syn/units.txt)
 
 # BLACK-BOX NETLISTS
-# The timing run reads each black box from the netlist of the first unit whose
-# top it is, so that unit is synthesized first.
-syn_box_unit = $(shell awk '!/^\#/ && $$2 == "$(1)" { print $$1; exit }' syn/units.txt)
+# The timing run reads each black box from the netlist of a unit whose top it
+# is: the one named after the parent (iq_int1_matrix for iq_int1), because
+# parameters differ between parents, or else the first one. The unit list
+# places those units ahead of their parents, so make synth builds them first.
+syn_box_unit = $(shell awk '!/^\#/ && $$2 == "$(2)" { if (!first) first = $$1; if (index($$1, "$(1)_") == 1 && !own) own = $$1 } END { print (own ? own : first) }' syn/units.txt)
 syn_box_netlist = $(SYN_BUILD)/$(1)/results/asap7/$(1)/base/1_2_yosys.v
-syn_box_netlists = $(foreach box,$(call syn_blackboxes,$(1)),$(call syn_box_netlist,$(call syn_box_unit,$(box))))
+syn_box_netlists = $(foreach box,$(call syn_blackboxes,$(1)),$(call syn_box_netlist,$(call syn_box_unit,$(1),$(box))))
 
 # The flow's database step links the netlist against LEF masters, and a black
 # box has none until it is a macro of its own, so such a unit stops at the netlist.

@@ -19,7 +19,7 @@ module ooe_regfile (
     input wire [  `OOE_NUM_WB*`OOE_XLEN-1:0] write_data
 );
 
-  localparam SLICE_W = 8;
+  localparam SLICE_W = 4;
   localparam SLICES = `OOE_XLEN / SLICE_W;
   localparam READS = `OOE_NUM_RF_PORTS;
   localparam WRITES = `OOE_NUM_WB;
