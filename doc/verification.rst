@@ -1464,3 +1464,36 @@ The cases are directed and short. Branch kills in the middle of predicted
 traffic are not driven by this testbench, and the
 ``lq_alloc_*`` fields are not yet read by the load-store unit, so no
 top-level program predicts a load.
+
+Gate-level runs
+---------------
+
+``make test-gate`` checks a generic gate-level netlist of the whole engine, as
+the release requires. It runs outside CI. ``syn/ooe_gate_netlist.tcl`` reads
+the RTL with the slang front end (``read_slang``), as the ASAP7 synthesis does,
+flattens it, maps the register arrays to flops and runs ``synth -noabc`` with
+no liberty. Clock gates and RAM wrappers stay black boxes, because the ASAP7
+flow places a library cell or a macro behind each of them, and both runs
+compile their RTL models beside the netlist. ABC is left out to keep the run
+time down, so the netlist contains Yosys's own generic gates.
+
+The netlist is checked in two runs:
+
+* ``gate-program`` builds the top-level testbench around the netlist in
+  Verilator, with ``OOE_NETLIST`` defined so that every statement reaching
+  inside ``u_core`` is left out. It runs ``mem_loadstore`` with
+  ``+fe_noisy=30``, so loads, stores, forwarding and branch mispredictions
+  with wrong-path ops all occur. The ISA model checks every retired op, and
+  the commit trace is compared with Spike.
+* ``gate-reset`` runs the netlist in Icarus from an all-X state, with no
+  random initialization. It holds ``rst_n`` low for one rising edge, which
+  the interface allows, and checks at the falling edge of each of the first
+  16 cycles after reset that ``s_dispatch_ready``, ``m_redirect_valid``,
+  ``m_branch_valid``, ``m_trace_valid``, ``m_axi_arvalid``,
+  ``m_axi_awvalid``, ``m_axi_wvalid``, ``m_axi_rready``, ``m_axi_bready`` and
+  ``sleep`` are 0 or 1. Data outputs that are still unknown in the first
+  cycle are listed in the log but do not fail the run.
+
+A run that cannot build its netlist, its testbench or its simulator counts
+as failed, and the target prints the pass and fail counts of both runs and
+its run time.
