@@ -1497,3 +1497,24 @@ The netlist is checked in two runs:
 A run that cannot build its netlist, its testbench or its simulator counts
 as failed, and the target prints the pass and fail counts of both runs and
 its run time.
+
+Netlists written before gate mapping
+~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~
+
+A word-level netlist of the slang reading, written right after ``proc`` and
+``flatten``, fails programs with wrong load data in Verilator, while the same
+netlist from ``read_verilog`` passes. The fault is in Verilator 5.052, not in
+the netlist. The slang front end keeps ``store_mask_reg`` of
+``ooe_dcache_mshr`` as a memory and expresses the byte-lane writes
+(``store_mask_reg[i][alloc_word*8+:8] <= alloc_mask`` and the merge below it)
+with ``$shiftx`` cells, which ``write_verilog`` prints as an indexed part-select
+with a negative start, such as ``alloc_mask[$signed(offset)+:64]``. Verilator
+returns that select as if the start were 0, so every lane but the first loses
+its store bytes, and the fill beats later overwrite committed store data.
+Icarus returns the right value, and a bounded equivalence check in Yosys finds
+the written netlist equal to the RTL. ``read_verilog`` turns the array into
+separate registers, so its netlist has no such select.
+
+The gate-level flow maps every shift to gates before it writes the netlist,
+so the Verilator run never sees the construct. A netlist that Verilator runs
+must not be written before ``techmap``.
