@@ -1518,3 +1518,18 @@ separate registers, so its netlist has no such select.
 The gate-level flow maps every shift to gates before it writes the netlist,
 so the Verilator run never sees the construct. A netlist that Verilator runs
 must not be written before ``techmap``.
+
+What was run
+~~~~~~~~~~~~
+
+``make test-gate`` has not completed. The netlist step was started on this
+tree and was still in the coarse passes of ``synth`` after 40 minutes, at
+13 GB, so neither run has a result and both are listed as known issues. The
+register arrays that ``memory_map`` turns into flops before ``synth`` make the
+flat design large. The place of the fault above was found on the data-cache
+unit testbench, with the slang netlist of ``ooe_dcache`` and then of
+``ooe_dcache_mshr`` alone in place of their RTL, and by running that module's
+RTL and netlist side by side in Verilator on random inputs. The netlist
+written after ``techmap`` matched the RTL for 200,000 cycles there, and the one
+written before it did not. The load-store unit's slang netlist passes the
+load-store unit testbench as the RTL does.
