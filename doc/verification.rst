@@ -1471,8 +1471,8 @@ Gate-level runs
 ``make test-gate`` checks a generic gate-level netlist of the whole engine, as
 the release requires. It runs outside CI. ``syn/ooe_gate_netlist.tcl`` reads
 the RTL with the slang front end (``read_slang``), as the ASAP7 synthesis does,
-flattens it, maps the register arrays to flops and runs ``synth -noabc`` with
-no liberty. Clock gates and RAM wrappers stay black boxes, because the ASAP7
+maps each module to generic gates with ``synth -noabc`` and no liberty, and then
+flattens the engine. Clock gates and RAM wrappers stay black boxes, because the ASAP7
 flow places a library cell or a macro behind each of them, and both runs
 compile their RTL models beside the netlist. ABC is left out to keep the run
 time down, so the netlist contains Yosys's own generic gates.

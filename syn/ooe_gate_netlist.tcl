@@ -5,18 +5,12 @@ yosys -import
 read_slang -f rtl/ooe_core.f --top ooe_core --blackboxed-module ooe_clock_gate \
   --blackboxed-module ooe_ram_1p --blackboxed-module ooe_ram_1r1w
 hierarchy -top ooe_core
-yosys proc
-flatten
-opt_clean
-
-# Register arrays are mapped to flops before synth, because its write-priority
-# pass runs for hours on the many write ports of the flattened engine.
-memory_collect
-memory_map
-opt_clean
 
 # GENERIC GATES
-synth -flatten -top ooe_core -noabc
+# Each uniquified module is mapped on its own and the engine is flattened
+# afterwards, which takes far less time and memory than mapping it flat.
+synth -top ooe_core -noabc
+flatten
 opt_clean -purge
 tee -o $::env(OOE_GATE_STAT) stat
 
