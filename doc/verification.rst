@@ -1522,11 +1522,13 @@ must not be written before ``techmap``.
 What was run
 ~~~~~~~~~~~~
 
-``make test-gate`` has not completed. The netlist step was started on this
-tree and was still in the coarse passes of ``synth`` after 40 minutes, at
-13 GB, so neither run has a result and both are listed as known issues. The
-register arrays that ``memory_map`` turns into flops before ``synth`` make the
-flat design large. The place of the fault above was found on the data-cache
+``make test-gate`` has not completed. A first version of the netlist step
+mapped the register arrays to flops and then ran ``synth`` on the flat engine,
+and it was stopped after 40 minutes at 13 GB, still in the coarse passes. The
+present version maps module by module and was stopped after 17 minutes at
+4.5 GB, after the memory mapping and before ``techmap``. Neither run of the
+target therefore has a result, and both are listed as known issues.
+The place of the fault above was found on the data-cache
 unit testbench, with the slang netlist of ``ooe_dcache`` and then of
 ``ooe_dcache_mshr`` alone in place of their RTL, and by running that module's
 RTL and netlist side by side in Verilator on random inputs. The netlist
