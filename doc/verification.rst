@@ -1526,7 +1526,7 @@ What was run
 mapped the register arrays to flops and then ran ``synth`` on the flat engine,
 and it was stopped after 40 minutes at 13 GB, still in the coarse passes. The
 present version maps module by module and was stopped after 17 minutes at
-4.5 GB, after the memory mapping and before ``techmap``. Neither run of the
+4.5 GB, in the optimization that follows ``techmap``. Neither run of the
 target therefore has a result, and both are listed as known issues.
 The place of the fault above was found on the data-cache
 unit testbench, with the slang netlist of ``ooe_dcache`` and then of
