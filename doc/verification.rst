@@ -1559,8 +1559,7 @@ engine is instantiated without a parameter list, and every statement that
 reaches inside ``u_core`` is left out. Without the define the testbench is
 unchanged.
 
-======================  ======================================================
-netlist build           parts of the testbench
+======================  ===============================================netlist build           parts of the testbench
 ======================  ======================================================
 on                      port checkers bound to ``ooe_core``, ISA model, commit
                         trace, branch-report check, first-cycle check, L2
@@ -1624,3 +1623,74 @@ unit                                bits a cycle    largest registers
 ``u_int_cluster``                   219
 ``u_scoreboard``                    159             ``ready_reg`` (159)
 ==================================  ==============  ====================================
+=======
+Gate-level runs
+---------------
+
+``make test-gate`` checks a generic gate-level netlist of the whole engine, as
+the release requires. It runs outside CI. ``syn/ooe_gate_netlist.tcl`` reads
+the RTL with the slang front end (``read_slang``), as the ASAP7 synthesis does,
+maps each module to generic gates with ``synth -noabc`` and no liberty, and then
+flattens the engine. Clock gates and RAM wrappers stay black boxes, because the ASAP7
+flow places a library cell or a macro behind each of them, and both runs
+compile their RTL models beside the netlist. ABC is left out to keep the run
+time down, so the netlist contains Yosys's own generic gates.
+
+The netlist is checked in two runs:
+
+* ``gate-program`` builds the top-level testbench around the netlist in
+  Verilator, with ``OOE_NETLIST`` defined so that every statement reaching
+  inside ``u_core`` is left out. It runs ``mem_loadstore`` with
+  ``+fe_noisy=30``, so loads, stores, forwarding and branch mispredictions
+  with wrong-path ops all occur. The ISA model checks every retired op, and
+  the commit trace is compared with Spike.
+* ``gate-reset`` runs the netlist in Icarus from an all-X state, with no
+  random initialization. It holds ``rst_n`` low for one rising edge, which
+  the interface allows, and checks at the falling edge of each of the first
+  16 cycles after reset that ``s_dispatch_ready``, ``m_redirect_valid``,
+  ``m_branch_valid``, ``m_trace_valid``, ``m_axi_arvalid``,
+  ``m_axi_awvalid``, ``m_axi_wvalid``, ``m_axi_rready``, ``m_axi_bready`` and
+  ``sleep`` are 0 or 1. Data outputs that are still unknown in the first
+  cycle are listed in the log but do not fail the run.
+
+A run that cannot build its netlist, its testbench or its simulator counts
+as failed, and the target prints the pass and fail counts of both runs and
+its run time.
+
+Netlists written before gate mapping
+~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~
+
+A word-level netlist of the slang reading, written right after ``proc`` and
+``flatten``, fails programs with wrong load data in Verilator, while the same
+netlist from ``read_verilog`` passes. The fault is in Verilator 5.052, not in
+the netlist. The slang front end keeps ``store_mask_reg`` of
+``ooe_dcache_mshr`` as a memory and expresses the byte-lane writes
+(``store_mask_reg[i][alloc_word*8+:8] <= alloc_mask`` and the merge below it)
+with ``$shiftx`` cells, which ``write_verilog`` prints as an indexed part-select
+with a negative start, such as ``alloc_mask[$signed(offset)+:64]``. Verilator
+returns that select as if the start were 0, so every lane but the first loses
+its store bytes, and the fill beats later overwrite committed store data.
+Icarus returns the right value, and a bounded equivalence check in Yosys finds
+the written netlist equal to the RTL. ``read_verilog`` turns the array into
+separate registers, so its netlist has no such select.
+
+The gate-level flow maps every shift to gates before it writes the netlist,
+so the Verilator run never sees the construct. A netlist that Verilator runs
+must not be written before ``techmap``.
+
+What was run
+~~~~~~~~~~~~
+
+``make test-gate`` has not completed. A first version of the netlist step
+mapped the register arrays to flops and then ran ``synth`` on the flat engine,
+and it was stopped after 40 minutes at 13 GB, still in the coarse passes. The
+present version maps module by module and was stopped after 17 minutes at
+4.5 GB, in the optimization that follows ``techmap``. Neither run of the
+target therefore has a result, and both are listed as known issues.
+The place of the fault above was found on the data-cache
+unit testbench, with the slang netlist of ``ooe_dcache`` and then of
+``ooe_dcache_mshr`` alone in place of their RTL, and by running that module's
+RTL and netlist side by side in Verilator on random inputs. The netlist
+written after ``techmap`` matched the RTL for 200,000 cycles there, and the one
+written before it did not. The load-store unit's slang netlist passes the
+load-store unit testbench as the RTL does.
