@@ -1,8 +1,9 @@
 yosys -import
 
-# The RTL is read by Yosys's own front end, not slang. The netlist that the
-# slang front end gives fails top-level programs that pass on the RTL (loads
-# return wrong data), while one read by read_verilog passes them.
+# The RTL is read by Yosys's own front end, not slang. Slang keeps the MSHR
+# store masks as a memory whose byte-lane writes are written out as
+# part-selects with a negative start, which Verilator 5.052 simulates as if
+# the start were 0. read_verilog splits that memory into registers.
 # Clock gates stay black boxes, so the netlist keeps each gate's enable as a
 # port that the flop-hold count can see.
 set gate_model rtl/common/ooe_clock_gate.v
