@@ -1559,7 +1559,8 @@ engine is instantiated without a parameter list, and every statement that
 reaches inside ``u_core`` is left out. Without the define the testbench is
 unchanged.
 
-======================  ===============================================netlist build           parts of the testbench
+======================  ======================================================
+netlist build           parts of the testbench
 ======================  ======================================================
 on                      port checkers bound to ``ooe_core``, ISA model, commit
                         trace, branch-report check, first-cycle check, L2
@@ -1623,7 +1624,7 @@ unit                                bits a cycle    largest registers
 ``u_int_cluster``                   219
 ``u_scoreboard``                    159             ``ready_reg`` (159)
 ==================================  ==============  ====================================
-=======
+
 Gate-level runs
 ---------------
 
