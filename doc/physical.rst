@@ -6,7 +6,7 @@ one clock. The full design is too large to place in one piece on a 24 GB
 machine, so place and route runs unit by unit. Every unit goes through the
 stock OpenROAD flow with one configuration (``syn/ooe_config.mk``) and one
 constraint file (``syn/ooe_constraints.sdc``), and only the top module, the
-file lists and the parameters change from unit to unit.
+file lists, the parameters and the black boxes change from unit to unit.
 
 Flow
 ----
@@ -16,17 +16,20 @@ netlist at the slow corner with OpenSTA. ``make pnr`` takes each unit to a
 routed layout, one unit at a time, and ``make pnr-<unit>`` runs one unit. All
 runs happen in ``build/syn/<unit>``, never in the source tree, and every log
 stays there. ``make synth`` ends with ``syn/ooe_summary.sh``, which prints
-each unit's cells, flops, area, worst setup slack, whether it is within
-the 50,000-cell budget, and the start and end of its worst path. A unit
-without a timing report fails the summary.
+each unit's cells, flops, macros, area, worst setup slack, whether it is
+within the 50,000-cell budget, its black boxes, and the start and end of its
+worst path. A unit without a timing report fails the summary.
 
 The configuration sets the following:
 
-* the slang front end, with ``OOE_ASAP7`` defined so that ``ooe_ram_1p``
-  instantiates ``fakeram_256x64`` and ``ooe_clock_gate`` instantiates
+* the slang front end, with ``OOE_ASAP7`` defined so that the RAM wrappers
+  instantiate fakeram macros and ``ooe_clock_gate`` instantiates
   ``ICGx1_ASAP7_75t_R``;
-* the LEF and Liberty of ``fakeram_256x64`` as additional views, with empty
-  GDS allowed for the ``fake*`` macros;
+* the LEF and Liberty of the macros in use as additional views
+  (``fakeram_256x64`` for the data array, ``fakeram7_64x28`` for the tags,
+  ``fakeregfile_128x64`` for the LAP tables, ``fakeregfile_32x46`` and
+  ``fakeregfile_64x64`` for the reorder-buffer banks), with empty GDS allowed
+  for the ``fake*`` macros;
 * ``CORNER = WC`` for synthesis and ``CORNERS = WC BC`` for every later step;
 * ``SYNTH_ARGS = -noabc`` and an empty ``ADDER_MAP_FILE``;
 * a macro halo of 2 um, a core utilization of 45% and a placement density of
@@ -41,6 +44,35 @@ option, to measure the difference on ASAP7, has not been made.
 
 The fakeram macros have a single Liberty view. Both corners read it, so the
 macro timing is the same at WC and BC.
+
+Black boxes
+~~~~~~~~~~~
+
+A unit that is too large for one place-and-route run is cut along a module
+boundary. The fifth column of ``syn/units.txt`` names the modules that a unit
+leaves out, because each of them is a unit of its own. Such a module is passed
+to the flow as ``SYNTH_BLACKBOXES``, so its instance stays in the parent's
+netlist with no cells below it.
+
+* The flow's database step links the netlist against LEF masters, and a black
+  box has none until it has been placed. A unit with black boxes therefore
+  stops the flow at the Yosys netlist (``1_2_yosys.v``).
+* The timing run (``syn/ooe_sta.tcl``) reads each black box from the netlist
+  of its own unit, so paths through the boundary are timed. It drops the
+  parameter list from the black-box instance, which OpenSTA does not read,
+  and counts only the parent's own cells. The child is the unit named after
+  the parent (``iq_int1_matrix`` for ``iq_int1``) or else the first unit with
+  that top module, and it must have been synthesized first. The unit list
+  places it ahead of its parent.
+* A reduced-size run gives ``SYN_PARAMS``, and ``SYN_BOXES`` on the command
+  line replaces the black-box list, because the children have no netlist at
+  the reduced size (for example ``make synth-load_queue SYN_PARAMS="DEPTH=16
+  IDX_W=4" SYN_BOXES=``).
+
+``make pnr`` of a parent needs abstracts (LEF and Liberty) of its placed
+children, which the flow builds for the modules named in ``BLOCKS``.
+``mk/syn.mk`` does not pass them yet, so no parent with black boxes can be
+placed by ``make pnr`` today.
 
 Constraints
 -----------

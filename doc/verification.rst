@@ -1545,9 +1545,9 @@ case                     what it covers
 =======================  ==============================================================
 
 The cases are directed and short. Branch kills in the middle of predicted
-traffic are not driven by this testbench, and the
-``lq_alloc_*`` fields are not yet read by the load-store unit, so no
-top-level program predicts a load.
+traffic are not driven by this testbench. They are reached by the top-level
+programs, where the load-store unit reads the ``lq_alloc_*`` fields and
+predicted loads issue.
 
 Netlist build of the top-level testbench
 ----------------------------------------

@@ -19,7 +19,13 @@ PNR_UNITS := $(filter-out $(SYN_ONLY_UNITS),$(SYN_UNITS))
 syn_top = $(shell awk '$$1 == "$(1)" { print $$2 }' syn/units.txt)
 syn_lists = rtl/common/common.f $(addprefix rtl/,$(shell awk '$$1 == "$(1)" { gsub(",", " ", $$3); print $$3 }' syn/units.txt))
 syn_params = $(shell awk '$$1 == "$(1)" && $$4 != "-" { gsub(",", " ", $$4); gsub("=", " ", $$4); print $$4 }' syn/units.txt)
+# SYN_BOXES given on the command line replaces the unit's black boxes, for a
+# reduced-size run whose children have no netlist at that size.
+ifeq ($(origin SYN_BOXES),command line)
+syn_blackboxes = $(SYN_BOXES)
+else
 syn_blackboxes = $(shell awk '$$1 == "$(1)" && $$5 != "-" { gsub(",", " ", $$5); print $$5 }' syn/units.txt)
+endif
 
 # BLACK-BOX NETLISTS
 # The timing run reads each black box from the netlist of a unit whose top it
