@@ -433,27 +433,34 @@ program                             corner                                      
                                     ``RESERVE`` from 0 to 15) among loads, each read back       governor
 ==================================  ==========================================================  ==================================
 
-All nine pass ``make test-top`` with the dispatch-bound monitor on (65
-passed, 0 failed in that run). On the current engine, where hit speculation
-is the only data speculation, they give these counters. The dispatch-bound monitor saw no
-blocked queue in any of the nine programs, and no queue held more than five
-issued rows at once.
+All nine pass ``make test-top`` with the dispatch-bound monitor on, with
+address prediction, hit speculation, ordering speculation and the governor
+all wired in. The counters below are from that run (97 passed, 0 failed).
+No queue was blocked in any of the nine.
 
 ==================================  ==============================================================  ================
 program                             evidence at the ports                                           corner reached
 ==================================  ==============================================================  ================
-``spec_row_reserve``                no blocked queue, at most 4 issued rows in an integer queue     no
-``spec_addr_mispredict_mshr_full``  94 misspeculates with every MSHR busy, all from hit             partly
-                                    speculation, and no predicted load
-``spec_graph_double_invalidate``    no row reissued twice                                           no
-``spec_chase_tag_exhaustion``       1,911 tag requests found no free tag                            the exhaustion
-``spec_pred_misaligned``            seven traps, each precise at its load, and no predicted load    no
-``spec_kill_restore``               309 kill cycles with a tag verifying                            yes
-``spec_store_set_pair``             no ``ORDER`` flush, 802 misspeculates (two per iteration)       no
-``spec_governor_throttle``          2,664 replayed of 101,156 issues, and the throttle level is at  no
-                                    no port that the testbench reads
-``spec_mspecctl_traffic``           every value read back, and only ``NO_HIT_SPEC`` acts            no
+``spec_row_reserve``                1,934 predicted loads, at most 11 issued rows in IQ1, no        partly
+                                    blocked queue
+``spec_addr_mispredict_mshr_full``  83 predicted loads, 262 cycles with every MSHR busy, 4 of       yes
+                                    them with a misspeculate
+``spec_graph_double_invalidate``    1,756 predicted loads, no row invalidated twice                 no
+``spec_chase_tag_exhaustion``       467 predicted loads, 18 tag requests found no free tag          yes
+``spec_pred_misaligned``            154 predicted loads, 16 tag requests denied, every trap         yes
+                                    precise at its load (ISA model)
+``spec_kill_restore``               238 kill cycles with a tag verifying, 3 rows invalidated by     yes
+                                    two different tags
+``spec_store_set_pair``             2 ``ORDER`` flushes in 400 iterations, then the trained pair    yes
+                                    waits
+``spec_governor_throttle``          9 replayed of 98,491 issues; the throttle level is at no port   partly
+                                    that the testbench reads
+``spec_mspecctl_traffic``           1,218 predicted loads, every value read back                    yes
 ==================================  ==============================================================  ================
+
+Rows invalidated by two different tags were seen in ``model_r2`` (8),
+``model_r7`` (1), ``rand_spec_1`` (2), ``rand_spec_8`` (2) and
+``spec_kill_restore`` (3).
 
 Dispatch-bound programs
 ~~~~~~~~~~~~~~~~~~~~~~~
@@ -1485,10 +1492,10 @@ Not reached yet:
 What is not covered yet
 -----------------------
 
-- ``spec_double_invalidate`` does not reach its case with hit speculation
-  alone, because an op whose sources are all final is never reissued. The
-  case is reached by ``spec_graph_double_invalidate`` through the collapsed
-  graph table.
+- ``spec_double_invalidate`` and ``spec_graph_double_invalidate`` do not
+  reach their case. An op invalidated by two different loads is seen only in
+  ``model_r2``, ``model_r7``, ``rand_spec_1``, ``rand_spec_8`` and
+  ``spec_kill_restore``.
 - The dispatch bound has been reached only in the memory queue, and in IQ1
   with a ``RESERVE`` of 0. IQ0 has never been blocked (see Dispatch-bound
   programs).
