@@ -443,16 +443,15 @@ program                             evidence at the ports                       
 ==================================  ==============================================================  ================
 ``spec_row_reserve``                1,934 predicted loads, at most 11 issued rows in IQ1, no        partly
                                     blocked queue
-``spec_addr_mispredict_mshr_full``  83 predicted loads, 262 cycles with every MSHR busy, 4 of       yes
-                                    them with a misspeculate
+``spec_addr_mispredict_mshr_full``  83 predicted loads, 262 cycles with every MSHR busy, 4 of       partly
+                                    them with a misspeculate of a kind the ports do not show
 ``spec_graph_double_invalidate``    1,756 predicted loads, no row invalidated twice                 no
 ``spec_chase_tag_exhaustion``       467 predicted loads, 18 tag requests found no free tag          yes
-``spec_pred_misaligned``            154 predicted loads, 16 tag requests denied, every trap         yes
+``spec_pred_misaligned``            154 predicted loads, 16 tag requests denied, every trap         partly
                                     precise at its load (ISA model)
 ``spec_kill_restore``               238 kill cycles with a tag verifying, 3 rows invalidated by     yes
                                     two different tags
-``spec_store_set_pair``             2 ``ORDER`` flushes in 400 iterations, then the trained pair    yes
-                                    waits
+``spec_store_set_pair``             2 ``ORDER`` flushes in 400 iterations                           yes
 ``spec_governor_throttle``          9 replayed of 98,491 issues; the throttle level is at no port   partly
                                     that the testbench reads
 ``spec_mspecctl_traffic``           1,218 predicted loads, every value read back                    yes
