@@ -262,10 +262,10 @@ synthesis finds for each register.
   every memory write enable and every clock-gate enable. The netlist is
   written as Verilog, and a counter block is added to its ``ooe_core``.
 * The top-level testbench runs the netlist in Verilator in place of the
-  RTL. The copy that it uses drops the engine parameters and the monitors
-  that are bound into ``ooe_viq`` or that reach inside the engine, because
-  the flat netlist has neither. Every other check of the testbench, the
-  ISA model comparison included, stays on.
+  RTL. It is built with ``OOE_NETLIST`` defined, which leaves out the engine
+  parameters and the monitors that are bound into ``ooe_viq`` or that reach
+  inside the engine, because the flat netlist has neither. Every other check
+  of the testbench, the ISA model comparison included, stays on.
 * At each rising edge of ``clk`` the block classifies the cycle and, in the
   two states below, adds up the bits that hold, weighted by width. A report
   step prints both figures and the groups that load most, and fails if a

@@ -44,16 +44,18 @@ of the speculation units is in `doc/speculation.rst`.
 
 - 4-wide rename with in-group dependences, 160 physical registers, 12 branch
   checkpoints and a retirement RAT.
-- Reorder buffer of `ROB_DEPTH` entries (64 to 192, default 128), precise
-  exceptions, interrupts (MEI, MSI, MTI, local 16), CSR serialization, WFI with
+- Reorder buffer of `ROB_DEPTH` entries (64 to 192, default 128) whose PC and
+  payload sit in four banks of one-read one-write RAMs read a cycle ahead,
+  precise exceptions, interrupts (MEI, MSI, MTI, local 16), CSR serialization, WFI with
   the engine clock gated, FENCE.I with a data-cache clean.
 - Two integer issue queues of `INT_IQ_DEPTH` rows (16 to 32, default 24) and a
   memory queue of `MEM_IQ_DEPTH` rows (16 to 32, default 20), each with a
   dependence matrix, an age matrix, age-ordered select per port, a no-request
-  bit per row and a row-reserve cap.
+  bit per row and a row-reserve cap. The matrices and select sit in their own
+  module, and the row payload in a multi-port store read in the select cycle.
 - Scoreboard with latency counters for speculative wakeup and two-cycle-ahead
   data announcements.
-- Register file of eight byte-wide slices with 13 issue and 4 trace read ports
+- Register file of sixteen four-bit slices with 13 issue and 4 trace read ports
   and 5 write ports, operand bypass from every result bus, reads gated on valid
   issue.
 - Three ALUs with Zba and Zbb, a branch unit that holds a resolution per
@@ -63,7 +65,8 @@ of the speculation units is in `doc/speculation.rst`.
   (including from committed stores, and only from a store whose tag vector is
   empty), merging of committed stores before they drain, AMO, LR and SC at the
   head.
-- Data cache of 32 KiB, 8 ways, 64-byte lines, tree PLRU, `NUM_MSHRS` MSHRs
+- Data cache of 32 KiB, 8 ways, 64-byte lines, data and tags in one-port
+  RAMs, tree PLRU, `NUM_MSHRS` MSHRs
   (4 to 16, default 8) with secondary misses, a writeback buffer, AXI4 WRAP
   fills and INCR writebacks, error handling as `doc/interface.rst` states.
 - `NUM_TAGS` speculation tags (8 to 32, default 16), the collapsed graph table
