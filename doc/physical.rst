@@ -314,19 +314,18 @@ Both figures pass, and the three runs pass every testbench check on the
 netlist, the ISA model comparison included. In the miss stall, the share held by a stopped clock is the CGT's
 checkpoint copies, whose gates are off while no checkpoint is taken.
 
-The flow first read the RTL with the slang front end, as ``make elab`` and
-the ASAP7 synthesis do. That netlist failed the ISA model comparison on
-``kernel_pointer_chase``, ``mem_loadstore``, ``kernel_stride``, ``rand_1``
-and ``flush_under_misses``, each first on a load of data that the program
-had stored (zero, or some bytes wrong), while the RTL passes them in the same
-testbench. A slang netlist written right after ``proc; flatten``, with no
-optimization, fails ``mem_loadstore`` and ``kernel_pointer_chase`` at the
-same cycles, and a ``read_verilog`` netlist written the same way passes
-both. The fault is therefore in the netlist that the slang front end gives
-(or in how Verilator runs it), not in the enable passes, and the flow reads
-the RTL with ``read_verilog``. The ASAP7 netlists of every unit still come
-from the slang front end, and no gate-level test has run on them, so the
-same fault may be in them.
+The flow reads the RTL with ``read_verilog`` rather than slang. A netlist
+read by slang and written at word level fails the ISA model comparison on
+programs with stores (for example ``mem_loadstore`` and
+``kernel_pointer_chase``), while the RTL passes them. The netlist itself is
+right. Slang keeps the MSHR store masks (``store_mask_reg`` in
+``ooe_dcache_mshr``) as a memory, and ``write_verilog`` writes its byte-lane
+writes as part-selects with a negative start, which Verilator 5.052
+simulates as if the start were 0. Icarus simulates them correctly.
+``read_verilog`` splits that memory into registers, so no such select is
+written. A netlist mapped to gates has no such selects either, so the ASAP7
+netlists are not affected. The gate-level runs in the verification notes
+give the reproducer.
 
 In WFI every loading bit is ``sleep_reg``. In the miss stall, the registers
 that load most are the following, in bits a cycle out of 373,028:
