@@ -531,7 +531,9 @@ Training
 ~~~~~~~~
 
 A training reads the two SSIT entries, one read a cycle, and writes them
-back, one write a cycle, so it takes the pipeline for three cycles.
+back, one write a cycle, so it takes the pipeline for four cycles. Both reads
+are registered before the new set ID is formed, because the read ports are
+shared with the lookups and the write must not depend on the lookup pcs.
 ``train_valid`` in cycle *t* is taken (``train_accept``) when no training is in
 its T1 or T2 in cycle *t*. A training that is not taken is dropped, because
 every violation also flushes the machine and is found again if it recurs.
@@ -542,9 +544,10 @@ cycle   action
 T0      ``train_valid`` is taken and both pcs are registered.
 T1      The load entry (bank ``train_load_pc[3:2]``, index ``train_load_pc[11:4]``)
         is read through its bank's read port and registered.
-T2      The store entry is read through its bank's read port. The new set ID is
-        formed, and the store entry is written with it and marked valid.
-T3      The load entry is written with the new set ID and marked valid.
+T2      The store entry is read through its bank's read port and registered.
+T3      The new set ID is formed, and the store entry is written with it and
+        marked valid.
+T4      The load entry is written with the new set ID and marked valid.
 ======  ==============================================================================
 
 With *L* the load entry read in T1 and *S* the store entry read in T2, the
@@ -563,8 +566,11 @@ Both entries are always written, so a merge moves both the load and the
 store to the smaller set. Other pcs of the larger set keep it until they are
 trained again or cleared. When the two pcs map to the same entry, the entry
 is read twice and written twice with the same value. A training in T0 in
-cycle *t* is seen by a lookup made in cycle *t*\+3 for the store and *t*\+4
-for the load. The LFST is not changed by training.
+cycle *t* is seen by a lookup made in cycle *t*\+4 for the store and *t*\+5
+for the load. A training taken in the T3 cycle of the one before it reads its
+load entry in that training's T4. When the two load entries are the same, the
+T4 write is forwarded to the read, so every training sees the complete
+result of the trainings before it. The LFST is not changed by training.
 
 Periodic clear
 ~~~~~~~~~~~~~~

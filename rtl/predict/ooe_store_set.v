@@ -67,19 +67,25 @@ module ooe_store_set #(
 
   // TRAINING PIPELINE STATE
   reg        train_t1_reg;  // load entry read
-  reg        train_t2_reg;  // store entry read and write
-  reg        train_t3_reg;  // load entry write
+  reg        train_t2_reg;  // store entry read
+  reg        train_t3_reg;  // store entry write
+  reg        train_t4_reg;  // load entry write
   reg  [9:0] train_load_key_reg;
   reg  [9:0] train_store_key_reg;
   reg  [5:0] train_alloc_id_reg;
   reg        load_entry_valid_reg;
   reg  [5:0] load_entry_id_reg;
+  reg        store_entry_valid_reg;
+  reg  [5:0] store_entry_id_reg;
   reg  [5:0] train_new_id_reg;
+  reg  [9:0] train_load_write_key_reg;
 
   wire [1:0] train_load_bank = train_load_key_reg[1:0];
   wire [7:0] train_load_index = train_load_key_reg[9:2];
   wire [1:0] train_store_bank = train_store_key_reg[1:0];
   wire [7:0] train_store_index = train_store_key_reg[9:2];
+  wire [1:0] train_load_write_bank = train_load_write_key_reg[1:0];
+  wire [7:0] train_load_write_index = train_load_write_key_reg[9:2];
 
   assign train_accept = rst_n && train_valid && !train_t1_reg && !train_t2_reg;
 
@@ -286,21 +292,30 @@ module ooe_store_set #(
   end
 
   // TRAINING
-  // T0 registers the pcs, T1 reads the load entry, T2 reads the store entry
-  // and writes it, and T3 writes the load entry.
-  wire [SET_W-1:0] store_entry_id = bank_read_data[train_store_bank*SET_W+:SET_W];
-  wire store_entry_valid = bank_read_valid[train_store_bank];
-  wire [SET_W-1:0] load_read_id = bank_read_data[train_load_bank*SET_W+:SET_W];
-  wire load_read_valid = bank_read_valid[train_load_bank];
+  // T0 registers the pcs, T1 and T2 read the load and store entries, T3
+  // writes the store entry and T4 the load entry. Both reads are registered
+  // before the merge because the read ports are shared with the lookups, and
+  // a write formed from an unregistered read would hang off the lookup pcs.
+  wire [SET_W-1:0] bank_entry_id = bank_read_data[train_store_bank*SET_W+:SET_W];
+  wire bank_entry_valid = bank_read_valid[train_store_bank];
+  wire [SET_W-1:0] bank_load_id = bank_read_data[train_load_bank*SET_W+:SET_W];
+  wire bank_load_valid = bank_read_valid[train_load_bank];
+
+  // A training taken in the T3 cycle of the one before reads its load entry
+  // while that entry is being written, so the write is forwarded.
+  wire load_forward = train_t4_reg && (train_load_write_key_reg == train_load_key_reg);
+  wire [SET_W-1:0] load_read_id = load_forward ? train_new_id_reg : bank_load_id;
+  wire load_read_valid = load_forward || bank_load_valid;
   reg [SET_W-1:0] train_new_id;
 
   always @* begin : merge_logic
-    if (load_entry_valid_reg && store_entry_valid) begin
-      train_new_id = (load_entry_id_reg < store_entry_id) ? load_entry_id_reg : store_entry_id;
+    if (load_entry_valid_reg && store_entry_valid_reg) begin
+      train_new_id = (load_entry_id_reg < store_entry_id_reg) ?
+          load_entry_id_reg : store_entry_id_reg;
     end else if (load_entry_valid_reg) begin
       train_new_id = load_entry_id_reg;
-    end else if (store_entry_valid) begin
-      train_new_id = store_entry_id;
+    end else if (store_entry_valid_reg) begin
+      train_new_id = store_entry_id_reg;
     end else begin
       train_new_id = train_alloc_id_reg;
     end
@@ -311,10 +326,12 @@ module ooe_store_set #(
       train_t1_reg <= 1'b0;
       train_t2_reg <= 1'b0;
       train_t3_reg <= 1'b0;
+      train_t4_reg <= 1'b0;
     end else begin
       train_t1_reg <= train_accept;
       train_t2_reg <= train_t1_reg;
       train_t3_reg <= train_t2_reg;
+      train_t4_reg <= train_t3_reg;
     end
   end
 
@@ -329,15 +346,21 @@ module ooe_store_set #(
       load_entry_id_reg    <= load_read_id;
     end
     if (train_t2_reg) begin
-      train_new_id_reg <= train_new_id;
+      store_entry_valid_reg <= bank_entry_valid;
+      store_entry_id_reg    <= bank_entry_id;
+    end
+    // The load key is copied because a training taken in T3 replaces the pcs.
+    if (train_t3_reg) begin
+      train_new_id_reg         <= train_new_id;
+      train_load_write_key_reg <= train_load_key_reg;
     end
   end
 
   always @* begin : entry_write_logic
-    entry_write_valid = train_t2_reg || train_t3_reg;
-    entry_write_bank  = train_t3_reg ? train_load_bank : train_store_bank;
-    entry_write_index = train_t3_reg ? train_load_index : train_store_index;
-    entry_write_id    = train_t3_reg ? train_new_id_reg : train_new_id;
+    entry_write_valid = train_t3_reg || train_t4_reg;
+    entry_write_bank  = train_t4_reg ? train_load_write_bank : train_store_bank;
+    entry_write_index = train_t4_reg ? train_load_write_index : train_store_index;
+    entry_write_id    = train_t4_reg ? train_new_id_reg : train_new_id;
   end
 
 endmodule

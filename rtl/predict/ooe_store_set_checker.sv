@@ -15,6 +15,7 @@ module ooe_store_set_checker #(
     input wire                              train_t1_reg,
     input wire                              train_t2_reg,
     input wire                              train_t3_reg,
+    input wire                              train_t4_reg,
     input wire                              entry_write_valid,
     input wire [                      63:0] lfst_valid_reg,
     input wire [$clog2(CLEAR_INTERVAL)-1:0] clear_count_reg
@@ -42,13 +43,17 @@ module ooe_store_set_checker #(
 
   a_writes_from_pipeline :
   assert property (@(posedge clk) disable iff (!rst_n)
-      entry_write_valid |-> train_t2_reg || train_t3_reg)
-  else $error("SSIT write outside T2 and T3");
+      entry_write_valid |-> train_t3_reg || train_t4_reg)
+  else $error("SSIT write outside T3 and T4");
+
+  a_one_write :
+  assert property (@(posedge clk) disable iff (!rst_n) !(train_t3_reg && train_t4_reg))
+  else $error("two SSIT writes in one cycle");
 
   a_stage_sequence :
   assert property (@(posedge clk) disable iff (!rst_n) train_accept |=> train_t1_reg ##1
-      train_t2_reg ##1 train_t3_reg)
-  else $error("training did not pass T1, T2 and T3 in order");
+      train_t2_reg ##1 train_t3_reg ##1 train_t4_reg)
+  else $error("training did not pass T1 to T4 in order");
 
   // LOOKUP AND WAIT
   a_set_needs_lookup :
@@ -88,6 +93,7 @@ bind ooe_store_set ooe_store_set_checker #(
     .train_t1_reg     (train_t1_reg),
     .train_t2_reg     (train_t2_reg),
     .train_t3_reg     (train_t3_reg),
+    .train_t4_reg     (train_t4_reg),
     .entry_write_valid(entry_write_valid),
     .lfst_valid_reg   (lfst_valid_reg),
     .clear_count_reg  (clear_count_reg)

@@ -64,11 +64,15 @@ package ooe_store_set_model_pkg;
     bit                                 t1_reg;
     bit                                 t2_reg;
     bit                                 t3_reg;
+    bit                                 t4_reg;
     bit          [     63:0]            load_pc_reg;
     bit          [     63:0]            store_pc_reg;
     bit                                 load_entry_valid_reg;
     bit          [SET_W-1:0]            load_entry_id_reg;
+    bit                                 store_entry_valid_reg;
+    bit          [SET_W-1:0]            store_entry_id_reg;
     bit          [SET_W-1:0]            new_id_reg;
+    bit          [     63:0]            load_write_pc_reg;
 
     int unsigned                        clear_count_reg;
 
@@ -99,6 +103,7 @@ package ooe_store_set_model_pkg;
       t1_reg = 1'b0;
       t2_reg = 1'b0;
       t3_reg = 1'b0;
+      t4_reg = 1'b0;
       clear_count_reg = 0;
     endfunction
 
@@ -163,6 +168,8 @@ package ooe_store_set_model_pkg;
       int                        load_write_entry;
       bit                        load_read_valid;
       bit [SET_W-1:0]            load_read_id;
+      bit                        store_read_valid;
+      bit [SET_W-1:0]            store_read_id;
       bit                        clearing;
 
       if (!in.rst_n) begin
@@ -194,14 +201,20 @@ package ooe_store_set_model_pkg;
       // training reads and the new set ID
       load_read_valid = ssit_valid[ssit_entry(load_pc_reg)];
       load_read_id = ssit_id[ssit_entry(load_pc_reg)];
+      if (t4_reg && ssit_entry(load_write_pc_reg) == ssit_entry(load_pc_reg)) begin
+        load_read_valid = 1'b1;
+        load_read_id = new_id_reg;
+      end
+      store_read_valid = ssit_valid[ssit_entry(store_pc_reg)];
+      store_read_id = ssit_id[ssit_entry(store_pc_reg)];
       store_write = 1'b0;
       store_write_entry = 0;
       store_write_id = '0;
-      if (t2_reg) begin
+      if (t3_reg) begin
         bit             store_valid;
         bit [SET_W-1:0] store_id;
-        store_valid = ssit_valid[ssit_entry(store_pc_reg)];
-        store_id = ssit_id[ssit_entry(store_pc_reg)];
+        store_valid = store_entry_valid_reg;
+        store_id = store_entry_id_reg;
         if (load_entry_valid_reg && store_valid && load_entry_id_reg != store_id) covered_merges++;
         if (!load_entry_valid_reg && !store_valid) covered_fresh_sets++;
         if (!load_entry_valid_reg && !store_valid) store_write_id = fresh_set(store_pc_reg);
@@ -211,8 +224,8 @@ package ooe_store_set_model_pkg;
         store_write = 1'b1;
         store_write_entry = ssit_entry(store_pc_reg);
       end
-      load_write = t3_reg;
-      load_write_entry = ssit_entry(load_pc_reg);
+      load_write = t4_reg;
+      load_write_entry = ssit_entry(load_write_pc_reg);
 
       // LFST
       lfst_view(in, view_valid);
@@ -248,7 +261,15 @@ package ooe_store_set_model_pkg;
         load_entry_valid_reg = load_read_valid;
         load_entry_id_reg = load_read_id;
       end
-      if (t2_reg) new_id_reg = store_write_id;
+      if (t2_reg) begin
+        store_entry_valid_reg = store_read_valid;
+        store_entry_id_reg = store_read_id;
+      end
+      if (t3_reg) begin
+        new_id_reg = store_write_id;
+        load_write_pc_reg = load_pc_reg;
+      end
+      t4_reg = t3_reg;
       t3_reg = t2_reg;
       t2_reg = t1_reg;
       t1_reg = accept;

@@ -278,7 +278,7 @@ module ooe_store_set_tb;
     lookup(0, STORE_A);
     lookup(1, LOAD_A + 64'h4);
     tick();
-    // the store entry is seen from T3 on, the load entry only from T4
+    // the store entry is seen from T4 on, the load entry only from T5
     lookup(0, STORE_A);
     lookup(1, LOAD_A);
     tick();
@@ -476,7 +476,7 @@ module ooe_store_set_tb;
     for (int round = 0; round < 3; round++) begin
       train_and_settle(LOAD_A, STORE_A);
       while (!model.clear_in(
-          2
+          3
       )) begin
         lookup(0, LOAD_A);
         lookup(1, STORE_A);
