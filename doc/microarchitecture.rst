@@ -280,6 +280,11 @@ with each committed op that has a destination, and a tail where committed ops
 push the register they unmapped. A checkpoint holds the RAT and the speculative
 head. The retirement RAT is updated at commit.
 
+Each of the twelve checkpoints in ``ooe_rename_checkpoint`` is clocked through
+its own ``ooe_clock_gate``, enabled only when rename takes that checkpoint, so
+its 256 flops need no load multiplexer. The rename proof clocks every flop in
+every step, so under ``FORMAL`` the capture also repeats the gate's enable.
+
 Every op carries a 12-bit branch mask with one bit for each checkpoint that
 was allocated and unresolved at its rename. Reorder-buffer, load-queue and
 store-queue indices are allocated in rename. The load-store unit keeps its
@@ -945,7 +950,10 @@ one cycle. A bank is a flop array with one clock gate per six-bit word, so no
 bit needs a load multiplexer and the predictor fits in one place-and-route
 unit. A read in the cycle of a write to the same word returns the old word. One read port per bank serves the lookups of a group and the training
 reads, so we steal the port for training and let the losing lookups go
-unpredicted. A training occupies the table for three cycles. Each violation
+unpredicted. A training occupies the table for four cycles. Both training
+reads are registered before the set IDs are merged, so the SSIT write comes
+from flops and does not hang off the lookup pcs through the shared read
+multiplexer. Each violation
 already costs a commit-time flush, so a dropped training only delays the
 set by one more violation.
 

@@ -37,7 +37,7 @@ FORMAL_SIM_FILES_issue_queue_depth4_noreissue := $(FORMAL_ISSUE_FILES)
 FORMAL_SIM_FILES_dcache_mshr := formal/ooe_dcache_mshr_formal.sv rtl/dcache/ooe_dcache_mshr.v
 # The size header goes first so that its macros outlive the guarded defaults.
 FORMAL_SIM_FILES_rename := formal/ooe_rename_sizes.vh formal/ooe_rename_formal.sv \
-	rtl/front/ooe_free_list.v rtl/front/ooe_rename_checkpoint.v rtl/front/ooe_rename.v
+	rtl/common/ooe_clock_gate.v rtl/front/ooe_free_list.v rtl/front/ooe_rename_checkpoint.v rtl/front/ooe_rename.v
 # The VIQ run also carries the bound checkers of both units.
 FORMAL_SIM_FILES_viq := formal/ooe_viq_formal.sv $(shell cat rtl/viq/viq.f rtl/viq/checkers.f)
 

@@ -27,12 +27,31 @@ module ooe_rename_checkpoint #(
   genvar g;
   generate
     for (g = 0; g < `OOE_NUM_CKPT; g = g + 1) begin : g_ckpt
-      always @(posedge clk) begin
-        if (write_valid && (write_id == g)) begin
+      wire capture = write_valid && (write_id == g);
+      wire ckpt_clk;
+
+      ooe_clock_gate u_ckpt_gate (
+          .clk        (clk),
+          .enable     (capture),
+          .test_enable(1'b0),
+          .gated_clk  (ckpt_clk)
+      );
+
+`ifdef FORMAL
+      // The single-clock proof clocks every flop in every step, so the gate's
+      // enable is repeated here for it. Synthesis sees the gate alone.
+      always @(posedge ckpt_clk) begin
+        if (capture) begin
           map_reg[g]  <= write_map;
           head_reg[g] <= write_head;
         end
       end
+`else
+      always @(posedge ckpt_clk) begin
+        map_reg[g]  <= write_map;
+        head_reg[g] <= write_head;
+      end
+`endif
     end
   endgenerate
 
