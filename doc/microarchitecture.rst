@@ -282,8 +282,9 @@ head. The retirement RAT is updated at commit.
 
 Each of the twelve checkpoints in ``ooe_rename_checkpoint`` is clocked through
 its own ``ooe_clock_gate``, enabled only when rename takes that checkpoint, so
-its 256 flops need no load multiplexer. The rename proof clocks every flop in
-every step, so under ``FORMAL`` the capture also repeats the gate's enable.
+its 256 flops need no load multiplexer. The rename proof is single-clock and
+takes no derived clock, so under ``FORMAL`` the copies are clocked by the main
+clock with the gate's enable instead, and the gate itself is not proved.
 
 Every op carries a 12-bit branch mask with one bit for each checkpoint that
 was allocated and unresolved at its rename. Reorder-buffer, load-queue and

@@ -476,12 +476,12 @@ module ooe_rename_formal #(
         if (rob_ctrl_reg[rob_slot] && ckpt_live_reg[rob_ckpt_reg[rob_slot*CKPT_W+:CKPT_W]]) begin
           for (ckpt = 0; ckpt < NUM_CKPT; ckpt = ckpt + 1) begin
             if (rob_ckpt_reg[rob_slot*CKPT_W+:CKPT_W] == ckpt[CKPT_W-1:0]) begin
-              if (u_rename.u_checkpoint.head_reg[ckpt] != model_head ||
+              if (u_rename.u_checkpoint.head_copy[ckpt*HEAD_W+:HEAD_W] != model_head ||
                   ckpt_tail_reg[ckpt] != branch_tail) begin
                 ok_ckpt_contents = 1'b0;
               end
               for (arch = 1; arch < NUM_AREGS; arch = arch + 1) begin
-                if (u_rename.u_checkpoint.map_reg[ckpt][(arch-1)*PREG_W+:PREG_W] !=
+                if (u_rename.u_checkpoint.map_copy[ckpt*MAP_W+(arch-1)*PREG_W+:PREG_W] !=
                     model_map[arch]) begin
                   ok_ckpt_contents = 1'b0;
                 end

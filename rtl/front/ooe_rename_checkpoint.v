@@ -19,9 +19,10 @@ module ooe_rename_checkpoint #(
     output reg  [     HEAD_W-1:0] read_head
 );
 
-  // The contents have no reset because the checkpoint valid bits in rename guard them.
-  reg [ MAP_W-1:0] map_reg [0:`OOE_NUM_CKPT-1];
-  reg [HEAD_W-1:0] head_reg[0:`OOE_NUM_CKPT-1];
+  // Each copy is a register of its own generate block, not a memory word,
+  // because a memory written from twelve gated clocks is left unmapped.
+  wire [ `OOE_NUM_CKPT*MAP_W-1:0] map_copy;
+  wire [`OOE_NUM_CKPT*HEAD_W-1:0] head_copy;
 
   // CAPTURE
   genvar g;
@@ -29,6 +30,9 @@ module ooe_rename_checkpoint #(
     for (g = 0; g < `OOE_NUM_CKPT; g = g + 1) begin : g_ckpt
       wire capture = write_valid && (write_id == g);
       wire ckpt_clk;
+      // no reset, the checkpoint valid bits in rename guard the contents
+      reg [MAP_W-1:0] map_reg;
+      reg [HEAD_W-1:0] head_reg;
 
       ooe_clock_gate u_ckpt_gate (
           .clk        (clk),
@@ -38,20 +42,23 @@ module ooe_rename_checkpoint #(
       );
 
 `ifdef FORMAL
-      // The single-clock proof clocks every flop in every step, so the gate's
-      // enable is repeated here for it. Synthesis sees the gate alone.
-      always @(posedge ckpt_clk) begin
+      // The single-clock proof takes no derived clock, so it sees the gate as
+      // an enable on the main clock. Synthesis sees the gate alone.
+      always @(posedge clk) begin
         if (capture) begin
-          map_reg[g]  <= write_map;
-          head_reg[g] <= write_head;
+          map_reg  <= write_map;
+          head_reg <= write_head;
         end
       end
 `else
       always @(posedge ckpt_clk) begin
-        map_reg[g]  <= write_map;
-        head_reg[g] <= write_head;
+        map_reg  <= write_map;
+        head_reg <= write_head;
       end
 `endif
+
+      assign map_copy[g*MAP_W+:MAP_W]    = map_reg;
+      assign head_copy[g*HEAD_W+:HEAD_W] = head_reg;
     end
   endgenerate
 
@@ -62,8 +69,8 @@ module ooe_rename_checkpoint #(
     read_head = {HEAD_W{1'b0}};
     for (ckpt = 0; ckpt < `OOE_NUM_CKPT; ckpt = ckpt + 1) begin
       if (read_id == ckpt[`OOE_CKPT_W-1:0]) begin
-        read_map  = map_reg[ckpt];
-        read_head = head_reg[ckpt];
+        read_map  = map_copy[ckpt*MAP_W+:MAP_W];
+        read_head = head_copy[ckpt*HEAD_W+:HEAD_W];
       end
     end
   end
