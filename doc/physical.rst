@@ -99,38 +99,28 @@ has been buffered.
 Units
 -----
 
-``syn/units.txt`` lists the place-and-route units with their top module, file
-lists and parameters. Each is a leaf block that is meant to stay below
-50,000 cells. Every unit also reads ``rtl/common/common.f``, and a unit
-that contains another unit's top reads that unit's file list as well.
+``syn/units.txt`` lists the place-and-route units with their top module,
+file lists, parameters and black boxes. Every unit also reads
+``rtl/common/common.f``. Five blocks are cut into units along module
+boundaries, and the parent keeps what is left:
 
-================  ===================  =========================  ======================
-unit              top module           file lists                 parameters
-================  ===================  =========================  ======================
-regfile_slice     ooe_regfile_slice    regfile/regfile.f          SLICE_W=8 (8 instances)
-iq_int0           ooe_issue_queue      issue/issue.f              DEPTH=24, NUM_PORTS=2
-iq_int1           ooe_issue_queue      issue/issue.f              DEPTH=24, NUM_PORTS=3
-iq_mem            ooe_issue_queue      issue/issue.f              DEPTH=20, NUM_PORTS=2
-scoreboard        ooe_scoreboard       issue/issue.f
-int_cluster       ooe_int_cluster      exec/exec.f
-load_queue        ooe_load_queue       lsu/lsu.f
-store_queue       ooe_store_queue      lsu/lsu.f
-lsu               ooe_lsu              lsu/lsu.f                  NUM_TAGS=16
-dcache            ooe_dcache           dcache/dcache.f            NUM_MSHRS=8
-commit            ooe_commit           commit/commit.f            ROB_DEPTH=128
-front             ooe_front            front/front.f, cgt/cgt.f   ROB_DEPTH=128
-cgt               ooe_cgt              cgt/cgt.f                  NUM_TAGS=16
-lap               ooe_lap              predict/predict.f
-viq_int           ooe_viq              viq/viq.f                  DEPTH=24, NUM_TAGS=16
-tag_pool          ooe_tag_pool         viq/viq.f                  NUM_TAGS=16
-store_set         ooe_store_set        predict/store_set.f
-governor          ooe_governor         predict/governor.f
-================  ===================  =========================  ======================
+================  ===================================================================
+parent            units of its own
+================  ===================================================================
+issue queue       dependence and age matrices with select (``ooe_issue_matrix``), row
+                  payload (``ooe_ram_multiport``), for each of IQ0, IQ1 and MQ
+integer cluster   multiplier (``int_mul``)
+load queue        ordering check (``lq_order_check``)
+store queue       forwarding search (``sq_forward``), drain merge (``sq_drain_merge``),
+                  trace window (``sq_window``)
+data cache        MSHR file (``dcache_mshr``)
+front end         collapsed graph table, LAP, governor and store-set predictor
+================  ===================================================================
 
-The load-store unit contains both queues, so its figure includes theirs. It
-is synthesized only for that figure, and ``make pnr`` leaves it out. The
-front end contains the collapsed graph table, so its figure includes the
-CGT's.
+The register file is sixteen instances of one four-bit slice, and the VIQ
+slice is given at the integer queues' depth. The load-store unit contains
+both queues and is synthesized as a whole only for a figure, and ``make
+pnr`` leaves it out.
 
 Results after synthesis
 -----------------------
@@ -138,109 +128,127 @@ Results after synthesis
 Each unit below was synthesized by its ``make synth-<unit>`` target, one
 unit at a time on two cores, on the RTL of this tree, and timed by OpenSTA
 at the slow corner (WC) without placement. Cells are the instance count of
-the mapped netlist, the BUFx2 cells that ABC inserts included. Area is the
-cell area that Yosys reports, macros included. Slack is the worst setup
-slack over every timed path, with ``rst_n`` excluded as described above.
-The budget column compares the cell count with the 50,000-cell limit for
-one place-and-route unit.
+the mapped netlist, the BUFx2 cells that ABC inserts included, and for a
+parent only its own cells. Area is the cell area that Yosys reports, macros
+included. Slack is the worst setup slack over every timed path, with
+``rst_n`` excluded as described above, and for a parent it includes the paths
+through its children. The budget column compares the cell count with the
+50,000-cell limit for one place-and-route unit.
 
-==============  ========  ======  ========  =============  ======  ==============================
-unit            cells     flops   area um²  setup slack    budget  measured by
-==============  ========  ======  ========  =============  ======  ==============================
-tag_pool        3,575     261     423       +1,509.8 ps    met     ``make synth-tag_pool``
-scoreboard      3,590     477     511       +2,190.7 ps    met     ``make synth-scoreboard``
-cgt             35,206    6,640   5,017     +1,150.0 ps    met     ``make synth-cgt``
-viq_int         16,053    912     1,917     +1,312.6 ps    met     ``make synth-viq_int``
-lap             41,659    3,094   11,468    +1,337.8 ps    met     ``make synth-lap``
-governor        30,079    2,090   3,253     +1,804.6 ps    met     ``make synth-governor``
-load_queue      44,686    4,549   5,339     +1,310.2 ps    met     ``make synth-load_queue``
-store_set       50,243    7,640   6,839     +1,075.4 ps    over    ``make synth-store_set``
-store_queue     77,264    3,948   8,187     +520.0 ps      over    ``make synth-store_queue``
-front           81,304    13,358  11,315    +178.9 ps      over    ``make synth-front``
-iq_int0         86,852    9,321   11,056    +905.6 ps      over    ``make synth-iq_int0``
-lsu             134,381   9,280   14,846    +594.7 ps      over    ``make synth-lsu``
-iq_mem          72,249    7,749   9,128     +897.1 ps      over    ``make synth-iq_mem``
-==============  ========  ======  ========  =============  ======  ==============================
+================  ======================  ========  ======  ======  ========  ===========  ======
+unit              parameters              cells     flops   macros  area um²  slack ps     budget
+================  ======================  ========  ======  ======  ========  ===========  ======
+regfile_slice     SLICE_W=4               27,853    636     0       2,833     +1,420.0     met
+iq_int0_matrix    DEPTH=24, 2 ports       38,133    4,464   0       4,992     +1,341.8     met
+iq_int1_matrix    DEPTH=24, 3 ports       39,908    4,488   0       5,169     +1,321.8     met
+iq_mem_matrix     DEPTH=20, 2 ports       32,118    3,640   0       4,147     +1,342.8     met
+iq_int0_payload   24 x 144, 4 W, 2 R      38,209    3,744   0       4,666     +2,057.1     met
+iq_int1_payload   24 x 144, 4 W, 3 R      38,410    3,888   0       4,954     +2,057.8     met
+iq_mem_payload    20 x 144, 4 W, 2 R      26,503    3,168   0       3,626     +2,049.2     met
+iq_int0           DEPTH=24, 2 ports       14,093    1,097   0       1,743     +782.8       met
+iq_int1           DEPTH=24, 3 ports       15,080    1,149   0       1,877     +769.1 ¹     met
+iq_mem            DEPTH=20, 2 ports       12,048    933     0       1,473     +804.2 ¹     met
+scoreboard                                3,590     477     0       511       +2,190.7     met
+int_mul           NUM_TAGS=16             31,277    1,038   0       3,803     +1,087.5     met
+int_cluster                               42,996    4,412   0       5,316     +1,087.5     met
+lq_order_check                            15,479    112     0       1,805     +1,297.7     met
+load_queue                                102,784   11,468  0       12,415    +78.2        over
+load_queue        DEPTH=16, no boxes      38,712    3,956   0       4,708     +835.1       met
+sq_forward                                7,757     0       0       865       +667.7       met
+sq_drain_merge                            22,411    0       0       2,050     +991.5       met
+sq_window                                 24,323    0       0       2,236     +1,274.2     met
+store_queue                               25,218    4,524   0       3,629     +667.7       met
+dcache_mshr       NUM_MSHRS=8             38,826    4,993   0       5,122     +1,351.3     met
+dcache            NUM_MSHRS=8             35,998    4,175   32      16,714    +1,136.3     met
+commit            ROB_DEPTH=128           48,439    4,083   12      6,871     +668.8       met
+commit            ROB_DEPTH=192           60,512    4,659   12      9,993     +586.4       over
+cgt               NUM_TAGS=16             35,206    6,640   0       5,017     +1,150.0     met
+lap                                       42,783    3,094   24      11,548    +1,374.3     met
+governor                                  30,079    2,090   0       3,253     +1,804.6     met
+store_set                                 36,657    7,658   0       5,749     +1,073.9     met
+front             ROB_DEPTH=128           44,069    6,722   0       6,259     -68.3        met
+viq_int           DEPTH=24, NUM_TAGS=16   15,890    912     0       1,903     +1,285.9     met
+tag_pool          NUM_TAGS=16             3,575     261     0       423       +1,509.8     met
+================  ======================  ========  ======  ======  ========  ===========  ======
 
-The data cache has no figure. Its synthesis stalled in ABC mapping twice,
-after the tag array and then the MSHR fill buffer had been moved from
-memories into registers.
+¹ Synthesized by ``make synth-iq_int1`` and ``make synth-iq_mem`` and timed
+with their children's netlists by a standalone OpenSTA run with the same
+libraries and constraints, before ``syn/ooe_sta.tcl`` read black boxes. The
+make target itself was run for ``iq_int0`` only.
 
-Without the ABC buffers, which the floorplan step removes, the store-set
-predictor is at 43,967 cells and inside the budget. The store queue (67,112),
-the front end (71,770), the integer issue queue (72,502), the memory issue
-queue (60,094) and the load-store unit (118,666) stay over it.
+What the figures say:
 
-* The front end now contains the CGT (35,206 cells and 6,640 flops on its
-  own), which takes it from 50,209 cells to 81,304. The CGT can be placed
-  as a unit of its own, beside the rest of the front end.
-* The issue queue with the VIQ changes has 9,321 flops (9,117 before) and
-  86,852 cells. The dependence matrix (24 rows of 160 columns) is still the
-  part to split into a unit of its own.
-* The store queue is unchanged and still needs its address search and data
-  forwarding split from the entry storage.
-* The load-store unit is the two queues, the load and store pipes and the
-  atomic unit in one block, 134,381 cells. It is a measurement of the whole
-  rather than a unit to place, and its queues are placed on their own.
-* The LAP's tables are 24 ``fakeregfile_128x64`` macros, which are more
-  than half of its area.
-
-These figures replace the earlier ones of the same units. The integer
-cluster, the commit unit and the register-file slice were not run again,
-and their last figures (57,621, 134,146 and 51,479 cells) are from older
-RTL.
+* Every unit at the default build is within the budget except the load
+  queue (102,784 cells). The front end fits (44,069 cells) since its twelve
+  rename checkpoints sit behind clock gates, and it misses the clock by
+  68.3 ps (below). It is placed at a reduced depth of 16 entries
+  (38,712 cells), and the full queue is a listed miss.
+* The commit unit fits at the default depth because the reorder buffer's PC
+  and payload (131 bits an entry) moved from flops into twelve
+  ``fakeregfile_32x46`` macros, from 143,244 cells before. At ``ROB_DEPTH``
+  192 it is over, because the per-entry status logic grows with the depth.
+* The data cache had no figure until its tag array moved into sixteen
+  ``fakeram7_64x28`` macros (two copies, one for loads and one for the
+  sequencer). With the tags in flops, ABC mapping did not finish.
+* The issue queues were 87,763 (IQ0) and 72,249 (MQ) cells as one module.
+  The parts now add up to 3% more, because nothing is optimized across the
+  unit boundaries.
+* The store queue's drain and trace read ports (four 32-to-1 reads of about
+  110 bits each) were most of its 78,817 cells. Its forwarding search is the
+  smallest part.
+* The store-set predictor's SSIT moved into flop words behind one clock gate
+  per word, with the write data gated per group of sixteen words, which took
+  it from 50,243 to 36,657 cells.
+* The load-store unit as a whole was not synthesized again. Its last figure
+  (134,381 cells) is from the RTL before ordering speculation.
 
 Paths with the least margin
 ---------------------------
 
-No unit that finished synthesis misses 320 MHz before placement. Every slack
-is measured with no wire delay, so a path with less than about a quarter of
-the cycle to spare is at risk after placement. Each path below is the
-unit's worst one, with its start, its end and the logic between them.
+Every slack is measured with no wire delay, so a path with less than about
+a quarter of the cycle to spare is at risk after placement. Each path below
+is the worst one of its unit, with its start, its end and the logic between
+them. A path through a black box is timed on the child's own netlist.
 
-==============  ===========================  ============================  ======  ===============================================
-unit            start                        end                           stages  logic
-==============  ===========================  ============================  ======  ===============================================
-front           ``iq0_free_count``           ``lq_alloc_count``            38      queue steering on the free counts, the
-                                                                                   dispatch prefix and the allocation counts,
-                                                                                   1,696 ps
-store_queue     ``search_word``              ``search_data``               29      address compare per entry, rotation to head
-                                                                                   order, youngest older store, add of
-                                                                                   ``head_reg`` and the 32 to 1 data multiplexer,
-                                                                                   1,355 ps
-iq_int0         ``rob_head``                 ``select_dst_preg``           21      compare with each head-only row's ROB index,
-                                                                                   row request, age-matrix select and grant
-                                                                                   multiplexer, 969 ps (iq_mem, 19 stages and
-                                                                                   978 ps)
-store_set       ``kill_sq_mask``             ``wait_sq_index``             18      kill check of each LFST entry, 64 to 1 read of
-                                                                                   the slot's set and the in-group override, 800 ps
-cgt             ``rename_rs1``               ``source_vector``             17      table row read by the source register and the
-                                                                                   merge with the older slots of the group, 725 ps
-lap             ``predict_key_reg``          ``predict_addr``              23      key compare with each in-flight record, the
-                                                                                   record's base and stride, the chooser and the
-                                                                                   base-plus-stride add, 1,162 ps from the flop
-load_queue      ``kill_ckpt``                ``state_reg``                 24      snapshot read of the kill tail, compare of
-                                                                                   every entry with it and the state update,
-                                                                                   1,180 ps
-viq_int         ``report_tag``               ``unavailable_pregs``         12      tag compare and the failing row's destination
-                                                                                   multiplexer, 562 ps
-governor        ``hit_train_pc``             ``hit_counter_reg``           16      index decode of the training write to a hit
-                                                                                   counter's enable, 677 ps
-lsu             ``ex_mop``                   ``dc_load_valid``             27      the micro-op's kind and size through the
-                                                                                   address-generation stage's exception and fault
-                                                                                   checks to the cache load request, 1,280 ps
-tag_pool        ``alloc_request``            ``alloc_tag``                 8       free-tag pick, 365 ps
-scoreboard      ``alloc_preg``               ``count_reg``                 7       register decode to the count enable, 289 ps
-==============  ===========================  ============================  ======  ===============================================
+==============  ======  ========================  ===========================  =================================================
+unit            slack   start                     end                          logic
+==============  ======  ========================  ===========================  =================================================
+front           -68     ``iq0_free_count``        store-set ``set_id``         queue steering on the free counts, dispatch prefix
+                                                                               and take count, the decode buffer's next state and
+                                                                               the store-set lookup, through ``store_set``'s
+                                                                               netlist
+load_queue      +78     ``kill_ckpt``             ``order_rob``                kill check of every entry against the killed
+                                                                               checkpoint, then the ordering check's pick of the
+                                                                               oldest overlapping load, 40 stages
+store_queue     +668    ``search_word``           ``search_data``              address compare per entry, youngest older store
+                                                                               and the 32-to-1 data multiplexer, in
+                                                                               ``sq_forward``
+commit          +669    ``cmpl_rob``              ``u_rob.exc_tval``           oldest-exception tracking on a completion
+iq_int1         +769    ``kill_mask``             ``select_own_valid``         kill of rows, request, age-matrix select and grant
+                                                                               in ``ooe_issue_matrix``
+iq_int0         +783    ``rob_head``              ``select_own_valid``         compare with each head-only row's ROB index,
+                                                                               request and select in ``ooe_issue_matrix``
+iq_mem          +804    ``kill_mask``             ``select_own_valid``         as IQ1
+int_cluster     +1,088  ``ex_src1``               multiplier stage 2           first partial-product stage of ``int_mul``
+store_set       +1,074  ``kill_sq_mask``          ``wait_sq_index``            kill check of each LFST entry and the 64-to-1 read
+dcache          +1,136  ``mshr_install_id``       data-array macro address     install way and set to the data RAM address
+==============  ======  ========================  ===========================  =================================================
 
-The front end's path is the first to watch (+179 ps). It starts at the
-issue queue's free count and ends at the load queue's allocation count, so
-it crosses three units in one cycle. Registering the free counts (steering
-on last cycle's counts, less the rows granted since) would take it out of
-the cycle. The store queue's path would lose the encode, the add and the
-second decode if the data were selected with the one-hot pick, rotated back
-to entry order. Only the LAP's worst path starts at a flop. The others start
-at an input port, so the logic of the driving unit adds to them.
+Every path but the data cache's starts at an input port, so the 625 ps
+input delay stands for the driving unit's logic.
+
+The front end misses the clock because the predictors are looked up with
+the decode buffer's next state, which waits on rename's take count and so on
+the issue-queue free counts. Before the store-set training write was moved
+off the lookup path it missed by 627.6 ps (6,308 endpoints, mostly the SSIT
+write). The remaining cut is to look the predictors up from registered
+state, either by carrying each op's prediction in the decode buffer or by a
+predict stage between the decode buffer and rename. Either changes which
+lookup feeds which op, and neither is built.
+
+The load queue's path is the one to fix first after the front end's. Its
+kill check and the ordering pick could be split over two cycles, because
+the ordering result is used at commit.
 
 Flop hold
 ---------

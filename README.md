@@ -184,23 +184,25 @@ cluster and the load-store unit have grown since.
   of `make test-perf`, against the 6% limit. Memory-ordering speculation is on
   in both runs, because `mspecctl` does not turn it off. Why the gain is
   missed has not been analysed.
-- The 16-cycle dispatch bound is watched by a monitor in every top-level
-  program, but no program has yet filled a queue with issued rows only, so
-  the bound has not been reached or measured at its limit.
-- The flop-hold figures were measured by `make test-flop-hold` (outside CI,
-  23 minutes) on the RTL before address prediction, the in-flight vectors and
-  ordering speculation were merged. On this tree the target fails before it
-  simulates: the top-level testbench gained monitors and counters that reach
-  inside the engine, which the script that adapts it to the netlist does not
-  remove. The figures have not been measured again.
+- The 16-cycle dispatch bound has been reached only in the memory queue
+  (`bound_mq_store`, worst wait 2 cycles) and in IQ1 with a `RESERVE` of 0
+  (`bound_iq1_div_no_reserve`, worst 1 cycle). IQ0 has never been blocked, at
+  any `RESERVE`, so the case where an ALU op finds both integer queues
+  blocked has not been reached either.
 - Register groups written with a computed value every cycle (the branch masks
   of the load queue and issue queues, the RAT and retirement RAT, the
-  scoreboard ready bits) have no enable and load in every stalled cycle.
-- The slang front end of Yosys gives a netlist that fails five top-level
-  programs with wrong load data that the RTL passes, found by the flop-hold
-  run. The flop-hold flow reads the RTL with `read_verilog` instead. The ASAP7
-  synthesis and `make elab` still use slang, and no gate-level test of an
-  ASAP7 netlist has been run, so its netlists may carry the same fault.
+  scoreboard ready bits and the store-set SSIT valid bits) have no enable and
+  load in every stalled cycle. They are about 1% of the flop bits.
+- A word-level netlist read by Yosys's slang front end fails programs with
+  stores when Verilator runs it, because Verilator 5.052 reads a part-select
+  with a negative start as if the start were 0. The netlist is right (Icarus
+  runs it correctly, and a netlist mapped to gates has no such select). The
+  flop-hold flow reads the RTL with `read_verilog` for that reason.
+- The gate-level runs (`make test-gate`, outside CI) have no result: the
+  generic netlist of the whole engine did not finish (stopped after 17
+  minutes in Yosys), so neither the top-level program on the netlist nor
+  the reset run from X in Icarus has run. They are listed in
+  `dv/known_issues.txt`.
 - An `ORDER` flush is a commit-time flush and clears an LR reservation, so an
   ordering flush between an LR and its SC makes the SC fail where an in-order
   machine would succeed.
@@ -208,20 +210,20 @@ cluster and the load-store unit have grown since.
   predictor's constant-stride accuracy falls from 97.8% to 25.4%, because an
   accepted instance without an in-flight record is not counted and a record
   allocated late starts from the last trained address.
-- The load queue file (`rtl/lsu/ooe_load_queue.v`) is past the house limit
-  of about 600 lines of logic and is not yet split.
 - `make pnr` has not passed. A reduced one-bit register-file slice placed and
   routed to global route with positive slack, and detailed routing did not
-  converge. No full-size unit has been placed.
-- Units over the 50,000-cell place-and-route budget after synthesis: the
-  integer issue queue, the memory queue, the store queue, the front end with
-  the collapsed graph table, the commit unit, the integer cluster, the
-  register-file slice (narrowly) and the store-set predictor (narrowly, and
-  inside it without the ABC buffers).
-- The data cache has no synthesis figure: its run stalled in ABC mapping
-  twice (see the physical build note, section Results after synthesis).
-- The full engine has not been synthesized (`make synth-core`), and the
-  gate-level run from X in Icarus has not been done.
+  converge. No full-size unit has been placed. A parent unit with black boxes
+  needs its children's abstracts, which `mk/syn.mk` does not yet pass to the
+  flow, so it cannot be placed by `make pnr` today.
+- The load queue is over the 50,000-cell place-and-route budget after
+  synthesis (102,784 cells with its ordering check placed apart), and it is
+  placed at a reduced depth of 16 entries (38,712 cells). The commit unit is
+  over it at `ROB_DEPTH` 192 (60,512 cells).
+@FRONT_KNOWN@
+- The full engine has not been synthesized (`make synth-core`). A flat run
+  was stopped after 25 minutes still in Yosys's generic optimization, before
+  any mapping. Timing the top from the units' netlists, as the parents of
+  split units are timed now, is the planned route and is not built.
 - The data cache and its AXI interface run on the gated engine clock and stop
   with the engine in WFI. The cache is idle before the clock stops, so no
   transfer is lost, but the interface is not on the free-running clock.
