@@ -406,36 +406,30 @@ What was run and what was not
 
 Run on the RTL of this tree:
 
-* ``make synth-<unit>`` for tag_pool, scoreboard, cgt, viq_int, lap,
-  governor, front, load_queue, store_queue, store_set and iq_int0, one after
-  the other with ``SYN_CORES=2`` and ``TMPDIR=/tmp``, then lsu and iq_mem;
-* ``make test-flop-hold`` with the read_verilog front end, which passes
-  (23 minutes in all). Yosys takes about 6 minutes and 1.5 GB for the
-  netlist, and Verilator 10 to 20 minutes on a loaded machine, so the
-  target runs outside CI;
-* the same flow with the slang front end, which failed as described above,
-  and the same testbench on slang and read_verilog netlists written right
-  after ``proc; flatten``, with ``mem_loadstore`` and
-  ``kernel_pointer_chase``, to place the failure;
-* ``kernel_pointer_chase`` and ``mem_loadstore`` on the RTL build of the
-  same testbench (``make dv-tb``), both of which pass, to tell a netlist
-  failure from an RTL one.
+* ``make synth-<unit>`` for every unit of ``syn/units.txt`` except
+  ``iq_int1``, ``iq_mem`` and ``lsu``, one or two at a time with
+  ``SYN_CORES=2`` and ``TMPDIR=/tmp``. The parents with black boxes were
+  timed with their children's netlists by the make target, except
+  ``iq_int1`` and ``iq_mem`` (see the note under the results table);
+* ``make synth-load_queue SYN_PARAMS="DEPTH=16 IDX_W=4" SYN_BOXES=`` and
+  ``make synth-commit SYN_PARAMS="ROB_DEPTH=192"``;
+* ``make test-flop-hold`` with the read_verilog front end, @FLOPHOLD_RUN@;
+* a flat ``make synth-core``, stopped after 25 minutes in Yosys's generic
+  optimization, before any mapping, when the machine ran short of memory;
+* the data cache's old RTL, with its tags in flops, by ``make synth-dcache``,
+  stopped after 13 minutes, about 9 of them in ABC mapping 95,586 gates.
 
-Run earlier, on older RTL (figures in the sections above):
+Run earlier, on older RTL:
 
-* ``make synth-<unit>`` for regfile_slice, int_cluster, commit and dcache,
-  the last stopped in ABC;
+* ``make synth-lsu`` (134,381 cells);
 * ``make pnr-regfile_slice SYN_PARAMS="SLICE_W=1"`` through clock-tree
   synthesis and global routing.
 
 Not run:
 
-* ``make synth-<unit>`` again for iq_int1, int_cluster, regfile_slice and
-  commit, for lack of time;
-* ``make synth-dcache``, whose synthesis stalled in ABC twice;
-* ``make synth-core``. From the unit results the whole engine is above
-  600,000 cells, which is past what this machine synthesizes in a few hours;
+* ``make synth-lsu`` on this tree;
+* ``make synth-core`` to the end, and timing of the whole engine;
 * ``make pnr`` on any unit, and the sign-off checks on a routed database;
-* the gate-level test of a synthesized netlist in Icarus from unknown
-  values, which the flow here does not yet cover;
+* the gate-level runs, which did not get past the netlist step (see the
+  verification notes, section Gate-level runs);
 * a comparison run without ``-noabc`` on ASAP7.
