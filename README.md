@@ -217,7 +217,12 @@ units split as `doc/physical.rst` describes.
   synthesis (102,784 cells with its ordering check placed apart), and it is
   placed at a reduced depth of 16 entries (38,712 cells). The commit unit is
   over it at `ROB_DEPTH` 192 (60,512 cells).
-@FRONT_KNOWN@
+- The front end misses the 3,125 ps clock by 68.3 ps before placement: the
+  predictors are looked up with the decode buffer's next state, which waits
+  on rename's take count and so on the issue-queue free counts. Moving the
+  store-set training write off that path took the miss from 627.6 ps to
+  68.3 ps. Looking the predictors up from registered state (a prediction
+  carried with each held op, or a predict stage before rename) is not built.
 - The full engine has not been synthesized (`make synth-core`). A flat run
   was stopped after 25 minutes still in Yosys's generic optimization, before
   any mapping. Timing the top from the units' netlists, as the parents of
