@@ -176,8 +176,12 @@ Findings
        placement memory limit.
      - medium
      - The graph table with its checkpoints, the load queue, the store queue
-       and the store-set predictor are separate place-and-route units.
-     - Not yet covered: ``make pnr`` has not been run.
+       and the store-set predictor are separate place-and-route units, and the
+       store queue, issue queues, data cache, integer cluster and front end are
+       split further along module boundaries.
+     - ``make synth-<unit>``: every unit is within 50,000 cells at the default
+       build except the load queue (102,784), which is placed at a depth of
+       16. Not yet covered by a layout: ``make pnr`` has not been run.
    * - S1
      - A store holding tag T1 forwards wrong data to a younger untagged load,
        which passes and is removed. T1 then misspeculates, the store reissues
