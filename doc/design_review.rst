@@ -241,3 +241,82 @@ Findings
      - ``make model``. ``viq_branch_remove_latency`` in ``make test-viq``, and
        the removal monitor on the IQ0 slice in every ``make test-top``
        program.
+
+Storage changes
+---------------
+
+Five later changes were reviewed in the same way from their text alone: the
+reorder buffer's PC and payload in banked RAMs read a cycle ahead, the issue
+queues' row payload in a multi-port store read at select, the data-cache tags
+in two copies of one-port RAMs, the store-set training pipeline, and the
+rename checkpoints behind clock gates. No case showed a wrong result in the
+RTL. The findings below are cases the text left open, and each was checked
+against the RTL named in the fix column.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 5 40 8 30 17
+
+   * - id
+     - failing case
+     - severity
+     - fix
+     - covered by
+   * - T1
+     - A predicted load's micro-op bit moves into the payload store, which is
+       read a cycle after select. The select-cycle wakeup would then start a
+       latency counter for a predicted load, and a consumer could issue on a
+       missed verifying access.
+     - high as worded, none in the RTL
+     - The predicted bit is kept per memory-queue row in the engine top from
+       dispatch (``mq_predicted_rows``) and masks the select-cycle wakeup.
+       The text now names the fields kept with the row: destination, ROB
+       index, head-only bit, branch mask, own tag and vector.
+     - Predicted loads in every ``make test-top`` program. No directed case of
+       a verifying issue that misses after a matching predicted access.
+   * - T2
+     - A store's read of the job tag copy falls in the cycle of a fill's tag
+       write, or a tag write changes the set the job copy holds, so the
+       sequencer compares against stale tags.
+     - high as worded, none in the RTL
+     - A tag write takes the port and clears the held set, and the sequencer
+       uses the job tags only while ``job_tags_ready`` is high, so a job waits
+       for the read after the write.
+     - ``make test-dcache`` (random traffic at three MSHR counts). No directed
+       case of a store accepted one cycle before a fill of its own set.
+   * - T3
+     - A load to a clean victim between a fill's first and last data write
+       could read the new line's words under the old tag.
+     - question
+     - Not changed by the tag RAMs: the tag and valid bit are written with the
+       last data write as before. The case was not worked through the RTL.
+     - Not yet covered by a directed case.
+   * - T4
+     - A branch kill moves the ROB tail into the head window and a new op is
+       written there. If the banks were read only when the head moves, the
+       killed op's fields would retire.
+     - question
+     - The banks are read every cycle at the next head, with a bypass of a
+       word written in the same cycle.
+     - ``make test-commit`` (random stream with kills) and ``make test-top``.
+   * - T5
+     - The flop-hold figures list 13 gated clocks, which predate the twelve
+       rename-checkpoint gates.
+     - low
+     - The figures are stated as measured before that change.
+     - ``make test-flop-hold``, not run after the change.
+   * - T6
+     - The rename proof clocks the checkpoint copies with the gate's enable,
+       so the gate itself is not in the proof.
+     - low
+     - Stated in the microarchitecture notes. The gate's enable is the
+       checkpoint take of rename.
+     - ``make formal`` (rename, bounded), ``make test-front``.
+   * - T7
+     - Store-set training wording: four cycles of table use beside a new
+       training every three, same bank and index rather than same pc, and the
+       forwarded valid bit across a clear.
+     - low
+     - Wording only. The forward carries the written word, and a clear in the
+       write cycle is ordered by the unit's rule.
+     - ``make test-store-set`` (60 runs, back-to-back trainings and clears).
