@@ -317,6 +317,5 @@ against the RTL named in the fix column.
        training every three, same bank and index rather than same pc, and the
        forwarded valid bit across a clear.
      - low
-     - Wording only. The forward carries the written word, and a clear in the
-       write cycle is ordered by the unit's rule.
+     - Wording only, and the text is not yet reworded.
      - ``make test-store-set`` (60 runs, back-to-back trainings and clears).

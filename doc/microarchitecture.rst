@@ -103,8 +103,11 @@ sets the row's no-request bit, and a reissue clears it. A row is freed only by
 a remove. Remove, reissue and the select inhibit come from the queue's VIQ
 slice, and the slice's pending rows feed the queue's cap gate.
 
-A row's destination, ROB index and head-only bit are kept beside its
-no-request bit, because select and the retire check read them. The rest of the
+A row's destination, ROB index, head-only bit, branch mask, own tag and tag
+vector are kept beside its no-request bit, because select, the kill and the
+retire check read them. The memory queue's predicted-load bit is kept per row
+in the engine top from dispatch, and it stops the select-cycle wakeup of a
+predicted load. The rest of the
 micro-op is written into a payload store (``ooe_ram_multiport``) with one write
 port per dispatch slot. Each port reads the granted row in the select cycle
 into its issue register, so the store is never read combinationally after
