@@ -305,22 +305,25 @@ load's address comes from the previous load.
 Results of the flop-hold count
 ------------------------------
 
-The netlist has 373,028 flop and memory bits. All but one (``sleep_reg`` in
-``ooe_sleep_ctrl``, which runs on the free clock) sit behind the engine
-clock gate, and 5,952 of them (the CGT's twelve checkpoint copies) sit
-behind a second gate as well.
+The figures below were taken on the RTL before the units were split for
+synthesis (reorder-buffer RAM banks, issue-queue payload store, data-cache tag
+RAMs, store-set SSIT words) and before the rename checkpoints were put behind
+clock gates. The netlist has 560,441 flop and memory bits on 13 gated clocks
+(the engine gate and the CGT's twelve checkpoint copy gates). Only
+``sleep_reg`` in ``ooe_sleep_ctrl`` runs on the free clock.
 
 ==========  ========  ========  ==================  ==============  ===========  ======
 state       cycles    hold      by a stopped clock  by an enable    enables      result
                                                                     alone
 ==========  ========  ========  ==================  ==============  ===========  ======
-WFI         543       100.0%    100.0%              0.0%            97.3%        pass
-miss stall  436,003   99.1%     1.6%                97.5%           97.5%        pass
+WFI         564       100.0%    100.0%              0.0%            97.8%        pass
+miss stall  443,280   99.0%     1.1%                97.9%           97.9%        pass
 ==========  ========  ========  ==================  ==============  ===========  ======
 
 Both figures pass, and the three runs pass every testbench check on the
-netlist, the ISA model comparison included. In the miss stall, the share held by a stopped clock is the CGT's
-checkpoint copies, whose gates are off while no checkpoint is taken.
+netlist, the ISA model comparison included. In the miss stall, the share
+held by a stopped clock is the CGT's checkpoint copies, whose gates are off
+while no checkpoint is taken.
 
 The flow reads the RTL with ``read_verilog`` rather than slang. A netlist
 read by slang and written at word level fails the ISA model comparison on
@@ -335,33 +338,31 @@ written. A netlist mapped to gates has no such selects either, so the ASAP7
 netlists are not affected. The gate-level runs in the verification notes
 give the reproducer.
 
-In WFI every loading bit is ``sleep_reg``. In the miss stall, the registers
-that load most are the following, in bits a cycle out of 373,028:
+In WFI every loading bit is ``sleep_reg``. In the miss stall about 5,600
+bits load in each cycle, 1.0% of the total, mostly in these units:
 
-=============================================  ============
-register                                       bits a cycle
-=============================================  ============
-``u_lsu.u_load_queue.br_mask_reg``             576
-``u_iq0.br_mask_reg``                          288
-``u_iq1.br_mask_reg``                          288
-``u_front.u_rename.rat_reg``                   248
-``u_front.u_rename.rrat_reg``                  248
-``u_mq.br_mask_reg``                           240
-``u_scoreboard.ready_reg``                     159
-``u_front.u_rename.ckpt_older_reg``            144
-``u_iq0.pick_reg``, ``u_iq1.pick_reg``         96 each
-``u_mq.pick_reg``                              80
-=============================================  ============
+==================================  ==============  ====================================
+unit                                bits a cycle    largest registers
+==================================  ==============  ====================================
+``u_front``                         2,463           ``u_store_set.ssit_valid_reg`` (1,024),
+                                                    ``u_rename.rat_reg`` and
+                                                    ``rrat_reg`` (248 each),
+                                                    ``u_rename.ckpt_older_reg`` (144)
+``u_lsu``                           1,151           ``u_load_queue.br_mask_reg`` (576),
+                                                    ``u_load_queue.store_reg`` (240)
+``u_iq0``, ``u_iq1``, ``u_mq``      473, 473, 395   ``br_mask_reg`` (288, 288, 240)
+``u_commit``                        232
+``u_int_cluster``                   219
+``u_scoreboard``                    159             ``ready_reg`` (159)
+==================================  ==============  ====================================
 
-By module, the rename unit (652 bits a cycle), the load queue (597) and the
-three issue queues (522, 502 and 437) load most. Each of these registers is
-written on every cycle with a computed next value (for example
-``br_mask_reg[q] <= br_mask_reg[q] & ~resolve_mask``, or ``rat_reg <=
-rat_next``), so synthesis finds no enable for it. Writing a branch mask only
-when ``resolve_mask`` is non-zero, and the RAT and the ready bits only when
-an op renames or a register is written, would give them enables. Together
-they are about 0.7% of the bits, so they do not decide the figure, but they
-are the part of the stall power that the enables do not remove.
+Each of these registers is written on every cycle with a computed next value
+(for example ``br_mask_reg[q] <= br_mask_reg[q] & ~resolve_mask``, or
+``rat_reg <= rat_next``), so synthesis finds no enable for it. Writing a
+branch mask only when ``resolve_mask`` is non-zero, and the RAT and the ready
+bits only when an op renames or a register is written, would give them
+enables. They do not decide the figure, but they are the part of the stall
+power that the enables do not remove.
 
 Place and route
 ---------------
@@ -413,7 +414,9 @@ Run on the RTL of this tree:
   ``iq_int1`` and ``iq_mem`` (see the note under the results table);
 * ``make synth-load_queue SYN_PARAMS="DEPTH=16 IDX_W=4" SYN_BOXES=`` and
   ``make synth-commit SYN_PARAMS="ROB_DEPTH=192"``;
-* ``make test-flop-hold`` with the read_verilog front end, @FLOPHOLD_RUN@;
+* ``make test-flop-hold`` with the read_verilog front end, on the RTL before
+  the units were split and the rename checkpoints gated (44 minutes under
+  load, 30 of them in Verilator);
 * a flat ``make synth-core``, stopped after 25 minutes in Yosys's generic
   optimization, before any mapping, when the machine ran short of memory;
 * the data cache's old RTL, with its tags in flops, by ``make synth-dcache``,
