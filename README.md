@@ -246,8 +246,8 @@ units split as `doc/physical.rst` describes.
 - Mutants M03 (reorder buffer), M10 (data cache) and M12 (branch unit)
   survive, and the reason for each is in `dv/mutants/known_survivors.tsv`.
   The eqy check of M10 (`make mutant-eqy-m10`) has not finished, and M03 and
-  M12 have no equivalence check. M24 left the table when its line was
-  rewritten.
+  M12 have no equivalence check. M02 and M24 left the table when their lines
+  were rewritten.
 - Two LSU unit tests (`predicted_access_partial_overlap` and
   `predicted_access_behind_unknown_store_address`) fail on the hit-training
   output only, which the testbench model and the RTL set differently for a
