@@ -305,25 +305,24 @@ load's address comes from the previous load.
 Results of the flop-hold count
 ------------------------------
 
-The figures below were taken on the RTL before the units were split for
-synthesis (reorder-buffer RAM banks, issue-queue payload store, data-cache tag
-RAMs, store-set SSIT words) and before the rename checkpoints were put behind
-clock gates. The netlist has 560,441 flop and memory bits on 13 gated clocks
-(the engine gate and the CGT's twelve checkpoint copy gates). Only
-``sleep_reg`` in ``ooe_sleep_ctrl`` runs on the free clock.
+The figures below were taken on this tree before the rename checkpoints were
+put behind clock gates, and with every other unit as it is here. The netlist
+has 575,663 flop and memory bits on 1,037 gated clocks (the engine gate, the
+CGT's twelve checkpoint copy gates and the store-set predictor's 1,024 SSIT
+word gates). Only ``sleep_reg`` in ``ooe_sleep_ctrl`` runs on the free clock.
 
 ==========  ========  ========  ==================  ==============  ===========  ======
 state       cycles    hold      by a stopped clock  by an enable    enables      result
                                                                     alone
 ==========  ========  ========  ==================  ==============  ===========  ======
-WFI         564       100.0%    100.0%              0.0%            97.8%        pass
-miss stall  443,280   99.0%     1.1%                97.9%           97.9%        pass
+WFI         564       100.0%    100.0%              0.0%            96.5%        pass
+miss stall  442,195   98.7%     2.1%                96.6%           96.6%        pass
 ==========  ========  ========  ==================  ==============  ===========  ======
 
 Both figures pass, and the three runs pass every testbench check on the
 netlist, the ISA model comparison included. In the miss stall, the share
-held by a stopped clock is the CGT's checkpoint copies, whose gates are off
-while no checkpoint is taken.
+held by a stopped clock is the CGT's checkpoint copies and the SSIT words,
+whose gates are off while no checkpoint is taken and no training writes.
 
 The flow reads the RTL with ``read_verilog`` rather than slang. A netlist
 read by slang and written at word level fails the ISA model comparison on
@@ -338,23 +337,23 @@ written. A netlist mapped to gates has no such selects either, so the ASAP7
 netlists are not affected. The gate-level runs in the verification notes
 give the reproducer.
 
-In WFI every loading bit is ``sleep_reg``. In the miss stall about 5,600
-bits load in each cycle, 1.0% of the total, mostly in these units:
+In WFI every loading bit is ``sleep_reg``. In the miss stall about 7,500
+bits load in each cycle, 1.3% of the total. The registers that load most are
+these:
 
-==================================  ==============  ====================================
-unit                                bits a cycle    largest registers
-==================================  ==============  ====================================
-``u_front``                         2,463           ``u_store_set.ssit_valid_reg`` (1,024),
-                                                    ``u_rename.rat_reg`` and
-                                                    ``rrat_reg`` (248 each),
-                                                    ``u_rename.ckpt_older_reg`` (144)
-``u_lsu``                           1,151           ``u_load_queue.br_mask_reg`` (576),
-                                                    ``u_load_queue.store_reg`` (240)
-``u_iq0``, ``u_iq1``, ``u_mq``      473, 473, 395   ``br_mask_reg`` (288, 288, 240)
-``u_commit``                        232
-``u_int_cluster``                   219
-``u_scoreboard``                    159             ``ready_reg`` (159)
-==================================  ==============  ====================================
+========================================================  ============
+register                                                  bits a cycle
+========================================================  ============
+``u_front.u_predict_stage.u_store_set.ssit_valid_reg``    1,024
+``u_commit.u_rob.cause_reg``                              640
+``u_lsu.u_load.u_load_queue.br_mask_reg``                 576
+``u_iq0.br_mask_reg``, ``u_iq1.br_mask_reg``              288 each
+``u_front.u_rename.rat_reg``, ``rrat_reg``                248 each
+``u_lsu.u_load.u_load_queue.store_reg``                   240
+``u_mq.br_mask_reg``                                      240
+``u_scoreboard.ready_reg``                                159
+the read registers of the four ROB entry banks            131 each
+========================================================  ============
 
 Each of these registers is written on every cycle with a computed next value
 (for example ``br_mask_reg[q] <= br_mask_reg[q] & ~resolve_mask``, or
@@ -414,9 +413,9 @@ Run on the RTL of this tree:
   ``iq_int1`` and ``iq_mem`` (see the note under the results table);
 * ``make synth-load_queue SYN_PARAMS="DEPTH=16 IDX_W=4" SYN_BOXES=`` and
   ``make synth-commit SYN_PARAMS="ROB_DEPTH=192"``;
-* ``make test-flop-hold`` with the read_verilog front end, on the RTL before
-  the units were split and the rename checkpoints gated (44 minutes under
-  load, 30 of them in Verilator);
+* ``make test-flop-hold`` with the read_verilog front end, before the rename
+  checkpoints were gated (about 60 minutes beside a CI run, most of it in
+  Verilator);
 * a flat ``make synth-core``, stopped after 25 minutes in Yosys's generic
   optimization, before any mapping, when the machine ran short of memory;
 * the data cache's old RTL, with its tags in flops, by ``make synth-dcache``,

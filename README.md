@@ -155,7 +155,7 @@ tree, never to the product.
 | 16-cycle dispatch bound | memory queue blocked in `bound_mq_store` (60 episodes, worst wait 2 cycles), IQ1 blocked with a `RESERVE` of 0 in `bound_iq1_div_no_reserve` (708 episodes, worst 1 cycle), IQ0 never blocked | dispatch-bound monitor in `make test-top` |
 | replayed share of issues, governor on (limit 6%) | `perf_replay_pointer_chase` 0.31%, `perf_replay_hash` 0.05% | `make test-perf` |
 | committed ops per cycle, speculation on / off by `mspecctl` (limit +6%) | `perf_speedup_aos` 1.476 / 1.478, `perf_speedup_array_sum` 2.422 / 2.448, `perf_speedup_indirect` 2.515 / 2.569, `perf_speedup_stride` 1.254 / 1.257, `perf_speedup_two_array` 2.151 / 2.093 (+2.8%): missed on all five | `make test-perf` |
-| flops holding with their enable low (limit 90%) | WFI 100.0%, stalled on a miss 99.0%, of 560,441 flop and memory bits, on the RTL before the units were split for synthesis and the rename checkpoints were gated | `make test-flop-hold` (outside CI) |
+| flops holding with their enable low (limit 90%) | WFI 100.0%, stalled on a miss 98.7%, of 575,663 flop and memory bits, on this tree before the rename checkpoints were gated | `make test-flop-hold` (outside CI) |
 | ISA model against Spike | 43 programs, 35 compared line by line, before the programs added with the speculation units | `make dv-model-selftest` |
 | unit tests | front 26, commit 23,317 checks over three ROB depths, issue queue 9, integer cluster 27, LSU 40 with 2 listed known failures, LSU ordering 32, data cache 15, all others pass | `make test-front` and the other `test-*` targets |
 | VIQ and tag pool against their reference model | 15 of 15 runs pass (five sizes from 16 to 32 rows and 8 to 32 tags, three seeds, ten directed tests each), worst removal 1 cycle over 611,943 removals, no recovery error over 94,978 misspeculate cycles | `make test-viq` |
@@ -189,8 +189,9 @@ units split as `doc/physical.rst` describes.
   blocked has not been reached either.
 - Register groups written with a computed value every cycle (the branch masks
   of the load queue and issue queues, the RAT and retirement RAT, the
-  scoreboard ready bits and the store-set SSIT valid bits) have no enable and
-  load in every stalled cycle. They are about 1% of the flop bits.
+  scoreboard ready bits, the store-set SSIT valid bits, the reorder buffer's
+  cause bits and its bank read registers) have no enable and load in every
+  stalled cycle. They are about 1.3% of the flop bits.
 - A word-level netlist read by Yosys's slang front end fails programs with
   stores when Verilator runs it, because Verilator 5.052 reads a part-select
   with a negative start as if the start were 0. The netlist is right (Icarus
