@@ -161,10 +161,10 @@ tree, never to the product.
 | VIQ and tag pool against their reference model | 15 of 15 runs pass (five sizes from 16 to 32 rows and 8 to 32 tags, three seeds, ten directed tests each), worst removal 1 cycle over 611,943 removals, no recovery error over 94,978 misspeculate cycles | `make test-viq` |
 | collapsed graph table and load-address predictor against their models | 20 of 20 and 12 of 12 pass | `make test-cgt`, `make test-lap` |
 | store-set predictor and governor against their models | 60 of 60 and 72 of 72 pass | `make test-store-set`, `make test-governor` |
-| top-level programs at parameter end points | 70 of 70 pass, seven programs at each of the ten end points (`NUM_TAGS` 8 and 32 included) | `make test-top-params` |
-| whole CI run in a clean clone, empty HOME | passes in 33 min 20 s on this 8-core machine (test 2,000 s, mutants 1,725 s, lint 349 s, formal 220 s and elab 150 s, side by side); 2,759 checks and runs pass, none fail | `.ci/run` (`make ci`) |
+| top-level programs at parameter end points | 70 of 70 pass, seven programs at each of the ten end points (`NUM_TAGS` 8 and 32 included) | `make test-top-params` (in `.ci/run`) |
+| whole CI run in a clean clone, empty HOME | passes in 46 min 38 s on this 8-core machine, with a flop-hold run beside it (test 2,798 s, mutants 2,116 s, lint 588 s, formal 268 s and elab 214 s, side by side); 23,872 checks and runs pass, none fail | `.ci/run` (`make ci`) |
 | RTL coverage | 638 of 639 line points and 1,099 of 1,100 branch points over the top-level and five unit sets, measured before the speculation units existed | `make coverage` |
-| mutants | 36 rows over all units: 33 killed, each on its own run; M03, M10 and M12 survive with reasons; M24 left the table when its line was rewritten; the eqy check of M10 did not finish | `make mutants` |
+| mutants | 35 rows over all units: 32 killed, each on its own run; M03, M10 and M12 survive with reasons; M02 and M24 left the table when their lines were rewritten; the eqy check of M10 did not finish | `make mutants` |
 | formal proofs | issue queue (4 and 6 rows), MSHRs, and a VIQ slice of 4 rows with a pool of 4 tags proved with abc pdr, rename bounded at depth 4 | `make formal` |
 | replay protocol | messages model 6,866 states, pipeline model 6,964 states, no error; each review fix removed gives an error trace | `make model`, `make model-faults` |
 | pre-placement timing at 3,125 ps (slow corner) | every unit meets it except the front end, which misses by 68.3 ps (issue-queue free counts through rename's take count to the store-set lookup); next worst +78.2 ps (load queue) | `make synth-<unit>` |
@@ -255,7 +255,8 @@ units split as `doc/physical.rst` describes.
   verifying issue that reads again after a stale predicted access. The data
   they retire is right. They are listed in `dv/known_issues.txt`.
 - `make ci` does not meet the specification's ten-minute aim for lint, elab
-  and test: `make test` alone took 2,000 s in the latest clean-clone run, and
-  the whole run took 33 minutes, past the half-hour aim, on eight cores.
+  and test: `make test` alone took 2,798 s in the latest clean-clone run, and
+  the whole run took 47 minutes with a flop-hold run beside it, past the
+  half-hour aim, on eight cores.
 - Tests that fail and are kept are listed in `dv/known_issues.txt`, surviving
   mutants in `dv/mutants/known_survivors.tsv`.
