@@ -1,17 +1,29 @@
-# Bounded at 4 cycles from reset. Every engine tried, abc pdr included,
-# stalls at the fifth step, so no unbounded proof is run.
+# Bounded. Every engine tried, k-induction and abc pdr included, stalls a step
+# or two past these depths, on the list positions more than on any other check.
 [tasks]
 bmc4
+ckpt2_bmc5
+ckpt3_bmc8
+ckpt3_cover7
 
 [options]
-mode bmc
-depth 4
+bmc4: mode bmc
+bmc4: depth 4
+ckpt2_bmc5: mode bmc
+ckpt2_bmc5: depth 5
+ckpt3_bmc8: mode bmc
+ckpt3_bmc8: depth 8
+ckpt3_cover7: mode cover
+ckpt3_cover7: depth 7
 
 [engines]
 smtbmc yices
 
 [script]
-read_slang --single-unit -D FORMAL -I . ooe_rename_sizes.vh ooe_clock_gate.v ooe_free_list.v ooe_rename_checkpoint.v ooe_rename.v ooe_rename_formal.sv --top ooe_rename_formal
+bmc4: read_slang --single-unit -D FORMAL -I . ooe_rename_sizes.vh ooe_clock_gate.v ooe_free_list.v ooe_rename_checkpoint.v ooe_rename.v ooe_rename_formal.sv --top ooe_rename_formal
+ckpt2_bmc5: read_slang --single-unit -D FORMAL -D OOE_RENAME_TWO_CKPT -I . ooe_rename_sizes.vh ooe_clock_gate.v ooe_free_list.v ooe_rename_checkpoint.v ooe_rename.v ooe_rename_formal.sv --top ooe_rename_formal -G ROB_W=2
+ckpt3_bmc8: read_slang --single-unit -D FORMAL -D OOE_RENAME_BOOKKEEPING -I . ooe_rename_sizes.vh ooe_clock_gate.v ooe_free_list.v ooe_rename_checkpoint.v ooe_rename.v ooe_rename_formal.sv --top ooe_rename_formal
+ckpt3_cover7: read_slang --single-unit -D FORMAL -D OOE_RENAME_BOOKKEEPING -I . ooe_rename_sizes.vh ooe_clock_gate.v ooe_free_list.v ooe_rename_checkpoint.v ooe_rename.v ooe_rename_formal.sv --top ooe_rename_formal
 prep -top ooe_rename_formal
 flatten
 memory_map

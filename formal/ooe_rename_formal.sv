@@ -400,6 +400,7 @@ module ooe_rename_formal #(
   reg ok_ckpt_contents;
   reg ok_free_count;
   reg ok_ckpt_order;
+  reg ok_list_heads;
   reg [ROB_W:0] age_this;
   reg [ROB_W:0] age_other;
   integer other;
@@ -417,6 +418,7 @@ module ooe_rename_formal #(
     ok_rat_injective = 1'b1;
     ok_rat_model     = 1'b1;
     ok_ckpt_contents = 1'b1;
+    ok_list_heads    = 1'b1;
     ok_free_count    = free_span <= LIST_DEPTH && flight_span <= LIST_DEPTH &&
         list_span == LIST_DEPTH;
     ok_ckpt_valid    = u_rename.ckpt_valid_reg == ckpt_live_reg;
@@ -478,7 +480,7 @@ module ooe_rename_formal #(
             if (rob_ckpt_reg[rob_slot*CKPT_W+:CKPT_W] == ckpt[CKPT_W-1:0]) begin
               if (u_rename.u_checkpoint.head_copy[ckpt*HEAD_W+:HEAD_W] != model_head ||
                   ckpt_tail_reg[ckpt] != branch_tail) begin
-                ok_ckpt_contents = 1'b0;
+                ok_list_heads = 1'b0;
               end
               for (arch = 1; arch < NUM_AREGS; arch = arch + 1) begin
                 if (u_rename.u_checkpoint.map_copy[ckpt*MAP_W+(arch-1)*PREG_W+:PREG_W] !=
@@ -493,6 +495,7 @@ module ooe_rename_formal #(
     end
     if (model_head != head_reg) begin
       ok_flight_order = 1'b0;
+      ok_list_heads   = 1'b0;
     end
 
     // a held checkpoint knows exactly the held checkpoints taken before it
@@ -524,19 +527,49 @@ module ooe_rename_formal #(
     end
   end
 
+  // NESTED KILL
+  // The cover marks the cycle after a kill of the oldest checkpoint while
+  // every checkpoint is held, which must free them all.
+  reg nested_kill_reg;
+
+  always @(posedge clk) begin
+    if (!rst_n) begin
+      nested_kill_reg <= 1'b0;
+    end else begin
+      nested_kill_reg <= kill_valid && (&ckpt_live_reg) &&
+          u_rename.ckpt_older_reg[kill_ckpt_raw] == {MASK_W{1'b0}};
+    end
+  end
+
 `ifdef FORMAL
   always @(posedge clk) begin
     if (checking) begin
+      cover (nested_kill_reg);
+    end
+  end
+
+  // checkpoint bookkeeping
+  always @(posedge clk) begin
+    if (checking) begin
+      assert (ok_ckpt_valid);
+      assert (ok_ckpt_order);
+    end
+  end
+
+`ifndef OOE_RENAME_BOOKKEEPING
+  // register numbers and list positions
+  always @(posedge clk) begin
+    if (checking) begin
+      assert (ok_free_count);
+      assert (ok_list_heads);
       assert (ok_partition);
       assert (ok_flight_order);
       assert (ok_rat_injective);
       assert (ok_rat_model);
-      assert (ok_ckpt_valid);
       assert (ok_ckpt_contents);
-      assert (ok_free_count);
-      assert (ok_ckpt_order);
     end
   end
+`endif
 `else
   a_partition :
   assert property (@(posedge clk) disable iff (!checking) ok_partition);
@@ -554,6 +587,10 @@ module ooe_rename_formal #(
   assert property (@(posedge clk) disable iff (!checking) ok_free_count);
   a_ckpt_order :
   assert property (@(posedge clk) disable iff (!checking) ok_ckpt_order);
+  a_list_heads :
+  assert property (@(posedge clk) disable iff (!checking) ok_list_heads);
+  c_nested_kill :
+  cover property (@(posedge clk) disable iff (!checking) nested_kill_reg);
 `endif
 
 endmodule

@@ -8,6 +8,17 @@
 `undef OOE_NUM_CKPT
 `undef OOE_CKPT_W
 `undef OOE_BRMASK_W
+`ifdef OOE_RENAME_TWO_CKPT
+// Four architectural registers and two checkpoints bring a nested kill within
+// reach of the bounded proof.
+`define OOE_AREG_W          2
+`define OOE_NUM_PREGS       12
+`define OOE_PREG_W          4
+`define OOE_NUM_FREE_PREGS  8
+`define OOE_NUM_CKPT        2
+`define OOE_CKPT_W          1
+`define OOE_BRMASK_W        2
+`else
 `define OOE_AREG_W          3
 `define OOE_NUM_PREGS       16
 `define OOE_PREG_W          4
@@ -15,3 +26,4 @@
 `define OOE_NUM_CKPT        3
 `define OOE_CKPT_W          2
 `define OOE_BRMASK_W        3
+`endif
