@@ -1,6 +1,7 @@
 # FORMAL
-# SymbiYosys proofs of the rename, issue-queue and MSHR invariants, and the
-# same properties as concurrent assertions in Verilator with random stimulus.
+# SymbiYosys proofs of the rename, issue-queue, MSHR, VIQ and load-ordering
+# invariants, and the same properties as concurrent assertions in Verilator
+# with random stimulus.
 
 BUILD_DIR ?= build
 FORMAL_BUILD := $(BUILD_DIR)/formal
@@ -19,25 +20,33 @@ FORMAL_PROOFS := \
 	issue_queue.depth4_progress_pdr \
 	dcache_mshr.mshr4_pdr \
 	rename.bmc4 \
-	viq.rows4_tags4_pdr
+	rename.ckpt2_bmc5 \
+	rename.ckpt3_bmc8 \
+	rename.ckpt3_cover7 \
+	viq.rows4_tags4_pdr \
+	lq_order.lq4_sq4_kind \
+	lq_order.lq3_sq4_kind
 
 # simulation runs of the wrappers
-FORMAL_SIMS := issue_queue_depth6 issue_queue_depth4_noreissue dcache_mshr rename viq
+FORMAL_SIMS := issue_queue_depth6 issue_queue_depth4_noreissue dcache_mshr rename viq lq_order
 
 FORMAL_SIM_TOP_issue_queue_depth6 := ooe_issue_queue_formal \#(.DEPTH(6), .REISSUE(1))
 FORMAL_SIM_TOP_issue_queue_depth4_noreissue := ooe_issue_queue_formal \#(.DEPTH(4), .REISSUE(0))
 FORMAL_SIM_TOP_dcache_mshr := ooe_dcache_mshr_formal
 FORMAL_SIM_TOP_rename := ooe_rename_formal
 FORMAL_SIM_TOP_viq := ooe_viq_formal
+FORMAL_SIM_TOP_lq_order := ooe_lq_order_formal \#(.DEPTH(6), .IDX_W(3))
 
 FORMAL_ISSUE_FILES := formal/ooe_issue_queue_formal.sv rtl/issue/ooe_issue_queue.v \
 	rtl/issue/ooe_issue_release.v
 FORMAL_SIM_FILES_issue_queue_depth6 := $(FORMAL_ISSUE_FILES)
 FORMAL_SIM_FILES_issue_queue_depth4_noreissue := $(FORMAL_ISSUE_FILES)
 FORMAL_SIM_FILES_dcache_mshr := formal/ooe_dcache_mshr_formal.sv rtl/dcache/ooe_dcache_mshr.v
-# The size header goes first so that its macros outlive the guarded defaults.
+# The size headers go first so that their macros outlive the guarded defaults.
 FORMAL_SIM_FILES_rename := formal/ooe_rename_sizes.vh formal/ooe_rename_formal.sv \
 	rtl/common/ooe_clock_gate.v rtl/front/ooe_free_list.v rtl/front/ooe_rename_checkpoint.v rtl/front/ooe_rename.v
+FORMAL_SIM_FILES_lq_order := formal/ooe_lq_order_sizes.vh formal/ooe_lq_order_formal.sv \
+	rtl/lsu/ooe_lq_order_check.v
 # The VIQ run also carries the bound checkers of both units.
 FORMAL_SIM_FILES_viq := formal/ooe_viq_formal.sv $(shell cat rtl/viq/viq.f rtl/viq/checkers.f)
 
