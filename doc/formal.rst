@@ -1,10 +1,11 @@
 Formal verification
 ===================
 
-We prove at small sizes the invariants of four units that random simulation
+We prove at small sizes the invariants of five units that random simulation
 reaches least often: the rename tables with their free list and checkpoints,
-the issue queue with its release pipeline, the data-cache MSHRs, and a
-verification issue queue slice with its tag pool. Every
+the issue queue with its release pipeline, the data-cache MSHRs, a
+verification issue queue slice with its tag pool, and the load-queue ordering
+check. Every
 proof runs a wrapper of our own (``formal/ooe_<unit>_formal.sv``) that
 instantiates the unmodified RTL, builds legal inputs from free ones, keeps a
 small reference model where the property needs one, and checks the
@@ -73,6 +74,23 @@ buffers) start with free values.
        per execution. A report that matches no row is allowed and must be
        dropped. Destination valid and branch flags are free, and the
        destination register and checkpoint are free in their two low bits.
+   * - ordering check
+     - The wrapper keeps the load queue and the store queue as a head and a
+       count each, and program order as age matrices written at allocation.
+       One load or one store is allocated a cycle. Commit takes the oldest op
+       in program order, a load from the load-queue head or the oldest
+       uncommitted store, and committed stores drain from the store-queue
+       head. A kill keeps a program-order prefix of both queues and no
+       committed store. A load's address is written while it waits for its
+       address stage, and its DC2 outcome comes only after that. The outcome
+       names any store-queue entry as the forwarding store, because that store
+       can drain and its entry be reused between the search and the outcome.
+       A done load can lose its data at any time, as on a reissue. A check
+       names a store in the queue that has not committed. Load, predicted and
+       store addresses are aligned to their size. The fields that the load
+       queue passes to the check (``entry_sq``, ``entry_sq_full``,
+       ``entry_done``, ``entry_forward``, ``entry_store``) are kept as
+       ``ooe_load_queue`` keeps them.
 
 Properties
 ----------
@@ -109,7 +127,7 @@ Properties
        resolve, by a kill of it or of an older branch, or by a flush.
    * - rename
      - ``ok_ckpt_contents``
-     - A held checkpoint contains the RAT and free-list head after its branch.
+     - A held checkpoint contains the RAT after its branch.
    * - rename
      - ``ok_ckpt_order``
      - The older-checkpoint vector of a held checkpoint is exactly the set of
@@ -118,6 +136,11 @@ Properties
      - ``ok_free_count``
      - The tail is the commit head plus the list depth, and the head lies
        between them.
+   * - rename
+     - ``ok_list_heads``
+     - The free-list head is the commit head plus the destinations in flight,
+       and a held checkpoint keeps the head after its branch, which a kill
+       restores.
    * - issue queue
      - ``ok_no_double_select``
      - A row is not selected again before it is reinserted or reissued.
@@ -225,6 +248,31 @@ Properties
      - A valid, issued row with an empty vector and no own tag that is not
        killed is removed in that cycle, which is one cycle after the later of
        its select and its last clear and within the two-cycle bound.
+   * - ordering check
+     - ``ok_found``
+     - In the check cycle the candidates are exactly the loads in the queue,
+       not killed in that cycle, that are younger than the store, have read
+       their data (done, or a DC2 outcome with data in that cycle), share at
+       least one byte with the store, and did not take their data from a
+       store that is younger than the checking store. The reference compares
+       byte ranges, not masks, and takes every age from the matrices.
+   * - ordering check
+     - ``ok_stale``
+     - ``stale_mark`` holds exactly the younger loads, not killed, whose
+       delivered predicted access shares a byte with the store.
+   * - ordering check
+     - ``ok_oldest``
+     - A cycle later ``order_valid`` is set exactly when a found load is still
+       in the queue and not killed, and ``order_idx`` names the oldest of them
+       in program order.
+   * - ordering check
+     - ``ok_queue``, ``ok_ages``
+     - Lemmas. The queue positions give the loads and stores of the reference,
+       the age matrices follow the positions, a load's older stores are the
+       stores below its store-queue position, committed stores are older than
+       every load in the queue, and a forward link names a store in the queue
+       that is older than its load. Without them k-induction finds
+       unreachable counterexamples.
    * - VIQ
      - ``ok_resolve_progress``
      - A row whose check was taken, whose vector is empty and whose own tag
@@ -260,12 +308,32 @@ Sizes and engines
      - abc pdr
      - full proof
    * - ``rename.bmc4``
-     - see below
+     - formal size, all rename properties
      - smtbmc yices
-     - bounded, 4 cycles from reset
+     - bounded, one cycle of operation
+   * - ``rename.ckpt2_bmc5``
+     - two-checkpoint size, all rename properties
+     - smtbmc yices
+     - bounded, two cycles of operation
+   * - ``rename.ckpt3_bmc8``
+     - formal size, ``ok_ckpt_valid`` and ``ok_ckpt_order``
+     - smtbmc yices
+     - bounded, five cycles of operation
+   * - ``rename.ckpt3_cover7``
+     - formal size, nested kill cover
+     - smtbmc yices
+     - reached at step 6
    * - ``viq.rows4_tags4_pdr``
      - 4 rows, 4 tags, 4 insert slots, 2 checkpoints
      - abc pdr
+     - full proof
+   * - ``lq_order.lq3_sq4_kind``
+     - 3 loads, 4 stores, 5-bit addresses
+     - smtbmc yices, k-induction
+     - full proof
+   * - ``lq_order.lq4_sq4_kind``
+     - 4 loads, 4 stores, 5-bit addresses
+     - smtbmc yices, k-induction
      - full proof
 
 The issue queue keeps the full MOP, branch mask and 160 physical registers,
@@ -273,70 +341,131 @@ because only the row count and port count are parameters. The MSHR line
 address is cut to 3 bits so that allocations and writeback hazards collide
 often, and the data paths are left free.
 
-Rename runs with a reduced machine set by ``formal/ooe_rename_sizes.vh``: 8
-architectural registers, 16 physical registers, a free list of 8, 3
-checkpoints and 4 rename slots. The header includes ``ooe_defs.vh`` and then
-redefines those sizes, so it must be read first and ``read_slang`` runs with
-``--single-unit``. The free list needs at least 8 entries because its pointer
-arithmetic pads ``INDEX_W - 3`` bits. The shadow ROB holds 8 ops.
+Rename runs with a reduced machine set by ``formal/ooe_rename_sizes.vh``. The
+formal size has 8 architectural registers, 16 physical registers, a free list
+of 8, 3 checkpoints, 4 rename slots and a shadow ROB of 8 ops. The
+two-checkpoint size (``OOE_RENAME_TWO_CKPT``, shadow ROB ``ROB_W`` = 2) has 4
+architectural registers, 12 physical registers, a free list of 8, 2
+checkpoints, 4 rename slots and a shadow ROB of 4 ops. The header includes
+``ooe_defs.vh`` and then redefines those sizes, so it must be read first and
+``read_slang`` runs with ``--single-unit``. The free list needs at least 8
+entries because its pointer arithmetic pads ``INDEX_W - 3`` bits.
+``OOE_RENAME_BOOKKEEPING`` leaves only the checkpoint bookkeeping asserted.
+
+A clocked immediate assertion is checked one step after the values it
+samples, and the first step of every proof is the reset cycle. A bounded
+proof of depth N therefore checks the reset state and the states after up to
+N - 3 cycles of operation. The cover run shows the offset. Its trace takes
+the three checkpoints in steps 1 to 3 and kills the oldest in step 4, the
+flag register is set in step 5, and the cover is reported in step 6. So
+``rename.ckpt3_bmc8`` checks the state after a kill of the oldest checkpoint
+with every checkpoint in use, and one more cycle after it, while
+``rename.ckpt2_bmc5`` reaches a checkpoint that is taken and then killed or
+resolved, with its RAT and free-list head restored, but not a nested kill.
+
+The ordering check runs with ``formal/ooe_lq_order_sizes.vh``, which cuts the
+store queue to 4 entries and the physical address to 5 bits (four 8-byte
+words), so that most accesses overlap. A depth of 3 loads is not a power of
+two, like the 48-entry queue, and the Verilator run takes 6 loads. The
+k-induction has depth 2, because with the one-step offset above a depth of 1
+would assume nothing about the first state.
 
 Run times
 ---------
 
-The times below are wall-clock seconds measured by ``make formal`` with two
-jobs in parallel, about two and a quarter minutes in all before the VIQ proof
-was added. The VIQ rows come from the last full run, which took 202 s in all
-on a shared machine, with the Verilator builds of the other wrappers already
-up to date. A simulation time
+The figures below come from one ``make formal FORMAL_JOBS=2`` run from an
+empty build directory, timed with ``/usr/bin/time``. It took 209 s of CPU
+time (201 s user, 8 s system) and 358 s of wall-clock time, because the
+machine was shared, with a load average of about 25 on 8 cores. CI must
+finish on a two-core machine, so we keep the whole target within about ten
+CPU-minutes. The seconds
+column is wall-clock time as ``make formal`` prints it, and the CPU column is
+the process time that SymbiYosys reports for a proof. A simulation time
 includes its Verilator build and three seeds of 50,000 cycles. A proof is
 limited to ``FORMAL_TIMEOUT`` (1,800 s), and a time out, an error or an
 undecided result counts as a failure. The VIQ proof, which takes about
 130 s on a quiet machine, ran past 600 s in a full ``make ci`` on a loaded
-machine, so the limit was raised to 1,800 s. ``make formal`` prints one line per run
-and closes with ``N passed, N failed``. It exits non-zero when a run fails
-that is not listed in ``formal/known_failures.txt``, or when a listed run
-passes. The list is empty today.
+machine, so the limit was raised to 1,800 s. ``make formal`` prints one line
+per run and closes with ``N passed, N failed``. It exits non-zero when a run
+fails that is not listed in ``formal/known_failures.txt``, or when a listed
+run passes. The list is empty today.
 
 .. list-table::
    :header-rows: 1
-   :widths: 60 20 20
+   :widths: 55 15 15 15
 
    * - run
      - result
      - seconds
+     - CPU seconds
    * - ``issue_queue.depth4_pdr``
      - PASS
-     - 19
+     - 44
+     - 11
    * - ``issue_queue.depth6_pdr``
      - PASS
-     - 43
+     - 93
+     - 23
    * - ``issue_queue.depth4_progress_pdr``
      - PASS
-     - 22
+     - 54
+     - 14
    * - ``dcache_mshr.mshr4_pdr``
      - PASS
-     - 5
+     - 7
+     - 1
    * - ``rename.bmc4``
      - PASS
-     - 29
+     - 49
+     - 14
+   * - ``rename.ckpt2_bmc5``
+     - PASS
+     - 43
+     - 12
+   * - ``rename.ckpt3_bmc8``
+     - PASS
+     - 49
+     - 13
+   * - ``rename.ckpt3_cover7``
+     - PASS
+     - 9
+     - 3
    * - ``viq.rows4_tags4_pdr``
      - PASS
-     - 132
+     - 170
+     - 50
+   * - ``lq_order.lq3_sq4_kind``
+     - PASS
+     - 17
+     - 5
+   * - ``lq_order.lq4_sq4_kind``
+     - PASS
+     - 38
+     - 11
    * - Verilator, issue queue, 6 rows with reissue
      - PASS
-     - 45
+     - 54
+     - not split out
    * - Verilator, issue queue, 4 rows without reissue
      - PASS
-     - 32
+     - 12
+     - not split out
    * - Verilator, MSHRs
      - PASS
-     - 26
+     - 11
+     - not split out
    * - Verilator, rename
      - PASS
-     - 29
+     - 19
+     - not split out
    * - Verilator, VIQ and tag pool with their bound checkers
      - PASS
-     - 67
+     - 20
+     - not split out
+   * - Verilator, ordering check, 6 loads and 4 stores
+     - PASS
+     - 14
+     - not split out
 
 Checks of the checks
 --------------------
@@ -353,7 +482,22 @@ show that the properties are not vacuous:
 - letting the memorization bit verify its tag in the cycle the row is
   invalidated fails ``ok_verify_sound`` at step 10;
 - removing a tag-owning row before its own tag resolves fails ``ok_shadow``
-  and ``ok_owners`` at step 5.
+  and ``ok_owners`` at step 5;
+- a kill that frees only its own checkpoint and not the younger ones fails
+  ``ok_ckpt_valid`` in ``rename.ckpt3_bmc8`` at step 5.
+
+The ordering check was run the same way, as a bounded proof of depth 12 at 3
+loads, against a copy of ``ooe_lq_order_check`` with each of these faults:
+
+- skipping a load whose data was forwarded from the checking store itself
+  (``forward_dist`` not tested against zero) fails ``ok_found`` at step 5;
+- counting the store as older than a load at the load's own store-queue
+  position (``<=`` for ``<`` in ``entry_younger``) fails ``ok_stale`` at
+  step 4;
+- keeping loads that are killed in the check cycle fails ``ok_found`` at
+  step 5;
+- starting the upper search one entry above the head fails ``ok_oldest`` at
+  step 7.
 
 The VIQ wrapper in Verilator also carries the bound checkers of both units,
 and one-line faults in a copy of the RTL were caught there as follows:
@@ -367,26 +511,42 @@ a legal environment: taking a report for a row that is not issued (the
 load-store unit reports only issued rows) and taking a request for a tag that
 is resolving (a row requests its own tag once).
 
-A kill that frees only its own checkpoint and not the younger ones passes
-``rename.bmc4``, because two nested checkpoints and a kill need five cycles.
-The Verilator run fails it on ``a_ckpt_valid`` within about 100 cycles.
+The same fault of the nested kill passes ``rename.bmc4`` and
+``rename.ckpt2_bmc5``, because neither reaches a kill with two checkpoints
+held, and the Verilator run fails it on ``a_ckpt_valid`` within about 100
+cycles.
 
 The rename wrapper found no fault in the RTL. Its early failures in simulation
 were all in the shadow model (a kill did not release the killed branch's hold
 on its checkpoint, and 32-bit pointer differences wrapped), and were fixed in
-the wrapper.
+the wrapper. The ordering check wrapper found no fault in the RTL either. Its
+early counterexamples were a forwarding store that drains in the cycle of the
+load's outcome, which the reference now treats as gone, and unreachable
+states, which the lemmas now exclude.
 
 What is not proved
 ------------------
 
-- Rename is proved only to 4 cycles from reset, which covers rename, commit,
-  one checkpoint with its resolve or kill, and a flush, but not nested
-  checkpoints. We ran abc pdr for up to thirteen minutes, abc bmc3 and smtbmc with yices,
-  boolector and bitwuzla on it. Every engine stalls at the fifth step, also
-  with 2 rename slots and also without ``ok_partition``, so the cost is not
-  only the pigeonhole shape of the partition check. The Verilator run is the
-  evidence for longer sequences. A next step is to compare the RTL with a
-  reference free list and RAT entry by entry and prove the reference apart.
+- Rename is bounded. The register numbers, the RAT and the list positions
+  are proved for one cycle of operation at the formal size and for two at the
+  two-checkpoint size, which does not reach a nested kill or a commit
+  between a checkpoint and its kill. The checkpoint valid bits and older
+  vectors are proved for five cycles, which reaches a kill of the oldest of
+  three held checkpoints. Earlier runs of abc pdr for up to thirteen minutes,
+  abc bmc3 and smtbmc with yices, boolector and bitwuzla all stalled one step
+  past the depth of ``rename.bmc4``. We then tried k-induction of depth 2,
+  with a lemma that tied each held checkpoint to its branch in the shadow
+  ROB, and abc pdr, on the checkpoint bookkeeping with and without the list
+  pointers. None finished within three to five minutes, which is past what
+  CI can spend, and the lemma was dropped. Run alone at the formal size to
+  depth 6, ``ok_ckpt_valid``, ``ok_ckpt_order`` and ``ok_free_count`` finish
+  in seconds while ``ok_list_heads`` stalls, and at the two-checkpoint size
+  with an 8-op shadow ROB ``ok_partition``, ``ok_flight_order`` and
+  ``ok_rat_model`` stall alone at depth 5. The cost lies in counting
+  destinations over the shadow ROB and in the partition of register numbers.
+  The Verilator run is the evidence for longer sequences. A next step is to
+  keep each op's list position in the shadow ROB, so that no check counts
+  over it.
 - The MSHR line uniqueness rests on the controller's rule that it allocates
   only after a miss in every MSHR. ``ooe_dcache_ctrl`` itself is not in the
   proof.
@@ -407,3 +567,13 @@ What is not proved
   the engine has a rename stage between them.
 - The slice is proved alone with its pool. Three slices sharing one pool, and
   the wiring into ``ooe_core``, are not proved.
+- The ordering check is proved alone. The wrapper keeps the load-queue fields
+  that feed it as ``ooe_load_queue`` keeps them, but the load queue itself is
+  not in the proof. Its full flag comes from the store queue's count after the
+  whole group, which differs from a load's own older stores when a younger
+  store of the same group fills the queue. At 32 entries such a load has 29
+  to 31 older stores, while the flag is read only at 0 or 32 and is cleared
+  by the next drain, so it has no effect. The wrapper allocates one op a
+  cycle and does not show this.
+- Misaligned loads and stores, which trap, and the store's pc and the load's
+  reorder-buffer index, which are payload, are not checked.
