@@ -497,7 +497,9 @@ loads, against a copy of ``ooe_lq_order_check`` with each of these faults:
 - keeping loads that are killed in the check cycle fails ``ok_found`` at
   step 5;
 - starting the upper search one entry above the head fails ``ok_oldest`` at
-  step 7.
+  step 7;
+- ignoring ``entry_sq_full``, so that a load with every store-queue entry
+  older counts none, fails ``ok_found`` at step 8 (depth 14).
 
 The VIQ wrapper in Verilator also carries the bound checkers of both units,
 and one-line faults in a copy of the RTL were caught there as follows:
