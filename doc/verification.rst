@@ -203,9 +203,9 @@ count nor end it. An episode that reaches 17 cycles fails the test. The
 monitor prints the episodes and the longest per queue, and the cycles where
 ``free_count`` differs from the shadow, which checks the shadow only.
 
-To show that the episode logic can fail, the testbench was built once with
-the blocked condition weakened to a full queue, and ``spec_row_reserve`` then
-failed with IQ0 episodes of up to 27 cycles.
+Built once with the blocked condition weakened to a full queue, the monitor
+failed ``spec_row_reserve`` with IQ0 episodes of up to 27 cycles, which shows
+that an episode can fail a test.
 
 At the end of every test the testbench also prints these counters:
 
@@ -221,19 +221,34 @@ At the end of every test the testbench also prints these counters:
 
 ``+no_hit_spec`` sets ``mspecctl.NO_HIT_SPEC`` after every reset.
 
-Netlist build
-~~~~~~~~~~~~~
+Netlist build and gate-level runs
+~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~
 
 With ``+define+OOE_NETLIST`` the testbench takes a flat netlist of
 ``ooe_core`` with no parameters, and every statement that reaches inside the
 core is left out: the VIQ monitors and counters, the queue shadows and the
-dispatch-bound monitor, and ``+no_hit_spec``, which fails the run. A netlist
-run still checks every retired op against the ISA model, the branch port and
-the port checkers, and can be compared with Spike. ``make test-flop-hold``
-and ``make test-gate`` use this build (Physical build, sections Flop hold and
-Gate-level runs). A netlist written before ``techmap`` must not be run in
-Verilator 5.052, which reads a part-select with a negative start as if the
-start were 0.
+dispatch-bound monitor. ``+no_hit_spec`` fails such a run. A netlist run
+still checks every retired op against the ISA model, the branch port and the
+port checkers, and can be compared with Spike. ``make test-flop-hold`` uses
+this build (Physical build, section Flop hold).
+
+``make test-gate`` runs outside CI. ``syn/ooe_gate_netlist.tcl`` reads the RTL
+with ``read_slang``, maps each module to Yosys's generic gates with
+``synth -noabc`` and flattens the engine, with clock gates and RAM wrappers
+kept as black boxes whose RTL models are compiled beside the netlist. Two runs
+use the netlist:
+
+- ``gate-program`` runs ``mem_loadstore`` with ``+fe_noisy=30`` in the
+  netlist build, against the ISA model and Spike.
+- ``gate-reset`` runs the netlist in Icarus from all X, holds ``rst_n`` low
+  for one rising edge and checks that ``s_dispatch_ready``,
+  ``m_redirect_valid``, ``m_branch_valid``, ``m_trace_valid``, the five AXI
+  valids and readies and ``sleep`` are 0 or 1 in each of the first 16 cycles
+  after reset. Unknown data outputs are logged and do not fail the run.
+
+A netlist that Verilator 5.052 runs must be written after ``techmap``,
+because Verilator reads a part-select with a negative start, which the slang
+front end writes for byte-lane writes, as if the start were 0.
 
 Test plan
 ---------
@@ -655,13 +670,10 @@ M29     ``test-issue``              trace reads of register 0 in the operand pat
 M31     ``test-cgt``                ``flush_empties_checkpoints``
 ======  ==========================  ===================================================
 
-Three survive. M10 sets every dirty bit at reset, and a dirty bit is read only
-with its valid bit, so it should be invisible. ``make mutant-eqy-m10`` splits
-into about 78,000 partitions and has not finished. M12 keeps the branch
-unit's resolved and verified bits over a reset and a flush. M03 sets the
-reset value of the reorder buffer's exception index to all ones, which is
-held only in the first cycle after reset while its valid bit is clear. M03 and
-M12 have no equivalence check.
+M03 (reorder buffer), M10 (data cache) and M12 (branch unit) survive, each
+with its reason in ``dv/mutants/known_survivors.tsv``. ``make mutant-eqy-m10``
+splits into about 78,000 partitions and has not finished, and M03 and M12 have
+no equivalence check.
 
 Results
 -------
