@@ -5,8 +5,8 @@ The engine is verified at its top level in a module-based SystemVerilog
 testbench that runs in Verilator. Bus-functional models stand in for the front
 end, the L2 and the interrupt controller, and an in-order ISA model checks
 every slot of the retire trace. Spike runs each program on its own, and its
-commit log must match the engine's trace for every program that takes no
-interrupt and writes no engine-specific CSR. The hardest units also have a
+commit log must match the engine's trace for every program that the test
+list marks. The hardest units also have a
 testbench of their own with a transaction-level model. The testbenches and
 models are written from the interface specification, the speculation units
 note, the replay protocol note and the RISC-V specifications, without
@@ -261,8 +261,8 @@ Programs are assembly files in ``dv/tests/cases``, linked with
 gcc-riscv64-unknown-elf. Each returns from ``ooe_main`` to pass or jumps to
 ``ooe_fail`` with the case number in ``gp``, and the start-up code writes
 ``case << 1 | 1`` to ``tohost``. The start-up code provides the interrupt
-handler and hooks for expected exceptions. Every program checks its own
-results as well as being checked by the ISA model.
+handler and hooks for expected exceptions. Most programs also check their
+own results, and the ISA model checks every op they retire.
 
 ``dv/tests/ooe_tests.txt`` names each test, its program, whether Spike is
 compared, its groups and its plusargs.
@@ -524,10 +524,10 @@ them, and ``ooe_perf_report.py`` tabulates them after ``make test-perf``.
 Unit testbenches
 ~~~~~~~~~~~~~~~~
 
-Each unit testbench runs with assertions and the unit's bound checkers on,
-from random initial state where it has random stimulus, and closes with
-``N passed, N failed``. A build that fails, or a run that stops without its
-closing line, counts as a failure.
+Every unit testbench runs with assertions on and closes with ``N passed, N
+failed``, and all but those of the CGT and the LAP compile the unit's bound
+checkers. A build that fails, or a run that stops without its closing line,
+counts as a failure.
 
 .. list-table::
    :header-rows: 1
