@@ -549,7 +549,7 @@ counts as a failure.
        the wrap, reset in operation
    * - ``test-issue``
      - issue queue against a model at seven depth and port configurations,
-       cap blocks with every port selecting; the operand path (scoreboard,
+       cap blocks with every port selecting. The operand path (scoreboard,
        register file, bypass, misspeculate drop in register read) on two
        seeds
    * - ``test-exec``
@@ -682,9 +682,11 @@ The figures below are read from the README's measured results and from the
 Formal verification note. Each row names the make target that measured it.
 Where a figure was recorded on an earlier tree, the tree column says which.
 The storage changes are the five changes of Design review, section Storage
-changes. The clean-clone ``make ci`` run was made on the current RTL and
-passed every test of ``make test``, ``make formal`` and ``make mutants``, so
-pass counts of those targets hold for this tree.
+changes. The latest clean-clone ``make ci`` run was made on the current RTL,
+and every check of ``make lint``, ``make elab``, ``make test``, ``make
+formal`` and ``make mutants`` passed apart from the failures listed in
+``dv/known_issues.txt`` and the listed surviving mutants, so the pass counts of those targets hold for this
+tree.
 
 .. list-table::
    :header-rows: 1
