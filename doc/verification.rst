@@ -608,32 +608,22 @@ Faults found and the tests that now cover them
 
    * - fault
      - covered by
-   * - a load held by a partly overlapping store hung, because the store
-       left a full store queue in the
-     - ``mem_drain_reuse`` (``rand_long_102`` first showed it)
-   * - load's DC2 cycle and its entry went to a younger
-     - 
-   * - store
-     - 
-   * - a skipped array read did not search the store queue, so a verifying
-       issue retired stale data behind an
+   * - A load held by a partly overlapping store hung, because the store
+       left a full store queue in the load's DC2 cycle and its entry went to
+       a younger store.
+     - ``mem_drain_reuse`` (first seen in ``rand_long_102``)
+   * - A verifying issue that skipped the array read did not search the
+       store queue, and retired stale data behind an older overlapping
+       store.
      - ``spec_governor_throttle``
-   * - older overlapping store
-     - 
-   * - branches removed before they resolved let wrong
-     - ``user_mode``, ``irq_*``, ``model_r5``
-   * - paths retire
-     - 
-   * - ``branch_checkpoints`` and ``flush_under_misses`` did
+   * - Branches removed before they resolved let wrong paths retire.
+     - ``user_mode``, the ``irq_*`` programs, ``model_r5``
+   * - ``branch_checkpoints`` and ``flush_under_misses`` did not finish at
+       ``ROB_DEPTH`` 64 and 192 and at ``NUM_MSHRS`` 4.
      - group ``params`` at every end point
-   * - not finish at ``ROB_DEPTH`` 64 and 192 and
-     - 
-   * - ``NUM_MSHRS`` 4
-     - 
-   * - the store-set predictor raised ``train_accept`` in a
+   * - The store-set predictor raised ``train_accept`` in a reset cycle,
+       which the speculation units note now forbids.
      - reset cases of ``test-store-set``
-   * - reset cycle, which the note now forbids
-     - 
 
 Mutants
 ~~~~~~~
