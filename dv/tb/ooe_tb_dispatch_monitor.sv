@@ -30,6 +30,8 @@ module ooe_tb_queue_rows #(
   int                 full_run;
   int                 longest_full;  // consecutive full cycles
   int                 most_issued_full;  // most issued rows in a full cycle
+  bit                 trace;  // +queue_trace: row counts of every nearly full cycle
+  longint             cycle;
 
   assign full       = &valid_reg;
   assign all_issued = (valid_reg & ~issued_reg) == '0;
@@ -44,11 +46,18 @@ module ooe_tb_queue_rows #(
     full_run = 0;
     longest_full = 0;
     most_issued_full = 0;
+    trace = $test$plusargs("queue_trace");
+    cycle = 0;
   end
 
   always @(posedge clk) begin
     logic [DEPTH-1:0] valid_next;
     logic [DEPTH-1:0] issued_next;
+    cycle++;
+    if (trace && rst_n && $countones(valid_reg) >= DEPTH - 2)
+      $display("tb: %m cycle %0d: %0d valid, %0d issued, free %0d, insert %b, select %h, remove %h, reissue %h",
+               cycle, $countones(valid_reg), $countones(issued_reg), free_count, insert_accept,
+               select_rows, remove_rows, reissue_rows);
     if (!rst_n) begin
       valid_reg  <= '0;
       issued_reg <= '0;
@@ -123,6 +132,10 @@ module ooe_tb_dispatch_bound_monitor #(
   int     entry_wait;  // cycles since the waiting op first met a blocked queue
   int     entry_need;
   int     worst_entry  [NUM_NEEDS];
+  longint iq0_blocked_cycles;
+  longint iq1_blocked_cycles;
+  longint mq_blocked_cycles;
+  longint both_blocked_cycles;  // IQ0 and IQ1 blocked in one cycle
 
   initial begin
     length = 0;
@@ -131,6 +144,10 @@ module ooe_tb_dispatch_bound_monitor #(
     errors = 0;
     entry_wait = 0;
     entry_need = NEED_NONE;
+    iq0_blocked_cycles = 0;
+    iq1_blocked_cycles = 0;
+    mq_blocked_cycles = 0;
+    both_blocked_cycles = 0;
     for (int n = 0; n < NUM_NEEDS; n++) begin
       episodes[n] = 0;
       worst[n] = 0;
@@ -192,6 +209,12 @@ module ooe_tb_dispatch_bound_monitor #(
 
   always @(posedge clk) begin
     cycle++;
+    if (rst_n && !sleep) begin
+      if (iq0_blocked) iq0_blocked_cycles++;
+      if (iq1_blocked) iq1_blocked_cycles++;
+      if (mq_blocked) mq_blocked_cycles++;
+      if (iq0_blocked && iq1_blocked) both_blocked_cycles++;
+    end
     if (!rst_n || kill_valid || flush_valid) close_episode();
     else if (!sleep) begin
       if (wait_valid && need_blocked) begin
@@ -219,6 +242,11 @@ module ooe_tb_dispatch_bound_monitor #(
              episodes[NEED_INT], worst[NEED_INT], worst_cycle[NEED_INT]);
     $display("tb: dispatch bound entry after a blocked queue: worst %0d cycles iq0, %0d iq1, %0d mq, %0d alu",
              worst_entry[NEED_IQ0], worst_entry[NEED_IQ1], worst_entry[NEED_MQ], worst_entry[NEED_INT]);
+    $display("tb: dispatch bound counts: iq0 %0d blocked %0d episodes %0d worst, iq1 %0d blocked %0d episodes %0d worst, mq %0d blocked %0d episodes %0d worst, both integer queues %0d blocked, alu %0d episodes %0d worst, %0d over limit",
+             iq0_blocked_cycles, episodes[NEED_IQ0], worst[NEED_IQ0],
+             iq1_blocked_cycles, episodes[NEED_IQ1], worst[NEED_IQ1],
+             mq_blocked_cycles, episodes[NEED_MQ], worst[NEED_MQ],
+             both_blocked_cycles, episodes[NEED_INT], worst[NEED_INT], errors);
     if (errors != 0)
       $display("ERROR dispatch bound monitor: %0d episodes over %0d cycles", errors, LIMIT);
     return errors;
