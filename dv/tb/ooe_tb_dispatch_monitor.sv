@@ -136,6 +136,7 @@ module ooe_tb_dispatch_bound_monitor #(
   longint iq1_blocked_cycles;
   longint mq_blocked_cycles;
   longint both_blocked_cycles;  // IQ0 and IQ1 blocked in one cycle
+  bit     required     [NUM_NEEDS];  // +bound_expect_<need>: an episode must be seen
 
   initial begin
     length = 0;
@@ -148,6 +149,11 @@ module ooe_tb_dispatch_bound_monitor #(
     iq1_blocked_cycles = 0;
     mq_blocked_cycles = 0;
     both_blocked_cycles = 0;
+    required[NEED_NONE] = 0;
+    required[NEED_IQ0] = $test$plusargs("bound_expect_iq0");
+    required[NEED_IQ1] = $test$plusargs("bound_expect_iq1");
+    required[NEED_MQ] = $test$plusargs("bound_expect_mq");
+    required[NEED_INT] = $test$plusargs("bound_expect_alu");
     for (int n = 0; n < NUM_NEEDS; n++) begin
       episodes[n] = 0;
       worst[n] = 0;
@@ -249,6 +255,15 @@ module ooe_tb_dispatch_bound_monitor #(
              both_blocked_cycles, episodes[NEED_INT], worst[NEED_INT], errors);
     if (errors != 0)
       $display("ERROR dispatch bound monitor: %0d episodes over %0d cycles", errors, LIMIT);
+
+    // A program written to block a queue fails when it no longer does.
+    for (int n = NEED_IQ0; n < NUM_NEEDS; n++) begin
+      if (required[n] && episodes[n] == 0) begin
+        errors++;
+        $display("ERROR dispatch bound monitor: no %s episode, which the test expects",
+                 n == NEED_IQ0 ? "iq0" : n == NEED_IQ1 ? "iq1" : n == NEED_MQ ? "mq" : "alu");
+      end
+    end
     return errors;
   endfunction
 

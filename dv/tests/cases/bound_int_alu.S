@@ -14,8 +14,7 @@
 //
 // M rises by one every second step from M_FIRST to M_LAST, so the step with M
 // equal to the queue depth less 2 fills both queues at any INT_IQ_DEPTH when
-// RESERVE is 0, and the one with the depth less 4 meets the cap at the reset
-// RESERVE of 2. The blocks of multiplies and ALU ops are entered part way down
+// RESERVE is 0. The blocks of multiplies and ALU ops are entered part way down
 // by a computed jump, and the loop has no other branch that mispredicts before
 // the predicted load, because the predictor does not see branch kills.
 #ifndef RESERVE

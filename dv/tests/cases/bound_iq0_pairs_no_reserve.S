@@ -1,0 +1,2 @@
+#define RESERVE 0
+#include "bound_iq0_pairs.S"
