@@ -9,9 +9,11 @@
 // pair a cycle while their tag waits for the pointer. The multiply behind them
 // waits at dispatch.
 //
-// After WARM steps that train the predictor, P rises by one every second step
-// from P_FIRST to P_LAST, so the step with 2P equal to the queue depth fills
-// IQ0 at any INT_IQ_DEPTH. With a RESERVE of
+// After WARM steps that train the predictor, P falls by one every second step
+// from P_LAST to P_FIRST, so the step with 2P equal to the queue depth fills
+// IQ0 at any INT_IQ_DEPTH. P falls rather than rises, because with P rising
+// the load misspeculated in the early steps on the 24-row build, which do not
+// fill the queues, and was no longer predicted when the step that fits came. With a RESERVE of
 // 0 the cap gate lets the last pair issue, and IQ0 is then full of issued rows
 // that hold the tag until the pointer returns. The blocks are entered part way
 // down by a computed jump, and the loop has no other branch that mispredicts
@@ -75,10 +77,10 @@ ooe_main:
   // step number in s1, P in s7
 2:
   addi s7, s1, -WARM
-  srai s7, s7, 1
-  addi s7, s7, P_FIRST
-  li t0, P_FIRST
-  max s7, s7, t0
+  max s7, s7, zero
+  srli s7, s7, 1
+  li t0, P_LAST
+  sub s7, t0, s7
   mul t0, s1, s9
   srli t0, t0, 58
   la t1, wake
