@@ -123,9 +123,15 @@ Findings
      - ``make test-issue`` (cap blocks with every port selecting), ``make model``.
        At the top level the caps come from the governor (queue depth less
        ``RESERVE``), and the dispatch-bound monitor runs in every
-       ``make test-top`` program, ``spec_row_reserve`` among them. No
-       program has yet filled a queue with issued rows only, so the bound is
-       watched but not reached.
+       ``make test-top`` program, ``spec_row_reserve`` among them. The
+       ``bound_int`` programs fill IQ0 and IQ1 with issued rows together with
+       a ``RESERVE`` of 0, at the default build and with ``INT_IQ_DEPTH`` 16
+       and ``NUM_TAGS`` 8, and the op behind them waited 1 cycle. With the
+       reset ``RESERVE`` neither queue was blocked. With a ``RESERVE`` of 0
+       the fix still lets the selects of one cycle take the count up to the
+       cap, which is then the depth: ``bound_iq0_pairs_no_reserve`` fills
+       IQ0 with issued rows holding a tag and a multiply waits past the
+       bound. It is an open known issue.
    * - R8
      - A row wins the load port before its predicted access. Its check fails
        and frees the tag, and the predicted access then writes the register

@@ -251,7 +251,20 @@ the ALU case, the number of episodes and the longest with the cycle in which
 it ended. For each queue it also prints the most valid and the most issued
 rows seen, the blocked cycles, and the cycles in which ``free_count`` differs
 from the number of free rows in the shadow. That last figure checks the
-shadow itself and does not fail a test.
+shadow itself and does not fail a test. One further line gathers the counts
+in a fixed form for reports:
+
+.. code-block:: text
+
+   tb: dispatch bound counts: iq0 B blocked E episodes W worst, iq1 ..., mq ...,
+       both integer queues B blocked, alu E episodes W worst, N over limit
+
+Blocked is the number of cycles outside sleep in which the queue was blocked,
+and both integer queues is the number in which IQ0 and IQ1 were blocked
+together. The line is printed as one line. With ``+queue_trace`` each queue
+shadow also prints, for every cycle in which the queue has at most two free
+rows, its valid and issued rows, ``free_count``, and the insert, select,
+remove and reissue vectors.
 
 The governor drives ``reserve_cap`` of every queue from ``mspecctl.RESERVE``.
 Rows keep a tag for long only behind a predicted load whose check waits, and
@@ -361,9 +374,15 @@ kernel_array_sum            sum of a 16 KiB array, four passes                  
 kernel_aos                  array of 512 four-long structures, four update passes             model and Spike
 kernel_two_array            y += 3x over two 8 KiB arrays, four passes                        model and Spike
 kernel_indirect             sum of a[idx[i]] over 2,048 elements, four passes                 model and Spike
+kernel_pool_list            768 records of 32 bytes from a pool, linked in order, walked      model and Spike
+                            four times by their next pointers
+kernel_row_table            64 row pointers to rows 640 bytes apart (40 KiB), summed column   model and Spike
+                            by column
+kernel_packed_records       1,024 packed 24-byte records, each found from the length field    model and Spike
+                            of the one before, walked four times
 csr_counters                event numbers, counter writes, inhibit and counting               engine
 perf_replay_*               replayed share of issues on the chase and hash kernels            engine
-perf_speedup_*              ops per cycle, speculation off and on, on five strided kernels    engine
+perf_speedup_*              ops per cycle, speculation off and on, on eight strided kernels   engine
 rand_1 to rand_8            random programs, 60 blocks each                                   model and Spike
 rand_long_101 to 104        random programs, 20,000 blocks each (``test-long``)               model and Spike
 irq_basic                   MSI, MTI, MEI, their priority, masking by mie, vectored mode      model
@@ -476,16 +495,19 @@ step holds its queue for about the L2 latency.
 
 A queue cannot be held full of issued rows for long, for two reasons:
 
-- The cap gate leaves room for a select on every port of the queue, so the
-  issued rows with pending tags stay at most the cap less the ports. With the
-  reset ``RESERVE`` of 2 that is 20 rows in IQ0, 19 in IQ1 and 16 in the MQ.
+- The cap gate stops a row with pending tags from issuing once the issued
+  rows with pending tags plus the queue's ports would pass the cap. The
+  selects of the cycle in which the count reaches the cap less the ports can
+  still take it up to the cap, so the count stays at most the cap, which is
+  22 rows in IQ0 and IQ1 and 18 in the MQ with the reset ``RESERVE`` of 2.
 - An issued row with an empty vector leaves one cycle after its select,
   unless it is a load that owns an unresolved tag. Such a load leaves five
   cycles after the select of its own check.
 
-So IQ0 and IQ1 can be blocked only with a ``RESERVE`` of 0, and then only for
-the cycle after a group of ops that need no tag has issued on every port at
-once. The MQ can be blocked with the reset ``RESERVE``: the root of every
+So with a ``RESERVE`` above 0, IQ0 and IQ1 can be blocked only for the cycle
+after a group of ops that need no tag has taken the reserved rows and issued
+at once. With a ``RESERVE`` of 0 the cap is the depth, and a queue can fill
+with issued rows that hold tags (see IQ0 filled at a RESERVE of 0 below). The MQ can be blocked with the reset ``RESERVE``: the root of every
 pending tag is a predicted load that waits, unissued, for its base, and once
 the base arrives several roots issue one a cycle and every row is issued
 until the first of them is removed. In every program the op at dispatch waits
@@ -535,14 +557,115 @@ same figures. No other program of that run blocked a queue. The nearest were
 MQs full with 18 of 20 rows issued (``rand_spec_6`` and
 ``spec_irq_reissue``).
 
-IQ0 was never blocked. With 22 multiplies held on the tag and a stream of
-multiply and branch pairs behind them it reached 23 issued rows, and a copy
-run by hand with 20 multiplies reached 21, so the two ops of a pair were
-never both issued at the start of one cycle. Copies run by hand with pairs of
-a multiply and an ALU op, steered to IQ0 because IQ1 was full, also stopped at
-23. Why they are not is not visible at the ports the
-monitor reads. The ALU case, which needs both integer queues blocked at
-once, was therefore not reached either.
+In ``bound_iq0_mul_no_reserve`` IQ0 reached 23 issued rows and no more. With
+22 multiplies held on the tag, the two ops of a multiply and branch pair were
+never both issued at the start of one cycle, and copies run by hand with 20
+multiplies, or with pairs of a multiply and an ALU op, stopped one row short
+in the same way. Why is not visible at the ports the monitor reads.
+
+Both integer queues
+~~~~~~~~~~~~~~~~~~~
+
+Three programs block IQ0 and IQ1 together. Each step loads a pointer from a
+cold line and a predicted word through it, as above. M multiplies on the word
+go to IQ0 and M - 1 ALU ops on it to IQ1, where they issue and hold the
+word's tag. With a ``RESERVE`` of 0 and M equal to the queue depth less 2,
+they leave two rows of IQ0 and three of IQ1. Five ops without tags then take
+the last rows: a multiply and a branch in IQ0, and a divide to x0 and two ALU ops
+in IQ1. They wait for a load from a table of wake words, whose address is the
+quotient of a long divide started at the top of the step. All five are woken
+together, issue on every port of both queues in one cycle, and leave both
+queues full of issued rows in the next, while the op behind them waits at
+dispatch. M rises by one every second step from 12 to 30, so the step that
+fits is found at any ``INT_IQ_DEPTH`` from 16 to 32 without a constant of the
+build.
+
+=============================  =========  ===================================================
+program                        RESERVE    op that waits behind the five
+=============================  =========  ===================================================
+``bound_int_alu``              2          an ALU op, which needs either integer queue
+``bound_int_alu_no_reserve``   0          an ALU op
+``bound_int_mul_no_reserve``   0          a multiply, which needs IQ0
+=============================  =========  ===================================================
+
+``bound_int_alu`` is compared with Spike. The other two include it with
+``RESERVE`` and the waiting op redefined, write ``mspecctl``, and are checked
+by the ISA model and their own sums. Two effects shaped the programs:
+
+- The load-address predictor does not see branch kills, so a mispredicted
+  branch ahead of the predicted load leaves its stride one step ahead, and
+  the load's tag then misspeculates. An earlier version with nested loops and
+  a branch on the step number had the load predicted in only 9 of 38 steps.
+  The steps are one loop, and the blocks of multiplies and ALU ops are entered
+  part way down by computed jumps that come after the predicted load.
+- Five ops woken by the divide's own result issued in two cycles, because
+  the divide to x0 was selected two cycles after the other four. The
+  interface and microarchitecture notes do not say in which cycle after a
+  divide's announcement the divide port selects again. The wake word's load
+  comes after the divider is idle, and its address is picked by a hash of the
+  step number, so that it is not predicted and does not wake the five early.
+
+The counts are those of the ``tb: dispatch bound counts`` line. The default
+build is the one of ``make test-top``. The second build has ``INT_IQ_DEPTH``
+16 and ``NUM_TAGS`` 8 together (``-GINT_IQ_DEPTH=16 -GNUM_TAGS=8``), which is
+not one of the ten end points of ``make test-top-params``, and was run by hand
+with the same test runner and plusargs.
+
+Blocked counts cycles, and an episode is a wait at dispatch on a blocked
+queue, as above. Every run passed, with no wait past the bound.
+
+============================  =====================  =======  ===========  ===========  ===========  ============  ==========
+program                       build                  RESERVE  IQ0 blocked  IQ0 waits    IQ1 blocked  both blocked  ALU waits
+============================  =====================  =======  ===========  ===========  ===========  ============  ==========
+``bound_int_alu``             default                2        0            none         0            0             none
+``bound_int_alu_no_reserve``  default                0        2            none         4            2             2, 1 cycle
+``bound_int_mul_no_reserve``  default                0        2            2, 1 cycle   4            2             none
+``bound_int_alu``             16 rows, 8 tags        2        0            none         0            0             none
+``bound_int_alu_no_reserve``  16 rows, 8 tags        0        2            none         4            2             2, 1 cycle
+``bound_int_mul_no_reserve``  16 rows, 8 tags        0        2            2, 1 cycle   4            2             none
+============================  =====================  =======  ===========  ===========  ===========  ============  ==========
+
+Each build blocks both queues in the two steps whose M fits it. IQ1 is also
+blocked alone, for one cycle, in each of the two steps with M one larger,
+where IQ1 holds one more row with the tag and two of the five ops fill it.
+With the reset ``RESERVE`` the cap keeps rows free in every step, so the op
+behind the five enters without waiting on a blocked queue. The older programs, whose counts are
+fixed for 24 rows, were also run on the 16-row build: ``bound_mq_store``
+gave the same 60 MQ episodes of at most 2 cycles, and ``bound_iq0_mul`` and
+``bound_iq1_div`` blocked no queue.
+
+A program that is meant to block a queue names it with
+``+bound_expect_<queue>`` in the test list (``iq0``, ``iq1``, ``mq`` or
+``alu``), and the monitor fails the run when no op waited on that queue
+blocked. ``bound_mq_store``, ``bound_iq1_div_no_reserve`` and the two
+``bound_int`` programs with a ``RESERVE`` of 0 carry it.
+
+IQ0 filled at a RESERVE of 0
+~~~~~~~~~~~~~~~~~~~~~~~~~~~~
+
+``bound_iq0_pairs`` puts 2P divides to x0 on the predicted word into IQ1,
+so that the P pairs of a multiply and an ALU op that follow go to IQ0. The
+pairs use the word and a wake word loaded as in the ``bound_int`` programs,
+so they are woken together and issue one pair a cycle while the word's tag
+waits for the pointer. A multiply follows them. After eight steps that train
+the predictor, P falls by one every second step from 16 to 8, so the step
+with 2P equal to the depth is found at any ``INT_IQ_DEPTH``. With P rising,
+the load misspeculated in the early steps on the 24-row build, which do not
+fill the queues, and was no longer predicted when the step that fits came.
+``bound_iq0_pairs_no_reserve`` is the same program with a ``RESERVE`` of 0.
+
+With a ``RESERVE`` of 0 the pairs pass the point where the count is the
+depth less 2, and the last pair issues as well. IQ0 then holds nothing but
+issued rows with the word's tag, and the multiply waits at dispatch until
+the pointer returns from the L2 and the tag is verified.
+
+BOUND_PAIRS_TABLE
+
+This breaks the specification's 16-cycle bound, so
+``bound_iq0_pairs_no_reserve`` fails and is listed in ``dv/known_issues.txt``.
+The specification gives the bound without naming a ``RESERVE`` below which it
+no longer holds. With the reset ``RESERVE`` the count stops at the cap, two
+rows below the depth, and the multiply enters a free row at once.
 
 Make targets
 ------------
@@ -1495,9 +1618,11 @@ What is not covered yet
   reach their case. An op invalidated by two different loads is seen only in
   ``model_r2``, ``model_r7``, ``rand_spec_1``, ``rand_spec_8`` and
   ``spec_kill_restore``.
-- The dispatch bound has been reached only in the memory queue, and in IQ1
-  with a ``RESERVE`` of 0. IQ0 has never been blocked (see Dispatch-bound
-  programs).
+- With a ``RESERVE`` of 0 the specification's 16-cycle bound does not hold:
+  ``bound_iq0_pairs_no_reserve`` fills IQ0 with issued rows that hold a tag
+  and a multiply waits at dispatch for the L2 latency (see IQ0 filled at a
+  RESERVE of 0). With the reset ``RESERVE`` of 2 no program has blocked IQ0
+  or IQ1.
 - ``irq_random_stride`` runs ``kernel_stride``, which never enables
   interrupts, so it checks only that random interrupt lines do not disturb a
   program that masks them.
