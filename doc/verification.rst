@@ -611,6 +611,12 @@ build is the one of ``make test-top``. The second build has ``INT_IQ_DEPTH``
 not one of the ten end points of ``make test-top-params``, and was run by hand
 with the same test runner and plusargs.
 
+A program that is meant to block a queue names it with
+``+bound_expect_<queue>`` in the test list (``iq0``, ``iq1``, ``mq`` or
+``alu``), and the monitor fails the run when no op waited on that queue
+blocked. ``bound_mq_store``, ``bound_iq1_div_no_reserve`` and the two
+``bound_int`` programs with a ``RESERVE`` of 0 carry it.
+
 Blocked counts cycles, and an episode is a wait at dispatch on a blocked
 queue, as above. Every run passed, with no wait past the bound.
 
@@ -629,16 +635,11 @@ Each build blocks both queues in the two steps whose M fits it. IQ1 is also
 blocked alone, for one cycle, in each of the two steps with M one larger,
 where IQ1 holds one more row with the tag and two of the five ops fill it.
 With the reset ``RESERVE`` the cap keeps rows free in every step, so the op
-behind the five enters without waiting on a blocked queue. The older programs, whose counts are
-fixed for 24 rows, were also run on the 16-row build: ``bound_mq_store``
-gave the same 60 MQ episodes of at most 2 cycles, and ``bound_iq0_mul`` and
-``bound_iq1_div`` blocked no queue.
-
-A program that is meant to block a queue names it with
-``+bound_expect_<queue>`` in the test list (``iq0``, ``iq1``, ``mq`` or
-``alu``), and the monitor fails the run when no op waited on that queue
-blocked. ``bound_mq_store``, ``bound_iq1_div_no_reserve`` and the two
-``bound_int`` programs with a ``RESERVE`` of 0 carry it.
+behind the five never waits on a blocked queue. The older programs, whose
+counts are fixed for 24 rows, were also run on the 16-row build.
+``bound_mq_store`` gave the same 60 MQ episodes of at most 2 cycles, and the
+other four blocked no queue, so ``bound_iq1_div_no_reserve`` fails its
+``+bound_expect_iq1`` on that build.
 
 IQ0 filled at a RESERVE of 0
 ~~~~~~~~~~~~~~~~~~~~~~~~~~~~
@@ -659,13 +660,22 @@ depth less 2, and the last pair issues as well. IQ0 then holds nothing but
 issued rows with the word's tag, and the multiply waits at dispatch until
 the pointer returns from the L2 and the tag is verified.
 
-BOUND_PAIRS_TABLE
+==============================  =====================  =======  ===========  =============  =====================
+program                         build                  RESERVE  IQ0 blocked  IQ0 waits      result
+==============================  =====================  =======  ===========  =============  =====================
+``bound_iq0_pairs``             default                2        0            none           pass
+``bound_iq0_pairs_no_reserve``  default                0        331          2, 168 cycles  fails, 2 over 16
+``bound_iq0_pairs``             16 rows, 8 tags        2        0            none           pass
+``bound_iq0_pairs_no_reserve``  16 rows, 8 tags        0        341          2, 172 cycles  fails, 2 over 16
+==============================  =====================  =======  ===========  =============  =====================
 
 This breaks the specification's 16-cycle bound, so
 ``bound_iq0_pairs_no_reserve`` fails and is listed in ``dv/known_issues.txt``.
 The specification gives the bound without naming a ``RESERVE`` below which it
 no longer holds. With the reset ``RESERVE`` the count stops at the cap, two
-rows below the depth, and the multiply enters a free row at once.
+rows below the depth. The last pair then waits in IQ0 without issuing, so the
+oldest op that has not issued is in a queue, and the multiply behind it is
+not counted.
 
 Make targets
 ------------
