@@ -428,7 +428,9 @@ bits    field              meaning
 
 ``NO_HIT_SPEC`` and ``NO_ADDR_PRED`` act through the speculation governor, and
 ``RESERVE`` sets each issue queue's row-reserve cap to its depth less
-``RESERVE``. With ``NO_ADDR_PRED`` set, no load is predicted. With ``NO_HIT_SPEC`` set, loads that are not
+``RESERVE``. A ``RESERVE`` of 0 acts as 1 and reads back as 0, because a
+queue whose every row holds an issued op with pending tags would hold
+dispatch until those tags resolve, past the 16-cycle bound. With ``NO_ADDR_PRED`` set, no load is predicted. With ``NO_HIT_SPEC`` set, loads that are not
 predicted take no tag and wake their dependents by the load-store unit's
 announcement. The write flushes the engine after it retires, so no tag is
 owned when the new value takes effect. The other fields read back what was

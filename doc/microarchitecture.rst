@@ -989,10 +989,12 @@ when they are at or below ``LOW_WATER``, so a burst of replays is corrected
 within one window and a quiet phase restores speculation within two.
 
 The reserve caps are registered from ``mspecctl.RESERVE``, which the issue
-queues' ``reserve_cap`` inputs take. With a ``RESERVE`` of 0 the cap is the
-queue depth. The cap gate still leaves room for a select on every port of
-the queue, so even then a queue never holds more issued rows with pending
-tags than its depth less its port count.
+queues' ``reserve_cap`` inputs take. The cap gate stops a row with pending
+tags from issuing once the issued rows with pending tags plus the queue's
+ports would pass the cap, but the selects of that cycle can still take the
+count up to the cap. A ``RESERVE`` of 0 is therefore taken as 1, so the cap
+is at most the depth less one, and the op at dispatch always finds a row that
+no issued op with pending tags can hold.
 
 The engine feeds the replay monitor with the select count of each queue and
 the population count of each queue's ``reissue_rows``. A throttle level above 0

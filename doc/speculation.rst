@@ -706,9 +706,12 @@ Row reserve
 The caps are registered from ``spec_ctl``: ``iq0_reserve_cap`` and
 ``iq1_reserve_cap`` are ``INT_IQ_DEPTH`` - ``RESERVE`` and ``mq_reserve_cap``
 is ``MEM_IQ_DEPTH`` - ``RESERVE``, one cycle after the ``spec_ctl`` value they
-follow. Reset sets them for a ``RESERVE`` of 2, the field's reset value.
-``RESERVE`` is at most 15 and a queue has at least 16 rows, so a cap is at
-least 1.
+follow. A ``RESERVE`` of 0 is taken as 1, so every queue keeps at least one
+row that no issued op with pending tags can hold. Without it a queue can fill
+with such rows (``bound_iq0_pairs_no_reserve`` did, and a multiply waited 168
+cycles at dispatch). Reset sets the caps for a ``RESERVE`` of 2, the field's
+reset value. ``RESERVE`` is at most 15 and a queue has at least 16 rows, so a
+cap is at least 1.
 
 Reset
 ~~~~~

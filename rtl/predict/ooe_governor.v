@@ -79,7 +79,11 @@ module ooe_governor #(
 
   wire no_addr_pred = spec_ctl[`OOE_SPECCTL_NO_ADDR_PRED];
   wire no_hit_spec = spec_ctl[`OOE_SPECCTL_NO_HIT_SPEC];
-  wire [3:0] reserve = spec_ctl[`OOE_SPECCTL_RESERVE_MSB:`OOE_SPECCTL_RESERVE_LSB];
+  wire [3:0] reserve_field = spec_ctl[`OOE_SPECCTL_RESERVE_MSB:`OOE_SPECCTL_RESERVE_LSB];
+
+  // A RESERVE of 0 keeps one row per queue. With none kept, every row can hold an issued op
+  // with pending tags, and dispatch then waits until the tags resolve, past the 16-cycle bound.
+  wire [3:0] reserve = (reserve_field == 4'd0) ? 4'd1 : reserve_field;
 
   // COUNTER TABLES
   reg [COUNTER_W-1:0] hit_counter_reg[0:ENTRIES-1];

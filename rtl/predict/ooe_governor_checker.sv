@@ -26,7 +26,8 @@ module ooe_governor_checker #(
   localparam [5:0] INT_DEPTH = INT_DEPTH_COUNT[5:0];
   localparam [5:0] MEM_DEPTH = MEM_DEPTH_COUNT[5:0];
 
-  wire [5:0] reserve = {2'b00, spec_ctl[`OOE_SPECCTL_RESERVE_MSB:`OOE_SPECCTL_RESERVE_LSB]};
+  wire [5:0] reserve_field = {2'b00, spec_ctl[`OOE_SPECCTL_RESERVE_MSB:`OOE_SPECCTL_RESERVE_LSB]};
+  wire [5:0] reserve = (reserve_field == 6'd0) ? 6'd1 : reserve_field;  // a RESERVE of 0 keeps one row
 
   // THROTTLE
   a_level_range :

@@ -179,6 +179,7 @@ package ooe_governor_model_pkg;
 
       // row reserve
       reserve = int'(in.spec_ctl[7:4]);
+      if (reserve == 0) reserve = 1;
       iq0_cap_reg = 6'(int_iq_depth - reserve);
       iq1_cap_reg = 6'(int_iq_depth - reserve);
       mq_cap_reg = 6'(mem_iq_depth - reserve);
