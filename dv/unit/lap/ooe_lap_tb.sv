@@ -459,6 +459,7 @@ module ooe_lap_tb;
       int previous_stream[SLOTS];
       bit previous_taken [SLOTS];
       int position;
+      bit flushed;
       idle_inputs();
       flush_in = rand_below(1000) < flush_permille;
 
@@ -480,10 +481,12 @@ module ooe_lap_tb;
         foreach (group_valid[slot]) group_valid[slot] = 1'b0;
         loop_position = position;
       end
+      // run_cycle returns with the inputs idle, so the flush is kept here
+      flushed = flush_in;
       next_training();
       run_cycle(expected);
       accept_group(previous_stream, previous_taken, expected);
-      if (flush_in) drop_pending();
+      if (flushed) drop_pending();
     end
   endtask
 
