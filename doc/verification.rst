@@ -662,7 +662,7 @@ Load-address predictor
 ~~~~~~~~~~~~~~~~~~~~~~
 
 The model follows the predictor operation section cycle by cycle. It holds the
-entries, the context table and the eight in-flight records, and keeps the
+entries, the context table and the sixteen in-flight records, and keeps the
 lookup register and two training stages. A training is applied whole in its
 T2 cycle, ahead of the lookups of that cycle, which gives the stated
 visibility (a training whose T0 is cycle *t* is seen by lookups from *t*\+2).
@@ -697,8 +697,8 @@ The random run has eight phases. Light phases present about one load every
 three cycles with at most 12 loads in flight, as a program would with one load
 port. Saturated phases fill every group with loads from one or two banks, or
 train in every cycle with lookups of the trained bank in the same cycle, or
-run 14 loads with up to 40 cycles of latency, which is more loads than there
-are records.
+run 14 loads and their aliased partners (up to 17 pcs) with up to 40 cycles of
+latency, which can be more loads in flight than there are records.
 
 ==========================  =============================================================
 directed test               case
@@ -718,13 +718,14 @@ directed test               case
 ==========================  =============================================================
 
 ``make test-lap`` runs seeds 21 and 22 for 80,000 random cycles each. Both
-passed every test, with 320,863 checks a run, about 68,000 trainings
-of which about 22,000 met a lookup of their bank, and about 500 flushes. The
-record rules met each other in every way the note orders them. Over the two
-runs an allocation replaced a record updated in the same cycle 1,074 times and
-a record that a training would have freed 363 times, a broken stride freed a
-record updated in the same cycle 1,063 times, and an update kept a caught-up
-record 1,229 times.
+passed every test, with 320,863 checks a run, about 63,500 trainings
+of which about 21,300 met a lookup of their bank, and about 530 flushes. Over
+the two runs an accept and a training met on one record 12,291 times, and a
+training found no record 2,714 times (directed tests that train without
+lookups, trainings under way across a flush, and instances that were not
+counted). All sixteen records were in use at times in both runs, and 1,289
+accepts found no free record. No count reached its saturation value, so that
+rule is not exercised.
 
 The two targets took 3 minutes 53 seconds together on this machine, nearly all
 of it in the four Verilator builds.
@@ -736,35 +737,39 @@ measured at the predictor's ports and summed over seeds 21 and 22.
 ==================  ==============  ==============  ==============  ==============
 stream              light coverage  light accuracy  saturated cov.  saturated acc.
 ==================  ==============  ==============  ==============  ==============
-constant            75.0%           97.8%           32.3%           25.4%
-multi-stride        48.9%           89.3%           23.5%           23.2%
-irregular           54.0%           91.9%           29.4%           18.5%
-wrapping            61.1%           91.1%           30.1%           19.3%
-aliased             0.0%            no prediction   0.8%            37.3%
+constant            68.3%           100.0%          31.5%           98.9%
+multi-stride        38.2%           85.2%           28.9%           67.6%
+irregular           56.3%           96.7%           8.6%            88.8%
+wrapping            59.8%           94.8%           33.9%           71.5%
+aliased             0.0%            no prediction   1.1%            98.9%
 random              0.0%            no prediction   0.0%            no prediction
 ==================  ==============  ==============  ==============  ==============
 
 In light traffic the context component made every prediction of the irregular
 streams and most of the wrapping ones. The aliased pair replaces its shared
-entry at every training, so it is never predicted. The saturated figures are
-low for a reason in the specified design, not a mismatch. An accepted instance
-whose lookup got no bank read, or missed, and that has no record is not
-counted anywhere, and a record allocated later starts from the entry's last
-trained address while older instances are still in flight. Both put later
-predictions one or more strides behind. In the saturated phases 32,000 to 36,000
-accepted instances a run were not counted and about 11,500 records were
-allocated behind older instances, against about 2,900 and 100 in the light
-phases. The uncounted figure includes lookups that missed because the load
-was not yet trained.
+entry at every training, so it is rarely predicted. Every accepted instance
+is counted while a record is free, so a stream of one stride keeps its
+predictions in step however many of its instances are in flight. The
+saturated losses come from three sources:
+
+- An accept that finds every record in use is not counted (1,285 in the
+  saturated phases of the two runs), and a record taken later for that load
+  starts behind its older instances (897 allocations).
+- A multi-stride stream breaks its stride at every jump, and the instances
+  in flight across the jump are predicted with the stride of the run before.
+- The context component answers only for a load with no record, which under
+  saturated traffic is seldom, so the irregular streams are rarely predicted.
+
+With the same stimulus, the predictor as it was before the records became
+counts reached 97.4% light and 28.5% saturated accuracy on the constant
+streams, because an instance whose lookup got no bank read or missed its
+entry was not counted at all.
 
 Where the notes are silent, the model takes these choices:
 
 - After reset the table and every checkpoint copy read as empty, as after a
   flush.
 - ``source_vector`` of a slot without ``rename_valid`` is not compared.
-- A training that breaks the stride frees its record even when an accept
-  updates that record in the same cycle, because only the second free
-  condition has the exception for an update.
 - A stride fits in 16 signed bits when the 40-bit difference, read as signed,
   lies between -32,768 and 32,767.
 - Predictions in a flush cycle come from the lookup of the cycle before, as
@@ -773,8 +778,8 @@ Where the notes are silent, the model takes these choices:
 Not covered by these testbenches:
 
 - The bound checkers of both units are not compiled into the unit builds.
-- Rename never accepts two instances of one load in a cycle, so the rule
-  that only the lowest one updates its record is not exercised.
+- Two accepts of one load in one cycle are never driven, because rename
+  never makes them. The bound checker asserts that in the engine build.
 - A lookup made in a flush cycle is never accepted in the next cycle.
 - The figures come from synthetic streams at the predictor's ports, not from
   programs on the engine, and say nothing yet of the speedup target.
@@ -1073,7 +1078,10 @@ read for a verifying issue whose predicted data was delivered, because its
 line is gone. It was killed by ``test-lsu`` before that. M02 left the table
 when the reorder buffer's entry writes moved into banked RAMs and its
 condition became the enable of one shared write decode, because its line is
-gone. It was killed by ``test-commit`` before that.
+gone. It was killed by ``test-commit`` before that. M35 left the table when the
+load-address predictor's in-flight records became counts of instances and the
+update condition it mutated was rewritten, because its line is gone. It was
+killed by ``test-lap`` before that.
 
 ``make mutants`` applies every mutant of the units in
 ``dv/mutants/ci_units.txt`` to its own copy of the tree and runs the row's
@@ -1097,7 +1105,7 @@ regfile  M28 to M30    ``test-top``, ``test-issue`` (M29)            3 killed
 common   M05 to M07    ``test-top``, ``test-commit`` (M06)           3 killed
 viq      M36 to M38    ``test-viq``                                  3 killed
 cgt      M31, M32      ``test-cgt``                                  2 killed
-predict  M33 to M35    ``test-lap``                                  3 killed
+predict  M33, M34      ``test-lap``                                  2 killed
 =======  ============  ============================================  ======================================
 
 Tests added for survivors
