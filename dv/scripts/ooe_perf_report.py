@@ -9,10 +9,35 @@ import sys
 
 WORD = re.compile(r"^tb: perf word (\d+) = (\d+)$")
 TB_COUNTS = re.compile(r"^tb: (\d+) issues, (\d+) replayed issues$")
+ACCOUNT = re.compile(r"^tb: account (\d+) (\w+) (\w+)((?: \w+=\S+)+)$")
+ACCOUNT_ANY = re.compile(r"^tb: account ")
 KIND_REPLAY = 1
 KIND_SPEEDUP = 2
 REPLAY_LIMIT = 6.0  # percent of issues
 SPEEDUP_LIMIT = 6.0  # percent more ops per cycle
+
+
+# ACCOUNTING GROUPS and the fields that each window must print
+ACCOUNT_FIELDS = {
+    "window": ["cycles", "ops"],
+    "front": ["short"],
+    "retire": ["blocked", "empty", "issue", "execute", "load_hit", "load_replay", "load_miss",
+               "load_store",
+               "verify", "remove", "other"],
+    "dispatch": ["front", "control", "recover", "rob", "iq0", "iq0_cap", "iq1", "iq1_cap", "mq",
+                 "mq_cap", "lq", "sq", "ckpt", "preg"],
+    "ports": ["alu0", "mul", "alu1", "alu2", "div", "load", "store"],
+    "load_port": ["load", "verify", "access", "replay", "atomic", "cache", "idle", "inhibit"],
+    "loads": [f"{path}{suffix}" for path in ("predicted", "hit_spec", "untagged")
+              for suffix in ("", "_issue", "_data", "_total")],
+    "speculation": ["made", "used", "right", "wrong", "throttled", "no_tag", "lap_right",
+                    "lap_wrong", "hit_fail", "issues",
+                    "replayed", "lq_replays"],
+    "occupancy": ["tags", "tags_exhausted", "lq", "mq", "mq_pending"],
+}
+
+# Windows that each kind of record measures, in the order the program runs them
+WINDOWS = {KIND_REPLAY: ["on"], KIND_SPEEDUP: ["off", "on"]}
 
 
 def read_record(log):
@@ -28,6 +53,109 @@ def read_record(log):
     return words, counts
 
 
+def read_account(log):
+    """Windows of the cycle accounting as {number: (setting, {group: {field: text}})}, and the
+    lines that did not parse."""
+    windows, bad = {}, []
+    with open(log) as handle:
+        for line in handle:
+            line = line.strip()
+            if not ACCOUNT_ANY.match(line):
+                continue
+            match = ACCOUNT.match(line)
+            if not match or match.group(3) not in ACCOUNT_FIELDS:
+                bad.append(line)
+                continue
+            number, setting, group = int(match.group(1)), match.group(2), match.group(3)
+            fields = dict(pair.split("=", 1) for pair in match.group(4).split())
+            window = windows.setdefault(number, (setting, {}))
+            if window[0] != setting:
+                bad.append(line)
+                continue
+            window[1][group] = fields
+    return windows, bad
+
+
+def check_account(windows, kind):
+    """The windows in program order, or a reason why the accounting is incomplete."""
+    expected = WINDOWS.get(kind)
+    if expected is None:
+        return None, "no record kind"
+    if sorted(windows) != list(range(1, len(expected) + 1)):
+        return None, f"windows {sorted(windows)}, expected {len(expected)}"
+    result = []
+    for number, setting in enumerate(expected, 1):
+        got_setting, groups = windows[number]
+        if got_setting != setting:
+            return None, f"window {number} has speculation {got_setting}, expected {setting}"
+        for group, names in ACCOUNT_FIELDS.items():
+            fields = groups.get(group)
+            if fields is None:
+                return None, f"window {number} has no {group} line"
+            for name in names:
+                text = fields.get(name)
+                if text is None:
+                    return None, f"window {number} {group} has no {name}"
+                if text != "-":
+                    try:
+                        float(text)
+                    except ValueError:
+                        return None, f"window {number} {group} {name}={text} is not a number"
+        result.append((setting, groups))
+    return result, None
+
+
+def share(groups, group, name):
+    cycles = int(groups["window"]["cycles"])
+    value = int(groups[group][name])
+    return f"{100.0 * value / cycles:.1f}" if cycles else "-"
+
+
+# ROWS of the accounting table: label and a function of one window's groups
+ACCOUNT_ROWS = [
+    ("cycles", lambda g: g["window"]["cycles"]),
+    ("ops per cycle", lambda g: f"{int(g['window']['ops']) / int(g['window']['cycles']):.3f}"
+     if int(g["window"]["cycles"]) else "-"),
+    ("front end < 4 ops %", lambda g: share(g, "front", "short")),
+] + [
+    (f"retire blocked, {name} %", (lambda name: lambda g: share(g, "retire", name))(name))
+    for name in ACCOUNT_FIELDS["retire"]
+] + [
+    (f"dispatch stall, {name} %", (lambda name: lambda g: share(g, "dispatch", name))(name))
+    for name in ACCOUNT_FIELDS["dispatch"]
+] + [
+    (f"port busy, {name} %", (lambda name: lambda g: share(g, "ports", name))(name))
+    for name in ACCOUNT_FIELDS["ports"]
+] + [
+    (f"load port, {name} %", (lambda name: lambda g: share(g, "load_port", name))(name))
+    for name in ACCOUNT_FIELDS["load_port"]
+] + [
+    (f"loads, {name.replace('_', ' ')}", (lambda name: lambda g: g["loads"][name])(name))
+    for name in ACCOUNT_FIELDS["loads"]
+] + [
+    (f"speculation, {name}", (lambda name: lambda g: g["speculation"][name])(name))
+    for name in ACCOUNT_FIELDS["speculation"]
+] + [
+    (f"occupancy, {name}", (lambda name: lambda g: g["occupancy"][name])(name))
+    for name in ACCOUNT_FIELDS["occupancy"]
+]
+
+
+def print_account(accounts):
+    """One table, a column for each program and setting, a row for each count."""
+    columns = []
+    for name, windows in accounts:
+        short = name.replace("perf_speedup_", "").replace("perf_replay_", "")
+        for setting, groups in windows:
+            columns.append((f"{short[:12]}/{setting}", groups))
+    print("perf: cycle accounting of the measured call, shares in percent of its cycles; "
+          "load delays in cycles from rename to select (issue), select to load bus (data) and "
+          "rename to load bus (total)")
+    print(f"  {'':30}" + "".join(f" {label:>15}" for label, _ in columns))
+    for label, value in ACCOUNT_ROWS:
+        print(f"  {label:30}" + "".join(f" {value(groups):>15}" for _, groups in columns))
+
+
 def main():
     parser = argparse.ArgumentParser()
     parser.add_argument("runs", help="folder of the top-level runs")
@@ -37,12 +165,20 @@ def main():
     if not folders:
         print(f"perf: no runs in {args.runs}")
         return 1
-    replay, speedup, missing = [], [], []
+    replay, speedup, missing, accounts, unaccounted = [], [], [], [], []
     for folder in folders:
         name = os.path.basename(folder)
         log = os.path.join(folder, "run.log")
         words, counts = read_record(log) if os.path.isfile(log) else ({}, None)
         kind = words.get(0)
+        windows, bad = read_account(log) if os.path.isfile(log) else ({}, ["no run log"])
+        checked, reason = check_account(windows, kind)
+        if bad:
+            unaccounted.append((name, f"unparsed line '{bad[0]}'"))
+        elif reason:
+            unaccounted.append((name, reason))
+        else:
+            accounts.append((name, checked))
         if kind == KIND_REPLAY and all(k in words for k in range(1, 7)):
             replay.append((name, words, counts))
         elif kind == KIND_SPEEDUP and all(k in words for k in range(1, 7)):
@@ -72,9 +208,13 @@ def main():
             result = "met" if gain >= SPEEDUP_LIMIT else "missed"
             print(f"  {name:28} {words[1]:10d} {ipc_off:8.3f} {words[3]:10d} {ipc_on:8.3f} "
                   f"{gain:6.2f}% {words[5]:9d} {words[6]:9d}  {result}")
+    if accounts:
+        print_account(accounts)
     for name in missing:
         print(f"perf: {name} printed no complete record")
-    return 1 if missing else 0
+    for name, reason in unaccounted:
+        print(f"perf: {name} cycle accounting incomplete: {reason}")
+    return 1 if missing or unaccounted else 0
 
 
 if __name__ == "__main__":

@@ -436,6 +436,16 @@ module ooe_tb_top #(
       .iq1_blocked(u_core.u_iq1.u_rows.blocked),
       .mq_blocked (u_core.u_mq.u_rows.blocked)
   );
+
+  ooe_tb_perf_account u_perf_account (
+      .clk           (clk),
+      .rst_n         (rst_n),
+      .sleep         (sleep),
+      .dispatch_valid(dispatch_valid),
+      .dispatch_ready(dispatch_ready),
+      .trace_valid   (trace_valid),
+      .trace_insn    (trace_insn)
+  );
 `endif
 
   longint kill_with_verify;  // kill cycles in which a tag verifies

@@ -1,0 +1,485 @@
+`include "ooe_defs.vh"
+
+// CYCLE ACCOUNTING of the measured kernel calls
+// A window opens at a retired read of mcycle and closes at the next one, so
+// it covers exactly the call that a perf program measures. Each window prints
+// one record group per line, and the counters restart at the next window.
+// Every reference into the engine is hierarchical, so the module is left out
+// of the netlist build.
+module ooe_tb_perf_account (
+    input logic                         clk,
+    input logic                         rst_n,
+    input logic                         sleep,
+    input logic [       `OOE_WIDTH-1:0] dispatch_valid,
+    input logic [       `OOE_WIDTH-1:0] dispatch_ready,
+    input logic [       `OOE_WIDTH-1:0] trace_valid,
+    input logic [    `OOE_WIDTH*32-1:0] trace_insn
+);
+
+  localparam int LQ_DEPTH = `OOE_LQ_DEPTH;
+  localparam int IQ_DEPTH = 24;
+  localparam int MQ_DEPTH = 20;
+
+  // LOAD PATHS
+  localparam int PATH_PREDICTED = 0;
+  localparam int PATH_HIT_SPEC = 1;
+  localparam int PATH_UNTAGGED = 2;
+  localparam int NUM_PATHS = 3;
+
+  // RETIRE BLOCK REASONS, what the ROB head waits on
+  localparam int HEAD_EMPTY = 0;
+  localparam int HEAD_ISSUE = 1;  // row not yet selected
+  localparam int HEAD_EXECUTE = 2;
+  localparam int HEAD_LOAD_HIT = 3;  // load data in the pipe after a hit
+  localparam int HEAD_LOAD_REPLAY = 9;  // load ready, waiting for its replay slot
+  localparam int HEAD_LOAD_MISS = 4;
+  localparam int HEAD_LOAD_STORE = 5;  // load held by a store
+  localparam int HEAD_VERIFY = 6;  // done, row holds a pending tag
+  localparam int HEAD_REMOVE = 7;  // done, row verified and not yet removed
+  localparam int HEAD_OTHER = 8;
+  localparam int NUM_HEAD = 10;
+
+  // DISPATCH STALL REASONS, the resource that stopped the group
+  localparam int STALL_FRONT = 0;  // decode buffer short
+  localparam int STALL_CONTROL = 1;  // group ends after a control op
+  localparam int STALL_RECOVER = 2;
+  localparam int STALL_ROB = 3;
+  localparam int STALL_IQ0 = 4;
+  localparam int STALL_IQ0_CAP = 5;
+  localparam int STALL_IQ1 = 6;
+  localparam int STALL_IQ1_CAP = 7;
+  localparam int STALL_MQ = 8;
+  localparam int STALL_MQ_CAP = 9;
+  localparam int STALL_LQ = 10;
+  localparam int STALL_SQ = 11;
+  localparam int STALL_CKPT = 12;
+  localparam int STALL_PREG = 13;
+  localparam int NUM_STALL = 14;
+
+  // LOAD PORT USE at the address stage
+  localparam int SLOT_LOAD = 0;  // queue issue of an unpredicted load
+  localparam int SLOT_VERIFY = 1;  // verifying issue of a predicted load
+  localparam int SLOT_ACCESS = 2;  // predicted access
+  localparam int SLOT_REPLAY = 3;
+  localparam int SLOT_ATOMIC = 4;
+  localparam int SLOT_CACHE = 5;  // left free for the cache
+  localparam int SLOT_IDLE = 6;
+  localparam int NUM_SLOT = 7;
+
+  // WINDOW STATE
+  bit          window_open;
+  int          window_count;
+  logic [ 7:0] window_spec_ctl;
+  longint      cycles;
+  longint      ops;
+  longint      front_short;
+  longint      retire_blocked;
+  longint      head_wait     [NUM_HEAD];
+  longint      stall         [NUM_STALL];
+  longint      port_busy     [`OOE_NUM_PORTS];
+  longint      load_slot     [NUM_SLOT];
+  longint      load_inhibit;
+  longint      path_count    [NUM_PATHS];
+  longint      path_issue    [NUM_PATHS];  // rename to queue select
+  longint      path_data     [NUM_PATHS];  // queue select to load bus
+  longint      path_total    [NUM_PATHS];  // rename to load bus
+  longint      predict_made;
+  longint      predict_used;
+  longint      predict_right;
+  longint      predict_wrong;
+  longint      predict_throttled;
+  longint      predict_no_tag;
+  longint      lap_right;  // every LAP address checked, used or not
+  longint      lap_wrong;
+  longint      hit_spec_fail;
+  longint      issues;
+  longint      reissues;
+  longint      lq_replays;
+  longint      tags_owned;
+  longint      tags_exhausted;
+  longint      lq_used;
+  longint      mq_used;
+  longint      mq_pending;
+
+  // PER LOAD-QUEUE ENTRY
+  int          entry_path    [LQ_DEPTH];
+  longint      entry_rename  [LQ_DEPTH];
+  longint      entry_issue   [LQ_DEPTH];
+  longint      entry_data    [LQ_DEPTH];
+  logic [`OOE_PREG_W-1:0] entry_dst [LQ_DEPTH];
+  longint      now;
+  int          records;
+
+  function automatic void clear_counters();
+    cycles = 0;
+    ops = 0;
+    front_short = 0;
+    retire_blocked = 0;
+    load_inhibit = 0;
+    predict_made = 0;
+    predict_used = 0;
+    predict_right = 0;
+    predict_wrong = 0;
+    predict_throttled = 0;
+    predict_no_tag = 0;
+    lap_right = 0;
+    lap_wrong = 0;
+    hit_spec_fail = 0;
+    issues = 0;
+    reissues = 0;
+    lq_replays = 0;
+    tags_owned = 0;
+    tags_exhausted = 0;
+    lq_used = 0;
+    mq_used = 0;
+    mq_pending = 0;
+    for (int i = 0; i < NUM_HEAD; i++) head_wait[i] = 0;
+    for (int i = 0; i < NUM_STALL; i++) stall[i] = 0;
+    for (int i = 0; i < `OOE_NUM_PORTS; i++) port_busy[i] = 0;
+    for (int i = 0; i < NUM_SLOT; i++) load_slot[i] = 0;
+    for (int i = 0; i < NUM_PATHS; i++) begin
+      path_count[i] = 0;
+      path_issue[i] = 0;
+      path_data[i]  = 0;
+      path_total[i] = 0;
+    end
+  endfunction
+
+  initial begin
+    window_open = 0;
+    window_count = 0;
+    window_spec_ctl = '0;
+    now = 0;
+    records = 0;
+    clear_counters();
+    for (int e = 0; e < LQ_DEPTH; e++) begin
+      entry_path[e] = PATH_UNTAGGED;
+      entry_rename[e] = -1;
+      entry_issue[e] = -1;
+      entry_data[e] = -1;
+      entry_dst[e] = '0;
+    end
+  end
+
+  // csrrs rd, mcycle, x0 in any retired slot
+  function automatic bit mcycle_read();
+    logic [31:0] insn;
+    for (int i = 0; i < `OOE_WIDTH; i++) begin
+      insn = trace_insn[32*i+:32];
+      if (trace_valid[i] && insn[6:0] == 7'h73 && insn[14:12] == 3'b010 && insn[19:15] == 5'd0 &&
+          insn[31:20] == 12'hb00)
+        return 1;
+    end
+    return 0;
+  endfunction
+
+  function automatic string spec_name(logic [7:0] spec_ctl);
+    if (spec_ctl[1:0] == 2'b11) return "off";
+    if (spec_ctl[1:0] == 2'b00) return "on";
+    return $sformatf("ctl%02h", spec_ctl);
+  endfunction
+
+  function automatic string ratio(longint total, longint count);
+    if (count == 0) return "-";
+    return $sformatf("%0.2f", real'(total) / real'(count));
+  endfunction
+
+  function automatic void print_window();
+    string head;
+    head = $sformatf("tb: account %0d %s", window_count, spec_name(window_spec_ctl));
+    $display("%s window cycles=%0d ops=%0d", head, cycles, ops);
+    $display("%s front short=%0d", head, front_short);
+    $display(
+        "%s retire blocked=%0d empty=%0d issue=%0d execute=%0d load_hit=%0d load_replay=%0d load_miss=%0d load_store=%0d verify=%0d remove=%0d other=%0d",
+        head, retire_blocked, head_wait[HEAD_EMPTY], head_wait[HEAD_ISSUE], head_wait[HEAD_EXECUTE],
+        head_wait[HEAD_LOAD_HIT], head_wait[HEAD_LOAD_REPLAY], head_wait[HEAD_LOAD_MISS], head_wait[HEAD_LOAD_STORE],
+        head_wait[HEAD_VERIFY], head_wait[HEAD_REMOVE], head_wait[HEAD_OTHER]);
+    $display(
+        "%s dispatch front=%0d control=%0d recover=%0d rob=%0d iq0=%0d iq0_cap=%0d iq1=%0d iq1_cap=%0d mq=%0d mq_cap=%0d lq=%0d sq=%0d ckpt=%0d preg=%0d",
+        head, stall[STALL_FRONT], stall[STALL_CONTROL], stall[STALL_RECOVER], stall[STALL_ROB],
+        stall[STALL_IQ0], stall[STALL_IQ0_CAP], stall[STALL_IQ1], stall[STALL_IQ1_CAP],
+        stall[STALL_MQ], stall[STALL_MQ_CAP], stall[STALL_LQ], stall[STALL_SQ], stall[STALL_CKPT],
+        stall[STALL_PREG]);
+    $display("%s ports alu0=%0d mul=%0d alu1=%0d alu2=%0d div=%0d load=%0d store=%0d", head,
+             port_busy[0], port_busy[1], port_busy[2], port_busy[3], port_busy[4], port_busy[5],
+             port_busy[6]);
+    $display(
+        "%s load_port load=%0d verify=%0d access=%0d replay=%0d atomic=%0d cache=%0d idle=%0d inhibit=%0d",
+        head, load_slot[SLOT_LOAD], load_slot[SLOT_VERIFY], load_slot[SLOT_ACCESS],
+        load_slot[SLOT_REPLAY], load_slot[SLOT_ATOMIC], load_slot[SLOT_CACHE], load_slot[SLOT_IDLE],
+        load_inhibit);
+    $display(
+        "%s loads predicted=%0d predicted_issue=%s predicted_data=%s predicted_total=%s hit_spec=%0d hit_spec_issue=%s hit_spec_data=%s hit_spec_total=%s untagged=%0d untagged_issue=%s untagged_data=%s untagged_total=%s",
+        head, path_count[PATH_PREDICTED], ratio(path_issue[PATH_PREDICTED], path_count[PATH_PREDICTED]),
+        ratio(path_data[PATH_PREDICTED], path_count[PATH_PREDICTED]),
+        ratio(path_total[PATH_PREDICTED], path_count[PATH_PREDICTED]), path_count[PATH_HIT_SPEC],
+        ratio(path_issue[PATH_HIT_SPEC], path_count[PATH_HIT_SPEC]),
+        ratio(path_data[PATH_HIT_SPEC], path_count[PATH_HIT_SPEC]),
+        ratio(path_total[PATH_HIT_SPEC], path_count[PATH_HIT_SPEC]), path_count[PATH_UNTAGGED],
+        ratio(path_issue[PATH_UNTAGGED], path_count[PATH_UNTAGGED]),
+        ratio(path_data[PATH_UNTAGGED], path_count[PATH_UNTAGGED]),
+        ratio(path_total[PATH_UNTAGGED], path_count[PATH_UNTAGGED]));
+    $display(
+        "%s speculation made=%0d used=%0d right=%0d wrong=%0d throttled=%0d no_tag=%0d lap_right=%0d lap_wrong=%0d hit_fail=%0d issues=%0d replayed=%0d lq_replays=%0d",
+        head, predict_made, predict_used, predict_right, predict_wrong, predict_throttled,
+        predict_no_tag, lap_right, lap_wrong, hit_spec_fail, issues, reissues, lq_replays);
+    $display("%s occupancy tags=%s tags_exhausted=%0d lq=%s mq=%s mq_pending=%s", head,
+             ratio(tags_owned, cycles), tags_exhausted, ratio(lq_used, cycles),
+             ratio(mq_used, cycles), ratio(mq_pending, cycles));
+    records++;
+  endfunction
+
+  // ---------------------------------------------------------------------------
+  // ROB HEAD
+  // ---------------------------------------------------------------------------
+  // The head's row is looked up in every queue by its ROB index, as the
+  // queues' retire check does.
+  function automatic int head_reason();
+    logic [`OOE_ROBE_W-1:0] entry;
+    logic [`OOE_ROB_IDX_W-1:0] rob;
+    bit found;
+    bit issued;
+    bit pending;
+    logic [3:0] state;
+    entry = ooe_tb_top.u_core.u_commit.u_retire.head_entry[`OOE_ROBE_W-1:0];
+    rob = ooe_tb_top.u_core.head_rob[`OOE_ROB_IDX_W-1:0];
+    if (!ooe_tb_top.u_core.u_commit.u_retire.head_valid[0]) return HEAD_EMPTY;
+
+    found = 0;
+    issued = 0;
+    pending = 0;
+    for (int r = 0; r < IQ_DEPTH; r++) begin
+      if (ooe_tb_top.u_core.u_iq0.valid_reg[r] &&
+          ooe_tb_top.u_core.u_iq0.rob_reg[r*`OOE_ROB_IDX_W+:`OOE_ROB_IDX_W] == rob) begin
+        found = 1;
+        issued = ooe_tb_top.u_core.u_iq0.issued_reg[r];
+        pending = ooe_tb_top.u_core.u_iq0_viq.pending[r] || ooe_tb_top.u_core.u_iq0.own_valid_reg[r];
+      end
+      if (ooe_tb_top.u_core.u_iq1.valid_reg[r] &&
+          ooe_tb_top.u_core.u_iq1.rob_reg[r*`OOE_ROB_IDX_W+:`OOE_ROB_IDX_W] == rob) begin
+        found = 1;
+        issued = ooe_tb_top.u_core.u_iq1.issued_reg[r];
+        pending = ooe_tb_top.u_core.u_iq1_viq.pending[r] || ooe_tb_top.u_core.u_iq1.own_valid_reg[r];
+      end
+    end
+    for (int r = 0; r < MQ_DEPTH; r++) begin
+      if (ooe_tb_top.u_core.u_mq.valid_reg[r] &&
+          ooe_tb_top.u_core.u_mq.rob_reg[r*`OOE_ROB_IDX_W+:`OOE_ROB_IDX_W] == rob) begin
+        found = 1;
+        issued = ooe_tb_top.u_core.u_mq.issued_reg[r];
+        pending = ooe_tb_top.u_core.u_mq_viq.pending[r] || ooe_tb_top.u_core.u_mq.own_valid_reg[r];
+      end
+    end
+
+    if (found && !issued) return HEAD_ISSUE;
+    if (!entry[`OOE_ROBE_DONE]) begin
+      if (!entry[`OOE_ROBE_IS_LOAD]) return HEAD_EXECUTE;
+      state = ooe_tb_top.u_core.u_lsu.u_load.u_load_queue.state_reg[
+          ooe_tb_top.u_core.u_lsu.u_load.u_load_queue.head_reg[`OOE_LQ_IDX_W-1:0]];
+      case (state)
+        4'd4, 4'd5: return HEAD_LOAD_MISS;  // fill or MSHR wait
+        4'd3, 4'd6, 4'd10: return HEAD_LOAD_STORE;  // store address, drain or block wait
+        4'd1: return HEAD_ISSUE;
+        4'd7: return HEAD_LOAD_REPLAY;
+        default: return HEAD_LOAD_HIT;
+      endcase
+    end
+    if (found) return pending ? HEAD_VERIFY : HEAD_REMOVE;
+    return HEAD_OTHER;
+  endfunction
+
+  // ---------------------------------------------------------------------------
+  // RENAME GROUP
+  // ---------------------------------------------------------------------------
+  // The first slot that rename did not take is checked against each resource
+  // in the order of the dispatch check, with the running counts of the slots
+  // before it.
+  function automatic int stall_reason();
+    int iq0_used, iq1_used, mq_used_here, alloc_used, load_used, store_used;
+    int first;
+    bit ctrl_before;
+    if (ooe_tb_top.u_core.u_front.u_dispatch.recover) return STALL_RECOVER;
+    first = -1;
+    for (int s = 0; s < `OOE_WIDTH; s++)
+      if (first < 0 && !ooe_tb_top.u_core.u_front.u_dispatch.take[s]) first = s;
+    if (!ooe_tb_top.u_core.u_front.u_dispatch.slot_valid[first]) return STALL_FRONT;
+
+    iq0_used = 0;
+    iq1_used = 0;
+    mq_used_here = 0;
+    alloc_used = 0;
+    load_used = 0;
+    store_used = 0;
+    ctrl_before = 0;
+    for (int s = 0; s <= first; s++) begin
+      if (s == first && ctrl_before) return STALL_CONTROL;
+      iq0_used += ooe_tb_top.u_core.u_front.u_dispatch.to_queue[0][s];
+      iq1_used += ooe_tb_top.u_core.u_front.u_dispatch.to_queue[1][s];
+      mq_used_here += ooe_tb_top.u_core.u_front.u_dispatch.to_queue[2][s];
+      alloc_used += ooe_tb_top.u_core.u_front.u_dispatch.dst_alloc[s];
+      load_used += ooe_tb_top.u_core.u_front.u_dispatch.is_load[s];
+      store_used += ooe_tb_top.u_core.u_front.u_dispatch.is_store[s];
+      ctrl_before |= ooe_tb_top.u_core.u_front.u_dispatch.is_ctrl[s];
+    end
+    if (first >= int'(ooe_tb_top.u_core.u_front.u_dispatch.rob_free_count)) return STALL_ROB;
+    if (iq0_used > int'(ooe_tb_top.u_core.u_front.u_dispatch.iq0_avail))
+      return ooe_tb_top.u_core.u_iq0.cap_block ? STALL_IQ0_CAP : STALL_IQ0;
+    if (iq1_used > int'(ooe_tb_top.u_core.u_front.u_dispatch.iq1_avail))
+      return ooe_tb_top.u_core.u_iq1.cap_block ? STALL_IQ1_CAP : STALL_IQ1;
+    if (mq_used_here > int'(ooe_tb_top.u_core.u_front.u_dispatch.mq_avail))
+      return ooe_tb_top.u_core.u_mq.cap_block ? STALL_MQ_CAP : STALL_MQ;
+    if (load_used > int'(ooe_tb_top.u_core.u_front.u_dispatch.lq_free_count)) return STALL_LQ;
+    if (store_used > int'(ooe_tb_top.u_core.u_front.u_dispatch.sq_free_count)) return STALL_SQ;
+    if (ooe_tb_top.u_core.u_front.u_dispatch.is_ctrl[first] &&
+        !ooe_tb_top.u_core.u_front.u_dispatch.ckpt_available)
+      return STALL_CKPT;
+    return STALL_PREG;
+  endfunction
+
+  // ---------------------------------------------------------------------------
+  // PER-CYCLE COUNTS
+  // ---------------------------------------------------------------------------
+  always @(posedge clk) begin
+    int load_field;
+    int entry;
+    int path;
+    now++;
+    if (!rst_n) begin
+      window_open = 0;
+    end else if (!sleep) begin
+      // load-queue entries, also outside a window so that a load renamed
+      // before the window opens is tracked
+      load_field = 0;
+      if (!ooe_tb_top.u_core.u_front.u_dispatch.recover) begin
+        for (int s = 0; s < `OOE_WIDTH; s++) begin
+          if (ooe_tb_top.u_core.u_front.u_dispatch.take[s] &&
+              ooe_tb_top.u_core.u_front.u_dispatch.is_load[s]) begin
+            entry = (int'(ooe_tb_top.u_core.u_lsu.u_load.u_load_queue.tail_reg[`OOE_LQ_IDX_W-1:0]) +
+                     load_field) % LQ_DEPTH;
+            if (ooe_tb_top.u_core.u_front.u_dispatch.predicted[s]) path = PATH_PREDICTED;
+            else if (ooe_tb_top.u_core.u_front.u_dispatch.tag_grant[s]) path = PATH_HIT_SPEC;
+            else path = PATH_UNTAGGED;
+            entry_path[entry] = path;
+            entry_rename[entry] = now;
+            entry_issue[entry] = -1;
+            entry_data[entry] = -1;
+            entry_dst[entry] = ooe_tb_top.u_core.u_front.u_dispatch.dst_alloc[s] ?
+                ooe_tb_top.u_core.u_front.u_dispatch.dst_preg[s*`OOE_PREG_W+:`OOE_PREG_W] : '0;
+            load_field++;
+          end
+        end
+      end
+      if (ooe_tb_top.u_core.u_lsu.u_load.u_load_pipe.ex_load) begin
+        entry = int'(ooe_tb_top.u_core.u_lsu.u_load.u_load_pipe.ex_lq);
+        if (entry_issue[entry] < 0) entry_issue[entry] = now - 2;
+      end
+      if (ooe_tb_top.u_core.u_lsu.u_load.u_load_pipe.wb_valid) begin
+        for (int e = 0; e < LQ_DEPTH; e++)
+          if (entry_rename[e] >= 0 && entry_data[e] < 0 && entry_dst[e] != '0 &&
+              entry_dst[e] == ooe_tb_top.u_core.u_lsu.u_load.u_load_pipe.wb_preg)
+            entry_data[e] = now;
+      end
+
+      if (window_open) begin
+        cycles++;
+        ops += $countones(trace_valid);
+
+        // front end
+        if ($countones(dispatch_valid) < $countones(dispatch_ready)) front_short++;
+
+        // retirement
+        if (ooe_tb_top.u_core.u_commit.u_retire.retire_count == 0) begin
+          retire_blocked++;
+          head_wait[head_reason()]++;
+        end
+
+        // dispatch
+        if (ooe_tb_top.u_core.u_front.u_dispatch.take_count != 3'd4 ||
+            ooe_tb_top.u_core.u_front.u_dispatch.recover)
+          stall[stall_reason()]++;
+
+        // issue ports and the load port's address stage
+        for (int p = 0; p < `OOE_NUM_PORTS; p++) port_busy[p] += ooe_tb_top.u_core.issue_valid[p];
+        if (ooe_tb_top.u_core.u_lsu.u_load.u_load_pipe.ex_in_pipe)
+          load_slot[ooe_tb_top.u_core.u_lsu.u_load.u_load_pipe.ex_predicted ? SLOT_VERIFY : SLOT_LOAD]++;
+        else if (ooe_tb_top.u_core.u_lsu.u_load.u_load_pipe.take_replay) load_slot[SLOT_REPLAY]++;
+        else if (ooe_tb_top.u_core.u_lsu.u_load.u_load_pipe.take_access) load_slot[SLOT_ACCESS]++;
+        else if (ooe_tb_top.u_core.u_lsu.u_load.u_load_pipe.take_atomic) load_slot[SLOT_ATOMIC]++;
+        else if (ooe_tb_top.u_core.u_lsu.u_load.u_load_pipe.slot_starve) load_slot[SLOT_CACHE]++;
+        else load_slot[SLOT_IDLE]++;
+        if (ooe_tb_top.u_core.u_lsu.u_load.u_load_pipe.load_select_inhibit) load_inhibit++;
+        if (ooe_tb_top.u_core.u_lsu.u_load.u_load_pipe.take_replay) lq_replays++;
+
+        // predictions of the loads that rename takes
+        if (!ooe_tb_top.u_core.u_front.u_dispatch.recover) begin
+          for (int s = 0; s < `OOE_WIDTH; s++) begin
+            if (ooe_tb_top.u_core.u_front.u_dispatch.take[s] &&
+                ooe_tb_top.u_core.u_front.u_predict_stage.plain_load[s] &&
+                ooe_tb_top.u_core.u_front.u_predict_stage.lap_predict_valid[s] &&
+                ooe_tb_top.u_core.u_front.u_predict_stage.base_pending[s]) begin
+              predict_made++;
+              if (!ooe_tb_top.u_core.u_front.u_predict_stage.addr_allow[s]) predict_throttled++;
+              else if (!ooe_tb_top.u_core.u_front.u_dispatch.tag_grant[s]) predict_no_tag++;
+              else predict_used++;
+            end
+          end
+        end
+        if (ooe_tb_top.u_core.u_lsu.u_load.u_load_pipe.ex_predicted) begin
+          if (ooe_tb_top.u_core.u_lsu.u_load.u_load_pipe.ex_match) predict_right++;
+          else predict_wrong++;
+        end
+        if (ooe_tb_top.u_core.addr_train_valid) begin
+          if (ooe_tb_top.u_core.addr_train_correct) lap_right++;
+          else lap_wrong++;
+        end
+        if (ooe_tb_top.u_core.u_lsu.u_load.u_load_pipe.report_valid &&
+            !ooe_tb_top.u_core.u_lsu.u_load.u_load_pipe.report_pass)
+          hit_spec_fail++;
+        issues += $countones(ooe_tb_top.u_core.u_iq0.select_rows) +
+            $countones(ooe_tb_top.u_core.u_iq1.select_rows) +
+            $countones(ooe_tb_top.u_core.u_mq.select_rows);
+        reissues += $countones(ooe_tb_top.u_core.u_iq0_viq.reissue_rows) +
+            $countones(ooe_tb_top.u_core.u_iq1_viq.reissue_rows) +
+            $countones(ooe_tb_top.u_core.u_mq_viq.reissue_rows);
+
+        // occupancy
+        tags_owned += $countones(ooe_tb_top.u_core.u_tag_pool.owned);
+        if (ooe_tb_top.u_core.u_tag_pool.free_count == 0) tags_exhausted++;
+        lq_used += LQ_DEPTH - int'(ooe_tb_top.u_core.u_lsu.u_load.u_load_queue.free_count);
+        mq_used += MQ_DEPTH - int'(ooe_tb_top.u_core.u_mq.free_count);
+        mq_pending += int'(ooe_tb_top.u_core.u_mq.pending_count_reg);
+      end
+
+      // Delays are taken at commit, so loads of the killed path never count.
+      for (int c = 0; c < int'(ooe_tb_top.u_core.u_lsu.u_load.u_load_queue.commit_count); c++) begin
+        entry = (int'(ooe_tb_top.u_core.u_lsu.u_load.u_load_queue.head_reg[`OOE_LQ_IDX_W-1:0]) + c) %
+            LQ_DEPTH;
+        if (window_open && entry_rename[entry] >= 0 && entry_issue[entry] >= 0 &&
+            entry_data[entry] >= 0) begin
+          path = entry_path[entry];
+          path_count[path]++;
+          path_issue[path] += entry_issue[entry] - entry_rename[entry];
+          path_data[path] += entry_data[entry] - entry_issue[entry];
+          path_total[path] += entry_data[entry] - entry_rename[entry];
+        end
+        entry_rename[entry] = -1;
+      end
+
+      // window edges
+      if (mcycle_read()) begin
+        if (window_open) begin
+          print_window();
+          window_open = 0;
+        end else begin
+          clear_counters();
+          window_count++;
+          window_spec_ctl = ooe_tb_top.u_core.spec_ctl;
+          window_open = 1;
+        end
+      end
+    end
+  end
+
+  final if (window_open) $display("tb: account %0d window left open at the end of the run", window_count);
+
+endmodule
