@@ -311,7 +311,7 @@ In rename every plain load (not LR) gets one of three kinds:
 kind               condition
 =================  ===================================================================
 predicted          LAP ``predict_valid``, governor ``addr_allow``, base pending, tag granted
-hit-speculated     not predicted, governor ``hit_predict``, tag granted
+hit-speculated     not predicted, governor ``hit_predict``, MQ ``free_count`` > 8, tag granted
 untagged           otherwise
 =================  ===================================================================
 
@@ -348,7 +348,7 @@ Steering binds each op to a port at dispatch.
 =====================================  ==================
 op                                     port
 =====================================  ==================
-ALU                                    P0, P2 or P3, on the integer queue with more free rows
+ALU                                    P0, P2 or P3, on the integer queue with more free or held rows
 BRANCH, JAL, JALR, CSR                 P0
 MUL                                    P1
 DIV                                    P4
@@ -356,6 +356,15 @@ LOAD, LR                               P5
 STORE, SC, AMO                         P6
 FENCE, FENCE.I, SYSTEM, illegal        none
 =====================================  ==================
+
+An ALU op is steered in slot order to the integer queue that has more rows
+free or held, counting the ops of the group placed before it. A held row is
+an issued row that waits only for its tags (the queue's ``held_count``, the
+registered count that also feeds the cap gate). It needs no port again unless
+it is reissued, and counting it as taken would send the ALU ops of a loop
+with hit-speculated loads onto ALU0, which every branch also needs. An op
+goes to the preferred queue only while that queue still has a free row, and
+otherwise to the other one.
 
 Ops that go to no queue are written into the reorder buffer as done. CSR ops,
 LR, SC and AMOs are marked head-only: their row requests only when its

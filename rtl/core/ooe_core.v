@@ -194,6 +194,8 @@ module ooe_core #(
   wire [`OOE_WIDTH*`OOE_IQ_PORT_W-1:0]     insert_port;
   wire [5:0]                               iq0_free_count;
   wire [5:0]                               iq1_free_count;
+  wire [5:0]                               iq0_held_count;
+  wire [5:0]                               iq1_held_count;
   wire [5:0]                               mq_free_count;
   wire [`OOE_WIDTH*NUM_TAGS-1:0]           insert_vector;
   wire [`OOE_WIDTH-1:0]                    insert_own_valid;
@@ -506,6 +508,8 @@ module ooe_core #(
       .insert_branch    (insert_branch),
       .iq0_free_count   (iq0_free_count),
       .iq1_free_count   (iq1_free_count),
+      .iq0_held_count   (iq0_held_count),
+      .iq1_held_count   (iq1_held_count),
       .mq_free_count    (mq_free_count),
       .spec_ctl            (spec_ctl),
       .preg_ready          (preg_ready),
@@ -558,6 +562,7 @@ module ooe_core #(
       .insert_own_valid   (insert_own_valid),
       .insert_own_tag     (insert_own_tag),
       .free_count         (iq0_free_count),
+      .held_count         (iq0_held_count),
       .insert_accept      (iq0_insert_accept),
       .insert_row_select  (iq0_insert_rows),
       .preg_ready         (preg_ready),
@@ -605,6 +610,7 @@ module ooe_core #(
       .insert_own_valid   (insert_own_valid),
       .insert_own_tag     (insert_own_tag),
       .free_count         (iq1_free_count),
+      .held_count         (iq1_held_count),
       .insert_accept      (iq1_insert_accept),
       .insert_row_select  (iq1_insert_rows),
       .preg_ready         (preg_ready),
@@ -652,6 +658,7 @@ module ooe_core #(
       .insert_own_valid   (insert_own_valid),
       .insert_own_tag     (insert_own_tag),
       .free_count         (mq_free_count),
+      .held_count         (),
       .insert_accept      (mq_insert_accept),
       .insert_row_select  (mq_insert_rows),
       .preg_ready         (preg_ready),

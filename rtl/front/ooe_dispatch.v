@@ -85,7 +85,9 @@ module ooe_dispatch #(
     output wire [               `OOE_WIDTH-1:0] insert_branch,
     input  wire [                          5:0] iq0_free_count,
     input  wire [                          5:0] iq1_free_count,
-    input  wire [                          5:0] mq_free_count
+    input  wire [                          5:0] mq_free_count,
+    input  wire [                          5:0] iq0_held_count,
+    input  wire [                          5:0] iq1_held_count
 );
 
   localparam COUNT_W = 8;
@@ -195,6 +197,7 @@ module ooe_dispatch #(
   reg  [    `OOE_WIDTH-1:0] to_queue                                            [0:NUM_QUEUES-1];
   reg  [`OOE_IQ_PORT_W-1:0] port                                                [0:`OOE_WIDTH-1];
   reg  [    `OOE_WIDTH-1:0] alu_to_iq1;
+  reg                       prefer_iq1;
   reg  [    `OOE_WIDTH-1:0] fits;
   reg                       ctrl_before;
   reg                       prefix_ok;
@@ -208,7 +211,12 @@ module ooe_dispatch #(
       {2'b00, mq_free_count - {3'b000, mq_dispatch_count_reg}} : {COUNT_W{1'b0}};
 
   // Ops are steered in slot order against the queues' running free rows, so the decision for
-  // a slot never depends on whether a later slot is taken.
+  // a slot never depends on whether a later slot is taken. An issued row that waits only for
+  // its tags needs no port, so the balance counts it as free. Otherwise the consumers of
+  // hit-speculated loads would push ALU ops onto ALU0, which every branch also needs.
+  wire [COUNT_W-1:0] iq0_steer = iq0_avail + {2'b00, iq0_held_count};
+  wire [COUNT_W-1:0] iq1_steer = iq1_avail + {2'b00, iq1_held_count};
+
   always @* begin : steer_logic
     integer slot;
     iq0_used   = {COUNT_W{1'b0}};
@@ -222,7 +230,9 @@ module ooe_dispatch #(
     prefix_ok  = !recover;
     queue_fits = 1'b0;
     for (slot = 0; slot < `OOE_WIDTH; slot = slot + 1) begin
-      alu_to_iq1[slot] = is_alu[slot] && ((iq1_avail + iq0_used) >= (iq0_avail + iq1_used));
+      prefer_iq1 = (iq1_steer + iq0_used) >= (iq0_steer + iq1_used);
+      alu_to_iq1[slot] = is_alu[slot] &&
+          ((prefer_iq1 && (iq1_used < iq1_avail)) || (iq0_used >= iq0_avail));
       to_queue[QUEUE_IQ0][slot] = is_ctrl[slot] || is_csr[slot] || is_mul[slot] ||
           (is_alu[slot] && !alu_to_iq1[slot]);
       to_queue[QUEUE_IQ1][slot] = is_div[slot] || alu_to_iq1[slot];

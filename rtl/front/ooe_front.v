@@ -83,6 +83,8 @@ module ooe_front #(
     input  wire [                          5:0] iq0_free_count,
     input  wire [                          5:0] iq1_free_count,
     input  wire [                          5:0] mq_free_count,
+    input  wire [                          5:0] iq0_held_count,
+    input  wire [                          5:0] iq1_held_count,
 
     // SPECULATION CONTROL AND SCOREBOARD, rename stage
     input wire [               7:0] spec_ctl,
@@ -294,6 +296,7 @@ module ooe_front #(
       .dst_preg            (dst_preg),
       .preg_ready          (preg_ready),
       .sq_tail             (sq_tail),
+      .mq_free_count       (mq_free_count),
       .tag_want            (tag_want),
       .predicted           (predicted),
       .tag_grant           (tag_grant),
@@ -396,7 +399,9 @@ module ooe_front #(
       .insert_branch   (insert_branch),
       .iq0_free_count  (iq0_free_count),
       .iq1_free_count  (iq1_free_count),
-      .mq_free_count   (mq_free_count)
+      .mq_free_count   (mq_free_count),
+      .iq0_held_count  (iq0_held_count),
+      .iq1_held_count  (iq1_held_count)
   );
 
 endmodule

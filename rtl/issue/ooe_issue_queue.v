@@ -18,6 +18,7 @@ module ooe_issue_queue #(
     input  wire [               `OOE_WIDTH-1:0] insert_own_valid,
     input  wire [         `OOE_WIDTH*TAG_W-1:0] insert_own_tag,
     output wire [                          5:0] free_count,
+    output wire [                          5:0] held_count,     // issued rows waiting for their tags
     output wire [               `OOE_WIDTH-1:0] insert_accept,
     output wire [         `OOE_WIDTH*DEPTH-1:0] insert_row_select,
 
@@ -412,6 +413,7 @@ module ooe_issue_queue #(
   end
 
   assign free_count = free_count_reg;
+  assign held_count = pending_count_reg;
 
   // ---------------------------------------------------------------------------
   // PAYLOAD STORE

@@ -118,6 +118,8 @@ module ooe_front_predict_tb;
       .insert_branch       (),
       .iq0_free_count      (6'd24),
       .iq1_free_count      (6'd24),
+      .iq0_held_count      (6'd0),
+      .iq1_held_count      (6'd0),
       .mq_free_count       (6'd20),
       .spec_ctl            (spec_ctl),
       .preg_ready          (preg_ready),

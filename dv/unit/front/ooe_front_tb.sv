@@ -110,6 +110,8 @@ module ooe_front_tb;
       .insert_branch       (),
       .iq0_free_count      (iq0_free_count),
       .iq1_free_count      (iq1_free_count),
+      .iq0_held_count      (6'd0),
+      .iq1_held_count      (6'd0),
       .mq_free_count       (mq_free_count),
       // Predictors idle: nothing trains, so no load is predicted, and no tag is ever granted.
       .spec_ctl            (8'h00),
