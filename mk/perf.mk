@@ -1,7 +1,8 @@
 # MEASURED TARGETS
 # The replay and speedup programs measure themselves with the performance
 # counters and fail when a limit of the specification is missed. The report
-# turns the records that the testbench prints into a table.
+# turns their records and the testbench's cycle accounting of each measured
+# call into tables, and fails when either is missing or does not parse.
 
 .PHONY: test-perf
 
