@@ -94,9 +94,12 @@ section. Shares are of the measured call's cycles.
   of cycles instead of 28.6%, with 2,529 predicted loads right in 99.6% of
   checks.
 
-In every strided program the LAP's confidence stays low for loads with many
-instances in flight. In ``array_sum`` and ``indirect`` every prediction made
-was throttled, and in ``aos`` the few that were used were wrong. The
+In ``array_sum`` and ``indirect`` every prediction made was throttled,
+because the governor's confidence in the LAP stays low for their loads. The
+results below show why: the LAP's address is wrong for nearly every
+instance of a load whose instances follow each other closely. In ``aos`` the
+LAP is right for 99% of the loads it is checked on, but 48 of the 52 loads
+that were renamed with a pending base and predicted got a wrong address. The
 predictor's in-flight state under back-to-back instances of one load is
 therefore one cause of the missed target, outside the changes below.
 
