@@ -302,6 +302,8 @@ module ooe_core #(
   wire [3*TAG_W-1:0]                       iq1_issue_own_tag;
   wire [1:0]                               mq_issue_own_valid;
   wire [2*TAG_W-1:0]                       mq_issue_own_tag;
+  // Only the integer queues' held rows steer ALU ops.
+  wire [5:0]                               mq_held_count;
   /* verilator lint_on UNUSEDSIGNAL */
   wire [`OOE_WIDTH*`OOE_ROB_IDX_W-1:0]     head_rob;
   wire [`OOE_WIDTH-1:0]                    iq0_retire_busy;
@@ -658,7 +660,7 @@ module ooe_core #(
       .insert_own_valid   (insert_own_valid),
       .insert_own_tag     (insert_own_tag),
       .free_count         (mq_free_count),
-      .held_count         (),
+      .held_count         (mq_held_count),
       .insert_accept      (mq_insert_accept),
       .insert_row_select  (mq_insert_rows),
       .preg_ready         (preg_ready),
