@@ -124,15 +124,15 @@ Results
 Committed ops per cycle of the measured call, off and on by ``mspecctl``,
 from ``make test-perf`` before and after the two changes:
 
-===============  =========  =========  =======  =========  =========  =======
-program          before off before on  gain     after off  after on   gain
-===============  =========  =========  =======  =========  =========  =======
-``array_sum``    2.448      2.422      -1.06%   2.448      2.551      +4.22%
-``indirect``     2.569      2.515      -2.11%   2.569      2.569      -0.01%
-``two_array``    2.093      2.151      +2.76%   2.093      2.151      +2.76%
-``aos``          1.478      1.475      -0.19%   1.478      1.475      -0.19%
-``stride``       1.239      1.230      -0.75%   1.239      1.230      -0.75%
-===============  =========  =========  =======  =========  =========  =======
+===============  ==========  =========  =======  =========  ========  =======
+program          before off  before on  gain     after off  after on  gain
+===============  ==========  =========  =======  =========  ========  =======
+``array_sum``    2.448       2.422      -1.06%   2.448      2.551     +4.22%
+``indirect``     2.569       2.515      -2.11%   2.569      2.569     -0.01%
+``two_array``    2.093       2.151      +2.76%   2.093      2.151     +2.76%
+``aos``          1.478       1.475      -0.19%   1.478      1.475     -0.19%
+``stride``       1.239       1.230      -0.75%   1.239      1.230     -0.75%
+===============  ==========  =========  =======  =========  ========  =======
 
 No program reaches the specification's 6% gain. The figures with speculation
 off did not move, so the changes act only where speculation is on.
