@@ -63,12 +63,12 @@ section. Shares are of the measured call's cycles.
 - ``array_sum`` (4 ops an iteration: load, two ALU ops, branch) is bound by
   ALU0. Every branch must issue there, and the steering puts part of the ALU
   ops there too, so ALU0 is busy in 90% of cycles while ALU1 and ALU2 are
-  busy in 47%. Branches resolve late, so checkpoints run out (26% of cycles)
-  and groups end at the branch (22%). The loads hit, and their latency is not
+  busy in 47%. Checkpoints run out in 26% of cycles, which we attribute to
+  branches waiting for ALU0, and groups end at the branch in 22%. The loads hit, and their latency is not
   on a loop-carried chain, so neither kind of speculation can shorten it.
-  With speculation on, the consumers of hit-speculated loads stay in IQ1
-  until their tags resolve, the free-row steering sees IQ1 as fuller, and
-  about 390 more ALU ops went to ALU0 (179 cycles lost).
+  With speculation on, the consumers of hit-speculated loads stay in their
+  integer queue until their tags resolve, the free-row steering sees IQ1 as
+  fuller, and about 390 more ALU ops went to ALU0 (179 cycles lost).
 - ``indirect`` (a gather through an index array) is bound by ALU0 as well
   (85%), with groups ending at the branch in 35% of cycles. With speculation
   on, memory-queue dispatch stalls rose from 6.9% to 15.2% of cycles: a
@@ -77,7 +77,8 @@ section. Shares are of the measured call's cycles.
   as above moved about 680 ALU ops to ALU0, and tags ran out in 7% of cycles
   (the loads then go untagged, which costs nothing). 620 cycles were lost.
 - ``aos`` is bound by the store queue, full in 65% of cycles in both
-  settings, because committed stores drain one word a cycle between loads.
+  settings. Why the drain does not keep up with two stores in a 13-op
+  iteration has not been traced.
   52 loads were predicted with speculation on and 48 of those addresses were
   wrong, each costing a failed check and a load-queue replay (39 cycles lost).
 - ``stride`` walks a 64 KiB array, twice the cache, and is bound by misses:
