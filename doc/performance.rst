@@ -95,6 +95,13 @@ section. Shares are of the measured call's cycles.
   of cycles instead of 28.6%, with 2,529 predicted loads right in 99.6% of
   checks.
 
+The two programs of the replay limit run with speculation on only.
+
+- ``pointer_chase`` is bound by misses on its chain: retirement waits on a
+  miss in 71% of cycles and the memory queue is full in 89%.
+- ``hash`` ends its groups at a branch in 54% of cycles, and retirement waits
+  on load data in 26% (hit or miss).
+
 In ``array_sum`` and ``indirect`` every prediction made was throttled,
 because the governor's confidence in the LAP stays low for their loads. The
 results below show why: the LAP's address is wrong for nearly every
