@@ -121,7 +121,7 @@ clean:
 # ---------------------------------------------------------------------------
 # MUTANTS
 # ---------------------------------------------------------------------------
-.PHONY: mutants mutants-draw mutant-eqy-m10
+.PHONY: mutants mutants-draw mutant-eqy-m03 mutant-eqy-m10
 
 # Draws new rows into the committed table; run only to extend the table, and
 # commit the table before any of the new rows is run.
@@ -134,17 +134,33 @@ mutants-draw:
 # Each mutant build runs Verilator with two jobs, so half of JOBS mutants run at a time.
 MUTANT_JOBS ?= $(shell echo $$(( ($(JOBS) + 1) / 2 )))
 
-mutants:
-	python3 dv/mutants/ooe_run_mutants.py --jobs $(MUTANT_JOBS) --timeout 2400 --work $(BUILD_DIR)/mutants
+# Every test run of the mutants, the unmutated ones included, adds these
+# variables. A mutant run stops at its first failure, so the simulators are
+# compiled without optimization, and Verilator writes ungrouped C++ files so
+# that ccache reuses the objects that a mutant leaves unchanged.
+MUTANT_MAKE_ARGS := DV_JOBS=1 ISSUE_JOBS=1 OPT_FAST=-O0 OPT_SLOW=-O0 OPT_GLOBAL=-O0 \
+	VERILATOR="verilator --output-groups 0"
 
-# M10 changes only the reset value of dirty bits, which are never read while
-# their line is invalid, so it is checked for equivalence by eqy rather than
-# by a test. The configuration reads the mutated file from build/eqy/m10.
-mutant-eqy-m10:
-	@mkdir -p build/eqy/m10
-	python3 dv/mutants/ooe_run_mutants.py --write M10 build/eqy/m10/ooe_dcache_tags.v
-	rm -f build/eqy/m10/work/PASS
-	TMPDIR=/tmp eqy -f -j 2 -d build/eqy/m10/work dv/mutants/eqy/m10_dirty_reset.eqy > build/eqy/m10/eqy.log 2>&1 \
-	  || { tail -n 20 build/eqy/m10/eqy.log; echo "mutant-eqy-m10: 0 passed, 1 failed"; exit 1; }
-	@if [ -f build/eqy/m10/work/PASS ]; then echo "mutant-eqy-m10: 1 passed, 0 failed"; \
-	  else tail -n 20 build/eqy/m10/eqy.log; echo "mutant-eqy-m10: 0 passed, 1 failed"; exit 1; fi
+mutants:
+	python3 dv/mutants/ooe_run_mutants.py --jobs $(MUTANT_JOBS) --timeout 2400 --work $(BUILD_DIR)/mutants \
+	  --make-args '$(MUTANT_MAKE_ARGS)'
+
+# EQUIVALENCE PROOFS
+# Mutants that no test can kill are proved equivalent with yosys-abc dsec on
+# the AIGER netlists of the original and the mutated unit, outside CI.
+MUTANT_EQY_FILE_m03 := ooe_rob.v
+MUTANT_EQY_FILE_m10 := ooe_dcache_tags.v
+
+mutant-eqy-m03 mutant-eqy-m10: mutant-eqy-%:
+	@mkdir -p build/eqy/$*
+	@rm -f build/eqy/$*/gold.aig build/eqy/$*/gate.aig
+	python3 dv/mutants/ooe_run_mutants.py --write $(shell echo $* | tr a-z A-Z) build/eqy/$*/$(MUTANT_EQY_FILE_$*)
+	TMPDIR=/tmp $(YOSYS) -q -l build/eqy/$*/yosys.log -s dv/mutants/eqy/$*.ys > /dev/null \
+	  || { tail -n 20 build/eqy/$*/yosys.log; echo "mutant-eqy-$*: 0 passed, 1 failed"; exit 1; }
+	yosys-abc -c "dsec build/eqy/$*/gold.aig build/eqy/$*/gate.aig" > build/eqy/$*/dsec.log 2>&1; \
+	  cat build/eqy/$*/dsec.log; \
+	  if grep -q "Networks are equivalent" build/eqy/$*/dsec.log; then \
+	    echo "mutant-eqy-$*: 1 passed, 0 failed"; \
+	  else \
+	    echo "mutant-eqy-$*: 0 passed, 1 failed"; exit 1; \
+	  fi

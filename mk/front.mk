@@ -30,10 +30,11 @@ $(FRONT_BUILD)/predict/ooe_front_predict_tb: $(FRONT_RTL) $(FRONT_CHECKERS) $(FR
 		|| (cat $(@D)/build.log; exit 1)
 
 # Every build runs. A binary that stops without reporting a failed test (an assertion or a crash)
-# counts as one more failure.
-test-front: $(FRONT_BUILD)/rob128/ooe_front_tb $(FRONT_BUILD)/rob192/ooe_front_tb \
-		$(FRONT_BUILD)/predict/ooe_front_predict_tb
-	@passed=0; failed=0; for build in rob128 rob192 predict; do \
+# counts as one more failure. FRONT_BUILDS picks a subset, for example one ROB depth.
+FRONT_BUILDS ?= rob128 rob192 predict
+
+test-front: $(foreach build,$(FRONT_BUILDS),$(FRONT_BUILD)/$(build)/ooe_front_$(if $(filter predict,$(build)),predict_)tb)
+	@passed=0; failed=0; for build in $(FRONT_BUILDS); do \
 		run=$$(ls $(FRONT_BUILD)/$$build/ooe_front_*tb); \
 		log=$(FRONT_BUILD)/$$build/run.log; \
 		echo "$$build"; \

@@ -1087,6 +1087,91 @@ module ooe_int_cluster_tb;
     pending.delete();
   endtask
 
+  // HELD RESOLUTIONS ACROSS A FLUSH
+  // One cycle of the directed tests below: quiet inputs, then the given flush,
+  // verifies and op on ALU0.
+  task automatic held_step(input bit flush, input logic [`OOE_NUM_CKPT-1:0] verified,
+                           input int ckpt, input mask_t mask);
+    @(posedge clk);
+    #1;
+    cycle++;
+    raw_valid = '0;
+    raw_vector[0] = '0;
+    bru_write_valid = 1'b0;
+    div_select_valid = 1'b0;
+    tb_kill_valid = 1'b0;
+    tb_kill_mask = '0;
+    tag_clear = '0;
+    tag_misspeculate = '0;
+    flush_valid = flush;
+    branch_verified = verified;
+    if (ckpt >= 0) begin
+      raw_valid[0] = 1'b1;
+      raw_mop[0] = ckpt_op[ckpt].mop;
+      raw_mask[0] = mask;
+      raw_src1[0] = ckpt_op[ckpt].src1;
+      raw_src2[0] = ckpt_op[ckpt].src2;
+    end
+    #4;
+  endtask
+
+  // Writes the prediction of a checkpoint with the branch's own next pc, so it resolves.
+  task automatic held_write(input int ckpt);
+    word_t predicted;
+    bit taken;
+    word_t target;
+    word_t actual;
+    held_step(1'b0, '0, -1, '0);
+    gen_branch_op(ckpt, predicted);
+    resolve_ref(ckpt_op[ckpt].mop, ckpt_op[ckpt].src1, ckpt_op[ckpt].src2, taken, target, actual);
+    bru_write_valid = 1'b1;
+    bru_write_ckpt = ckpt[`OOE_CKPT_W-1:0];
+    bru_write_npc = actual;
+  endtask
+
+  function automatic void held_quiet(input string what);
+    check(G_BRANCH, !m_branch_valid && !brk_kill_valid && brk_resolve_mask == 0 &&
+          !branch_fire_pending, what);
+  endfunction
+
+  // Branches on checkpoints 0 and 1 execute before their rows are verified and are held.
+  // A flush then comes either in the cycle after both rows were verified together, when
+  // checkpoint 0 has fired and checkpoint 1 still waits for its turn, or in the cycle of
+  // the verify itself. The flush masks the broadcast of its own cycle and drops every held
+  // resolution, so nothing is broadcast after it, also before dispatch writes the
+  // checkpoints again.
+  task automatic held_branch_flush();
+    for (int late = 0; late < 2; late++) begin
+      held_step(1'b1, '0, -1, '0);
+      held_write(0);
+      held_write(1);
+      held_step(1'b0, '0, 0, '0);
+      held_step(1'b0, '0, 1, mask_t'(1));
+      held_step(1'b0, '0, -1, '0);
+      check(G_BRANCH, branch_fire_pending == 1'b0 && !m_branch_valid,
+            "held branches fire before their rows are verified");
+      if (late == 0) begin
+        held_step(1'b0, 2'b11, -1, '0);
+        held_step(1'b1, 2'b11, -1, '0);
+        check(G_BRANCH, branch_fire_pending, "no held branch waits to fire at the flush");
+      end else begin
+        held_step(1'b1, 2'b11, -1, '0);
+        held_quiet("held branch fires in the cycle of a flush");
+      end
+      repeat (8) begin
+        held_step(1'b0, '0, -1, '0);
+        held_quiet("held branch fires after a flush");
+      end
+    end
+    flush_valid = 1'b0;
+    branch_verified = '1;
+    chain.delete();
+    pending.delete();
+    branch_expect_valid = 1'b0;
+    tag_owned = '0;
+    tag_owned_next = '0;
+  endtask
+
   int seed;
   int total_passed;
   int total_failed;
@@ -1186,6 +1271,7 @@ module ooe_int_cluster_tb;
     set_mode(0, 0, 0, 60, 0, 50, 0, 0);
     run_cycles(4000);
     drain();
+    held_branch_flush();
 
     // mixed traffic with kills, flushes and CSR ops
     set_mode(70, 50, 40, 40, 5, 30, 3, 20);
