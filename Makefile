@@ -151,10 +151,17 @@ mutants:
 MUTANT_EQY_FILE_m03 := ooe_rob.v
 MUTANT_EQY_FILE_m10 := ooe_dcache_tags.v
 
+# The data cache is proved at 4 sets, read through a copy of the definitions.
+MUTANT_EQY_PREP_m10 := mkdir -p build/eqy/m10/include && cp rtl/include/*.vh build/eqy/m10/include/ && \
+	sed -i -e 's/^`define OOE_DC_SETS .*/`define OOE_DC_SETS 4/' \
+	  -e 's/^`define OOE_DC_INDEX_W .*/`define OOE_DC_INDEX_W 2/' \
+	  -e 's/^`define OOE_DC_TAG_W .*/`define OOE_DC_TAG_W 32/' build/eqy/m10/include/ooe_defs.vh
+
 mutant-eqy-m03 mutant-eqy-m10: mutant-eqy-%:
 	@mkdir -p build/eqy/$*
 	@rm -f build/eqy/$*/gold.aig build/eqy/$*/gate.aig
 	python3 dv/mutants/ooe_run_mutants.py --write $(shell echo $* | tr a-z A-Z) build/eqy/$*/$(MUTANT_EQY_FILE_$*)
+	$(if $(MUTANT_EQY_PREP_$*),$(MUTANT_EQY_PREP_$*))
 	TMPDIR=/tmp $(YOSYS) -q -l build/eqy/$*/yosys.log -s dv/mutants/eqy/$*.ys > /dev/null \
 	  || { tail -n 20 build/eqy/$*/yosys.log; echo "mutant-eqy-$*: 0 passed, 1 failed"; exit 1; }
 	yosys-abc -c "dsec build/eqy/$*/gold.aig build/eqy/$*/gate.aig" > build/eqy/$*/dsec.log 2>&1; \
