@@ -807,6 +807,14 @@ signal                                dir   width                meaning
 ``kill_sq_mask``                      l>f   32                   entries emptied by a branch kill or flush, the cycle after it
 ====================================  ====  ===================  ===================================================
 
+The training ports report the load's queue issue in its DC1 cycle. A
+verifying issue that skips the array read raises no hit training, also when
+its DC1 search then finds an older overlapping store and the check fails. A
+verifying issue of a stale entry does not skip: it reads the arrays like any
+load and trains the hit table with the outcome of that read
+(``hit_train_valid`` high, ``hit_train_hit`` set when it hit or forwarded).
+The hit table predicts whether a load's own read hits, and this read is one.
+
 Tag vectors in flight
 ~~~~~~~~~~~~~~~~~~~~~
 

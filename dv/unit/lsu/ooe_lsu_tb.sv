@@ -591,6 +591,20 @@ module ooe_lsu_tb;
     return 1'b0;
   endfunction
 
+  // An older overlapping store whose address came after the predicted access of op a
+  // and whose ordering check (a cycle after its address stage) marked the delivered
+  // data stale before the verifying address stage. That issue then reads the arrays
+  // again instead of skipping them.
+  function automatic bit stale_at_verify(input int a);
+    if (prog[a].access_cycle == 0 || prog[a].pre_announce == 0) return 1'b0;
+    for (int j = 0; j < a; j++) begin
+      if (is_store(prog[j].kind) && !prog[j].wrong && overlaps(a, j) &&
+          prog[j].ag_cycle > prog[a].access_cycle && prog[j].ag_cycle + 2 <= prog[a].ag_cycle)
+        return 1'b1;
+    end
+    return 1'b0;
+  endfunction
+
   // some older store overlaps op a
   function automatic bit older_overlapping_store(input int a);
     for (int j = 0; j < a; j++) begin
@@ -1135,7 +1149,8 @@ module ooe_lsu_tb;
     end else if (ag_op_prev >= 0 && prog[ag_op_prev].kind == K_LD &&
                  prog[ag_op_prev].kill_cycle != cycle) begin
       int i = ag_op_prev;
-      bit skip = prog[i].predicted && prog[i].pred_addr == prog[i].addr && prog[i].pre_announce > 0;
+      bit skip = prog[i].predicted && prog[i].pred_addr == prog[i].addr && prog[i].pre_announce > 0 &&
+          !stale_at_verify(i);
       bit trap = prog[i].addr[63:40] != 0 ||
           (prog[i].addr & ((64'd1 << size_of(prog[i])) - 1)) != 0;
       if (!lap_train_valid || lap_train_pc !== pc_of(i) || lap_train_addr !== prog[i].addr[39:0])
