@@ -1077,28 +1077,48 @@ gone. It was killed by ``test-commit`` before that.
 
 ``make mutants`` applies every mutant of the units in
 ``dv/mutants/ci_units.txt`` to its own copy of the tree and runs the row's
-target there, four mutants at a time with one simulation job each. A mutant
-is killed at the first line of its target that starts with ``FAIL`` and is
-not a known failure, and that run is stopped there. A build error, a time-out or a run without a closing
-line is no kill. A survivor fails the target unless it is listed in
-``dv/mutants/known_survivors.tsv`` with its reason. No mutant is waived, and
-``dv/mutants/waivers.tsv`` is empty.
+test there. The test column holds a make target and the variables that
+narrow it to one configuration (for example ``test-commit COMMIT_DEPTHS=64``
+or ``test-issue ISSUE_CONFIGS= OPERAND_SEEDS=11``), so a row is reproduced
+by running that make command in a mutated copy. Every test run adds the
+variables of ``MUTANT_MAKE_ARGS``: one simulation job, the simulators
+compiled at ``-O0`` and Verilator's C++ left in separate files. The runner
+first runs each distinct test once on an unmutated copy, and the mutants of
+a test start only after it has passed there. A test that fails unmutated
+fails the target, and its mutants are not run. All copies compile through
+one ccache (the build folder's when the Makefile sets it), so a mutant
+compiles only the files that its line changes once the unmutated run has
+filled the cache.
 
-=======  ============  ============================================  ======================================
-unit     mutants       make target                                   result
-=======  ============  ============================================  ======================================
-front    M16 to M19    ``test-front``                                4 killed
-exec     M12 to M15    ``test-exec``                                 3 killed, M12 survives
-dcache   M08 to M10    ``test-dcache-directed``, ``test-dcache``     2 killed, M10 survives
-lsu      M25 to M27    ``test-lsu``                                  3 killed
-commit   M01 to M04    ``test-commit``                               3 killed, M03 survives
-issue    M20 to M23    ``test-issue``                                4 killed
-regfile  M28 to M30    ``test-top``, ``test-issue`` (M29)            3 killed
-common   M05 to M07    ``test-top``, ``test-commit`` (M06)           3 killed
-viq      M36 to M38    ``test-viq``                                  3 killed
-cgt      M31, M32      ``test-cgt``                                  2 killed
-predict  M33 to M35    ``test-lap``                                  3 killed
-=======  ============  ============================================  ======================================
+A mutant is killed at the first line of its test that starts with ``FAIL``
+and is not a known failure, and that run is stopped there, or by a failed
+count in the closing line. A build error (also one that a target counts as a
+failed test), a wall-clock time-out or a run without a closing line is no
+kill. A survivor fails the target unless it is listed in
+``dv/mutants/known_survivors.tsv`` with its reason. Mutants proved equivalent
+are listed in ``dv/mutants/equivalent.tsv`` with the make target of the
+proof, and the runner prints them and does not run them. No mutant is
+waived, and ``dv/mutants/waivers.tsv`` is empty.
+
+The narrowest test of each row was found by running it, and a new row takes
+its unit's whole target from ``dv/mutants/unit_tests.tsv`` until it has been
+run and narrowed.
+
+=======  ============  ===================================================  ======================================
+unit     mutants       test                                                 result
+=======  ============  ===================================================  ======================================
+front    M16 to M19    ``test-front FRONT_BUILDS=rob128``                   4 killed
+exec     M12 to M15    ``test-exec EXEC_SEEDS=1``                           4 killed
+dcache   M08 to M10    ``test-dcache-directed``                             2 killed, M10 survives
+lsu      M25 to M27    ``test-lsu``                                         3 killed
+commit   M01 to M04    ``test-commit COMMIT_DEPTHS=64``                     3 killed, M03 proved equivalent
+issue    M20 to M23    ``test-issue``, one queue size or the operand path   4 killed
+regfile  M28 to M30    ``test-issue ISSUE_CONFIGS= OPERAND_SEEDS=11``       3 killed
+common   M05 to M07    ``test-commit COMMIT_DEPTHS=64``                     3 killed
+viq      M36 to M38    ``test-viq VIQ_DV_CONFIGS=24_16 VIQ_DV_SEEDS=1``     3 killed
+cgt      M31, M32      ``test-cgt CGT_DV_CONFIGS=16_12``                    2 killed
+predict  M33 to M35    ``test-lap LAP_DV_CONFIGS=21``                       3 killed
+=======  ============  ===================================================  ======================================
 
 Tests added for survivors
 ~~~~~~~~~~~~~~~~~~~~~~~~~
@@ -1122,6 +1142,10 @@ M29     ``test-issue``              the trace reads of register 0 in the operand
                                     test, which was already in the target
 M06     ``test-commit``             ``wfi sleeping`` and ``wfi clock stopped``, which
                                     were already in the target
+M12     ``test-exec``               the held-branch flush test: two branches execute
+                                    before their rows are verified, and a flush comes
+                                    in the cycle after both rows are verified together,
+                                    or with the verify itself; no broadcast may follow
 ======  ==========================  ===================================================
 
 Each new test also passes on the unmutated RTL. M02 lets a dispatch write
@@ -1132,68 +1156,62 @@ only checkpoints taken after the last flush. M29 sets physical register 0 to
 all ones in each register-file slice, which no top-level program reads
 through the slice. M06 wakes the sleep controller whenever any interrupt is
 enabled, and WFI may complete at once in the ISA, so the programs of
-``test-top`` cannot tell.
+``test-top`` cannot tell. M12 keeps the branch unit's resolved, verified and
+fired bits from clearing on a flush. A resolution held past its execute cycle
+for its row's verify then survives the flush and fires after it. The random
+test drives every branch row as verified by its execute cycle, so no
+resolution was ever held there.
 
-Survivors
-~~~~~~~~~
+Equivalent mutants and survivors
+~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~
+
+``make mutant-eqy-m03`` and ``make mutant-eqy-m10`` (outside CI) write the
+mutated file to ``build/eqy``, read the original and the mutated unit into
+Yosys, and write each as an AIGER netlist. ``yosys-abc`` ``dsec`` then
+compares the two, and the target passes only on "Networks are equivalent".
+The netlists are flattened, and the module instances that are the same on
+both sides (RAM wrappers and whole submodules read with ``-lib``) are cut into
+ports. Their inputs become outputs that are compared, and their outputs become
+inputs shared by both sides, which is sound because equal inputs give equal
+outputs of the same module. Every flop starts at zero on both sides (written
+after ``setundef -init -zero``), reset is a free input, and undefined
+constants become zero on both sides.
+
+M03 sets the reset value of the reorder buffer's exception-tracking index to
+all ones. The index is read only while the tracking valid bit is set, and the
+valid bit is set only together with a new index from a completion. dsec
+proves the mutated reorder buffer equal to the original at ``ROB_DEPTH`` 64,
+with the four payload RAMs cut, in 27 s (the Yosys step takes about a minute).
 
 M10 sets every dirty bit at reset instead of clearing it. The dirty bit of a
 line is read only together with its valid bit, and every write of a valid bit
-writes the dirty bit too, so the change should be invisible. The three reset
-tests of the data cache do not kill it. ``make mutant-eqy-m10`` compares the
-mutated unit with the original in eqy. It reads the MSHRs, the writeback
-buffer and the data array as black boxes on both sides, starts the valid and
-dirty bits at their reset values and leaves them unmatched, and proves each
-partition with PDR. The first partitions were proved, but the unit splits into
-about 78,000 partitions, one sby run each, and the run was stopped long before
-the end. Merging all partitions into one made the eqy partitioner crash, so no
-equivalence is claimed.
-
-M12 keeps the branch unit's resolved and verified bits from clearing at
-reset and on a flush. Those bits are not read while every branch is verified
-at resolution, so the change cannot be seen until the verification issue
-queue drives them.
-
-M03 sets the reset value of the reorder buffer's exception-tracking index to
-all ones. The index is loaded in every cycle after reset, so the reset value
-is held only in the first cycle, while the tracking valid bit is clear. It
-survives ``test-commit``, and no equivalence check has been run.
-
-M02 and M06 were checked on a mutated copy at ROB depth 64 only
-(``make test-commit COMMIT_DEPTHS=64``). ``make mutants`` runs them on all
-three depths, and that has not been done yet. M29 (604 s) and M31 were run
-by the mutant runner on their whole targets.
+writes the dirty bit too, so the change should be invisible, and
+``test-dcache-directed``, whose reset tests are the nearest to it, does not
+kill it. ``make mutant-eqy-m10`` cuts the MSHRs, the writeback buffer, the
+data array and the tag RAMs, and reads the data cache at 4 sets instead of
+64 from a copy of ``ooe_defs.vh`` with ``OOE_DC_SETS``, ``OOE_DC_INDEX_W``
+and ``OOE_DC_TAG_W`` changed, because the sets are alike and the proof grows
+with their number. dsec stops undecided there: its PDR step reaches its
+60-second limit (at frame 5, after 213 s in all). PDR alone on the reduced
+miter that dsec left (782 flops) was stopped after about 10 minutes, and
+dsec on the full-size unit after about 25 minutes, both without an answer.
+The earlier eqy check of the full-size unit split it into about 78,000
+partitions and was stopped long before the end. M10 therefore stays a listed
+survivor, and its row runs ``test-dcache-directed`` in ``make mutants``.
 
 Run time
 ~~~~~~~~
 
-The runs were made on the shared eight-core machine with a load average of
-20 to 29, so the times are upper figures. ``make mutants`` with the final unit
-list has not been timed as a whole. Each mutant took:
-
-==========================================  ===================================
-mutants                                     time each
-==========================================  ===================================
-``viq``, ``cgt``, ``predict``, killed       54 to 126 s, one testbench build
-``test-issue``, killed in the first size    79 to 103 s
-``test-issue``, killed in the operand path  604 to 720 s, after all seven sizes
-``test-top``, killed                        245 to 280 s, engine build on one core
-``test-top``, survivors (M06, M29)          495 and 561 s, 48 programs on one job
-``test-cgt``, survivor (M31)                238 s
-``test-commit``                             about 1,460 s, four at a time
-==========================================  ===================================
-
-``test-commit`` builds its three ROB depths before it runs any of them, so a
-commit mutant costs three builds even when the first depth kills it. The five
-rows on ``test-commit`` (M01 to M04 and M06) sit near the top of the table and
-set the length of the run. Spread over four jobs, the rows of the seven units
-that joined CI now come to about 50 minutes on this machine, and the front,
-integer-cluster, data-cache and LSU rows were not timed again. The engine
-build of the parameter end points took 2 minutes on a quiet machine against
-up to 14 on a loaded one, so ``make mutants`` should take about 20 minutes in
-CI, but that has not been measured. It is inside the two-hour limit of a CI
-run, and together with the other targets it is over the specification's
-half-hour aim.
+``make mutants JOBS=4`` (two mutants at a time) in a fresh clone, with an
+empty ccache, took 881 s of wall time and 1,566 CPU seconds (user 1,415 s,
+system 151 s, from ``/usr/bin/time``) on the shared eight-core machine. The
+ten unmutated runs took 570 CPU seconds, the largest being ``test-lsu`` (150 s)
+and the operand path (87 s). The 34 mutant runs took 969 CPU seconds, 7 to
+134 s each, and ccache answered 641 of 1,078 compiles. The aim of 20 CPU
+minutes for all rows is missed by about six minutes. Before the tests were
+narrowed and the objects shared, ``make mutants`` with four mutants at a time
+was stopped after 2,753 s of wall time and 3,934 CPU seconds, with 21 of the
+35 rows done.
 
 
 Store-set predictor and governor testbenches

@@ -119,9 +119,9 @@ make ci
 | `make test-top-params` | the six programs of group `params` at the ten parameter end points (part of `make test`) | yes |
 | `make test-perf` | the measurement programs `perf_*`: replayed share of issues on the pointer-chasing and hash-table kernels, and committed ops per cycle with speculation off and on by `mspecctl` on five strided-array kernels, each a test line against its limit, then a table of the figures read from the performance counters (part of `make test`) | yes |
 | `make test-top-params-full` | the fifteen programs of groups `params` and `params-full` at the ten parameter end points | no |
-| `make mutants` | the one-line RTL faults of `dv/mutants/mutants.tsv` for the units in `dv/mutants/ci_units.txt`, each against the test named for it | yes |
+| `make mutants` | the one-line RTL faults of `dv/mutants/mutants.tsv` for the units in `dv/mutants/ci_units.txt`, each against the narrowest test that kills it (a make target and its variables, in the table), after that test has passed on an unmutated copy | yes |
 | `make mutants-draw` | adds `MUTANT_COUNT` rows to the mutant table, drawn from the units in `MUTANT_UNITS`. The table is committed before the new rows are run | no |
-| `make mutant-eqy-m10` | eqy equivalence check of mutant M10 against the original data cache | no |
+| `make mutant-eqy-m03`, `make mutant-eqy-m10` | `yosys-abc` `dsec` of the mutated reorder buffer (M03, at `ROB_DEPTH` 64) and data cache (M10, at 4 sets) against the originals | no |
 | `make model` | Murphi models of the replay protocol | no |
 | `make formal` | SymbiYosys proofs at small sizes, each property also run as SVA in Verilator | yes |
 | `make coverage` | line and branch coverage of the RTL over the unit and top-level tests | no |
@@ -157,14 +157,14 @@ tree, never to the product.
 | committed ops per cycle, speculation on / off by `mspecctl` (limit +6%) | `perf_speedup_aos` 1.476 / 1.478, `perf_speedup_array_sum` 2.422 / 2.448, `perf_speedup_indirect` 2.515 / 2.569, `perf_speedup_stride` 1.254 / 1.257, `perf_speedup_two_array` 2.151 / 2.093 (+2.8%): missed on all five | `make test-perf` |
 | flops holding with their enable low (limit 90%) | WFI 100.0%, stalled on a miss 98.7%, of 575,663 flop and memory bits, on this tree before the rename checkpoints were gated | `make test-flop-hold` (outside CI) |
 | ISA model against Spike | 43 programs, 35 compared line by line, before the programs added with the speculation units | `make dv-model-selftest` |
-| unit tests | front 26, commit 23,317 checks over three ROB depths, issue queue 9, integer cluster 27, LSU 40 with 2 listed known failures, LSU ordering 32, data cache 15, all others pass | `make test-front` and the other `test-*` targets |
+| unit tests | front 26, commit 23,317 checks over three ROB depths, issue queue 9, integer cluster 27, LSU 42, LSU ordering 32, data cache 15, all others pass | `make test-front` and the other `test-*` targets |
 | VIQ and tag pool against their reference model | 15 of 15 runs pass (five sizes from 16 to 32 rows and 8 to 32 tags, three seeds, ten directed tests each), worst removal 1 cycle over 611,943 removals, no recovery error over 94,978 misspeculate cycles | `make test-viq` |
 | collapsed graph table and load-address predictor against their models | 20 of 20 and 12 of 12 pass | `make test-cgt`, `make test-lap` |
 | store-set predictor and governor against their models | 60 of 60 and 72 of 72 pass | `make test-store-set`, `make test-governor` |
 | top-level programs at parameter end points | 70 of 70 pass, seven programs at each of the ten end points (`NUM_TAGS` 8 and 32 included) | `make test-top-params` (in `.ci/run`) |
 | whole CI run in a clean clone, empty HOME | passes in 46 min 38 s on this 8-core machine, with a flop-hold run beside it (test 2,798 s, mutants 2,116 s, lint 588 s, formal 268 s and elab 214 s, side by side); 23,872 checks and runs pass, none fail | `.ci/run` (`make ci`) |
 | RTL coverage | 638 of 639 line points and 1,099 of 1,100 branch points over the top-level and five unit sets, measured before the speculation units existed | `make coverage` |
-| mutants | 35 rows over all units: 32 killed, each on its own run; M03, M10 and M12 survive with reasons; M02 and M24 left the table when their lines were rewritten; the eqy check of M10 did not finish | `make mutants` |
+| mutants | 35 rows over all units: 33 killed, each on the narrowest test that kills it after that test passed unmutated; M03 proved equivalent by dsec (`make mutant-eqy-m03`); M10 survives with its reason, its dsec check undecided (`make mutant-eqy-m10`); 1,566 CPU seconds and 881 s wall with two mutants at a time | `make mutants` |
 | formal proofs | issue queue (4 and 6 rows), MSHRs, and a VIQ slice of 4 rows with a pool of 4 tags proved with abc pdr, rename bounded at depth 4 | `make formal` |
 | replay protocol | messages model 6,866 states, pipeline model 6,964 states, no error; each review fix removed gives an error trace | `make model`, `make model-faults` |
 | pre-placement timing at 3,125 ps (slow corner) | every unit meets it except the front end, which misses by 68.3 ps (issue-queue free counts through rename's take count to the store-set lookup); next worst +78.2 ps (load queue) | `make synth-<unit>` |
