@@ -1191,10 +1191,11 @@ kill it. ``make mutant-eqy-m10`` cuts the MSHRs, the writeback buffer, the
 data array and the tag RAMs, and reads the data cache at 4 sets instead of
 64 from a copy of ``ooe_defs.vh`` with ``OOE_DC_SETS``, ``OOE_DC_INDEX_W``
 and ``OOE_DC_TAG_W`` changed, because the sets are alike and the proof grows
-with their number. dsec stops undecided there: its PDR step reaches its
-60-second limit (at frame 5, after 213 s in all). PDR alone on the reduced
-miter that dsec left (782 flops) was stopped after about 10 minutes, and
-dsec on the full-size unit after about 25 minutes, both without an answer.
+with their number. dsec stops undecided there, because its PDR step reaches
+its 60-second limit (after 245 s in all, and the target takes about 200 CPU
+seconds). PDR alone on the reduced miter that dsec left (782 flops) was
+stopped after about 10 minutes, and dsec on the full-size unit after about
+25 minutes, both without an answer.
 The earlier eqy check of the full-size unit split it into about 78,000
 partitions and was stopped long before the end. M10 therefore stays a listed
 survivor, and its row runs ``test-dcache-directed`` in ``make mutants``.
