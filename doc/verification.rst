@@ -1195,7 +1195,8 @@ with their number. dsec stops undecided there, because its PDR step reaches
 its 60-second limit (after 245 s in all, and the target takes about 200 CPU
 seconds). PDR alone on the reduced miter that dsec left (782 flops) was
 stopped after about 10 minutes, and dsec on the full-size unit after about
-25 minutes, both without an answer.
+25 minutes, both without an answer. At 2 sets, dsec also stopped undecided,
+and PDR on its reduced miter (440 flops) was still undecided after 1,400 s.
 The earlier eqy check of the full-size unit split it into about 78,000
 partitions and was stopped long before the end. M10 therefore stays a listed
 survivor, and its row runs ``test-dcache-directed`` in ``make mutants``.
