@@ -164,7 +164,7 @@ mutant-eqy-m03 mutant-eqy-m10: mutant-eqy-%:
 	$(if $(MUTANT_EQY_PREP_$*),$(MUTANT_EQY_PREP_$*))
 	TMPDIR=/tmp $(YOSYS) -q -l build/eqy/$*/yosys.log -s dv/mutants/eqy/$*.ys > /dev/null \
 	  || { tail -n 20 build/eqy/$*/yosys.log; echo "mutant-eqy-$*: 0 passed, 1 failed"; exit 1; }
-	yosys-abc -c "dsec build/eqy/$*/gold.aig build/eqy/$*/gate.aig" > build/eqy/$*/dsec.log 2>&1; \
+	cd build/eqy/$* && yosys-abc -c "dsec gold.aig gate.aig" > dsec.log 2>&1; cd $(CURDIR); \
 	  cat build/eqy/$*/dsec.log; \
 	  if grep -q "Networks are equivalent" build/eqy/$*/dsec.log; then \
 	    echo "mutant-eqy-$*: 1 passed, 0 failed"; \
