@@ -637,12 +637,22 @@ only if it does not build or its line is gone, and its target changes only
 when another target is found to catch it.
 
 ``make mutants`` applies each mutant of the units in
-``dv/mutants/ci_units.txt`` to its own copy of the tree and runs its target
-there. A mutant is killed at the first ``FAIL`` line that is not a known
-failure. A build error, a wall-clock time-out or a run without a closing line
-is no kill. A survivor fails the target unless
-``dv/mutants/known_survivors.tsv`` gives its reason. ``dv/mutants/waivers.tsv``
-is empty.
+``dv/mutants/ci_units.txt`` to its own copy of the tree and runs its test
+there. The test column holds a make target and the variables that narrow it
+to one configuration (for example ``test-commit COMMIT_DEPTHS=64``), so a row
+is reproduced by that make command in a mutated copy. Every run adds
+``MUTANT_MAKE_ARGS`` (one simulation job, simulators at ``-O0``). Each
+distinct test first runs once on an unmutated copy, and its mutants start
+only after it has passed there. All copies compile through one ccache, so a
+mutant recompiles only the files that its line changes.
+
+A mutant is killed at the first ``FAIL`` line that is not a known failure, or
+by a failed count in the closing line. A build error (also one that a target
+counts as a failed test), a wall-clock time-out or a run without a closing
+line is no kill. A survivor fails the target unless
+``dv/mutants/known_survivors.tsv`` gives its reason. Mutants proved
+equivalent are listed in ``dv/mutants/equivalent.tsv`` with the make target
+of the proof, and are not run. ``dv/mutants/waivers.tsv`` is empty.
 
 Tests were added or moved for these mutants, and each passes on the
 unmutated RTL:
@@ -655,15 +665,21 @@ M02     ``test-commit``             ``younger write``, a misaligned load complet
 M06     ``test-commit``             ``wfi sleeping`` and ``wfi clock stopped``
 M08     ``test-dcache-directed``    ``store_merge_into_pending_fill``
 M09     ``test-dcache-directed``    ``victim_order_under_fills``
+M12     ``test-exec``               held-branch flush: two branches execute before their
+                                    rows are verified, and a flush comes with or after
+                                    the verify, after which nothing may be broadcast
 M25     ``test-lsu``                ``sc_after_reset_fails``
 M29     ``test-issue``              trace reads of register 0 in the operand path
 M31     ``test-cgt``                ``flush_empties_checkpoints``
 ======  ==========================  ===================================================
 
-M03 (reorder buffer), M10 (data cache) and M12 (branch unit) survive, each
-with its reason in ``dv/mutants/known_survivors.tsv``. ``make mutant-eqy-m10``
-splits into about 78,000 partitions and has not finished, and M03 and M12 have
-no equivalence check.
+M03 (reorder buffer) is proved equivalent by ``make mutant-eqy-m03``
+(outside CI, about 54 CPU seconds): ``yosys-abc`` ``dsec`` on AIGER files of
+the reorder buffer at ``ROB_DEPTH`` 64, with the payload RAMs cut out. M10
+(data cache) survives with its reason in ``dv/mutants/known_survivors.tsv``.
+``make mutant-eqy-m10`` runs ``dsec`` on the data cache reduced to 4 sets and
+ends undecided, so the target fails. At 2 sets ``dsec`` was also undecided,
+and PDR on its reduced miter was still undecided after 1,400 s.
 
 Results
 -------
