@@ -1,10 +1,15 @@
 # GATE-LEVEL RUNS
-# The top Makefile provides RTL_FILES, and mk/dv.mk the testbench files and programs.
+# The top Makefile provides RTL_FILES, and mk/dv.mk the testbench files and
+# programs. Both runs use the engine netlist that make synth-core links from
+# the units' ASAP7 netlists, so the units and the top must be synthesized first.
 
 GATE_BUILD := $(BUILD_DIR)/gate
-GATE_SCRIPT := syn/ooe_gate_netlist.tcl
-GATE_MODELS := rtl/common/ooe_clock_gate.v rtl/common/ooe_ram_1p.v rtl/common/ooe_ram_1r1w.v
-GATE_PROGRAM := mem_loadstore
+GATE_NETLIST := $(abspath $(BUILD_DIR))/syn/core/ooe_core_linked.v
+GATE_PLATFORM = $(FLOW_HOME)/platforms/asap7
+GATE_ICARUS_CELLS = $(wildcard $(GATE_PLATFORM)/verilog/stdcell/*RVT*.v) $(GATE_PLATFORM)/verilog/stdcell/empty.v
+GATE_MACROS := dv/tb/ooe_tb_gate_macros.v
+GATE_ICG := dv/tb/ooe_tb_gate_icg.v
+GATE_PROGRAM := irq_mem_burst
 GATE_ARGS := +fe_noisy=30
 GATE_RESET_TB := dv/tb/ooe_tb_gate_reset.sv
 IVERILOG ?= iverilog
@@ -12,25 +17,30 @@ VVP ?= vvp
 
 .PHONY: test-gate gate-netlist gate-program gate-reset
 
-gate-netlist: $(GATE_BUILD)/netlist.v
+# The netlist is never built here, because it needs every unit's synthesis.
+gate-netlist: $(GATE_NETLIST)
 
-$(GATE_BUILD)/netlist.v: $(GATE_SCRIPT) $(RTL_FILES)
+$(GATE_NETLIST):
+	@echo "gate-netlist: $@ is missing, so make synth must run first"; exit 1
+
+$(GATE_BUILD)/cells.v: syn/ooe_gate_cells.tcl
 	@mkdir -p $(dir $@)
-	@rm -f $@
-	OOE_GATE_NETLIST=$@ OOE_GATE_STAT=$(GATE_BUILD)/stat.txt TMPDIR=/tmp \
-		$(YOSYS) -q -l $(GATE_BUILD)/yosys.log -c $(GATE_SCRIPT)
+	OOE_GATE_LIBS="$(SYN_CELL_LIBS)" OOE_GATE_CELLS=$@ TMPDIR=/tmp $(YOSYS) -q -l $(GATE_BUILD)/cells.log -c syn/ooe_gate_cells.tcl
 
 # The testbench leaves out what reaches inside the engine when OOE_NETLIST is defined.
-$(GATE_BUILD)/ooe_tb: $(GATE_BUILD)/netlist.v $(DV_TB_FILES) $(GATE_MODELS)
+$(GATE_BUILD)/ooe_tb: $(GATE_BUILD)/cells.v $(DV_TB_FILES) $(GATE_MACROS) $(GATE_ICG) $(GATE_NETLIST)
 	@rm -f $@
 	$(VERILATOR) $(DV_VFLAGS) -j $(DV_BUILD_JOBS) +define+OOE_NETLIST +incdir+rtl/include \
-		$(GATE_BUILD)/netlist.v $(GATE_MODELS) --top-module ooe_tb_top -Mdir $(GATE_BUILD)/obj \
-		-o ../ooe_tb $(DV_TB_FILES) > $(GATE_BUILD)/verilator.log 2>&1 || { tail -n 20 $(GATE_BUILD)/verilator.log; exit 1; }
+		$(GATE_NETLIST) $(GATE_BUILD)/cells.v $(GATE_ICG) $(GATE_MACROS) --top-module ooe_tb_top \
+		-Mdir $(GATE_BUILD)/obj -o ../ooe_tb $(DV_TB_FILES) > $(GATE_BUILD)/verilator.log 2>&1 \
+		|| { tail -n 20 $(GATE_BUILD)/verilator.log; exit 1; }
 
 # Icarus keeps every flop at X until it is written, so nothing is randomized.
-$(GATE_BUILD)/reset.vvp: $(GATE_BUILD)/netlist.v $(GATE_RESET_TB) $(GATE_MODELS)
+$(GATE_BUILD)/reset.vvp: $(GATE_RESET_TB) $(GATE_MACROS) $(GATE_NETLIST)
+	@mkdir -p $(dir $@)
 	$(IVERILOG) -g2012 -I rtl/include -s ooe_tb_gate_reset -o $@ $(GATE_RESET_TB) \
-		$(GATE_BUILD)/netlist.v $(GATE_MODELS)
+		$(GATE_NETLIST) $(GATE_MACROS) $(GATE_ICARUS_CELLS) > $(GATE_BUILD)/iverilog.log 2>&1 \
+		|| { tail -n 20 $(GATE_BUILD)/iverilog.log; exit 1; }
 
 # Each run writes its last line as the count that test-gate sums, so a run
 # that cannot build or start counts as failed.
@@ -68,10 +78,10 @@ gate-reset:
 	  echo "gate-reset: failed (exit $$code)"; echo "0 passed, 1 failed" > $(GATE_BUILD)/reset.result; exit 1; fi; \
 	echo "1 passed, 0 failed" > $(GATE_BUILD)/reset.result
 
-# Outside CI. The netlist is built once and both runs use it.
+# Outside CI. Both runs use the one linked netlist.
 test-gate:
 	@start=$$(date +%s); \
-	$(MAKE) --no-print-directory $(GATE_BUILD)/netlist.v || true; \
+	$(MAKE) --no-print-directory gate-netlist || true; \
 	$(MAKE) --no-print-directory -k gate-program gate-reset; \
 	passed=0; failed=0; \
 	for run in program reset; do \

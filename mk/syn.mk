@@ -68,24 +68,70 @@ syn_flow = mkdir -p $(SYN_BUILD)/$(1) && cd $(SYN_BUILD)/$(1) && \
 synth: $(addprefix synth-,$(SYN_UNITS)) synth-core
 	@syn/ooe_summary.sh $(SYN_BUILD) $(SYN_UNITS) core
 
+# SYN_NETLIST_ONLY=1 stops each unit at its netlist, with no database and no
+# timing run, which is all that synth-core reads.
+SYN_NETLIST_ONLY ?= 0
+
 $(addprefix synth-,$(SYN_UNITS)): synth-%:
-	$(call syn_flow,$(call syn_name,$*),$(call syn_top,$*),$(call syn_lists,$*),$(call syn_params,$*),$(call syn_blackboxes,$*)) $(call syn_target,$*) > $(SYN_BUILD)/$(call syn_name,$*).synth.log 2>&1 \
-	  || { tail -n 30 $(SYN_BUILD)/$(call syn_name,$*).synth.log; exit 1; }
+	$(call syn_flow,$(call syn_name,$*),$(call syn_top,$*),$(call syn_lists,$*),$(call syn_params,$*),$(call syn_blackboxes,$*)) \
+	  $(if $(filter 1,$(SYN_NETLIST_ONLY)),results/asap7/$(call syn_name,$*)/base/1_2_yosys.v,$(call syn_target,$*)) \
+	  > $(SYN_BUILD)/$(call syn_name,$*).synth.log 2>&1 || { tail -n 30 $(SYN_BUILD)/$(call syn_name,$*).synth.log; exit 1; }
+	@if [ "$(SYN_NETLIST_ONLY)" = 1 ]; then echo "synth-$*: netlist only"; exit 0; fi; \
 	$(call syn_flow,$(call syn_name,$*),$(call syn_top,$*),$(call syn_lists,$*),$(call syn_params,$*),$(call syn_blackboxes,$*)) \
 	  OOE_PRE_PLACEMENT=1 OOE_STA_REPORT=$(SYN_BUILD)/$(call syn_name,$*)/sta.rpt \
 	  OOE_BLACKBOX_NETLISTS="$(call syn_box_netlists,$*)" \
 	  RUN_SCRIPT=$(CURDIR)/syn/ooe_sta.tcl RUN_LOG_NAME_STEM=sta run > $(SYN_BUILD)/$(call syn_name,$*).sta.log 2>&1 \
-	  || { tail -n 30 $(SYN_BUILD)/$(call syn_name,$*).sta.log; exit 1; }
-	@head -n 3 $(SYN_BUILD)/$(call syn_name,$*)/sta.rpt
+	  || { tail -n 30 $(SYN_BUILD)/$(call syn_name,$*).sta.log; exit 1; }; \
+	head -n 3 $(SYN_BUILD)/$(call syn_name,$*)/sta.rpt
+
+# ENGINE
+# A flat run of the engine did not finish in Yosys. The top is synthesized with
+# every unit that sits directly under it or its glue black-boxed, and the
+# timing run reads the units' own netlists under it, so paths between units
+# are timed on the real cells at both ends. The units must have been
+# synthesized first.
+SYN_CORE := $(SYN_BUILD)/core
+SYN_CORE_NETLIST := $(SYN_CORE)/results/asap7/core/base/1_2_yosys.v
+SYN_CORE_LINKED := $(SYN_CORE)/ooe_core_linked.v
+SYN_CORE_MAP := $(SYN_CORE)/unit_map.txt
+SYN_CORE_BOXES := $(shell awk -v skip=" $(SYN_ONLY_UNITS) " '!/^\#/ && NF && index(skip, " " $$1 " ") == 0 { \
+  top[$$2] = 1; if ($$5 != "-") { n = split($$5, boxes, ","); for (i = 1; i <= n; i++) child[boxes[i]] = 1 } } \
+  END { for (module in top) if (!(module in child)) print module }' syn/units.txt | sort)
+
+# The slow-corner views that the flow times the units with.
+SYN_NLDM := $(FLOW_HOME)/platforms/asap7/lib/NLDM
+SYN_CELL_LIBS := $(addprefix $(SYN_NLDM)/,asap7sc7p5t_AO_RVT_SS_nldm_211120.lib.gz \
+  asap7sc7p5t_INVBUF_RVT_SS_nldm_220122.lib.gz asap7sc7p5t_OA_RVT_SS_nldm_211120.lib.gz \
+  asap7sc7p5t_SEQ_RVT_SS_nldm_220123.lib asap7sc7p5t_SIMPLE_RVT_SS_nldm_211120.lib.gz)
+SYN_MACRO_LIBS := $(addprefix $(SYN_NLDM)/,fakeram_256x64.lib fakeregfile_128x64.lib \
+  fakeregfile_32x46.lib fakeregfile_64x64.lib fakeram7_64x28.lib)
+STA ?= sta
+
+# SYN_CORE_PARTIAL=1 links a unit without a netlist as a black box, for a
+# look at the paths between the units that have one. Such a run always fails.
+SYN_CORE_PARTIAL ?= 0
 
 synth-core:
-	$(call syn_flow,core,ooe_core,rtl/ooe_core.f,) synth > $(SYN_BUILD)/core.synth.log 2>&1 \
-	  || { tail -n 30 $(SYN_BUILD)/core.synth.log; exit 1; }
-	$(call syn_flow,core,ooe_core,rtl/ooe_core.f,) \
-	  OOE_PRE_PLACEMENT=1 OOE_STA_REPORT=$(SYN_BUILD)/core/sta.rpt \
-	  RUN_SCRIPT=$(CURDIR)/syn/ooe_sta.tcl RUN_LOG_NAME_STEM=sta run > $(SYN_BUILD)/core.sta.log 2>&1 \
-	  || { tail -n 30 $(SYN_BUILD)/core.sta.log; exit 1; }
-	@head -n 3 $(SYN_BUILD)/core/sta.rpt
+	@mkdir -p $(SYN_CORE)
+	@rm -f $(SYN_CORE_LINKED) $(SYN_CORE_MAP) $(SYN_CORE)/sta.rpt
+	$(call syn_flow,core,ooe_core,rtl/ooe_core.f,,$(SYN_CORE_BOXES)) $(SYN_CORE_NETLIST:$(SYN_CORE)/%=%) \
+	  > $(SYN_BUILD)/core.synth.log 2>&1 || { tail -n 30 $(SYN_BUILD)/core.synth.log; echo "synth-core: FAIL, no top netlist"; exit 1; }
+	python3 syn/ooe_link_units.py --units syn/units.txt --build $(SYN_BUILD) --top $(SYN_CORE_NETLIST) \
+	  --skip $(SYN_ONLY_UNITS) --out $(SYN_CORE_LINKED) --map $(SYN_CORE_MAP) \
+	  $(if $(filter 1,$(SYN_CORE_PARTIAL)),--allow-missing) \
+	  || { echo "synth-core: FAIL, units not linked"; exit 1; }
+	OOE_LIBS="$(SYN_CELL_LIBS) $(SYN_MACRO_LIBS)" OOE_SDC=$(CURDIR)/syn/ooe_constraints.sdc OOE_PRE_PLACEMENT=1 \
+	  OOE_LINKED_NETLIST=$(SYN_CORE_LINKED) OOE_UNIT_MAP=$(SYN_CORE_MAP) OOE_STA_REPORT=$(SYN_CORE)/sta.rpt \
+	  OOE_PARTIAL=$(SYN_CORE_PARTIAL) $(STA) -no_init -no_splash -exit syn/ooe_core_sta.tcl \
+	  > $(SYN_BUILD)/core.sta.log 2>&1 || { tail -n 30 $(SYN_BUILD)/core.sta.log; echo "synth-core: FAIL, timing run"; exit 1; }
+	@syn/ooe_summary.sh $(SYN_BUILD) core
+	@awk '$$1 == "pair" && $$4 < 0 { print "synth-core: failing pair " $$2 " to " $$3 ", " $$4 " ps" }' $(SYN_CORE)/sta.rpt
+	@slack=$$(awk '$$1 == "worst_setup_slack_ps" { print $$2 }' $(SYN_CORE)/sta.rpt); \
+	missing=$$(awk '$$1 == "missing_units" { print $$2 }' $(SYN_CORE)/sta.rpt); \
+	if [ -z "$$slack" ] || [ -z "$$missing" ]; then echo "synth-core: FAIL, incomplete $(SYN_CORE)/sta.rpt"; exit 1; fi; \
+	if [ "$$missing" -ne 0 ]; then echo "synth-core: FAIL, $$missing units not linked, worst setup slack $$slack ps"; exit 1; fi; \
+	if awk -v slack=$$slack 'BEGIN { exit !(slack >= 0) }'; then echo "synth-core: pass, worst setup slack $$slack ps"; \
+	else echo "synth-core: FAIL, worst setup slack $$slack ps"; exit 1; fi
 
 # ---------------------------------------------------------------------------
 # PLACE AND ROUTE

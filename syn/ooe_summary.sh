@@ -18,11 +18,17 @@ for unit in "$@"; do
   area=$(awk '/Chip area for module/ { printf "%.1f", $NF }' "$stat" 2>/dev/null)
   flops=$(awk '$3 ~ /^DFF/ { sum += $1 } END { print sum + 0 }' "$stat" 2>/dev/null)
   macros=$(awk '$3 ~ /^fake/ { sum += $1 } END { print sum + 0 }' "$stat" 2>/dev/null)
+  # The engine's report counts every unit below the top, so its own figures replace the top's.
+  if grep -q '^area_um2 ' "$report" 2>/dev/null; then
+    area=$(awk '$1 == "area_um2" { print $2 }' "$report")
+    flops=$(awk '$1 == "flops" { print $2 }' "$report")
+    macros=$(awk '$1 == "macros" { print $2 }' "$report")
+  fi
   if [ -z "$cells" ] || [ -z "$slack" ]; then
     printf '%-16s %10s %8s %7s %12s %12s %-7s %s\n' "$unit" - - - - "NO REPORT" - "$boxes"
     status=1
   else
-    if [ "$cells" -le "$budget" ]; then fit=met; else fit=over; fi
+    if [ "$unit" = core ]; then fit=-; elif [ "$cells" -le "$budget" ]; then fit=met; else fit=over; fi
     printf '%-16s %10s %8s %7s %12s %12s %-7s %s\n' "$unit" "$cells" "$flops" "$macros" "$area" "$slack" "$fit" "$boxes"
     awk '/^Startpoint/ { n++; if (n == 1) start = $2 } n == 1 && /^Endpoint/ { end = $2 }
       n == 1 && /\/(Y|CON|SN|QN|Q) / { stages++ }
