@@ -12,7 +12,9 @@ Flow
 ----
 
 ``make synth`` runs the flow's synthesis step for each unit and then times the
-netlist at the slow corner with OpenSTA. ``make pnr`` takes each unit to a
+netlist at the slow corner with OpenSTA. It ends with ``make synth-core``,
+which times the whole engine from the units' netlists (section Engine
+timing). ``make pnr`` takes each unit to a
 routed layout, one unit at a time, and ``make pnr-<unit>`` runs one unit. All
 runs happen in ``build/syn/<unit>``, never in the source tree, and every log
 stays there. ``make synth`` ends with ``syn/ooe_summary.sh``, which prints
@@ -117,8 +119,10 @@ data cache        MSHR file (``dcache_mshr``)
 front end         collapsed graph table, LAP, governor and store-set predictor
 ================  ===================================================================
 
-The register file is sixteen instances of one four-bit slice, and the VIQ
-slice is given at the integer queues' depth. The load-store unit contains
+The register file is sixteen instances of one four-bit slice. The VIQ is
+given at both of its depths, 24 rows for IQ0 and IQ1 (``viq_int``) and 20
+rows for MQ (``viq_mem``), because the engine timing needs a netlist of
+each. The load-store unit contains
 both queues and is synthesized as a whole only for a figure, and ``make
 pnr`` leaves it out.
 
@@ -250,6 +254,109 @@ The load queue's path is the one to fix first after the front end's. Its
 kill check and the ordering pick could be split over two cycles, because
 the ordering result is used at commit.
 
+Engine timing
+-------------
+
+A flat synthesis of the engine did not finish in Yosys, so ``make
+synth-core`` times the engine from the units' own netlists:
+
+* The flow synthesizes ``ooe_core`` with every unit that sits directly
+  under it, or under its glue, black-boxed (``ooe_commit``, ``ooe_dcache``,
+  ``ooe_front``, ``ooe_int_cluster``, ``ooe_issue_queue``,
+  ``ooe_load_queue``, ``ooe_regfile_slice``, ``ooe_scoreboard``,
+  ``ooe_store_queue``, ``ooe_tag_pool`` and ``ooe_viq``). The top's netlist
+  keeps the glue: the top's own logic, the load and store pipes and the
+  atomics of the load-store unit, the bypass network, the register-file
+  wrapper, the sleep control and the engine clock gate.
+* ``syn/ooe_link_units.py`` joins the top's netlist and the netlist of every
+  unit (``1_2_yosys.v``) into one file. Each unit is synthesized with its
+  own parameters, so a module that several units share (the issue-queue
+  parts and the VIQ) is written under the same name by each of them. Such a
+  unit's module is renamed ``ooe_<unit>``, and every black-box instance is
+  pointed at the unit whose parameters in ``syn/units.txt`` it carries. An
+  instance that matches no unit or more than one, or a missing netlist,
+  fails the run.
+* OpenSTA reads the slow-corner Liberty views of the cells and the macros,
+  links ``ooe_core`` with no black box allowed, and reads
+  ``syn/ooe_constraints.sdc`` with ``OOE_PRE_PLACEMENT=1``
+  (``syn/ooe_core_sta.tcl``). Every path between two units is timed with the
+  real cells on both sides and with no wire delay.
+
+The report, ``build/syn/core/sta.rpt``, gives the cells, flops, macros and
+cell area of the whole engine, its worst setup slack and its ten worst
+paths. It also gives the worst path of each pair of owners among the 5,000
+worst endpoints, where an owner is a unit instance, the sixteen
+register-file slices taken as one, or the glue. The target prints
+``synth-core: pass`` only when every unit is linked and no setup slack is
+negative. A missing netlist or report fails it.
+
+Two options are meant for a slow machine:
+
+* ``SYN_NETLIST_ONLY=1`` stops ``make synth-<unit>`` at the netlist, with no
+  database step and no timing run of the unit, because the netlist is all
+  that ``synth-core`` reads.
+* ``SYN_CORE_PARTIAL=1`` links a unit that has no netlist as an empty black
+  box, so that the paths between the units that have one can be looked at.
+  No path into or out of a missing unit is timed, and such a run always
+  fails.
+
+Results of the engine timing
+~~~~~~~~~~~~~~~~~~~~~~~~~~~~
+
+The engine has not been timed whole yet. The figures below are from ``make
+synth-core SYN_CORE_PARTIAL=1``, on the top's netlist and the netlists of 24
+of the 31 units. The seven units without a netlist at the time were
+``iq_int1_matrix``, ``iq_int1_payload``, ``iq_mem_matrix``,
+``iq_mem_payload``, ``dcache_mshr``, ``lap`` and ``governor``, so IQ1, MQ,
+the MSHR file and two of the front end's predictors are left out, and the
+target reports a failure.
+
+=========================  =================
+figure                     partial run
+=========================  =================
+cells                      1,114,132
+flops                      78,681
+macros                     44
+cell area                  142,601 um²
+worst setup slack          -628.1 ps
+=========================  =================
+
+The top's own netlist, with every unit black-boxed, has 25,961 cells.
+The sixteen register-file slices are 445,648 of the cells above.
+
+Four pairs of owners fail, and every failing path starts in the commit unit
+and crosses at least one other unit in the same cycle. The unit budgets of
+625 ps at each port (section Constraints) do not hold on these paths:
+
+=======  ===========================  =====================================  ==========================================
+slack    start                        end                                    route
+=======  ===========================  =====================================  ==========================================
+-628.1   ``u_retire.flush_valid``     data-array macro address in            ``flush_valid`` to the branch unit's
+         in ``u_commit``              ``u_dcache`` (``addr_in[3]``)          ``brk_kill_mask``, the tag pool's
+                                                                             ``tag_misspeculate``, the multiplier's
+                                                                             squash of tagged ops, the cluster's
+                                                                             ``wb_preg`` (fanout 52), the load pipe,
+                                                                             and the data cache's address
+-383.7   ``u_rob.rob_head``           ``u_csr.minstret_reg``                 ``retire_rob`` into IQ0, IQ0's
+         in ``u_commit``              in ``u_commit``                        ``retire_busy``, the top's OR of the
+                                                                             queues, and retire back in the commit
+                                                                             unit
+-314.2   ``u_retire.flush_valid``     multiplier stage 2                     as the first, to the multiplier
+-200.4   ``u_retire.flush_valid``     ``state_reg`` in the load queue        as the first, to ``wb_preg``
+=======  ===========================  =====================================  ==========================================
+
+The first route runs through four units: the flush from retire becomes a
+branch kill in the integer cluster, the kill misspeculates tags in the tag
+pool, the misspeculated tags squash an op in the multiplier, and the
+squashed write-back reaches the load pipe and the data cache in the same
+cycle. The second is the retire check against the issue queues, from the
+reorder-buffer head to the retire count. Neither is visible in the units'
+own timing runs, which give each port a fixed budget. These paths must be
+cut in the RTL.
+
+Among the pairs that pass, the closest is the commit unit to the store
+queue (+5.2 ps, on the same route as the first path).
+
 Flop hold
 ---------
 
@@ -366,40 +473,83 @@ power that the enables do not remove.
 Place and route
 ---------------
 
-One unit was taken through the layout flow to show it end to end, by
-``make pnr-regfile_slice SYN_PARAMS="SLICE_W=1" NUM_CORES=2``. The register-file
-slice was built one bit wide (7,670 cells after synthesis, 7,240 after
-placement, 159 flops) so that it fits in a few hours of this machine. It uses
-the same module, configuration and constraints as the full slice.
+Units are placed smallest first, one at a time with ``NUM_CORES=2``. The
+tag pool is the first to pass, by ``make pnr-tag_pool`` with the stock
+configuration and constraints, in 89 minutes on a loaded machine (the
+detailed router took 68 of them):
 
 ==============================  ===========================================
-step                            result
+check                           ``tag_pool`` (``NUM_TAGS=16``)
 ==============================  ===========================================
-floorplan                       778 um², 45% utilization
-global placement and resize     728 um², 42% utilization
-clock tree                      setup +1,139.7 ps (WC), hold +22.6 ps
-                                (WC) and +31.6 ps (BC), with placement
-                                parasitics
-global route                    51,163 um, no overflow on any layer
-detailed route                  not finished, 5,254 violations after the
-                                first pass and 4,379 halfway through the
-                                second
+cells after synthesis           3,575 (261 flops)
+cells after the flow            3,448 without fill and tap cells, of which
+                                364 are timing-repair buffers and 33 are
+                                in the clock tree
+design area                     426 um², 46% utilization
+global route                    24,142 um, no overflow on any layer
+detailed route                  1,720 violations after the first pass,
+                                0 after the fifth
+unrouted nets                   0
+router DRC violations           0
+setup slack                     +1,218.4 ps (WC), +1,651.8 ps (BC)
+hold slack                      +26.8 ps (WC), +32.9 ps (BC)
 ==============================  ===========================================
 
-The detailed router was stopped after about 25 minutes in its second pass,
-so there is no final database, and none of the three sign-off checks (routed
-nets, router DRC and slack at both corners) has passed. Global routing had
-no overflow, so the violations are most likely local, at the pins of the
-dense read multiplexers, rather than a lack of tracks. The next run of this unit should
-lower ``CORE_UTILIZATION`` to about 30% for the register file.
+Timing is taken from the final database with extracted parasitics, with
+separate minimum and maximum delays on every port. The next units by size,
+the scoreboard (3,590 cells) and ``sq_forward`` (7,757 cells), have not been
+placed.
+
+Before this, the register-file slice was built one bit wide (``make
+pnr-regfile_slice SYN_PARAMS="SLICE_W=1"``, 7,670 cells). Its detailed
+router was stopped after about 25 minutes with 4,379 violations left in its
+second pass, and there was no final database. The tag pool also started
+with thousands of violations and needed five passes, so the slice may need
+no more than a longer run. It has not been repeated.
 
 ``make pnr`` adds ``syn/ooe_signoff.tcl`` after the flow. It reads the final
 database with extracted parasitics and fails on any unrouted signal net, on a
 router violation count other than zero (or no count in the router log), and
-on negative setup or hold slack at WC or BC. The script was tried on the
-clock-tree database of this run, where it reported the unrouted nets and the
-router violations as failures, as it should.
+on negative setup or hold slack at WC or BC.
 
+Gate-level runs
+---------------
+
+``make test-gate`` runs the engine netlist that ``make synth-core`` writes
+(``build/syn/core/ooe_core_linked.v``), which holds the ASAP7 cells of
+every unit and of the glue. The target never builds that netlist, and it
+fails if the file is missing. The PDK has no simulation views of the
+fakeram macros, so ``dv/tb/ooe_tb_gate_macros.v`` models them under their
+macro and pin names. A one-port RAM keeps its read register through write
+and idle cycles, and a register-file macro returns the old word for a read
+of a word written in the same cycle.
+
+The netlist is checked in two runs:
+
+* ``gate-reset`` compiles it in Icarus with the platform's ``*RVT*.v`` cell
+  models and ``empty.v``, and runs ``dv/tb/ooe_tb_gate_reset.sv`` from an
+  all-X state with no random initialization. The testbench holds ``rst_n``
+  low for one rising edge and checks at each of the 16 cycles after reset
+  that every control output of the engine is 0 or 1.
+* ``gate-program`` builds the top-level testbench around the netlist in
+  Verilator, with ``OOE_NETLIST`` defined. The platform's cell models are
+  built on UDPs, which Verilator does not run, so ``syn/ooe_gate_cells.tcl``
+  writes models of the cells from their slow-corner Liberty functions. The
+  integrated clock gate has no function there and is modelled in
+  ``dv/tb/ooe_tb_gate_icg.v``. The run uses ``irq_mem_burst`` with
+  ``+fe_noisy=30``, so loads and stores that miss in the cache, interrupts
+  taken in the middle of the copy and wrong-path ops all occur. The ISA model
+  checks every retired op, and the commit trace is compared with Spike.
+
+A run that cannot build its netlist, its testbench or its simulator counts
+as failed, and the target prints the pass and fail counts of both runs.
+
+Neither run has been made on an ASAP7 netlist, because the engine netlist
+was not complete (section Results of the engine timing). Icarus has read a
+partial netlist with the cell models and stopped only at the missing units.
+The cell models for Verilator were written and checked with a lint run of
+the tag pool's netlist, and the models of the clock gate and the macros
+pass Verilator's lint.
 
 What was run and what was not
 -----------------------------
@@ -411,27 +561,38 @@ Run on the RTL of this tree:
   ``SYN_CORES=2`` and ``TMPDIR=/tmp``. The parents with black boxes were
   timed with their children's netlists by the make target, except
   ``iq_int1`` and ``iq_mem`` (see the note under the results table);
-* ``make synth-load_queue SYN_PARAMS="DEPTH=16 IDX_W=4" SYN_BOXES=`` and
-  ``make synth-commit SYN_PARAMS="ROB_DEPTH=192"``;
+* ``make synth-<unit>`` again, with ``SYN_CORES=1``, for ``regfile_slice``,
+  ``lq_order_check``, ``iq_int0_matrix``, ``iq_int0_payload`` and
+  ``load_queue``, which gave the figures of the table again, and with
+  ``SYN_NETLIST_ONLY=1`` for ``sq_forward``, ``iq_int0``, ``scoreboard``,
+  ``tag_pool``, ``viq_int``, ``viq_mem``, ``sq_drain_merge``, ``front``,
+  ``commit``, ``int_cluster``, ``store_queue``, ``iq_int1``, ``iq_mem``,
+  ``dcache``, ``int_mul``, ``sq_window``, ``store_set``, ``cgt``,
+  ``governor``, ``dcache_mshr`` and ``lap``;
+* ``make synth-core SYN_CORE_PARTIAL=1`` with seven units missing (section
+  Results of the engine timing);
+* ``make pnr-tag_pool`` with ``NUM_CORES=2``, to a database that passes
+  every sign-off check;
 * ``make test-flop-hold`` with the read_verilog front end, before the rename
   checkpoints were gated (about 60 minutes beside a CI run, most of it in
   Verilator);
-* a flat ``make synth-core``, stopped after 25 minutes in Yosys's generic
-  optimization, before any mapping, when the machine ran short of memory;
+* a flat synthesis of the engine, stopped after 25 minutes in Yosys's
+  generic optimization, before any mapping, when the machine ran short of
+  memory;
 * the data cache's old RTL, with its tags in flops, by ``make synth-dcache``,
   stopped after 13 minutes, about 9 of them in ABC mapping 95,586 gates.
 
 Run earlier, on older RTL:
 
 * ``make synth-lsu`` (134,381 cells);
-* ``make pnr-regfile_slice SYN_PARAMS="SLICE_W=1"`` through clock-tree
-  synthesis and global routing.
+* ``make pnr-regfile_slice SYN_PARAMS="SLICE_W=1"`` into the second pass
+  of the detailed router.
 
 Not run:
 
 * ``make synth-lsu`` on this tree;
-* ``make synth-core`` to the end, and timing of the whole engine;
-* ``make pnr`` on any unit, and the sign-off checks on a routed database;
-* the gate-level runs, which did not get past the netlist step (see the
-  verification notes, section Gate-level runs);
+* ``make synth-core`` with every unit linked, so the engine's own figures
+  and its complete list of failing paths are still missing;
+* ``make pnr`` on any unit but the tag pool;
+* ``make test-gate`` (section Gate-level runs);
 * a comparison run without ``-noabc`` on ASAP7.

@@ -79,8 +79,21 @@ foreach path_end [find_timing_paths -path_delay max -group_path_count 5000 \
   set key "[owner $start] [owner $end]"
   set slack [get_property $path_end slack]
   if {![dict exists $pairs $key] || $slack < [lindex [dict get $pairs $key] 0]} {
-    dict set pairs $key [list $slack $start $end]
+    dict set pairs $key [list $slack $start $end $path_end]
   }
+}
+
+# The owners that a path passes through, in order.
+proc route {path_end} {
+  upvar unit_of unit_of
+  set owners {}
+  foreach point [get_property $path_end points] {
+    set here [owner [get_full_name [get_property $point pin]]]
+    if {[lindex $owners end] ne $here} {
+      lappend owners $here
+    }
+  }
+  return [join $owners " > "]
 }
 
 # REPORTS
@@ -99,8 +112,9 @@ dict for {key value} $pairs {
   lappend rows [concat $value $key]
 }
 foreach row [lsort -real -index 0 $rows] {
-  lassign $row slack start end from to
+  lassign $row slack start end path_end from to
   puts $channel [format "pair %-34s %-34s %9.1f %s -> %s" $from $to $slack $start $end]
+  puts $channel "route [route $path_end]"
 }
 close $channel
 

@@ -1,4 +1,4 @@
-// Verilator model of the ASAP7 integrated clock gate.
+// Model of the ASAP7 integrated clock gate for the Verilator run.
 
 // The Liberty view gives the cell no function that Yosys reads, so the cell
 // models written from it leave this cell out, and the Icarus run uses the
