@@ -303,35 +303,33 @@ Two options are meant for a slow machine:
 Results of the engine timing
 ~~~~~~~~~~~~~~~~~~~~~~~~~~~~
 
-The engine has not been timed whole yet. The figures below are from ``make
-synth-core SYN_CORE_PARTIAL=1``, on the top's netlist and the netlists of 24
-of the 31 units. The seven units without a netlist at the time were
-``iq_int1_matrix``, ``iq_int1_payload``, ``iq_mem_matrix``,
-``iq_mem_payload``, ``dcache_mshr``, ``lap`` and ``governor``, so IQ1, MQ,
-the MSHR file and two of the front end's predictors are left out, and the
-target reports a failure.
+``make synth-core`` on the default build, with every unit linked, measured
+the figures below. The target fails, because the engine misses the clock.
 
 =========================  =================
-figure                     partial run
+figure                     engine
 =========================  =================
-cells                      1,114,132
-flops                      78,681
-macros                     44
-cell area                  142,601 um²
-worst setup slack          -628.1 ps
+cells                      1,362,759
+flops                      104,042
+macros                     68
+cell area                  180,421 um²
+worst setup slack          -629.8 ps
+total negative slack       -1,075,947.8 ps
 =========================  =================
 
-The top's own netlist, with every unit black-boxed, has 25,961 cells.
-The sixteen register-file slices are 445,648 of the cells above.
+The top's own netlist, with every unit black-boxed, has 25,961 cells. The
+sixteen register-file slices are 445,648 of the cells above.
 
-Four pairs of owners fail, and every failing path starts in the commit unit
-and crosses at least one other unit in the same cycle. The unit budgets of
+Four pairs of owners fail among the 5,000 worst endpoints, and every one of
+their paths starts in the commit unit and crosses at least one other unit in
+the same cycle. More endpoints than these fail, so the list may not be
+complete. The unit budgets of
 625 ps at each port (section Constraints) do not hold on these paths:
 
 =======  ===========================  =====================================  ==========================================
 slack    start                        end                                    route
 =======  ===========================  =====================================  ==========================================
--628.1   ``u_retire.flush_valid``     data-array macro address in            ``flush_valid`` to the branch unit's
+-629.8   ``u_retire.flush_valid``     data-array macro address in            ``flush_valid`` to the branch unit's
          in ``u_commit``              ``u_dcache`` (``addr_in[3]``)          ``brk_kill_mask``, the tag pool's
                                                                              ``tag_misspeculate``, the multiplier's
                                                                              squash of tagged ops, the cluster's
@@ -341,8 +339,8 @@ slack    start                        end                                    rou
          in ``u_commit``              in ``u_commit``                        ``retire_busy``, the top's OR of the
                                                                              queues, and retire back in the commit
                                                                              unit
--314.2   ``u_retire.flush_valid``     multiplier stage 2                     as the first, to the multiplier
--200.4   ``u_retire.flush_valid``     ``state_reg`` in the load queue        as the first, to ``wb_preg``
+-315.9   ``u_retire.flush_valid``     multiplier stage 2                     as the first, to the multiplier
+-202.1   ``u_retire.flush_valid``     ``state_reg`` in the load queue        as the first, to ``wb_preg``
 =======  ===========================  =====================================  ==========================================
 
 The first route runs through four units: the flush from retire becomes a
@@ -355,7 +353,7 @@ own timing runs, which give each port a fixed budget. These paths must be
 cut in the RTL.
 
 Among the pairs that pass, the closest is the commit unit to the store
-queue (+5.2 ps, on the same route as the first path).
+queue (+3.5 ps, on the same route as the first path).
 
 Flop hold
 ---------
@@ -544,12 +542,11 @@ The netlist is checked in two runs:
 A run that cannot build its netlist, its testbench or its simulator counts
 as failed, and the target prints the pass and fail counts of both runs.
 
-Neither run has been made on an ASAP7 netlist, because the engine netlist
-was not complete (section Results of the engine timing). Icarus has read a
-partial netlist with the cell models and stopped only at the missing units.
-The cell models for Verilator were written and checked with a lint run of
-the tag pool's netlist, and the models of the clock gate and the macros
-pass Verilator's lint.
+``make gate-reset`` passed on the full netlist: every control output was
+known in each of the 16 cycles after reset, and 20 data outputs were still
+unknown in the first cycle. ``gate-program`` has not been run, because the
+Verilator build of a netlist of this size did not fit in the time left, so
+``make test-gate`` has not been run as a whole.
 
 What was run and what was not
 -----------------------------
@@ -569,8 +566,10 @@ Run on the RTL of this tree:
   ``commit``, ``int_cluster``, ``store_queue``, ``iq_int1``, ``iq_mem``,
   ``dcache``, ``int_mul``, ``sq_window``, ``store_set``, ``cgt``,
   ``governor``, ``dcache_mshr`` and ``lap``;
-* ``make synth-core SYN_CORE_PARTIAL=1`` with seven units missing (section
-  Results of the engine timing);
+* ``make synth-core SYN_CORE_PARTIAL=1`` with up to 26 units missing, while
+  the units were synthesized, and then ``make synth-core`` with every unit
+  linked (section Results of the engine timing);
+* ``make gate-reset`` on the linked netlist;
 * ``make pnr-tag_pool`` with ``NUM_CORES=2``, to a database that passes
   every sign-off check;
 * ``make test-flop-hold`` with the read_verilog front end, before the rename
@@ -591,8 +590,7 @@ Run earlier, on older RTL:
 Not run:
 
 * ``make synth-lsu`` on this tree;
-* ``make synth-core`` with every unit linked, so the engine's own figures
-  and its complete list of failing paths are still missing;
 * ``make pnr`` on any unit but the tag pool;
-* ``make test-gate`` (section Gate-level runs);
+* ``make gate-program``, and so ``make test-gate`` as a whole (section
+  Gate-level runs);
 * a comparison run without ``-noabc`` on ASAP7.
