@@ -4,8 +4,11 @@
 import argparse
 import concurrent.futures
 import os
+import resource
+import signal
 import subprocess
 import sys
+import threading
 import time
 import zlib
 
@@ -43,21 +46,53 @@ def read_known(path):
     return known
 
 
-def run(command, log, timeout):
-    try:
-        result = subprocess.run(command, stdout=subprocess.PIPE, stderr=subprocess.STDOUT,
-                                text=True, timeout=timeout)
-        output, code = result.stdout, result.returncode
-    except subprocess.TimeoutExpired as error:
-        output = (error.stdout or b"").decode(errors="replace") if isinstance(
-            error.stdout, bytes) else (error.stdout or "")
-        output += f"\nTIMEOUT after {timeout} s\n"
+def run(command, log, limits):
+    """Run one command into the log and return its exit code, output and CPU seconds.
+
+    The limit is on CPU time, so that a loaded machine does not time a run out;
+    the wall-clock limit only catches a process that waits forever.
+    """
+    cpu_limit, wall_limit = limits
+    with open(log, "ab") as handle:
+        handle.write(("$ " + " ".join(command) + "\n").encode())
+        handle.flush()
+        start = handle.tell()
+        try:
+            process = subprocess.Popen(command, stdout=handle, stderr=subprocess.STDOUT)
+        except OSError as error:
+            handle.write(f"cannot run {command[0]}: {error}\n".encode())
+            return -1, f"cannot run {command[0]}: {error}\n", 0.0
+        # set from here rather than in the child, which is not safe under threads
+        try:
+            resource.prlimit(process.pid, resource.RLIMIT_CPU, (cpu_limit, cpu_limit + 10))
+        except ProcessLookupError:
+            pass
+        waited_out = threading.Event()
+
+        def stop():
+            waited_out.set()
+            process.kill()
+        timer = threading.Timer(wall_limit, stop)
+        timer.start()
+        _, status, usage = os.wait4(process.pid, 0)
+        timer.cancel()
+        code = os.waitstatus_to_exitcode(status)
+        process.returncode = code
+    with open(log, "rb") as handle:
+        handle.seek(start)
+        output = handle.read().decode(errors="replace")
+    seconds = usage.ru_utime + usage.ru_stime
+    note = None
+    if waited_out.is_set():
+        note = f"TIMEOUT after {wall_limit} s"
+    elif code in (-signal.SIGXCPU, -signal.SIGKILL) and seconds >= cpu_limit:
+        note = f"TIMEOUT after {cpu_limit} s of CPU time"
+    if note:
+        output += f"\n{note}\n"
+        with open(log, "a") as handle:
+            handle.write(f"{note}\n")
         code = -1
-    except OSError as error:
-        output, code = f"cannot run {command[0]}: {error}\n", -1
-    with open(log, "a") as handle:
-        handle.write("$ " + " ".join(command) + "\n" + output)
-    return code, output
+    return code, output, seconds
 
 
 def first_error(code, output):
@@ -84,14 +119,15 @@ def simulation_passed(code, output):
 def run_test(test, args, binary, variant):
     name = test["name"] + (f"@{variant}" if variant else "")
     start = time.monotonic()
+    cpu = [0.0]
     try:
-        result = run_checks(test, args, binary, variant, name)
+        result = run_checks(test, args, binary, variant, name, cpu)
     except Exception as error:  # a crash of the runner itself fails the test
         result = name, False, f"runner error: {error!r}"[:200]
-    return result + (time.monotonic() - start,)
+    return result + (time.monotonic() - start, cpu[0])
 
 
-def run_checks(test, args, binary, variant, name):
+def run_checks(test, args, binary, variant, name, cpu):
     folder = os.path.join(args.build, "runs", args.mode, name)
     os.makedirs(folder, exist_ok=True)
     log = os.path.join(folder, "run.log")
@@ -109,13 +145,16 @@ def run_checks(test, args, binary, variant, name):
     for path in (binary, f"{program}.hex"):
         if not os.path.isfile(path):
             return name, False, f"missing {path}"
-    code, output = run(command, log, args.timeout)
+    limits = (args.timeout, args.wall_timeout)
+    code, output, seconds = run(command, log, limits)
+    cpu[0] += seconds
     if not simulation_passed(code, output):
         return name, False, first_error(code, output)[:200]
 
     if test["spike"]:
-        code, output = run([sys.executable, COMPARE, f"{program}.elf", trace,
-                            "--spike-log", os.path.join(folder, "spike.log")], log, args.timeout)
+        code, output, seconds = run([sys.executable, COMPARE, f"{program}.elf", trace,
+                                     "--spike-log", os.path.join(folder, "spike.log")], log, limits)
+        cpu[0] += seconds
         if code != 0:
             lines = output.strip().splitlines() or [f"exit code {code}"]
             return name, False, lines[0][:160]
@@ -131,7 +170,9 @@ def main():
     parser.add_argument("--group", required=True, help="groups, comma separated")
     parser.add_argument("--params", default="", help="parameter sets, one build each")
     parser.add_argument("--only", help="run only tests whose name contains this")
-    parser.add_argument("--timeout", type=int, default=600)
+    parser.add_argument("--timeout", type=int, default=600, help="CPU seconds a run may take")
+    parser.add_argument("--wall-timeout", type=int, default=3600,
+                        help="wall-clock seconds a run may take")
     parser.add_argument("-j", type=int, default=3)
     args = parser.parse_args()
 
@@ -170,13 +211,15 @@ def main():
     jobs.sort(key=lambda job: known_reason(job_name(job)) is None)
 
     passed = failed = expected = 0
+    cpu_total = 0.0
     start = time.monotonic()
     with concurrent.futures.ThreadPoolExecutor(max_workers=args.j) as pool:
         futures = [pool.submit(run_test, t, args, b, v) for t, b, v in jobs]
         for future in concurrent.futures.as_completed(futures):
-            name, ok, reason, seconds = future.result()
+            name, ok, reason, seconds, cpu = future.result()
+            cpu_total += cpu
             reason_known = known_reason(name)
-            name = f"{name}  {seconds:.0f} s"
+            name = f"{name}  {seconds:.0f} s, {cpu:.0f} s CPU"
             if ok:
                 passed += 1
                 note = "  (listed as a known issue, now passing)" if reason_known else ""
@@ -190,8 +233,8 @@ def main():
     if not jobs:
         print(f"FAIL  no tests in group {args.group}")
         failed += 1
-    print(f"{len(jobs)} runs in {time.monotonic() - start:.0f} s, {expected} known issues "
-          f"failed as expected (XFAIL, not counted below)")
+    print(f"{len(jobs)} runs in {time.monotonic() - start:.0f} s ({cpu_total:.0f} s CPU), "
+          f"{expected} known issues failed as expected (XFAIL, not counted below)")
     print(f"{passed} passed, {failed} failed")
     return 1 if failed else 0
 
