@@ -27,7 +27,7 @@ DV_PROGRAMS := $(DV_CASES) $(DV_RANDOM)
 DV_HEX := $(foreach prog,$(DV_PROGRAMS),$(DV_BUILD)/progs/$(prog).hex)
 
 VERILATOR ?= verilator
-DV_VFLAGS := --binary --timing -O2 -CFLAGS -O1 --output-split 20000 \
+DV_VFLAGS := --binary --timing -O2 -MAKEFLAGS OPT_FAST=-O1 -MAKEFLAGS OPT_SLOW=-O0 --output-split 20000 \
 	--output-split-cfuncs 2000 --x-initial unique --x-assign unique --assert -Wno-fatal -Wno-WIDTH \
 	-Wno-UNUSED -Wno-DECLFILENAME -Wno-VARHIDDEN
 
@@ -53,13 +53,24 @@ DV_G_tags32 := -GNUM_TAGS=32
 DV_G_mshrs4 := -GNUM_MSHRS=4
 DV_G_mshrs16 := -GNUM_MSHRS=16
 
+# Every parameter at its low end in one build and at its high end in the other
+DV_PARAM_ENDS := low high
+DV_G_low := $(DV_G_rob64) $(DV_G_intiq16) $(DV_G_memiq16) $(DV_G_tags8) $(DV_G_mshrs4)
+DV_G_high := $(DV_G_rob192) $(DV_G_intiq32) $(DV_G_memiq32) $(DV_G_tags32) $(DV_G_mshrs16)
+
 DV_RUN := python3 dv/scripts/ooe_run_tests.py --build $(DV_BUILD) --list dv/tests/ooe_tests.txt \
 	--known dv/known_issues.txt -j $(DV_JOBS)
 
 DV_PARAM_SIMS := $(foreach set,$(DV_PARAM_SETS),$(DV_BUILD)/tb_$(set)/ooe_tb)
+DV_END_SIMS := $(foreach set,$(DV_PARAM_ENDS),$(DV_BUILD)/tb_$(set)/ooe_tb)
 
-.PHONY: dv-programs dv-model dv-tb dv-params dv-model-selftest test-top test-top-params \
-	test-top-params-full test-long
+# Testbench cover modules, when the coverage plan has them
+DV_COVER_F := $(wildcard dv/coverage/cover.f)
+DV_COVER := $(addprefix -f ,$(DV_COVER_F))
+DV_COVER_FILES := $(DV_COVER_F) $(filter %.sv %.v %.svh %.vh,$(if $(DV_COVER_F),$(shell cat $(DV_COVER_F))))
+
+.PHONY: dv-programs dv-model dv-tb dv-params dv-ends dv-model-selftest test-top test-top-params \
+	test-top-params-full test-long dv-tb-try dv-ends-try dv-params-try
 
 # PROGRAMS
 dv-programs: $(DV_HEX)
@@ -105,42 +116,54 @@ dv-tb: $(DV_BUILD)/tb_default/ooe_tb
 
 dv-params: $(DV_PARAM_SIMS)
 
-$(DV_BUILD)/tb_default/ooe_tb: $(DV_TB_FILES) $(RTL_FILES)
+dv-ends: $(DV_END_SIMS)
+
+$(DV_BUILD)/tb_default/ooe_tb: $(DV_TB_FILES) $(RTL_FILES) $(DV_COVER_FILES)
 	@mkdir -p $(dir $@)
 	@rm -f $@
 	$(VERILATOR) $(DV_VFLAGS) -j $(DV_BUILD_JOBS) +incdir+rtl/include -f rtl/ooe_core.f $(DV_RTL_CHECKERS) \
-		--top-module ooe_tb_top -Mdir $(DV_BUILD)/tb_default/obj -o ../ooe_tb $(DV_TB_FILES)
+		--top-module ooe_tb_top -Mdir $(DV_BUILD)/tb_default/obj -o ../ooe_tb $(DV_TB_FILES) $(DV_COVER)
 
-$(DV_BUILD)/tb_%/ooe_tb: $(DV_TB_FILES) $(RTL_FILES)
+$(DV_BUILD)/tb_low/ooe_tb $(DV_BUILD)/tb_high/ooe_tb: DV_PARAM_BUILD_JOBS := $(DV_BUILD_JOBS)
+
+$(DV_BUILD)/tb_%/ooe_tb: $(DV_TB_FILES) $(RTL_FILES) $(DV_COVER_FILES)
 	@mkdir -p $(dir $@)
 	@rm -f $@
 	$(VERILATOR) $(DV_VFLAGS) -j $(DV_PARAM_BUILD_JOBS) +incdir+rtl/include -f rtl/ooe_core.f $(DV_RTL_CHECKERS) \
-		--top-module ooe_tb_top $(DV_G_$*) -Mdir $(DV_BUILD)/tb_$*/obj -o ../ooe_tb $(DV_TB_FILES)
+		--top-module ooe_tb_top $(DV_G_$*) -Mdir $(DV_BUILD)/tb_$*/obj -o ../ooe_tb $(DV_TB_FILES) $(DV_COVER)
 
 # RUNS
 # The engine builds run in a sub-make whose failure is ignored, so that the
 # runner still runs every other build and fails each test of a missing one.
+# Targets that share a build name the same -try target, so that make builds it
+# once and no job waits on another's build.
 DV_SUBMAKE := --no-print-directory -k -f $(firstword $(MAKEFILE_LIST))
+
+dv-tb-try:
+	-@$(MAKE) $(DV_SUBMAKE) dv-tb
+
+dv-ends-try:
+	-@$(MAKE) $(DV_SUBMAKE) dv-ends
+
+dv-params-try:
+	-@$(MAKE) $(DV_SUBMAKE) dv-params
 
 dv-model-selftest: dv-programs dv-model
 	$(DV_RUN) --mode model --group model
 
-test-top: dv-programs
-	@mkdir -p $(DV_BUILD)
-	-@flock $(DV_BUILD)/tb_default.lock $(MAKE) $(DV_SUBMAKE) dv-tb
+test-top: dv-tb-try dv-programs
 	$(DV_RUN) --mode top --group top
 
-# A few programs on every parameter end point, in make test
-test-top-params: dv-programs
-	-@$(MAKE) $(DV_SUBMAKE) dv-params
-	$(DV_RUN) --mode top --group params --params "$(DV_PARAM_SETS)"
+# The programs of group params with every parameter at its low end and at its
+# high end, in make test
+test-top-params: dv-ends-try dv-programs
+	$(DV_RUN) --mode top --group params --params "$(DV_PARAM_ENDS)"
 
-test-top-params-full: dv-programs
-	-@$(MAKE) $(DV_SUBMAKE) dv-params
+# The same programs and those of group params-full at each end point alone
+test-top-params-full: dv-params-try dv-programs
 	$(DV_RUN) --mode top --group params,params-full --params "$(DV_PARAM_SETS)"
 
-test-long: dv-programs
-	-@$(MAKE) $(DV_SUBMAKE) dv-tb
+test-long: dv-tb-try dv-programs
 	$(DV_RUN) --mode top --group long
 
 # DATA-SPECULATION PROGRAMS

@@ -9,11 +9,7 @@ TOP_TEST_TARGETS += test-perf
 
 PERF_REPORT := python3 dv/scripts/ooe_perf_report.py $(DV_BUILD)/runs/top
 
-# The lock keeps this build and the one of test-top from writing the same
-# testbench at once under make -j.
-test-perf: dv-programs
-	@mkdir -p $(DV_BUILD)
-	-@flock $(DV_BUILD)/tb_default.lock $(MAKE) $(DV_SUBMAKE) dv-tb
+test-perf: dv-tb-try dv-programs
 	@$(DV_RUN) --mode top --group perf; status=$$?; $(PERF_REPORT) || status=1; exit $$status
 
 # PROGRAM SOURCES that the pattern rule does not name
