@@ -12,6 +12,7 @@ YOSYS       ?= yosys
 
 UNIT_TEST_TARGETS :=
 LINT_TARGETS      :=
+LINT_UNIT_TARGETS :=
 TOP_TEST_TARGETS  := test-top test-top-params
 CI_TARGETS        := test mutants formal lint elab
 
@@ -26,7 +27,7 @@ export OBJCACHE := ccache
 export CCACHE_DIR ?= $(abspath $(BUILD_DIR))/ccache
 endif
 
-.PHONY: all ci lint lint-verilator lint-slang elab test unit-tests clean help
+.PHONY: all ci lint lint-verilator lint-slang lint-units elab test unit-tests clean help
 
 all: lint elab test
 
@@ -86,9 +87,10 @@ help:
 # ---------------------------------------------------------------------------
 lint: lint-verilator lint-slang
 
+# Every test build compiles the bound checkers with Verilator, so lint reads
+# them with slang only.
 lint-verilator:
 	$(VERILATOR) --lint-only -Wall -f $(RTL_F) --top-module $(TOP)
-	$(VERILATOR) --lint-only -Wall -f $(RTL_F) $(addprefix -f ,$(CHECKERS_F)) --top-module $(TOP) -Wno-fatal --assert > /dev/null
 
 lint-slang:
 	$(SLANG) -f $(RTL_F) --top $(TOP) -Werror
@@ -107,8 +109,12 @@ elab:
 # ---------------------------------------------------------------------------
 -include mk/*.mk
 
-# unit lint targets that the included files add
+# unit lint targets that the included files add: those at parameter values
+# that the engine lint does not reach are in make lint, and those that repeat
+# it at the default parameters are in make lint-units
 lint: $(LINT_TARGETS)
+
+lint-units: $(LINT_UNIT_TARGETS)
 
 unit-tests: $(UNIT_TEST_TARGETS)
 

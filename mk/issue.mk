@@ -104,7 +104,7 @@ lint-issue:
 	  echo "lint clean: $$top"; \
 	done
 
-LINT_TARGETS += lint-issue
+LINT_UNIT_TARGETS += lint-issue
 
 # UNIT SYNTHESIS
 # Generic Yosys synthesis of one register-file slice and a default issue queue.
