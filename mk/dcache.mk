@@ -18,7 +18,7 @@ UNIT_TEST_TARGETS += test-dcache
 $(DCACHE_BUILD)/m%/Vooe_dcache_tb: $(DCACHE_RTL) $(DCACHE_CHECKERS) $(DCACHE_TB)
 	@mkdir -p $(@D)
 	@echo "building dcache testbench with NUM_MSHRS=$*"
-	@verilator --binary --timing --assert --timescale 1ns/1ps -j 2 -Wno-fatal -Irtl/include \
+	@verilator --binary --timing --assert --timescale 1ns/1ps -j 2 -Wno-fatal $(UNIT_OPT_FLAGS) -Irtl/include \
 		--top-module ooe_dcache_tb -GNUM_MSHRS=$* -Mdir $(@D) -o Vooe_dcache_tb \
 		$(DCACHE_RTL) $(DCACHE_CHECKERS) $(DCACHE_TB) > $(@D)/build.log 2>&1 \
 		|| (tail -30 $(@D)/build.log; exit 1)
@@ -26,7 +26,7 @@ $(DCACHE_BUILD)/m%/Vooe_dcache_tb: $(DCACHE_RTL) $(DCACHE_CHECKERS) $(DCACHE_TB)
 $(DCACHE_DIRECTED_BIN): $(DCACHE_RTL) $(DCACHE_CHECKERS) $(DCACHE_DIRECTED_TB)
 	@mkdir -p $(@D)
 	@echo "building dcache directed testbench"
-	@verilator --binary --timing --assert --timescale 1ns/1ps -j 2 -Wno-fatal -Irtl/include \
+	@verilator --binary --timing --assert --timescale 1ns/1ps -j 2 -Wno-fatal $(UNIT_OPT_FLAGS) -Irtl/include \
 		--top-module ooe_dcache_directed_tb -Mdir $(@D) -o Vooe_dcache_directed_tb \
 		$(DCACHE_RTL) $(DCACHE_CHECKERS) $(DCACHE_DIRECTED_TB) > $(@D)/build.log 2>&1 \
 		|| (tail -30 $(@D)/build.log; exit 1)

@@ -13,7 +13,7 @@ UNIT_TEST_TARGETS += test-exec
 $(EXEC_BUILD)/tb/ooe_int_cluster_tb: $(EXEC_RTL) $(EXEC_CHECKERS) $(EXEC_TB) rtl/include/ooe_defs.vh
 	@mkdir -p $(EXEC_BUILD)/tb
 	$(EXEC_VERILATOR) --binary --timing --assert --x-assign unique --x-initial unique -j 2 -Wno-fatal -Wno-lint -Wno-style \
-	  -Irtl/include --top-module ooe_int_cluster_tb -Mdir $(EXEC_BUILD)/tb \
+	  $(UNIT_OPT_FLAGS) -Irtl/include --top-module ooe_int_cluster_tb -Mdir $(EXEC_BUILD)/tb \
 	  -o ooe_int_cluster_tb $(EXEC_RTL) $(EXEC_CHECKERS) $(EXEC_TB) > $(EXEC_BUILD)/tb/build.log 2>&1 \
 	  || { cat $(EXEC_BUILD)/tb/build.log; exit 1; }
 

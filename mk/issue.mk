@@ -20,7 +20,7 @@ ISSUE_QUEUE_CHECKERS := rtl/issue/ooe_issue_matrix_checker.sv rtl/issue/ooe_issu
 # depth_ports_seed; both integer queues, the memory queue and the depth limits
 ISSUE_CONFIGS := 24_2_1 24_3_2 20_2_3 16_2_4 16_3_5 32_2_6 32_3_7
 
-ISSUE_VFLAGS := --binary --timing --assert -j $(ISSUE_JOBS) -O2 -CFLAGS -O2 -Irtl/include \
+ISSUE_VFLAGS := --binary --timing --assert -j $(ISSUE_JOBS) $(UNIT_OPT_FLAGS) -Irtl/include \
 	-Wno-fatal -Wno-WIDTH -Wno-UNUSED -Wno-DECLFILENAME
 
 issue_depth = $(word 1,$(subst _, ,$(1)))

@@ -10,7 +10,7 @@ LSU_BIN      := $(LSU_BUILD)/obj/ooe_lsu_tb
 
 $(LSU_BIN): $(LSU_RTL) $(LSU_CHECKERS) $(LSU_TB) rtl/include/ooe_defs.vh
 	@mkdir -p $(LSU_BUILD)
-	$(VERILATOR) --binary --timing --assert -j 2 -Wno-fatal -Wno-lint -Wno-style \
+	$(VERILATOR) --binary --timing --assert -j 2 -Wno-fatal -Wno-lint -Wno-style $(UNIT_OPT_FLAGS) \
 	    -Irtl/include $(LSU_RTL) $(LSU_CHECKERS) $(LSU_TB) --top-module ooe_lsu_tb \
 	    -Mdir $(LSU_BUILD)/obj -o ooe_lsu_tb > $(LSU_BUILD)/build.log 2>&1 \
 	    || { cat $(LSU_BUILD)/build.log; echo "0 passed, 1 failed"; exit 1; }
@@ -35,7 +35,7 @@ LSU_ORDER_BIN := $(LSU_BUILD)/order_obj/ooe_lsu_order_tb
 
 $(LSU_ORDER_BIN): $(LSU_RTL) $(LSU_CHECKERS) $(LSU_ORDER_TB) rtl/include/ooe_defs.vh
 	@mkdir -p $(LSU_BUILD)
-	$(VERILATOR) --binary --timing --assert -j 2 -Wno-fatal -Wno-lint -Wno-style \
+	$(VERILATOR) --binary --timing --assert -j 2 -Wno-fatal -Wno-lint -Wno-style $(UNIT_OPT_FLAGS) \
 	    -Irtl/include $(LSU_RTL) $(LSU_CHECKERS) $(LSU_ORDER_TB) --top-module ooe_lsu_order_tb \
 	    -Mdir $(LSU_BUILD)/order_obj -o ooe_lsu_order_tb > $(LSU_BUILD)/order_build.log 2>&1 \
 	    || { cat $(LSU_BUILD)/order_build.log; echo "0 passed, 1 failed"; exit 1; }

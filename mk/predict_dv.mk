@@ -25,7 +25,7 @@ LAP_DV_CYCLES ?= 80000
 
 PREDICT_DV_HEADERS = $(wildcard $(PREDICT_RTL_ROOT)/rtl/include/*.vh rtl/include/*.vh)
 
-PREDICT_DV_VFLAGS := --binary --timing --assert -j 2 --timescale 1ns/1ps \
+PREDICT_DV_VFLAGS := --binary --timing --assert -j 2 --timescale 1ns/1ps $(UNIT_OPT_FLAGS) \
 	--x-assign unique --x-initial unique -Wno-fatal -Wno-lint -Wno-style \
 	-I$(PREDICT_RTL_ROOT)/rtl/include -Irtl/include
 

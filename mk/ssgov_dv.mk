@@ -7,7 +7,7 @@ SSGOV_DV_RTL_ROOT ?= .
 SSGOV_DV_SEEDS ?= 1 7 23
 SSGOV_DV_CYCLES ?= 20000
 
-SSGOV_DV_VFLAGS := --binary --timing --assert -j 2 -Wno-fatal -Wno-WIDTH -Wno-UNUSED \
+SSGOV_DV_VFLAGS := --binary --timing --assert -j 2 $(UNIT_OPT_FLAGS) -Wno-fatal -Wno-WIDTH -Wno-UNUSED \
 	-Wno-DECLFILENAME -I$(SSGOV_DV_RTL_ROOT)/rtl/include
 
 SSGOV_DV_STORE_SET_LIST := $(shell cat $(SSGOV_DV_RTL_ROOT)/rtl/predict/store_set.f 2>/dev/null)
