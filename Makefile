@@ -14,7 +14,7 @@ UNIT_TEST_TARGETS :=
 LINT_TARGETS      :=
 LINT_UNIT_TARGETS :=
 TOP_TEST_TARGETS  := test-top test-top-params
-CI_TARGETS        := test mutants formal lint elab
+CI_TARGETS        := test mutants formal lint elab coverage
 
 # Unit testbenches whose runs take seconds are compiled without optimization,
 # which takes about a third of the compile time at the default -Os.
@@ -35,7 +35,13 @@ all: lint elab test
 # Every target runs in parallel under one job limit, even after a failure,
 # and the closing line sums their counts. Each target's output is printed
 # whole when it ends. The longest targets come first, so that they start
-# first when the job limit is low.
+# first when the job limit is low. The test step is make test with coverage
+# on, and the coverage step reports from its data once it ends.
+CI_GOAL_test     := test-coverage
+CI_GOAL_coverage := coverage-report
+
+ci-coverage: ci-test
+
 ci:
 	@mkdir -p $(BUILD_DIR)/ci
 	@rm -f $(BUILD_DIR)/ci/*.status
@@ -65,20 +71,22 @@ ci:
 	echo "ci: $$passed passed, $$failed failed"; \
 	test $$status -eq 0 && test $$failed -eq 0
 
+# A step records its exit code and ends without error, so that the steps
+# after it still run, and the closing lines count its failure from the record.
 ci-%:
 	@start=$$(date +%s); \
-	$(MAKE) --no-print-directory $* > $(BUILD_DIR)/ci/$*.log 2>&1; \
+	$(MAKE) --no-print-directory $(or $(CI_GOAL_$*),$*) > $(BUILD_DIR)/ci/$*.log 2>&1; \
 	code=$$?; \
 	echo "$$code $$(( $$(date +%s) - start ))" > $(BUILD_DIR)/ci/$*.status; \
 	cat $(BUILD_DIR)/ci/$*.log; \
-	echo "ci-$*: exit $$code after $$(( $$(date +%s) - start )) s"; \
-	exit $$code
+	echo "ci-$*: exit $$code after $$(( $$(date +%s) - start )) s"
 
 help:
 	@echo "make lint    Verilator -Wall and slang on the default build"
 	@echo "make elab    Yosys elaboration: no latch, loop, undriven or multiply driven net"
-	@echo "make ci      lint, elab, test, formal and mutants in parallel (JOBS=$(JOBS))"
+	@echo "make ci      lint, elab, test with coverage, formal and mutants in parallel, then the coverage report (JOBS=$(JOBS))"
 	@echo "make test    unit and top-level tests, and the parameter end points (use make -j)"
+	@echo "make coverage  make test with coverage in its own build folder, and the report"
 	@echo "make mutants one-line RTL faults against the tests of the units listed in dv/mutants/ci_units.txt"
 	@echo "make model   Murphi models of the replay protocol (outside CI)"
 
