@@ -113,33 +113,41 @@ make ci
 
 | target | what it does | in `make ci` |
 |---|---|---|
-| `make lint` | Verilator `-Wall` and slang on the default build, and the bound checkers compiled | yes |
+| `make lint` | Verilator `-Wall` and slang on the default build, slang on the bound checkers, and the unit lints at parameter values that the engine lint does not reach (VIQ and tag pool, collapsed graph table, store sets and governor) | yes |
+| `make lint-units` | the issue-queue, scoreboard, register-file and bypass lints, which repeat the engine lint at the default parameters | no |
 | `make elab` | Yosys reads the whole design and fails on a latch, combinational loop, undriven or multiply driven net | yes |
-| `make test` | unit testbenches, the top-level programs at the default build, and six programs at each of the ten parameter end points, assertions on, random initial state | yes |
-| `make test-top-params` | the six programs of group `params` at the ten parameter end points (part of `make test`) | yes |
+| `make test` | unit testbenches, the top-level programs at the default build, and the programs of group `params` at the two parameter end builds, assertions on, random initial state | yes, with coverage |
+| `make test-top-params` | the seven programs of group `params` on two builds, one with every parameter at its low end (`ROB_DEPTH` 64, `INT_IQ_DEPTH` 16, `MEM_IQ_DEPTH` 16, `NUM_TAGS` 8, `NUM_MSHRS` 4) and one with every parameter at its high end (192, 32, 32, 32, 16) (part of `make test`) | yes |
 | `make test-perf` | the measurement programs `perf_*`: replayed share of issues on the pointer-chasing and hash-table kernels, and committed ops per cycle with speculation off and on by `mspecctl` on five strided-array kernels, each a test line against its limit, then a table of the figures read from the performance counters (part of `make test`) | yes |
-| `make test-top-params-full` | the fifteen programs of groups `params` and `params-full` at the ten parameter end points | no |
+| `make test-top-params-full` | the programs of groups `params` and `params-full` at each of the ten parameter end points alone, one build each. It must pass before a release | no |
 | `make mutants` | the one-line RTL faults of `dv/mutants/mutants.tsv` for the units in `dv/mutants/ci_units.txt`, each against the test named for it | yes |
 | `make mutants-draw` | adds `MUTANT_COUNT` rows to the mutant table, drawn from the units in `MUTANT_UNITS`. The table is committed before the new rows are run | no |
 | `make mutant-eqy-m10` | eqy equivalence check of mutant M10 against the original data cache | no |
 | `make model` | Murphi models of the replay protocol | no |
 | `make formal` | SymbiYosys proofs at small sizes, each property also run as SVA in Verilator | yes |
-| `make coverage` | line and branch coverage of the RTL over the unit and top-level tests | no |
+| `make test-coverage` | `make test` with every simulator built with line coverage, each run writing its own data file under `build/coverage/data` | yes, as the test step |
+| `make coverage-report` | line and branch coverage of the RTL and the cover points, from the data of the last `make test-coverage`, against the 90% goal. It fails when a test target wrote no data or did not pass | yes, after the test step |
+| `make coverage` | `make test-coverage` in its own build folder (`build/coverage/tree`), then the report | no |
 | `make synth`, `make pnr` | ASAP7 synthesis and place and route, unit by unit, from `syn/ooe_config.mk` and `syn/ooe_constraints.sdc`; units too large for one run are split along module boundaries listed in `syn/units.txt` | no |
 | `make test-long` | long random programs | no |
 | `make test-flop-hold` | share of flop bits holding with their enable low in WFI and while stalled on a miss, from a simulation of the engine's word-level Yosys netlist | no |
 | `make test-gate` | the whole engine read by slang and mapped to generic gates, one top-level program on that netlist against the ISA model, and a reset from X in Icarus with every control output checked known (has not yet finished, see Known issues) | no |
 
 `make ci` runs lint, elab, test, formal and mutants side by side under one
-job limit (`JOBS`, the number of cores by default) and closes with one line
-that adds up their counts. `make test` needs `-j` to build in parallel, for
-example `make -j8 test`. Each simulator is built once and runs every program
-of its build, and the runner runs `JOBS` programs at a time. Where Debian's
-`ccache` is installed (`.ci/run` installs it), the Verilator runtime objects
-are compiled once per run and shared by every simulator build. The
-front-end and commit unit testbenches, whose runs take seconds, are compiled
-at `-O0`, which cut the CPU time of `make test-front test-commit` from
-830 s to 300 s.
+job limit (`JOBS`, the number of cores by default), then the coverage report,
+and closes with one line that adds up their counts. Its test step is
+`make test-coverage`, so every simulator is built once, with coverage and
+assertions on, and the same runs give the test results and the coverage
+figure. `make test` needs `-j` to build in parallel, for example
+`make -j8 test`. Each simulator is built once and runs every program of its
+build, and the runner runs `JOBS` programs at a time. A run may take 600 s of
+CPU time (the runner's `--timeout`), so a loaded machine slows it down but
+does not fail it, and the runner prints each run's wall-clock and CPU
+seconds. Where Debian's `ccache` is installed (`.ci/run` installs it), the
+Verilator runtime objects are compiled once per run and shared by every
+simulator build. The engine testbench compiles the code that runs once at
+start (`OPT_SLOW`) at `-O0`, and the unit testbenches, whose runs take
+seconds, are compiled at `-O0` throughout.
 
 The mutant table lists deliberate test bugs. Each is applied to a copy of the
 tree, never to the product.
