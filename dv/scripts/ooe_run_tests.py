@@ -152,8 +152,10 @@ def run_checks(test, args, binary, variant, name, cpu):
         return name, False, first_error(code, output)[:200]
 
     if test["spike"]:
+        # Spike inherits the CPU limit, so its own wall-clock limit is the runner's.
         code, output, seconds = run([sys.executable, COMPARE, f"{program}.elf", trace,
-                                     "--spike-log", os.path.join(folder, "spike.log")], log, limits)
+                                     "--spike-log", os.path.join(folder, "spike.log"),
+                                     "--timeout", str(args.wall_timeout)], log, limits)
         cpu[0] += seconds
         if code != 0:
             lines = output.strip().splitlines() or [f"exit code {code}"]
