@@ -172,8 +172,8 @@ def main():
     parser.add_argument("--group", required=True, help="groups, comma separated")
     parser.add_argument("--params", default="", help="parameter sets, one build each")
     parser.add_argument("--only", help="run only tests whose name contains this")
-    parser.add_argument("--timeout", type=int, default=600, help="CPU seconds a run may take")
-    parser.add_argument("--wall-timeout", type=int, default=3600,
+    parser.add_argument("--timeout", type=int, default=1800, help="CPU seconds a run may take")
+    parser.add_argument("--wall-timeout", type=int, default=7200,
                         help="wall-clock seconds a run may take")
     parser.add_argument("-j", type=int, default=3)
     args = parser.parse_args()

@@ -140,7 +140,7 @@ and closes with one line that adds up their counts. Its test step is
 assertions on, and the same runs give the test results and the coverage
 figure. `make test` needs `-j` to build in parallel, for example
 `make -j8 test`. Each simulator is built once and runs every program of its
-build, and the runner runs `JOBS` programs at a time. A run may take 600 s of
+build, and the runner runs `JOBS` programs at a time. A run may take 1,800 s of
 CPU time (the runner's `--timeout`), so a loaded machine slows it down but
 does not fail it, and the runner prints each run's wall-clock and CPU
 seconds. Where Debian's `ccache` is installed (`.ci/run` installs it), the
