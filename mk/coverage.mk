@@ -56,10 +56,13 @@ coverage-wrapper:
 test-coverage: coverage-wrapper
 	@$(COVERAGE_ENV) $(COVERAGE_MAKE) -k coverage-sets
 
-# The engine builds and the programs are made once here, ahead of the sets
-# that share them. The engine builds are the longest chain, so they come first.
-coverage-sets: $(if $(filter top perf,$(COVERAGE_SETS)),dv-tb-try) $(if $(filter top-params,$(COVERAGE_SETS)),dv-ends-try) \
-	$(addprefix coverage-set-,$(COVERAGE_SETS))
+# The programs and the engine builds are made once here, ahead of the sets
+# that share them. The engine builds and their runs are the longest chain, so
+# they come first, after the programs, which take seconds.
+COVERAGE_TOP_SETS = $(filter top perf top-params,$(COVERAGE_SETS))
+
+coverage-sets: $(if $(COVERAGE_TOP_SETS),dv-programs) $(if $(filter top perf,$(COVERAGE_SETS)),dv-tb-try) \
+	$(if $(filter top-params,$(COVERAGE_SETS)),dv-ends-try) $(addprefix coverage-set-,$(COVERAGE_SETS))
 
 $(addprefix coverage-set-,top perf top-params): dv-programs
 coverage-set-top coverage-set-perf: dv-tb-try
