@@ -911,7 +911,7 @@ four entry banks            256 x 121 each, ``ooe_ram_1r1w`` with a registered r
 context table               1,024 x 40, the same wrapper, eight macros
 entry valid bits            1,024 flops, read by the lookups and the training
 context valid bits          1,024 flops
-in-flight records           sixteen records of 25 bits in flops (valid, key, count)
+in-flight records           eight records of 75 bits in flops, a 3-bit ring pointer
 pipeline registers          lookup keys, training stages T1 and T2, and the two
                             bypass registers
 ==========================  =========================================================
@@ -929,21 +929,20 @@ The context table read has the same register, and a training whose old and
 new context slots are the same takes its own address. The bypasses make
 trainings behave as if each was applied alone and in order.
 
-The slowest path is in the predict cycle. It runs from a lookup key register
-through the in-flight record match and the count selection, then the 16 x
-7-bit product of the stride and the count plus one, and the 40-bit add, to
-the output multiplexer. The bank macro's output joins it at the product. The
+The slowest path is in the predict cycle. It runs from the bank macro's
+output through the bypass multiplexer, the tag compare and the in-flight
+record match, to the 40-bit stride add and the output multiplexer. The
 training's slowest path runs from the context macro through the T2 bypass
 into the next training's 40-bit subtract and counter update.
 
-``make synth-lap`` gives 40,553 cells, of which 2,890 are flops, and 24
-``fakeregfile_128x64`` macros, with a worst setup slack of +444.0 ps before
+``make synth-lap`` gives 41,659 cells, of which 3,094 are flops, and 24
+``fakeregfile_128x64`` macros, with a worst setup slack of +1,338 ps before
 placement. The worst path is the predict-cycle path above, ending at
 ``predict_addr``. Place and route has not been run.
 
 The predictor does not see branch kills. An accepted instance that is killed
-leaves its load's count one too high, and the count never returns to zero,
-so the record is kept and its predictions stay ahead until a flush clears it.
+leaves its in-flight record one stride ahead until a training of that load
+breaks the stride, catches up with the record, or a flush clears it.
 
 Power
 -----

@@ -167,7 +167,7 @@ dcache            NUM_MSHRS=8             35,998    4,175   32      16,714    +1
 commit            ROB_DEPTH=128           48,439    4,083   12      6,871     +668.8       met
 commit            ROB_DEPTH=192           60,512    4,659   12      9,993     +586.4       over
 cgt               NUM_TAGS=16             35,206    6,640   0       5,017     +1,150.0     met
-lap                                       40,553    2,890   24      11,310    +444.0       met
+lap                                       42,783    3,094   24      11,548    +1,374.3     met
 governor                                  30,079    2,090   0       3,253     +1,804.6     met
 store_set                                 36,657    7,658   0       5,749     +1,073.9     met
 front             ROB_DEPTH=128           44,069    6,722   0       6,259     -68.3        met

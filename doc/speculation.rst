@@ -305,10 +305,9 @@ Lookup
 In the predict cycle a slot that was granted its bank read and hits its entry
 forms the stride address and, when allowed, the context address.
 
-- The stride address is *E*.last + (*n* + 1) x sext(*E*.stride), where *n*
-  is the count of the in-flight record (below) that matches ``pc[19:2]``, or 0
-  when none matches. The product is a signed number of 24 bits, sign-extended
-  to 40 bits before the add.
+- The stride base and stride come from the slot's in-flight record (below) if
+  one matches ``pc[19:2]``, and otherwise from *E*.last and *E*.stride. The
+  stride address is base + sext(stride).
 - The stride component is ready when *E*.stride_conf >= 2.
 - The context component is ready when *E*.ctx_valid is set, *E*.ctx_conf >= 2
   and no in-flight record matches, because the entry's context prediction is
@@ -332,35 +331,43 @@ Bank grants in the lookup cycle:
 In-flight instances
 ~~~~~~~~~~~~~~~~~~~
 
-Sixteen in-flight records in flops count the instances of each load in flight,
-so that each instance is predicted one stride past the one before. A record
-holds a valid bit, the key ``pc[19:2]`` (18 bits) and a 6-bit count of the
-accepted instances of that load whose training has not yet reached its write
-cycle (T2 below). Rename raises ``lookup_accept`` in the predict cycle for
-every looked-up slot that it renames, whether or not it takes the prediction.
-An accept for a slot whose ``lookup_valid`` was low is ignored.
+Eight in-flight records in flops give each instance of a load in flight its
+own address. A record holds a valid bit, the key ``pc[19:2]`` (18 bits), the
+speculative last address (40 bits) and the stride (16 bits). Rename raises
+``lookup_accept`` in the predict cycle for every looked-up slot that it
+renames, whether or not it takes the prediction, so that every instance is
+counted. An accept for a slot whose ``lookup_valid`` was low is ignored.
 
-Every accepted instance is counted, also when its lookup lost its bank or
-missed its entry. Rename never accepts two instances of one load in a cycle,
-because a group ends with its first control op, and the checker asserts it.
-At the end of the predict cycle, from the records as they were at its start:
+For an accepted slot, the instance address is the address the slot predicted
+or would have predicted (the chosen address above, also when
+``predict_valid`` is low). At the end of the predict cycle:
 
-- An accepted slot whose key matches a record adds 1 to that record's count,
-  which saturates at 63.
-- An accepted slot with no matching record takes a free record with a count
-  of 1. The *k*-th such slot of the cycle, in slot order, takes the *k*-th
-  free record, lowest record first. A slot that finds no free record is not
-  counted. A record freed in a cycle can be taken from the next cycle on.
-- A training in T2 whose ``train_pc[19:2]`` matches a record takes 1 from its
-  count, and the record is freed when the count reaches 0. A training of a
-  load with no record changes no record.
-- An accept and a training that meet on one record leave its count as it was.
+- If a record matches the slot's key, its speculative last address becomes the
+  instance address. For such a slot the instance address is always the
+  record's speculative last address plus its stride, whether or not the slot
+  was granted or hit. Only the lowest accepted slot that matches a record
+  updates it, because rename never renames two instances of one load in a
+  cycle.
+- If no record matches and the slot was granted and hit, a record is
+  allocated with the key, the instance address and *E*.stride. Allocations take
+  records in ring order from a pointer that advances by one for each, in slot
+  order. An allocation replaces whatever the record held, and wins over an
+  update or a free of that record in the same cycle.
+- A granted slot that missed its entry and has no record changes nothing.
 
-A flush clears every record at the end of its cycle, and accepts in a flush
-cycle are ignored. The predictor sees no branch kill. An accepted instance
-that is killed never trains, so its load's count stays one too high and later
-instances of that load are predicted one stride too far until a flush clears
-the record.
+A training frees the record that matches ``train_pc[19:2]`` in its write cycle
+(T2 below) when:
+
+- the training does not follow the stride (the entry missed, or *A* differs
+  from *E*.last + sext(*E*.stride)), or
+- *A* equals the record's speculative last address, so every counted instance
+  has trained, unless an accept updates that record in the same cycle.
+
+A flush clears every record and sets the ring pointer to 0 at the end of its
+cycle. Accepts in a flush cycle are ignored. The predictor sees no branch kill.
+An accepted instance that is killed leaves its record one stride ahead, so
+later instances of that load are predicted one stride too far until a
+training frees the record.
 
 Training
 ~~~~~~~~
@@ -376,8 +383,8 @@ T0      ``train_*`` arrive. The entry's bank read port reads the entry.
 T1      The entry is known. The new entry is formed except its context fields, and
         the context table's read port reads slot(new history, pc).
 T2      The context slot is known. The entry is written, its valid bit is set, the
-        context table slot(*E*.history, pc) is written with *A*, and the load's
-        in-flight record counts one instance fewer.
+        context table slot(*E*.history, pc) is written with *A*, and in-flight
+        records are freed.
 ======  ==============================================================================
 
 A training whose T0 is cycle *t* is seen by lookups made in cycle *t*\+2 or
@@ -419,11 +426,12 @@ Reset and flush
 ~~~~~~~~~~~~~~~
 
 Reset clears every entry valid bit, every context slot valid bit, every
-in-flight record and the lookup and training pipeline registers. Array
-contents are not reset and are only used under a valid bit. The first lookup
-after reset gives no prediction, and a training in the first cycle after reset
-is taken. ``flush_valid`` clears only the in-flight records and the lookup in
-its cycle. It does not stop a training in progress.
+in-flight record, the ring pointer and the lookup and training pipeline
+registers. Array contents are not reset and are only used under a valid bit.
+The first lookup after reset gives no prediction, and a training in the first
+cycle after reset is taken. ``flush_valid`` clears only the in-flight records,
+the ring pointer and the lookup in its cycle. It does not stop a training in
+progress.
 
 Store-set predictor
 -------------------

@@ -10,8 +10,8 @@
 `define OOE_LAP_STRIDE_W     16
 `define OOE_LAP_HISTORY_W    10
 `define OOE_LAP_CONTEXT_DEPTH 1024
-`define OOE_LAP_RECORDS      16      // in-flight records
-`define OOE_LAP_COUNT_W      6       // instances counted by one record
+`define OOE_LAP_RECORDS      8       // in-flight records
+`define OOE_LAP_RECORD_W     3
 
 // ENTRY FIELDS
 `define OOE_LAPE_TAG_LSB          0

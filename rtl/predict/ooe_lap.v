@@ -33,8 +33,7 @@ module ooe_lap (
   localparam STRIDE_W = `OOE_LAP_STRIDE_W;
   localparam ENTRY_W = `OOE_LAPE_W;
   localparam NUM_RECORDS = `OOE_LAP_RECORDS;
-  localparam COUNT_W = `OOE_LAP_COUNT_W;
-  localparam PRODUCT_W = STRIDE_W + COUNT_W + 2;  // signed stride times steps
+  localparam RECORD_W = `OOE_LAP_RECORD_W;
 
   wire [KEY_W-1:0] train_key = train_pc[19:2];
   wire [KEY_W-1:0] lookup_key[0:NUM_SLOTS-1];
@@ -115,8 +114,10 @@ module ooe_lap (
   wire [1:0] bypass_bank;
   wire [INDEX_W-1:0] bypass_index;
   wire [ENTRY_W-1:0] bypass_data;
-  wire trained_valid;
-  wire [KEY_W-1:0] trained_key;
+  wire free_valid;
+  wire [KEY_W-1:0] free_key;
+  wire free_break;
+  wire [ADDR_W-1:0] free_addr;
 
   ooe_lap_train u_train (
       .clk              (clk),
@@ -134,8 +135,10 @@ module ooe_lap (
       .bypass_bank_reg  (bypass_bank),
       .bypass_index_reg (bypass_index),
       .bypass_data_reg  (bypass_data),
-      .trained_valid    (trained_valid),
-      .trained_key      (trained_key)
+      .free_valid       (free_valid),
+      .free_key         (free_key),
+      .free_break       (free_break),
+      .free_addr        (free_addr)
   );
 
   // PREDICT STAGE REGISTERS
@@ -164,35 +167,20 @@ module ooe_lap (
   endgenerate
 
   // IN-FLIGHT RECORDS
-  // A record counts the accepted instances of one load that have not reached
-  // the training write yet.
   reg [NUM_RECORDS-1:0] record_valid_reg;
   reg [      KEY_W-1:0] record_key_reg   [0:NUM_RECORDS-1];
-  reg [    COUNT_W-1:0] record_count_reg [0:NUM_RECORDS-1];
-
-  // RECORD MATCH
-  reg [NUM_RECORDS-1:0] slot_match       [  0:NUM_SLOTS-1];
-  reg [    COUNT_W-1:0] slot_count       [  0:NUM_SLOTS-1];
-
-  always @* begin : match_logic
-    integer slot;
-    integer record;
-    for (slot = 0; slot < NUM_SLOTS; slot = slot + 1) begin
-      slot_count[slot] = {COUNT_W{1'b0}};
-      for (record = 0; record < NUM_RECORDS; record = record + 1) begin
-        slot_match[slot][record] = record_valid_reg[record] &&
-            (record_key_reg[record] == predict_key_reg[slot]);
-        slot_count[slot] = slot_count[slot] |
-            (record_count_reg[record] & {COUNT_W{slot_match[slot][record]}});
-      end
-    end
-  end
+  reg [     ADDR_W-1:0] record_last_reg  [0:NUM_RECORDS-1];
+  reg [   STRIDE_W-1:0] record_stride_reg[0:NUM_RECORDS-1];
+  reg [   RECORD_W-1:0] ring_pointer_reg;
 
   // PREDICTION
-  // The instance address is the trained last address plus one stride for
-  // every counted instance ahead of it and one for itself.
+  reg [  NUM_SLOTS-1:0] slot_hit;
+  reg [NUM_RECORDS-1:0] slot_match       [  0:NUM_SLOTS-1];
+  reg [   STRIDE_W-1:0] slot_entry_stride[  0:NUM_SLOTS-1];
+
   always @* begin : predict_logic
     integer slot;
+    integer record;
     reg [1:0] bank;
     reg [INDEX_W-1:0] index;
     // A lookup does not need the history, the stride confidence's low bit or
@@ -201,10 +189,8 @@ module ooe_lap (
     reg [ENTRY_W-1:0] entry;
     /* verilator lint_on UNUSEDSIGNAL */
     reg entry_valid;
-    reg slot_hit;
+    reg [ADDR_W-1:0] base;
     reg [STRIDE_W-1:0] stride;
-    reg [COUNT_W:0] steps;
-    reg signed [PRODUCT_W-1:0] offset;
     reg matched;
     reg stride_ready;
     reg ctx_ready;
@@ -219,13 +205,21 @@ module ooe_lap (
         entry_valid = 1'b1;
       end
 
-      slot_hit = predict_lookup_reg[slot] && predict_grant_reg[slot] && entry_valid &&
+      slot_hit[slot] = predict_lookup_reg[slot] && predict_grant_reg[slot] && entry_valid &&
           (entry[`OOE_LAPE_TAG_MSB:`OOE_LAPE_TAG_LSB] == predict_key_reg[slot][17:10]);
+      slot_entry_stride[slot] = entry[`OOE_LAPE_STRIDE_MSB:`OOE_LAPE_STRIDE_LSB];
 
-      // stride component
+      // record match, keys are unique
+      base = entry[`OOE_LAPE_LAST_MSB:`OOE_LAPE_LAST_LSB];
       stride = entry[`OOE_LAPE_STRIDE_MSB:`OOE_LAPE_STRIDE_LSB];
-      steps = {1'b0, slot_count[slot]} + 1'b1;
-      offset = $signed(stride) * $signed({1'b0, steps});
+      for (record = 0; record < NUM_RECORDS; record = record + 1) begin
+        slot_match[slot][record] = record_valid_reg[record] &&
+            (record_key_reg[record] == predict_key_reg[slot]);
+        if (slot_match[slot][record]) begin
+          base   = record_last_reg[record];
+          stride = record_stride_reg[record];
+        end
+      end
       matched = |slot_match[slot];
 
       // chooser
@@ -233,82 +227,81 @@ module ooe_lap (
       ctx_ready = entry[`OOE_LAPE_CTX_VALID] && entry[`OOE_LAPE_CTX_CONF_MSB] && !matched;
       use_ctx = ctx_ready && (entry[`OOE_LAPE_CHOOSER_MSB] || !stride_ready);
 
-      predict_valid[slot] = slot_hit && (stride_ready || ctx_ready);
+      predict_valid[slot] = slot_hit[slot] && (stride_ready || ctx_ready);
       predict_addr[slot*ADDR_W+:ADDR_W] = use_ctx ?
           entry[`OOE_LAPE_CTX_ADDR_MSB:`OOE_LAPE_CTX_ADDR_LSB] :
-          entry[`OOE_LAPE_LAST_MSB:`OOE_LAPE_LAST_LSB] +
-          {{(ADDR_W - PRODUCT_W) {offset[PRODUCT_W-1]}}, offset};
-    end
-  end
-
-  // RECORD ALLOCATION
-  // The k-th accepted slot without a record takes the k-th lowest free record.
-  wire [NUM_SLOTS-1:0] accept = lookup_accept & predict_lookup_reg & {NUM_SLOTS{!flush_valid}};
-  reg [NUM_RECORDS-1:0] free_pick[0:NUM_SLOTS-1];
-  reg [NUM_RECORDS-1:0] record_allocate;
-  reg [NUM_RECORDS-1:0] record_increment;
-  reg [NUM_RECORDS-1:0] allocate_from[0:NUM_SLOTS-1];
-
-  always @* begin : allocate_logic
-    integer slot;
-    reg [1:0] rank;
-    reg [NUM_RECORDS-1:0] remaining;
-    remaining = ~record_valid_reg;
-    for (slot = 0; slot < NUM_SLOTS; slot = slot + 1) begin
-      free_pick[slot] = remaining & (~remaining + 1'b1);
-      remaining = remaining & ~free_pick[slot];
-    end
-
-    record_allocate = {NUM_RECORDS{1'b0}};
-    record_increment = {NUM_RECORDS{1'b0}};
-    rank = 2'd0;
-    for (slot = 0; slot < NUM_SLOTS; slot = slot + 1) begin
-      allocate_from[slot] = {NUM_RECORDS{1'b0}};
-      if (accept[slot]) begin
-        record_increment = record_increment | slot_match[slot];
-        if (!(|slot_match[slot])) begin
-          allocate_from[slot] = free_pick[rank];
-          rank = rank + 2'd1;
-        end
-      end
-      record_allocate = record_allocate | allocate_from[slot];
+          base + {{(ADDR_W - STRIDE_W) {stride[STRIDE_W-1]}}, stride};
     end
   end
 
   // RECORD UPDATE
-  generate
-    for (g = 0; g < NUM_RECORDS; g = g + 1) begin : g_record
-      wire trained = trained_valid && record_valid_reg[g] && (record_key_reg[g] == trained_key);
-      wire saturated = &record_count_reg[g];
-      wire [COUNT_W-1:0] count_next = record_count_reg[g] +
-          {{(COUNT_W - 1) {1'b0}}, record_increment[g] && !trained && !saturated} -
-          {{(COUNT_W - 1) {1'b0}}, trained && !record_increment[g]};
-      reg [KEY_W-1:0] allocate_key;
+  wire [NUM_SLOTS-1:0] accept = lookup_accept & predict_lookup_reg & {NUM_SLOTS{!flush_valid}};
+  reg [NUM_RECORDS-1:0] record_allocate;
+  reg [NUM_RECORDS-1:0] record_update;
+  reg [1:0] allocate_slot[0:NUM_RECORDS-1];
+  reg [1:0] update_slot[0:NUM_RECORDS-1];
+  reg [RECORD_W-1:0] ring_pointer_next;
 
-      always @* begin : allocate_key_logic
-        integer slot;
-        allocate_key = {KEY_W{1'b0}};
-        for (slot = 0; slot < NUM_SLOTS; slot = slot + 1) begin
-          allocate_key = allocate_key | (predict_key_reg[slot] & {KEY_W{allocate_from[slot][g]}});
+  always @* begin : record_select_logic
+    integer slot;
+    integer record;
+    reg [RECORD_W-1:0] target;
+    target = ring_pointer_reg;
+    record_allocate = {NUM_RECORDS{1'b0}};
+    record_update = {NUM_RECORDS{1'b0}};
+    for (record = 0; record < NUM_RECORDS; record = record + 1) begin
+      allocate_slot[record] = 2'd0;
+      update_slot[record]   = 2'd0;
+    end
+    for (slot = NUM_SLOTS - 1; slot >= 0; slot = slot - 1) begin
+      for (record = 0; record < NUM_RECORDS; record = record + 1) begin
+        if (accept[slot] && slot_match[slot][record]) begin
+          record_update[record] = 1'b1;
+          update_slot[record]   = slot[1:0];
         end
       end
+    end
+    for (slot = 0; slot < NUM_SLOTS; slot = slot + 1) begin
+      if (accept[slot] && slot_hit[slot] && !(|slot_match[slot])) begin
+        record_allocate[target] = 1'b1;
+        allocate_slot[target] = slot[1:0];
+        target = target + 1'b1;
+      end
+    end
+    ring_pointer_next = target;
+  end
+
+  always @(posedge clk) begin
+    if (!rst_n || flush_valid) begin
+      ring_pointer_reg <= {RECORD_W{1'b0}};
+    end else begin
+      ring_pointer_reg <= ring_pointer_next;
+    end
+  end
+
+  generate
+    for (g = 0; g < NUM_RECORDS; g = g + 1) begin : g_record
+      wire free_match = free_valid && record_valid_reg[g] && (record_key_reg[g] == free_key);
+      wire free_stride = free_match && free_break;
+      wire free_caught_up = free_match && !record_update[g] && (record_last_reg[g] == free_addr);
 
       always @(posedge clk) begin
         if (!rst_n || flush_valid) begin
           record_valid_reg[g] <= 1'b0;
         end else if (record_allocate[g]) begin
           record_valid_reg[g] <= 1'b1;
-        end else if (record_valid_reg[g] && (count_next == {COUNT_W{1'b0}})) begin
+        end else if (free_stride || free_caught_up) begin
           record_valid_reg[g] <= 1'b0;
         end
       end
 
       always @(posedge clk) begin
         if (record_allocate[g]) begin
-          record_key_reg[g]   <= allocate_key;
-          record_count_reg[g] <= {{(COUNT_W - 1) {1'b0}}, 1'b1};
-        end else if (record_valid_reg[g] && (record_increment[g] || trained)) begin
-          record_count_reg[g] <= count_next;
+          record_key_reg[g]    <= predict_key_reg[allocate_slot[g]];
+          record_last_reg[g]   <= predict_addr[allocate_slot[g]*ADDR_W+:ADDR_W];
+          record_stride_reg[g] <= slot_entry_stride[allocate_slot[g]];
+        end else if (record_update[g]) begin
+          record_last_reg[g] <= predict_addr[update_slot[g]*ADDR_W+:ADDR_W];
         end
       end
     end

@@ -11,10 +11,8 @@ module ooe_lap_checker (
     input wire [   1:0] train_bank,
     input wire          flush_valid,
     input wire [   3:0] lookup_grant,
-    input wire [   3:0] accept,
-    input wire [  71:0] predict_keys,
-    input wire [  15:0] record_valid,
-    input wire [ 287:0] record_keys,
+    input wire [   7:0] record_valid,
+    input wire [ 143:0] record_keys,
     input wire          entry_write_valid,
     input wire [   9:0] entry_write_slot,
     input wire [1023:0] entry_valid
@@ -24,10 +22,9 @@ module ooe_lap_checker (
   localparam KEY_W = `OOE_LAP_KEY_W;
 
   // SAME-BANK GRANTS
-  reg [3:0] bank_grants      [0:3];
+  reg [3:0] bank_grants   [0:3];
   reg       training_lost;
   reg       duplicate_key;
-  reg       duplicate_accept;
 
   always @* begin : grant_logic
     integer slot;
@@ -44,16 +41,6 @@ module ooe_lap_checker (
         bank_grants[slot_bank][slot] = 1'b1;
         if (train_valid && (train_bank == slot_bank)) begin
           training_lost = 1'b1;
-        end
-      end
-    end
-
-    duplicate_accept = 1'b0;
-    for (slot = 0; slot < 4; slot = slot + 1) begin
-      for (other = slot + 1; other < 4; other = other + 1) begin
-        if (accept[slot] && accept[other] &&
-            (predict_keys[slot*KEY_W+:KEY_W] == predict_keys[other*KEY_W+:KEY_W])) begin
-          duplicate_accept = 1'b1;
         end
       end
     end
@@ -112,12 +99,8 @@ module ooe_lap_checker (
   assert property (@(posedge clk) disable iff (!rst_n) !duplicate_key)
   else $error("two in-flight records hold one load");
 
-  a_accept_one_instance :
-  assert property (@(posedge clk) disable iff (!rst_n) !duplicate_accept)
-  else $error("two instances of one load accepted in one cycle");
-
   a_records_flushed :
-  assert property (@(posedge clk) disable iff (!rst_n) flush_valid |=> record_valid == 16'd0)
+  assert property (@(posedge clk) disable iff (!rst_n) flush_valid |=> record_valid == 8'd0)
   else $error("in-flight record survives a flush");
 
   // TRAINING WRITE
@@ -140,17 +123,7 @@ bind ooe_lap ooe_lap_checker u_lap_checker (
     .flush_valid(flush_valid),
     .lookup_grant(lookup_grant),
     .record_valid(record_valid_reg),
-    .accept(accept),
-    .predict_keys({predict_key_reg[3], predict_key_reg[2], predict_key_reg[1], predict_key_reg[0]}),
     .record_keys({
-      record_key_reg[15],
-      record_key_reg[14],
-      record_key_reg[13],
-      record_key_reg[12],
-      record_key_reg[11],
-      record_key_reg[10],
-      record_key_reg[9],
-      record_key_reg[8],
       record_key_reg[7],
       record_key_reg[6],
       record_key_reg[5],

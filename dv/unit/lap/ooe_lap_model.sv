@@ -3,8 +3,7 @@ package ooe_lap_model_pkg;
   localparam int SLOTS = 4;
   localparam int ENTRIES = 1024;
   localparam int CONTEXT_SLOTS = 1024;
-  localparam int RECORDS = 16;
-  localparam int COUNT_MAX = 63;
+  localparam int RECORDS = 8;
   localparam int ADDR_W = 40;
   localparam int STRIDE_W = 16;
   localparam int NONE = -1;
@@ -28,7 +27,8 @@ package ooe_lap_model_pkg;
   typedef struct {
     bit        valid;
     bit [17:0] key;
-    int        count;  // accepted instances not yet at the training write
+    addr_t     speculative_last;
+    stride_t   stride;
   } lap_record_t;
 
   // one slot of the lookup register, read in the lookup cycle
@@ -53,7 +53,6 @@ package ooe_lap_model_pkg;
     bit    from_context;
     bit    from_record;
     bit    granted_hit;
-    bit    uncounted;  // accepted with no record and none free
   } lap_prediction_t;
 
   function automatic addr_t sext(stride_t stride);
@@ -82,6 +81,7 @@ package ooe_lap_model_pkg;
     bit context_valid[CONTEXT_SLOTS];
     addr_t context_addr[CONTEXT_SLOTS];
     lap_record_t record[RECORDS];
+    int ring_pointer;
     lap_lookup_t lookup_reg[SLOTS];
     lap_train_t train_t1;
     lap_train_t train_t2;
@@ -90,11 +90,10 @@ package ooe_lap_model_pkg;
     int trainings_applied;
     int records_allocated;
     int records_freed;
-    int accepts_without_record;  // no record matched and none was free
-    int accepts_with_training;  // an accept and a training met on one record
-    int trainings_without_record;
-    int saturated_accepts;
-    int most_records;  // largest number of records in use
+    int allocations_over_update;  // an allocation replaced a record updated in its cycle
+    int allocations_over_free;  // an allocation replaced a record a training would free
+    int broken_frees_with_update;  // a broken stride freed a record updated in its cycle
+    int frees_held_by_update;  // a caught-up record kept because an accept moved it
 
     function new();
       reset();
@@ -116,6 +115,7 @@ package ooe_lap_model_pkg;
       foreach (entry_table[index]) entry_table[index].valid = 1'b0;
       foreach (context_valid[index]) context_valid[index] = 1'b0;
       foreach (record[index]) record[index].valid = 1'b0;
+      ring_pointer = 0;
       foreach (lookup_reg[index]) lookup_reg[index].valid = 1'b0;
       train_t1.valid = 1'b0;
       train_t2.valid = 1'b0;
@@ -126,15 +126,6 @@ package ooe_lap_model_pkg;
         if (record[index].valid && record[index].key == pc[19:2]) return index;
       end
       return NONE;
-    endfunction
-
-    // Whether an accepted slot of this cycle matched the record.
-    function bit accepted_record(input bit lookup_accept[SLOTS], input int matched[SLOTS],
-                                 input int index);
-      for (int slot = 0; slot < SLOTS; slot++) begin
-        if (lookup_accept[slot] && lookup_reg[slot].valid && matched[slot] == index) return 1'b1;
-      end
-      return 1'b0;
     endfunction
 
     // Applies one training at once and returns whether it followed the stride.
@@ -200,10 +191,11 @@ package ooe_lap_model_pkg;
                        input bit lookup_accept[SLOTS], input lap_train_t train,
                        input bit flush_valid, output lap_prediction_t prediction[SLOTS]);
       int matched[SLOTS];
-      int trained;
-      int in_use;
+      addr_t instance_addr[SLOTS];
+      bit updated[RECORDS];
       lap_record_t next_record[RECORDS];
-      bit free_record[RECORDS];
+      bit allocated[RECORDS];
+      bit follows_stride;
       bit [3:0] bank_taken;
 
       // PREDICT CYCLE
@@ -212,80 +204,85 @@ package ooe_lap_model_pkg;
         bit stride_ready;
         bit context_ready;
         addr_t stride_addr;
-        int steps;
         prediction[slot] = '{default: '0};
         matched[slot] = lookup.valid ? record_match(lookup.pc) : NONE;
-        steps = 1 + ((matched[slot] != NONE) ? record[matched[slot]].count : 0);
-        stride_addr = lookup.entry.last + addr_t'(steps) * sext(lookup.entry.stride);
+        instance_addr[slot] = '0;
+        if (matched[slot] != NONE) begin
+          stride_addr = record[matched[slot]].speculative_last + sext(record[matched[slot]].stride);
+        end else begin
+          stride_addr = lookup.entry.last + sext(lookup.entry.stride);
+        end
         if (!lookup.valid) continue;
         prediction[slot].from_record = (matched[slot] != NONE);
-        if (!lookup.granted || !lookup.hit) continue;
+        if (!lookup.granted || !lookup.hit) begin
+          instance_addr[slot] = stride_addr;
+          continue;
+        end
         stride_ready = lookup.entry.stride_conf >= 2;
         context_ready = lookup.entry.ctx_valid && lookup.entry.ctx_conf >= 2 &&
             matched[slot] == NONE;
         if (context_ready && (lookup.entry.chooser >= 2 || !stride_ready)) begin
-          prediction[slot].addr = lookup.entry.ctx_addr;
+          instance_addr[slot] = lookup.entry.ctx_addr;
           prediction[slot].from_context = 1'b1;
         end else begin
-          prediction[slot].addr = stride_addr;
+          instance_addr[slot] = stride_addr;
         end
         prediction[slot].valid = stride_ready || context_ready;
+        prediction[slot].addr = instance_addr[slot];
         prediction[slot].granted_hit = 1'b1;
       end
 
       // TRAINING WRITE (T2)
-      trained = NONE;
-      if (train_t2.valid) begin
-        trained = record_match(train_t2.pc);
-        if (trained == NONE) trainings_without_record++;
-        void'(apply_training(train_t2));
-      end
+      follows_stride = 1'b0;
+      if (train_t2.valid) follows_stride = apply_training(train_t2);
 
-      // IN-FLIGHT RECORDS, from the records at the start of the cycle
+      // IN-FLIGHT RECORDS
       next_record = record;
-      foreach (free_record[index]) free_record[index] = !record[index].valid;
+      foreach (updated[index]) begin
+        updated[index]   = 1'b0;
+        allocated[index] = 1'b0;
+      end
       if (flush_valid) begin
         foreach (next_record[index]) next_record[index].valid = 1'b0;
+        ring_pointer = 0;
       end else begin
         for (int slot = 0; slot < SLOTS; slot++) begin
-          bit decrement;
           if (!lookup_accept[slot] || !lookup_reg[slot].valid) continue;
-          if (matched[slot] != NONE) begin
-            decrement = (trained == matched[slot]);
-            if (decrement) begin
-              accepts_with_training++;
-            end else if (record[matched[slot]].count == COUNT_MAX) begin
-              saturated_accepts++;
-            end else begin
-              next_record[matched[slot]].count++;
-            end
-            continue;
+          if (matched[slot] != NONE && !updated[matched[slot]]) begin
+            updated[matched[slot]] = 1'b1;
+            next_record[matched[slot]].speculative_last = instance_addr[slot];
           end
-          prediction[slot].uncounted = 1'b1;
-          for (int index = 0; index < RECORDS; index++) begin
-            if (!free_record[index]) continue;
-            free_record[index] = 1'b0;
-            next_record[index].valid = 1'b1;
-            next_record[index].key = lookup_reg[slot].pc[19:2];
-            next_record[index].count = 1;
-            prediction[slot].uncounted = 1'b0;
-            records_allocated++;
-            break;
-          end
-          if (prediction[slot].uncounted) accepts_without_record++;
         end
-        if (trained != NONE && !accepted_record(lookup_accept, matched, trained)) begin
-          next_record[trained].count--;
-          if (next_record[trained].count == 0) begin
-            next_record[trained].valid = 1'b0;
-            records_freed++;
+
+        // an allocation replaces the record whatever else happens to it
+        for (int slot = 0; slot < SLOTS; slot++) begin
+          if (!lookup_accept[slot] || !lookup_reg[slot].valid) continue;
+          if (matched[slot] != NONE || !lookup_reg[slot].granted || !lookup_reg[slot].hit) continue;
+          if (updated[ring_pointer]) allocations_over_update++;
+          allocated[ring_pointer] = 1'b1;
+          next_record[ring_pointer].valid = 1'b1;
+          next_record[ring_pointer].key = lookup_reg[slot].pc[19:2];
+          next_record[ring_pointer].speculative_last = instance_addr[slot];
+          next_record[ring_pointer].stride = lookup_reg[slot].entry.stride;
+          ring_pointer = (ring_pointer + 1) % RECORDS;
+          records_allocated++;
+        end
+        if (train_t2.valid) begin
+          int index = record_match(train_t2.pc);
+          bit caught_up = index != NONE && train_t2.addr == record[index].speculative_last;
+          if (index != NONE && allocated[index] && (!follows_stride || caught_up))
+            allocations_over_free++;
+          if (index != NONE && !allocated[index]) begin
+            if (!follows_stride && updated[index]) broken_frees_with_update++;
+            if (follows_stride && caught_up && updated[index]) frees_held_by_update++;
+            if (!follows_stride || (caught_up && !updated[index])) begin
+              next_record[index].valid = 1'b0;
+              records_freed++;
+            end
           end
         end
       end
       record = next_record;
-      in_use = 0;
-      foreach (record[index]) if (record[index].valid) in_use++;
-      if (in_use > most_records) most_records = in_use;
 
       // LOOKUP CYCLE
       bank_taken = '0;

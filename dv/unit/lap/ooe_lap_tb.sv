@@ -117,8 +117,8 @@ module ooe_lap_tb;
   int stat_correct[2][STREAM_TYPES];
   int stat_context[2][STREAM_TYPES];
   int stat_context_correct[2][STREAM_TYPES];
-  int stat_uncounted[2];  // accepted with no record and none free
-  int stat_behind[2];  // record allocated with older instances in flight
+  int stat_uncounted[2];  // accepted with no record and no entry read
+  int stat_behind[2];  // allocated from the entry with older instances in flight
   int trainings;
   int train_bank_conflicts;
   int lookup_bank_conflicts;
@@ -291,10 +291,13 @@ module ooe_lap_tb;
     for (int index = 0; index < RECORDS; index++) begin
       if (model.record[index].valid)
         line = {
-          line, $sformatf(" R%0d=%h:%0d", index, model.record[index].key, model.record[index].count)
+          line,
+          $sformatf(
+              " R%0d=%h:%h", index, model.record[index].key, model.record[index].speculative_last
+          )
         };
     end
-    $display("%s", line);
+    $display("%s ring %0d", line, model.ring_pointer);
   endtask
 
   // Drives one cycle and compares the predictions with the model.
@@ -365,8 +368,10 @@ module ooe_lap_tb;
       actual = instance_addr(index, number);
       pending[index].push_back('{index, number, cycle + 1 + rand_below(latency_max)});
       stat_instances[traffic][kind]++;
-      if (expected[slot].uncounted) stat_uncounted[traffic]++;
-      else if (!expected[slot].from_record && pending[index].size() > 1) stat_behind[traffic]++;
+      if (!expected[slot].from_record) begin
+        if (!expected[slot].granted_hit) stat_uncounted[traffic]++;
+        else if (pending[index].size() > 1) stat_behind[traffic]++;
+      end
       if (!actual_valid[slot]) continue;
       stat_predicted[traffic][kind]++;
       if (actual_addr[slot] == actual) stat_correct[traffic][kind]++;
@@ -762,12 +767,12 @@ module ooe_lap_tb;
         seed, cycle, checks, trainings, train_bank_conflicts, lookup_bank_conflicts, flushes,
         flush_accepts, resets, model.records_allocated, model.records_freed);
     $display(
-        "  record corners: %0d accepts with no free record, %0d accepts met by a training, %0d trainings with no record, %0d accepts at a saturated count, at most %0d records in use",
-        model.accepts_without_record, model.accepts_with_training, model.trainings_without_record,
-        model.saturated_accepts, model.most_records);
+        "  record corners: %0d allocations over an update, %0d over a free, %0d broken-stride frees with an update, %0d caught-up frees held by an update",
+        model.allocations_over_update, model.allocations_over_free, model.broken_frees_with_update,
+        model.frees_held_by_update);
     for (int level = 0; level < 2; level++) begin
       $display(
-          "  %-9s instances not counted (no free record) %0d, records allocated behind older instances %0d",
+          "  %-9s instances not counted (no grant or miss, no record) %0d, records allocated behind older instances %0d",
           level ? "saturated" : "light", stat_uncounted[level], stat_behind[level]);
       for (int kind = 0; kind < STREAM_TYPES; kind++) begin
         $display(
