@@ -8,8 +8,41 @@ case " $* " in
   *) exec "$real" "$@" ;;
 esac
 
+# COVER POINTS
+# Builds that do not list the cover modules get them here, so every instrumented
+# simulator records the test plan's cover points. Builds run from the repository root.
+covers=
+case " $* " in
+  *" dv/coverage/cover.f "*) ;;
+  *)
+    if [ ! -f dv/coverage/cover.f ]; then
+      echo "coverage: dv/coverage/cover.f not found from $(pwd)" >&2
+      exit 1
+    fi
+    covers="-f dv/coverage/cover.f"
+    ;;
+esac
+
+# C++ OPTIMIZATION
+# The issue-queue testbench asks for -O2, and with the counters in its unrolled row
+# loops gcc takes twice as long as without them (338 s against 171 s for one build).
+# Its runs take seconds, so its coverage builds are compiled at -O0, as the other
+# short unit benches always are.
+optimize=
+for ((i = 0; i < $# - 1; i++)); do
+  arg=${*:i+1:1}
+  next=${*:i+2:1}
+  case $arg in
+    --top-module | -top-module | --top)
+      case $next in
+        ooe_issue_queue_tb) optimize="-MAKEFLAGS OPT_FAST=-O0 -MAKEFLAGS OPT_SLOW=-O0 -CFLAGS -O0" ;;
+      esac
+      ;;
+  esac
+done
+
 # COVERAGE BUILD
-"$real" "$@" ${OOE_COVERAGE_VFLAGS:-} || exit $?
+"$real" "$@" ${OOE_COVERAGE_VFLAGS:-} $covers $optimize || exit $?
 
 # SIMULATOR PATH
 mdir=obj_dir
