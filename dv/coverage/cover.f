@@ -7,3 +7,5 @@ dv/coverage/ooe_cover_load_pipe.sv
 dv/coverage/ooe_cover_lap.sv
 dv/coverage/ooe_cover_branch_unit.sv
 dv/coverage/ooe_cover_order_check.sv
+dv/coverage/ooe_cover_dcache.sv
+dv/coverage/ooe_cover_int_cluster.sv
