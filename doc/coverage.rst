@@ -5,8 +5,7 @@ Code coverage is measured on the RTL under ``rtl/`` with Verilator's line
 coverage, over the top-level ``top`` group and every unit testbench. The
 specification asks for 90% of lines and 90% of branches after exclusions,
 every exclusion with a written reason, and every cover point of the test plan
-hit.
-``make coverage`` fails when any of these is not met.
+hit. ``make coverage`` fails when any of these is not met.
 
 Flow
 ----
@@ -20,7 +19,11 @@ the name ``verilator``. On a ``--binary`` build it adds:
 - ``--coverage-line`` and ``--coverage-user``;
 - ``dv/coverage/ooe_coverage.vlt``, which turns the counters off in ``dv/``
   so that testbench code neither costs run time nor enters the figures. Cover
-  points and covergroups in the testbench are still recorded.
+  points in ``dv/`` are still recorded;
+- ``-f dv/coverage/cover.f``, the bound cover checkers, unless the build
+  already lists that file;
+- ``-O0`` for the C++ compiler in the issue-queue testbench builds (see
+  below).
 
 The wrapper then renames the simulator to ``<name>.cov`` and puts a short
 script of the old name in its place. The script gives each run its own data
@@ -29,19 +32,28 @@ file under ``build/coverage/data/<set>`` with
 ``+commit_log`` plusarg. Lint calls and other Verilator calls pass through.
 
 The sets run one after another, so no more jobs run at once than each test
-target uses on its own (three for the top level).
+target uses on its own.
 
-=========  =====================================================
-set        test target and builds
-=========  =====================================================
-top        ``test-top``: default build, group ``top``
-front      ``test-front``: ROB depth 128 and 192
-commit     ``test-commit``: ROB depth 64, 128 and 192
-issue      ``test-issue``: seven queue configurations, operand path
-exec       ``test-exec``: seeds 1 to 3
-lsu        ``test-lsu``: default build
-dcache     ``test-dcache``: 4, 8 and 16 MSHRs, two seeds each
-=========  =====================================================
+==========  =====================================================
+set         test target and builds
+==========  =====================================================
+top         ``test-top``: default build, group ``top``
+front       ``test-front``: ROB depth 128 and 192
+commit      ``test-commit``: ROB depth 64, 128 and 192
+issue       ``test-issue``: seven queue configurations, operand path
+exec        ``test-exec``: seeds 1 to 3
+lsu         ``test-lsu``: default build
+lsu-order   ``test-lsu-order``: ordering cases of the load-store unit
+dcache      ``test-dcache``: 4, 8 and 16 MSHRs, two seeds each
+viq         ``test-viq``: five depth and tag configurations, three seeds
+cgt         ``test-cgt``: 8, 16 and 32 tags
+lap         ``test-lap``: two seeds
+store-set   ``test-store-set``: two clear intervals, three seeds
+governor    ``test-governor``: three queue-depth configurations, three seeds
+==========  =====================================================
+
+``COVERAGE_SETS`` in ``mk/coverage.mk`` names the sets that ``make coverage``
+runs.
 
 ``dv/coverage/ooe_coverage_report.py`` then merges the data files, applies
 the exclusions and writes to ``build/coverage``:
@@ -49,9 +61,11 @@ the exclusions and writes to ``build/coverage``:
 - ``coverage.dat``, the merged and filtered data;
 - ``annotated/``, every RTL file annotated by ``verilator_coverage`` with a
   minimum count of 1 (uncovered points are marked ``%000000``);
-- ``uncovered.txt``, one line per uncovered point.
+- ``uncovered.txt``, one line per uncovered point;
+- ``cover_points.txt``, the cover-point table.
 
-It prints the table by unit and the total, and fails on any of these:
+It prints the figures of each set, the table by unit and the total, and the
+hit count of every cover point. It fails on any of these:
 
 - a set whose test target did not pass or wrote no data, or a run that
   stopped without writing its data (an assertion stop or a crash);
@@ -60,8 +74,11 @@ It prints the table by unit and the total, and fails on any of these:
   longer match the data;
 - a line of a data file that cannot be parsed, or an exclusion without a
   reason or that matches no point;
-- line or branch coverage below 90%, or a cover point that was never hit, or
-  no cover points at all.
+- line or branch coverage below 90%;
+- a cover point declared in the files of ``cover.f`` that is in no data
+  file (its checker was not compiled into any build), a point in the data that
+  ``cover.f`` does not declare, a point never hit that is not in the known
+  list, and a known point that was hit or that names no point.
 
 Running it
 ----------
@@ -72,8 +89,8 @@ Running it
    make coverage-run COVERAGE_SETS=lsu    # one set only
    make coverage-report                   # report again from the stored data
 
-The top-level build takes several minutes of compile time. ``coverage-report``
-reads only the sets named in ``COVERAGE_SETS``.
+``coverage-report`` reads only the sets named in ``COVERAGE_SETS``, so a
+report of some sets fails on the cover points that only other sets reach.
 
 Counting
 --------
@@ -93,14 +110,77 @@ as a branch. A point is covered when it was reached at least once.
 Points are merged by source position (file, line, column and kind). The
 instance path is dropped, so the three ALUs, both integer queues, every
 parameter build and the unit and top benches all add to one point. A point
-reached in only one parameter build is therefore covered.
+reached in only one parameter build is therefore covered. The figure of a set
+counts the points of its own builds only.
 
-Note that this is a coarse measure. A line point stands for a whole block, so
-a statement inside a block that was entered is covered even when its values
-never changed. The 454 continuous assignments carry no line point, only the
-branch points of their ``?:`` operators. Code inside ```ifdef OOE_ASAP7`` is
-not compiled in simulation and has no points. ``ooe_core.v`` holds only
-instances and assignments and does not appear in the table.
+Note that this is a coarse measure, and the line figure overstates how much of
+the RTL was exercised. A line point stands for a whole block, so a statement
+inside a block that was entered is covered even when its values never changed.
+Continuous assignments carry no line point, only the branch points of their
+``?:`` operators. Code inside ```ifdef OOE_ASAP7`` is not compiled in
+simulation and has no points. ``ooe_core.v`` holds only instances and
+assignments and does not appear in the table.
+
+Cover points
+------------
+
+The test plan's cover points are SVA ``cover property`` statements in checkers
+bound into the RTL, one file per checker in ``dv/coverage`` (the list is in the
+verification note). With ``--coverage-user``, Verilator 5.052 writes each
+``cover property`` as a ``v_user`` point whose count is the number of clock
+edges at which the property matched. Without ``--coverage-user`` the cover
+statements compile to nothing. The report sums a point over its instances and
+runs, keyed by checker module and label.
+
+A point that no test reaches is listed in ``dv/coverage/cover_known.txt``
+with its reason, one point a line, and the report then prints it as known
+instead of failing.
+
+Builds
+~~~~~~
+
+A bind into a module that a build does not contain is ignored, so every
+simulator build can read ``cover.f``, and each checker records only where its
+unit is present. ``cover.f`` sets ``+incdir+rtl/include`` itself and names its
+files from the repository root, so a build must run there. Builds that list
+``-f dv/coverage/cover.f`` themselves are left alone by the wrapper.
+
+Run time
+~~~~~~~~
+
+The counters slow the simulations down. We built the engine as ``make
+test`` does with ``cover.f`` added (``make dv-tb`` with ``-f
+dv/coverage/cover.f`` in ``DV_RTL_CHECKERS``) and ran three programs of group
+``top`` on it and on the coverage build of the ``top`` set side by side, one
+job each, timing the runner with ``/usr/bin/time``.
+
+================  ==================  ======================  ========
+program           test build, CPU s   coverage build, CPU s   ratio
+================  ==================  ======================  ========
+``rand_spec_1``   10.8                25.5                    2.4
+``mem_loadstore`` 3.3                 8.5                     2.6
+``isa_muldiv``    2.0                 7.1                     3.6
+================  ==================  ======================  ========
+
+The shortest program carries the most fixed cost of the coverage build, which
+writes its data file at the end. How the cost splits between the line and
+branch counters and the cover checkers was not measured. In a build without
+``--coverage-user`` Verilator drops the cover statements and the checkers'
+own logic, and the generated model of the test build above holds none of
+``ooe_cover_core``, so ``cover.f`` costs ``make test`` nothing at run time.
+
+Issue-queue set
+~~~~~~~~~~~~~~~
+
+The issue-queue testbench is built with ``-O2 -CFLAGS -O2``. Verilator unrolls
+the row loops of the queue and the matrix, and with ``--coverage-line`` every
+unrolled row increments its own counter in the middle of the generated
+functions. The generated C++ is only 5% larger (5.9 MB against 5.6 MB for
+depth 24), but gcc took 338 s to compile one build with coverage against 171 s
+without, on one job of the shared machine. At ``-O0`` the coverage build
+compiled in 120 s. The testbench runs 20,000 cycles per configuration, so the
+coverage flow compiles its builds at ``-O0``, the same choice that the other
+short unit benches make in ``make test``.
 
 Exclusions
 ----------
@@ -121,61 +201,42 @@ excluded                               reason
 Results
 -------
 
-We ran the ``top``, ``front``, ``commit``, ``exec``, ``lsu`` and ``dcache``
-sets with Verilator 5.052 and reported them with
-``make coverage-report COVERAGE_SETS="top front commit exec lsu dcache"``.
-Every test in those sets passed and every run wrote its data (48 top-level
-runs, 15 unit runs).
+We ran the ``top`` set with ``make coverage-run COVERAGE_SETS=top JOBS=2``
+and reported it with ``make coverage-report COVERAGE_SETS=top``, with
+Verilator 5.052 on the shared machine. All 95 programs of the group passed and
+every run wrote its data. The engine build held every checker of ``cover.f``
+except ``ooe_cover_dcache`` and ``ooe_cover_int_cluster``, which were added
+after it was built.
 
 =========  ===============  =======  ================  =======
 unit       lines            %        branches          %
 =========  ===============  =======  ================  =======
-commit     109 of 110       99.1     161 of 162        99.4
-common     6 of 6           100.0    10 of 10          100.0
-dcache     124 of 124       100.0    284 of 284        100.0
-exec       93 of 93         100.0    209 of 209        100.0
-front      87 of 87         100.0    111 of 111        100.0
-issue      55 of 55         100.0    37 of 37          100.0
-lsu        150 of 150       100.0    261 of 261        100.0
+cgt        12 of 12         100.0    21 of 21          100.0
+commit     132 of 134       98.5     188 of 190        98.9
+common     16 of 16         100.0    20 of 20          100.0
+core       17 of 17         100.0    9 of 9            100.0
+dcache     129 of 129       100.0    285 of 285        100.0
+exec       107 of 107       100.0    240 of 241        99.6
+front      99 of 99         100.0    115 of 115        100.0
+issue      71 of 71         100.0    40 of 40          100.0
+lsu        203 of 204       99.5     347 of 350        99.1
+predict    92 of 92         100.0    165 of 165        100.0
 regfile    14 of 14         100.0    26 of 26          100.0
-total      638 of 639       99.8     1099 of 1100      99.9
+viq        36 of 36         100.0    39 of 39          100.0
+total      928 of 931       99.7     1495 of 1501      99.6
 =========  ===============  =======  ================  =======
 
-Line and branch coverage meet the 90% goal. The target still fails, because
-no cover points exist. The ``top`` set alone reaches 99.5% of lines and 99.4%
-of branches, and the unit benches add these:
+The points that the ``top`` set does not reach are a read of ``marchid`` and
+a write of ``mcycle`` (``ooe_csr.v`` lines 226 and 402), the atomic unit
+waiting for a free MSHR (``ooe_lsu_atomic.v`` lines 106 to 110) and one arm
+of the divide skip queue (``ooe_int_cluster.v`` line 380). In the earlier
+measurement, before the speculation units existed, the commit, load-store and
+integer-cluster unit sets reached a ``marchid`` read, the atomic MSHR wait and
+a skip-queue arm, and no test wrote ``mcycle``.
 
-- the atomic unit waiting for a free MSHR and retrying its request
-  (``ooe_lsu_atomic.v`` lines 106 to 110), from ``test-lsu``;
-- the idle clean finding a dirty line with no writeback buffer free
-  (``ooe_dcache_ctrl.v`` line 370), from ``test-dcache``;
-- a read of ``marchid`` and one arm of the skip queue in the integer cluster
-  (``ooe_csr.v`` line 181, ``ooe_int_cluster.v`` line 327), from
-  ``test-commit`` and ``test-exec``.
-
-The one point that no measured test reaches is a CSR write of ``mcycle``
-(``ooe_csr.v`` line 344). A ``csrw mcycle`` in ``csr_engine``, followed by a
-read that checks the new count, would cover it.
-
-The largest gaps are the ones this measure cannot see. Continuous
-assignments, most of the datapath in these files, are only measured through
-their ``?:`` arms, and a block that was entered counts in full. Expression
-coverage (``--coverage-expr``) or toggle coverage would show them and is the
-next step once the cover points exist.
-
-What was not run
-----------------
-
-- The ``issue`` set did not finish. A coverage build of the issue-queue
-  testbench takes about nine minutes here, and the set builds eight of them,
-  so it was stopped before its first run. The issue and register-file RTL is
-  covered in full by the ``top`` set, but the unit configurations at depths
-  16 and 32 were not measured. With this set the full target takes well over
-  the half hour that CI allows.
-- ``test-top-params`` and the ``long`` group are not part of the measurement.
-  The parameter end points use the same source lines as the default build and
-  would mainly add the generate branches of other sizes.
-- The ``model`` group runs the ISA model alone and contains no RTL.
-- There are no cover points in the testbenches or the test plan yet, so the
-  cover-point part of the goal cannot be checked and the target fails
-  on it until they are written.
+Of the 86 cover points, 73 were hit in the ``top`` set and four are listed
+as known. The other nine are bound into units whose testbenches were not run
+in this measurement (``review_r7_cap_with_every_port_selecting`` in the issue
+queue, and the points of ``ooe_cover_dcache`` and ``ooe_cover_int_cluster``),
+so ``make coverage-report COVERAGE_SETS=top`` fails on them. The hit counts
+are in ``build/coverage/cover_points.txt`` after a run.

@@ -1488,6 +1488,89 @@ Not reached yet:
 - ``model_r3`` cannot place a verification in a given rename cycle. It relies
   on the spread of gaps, and a hang would show as a watchdog failure.
 
+Test plan cover points
+----------------------
+
+Each case of the test plan that a signal can show has one SVA cover point in a
+checker bound into the RTL. The checkers live in ``dv/coverage`` and are listed
+in ``dv/coverage/cover.f``. Bound into ``ooe_core``, ``ooe_cover_core`` reads
+the core's wires and, by hierarchical reference in its bind statement, the
+free-list count, the checkpoint valid bits, the MSHR and writeback-buffer busy
+bits, the retire trap and the ``mooestatus`` write. The other checkers bind
+into the unit named in their file name, so the unit testbenches add to their
+counts. A point counts every cycle in which its expression holds, summed over
+instances and runs. ``make coverage`` prints the counts, and the results are in
+the coverage note.
+
+========================================================  =================================================================
+cover point                                               what it shows
+========================================================  =================================================================
+``corner_address_mispredict_miss_mshrs_busy``             a predicted load whose address check fails misses in the cache at
+                                                          its verifying issue while no MSHR is free
+``corner_address_mispredict_mshrs_busy``                  a failed address check while no MSHR is free, whether or not the
+                                                          load itself misses
+``corner_row_invalidated_by_two_loads``                   a row reissued by a tag other than the one that first reissued it
+``corner_tag_exhaustion_pointer_chase``                   a tag request denied with every tag owned while a memory-queue row
+                                                          waits on a tag
+``corner_predicted_load_misaligned``                      the verifying issue of a predicted load computes a misaligned
+                                                          address
+``corner_predicted_load_access_fault``                    the same with an address at or above 2^40
+``corner_interrupt_with_reissue_pending``                 an interrupt taken while a reissued row has not been selected again
+``review_r1_failing_load_destination_unavailable``        a misspeculate from the memory slice with a register marked
+                                                          unavailable in the same cycle
+``review_r2_misspeculate_kills_in_flight``                an op in execute holds the tag that misspeculates (cannot hold
+                                                          as written, see the coverage note)
+``review_r2_alu_result_killed``                           an ALU result register holds the tag that misspeculates
+``review_r2_queued_result_killed``                        a divide-queue entry holds the tag that misspeculates
+``review_r4_store_search_finds_load_in_dc2``              a store's ordering search marks the load that is in DC2
+``order_store_meets_predicted_access``                    a store's address meets a delivered predicted access
+``review_r3_clear_with_checkpoint_take``                  a tag clears while rename takes a checkpoint
+``review_r3_clear_with_restore``                          a tag clears in a branch-kill cycle
+``review_r5_mispredict_held_until_verified``              a resolved mispredicted branch waits for its verified bit
+``review_s6_verified_before_resolved``                    a branch verified before it resolves
+``review_r6_flush_with_fill_and_writeback``               a commit-time flush with an MSHR and a writeback entry busy
+``review_r7_cap_holds_pending_row``                       the row-reserve cap holds an unissued row with pending tags
+``review_r7_cap_with_every_port_selecting``               the same while every port of the queue selects
+``review_r8_predicted_access_cancelled``                  a predicted access cancelled by its row's select
+``review_r10_lookup_and_training_same_bank``              a predictor lookup and a training in one bank and cycle
+``review_r11_verify_skips_array``                         a verifying issue that skips the array read
+``review_r11_skip_finds_older_store``                     a skipping issue that finds an older overlapping store
+``review_s1_forward_blocked_by_tagged_store``             a load blocked by a store whose vector is not empty
+``review_s2_predicted_real_data_waits``                   a predicted load whose real data passes its check with tags pending
+``review_s3_fence_i_redirect``                            a redirect with reason ``FENCE_I``
+``review_s4_fill_error_on_store``                         a fill error on a line with committed store bytes
+``review_s5_reset_in_sleep``                              reset while the engine sleeps in WFI
+``error_read_response``, ``error_write_response``         a non-OKAY read beat or write response on the AXI port
+``error_write_error_bit``                                 ``WRITE_ERROR`` set in ``mooestatus``
+``error_mooestatus_set_and_write``                        a hardware set of ``mooestatus`` in the cycle of a CSR write
+``error_trap_*``                                          one point per exception cause of the execution rules (0 to 8, 11)
+``interrupt_*``                                           MEI, MSI, MTI and local interrupt 16 taken
+``reset_in_traffic``                                      reset asserted with an MSHR or writeback entry busy
+``reset_one_cycle``                                       a reset of exactly one cycle
+``reset_dispatch_first_cycle``                            ops accepted in the first cycle after reset
+``mspecctl_*``                                            ops retiring under each of the four settings of ``NO_ADDR_PRED``
+                                                          and ``NO_HIT_SPEC``, and with ``RESERVE`` at 0 and at 15
+``full_*``                                                the reorder buffer, IQ0, IQ1, the memory queue, the load queue,
+                                                          the store queue, the free list, the checkpoints, the tags and the
+                                                          MSHRs full, and a tag request denied
+``recovery_redirect_with_misspeculate``                   a branch kill in the cycle of a misspeculate
+``recovery_redirect_with_flush``                          a branch kill in the cycle of a commit-time flush
+``recovery_order_flush``, ``recovery_order_redirect``     an ordering flush, and its redirect with reason ``ORDER``
+``speculation_*``                                         a predicted load allocated, a load told to wait by the store sets,
+                                                          throttle levels 1 and 2, and the engine entering WFI sleep
+``viq_*``                                                 a memorization bit set, a memorized row invalidated, a select
+                                                          inhibit
+``load_forwarded_from_store``                             a load that takes its data from the store queue
+``dcache_*``                                              in the data cache: a fill error on committed store bytes, read
+                                                          and write errors, every MSHR busy, the writeback buffer full,
+                                                          and reset with an MSHR or writeback entry busy
+========================================================  =================================================================
+
+R9, R12 and T1 to T7 have no cover point. R9 and R12 are sizes, and the
+others are checked by the tests that the design review names rather than by
+one signal. The points that no test reaches are listed with their reasons in
+``dv/coverage/cover_known.txt``.
+
 What is not covered yet
 -----------------------
 
