@@ -162,9 +162,9 @@ program           test build, CPU s   coverage build, CPU s   ratio
 ``isa_muldiv``    2.0                 7.1                     3.6
 ================  ==================  ======================  ========
 
-The shortest program carries the most fixed cost of the coverage build, which
-writes its data file at the end. How the cost splits between the line and
-branch counters and the cover checkers was not measured. In a build without
+The ratio is highest on the shortest program, so part of the cost may be
+fixed per run, but that was not measured, and neither was the split between
+the line and branch counters and the cover checkers. In a build without
 ``--coverage-user`` Verilator drops the cover statements and the checkers'
 own logic, and the generated model of the test build above holds none of
 ``ooe_cover_core``, so ``cover.f`` costs ``make test`` nothing at run time.
