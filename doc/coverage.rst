@@ -263,8 +263,13 @@ What was not run
 ----------------
 
 - The ``front``, ``commit`` and ``lsu-order`` sets were not run in this
-  measurement, and the ``lsu`` and ``issue`` sets had not finished when the
-  figures above were taken.
+  measurement, and the ``issue`` set had not finished when the figures above
+  were taken.
+- The ``lsu`` set ran (40 passed, two known failures) but wrote no data. Its
+  testbench stops on a fatal assertion when any case fails, the two listed
+  known failures included, and Verilator then aborts without writing the
+  coverage file, so the report fails on this set until the testbench ends
+  normally with known failures.
 - ``test-top-params`` and the ``long`` group are not part of the measurement.
   The parameter end points use the same source lines as the default build and
   would mainly add the generate branches of other sizes.
