@@ -251,13 +251,17 @@ the atomic unit waiting for a free MSHR (``ooe_lsu_atomic.v`` lines 106 to
 commit and load-store unit sets reached the ``marchid`` read and the atomic
 MSHR wait, and no test wrote ``mcycle``.
 
-Of the 86 cover points, 81 were hit and four are listed as known in
-``dv/coverage/cover_known.txt``. The remaining one,
-``review_r7_cap_with_every_port_selecting``, was not hit by the ``top`` set,
-and it is bound into the issue queue, whose unit testbench checks the cap
-with every port selecting. The report fails on it until the ``issue`` set has
-run. The hit counts are in ``build/coverage/cover_points.txt`` after a
-report.
+Of the 86 cover points, 81 were hit in these sets and four are listed as
+known in ``dv/coverage/cover_known.txt``. The remaining one,
+``review_r7_cap_with_every_port_selecting``, is not reached by the ``top``
+set. The seven issue-queue runs of the ``issue`` set hit it 97 times, but
+that set had not finished its operand-path build when this note was written,
+so it is not in the tables. The hit counts are in
+``build/coverage/cover_points.txt`` after a report.
+
+With the coverage flow compiling at ``-O0``, the seven issue-queue builds of
+the ``issue`` set and their runs took under two minutes together, where one
+build at ``-O2`` had taken 338 s.
 
 What was not run
 ----------------
