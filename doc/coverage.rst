@@ -193,8 +193,16 @@ matches a point.
 =====================================  ========================================
 excluded                               reason
 =====================================  ========================================
-``rtl/*/*_checker.sv``                 bound assertion checkers, simulation only
-``ooe_bypass.v`` lines 45 to 61        functions used only for localparams, run
+``rtl/*/*_checker.sv``                 bound assertion checkers, simulation only,
+                                       left without counters by
+                                       ``ooe_coverage.vlt``
+``ooe_regfile_slice.v``                one word block repeated 2,544 times,
+                                       left without counters by
+                                       ``ooe_coverage.vlt`` because they took
+                                       about 40% of a coverage run. Its reads
+                                       and writes are checked by the operand
+                                       path test and every engine program
+``ooe_bypass.v`` lines 53 to 69        functions used only for localparams, run
                                        at elaboration and never at run time
 =====================================  ========================================
 

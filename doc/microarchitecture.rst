@@ -311,7 +311,7 @@ In rename every plain load (not LR) gets one of three kinds:
 kind               condition
 =================  ===================================================================
 predicted          LAP ``predict_valid``, governor ``addr_allow``, base pending, tag granted
-hit-speculated     not predicted, governor ``hit_predict``, MQ ``free_count`` > 8, tag granted
+hit-speculated     not predicted, governor ``hit_predict``, tag granted
 untagged           otherwise
 =================  ===================================================================
 

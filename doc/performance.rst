@@ -114,59 +114,69 @@ therefore one cause of the missed target, outside the changes below.
 Changes
 -------
 
-Two costs of speculation that the accounting shows are removed in the RTL.
+One cost of speculation that the accounting shows is removed in the RTL.
+Steering counts held rows as free. An ALU op goes to the integer queue with
+more rows free or held, where a held row is an issued row that waits only for
+its tags (``held_count``, the count that the cap gate already keeps). With
+speculation off no row is held and the steering is unchanged. The
+verification issue queue and the cap gate are unchanged.
 
-- Steering counts held rows as free. An ALU op goes to the integer queue with
-  more rows free or held, where a held row is an issued row that waits only
-  for its tags (``held_count``, the count that the cap gate already keeps).
-  With speculation off no row is held and the steering is unchanged.
-- Hit speculation yields memory-queue rows. A load is hit-speculated only
-  while the memory queue has more than 8 free rows, because its row is kept
-  four cycles longer than an untagged load's.
-
-The verification issue queue and the cap gate are unchanged.
+We also tried holding hit speculation back while the memory queue had 8 or
+fewer free rows, because a hit-speculated load keeps its row four cycles
+longer than an untagged one. It took ``indirect`` from -2.11% to -0.01%, but
+with the steering change alone ``indirect`` was already at -0.02%, and the
+rule stopped nearly every hit speculation of ``packed_records`` and
+``pool_list`` (83 and 53 loads against 6,644 and 7,254), whose gains fell to
+0.1%. The rule is not in the RTL.
 
 Results
 -------
 
 Committed ops per cycle of the measured call, off and on by ``mspecctl``,
-from ``make test-perf`` before and after the two changes:
+from ``make test-perf``. Before is the RTL without the steering change, after
+is the current RTL.
 
-===============  ==========  =========  =======  =========  ========  =======
-program          before off  before on  gain     after off  after on  gain
-===============  ==========  =========  =======  =========  ========  =======
-``array_sum``    2.448       2.422      -1.06%   2.448      2.551     +4.22%
-``indirect``     2.569       2.515      -2.11%   2.569      2.569     -0.01%
-``two_array``    2.093       2.151      +2.76%   2.093      2.151     +2.76%
-``aos``          1.478       1.475      -0.19%   1.478      1.475     -0.19%
-``stride``       1.239       1.230      -0.75%   1.239      1.230     -0.75%
-===============  ==========  =========  =======  =========  ========  =======
+====================  ==========  =========  =======  ========  =======
+program               before off  before on  gain     after on  gain
+====================  ==========  =========  =======  ========  =======
+``array_sum``         2.448       2.422      -1.06%   2.551     +4.22%
+``indirect``          2.569       2.515      -2.11%   2.569     -0.02%
+``two_array``         2.093       2.151      +2.76%   2.151     +2.76%
+``aos``               1.478       1.475      -0.19%   1.475     -0.19%
+``stride``            1.239       1.230      -0.75%   1.230     -0.75%
+``packed_records``    0.740       0.797      +7.74%   0.797     +7.73%
+``pool_list``         1.094       1.143      +4.49%   1.143     +4.54%
+``row_table``         1.774       1.746      -1.56%   1.757     -0.94%
+====================  ==========  =========  =======  ========  =======
 
-No program reaches the specification's 6% gain. The figures with speculation
-off did not move, so the changes act only where speculation is on.
+The figures with speculation off did not move, so the change acts only where
+speculation is on. ``packed_records`` meets the specification's 6% gain and
+the other seven do not. The before figures of the last three programs were
+measured on the RTL before the change with the test runner alone.
 
 - ``array_sum`` now gains 4.2%. ALU0 issues 15,024 times instead of 15,464
   with speculation on, fewer than with it off (15,081), and checkpoint stalls
   fall from 26.1% to 23.0% of cycles. The program stays bound by ALU0.
-- ``indirect`` no longer loses. Memory-queue stalls are back at 6.9% of
-  cycles, 6,878 of its 16,388 loads are hit-speculated and the rest go
-  untagged while the queue is nearly full, and tags no longer run out. The
-  remaining limit is ALU0 (85%) and groups that end at the branch (36%).
-- ``aos``, ``two_array`` and ``stride`` ran the same cycles as before. Their
-  memory queues never came within 8 rows of full, and only in ``two_array``
-  did the steering change (ALU0 issued 256 more ops, because there the
-  multiply that consumes a load waits in IQ0), which the full store queue
-  absorbed. Their limits are as in the list above.
+- ``indirect`` no longer loses. The steering keeps its ALU ops off ALU0, and
+  the remaining limit is ALU0 (85%) and groups that end at the branch (36%).
+- ``aos``, ``two_array`` and ``stride`` ran the same cycles as before. Only in
+  ``two_array`` did the steering change (ALU0 issued 256 more ops, because
+  there the multiply that consumes a load waits in IQ0), which the full store
+  queue absorbed. Their limits are as in the list above.
+- The three newer programs were not analysed with the accounting.
 
 The LAP is the other cause. With speculation on, the load-store unit found
 the LAP's address right for 3 and wrong for 3,723 loads of ``array_sum``, 4
 and 3,338 in ``indirect``, and 3,543 and 2,736 in ``two_array`` (7,084 and 627
 with speculation off, when no load is predicted). A load whose instances
 follow each other closely is therefore never confident, and the strided loads
-that could use a prediction run as hit-speculated loads.
+that could use a prediction run as hit-speculated loads. A predictor that
+counts every accepted instance of a load in its in-flight record reached
+98.9% constant-stride accuracy under saturated lookups in ``make test-lap``,
+but it sees no branch kill, so a killed instance stays on its count. In the
+engine every loop exit left the counts ahead, nearly every predicted address
+was wrong, and the gains of ``packed_records``, ``pool_list`` and
+``two_array`` were lost. That version is not in the RTL.
 
 Replayed issues on the programs of the replay limit, from ``make test-perf``:
-``pointer_chase`` 0.01% (0.31% before) and ``hash`` 0.04% (0.05% before),
-against the specification's 6%. The pointer chase keeps its memory queue
-nearly full, so after the change almost none of its loads is hit-speculated
-(4 against 192) and its cycles did not change.
+``pointer_chase`` 0.31% and ``hash`` 0.05%, against the specification's 6%.

@@ -745,16 +745,12 @@ rename cycle a load slot is given one of three kinds:
   column is not available in the rename cycle, or it is written by an earlier
   slot of the group), and the slot is granted a tag.
 - *Hit-speculated*, when it is not predicted, the governor raises
-  ``hit_predict``, the memory queue's ``free_count`` is above 8 (two rename
-  groups) and the slot is granted a tag.
+  ``hit_predict`` and the slot is granted a tag.
 - *Untagged* otherwise. A load that asked for a tag and got none is untagged,
   and dispatch never waits for a tag.
 
 A load slot asks the tag pool for a tag when either of the first two
-conditions holds apart from the grant. A hit-speculated load keeps its
-memory-queue row until its own tag resolves, four cycles after the select
-that would free the row of an untagged load, so hit speculation is held back
-while the queue is nearly full and never costs a dispatch cycle. ``NO_ADDR_PRED`` and ``NO_HIT_SPEC``
+conditions holds apart from the grant. ``NO_ADDR_PRED`` and ``NO_HIT_SPEC``
 act through the governor's outputs. Rename raises the LAP's ``lookup_accept``
 and the store-set predictor's ``rename_valid`` only for the slots it takes, so
 a group held in the decode buffer is counted once, in the cycle it is renamed.

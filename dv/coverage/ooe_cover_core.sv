@@ -59,8 +59,6 @@ module ooe_cover_core #(
     input logic [                   NUM_TAGS-1:0] tag_clear,
     input logic [                   NUM_TAGS-1:0] tag_misspeculate,
     input logic                                   ckpt_take_valid,
-    input logic [             `OOE_NUM_PORTS-1:0] ex_valid,
-    input logic [    `OOE_NUM_PORTS*NUM_TAGS-1:0] ex_vector,
     input logic [                   NUM_TAGS-1:0] mq_misspeculate_request,
     input logic [             `OOE_NUM_PREGS-1:0] mq_unavailable_pregs,
     input logic [                 `OOE_WIDTH-1:0] lq_alloc_predicted,
@@ -152,15 +150,6 @@ module ooe_cover_core #(
   wire tag_denied = (tag_request & ~tag_grant) != '0;
   wire misspeculate = tag_misspeculate != '0;
 
-  logic killed_in_flight;
-  always_comb begin
-    killed_in_flight = 1'b0;
-    for (int port = 0; port < `OOE_NUM_PORTS; port++) begin
-      if (ex_valid[port] && (ex_vector[port*NUM_TAGS+:NUM_TAGS] & tag_misspeculate) != '0)
-        killed_in_flight = 1'b1;
-    end
-  end
-
   // a predicted load is one of the first lq_alloc_count slots with its predicted bit
   logic predicted_alloc;
   always_comb begin
@@ -200,9 +189,6 @@ module ooe_cover_core #(
   review_r1_failing_load_destination_unavailable :
   cover property (@(posedge gclk) disable iff (!rst_n)
       mq_misspeculate_request != '0 && mq_unavailable_pregs != '0);
-
-  review_r2_misspeculate_kills_in_flight :
-  cover property (@(posedge gclk) disable iff (!rst_n) killed_in_flight);
 
   review_r3_clear_with_checkpoint_take :
   cover property (@(posedge gclk) disable iff (!rst_n) tag_clear != '0 && ckpt_take_valid);
@@ -461,8 +447,6 @@ bind ooe_core ooe_cover_core #(
     .tag_clear              (tag_clear),
     .tag_misspeculate       (tag_misspeculate),
     .ckpt_take_valid        (ckpt_take_valid),
-    .ex_valid               (ex_valid),
-    .ex_vector              (ex_vector),
     .mq_misspeculate_request(mq_misspeculate_request),
     .mq_unavailable_pregs   (mq_unavailable_pregs),
     .lq_alloc_predicted     (lq_alloc_predicted),

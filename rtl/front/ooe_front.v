@@ -296,7 +296,6 @@ module ooe_front #(
       .dst_preg            (dst_preg),
       .preg_ready          (preg_ready),
       .sq_tail             (sq_tail),
-      .mq_free_count       (mq_free_count),
       .tag_want            (tag_want),
       .predicted           (predicted),
       .tag_grant           (tag_grant),

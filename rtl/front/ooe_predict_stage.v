@@ -24,7 +24,6 @@ module ooe_predict_stage #(
     input  wire [`OOE_WIDTH*`OOE_PREG_W-1:0] dst_preg,
     input  wire [        `OOE_NUM_PREGS-1:0] preg_ready,
     input  wire [         `OOE_SQ_IDX_W-1:0] sq_tail,
-    input  wire [                       5:0] mq_free_count,
     output reg  [            `OOE_WIDTH-1:0] tag_want,
     output wire [            `OOE_WIDTH-1:0] predicted,
     input  wire [            `OOE_WIDTH-1:0] tag_grant,
@@ -70,7 +69,6 @@ module ooe_predict_stage #(
 );
 
   localparam SET_W = 6;
-  localparam [5:0] HIT_SPEC_FLOOR = 2 * `OOE_WIDTH;  // memory-queue rows kept free of hit speculation
 
   // ---------------------------------------------------------------------------
   // LOOKUP SLOTS
@@ -240,14 +238,8 @@ module ooe_predict_stage #(
   // ---------------------------------------------------------------------------
   reg [ `OOE_WIDTH-1:0] base_pending;
   reg [ `OOE_WIDTH-1:0] predict_want;
-  wire                  hit_spec_room;
   reg [`OOE_AREG_W-1:0] base_areg;
   reg                   written_before;
-
-  // A hit-speculated load keeps its memory-queue row until its tag resolves, four cycles past
-  // the select that frees an untagged load's row, so hit speculation stops while at most two
-  // groups' worth of rows are free and never holds back dispatch.
-  assign hit_spec_room = mq_free_count > HIT_SPEC_FLOOR;
 
   // The base is pending when its scoreboard column is not ready or an earlier slot of the
   // group writes it, because the free list can hand out a register whose column is still set.
@@ -268,8 +260,7 @@ module ooe_predict_stage #(
 
       predict_want[slot] = plain_load[slot] && lap_predict_valid[slot] && addr_allow[slot] &&
           base_pending[slot];
-      tag_want[slot] = predict_want[slot] ||
-          (plain_load[slot] && hit_predict[slot] && hit_spec_room);
+      tag_want[slot] = predict_want[slot] || (plain_load[slot] && hit_predict[slot]);
     end
   end
 
