@@ -115,7 +115,10 @@ elab:
 # ---------------------------------------------------------------------------
 # TESTS
 # ---------------------------------------------------------------------------
--include mk/*.mk
+# The coverage rules list the test targets of the other files in their
+# prerequisites, so they are read last.
+-include $(filter-out mk/coverage.mk,$(wildcard mk/*.mk))
+-include mk/coverage.mk
 
 # unit lint targets that the included files add: those at parameter values
 # that the engine lint does not reach are in make lint, and those that repeat
