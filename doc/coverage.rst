@@ -209,81 +209,42 @@ excluded                               reason
 Results
 -------
 
-We ran the ``top`` set with ``make coverage-run COVERAGE_SETS=top JOBS=2``,
-then the unit sets with ``make coverage-run JOBS=2
-COVERAGE_SETS="viq cgt lap governor store-set dcache exec lsu issue"``, and
-reported them with ``make coverage-report`` naming the finished sets, with
-Verilator 5.052 on the shared machine. Every test of those sets passed and
-every run wrote its data (95 top-level runs, 46 unit runs). The engine build of
-the ``top`` set held every checker of ``cover.f`` except ``ooe_cover_dcache``
-and ``ooe_cover_int_cluster``, which were added after it was built and which
-the ``dcache`` and ``exec`` sets record. The figure of a set counts the points
-of its own builds.
+The figures are from the coverage step of one clean-clone ``.ci/run`` on six
+cores, in which every set's test target passed and every run wrote its data.
+The figure of a set counts the points of its own builds.
 
 ===========  ===============  =======  ================  =======
 set          lines            %        branches          %
 ===========  ===============  =======  ================  =======
-top          928 of 931       99.7     1495 of 1501      99.6
-viq          36 of 36         100.0    39 of 39          100.0
+top          925 of 928       99.7     1489 of 1495      99.6
+top-params   873 of 928       94.1     1356 of 1495      90.7
+perf         844 of 928       90.9     1304 of 1495      87.2
+commit       136 of 141       96.5     186 of 200        93.0
+dcache       129 of 130       99.2     288 of 289        99.7
+exec         105 of 107       98.1     238 of 241        98.8
+front        196 of 205       95.6     271 of 307        88.3
+issue        89 of 90         98.9     63 of 64          98.4
+lsu          199 of 204       97.5     340 of 350        97.1
+lsu-order    199 of 204       97.5     336 of 350        96.0
 cgt          13 of 13         100.0    23 of 23          100.0
 lap          38 of 38         100.0    81 of 81          100.0
-governor     19 of 19         100.0    32 of 32          100.0
 store-set    37 of 37         100.0    56 of 56          100.0
-dcache       129 of 130       99.2     288 of 289        99.7
-exec         104 of 107       97.2     235 of 241        97.5
-all          928 of 931       99.7     1496 of 1501      99.7
+governor     19 of 19         100.0    34 of 34          100.0
+viq          36 of 36         100.0    39 of 39          100.0
+all          927 of 928       99.9     1494 of 1495      99.9
 ===========  ===============  =======  ================  =======
 
-=========  ===============  =======  ================  =======
-unit       lines            %        branches          %
-=========  ===============  =======  ================  =======
-cgt        12 of 12         100.0    21 of 21          100.0
-commit     132 of 134       98.5     188 of 190        98.9
-common     16 of 16         100.0    20 of 20          100.0
-core       17 of 17         100.0    9 of 9            100.0
-dcache     129 of 129       100.0    285 of 285        100.0
-exec       107 of 107       100.0    241 of 241        100.0
-front      99 of 99         100.0    115 of 115        100.0
-issue      71 of 71         100.0    40 of 40          100.0
-lsu        203 of 204       99.5     347 of 350        99.1
-predict    92 of 92         100.0    165 of 165        100.0
-regfile    14 of 14         100.0    26 of 26          100.0
-viq        36 of 36         100.0    39 of 39          100.0
-total      928 of 931       99.7     1496 of 1501      99.7
-=========  ===============  =======  ================  =======
-
-Line and branch coverage meet the 90% goal. The points not reached are a read
-of ``marchid`` and a write of ``mcycle`` (``ooe_csr.v`` lines 226 and 402) and
-the atomic unit waiting for a free MSHR (``ooe_lsu_atomic.v`` lines 106 to
-110). In the earlier measurement, before the speculation units existed, the
-commit and load-store unit sets reached the ``marchid`` read and the atomic
-MSHR wait, and no test wrote ``mcycle``.
-
-Of the 86 cover points, 81 were hit in these sets and four are listed as
-known in ``dv/coverage/cover_known.txt``. The remaining one,
-``review_r7_cap_with_every_port_selecting``, is not reached by the ``top``
-set. The seven issue-queue runs of the ``issue`` set hit it 97 times, but
-that set had not finished its operand-path build when this note was written,
-so it is not in the tables. The hit counts are in
-``build/coverage/cover_points.txt`` after a report.
-
-With the coverage flow compiling at ``-O0``, the seven issue-queue builds of
-the ``issue`` set and their runs took under two minutes together, where one
-build at ``-O2`` had taken 338 s.
+Line and branch coverage meet the 90% goal over all sets. The one line and
+branch point not reached is in ``ooe_csr.v``. Of the 85 cover points, 83 are
+hit and two are listed in ``dv/coverage/cover_known.txt`` with their
+reasons. The hit counts are in ``build/coverage/cover_points.txt`` after a
+report.
 
 What was not run
 ----------------
 
-- The ``front``, ``commit`` and ``lsu-order`` sets were not run in this
-  measurement, and the ``issue`` set had not finished when the figures above
-  were taken.
-- The ``lsu`` set ran (40 passed, two known failures) but wrote no data. Its
-  testbench stops on a fatal assertion when any case fails, the two listed
-  known failures included, and Verilator then aborts without writing the
-  coverage file, so the report fails on this set until the testbench ends
-  normally with known failures.
-- ``test-top-params`` and the ``long`` group are not part of the measurement.
-  The parameter end points use the same source lines as the default build and
-  would mainly add the generate branches of other sizes.
-- The issue-queue set at ``-O0`` has not yet been timed under coverage, so
-  the gain in its build time is taken from the single-build figures above.
+- The ``long`` group (``make test-long``) and the one-at-a-time end points of
+  ``make test-top-params-full`` are not part of the measurement.
+- The instrumentation's cost was measured on a few programs before the
+  checkers and register-file slices lost their counters (2.4 to 3.6 times the
+  CPU time of a plain run). It was not measured again afterwards.

@@ -767,15 +767,9 @@ one signal. The points that no test reaches are listed with their reasons in
 Results
 -------
 
-The figures below are read from the README's measured results and from the
-Formal verification note. Each row names the make target that measured it.
-Where a figure was recorded on an earlier tree, the tree column says which.
-The storage changes are the five changes of Design review, section Storage
-changes. The latest clean-clone ``make ci`` run was made on the current RTL,
-and every check of ``make lint``, ``make elab``, ``make test``, ``make
-formal`` and ``make mutants`` passed apart from the failures listed in
-``dv/known_issues.txt`` and the listed surviving mutants, so the pass counts of those targets hold for this
-tree.
+The figures below come from one clean-clone ``.ci/run`` on the current tree
+(six cores, every check of ``make ci`` passed apart from the failures listed
+in ``dv/known_issues.txt``), unless the tree column names an earlier one.
 
 .. list-table::
    :header-rows: 1
@@ -786,39 +780,68 @@ tree.
      - make target
      - tree
    * - top-level programs, default build
-     - 95 of 95 of group ``top``, and the 2 replay programs of group
-       ``perf``, pass
-     - ``test-top``, ``test-perf``
+     - 100 of the 103 programs of group ``top`` pass; the 3 others are listed
+       dispatch-bound programs that expect a blocked queue
+     - ``test-top``
      - current
    * - removal latency (limit 2)
-     - no monitor failure; worst 1 cycle
-     - ``test-top``
-     - worst figure: not recorded
+     - worst 1 cycle in every slice of 127 runs
+     - ``test-top``, ``test-top-params``, ``test-perf``
+     - current
    * - selective recovery
-     - no monitor failure
-     - ``test-top``
+     - 14,506 misspeculate events, 0 monitor errors
+     - same
      - current
    * - rows invalidated by two tags
-     - 16 rows in five programs (see Directed corner cases)
-     - ``test-top``
-     - before the store-set training pipeline and the gated rename
-       checkpoints
+     - 12 rows; 6 interrupts taken with reissued rows waiting
+     - same
+     - current
    * - dispatch bound (limit 16 cycles)
-     - MQ in ``bound_mq_store``: 60 episodes, worst 2 cycles. IQ1 in
-       ``bound_iq1_div_no_reserve``: 708 episodes, worst 1 cycle. IQ0 never
-       blocked.
+     - no wait past the bound; MQ blocked in ``bound_mq_store`` (60
+       episodes, worst 2 cycles); no integer queue blocked with a
+       ``RESERVE`` of 0 taken as 1. Before that fix,
+       ``bound_iq0_pairs_no_reserve`` filled IQ0 and a multiply waited 168
+       cycles, and the ``bound_int`` programs blocked both integer queues
+       (worst wait 1 cycle)
      - ``test-top``
-     - before the storage changes
+     - current; the fault on the tree before the fix
    * - replayed share of issues (limit 6%)
      - ``perf_replay_pointer_chase`` 0.31%, ``perf_replay_hash`` 0.05%
      - ``test-perf``
-     - before the storage changes
+     - current
    * - ops per cycle, on / off (limit +6%)
-     - ``aos`` 1.476 / 1.478, ``array_sum`` 2.422 / 2.448, ``indirect``
-       2.515 / 2.569, ``stride`` 1.254 / 1.257, ``two_array`` 2.151 /
-       2.093: missed on all five
+     - ``packed_records`` +7.73% (met); ``pool_list`` +4.54%,
+       ``array_sum`` +4.22%, ``two_array`` +2.76%, ``indirect`` -0.02%,
+       ``aos`` -0.19%, ``stride`` -0.75%, ``row_table`` -0.94% (missed)
      - ``test-perf``
-     - before the storage changes
+     - current
+   * - parameter end points
+     - 14 of 14 (seven programs on the all-low and the all-high build)
+     - ``test-top-params``
+     - current
+   * - each end point alone
+     - 150 of 150 (fifteen programs at each of the ten end points)
+     - ``test-top-params-full``
+     - current
+   * - unit tests
+     - front 26, commit 23,317 checks, issue 9, exec 27, LSU 42, LSU
+       ordering 32, data cache 15, VIQ 15 runs, CGT 20, LAP 12, store sets
+       60, governor 72
+     - ``test-*``
+     - current
+   * - coverage (goal 90%)
+     - 927 of 928 line points, 1,494 of 1,495 branch points; 83 of 85 cover
+       points hit, 2 listed
+     - ``coverage-report``
+     - current
+   * - mutants
+     - 35 rows, 33 killed, M03 proved equivalent, M10 survives
+     - ``mutants``, ``mutant-eqy-m03``
+     - current
+   * - formal
+     - 17 of 17 (proofs and simulation runs)
+     - ``formal``
+     - current
    * - flop hold (limit 90%)
      - WFI 100.0%, miss stall 98.7%
      - ``test-flop-hold``
@@ -827,60 +850,34 @@ tree.
      - 43 programs, 35 compared
      - ``dv-model-selftest``
      - before the speculation programs
-   * - unit tests
-     - front 26, commit 23,317 checks, issue 9, exec 27, LSU 40 with 2
-       known failures, LSU ordering 32, data cache 15
-     - ``test-*``
-     - current
-   * - VIQ and tag pool
-     - 15 of 15 runs; 611,943 removals, worst 1 cycle
-     - ``test-viq``
-     - pass count current; removal figures before the last VIQ change
-   * - CGT, LAP, store sets, governor
-     - 20 of 20, 12 of 12, 60 of 60, 72 of 72
-     - ``test-cgt``, ``test-lap``, ``test-store-set``, ``test-governor``
-     - current
-   * - parameter end points
-     - 70 of 70 (seven programs at ten end points)
-     - ``test-top-params``
-     - current
-   * - mutants
-     - 35 rows, 32 killed, M03, M10 and M12 survive
-     - ``mutants``
-     - current
-   * - formal
-     - 11 proofs and 6 simulation runs pass; rename bounded
-     - ``formal``
-     - current
    * - replay protocol models
      - 6,866 and 6,964 states, no error
      - ``model``
      - not recorded
+   * - gate-level reset from X
+     - every control output known in the 16 cycles after reset
+     - ``gate-reset``
+     - current
 
 Not run, or without a result:
 
-- ``make test-top-params-full`` has not been run since hit speculation was
-  wired in.
-- ``make test-long`` was last run before hit speculation (7 of 7). The two
-  ``rand_spec_long`` seeds were run once on the hit-speculation engine only.
-- ``make test-gate`` has no result. The generic netlist of the whole engine
-  did not finish, so neither the program on the netlist nor the reset from X
-  in Icarus has run. Both are listed in ``dv/known_issues.txt``.
+- ``make test-gate``'s program run (``gate-program``) has not been run: the
+  Verilator build of the linked netlist did not fit in the time.
+- ``make test-long`` was last run before hit speculation (7 of 7).
 - ``make test-flop-hold`` has not been run since the rename checkpoints were
   gated.
-- ``make coverage`` fails, because the test plan has no cover points and the
-  issue-queue set does not finish. Its figures predate the speculation units.
-- ``make mutant-eqy-m10`` has not finished.
+- ``make mutant-eqy-m10`` ends undecided.
 - ``dv-model-selftest`` has not been run since the speculation programs were
   added.
+- The build with ``INT_IQ_DEPTH`` 16 and ``NUM_TAGS`` 8 that the dispatch
+  bound programs were run on is not a make target.
 
 Not covered
 -----------
 
-- The dispatch bound has been reached only in the MQ and in IQ1 with a
-  ``RESERVE`` of 0. IQ0 has never been blocked, so the ALU case, which needs
-  both integer queues blocked, has not been reached either. Copies of the IQ0
-  programs with other op pairs stopped at 23 of 24 issued rows.
+- With a ``RESERVE`` of 0 taken as 1, no program blocks an integer queue, so
+  the case in which an ALU op finds both integer queues blocked is reached
+  only on the tree before that fix.
 - ``spec_double_invalidate`` and ``spec_graph_double_invalidate`` do not
   reach their case.
 - ``irq_random_stride`` runs ``kernel_stride``, which masks interrupts, so it

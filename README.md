@@ -51,7 +51,8 @@ of the speculation units is in `doc/speculation.rst`.
 - Two integer issue queues of `INT_IQ_DEPTH` rows (16 to 32, default 24) and a
   memory queue of `MEM_IQ_DEPTH` rows (16 to 32, default 20), each with a
   dependence matrix, an age matrix, age-ordered select per port, a no-request
-  bit per row and a row-reserve cap. The matrices and select sit in their own
+  bit per row and a row-reserve cap. ALU ops go to the integer queue with
+  more rows free or held by issued ops that wait only for their tags. The matrices and select sit in their own
   module, and the row payload in a multi-port store read in the select cycle.
 - Scoreboard with latency counters for speculative wakeup and two-cycle-ahead
   data announcements.
@@ -82,7 +83,8 @@ of the speculation units is in `doc/speculation.rst`.
   and a commit-time refetch, and a store-set predictor (1,024-entry SSIT,
   64-entry LFST, periodic clearing).
 - Speculation governor: per-pc hit and address confidence, a replay-rate
-  monitor with throttle levels, and the row-reserve caps.
+  monitor with throttle levels, and the row-reserve caps (a `RESERVE` of 0
+  keeps one row per queue).
 - Machine and user mode CSRs, the speculation-control CSR `mspecctl`, the
   sticky bus-error CSR `mooestatus`, and performance counters `mhpmcounter3`
   to `mhpmcounter11`. Software sees them through `sw/include/ooe_csr.h`.
@@ -118,7 +120,7 @@ make ci
 | `make elab` | Yosys reads the whole design and fails on a latch, combinational loop, undriven or multiply driven net | yes |
 | `make test` | unit testbenches, the top-level programs at the default build, and the programs of group `params` at the two parameter end builds, assertions on, random initial state | yes, with coverage |
 | `make test-top-params` | the seven programs of group `params` on two builds, one with every parameter at its low end (`ROB_DEPTH` 64, `INT_IQ_DEPTH` 16, `MEM_IQ_DEPTH` 16, `NUM_TAGS` 8, `NUM_MSHRS` 4) and one with every parameter at its high end (192, 32, 32, 32, 16) (part of `make test`) | yes |
-| `make test-perf` | the measurement programs `perf_*`: replayed share of issues on the pointer-chasing and hash-table kernels, and committed ops per cycle with speculation off and on by `mspecctl` on five strided-array kernels, each a test line against its limit, then a table of the figures read from the performance counters (part of `make test`) | yes |
+| `make test-perf` | the measurement programs `perf_*`: replayed share of issues on the pointer-chasing and hash-table kernels, and committed ops per cycle with speculation off and on by `mspecctl` on eight strided-array kernels, each a test line against its limit, then a table of the figures read from the performance counters and the cycle accounting of every measured call (`doc/performance.rst`) (part of `make test`) | yes |
 | `make test-top-params-full` | the programs of groups `params` and `params-full` at each of the ten parameter end points alone, one build each. It must pass before a release | no |
 | `make mutants` | the one-line RTL faults of `dv/mutants/mutants.tsv` for the units in `dv/mutants/ci_units.txt`, each against the narrowest test that kills it (a make target and its variables, in the table), after that test has passed on an unmutated copy | yes |
 | `make mutants-draw` | adds `MUTANT_COUNT` rows to the mutant table, drawn from the units in `MUTANT_UNITS`. The table is committed before the new rows are run | no |
@@ -131,7 +133,8 @@ make ci
 | `make synth`, `make pnr` | ASAP7 synthesis and place and route, unit by unit, from `syn/ooe_config.mk` and `syn/ooe_constraints.sdc`; units too large for one run are split along module boundaries listed in `syn/units.txt` | no |
 | `make test-long` | long random programs | no |
 | `make test-flop-hold` | share of flop bits holding with their enable low in WFI and while stalled on a miss, from a simulation of the engine's word-level Yosys netlist | no |
-| `make test-gate` | the whole engine read by slang and mapped to generic gates, one top-level program on that netlist against the ISA model, and a reset from X in Icarus with every control output checked known (has not yet finished, see Known issues) | no |
+| `make synth-core` | the engine's own netlist with every unit's ASAP7 netlist linked under it, timed in OpenSTA at 3,125 ps at the slow corner, paths between units included | no |
+| `make test-gate` | the linked ASAP7 netlist: `irq_mem_burst` on it in Verilator against the ISA model (`gate-program`, not yet run), and a reset from X in Icarus with the platform's cell models and every control output checked known (`gate-reset`) | no |
 
 `make ci` runs lint, elab, test, formal and mutants side by side under one
 job limit (`JOBS`, the number of cores by default), then the coverage report,
@@ -156,86 +159,106 @@ tree, never to the product.
 
 | result | figure | measured by |
 |---|---|---|
-| top-level programs, default build, all speculation on | 95 of 95 programs of group `top` and the 2 replay programs of group `perf` pass, each checked against the ISA model and, where marked, Spike | `make test-top` |
-| removal latency (limit 2 cycles) | worst 1 cycle in every slice of every top-level test | VIQ monitors in `make test-top` |
-| selective recovery | every misspeculate reissued exactly the issued rows holding the tag, 0 monitor errors | VIQ monitors in `make test-top` |
-| rows invalidated by two different tags | 16 rows, in `model_r2`, `model_r7`, `rand_spec_1`, `rand_spec_8` and `spec_kill_restore` | VIQ corner counters in `make test-top` |
-| 16-cycle dispatch bound | memory queue blocked in `bound_mq_store` (60 episodes, worst wait 2 cycles), IQ1 blocked with a `RESERVE` of 0 in `bound_iq1_div_no_reserve` (708 episodes, worst 1 cycle), IQ0 never blocked | dispatch-bound monitor in `make test-top` |
+| top-level programs, default build, all speculation on | 100 of the 103 programs of group `top` pass, each checked against the ISA model and, where marked, Spike; the 3 others are the listed dispatch-bound programs below | `make test-top` |
+| removal latency (limit 2 cycles) | worst 1 cycle in every slice of every program of the default and end-point builds (127 runs) | VIQ monitors in `make test-top`, `make test-top-params`, `make test-perf` |
+| selective recovery | every one of 14,506 misspeculate events reissued exactly the issued rows holding the tag, 0 monitor errors, in the same 127 runs | VIQ monitors, same targets |
+| rows invalidated by two different tags | 12 rows; 6 interrupts taken with reissued rows waiting | VIQ corner counters, same targets |
+| 16-cycle dispatch bound | no wait past the bound in any program; `bound_mq_store` blocks the memory queue (60 episodes, worst wait 2 cycles); with a `RESERVE` of 0 taken as 1 no program blocks an integer queue; before that fix `bound_iq0_pairs_no_reserve` waited 168 cycles | dispatch-bound monitor in `make test-top` |
 | replayed share of issues, governor on (limit 6%) | `perf_replay_pointer_chase` 0.31%, `perf_replay_hash` 0.05% | `make test-perf` |
-| committed ops per cycle, speculation on / off by `mspecctl` (limit +6%) | `perf_speedup_aos` 1.476 / 1.478, `perf_speedup_array_sum` 2.422 / 2.448, `perf_speedup_indirect` 2.515 / 2.569, `perf_speedup_stride` 1.254 / 1.257, `perf_speedup_two_array` 2.151 / 2.093 (+2.8%): missed on all five | `make test-perf` |
-| flops holding with their enable low (limit 90%) | WFI 100.0%, stalled on a miss 98.7%, of 575,663 flop and memory bits, on this tree before the rename checkpoints were gated | `make test-flop-hold` (outside CI) |
+| committed ops per cycle, speculation on / off by `mspecctl` (limit +6%) | `packed_records` 0.797 / 0.740 (+7.73%, met); `array_sum` 2.551 / 2.448 (+4.22%), `pool_list` 1.143 / 1.094 (+4.54%), `two_array` 2.151 / 2.093 (+2.76%), `indirect` 2.569 / 2.569 (-0.02%), `aos` 1.475 / 1.478 (-0.19%), `stride` 1.230 / 1.239 (-0.75%), `row_table` 1.757 / 1.774 (-0.94%): missed | `make test-perf` |
+| flops holding with their enable low (limit 90%) | WFI 100.0%, stalled on a miss 98.7%, of 575,663 flop and memory bits, on a tree before the rename checkpoints were gated | `make test-flop-hold` (outside CI) |
 | ISA model against Spike | 43 programs, 35 compared line by line, before the programs added with the speculation units | `make dv-model-selftest` |
-| unit tests | front 26, commit 23,317 checks over three ROB depths, issue queue 9, integer cluster 27, LSU 42, LSU ordering 32, data cache 15, all others pass | `make test-front` and the other `test-*` targets |
-| VIQ and tag pool against their reference model | 15 of 15 runs pass (five sizes from 16 to 32 rows and 8 to 32 tags, three seeds, ten directed tests each), worst removal 1 cycle over 611,943 removals, no recovery error over 94,978 misspeculate cycles | `make test-viq` |
+| unit tests | front 26, commit 23,317 checks over three ROB depths, issue queue 9, integer cluster 27, LSU 42, LSU ordering 32, data cache 15, all pass | `make test-front` and the other `test-*` targets |
+| VIQ and tag pool against their reference model | 15 of 15 runs pass (five sizes from 16 to 32 rows and 8 to 32 tags) | `make test-viq` |
 | collapsed graph table and load-address predictor against their models | 20 of 20 and 12 of 12 pass | `make test-cgt`, `make test-lap` |
 | store-set predictor and governor against their models | 60 of 60 and 72 of 72 pass | `make test-store-set`, `make test-governor` |
-| top-level programs at parameter end points | 70 of 70 pass, seven programs at each of the ten end points (`NUM_TAGS` 8 and 32 included) | `make test-top-params` (in `.ci/run`) |
-| whole CI run in a clean clone, empty HOME | passes in 46 min 38 s on this 8-core machine, with a flop-hold run beside it (test 2,798 s, mutants 2,116 s, lint 588 s, formal 268 s and elab 214 s, side by side); 23,872 checks and runs pass, none fail | `.ci/run` (`make ci`) |
-| RTL coverage | 638 of 639 line points and 1,099 of 1,100 branch points over the top-level and five unit sets, measured before the speculation units existed | `make coverage` |
-| mutants | 35 rows over all units: 33 killed, each on the narrowest test that kills it after that test passed unmutated; M03 proved equivalent by dsec (`make mutant-eqy-m03`); M10 survives with its reason, its dsec check undecided (`make mutant-eqy-m10`); 1,566 CPU seconds and 881 s wall with two mutants at a time | `make mutants` |
-| formal proofs | issue queue (4 and 6 rows), MSHRs, and a VIQ slice of 4 rows with a pool of 4 tags proved with abc pdr, rename bounded at depth 4 | `make formal` |
+| top-level programs at parameter end points | 14 of 14 pass, the seven programs of group `params` on the all-low and the all-high build | `make test-top-params` (in `.ci/run`) |
+| top-level programs at each end point alone | 150 of 150 pass, the fifteen programs of groups `params` and `params-full` at each of the ten end points | `make test-top-params-full` (outside CI) |
+| whole CI run in a clean clone, empty HOME, six cores (`taskset -c 2-7`, `OOE_JOBS=6`) | passes in 19 min 54 s, 114 CPU-minutes (test with coverage 1,186 s, mutants 550 s, formal 185 s, lint 135 s, elab 123 s, coverage report 4 s, side by side); 23,832 checks and runs pass, none fail | `.ci/run` (`make ci`) |
+| whole CI run in a clean clone, empty HOME, two cores (`taskset -c 0,1`, `OOE_JOBS=2`) | TWOCORE | `.ci/run` (`make ci`) |
+| RTL coverage (goal 90%) | 927 of 928 line points (99.9%) and 1,494 of 1,495 branch points (99.9%) over every test set of `make test`; Verilator's line points are blocks, so the line figure overstates statement coverage; exclusions with their reasons in `dv/coverage/exclusions.txt` | `make coverage-report` in `make ci` |
+| test-plan cover points | 83 of 85 hit, the 2 others listed in `dv/coverage/cover_known.txt` | `make coverage-report` in `make ci` |
+| mutants | 35 rows over all units: 33 killed, each on the narrowest test that kills it after that test passed unmutated; M03 proved equivalent by dsec (`make mutant-eqy-m03`); M10 survives with its reason, its dsec check undecided (`make mutant-eqy-m10`) | `make mutants` |
+| formal proofs | 17 of 17: issue queue (4 and 6 rows), MSHRs and a VIQ slice of 4 rows with 4 tags by abc pdr; the load-queue ordering check by k-induction at 3 and 4 loads with 4 stores; rename with every property for one and two cycles, and its checkpoint bookkeeping for five cycles through a kill of nested checkpoints | `make formal` |
 | replay protocol | messages model 6,866 states, pipeline model 6,964 states, no error; each review fix removed gives an error trace | `make model`, `make model-faults` |
-| pre-placement timing at 3,125 ps (slow corner) | every unit meets it except the front end, which misses by 68.3 ps (issue-queue free counts through rename's take count to the store-set lookup); next worst +78.2 ps (load queue) | `make synth-<unit>` |
-| unit sizes after ASAP7 synthesis (cells, budget 50,000 a unit) | every unit of `syn/units.txt` within the budget at the default build (largest: commit 48,439 with 12 macros, front end 44,069, LAP 42,783, IQ1 matrix 39,908) except the load queue, 102,784, placed at a depth of 16 (38,712); commit at `ROB_DEPTH` 192 is 60,512; table in `doc/physical.rst` | `make synth-<unit>` |
+| engine timing at 3,125 ps (slow corner), every unit's ASAP7 netlist linked | 1,362,759 cells, 104,042 flops, 68 macros; worst setup slack -629.8 ps, on paths from the commit unit across several units | `make synth-core` |
+| unit timing at 3,125 ps (slow corner) | every unit meets it except the front end (-68.3 ps); unit figures in `doc/physical.rst` | `make synth-<unit>` |
+| unit sizes after ASAP7 synthesis (cells, budget 50,000 a unit) | every unit within the budget at the default build except the load queue, 102,784, placed at a depth of 16 (38,712); commit at `ROB_DEPTH` 192 is 60,512; table in `doc/physical.rst` | `make synth-<unit>` |
+| place and route | the tag pool: 3,448 cells, 46% utilization, every net routed, no router DRC violation, setup slack +1,218.4 ps (WC) and +1,651.8 ps (BC), hold slack +26.8 ps (WC) and +32.9 ps (BC); no other unit placed | `make pnr-tag_pool` |
+| gate-level reset from X | every control output known in the 16 cycles after reset, in Icarus with the platform's cell models | `make gate-reset` (in `make test-gate`) |
 
-The removal-latency, selective-recovery, replay-energy and flop-hold targets
-are met on every program that measures them. The speedup target is missed on
-all five strided programs. The synthesis figures are on this tree, with the
-units split as `doc/physical.rst` describes.
+The removal-latency, selective-recovery and replay-energy targets are met on
+every program that measures them. The speedup target is met on one of the
+eight strided programs. The cycle accounting of every measured call and the
+limit of each program are in `doc/performance.rst`.
 
 ## Known issues
 
-- The speedup target is missed: committed ops per cycle with speculation on
-  against off by `mspecctl` are -0.2% to +2.8% on the five strided programs
-  of `make test-perf`, against the 6% limit. Memory-ordering speculation is on
-  in both runs, because `mspecctl` does not turn it off. Why the gain is
-  missed has not been analysed.
-- The 16-cycle dispatch bound has been reached only in the memory queue
-  (`bound_mq_store`, worst wait 2 cycles) and in IQ1 with a `RESERVE` of 0
-  (`bound_iq1_div_no_reserve`, worst 1 cycle). IQ0 has never been blocked, at
-  any `RESERVE`, so the case where an ALU op finds both integer queues
-  blocked has not been reached either.
+- The speedup target is missed on seven of the eight strided programs of
+  `make test-perf`: committed ops per cycle with speculation on against off
+  by `mspecctl` are -0.9% to +4.5% there, against the 6% limit, and
+  `perf_speedup_packed_records` meets it (+7.7%). The cycle accounting of
+  `make test-perf` and `doc/performance.rst` give the limit of each program:
+  ALU0, which every branch needs, in `array_sum` and `indirect`, the store
+  queue in `aos` and `two_array`, misses in `stride`, and a load-address
+  predictor that is wrong on nearly every back-to-back instance of a load, so
+  the governor throttles prediction. `pool_list` and `row_table` have not
+  been analysed. Memory-ordering speculation is on in both runs, because
+  `mspecctl` does not turn it off.
+- The load-address predictor's constant-stride accuracy under saturated
+  lookups in its unit testbench is 28.5% (97.4% quiet), against the 90% aim,
+  because an accepted instance without an in-flight record is not counted
+  and a record allocated late starts from the last trained address. A
+  version that counts every accepted instance reached 98.9%, but the
+  predictor sees no branch kill, so killed instances stayed on their counts,
+  predictions drifted ahead after every loop exit and the engine lost its
+  gains. It is not in the RTL.
+- Before a `RESERVE` of 0 was taken as 1, `bound_iq0_pairs_no_reserve` filled
+  IQ0 with issued rows holding a tag and a multiply waited 168 cycles at
+  dispatch. With the fix no program blocks an integer queue, so the state in
+  which an ALU op finds both integer queues blocked is not reached on the
+  current RTL. `bound_iq1_div_no_reserve`, `bound_int_alu_no_reserve` and
+  `bound_int_mul_no_reserve` expect a blocked queue and are listed in
+  `dv/known_issues.txt`. The build with `INT_IQ_DEPTH` 16 and `NUM_TAGS` 8
+  was run by hand and is not a make target.
+- The engine misses the 3,125 ps clock by 629.8 ps with every unit's ASAP7
+  netlist linked (`make synth-core`). The failing paths start in the commit
+  unit and cross several units in one cycle: a flush into the integer
+  cluster's kill, the tag pool's misspeculate, the multiplier's squash and
+  the load pipe to the data-cache macro address (-629.8 ps), and the ROB head
+  through IQ0's `retire_busy` back to `minstret` (-383.7 ps). Total negative
+  slack is -1,075,948 ps, so the list of failing paths is not complete.
+- The front end misses the clock by 68.3 ps before placement (`make
+  synth-front`): the predictors are looked up with the decode buffer's next
+  state, which waits on rename's take count and so on the issue-queue free
+  counts. The predict stage from registered state is not built, and the
+  steering now adds an adder and a compare on the dispatch path, whose timing
+  was not measured.
+- `make pnr` has placed and routed only the tag pool (no DRC violation,
+  setup and hold met at WC and BC). The other units have not been placed. A
+  parent unit with black boxes needs its children's abstracts, which
+  `mk/syn.mk` does not yet pass to the flow.
+- The load queue is over the 50,000-cell place-and-route budget after
+  synthesis (102,784 cells with its ordering check placed apart), and it is
+  placed at a reduced depth of 16 entries (38,712 cells). The commit unit is
+  over it at `ROB_DEPTH` 192 (60,512 cells).
+- `gate-program` of `make test-gate` (the linked ASAP7 netlist in Verilator
+  running `irq_mem_burst`) has not been run, because the build of 1.36
+  million cells did not fit in the time. `gate-reset` passes.
 - Register groups written with a computed value every cycle (the branch masks
   of the load queue and issue queues, the RAT and retirement RAT, the
   scoreboard ready bits, the store-set SSIT valid bits, the reorder buffer's
   cause bits and its bank read registers) have no enable and load in every
-  stalled cycle. They are about 1.3% of the flop bits.
+  stalled cycle. They are about 1.3% of the flop bits. The flop-hold figures
+  predate the gated rename checkpoints and were not measured again.
 - A word-level netlist read by Yosys's slang front end fails programs with
   stores when Verilator runs it, because Verilator 5.052 reads a part-select
   with a negative start as if the start were 0. The netlist is right (Icarus
   runs it correctly, and a netlist mapped to gates has no such select). The
   flop-hold flow reads the RTL with `read_verilog` for that reason.
-- The gate-level runs (`make test-gate`, outside CI) have no result: the
-  generic netlist of the whole engine did not finish (stopped after 17
-  minutes in Yosys), so neither the top-level program on the netlist nor
-  the reset run from X in Icarus has run. They are listed in
-  `dv/known_issues.txt`.
 - An `ORDER` flush is a commit-time flush and clears an LR reservation, so an
   ordering flush between an LR and its SC makes the SC fail where an in-order
   machine would succeed.
-- Under saturated lookup traffic in its unit testbench, the load-address
-  predictor's constant-stride accuracy falls from 97.8% to 25.4%, because an
-  accepted instance without an in-flight record is not counted and a record
-  allocated late starts from the last trained address.
-- `make pnr` has not passed. A reduced one-bit register-file slice placed and
-  routed to global route with positive slack, and detailed routing did not
-  converge. No full-size unit has been placed. A parent unit with black boxes
-  needs its children's abstracts, which `mk/syn.mk` does not yet pass to the
-  flow, so it cannot be placed by `make pnr` today.
-- The load queue is over the 50,000-cell place-and-route budget after
-  synthesis (102,784 cells with its ordering check placed apart), and it is
-  placed at a reduced depth of 16 entries (38,712 cells). The commit unit is
-  over it at `ROB_DEPTH` 192 (60,512 cells).
-- The front end misses the 3,125 ps clock by 68.3 ps before placement: the
-  predictors are looked up with the decode buffer's next state, which waits
-  on rename's take count and so on the issue-queue free counts. Moving the
-  store-set training write off that path took the miss from 627.6 ps to
-  68.3 ps. Looking the predictors up from registered state (a prediction
-  carried with each held op, or a predict stage before rename) is not built.
-- The full engine has not been synthesized (`make synth-core`). A flat run
-  was stopped after 25 minutes still in Yosys's generic optimization, before
-  any mapping. Timing the top from the units' netlists, as the parents of
-  split units are timed now, is the planned route and is not built.
 - The data cache and its AXI interface run on the gated engine clock and stop
   with the engine in WFI. The cache is idle before the clock stops, so no
   transfer is lost, but the interface is not on the free-running clock.
@@ -243,28 +266,26 @@ units split as `doc/physical.rst` describes.
   one sequencer, and a busy divider takes about 70 cycles for a full 64-bit
   divide.
 - The program of `irq_random_stride` masks interrupts, so it takes none.
-- The rename proof is bounded at depth 4, which is too shallow for a kill of
-  nested checkpoints. That case is caught only in simulation.
-- `make coverage` fails: the test plan has no cover points yet, and the
-  issue-queue unit set takes too long to run with coverage. Its line and
-  branch figures count Verilator's block points and overstate the testing,
-  so it is not in `make ci`.
-- The programs of group `params-full` at the ten end points
-  (`make test-top-params-full`) are outside CI and have not been run since
-  hit speculation was wired in.
-- Mutants M03 (reorder buffer), M10 (data cache) and M12 (branch unit)
-  survive, and the reason for each is in `dv/mutants/known_survivors.tsv`.
-  The eqy check of M10 (`make mutant-eqy-m10`) has not finished, and M03 and
-  M12 have no equivalence check. M02 and M24 left the table when their lines
-  were rewritten.
-- Two LSU unit tests (`predicted_access_partial_overlap` and
-  `predicted_access_behind_unknown_store_address`) fail on the hit-training
-  output only, which the testbench model and the RTL set differently for a
-  verifying issue that reads again after a stale predicted access. The data
-  they retire is right. They are listed in `dv/known_issues.txt`.
-- `make ci` does not meet the specification's ten-minute aim for lint, elab
-  and test: `make test` alone took 2,798 s in the latest clean-clone run, and
-  the whole run took 47 minutes with a flop-hold run beside it, past the
-  half-hour aim, on eight cores.
+- The rename proofs check every property for one cycle of operation at the
+  formal size and two at the two-checkpoint size. Only the checkpoint
+  bookkeeping (valid bits and order) is proved through a kill of nested
+  checkpoints (five cycles, `rename.ckpt3_bmc8`). No unbounded rename proof
+  finished, so a nested kill's effect on the RAT and free list is caught only
+  in simulation.
+- The load queue sets `sq_full` from the store-queue count after the whole
+  rename group, so a load followed in its group by the store that fills the
+  queue gets the flag with 29 to 31 older stores. The flag is read only at 0
+  or 32 older stores, so this was found by reading and has no effect.
+- Three cover points are never hit and are listed with their reasons in
+  `dv/coverage/cover_known.txt`: a `mooestatus` write in the cycle of a write
+  error, a branch redirect in the cycle of a commit flush, and a predicted
+  load whose address faults. Directed programs for them are not written.
+- Mutant M10 (data cache) survives with its reason in
+  `dv/mutants/known_survivors.tsv`; its `dsec` check at 4 sets
+  (`make mutant-eqy-m10`) is undecided.
+- `make ci` misses the specification's ten-minute aim for lint, elab and
+  test: its test step, which is `make test` with coverage, took 1,186 s on
+  six cores. The whole run took 19 min 54 s there, inside the half-hour
+  aim.
 - Tests that fail and are kept are listed in `dv/known_issues.txt`, surviving
   mutants in `dv/mutants/known_survivors.tsv`.
