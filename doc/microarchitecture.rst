@@ -408,11 +408,13 @@ with ``m_redirect``. A taken target that is not 4-byte aligned raises
 instruction-address-misaligned and does not redirect. Each table entry keeps a
 resolved bit and a verified bit. IQ0's VIQ slice sets the verified bit when it
 removes the branch row (``branch_verified``), and clears the resolved bit when
-it reissues the row (``branch_reissued``). The branch fires in EX only when the
-verified bit is set or is being set in that cycle. A branch row is removed in
-the cycle after its select unless its vector holds a tag, and a tag held by a
-selected op is resolved by the next cycle, so the row is verified by its EX
-cycle. A bound checker asserts this, and no resolution is held past EX.
+it reissues the row (``branch_reissued``). A branch whose verified bit is set,
+or is being set in that cycle, fires in EX. One that executes before its row
+is removed is held in the table with its outcome until the VIQ removes the
+row, and a reissue of the row drops the held outcome. Held branches fire
+ahead of the one in EX, which is then held in turn, so at most one branch
+fires a cycle and none waits for ever. A branch row whose vector holds no tag
+is removed in the cycle after its select.
 
 Commit
 ------
