@@ -137,6 +137,8 @@ module ooe_rename_formal #(
   reg  [ROB_DEPTH*AREG_W-1:0] rob_rd_reg;
   reg  [ROB_DEPTH*PREG_W-1:0] rob_preg_reg;
   reg  [ROB_DEPTH*PREG_W-1:0] rob_stale_reg;
+  reg  [ROB_DEPTH*HEAD_W-1:0] rob_pos_reg;  // free-list head after the op
+  reg  [ ROB_DEPTH*MAP_W-1:0] rob_map_reg;  // RAT after the op
   reg  [     ROB_DEPTH-1:0] rob_ctrl_reg;
   reg  [ROB_DEPTH*CKPT_W-1:0] rob_ckpt_reg;
   reg  [         ROB_W:0] rob_head_reg;
@@ -312,6 +314,30 @@ module ooe_rename_formal #(
   reg [  ROB_W:0] kill_offset;
   reg [  ROB_W:0] ckpt_offset;
   reg [NUM_CKPT-1:0] ckpt_freed;
+  reg [HEAD_W-1:0] group_pos;
+  reg [MAP_W-1:0] group_map;
+  reg [SLOTS*HEAD_W-1:0] slot_pos;
+  reg [SLOTS*MAP_W-1:0] slot_map;
+
+  // list head and RAT after each slot of the group
+  always @* begin
+    group_pos = u_free_list.head_reg;
+    for (arch = 1; arch < NUM_AREGS; arch = arch + 1) begin
+      group_map[(arch-1)*PREG_W+:PREG_W] = u_rename.rat_reg[arch];
+    end
+    for (slot = 0; slot < SLOTS; slot = slot + 1) begin
+      if (dst_alloc[slot]) begin
+        group_pos = group_pos + {{(HEAD_W - 1) {1'b0}}, 1'b1};
+        for (arch = 1; arch < NUM_AREGS; arch = arch + 1) begin
+          if (dst_areg[slot*AREG_W+:AREG_W] == arch[AREG_W-1:0]) begin
+            group_map[(arch-1)*PREG_W+:PREG_W] = dst_preg[slot*PREG_W+:PREG_W];
+          end
+        end
+      end
+      slot_pos[slot*HEAD_W+:HEAD_W] = group_pos;
+      slot_map[slot*MAP_W+:MAP_W]   = group_map;
+    end
+  end
 
   // A kill frees its own checkpoint and every one taken after its branch.
   always @* begin
@@ -367,135 +393,188 @@ module ooe_rename_formal #(
         rob_stale_reg[write_index[ROB_W-1:0]*PREG_W+:PREG_W] <= stale_preg[slot*PREG_W+:PREG_W];
         rob_ctrl_reg[write_index[ROB_W-1:0]] <= ctrl_raw[slot];
         rob_ckpt_reg[write_index[ROB_W-1:0]*CKPT_W+:CKPT_W] <= ckpt_id;
+        rob_pos_reg[write_index[ROB_W-1:0]*HEAD_W+:HEAD_W] <= slot_pos[slot*HEAD_W+:HEAD_W];
+        rob_map_reg[write_index[ROB_W-1:0]*MAP_W+:MAP_W] <= slot_map[slot*MAP_W+:MAP_W];
       end
     end
   end
 
   // ---------------------------------------------------------------------------
-  // REFERENCE TABLES
+  // REFERENCE CHECKS
   // ---------------------------------------------------------------------------
-  reg [HEAD_W-1:0] head_reg;
-  reg [HEAD_W-1:0] commit_head_reg;
-  reg [HEAD_W-1:0] tail_reg;
+  // Each op in flight is checked against the op before it, and the oldest
+  // against the commit state, through the list position and RAT kept with
+  // every op. A replay of the ROB from its head made the solvers stall a step
+  // past the shortest depths, and no property was inductive in that form.
   reg [HEAD_W-1:0] free_span;
   reg [HEAD_W-1:0] flight_span;
   reg [HEAD_W-1:0] list_span;
-  reg [ROB_W:0] branch_tail;
-  reg [PREG_W-1:0] list_entry;
-  reg [PREG_W-1:0] model_map [1:NUM_AREGS-1];
-  reg [HEAD_W-1:0] model_head;
-  reg [NUM_PREGS-1:0] owner_free;
-  reg [NUM_PREGS-1:0] owner_retired;
-  reg [NUM_PREGS-1:0] owner_flight;
-  reg [NUM_PREGS-1:0] owner_twice;
+  reg [ROB_W-1:0] op_age;
+  reg [ROB_W-1:0] op_prev;
+  reg [ROB_W-1:0] op_last;
+  reg [CKPT_W-1:0] op_ckpt;
+  reg [ROB_W:0] op_tail;
+  reg [HEAD_W-1:0] pos_before;
+  reg [HEAD_W-1:0] pos_expect;
+  reg [MAP_W-1:0] map_before;
+  reg [MAP_W-1:0] map_expect;
+  reg [MAP_W-1:0] rrat_map;
+  reg [MAP_W-1:0] rat_map;
+  reg [ROB_W:0] held_offset;
+  reg [ROB_W-1:0] held_slot;
+  reg [ROB_W:0] age_this;
+  reg [ROB_W:0] age_other;
+  reg [PREG_W-1:0] owned[0:LIST_DEPTH+NUM_AREGS-2];
   reg [NUM_PREGS-1:0] rat_seen;
-  reg [ROB_W:0] rob_offset;
-  reg [ROB_W-1:0] rob_slot;
+  reg [PREG_W-1:0] preg;
+  integer other;
 
   reg ok_partition;
   reg ok_flight_order;
   reg ok_rat_injective;
   reg ok_rat_model;
   reg ok_ckpt_valid;
+  reg ok_ckpt_held;
   reg ok_ckpt_contents;
   reg ok_free_count;
   reg ok_ckpt_order;
   reg ok_list_heads;
-  reg [ROB_W:0] age_this;
-  reg [ROB_W:0] age_other;
-  integer other;
 
   always @* begin
-    head_reg        = u_free_list.head_reg;
-    commit_head_reg = u_free_list.commit_head_reg;
-    tail_reg        = u_free_list.tail_reg;
-    free_span       = tail_reg - head_reg;
-    flight_span     = head_reg - commit_head_reg;
-    list_span       = tail_reg - commit_head_reg;
+    free_span   = u_free_list.tail_reg - u_free_list.head_reg;
+    flight_span = u_free_list.head_reg - u_free_list.commit_head_reg;
+    list_span   = u_free_list.tail_reg - u_free_list.commit_head_reg;
+    for (arch = 1; arch < NUM_AREGS; arch = arch + 1) begin
+      rrat_map[(arch-1)*PREG_W+:PREG_W] = u_rename.rrat_reg[arch];
+      rat_map[(arch-1)*PREG_W+:PREG_W]  = u_rename.rat_reg[arch];
+    end
 
-    ok_partition     = 1'b1;
-    ok_flight_order  = 1'b1;
-    ok_rat_injective = 1'b1;
-    ok_rat_model     = 1'b1;
-    ok_ckpt_contents = 1'b1;
-    ok_list_heads    = 1'b1;
     ok_free_count    = free_span <= LIST_DEPTH && flight_span <= LIST_DEPTH &&
         list_span == LIST_DEPTH;
     ok_ckpt_valid    = u_rename.ckpt_valid_reg == ckpt_live_reg;
+    ok_ckpt_held     = rob_count <= ROB_DEPTH;
+    ok_flight_order  = 1'b1;
+    ok_rat_model     = 1'b1;
+    ok_ckpt_contents = 1'b1;
+    ok_list_heads    = 1'b1;
+    ok_rat_injective = 1'b1;
 
-    owner_free    = {NUM_PREGS{1'b0}};
-    owner_retired = {NUM_PREGS{1'b0}};
-    owner_flight  = {NUM_PREGS{1'b0}};
-    owner_twice   = {NUM_PREGS{1'b0}};
     rat_seen      = {NUM_PREGS{1'b0}};
 
-    // free registers lie between head and tail
-    for (position = 0; position < LIST_DEPTH; position = position + 1) begin
-      if (position < free_span) begin
-        list_entry = u_free_list.list_reg[head_reg[LIST_W-1:0] + position[LIST_W-1:0]];
-        owner_twice = owner_twice | (owner_free & ({{(NUM_PREGS - 1) {1'b0}}, 1'b1} << list_entry));
-        owner_free = owner_free | ({{(NUM_PREGS - 1) {1'b0}}, 1'b1} << list_entry);
+    // The list always holds the free registers and the destinations in
+    // flight, so with the retirement table it holds every register but 0 once.
+    for (entry = 0; entry < LIST_DEPTH; entry = entry + 1) begin
+      owned[entry] = u_free_list.list_reg[entry];
+    end
+    for (arch = 1; arch < NUM_AREGS; arch = arch + 1) begin
+      owned[LIST_DEPTH+arch-1] = u_rename.rrat_reg[arch];
+    end
+    ok_partition = 1'b1;
+    for (entry = 0; entry < LIST_DEPTH + NUM_AREGS - 1; entry = entry + 1) begin
+      if (owned[entry] == {PREG_W{1'b0}} || owned[entry] >= NUM_PREGS) begin
+        ok_partition = 1'b0;
+      end
+      for (other = entry + 1; other < LIST_DEPTH + NUM_AREGS - 1; other = other + 1) begin
+        if (owned[entry] == owned[other]) begin
+          ok_partition = 1'b0;
+        end
       end
     end
 
-    // retirement table
-    for (arch = 1; arch < NUM_AREGS; arch = arch + 1) begin
-      list_entry = u_rename.rrat_reg[arch];
-      owner_twice = owner_twice |
-          ((owner_free | owner_retired) & ({{(NUM_PREGS - 1) {1'b0}}, 1'b1} << list_entry));
-      owner_retired = owner_retired | ({{(NUM_PREGS - 1) {1'b0}}, 1'b1} << list_entry);
-      model_map[arch] = u_rename.rrat_reg[arch];
-    end
+    // ops in flight
+    op_last = rob_tail_reg[ROB_W-1:0] - {{(ROB_W - 1) {1'b0}}, 1'b1};
+    for (entry = 0; entry < ROB_DEPTH; entry = entry + 1) begin
+      op_age  = entry[ROB_W-1:0] - rob_head_reg[ROB_W-1:0];
+      op_prev = entry[ROB_W-1:0] - {{(ROB_W - 1) {1'b0}}, 1'b1};
+      op_ckpt = rob_ckpt_reg[entry*CKPT_W+:CKPT_W];
+      op_tail = rob_head_reg + {1'b0, op_age} + {{ROB_W{1'b0}}, 1'b1};
+      preg    = rob_preg_reg[entry*PREG_W+:PREG_W];
+      if (op_age == {ROB_W{1'b0}}) begin
+        pos_before = u_free_list.commit_head_reg;
+        map_before = rrat_map;
+      end else begin
+        pos_before = rob_pos_reg[op_prev*HEAD_W+:HEAD_W];
+        map_before = rob_map_reg[op_prev*MAP_W+:MAP_W];
+      end
 
-    // Ops in flight hold the list entries from the commit head on, in order,
-    // and replay onto the retirement table to give the speculative one.
-    model_head = commit_head_reg;
-    for (position = 0; position < ROB_DEPTH; position = position + 1) begin
-      rob_offset = position[ROB_W:0];
-      rob_slot   = rob_head_reg[ROB_W-1:0] + position[ROB_W-1:0];
-      branch_tail = rob_head_reg + rob_offset + {{ROB_W{1'b0}}, 1'b1};
-      if (rob_offset < rob_count) begin
-        if (rob_dst_reg[rob_slot]) begin
-          list_entry = rob_preg_reg[rob_slot*PREG_W+:PREG_W];
-          if (u_free_list.list_reg[model_head[LIST_W-1:0]] != list_entry) begin
+      pos_expect = pos_before;
+      map_expect = map_before;
+      if (rob_dst_reg[entry]) begin
+        pos_expect = pos_before + {{(HEAD_W - 1) {1'b0}}, 1'b1};
+      end
+      for (arch = 1; arch < NUM_AREGS; arch = arch + 1) begin
+        if (rob_dst_reg[entry] && rob_rd_reg[entry*AREG_W+:AREG_W] == arch[AREG_W-1:0]) begin
+          map_expect[(arch-1)*PREG_W+:PREG_W] = preg;
+          if ({1'b0, op_age} < rob_count &&
+              rob_stale_reg[entry*PREG_W+:PREG_W] != map_before[(arch-1)*PREG_W+:PREG_W]) begin
             ok_flight_order = 1'b0;
           end
-          owner_twice = owner_twice | ((owner_free | owner_retired | owner_flight) &
-              ({{(NUM_PREGS - 1) {1'b0}}, 1'b1} << list_entry));
-          owner_flight = owner_flight | ({{(NUM_PREGS - 1) {1'b0}}, 1'b1} << list_entry);
-          for (arch = 1; arch < NUM_AREGS; arch = arch + 1) begin
-            if (rob_rd_reg[rob_slot*AREG_W+:AREG_W] == arch[AREG_W-1:0]) begin
-              if (rob_stale_reg[rob_slot*PREG_W+:PREG_W] != model_map[arch]) begin
-                ok_flight_order = 1'b0;
-              end
-              model_map[arch] = list_entry;
-            end
+        end
+      end
+
+      if ({1'b0, op_age} < rob_count) begin
+        // destination popped at the list position after the op before it
+        if (rob_dst_reg[entry]) begin
+          if (rob_rd_reg[entry*AREG_W+:AREG_W] == {AREG_W{1'b0}} ||
+              u_free_list.list_reg[pos_before[LIST_W-1:0]] != preg) begin
+            ok_flight_order = 1'b0;
           end
-          model_head = model_head + {{(HEAD_W - 1) {1'b0}}, 1'b1};
+        end
+        if (rob_pos_reg[entry*HEAD_W+:HEAD_W] != pos_expect) begin
+          ok_flight_order = 1'b0;
+        end
+        if (rob_map_reg[entry*MAP_W+:MAP_W] != map_expect) begin
+          ok_rat_model = 1'b0;
         end
 
-        // a held checkpoint is the table after its own branch
-        if (rob_ctrl_reg[rob_slot] && ckpt_live_reg[rob_ckpt_reg[rob_slot*CKPT_W+:CKPT_W]]) begin
-          for (ckpt = 0; ckpt < NUM_CKPT; ckpt = ckpt + 1) begin
-            if (rob_ckpt_reg[rob_slot*CKPT_W+:CKPT_W] == ckpt[CKPT_W-1:0]) begin
-              if (u_rename.u_checkpoint.head_copy[ckpt*HEAD_W+:HEAD_W] != model_head ||
-                  ckpt_tail_reg[ckpt] != branch_tail) begin
-                ok_list_heads = 1'b0;
-              end
-              for (arch = 1; arch < NUM_AREGS; arch = arch + 1) begin
-                if (u_rename.u_checkpoint.map_copy[ckpt*MAP_W+(arch-1)*PREG_W+:PREG_W] !=
-                    model_map[arch]) begin
-                  ok_ckpt_contents = 1'b0;
-                end
-              end
+        // a branch holds a live checkpoint that ends at its own slot
+        if (rob_ctrl_reg[entry] && (op_ckpt >= NUM_CKPT || !ckpt_live_reg[op_ckpt] ||
+            ckpt_tail_reg[op_ckpt] != op_tail)) begin
+          ok_ckpt_held = 1'b0;
+        end
+
+        // the checkpoint is the state after its branch
+        for (ckpt = 0; ckpt < NUM_CKPT; ckpt = ckpt + 1) begin
+          if (rob_ctrl_reg[entry] && op_ckpt == ckpt[CKPT_W-1:0]) begin
+            if (u_rename.u_checkpoint.map_copy[ckpt*MAP_W+:MAP_W] !=
+                rob_map_reg[entry*MAP_W+:MAP_W]) begin
+              ok_ckpt_contents = 1'b0;
+            end
+            if (u_rename.u_checkpoint.head_copy[ckpt*HEAD_W+:HEAD_W] !=
+                rob_pos_reg[entry*HEAD_W+:HEAD_W]) begin
+              ok_list_heads = 1'b0;
             end
           end
         end
       end
     end
-    if (model_head != head_reg) begin
-      ok_flight_order = 1'b0;
-      ok_list_heads   = 1'b0;
+
+    // the youngest op gives the speculative head and RAT
+    if (rob_count == {(ROB_W + 1) {1'b0}}) begin
+      if (u_free_list.head_reg != u_free_list.commit_head_reg) begin
+        ok_list_heads = 1'b0;
+      end
+      if (rat_map != rrat_map) begin
+        ok_rat_model = 1'b0;
+      end
+    end else begin
+      if (u_free_list.head_reg != rob_pos_reg[op_last*HEAD_W+:HEAD_W]) begin
+        ok_list_heads = 1'b0;
+      end
+      if (rat_map != rob_map_reg[op_last*MAP_W+:MAP_W]) begin
+        ok_rat_model = 1'b0;
+      end
+    end
+
+    // a held checkpoint belongs to a branch in flight
+    for (ckpt = 0; ckpt < NUM_CKPT; ckpt = ckpt + 1) begin
+      held_offset = ckpt_tail_reg[ckpt] - rob_head_reg;
+      held_slot   = ckpt_tail_reg[ckpt][ROB_W-1:0] - {{(ROB_W - 1) {1'b0}}, 1'b1};
+      if (ckpt_live_reg[ckpt] && (held_offset == {(ROB_W + 1) {1'b0}} ||
+          held_offset > rob_count || !rob_ctrl_reg[held_slot] ||
+          rob_ckpt_reg[held_slot*CKPT_W+:CKPT_W] != ckpt[CKPT_W-1:0])) begin
+        ok_ckpt_held = 1'b0;
+      end
     end
 
     // a held checkpoint knows exactly the held checkpoints taken before it
@@ -511,33 +590,39 @@ module ooe_rename_formal #(
       end
     end
 
-    // every register except the hard zero is owned exactly once
-    ok_partition = owner_twice == {NUM_PREGS{1'b0}} &&
-        (owner_free | owner_retired | owner_flight) == {{(NUM_PREGS - 1) {1'b1}}, 1'b0};
-
     for (arch = 1; arch < NUM_AREGS; arch = arch + 1) begin
-      list_entry = u_rename.rat_reg[arch];
-      if (rat_seen[list_entry] || list_entry == {PREG_W{1'b0}}) begin
+      preg = u_rename.rat_reg[arch];
+      if (rat_seen[preg] || preg == {PREG_W{1'b0}}) begin
         ok_rat_injective = 1'b0;
       end
-      rat_seen[list_entry] = 1'b1;
-      if (list_entry != model_map[arch]) begin
-        ok_rat_model = 1'b0;
-      end
+      rat_seen[preg] = 1'b1;
     end
   end
 
-  // NESTED KILL
-  // The cover marks the cycle after a kill of the oldest checkpoint while
-  // every checkpoint is held, which must free them all.
+  // NESTED KILLS
+  // The covers mark the cycle after a kill while every checkpoint is held, of
+  // the oldest checkpoint, which frees them all, and of one between an older
+  // and a younger one, which keeps the older.
   reg nested_kill_reg;
+  reg middle_kill_reg;
+  reg [NUM_CKPT-1:0] kill_younger;
+
+  always @* begin
+    for (ckpt = 0; ckpt < NUM_CKPT; ckpt = ckpt + 1) begin
+      kill_younger[ckpt] = ckpt_live_reg[ckpt] && u_rename.ckpt_older_reg[ckpt][kill_ckpt_raw];
+    end
+  end
 
   always @(posedge clk) begin
     if (!rst_n) begin
       nested_kill_reg <= 1'b0;
+      middle_kill_reg <= 1'b0;
     end else begin
       nested_kill_reg <= kill_valid && (&ckpt_live_reg) &&
           u_rename.ckpt_older_reg[kill_ckpt_raw] == {MASK_W{1'b0}};
+      middle_kill_reg <= kill_valid && (&ckpt_live_reg) &&
+          u_rename.ckpt_older_reg[kill_ckpt_raw] != {MASK_W{1'b0}} &&
+          kill_younger != {NUM_CKPT{1'b0}};
     end
   end
 
@@ -548,11 +633,23 @@ module ooe_rename_formal #(
     end
   end
 
+  // a middle checkpoint needs three
+  generate
+    if (NUM_CKPT > 2) begin : g_middle_kill
+      always @(posedge clk) begin
+        if (checking) begin
+          cover (middle_kill_reg);
+        end
+      end
+    end
+  endgenerate
+
   // checkpoint bookkeeping
   always @(posedge clk) begin
     if (checking) begin
       assert (ok_ckpt_valid);
       assert (ok_ckpt_order);
+      assert (ok_ckpt_held);
     end
   end
 
@@ -589,8 +686,16 @@ module ooe_rename_formal #(
   assert property (@(posedge clk) disable iff (!checking) ok_ckpt_order);
   a_list_heads :
   assert property (@(posedge clk) disable iff (!checking) ok_list_heads);
+  a_ckpt_held :
+  assert property (@(posedge clk) disable iff (!checking) ok_ckpt_held);
   c_nested_kill :
   cover property (@(posedge clk) disable iff (!checking) nested_kill_reg);
+  generate
+    if (NUM_CKPT > 2) begin : g_middle_kill
+      c_middle_kill :
+      cover property (@(posedge clk) disable iff (!checking) middle_kill_reg);
+    end
+  endgenerate
 `endif
 
 endmodule

@@ -20,20 +20,26 @@ FORMAL_PROOFS := \
 	issue_queue.depth4_progress_pdr \
 	dcache_mshr.mshr4_pdr \
 	rename.bmc4 \
-	rename.ckpt2_bmc5 \
+	rename.ckpt2_bmc7 \
+	rename.ckpt2_cover7 \
 	rename.ckpt3_bmc8 \
 	rename.ckpt3_cover7 \
+	rename.reg1_ckpt2_kind \
+	rename.reg1_ckpt3_kind \
+	rename.reg1_ckpt3_cover7 \
 	viq.rows4_tags4_pdr \
 	lq_order.lq4_sq4_kind \
 	lq_order.lq3_sq4_kind
 
 # simulation runs of the wrappers
-FORMAL_SIMS := issue_queue_depth6 issue_queue_depth4_noreissue dcache_mshr rename viq lq_order
+FORMAL_SIMS := issue_queue_depth6 issue_queue_depth4_noreissue dcache_mshr rename rename_reg1 viq \
+	lq_order
 
 FORMAL_SIM_TOP_issue_queue_depth6 := ooe_issue_queue_formal \#(.DEPTH(6), .REISSUE(1))
 FORMAL_SIM_TOP_issue_queue_depth4_noreissue := ooe_issue_queue_formal \#(.DEPTH(4), .REISSUE(0))
 FORMAL_SIM_TOP_dcache_mshr := ooe_dcache_mshr_formal
 FORMAL_SIM_TOP_rename := ooe_rename_formal
+FORMAL_SIM_TOP_rename_reg1 := ooe_rename_formal \#(.ROB_W(2))
 FORMAL_SIM_TOP_viq := ooe_viq_formal
 FORMAL_SIM_TOP_lq_order := ooe_lq_order_formal \#(.DEPTH(6), .IDX_W(3))
 
@@ -45,6 +51,8 @@ FORMAL_SIM_FILES_dcache_mshr := formal/ooe_dcache_mshr_formal.sv rtl/dcache/ooe_
 # The size headers go first so that their macros outlive the guarded defaults.
 FORMAL_SIM_FILES_rename := formal/ooe_rename_sizes.vh formal/ooe_rename_formal.sv \
 	rtl/common/ooe_clock_gate.v rtl/front/ooe_free_list.v rtl/front/ooe_rename_checkpoint.v rtl/front/ooe_rename.v
+FORMAL_SIM_FILES_rename_reg1 := $(FORMAL_SIM_FILES_rename)
+FORMAL_SIM_DEFINES_rename_reg1 := -DOOE_RENAME_ONE_REG -DOOE_RENAME_THREE_CKPT
 FORMAL_SIM_FILES_lq_order := formal/ooe_lq_order_sizes.vh formal/ooe_lq_order_formal.sv \
 	rtl/lsu/ooe_lq_order_check.v
 # The VIQ run also carries the bound checkers of both units.
@@ -110,7 +118,7 @@ $(FORMAL_BUILD)/%.sim: formal-force
 	@mkdir -p $(FORMAL_BUILD)/sim-$*
 	@start=$$(date +%s); log=$(FORMAL_BUILD)/sim-$*/run.log; status=PASS; \
 	$(VERILATOR) $(FORMAL_VFLAGS) --Mdir $(FORMAL_BUILD)/sim-$* --top-module ooe_formal_tb \
-	  '-DFORMAL_TOP=$(FORMAL_SIM_TOP_$*)' -DFORMAL_CYCLES=$(FORMAL_CYCLES) \
+	  '-DFORMAL_TOP=$(FORMAL_SIM_TOP_$*)' -DFORMAL_CYCLES=$(FORMAL_CYCLES) $(FORMAL_SIM_DEFINES_$*) \
 	  formal/ooe_formal_tb.sv $(FORMAL_SIM_FILES_$*) > $(FORMAL_BUILD)/sim-$*/build.log 2>&1 \
 	  || status=ERROR; \
 	: > $$log; \
