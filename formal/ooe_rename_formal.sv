@@ -404,8 +404,8 @@ module ooe_rename_formal #(
   // ---------------------------------------------------------------------------
   // Each op in flight is checked against the op before it, and the oldest
   // against the commit state, through the list position and RAT kept with
-  // every op. A replay of the ROB from its head made the solvers stall a step
-  // past the shortest depths, and no property was inductive in that form.
+  // every op. The solvers stall a step past the shortest depths on a replay
+  // of the ROB from its head.
   reg [HEAD_W-1:0] free_span;
   reg [HEAD_W-1:0] flight_span;
   reg [HEAD_W-1:0] list_span;
@@ -599,6 +599,57 @@ module ooe_rename_formal #(
     end
   end
 
+  // REGISTERS SEEN FROM EACH OP
+  // Were every op up to this one committed, its RAT, the list from its own
+  // position to the tail and the stale registers of those ops would hold
+  // every register but 0 once. This is what keeps the RAT of a younger op
+  // injective across commits and kills.
+  localparam SEEN = NUM_AREGS - 1 + LIST_DEPTH + ROB_DEPTH;
+
+  reg ok_map_owned;
+  reg [PREG_W-1:0] seen_preg[0:SEEN-1];
+  reg [SEEN-1:0] seen_valid;
+  reg [ROB_W-1:0] seen_age;
+  reg [ROB_W-1:0] other_age;
+  reg [HEAD_W-1:0] seen_span;
+  reg [LIST_W-1:0] seen_offset;
+  integer value;
+  integer later;
+
+  always @* begin
+    ok_map_owned = 1'b1;
+    for (entry = 0; entry < ROB_DEPTH; entry = entry + 1) begin
+      seen_age  = entry[ROB_W-1:0] - rob_head_reg[ROB_W-1:0];
+      seen_span = u_free_list.tail_reg - rob_pos_reg[entry*HEAD_W+:HEAD_W];
+      for (arch = 1; arch < NUM_AREGS; arch = arch + 1) begin
+        seen_preg[arch-1]  = rob_map_reg[entry*MAP_W+(arch-1)*PREG_W+:PREG_W];
+        seen_valid[arch-1] = 1'b1;
+      end
+      for (value = 0; value < LIST_DEPTH; value = value + 1) begin
+        seen_offset = value[LIST_W-1:0] - rob_pos_reg[entry*HEAD_W+:LIST_W];
+        seen_preg[NUM_AREGS-1+value]  = u_free_list.list_reg[value];
+        seen_valid[NUM_AREGS-1+value] = {1'b0, seen_offset} < seen_span;
+      end
+      for (other = 0; other < ROB_DEPTH; other = other + 1) begin
+        other_age = other[ROB_W-1:0] - rob_head_reg[ROB_W-1:0];
+        seen_preg[NUM_AREGS-1+LIST_DEPTH+other]  = rob_stale_reg[other*PREG_W+:PREG_W];
+        seen_valid[NUM_AREGS-1+LIST_DEPTH+other] = rob_dst_reg[other] && other_age <= seen_age;
+      end
+      if ({1'b0, seen_age} < rob_count) begin
+        for (value = 0; value < SEEN; value = value + 1) begin
+          if (seen_valid[value] && seen_preg[value] == {PREG_W{1'b0}}) begin
+            ok_map_owned = 1'b0;
+          end
+          for (later = value + 1; later < SEEN; later = later + 1) begin
+            if (seen_valid[value] && seen_valid[later] && seen_preg[value] == seen_preg[later]) begin
+              ok_map_owned = 1'b0;
+            end
+          end
+        end
+      end
+    end
+  end
+
   // NESTED KILLS
   // The covers mark the cycle after a kill while every checkpoint is held, of
   // the oldest checkpoint, which frees them all, and of one between an older
@@ -664,6 +715,7 @@ module ooe_rename_formal #(
       assert (ok_rat_injective);
       assert (ok_rat_model);
       assert (ok_ckpt_contents);
+      assert (ok_map_owned);
     end
   end
 `endif
@@ -688,6 +740,8 @@ module ooe_rename_formal #(
   assert property (@(posedge clk) disable iff (!checking) ok_list_heads);
   a_ckpt_held :
   assert property (@(posedge clk) disable iff (!checking) ok_ckpt_held);
+  a_map_owned :
+  assert property (@(posedge clk) disable iff (!checking) ok_map_owned);
   c_nested_kill :
   cover property (@(posedge clk) disable iff (!checking) nested_kill_reg);
   generate

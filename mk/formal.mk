@@ -20,25 +20,28 @@ FORMAL_PROOFS := \
 	issue_queue.depth4_progress_pdr \
 	dcache_mshr.mshr4_pdr \
 	rename.bmc4 \
-	rename.ckpt2_bmc7 \
+	rename.ckpt2_kind \
 	rename.ckpt2_cover7 \
 	rename.ckpt3_bmc8 \
 	rename.ckpt3_cover7 \
-	rename.reg1_ckpt2_kind \
-	rename.reg1_ckpt3_kind \
-	rename.reg1_ckpt3_cover7 \
+	rename.reg1_kind \
+	rename.reg1_cover7 \
 	viq.rows4_tags4_pdr \
 	lq_order.lq4_sq4_kind \
 	lq_order.lq3_sq4_kind
 
+# Proofs over about three CPU-minutes, run by formal-long outside CI
+FORMAL_LONG_PROOFS := rename.reg1_rob8_kind
+
 # simulation runs of the wrappers
-FORMAL_SIMS := issue_queue_depth6 issue_queue_depth4_noreissue dcache_mshr rename rename_reg1 viq \
-	lq_order
+FORMAL_SIMS := issue_queue_depth6 issue_queue_depth4_noreissue dcache_mshr rename rename_ckpt2 \
+	rename_reg1 viq lq_order
 
 FORMAL_SIM_TOP_issue_queue_depth6 := ooe_issue_queue_formal \#(.DEPTH(6), .REISSUE(1))
 FORMAL_SIM_TOP_issue_queue_depth4_noreissue := ooe_issue_queue_formal \#(.DEPTH(4), .REISSUE(0))
 FORMAL_SIM_TOP_dcache_mshr := ooe_dcache_mshr_formal
 FORMAL_SIM_TOP_rename := ooe_rename_formal
+FORMAL_SIM_TOP_rename_ckpt2 := ooe_rename_formal \#(.ROB_W(2))
 FORMAL_SIM_TOP_rename_reg1 := ooe_rename_formal \#(.ROB_W(2))
 FORMAL_SIM_TOP_viq := ooe_viq_formal
 FORMAL_SIM_TOP_lq_order := ooe_lq_order_formal \#(.DEPTH(6), .IDX_W(3))
@@ -51,8 +54,10 @@ FORMAL_SIM_FILES_dcache_mshr := formal/ooe_dcache_mshr_formal.sv rtl/dcache/ooe_
 # The size headers go first so that their macros outlive the guarded defaults.
 FORMAL_SIM_FILES_rename := formal/ooe_rename_sizes.vh formal/ooe_rename_formal.sv \
 	rtl/common/ooe_clock_gate.v rtl/front/ooe_free_list.v rtl/front/ooe_rename_checkpoint.v rtl/front/ooe_rename.v
+FORMAL_SIM_FILES_rename_ckpt2 := $(FORMAL_SIM_FILES_rename)
+FORMAL_SIM_DEFINES_rename_ckpt2 := -DOOE_RENAME_TWO_CKPT
 FORMAL_SIM_FILES_rename_reg1 := $(FORMAL_SIM_FILES_rename)
-FORMAL_SIM_DEFINES_rename_reg1 := -DOOE_RENAME_ONE_REG -DOOE_RENAME_THREE_CKPT
+FORMAL_SIM_DEFINES_rename_reg1 := -DOOE_RENAME_ONE_REG
 FORMAL_SIM_FILES_lq_order := formal/ooe_lq_order_sizes.vh formal/ooe_lq_order_formal.sv \
 	rtl/lsu/ooe_lq_order_check.v
 # The VIQ run also carries the bound checkers of both units.
@@ -63,8 +68,9 @@ FORMAL_VFLAGS := --binary --timing --assert -j 1 -O2 -CFLAGS -O2 -Irtl/include -
 
 FORMAL_RESULTS := $(addprefix $(FORMAL_BUILD)/,$(addsuffix .proof,$(FORMAL_PROOFS))) \
 	$(addprefix $(FORMAL_BUILD)/,$(addsuffix .sim,$(FORMAL_SIMS)))
+FORMAL_LONG_RESULTS := $(addprefix $(FORMAL_BUILD)/,$(addsuffix .proof,$(FORMAL_LONG_PROOFS)))
 
-.PHONY: formal formal-run formal-force
+.PHONY: formal formal-run formal-force formal-long
 
 formal:
 	@mkdir -p $(FORMAL_BUILD)
@@ -96,6 +102,19 @@ formal:
 	test $$unexpected -eq 0
 
 formal-run: $(FORMAL_RESULTS)
+
+formal-long:
+	@mkdir -p $(FORMAL_BUILD)
+	@rm -f $(FORMAL_LONG_RESULTS)
+	@$(MAKE) -f $(firstword $(MAKEFILE_LIST)) --no-print-directory -j $(FORMAL_JOBS) -k \
+	  $(FORMAL_LONG_RESULTS); \
+	failed=0; \
+	for result in $(FORMAL_LONG_RESULTS); do \
+	  if [ -f $$result ]; then line=$$(cat $$result); else line="ERROR $$result 0 no result"; fi; \
+	  echo "$$line"; \
+	  if [ "$${line%% *}" != PASS ]; then failed=$$((failed + 1)); fi; \
+	done; \
+	test $$failed -eq 0
 
 formal-force:
 
