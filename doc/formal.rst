@@ -24,6 +24,14 @@ a clocked block, which is the form Yosys ``read_slang`` accepts, and otherwise
 by a concurrent ``assert property`` for Verilator. Internal state is read with
 hierarchical references, and no RTL file is changed.
 
+The rename wrapper keeps a shadow ROB of the ops in flight. With each op it
+keeps the destination, the stale register, ``rd``, the checkpoint, and the
+free-list head and RAT as they stand after the op. Each rename check compares
+an op with the one before it, and the oldest op with the commit head and the
+retirement RAT, so no check replays the ROB from its head. In this form,
+and with the lemma ``ok_map_owned``, the rename properties are inductive at
+the two reduced sizes below.
+
 The first cycle of a proof is a reset cycle, and checks start in the second.
 Registers of the RTL that have no reset (row payloads, checkpoint arrays, fill
 buffers) start with free values.
@@ -104,30 +112,49 @@ Properties
      - invariant
    * - rename
      - ``ok_partition``
-     - Every physical register except register 0 is in exactly one of: the
-       free list between head and tail, the retirement RAT, or the
-       destinations of ops in flight.
+     - The eight list entries from the commit head to the tail and the
+       retirement RAT hold every physical register except register 0 exactly
+       once. With ``ok_flight_order`` every register is then free, retired or
+       the destination of one op in flight.
    * - rename
      - ``ok_flight_order``
-     - The list entries from the commit head to the head are the destinations
-       of the ops in flight, in program order, and the stale register of each
-       is the mapping its ``rd`` had before it.
+     - An op in flight with a destination has an ``rd`` other than x0 and
+       holds the list entry at the position left by the op before it (the
+       commit head for the oldest op), and its stale register is the mapping
+       of ``rd`` before it. The position kept with the op is the one before it
+       plus its destination, so the entries from the commit head to the head
+       are the destinations in flight, in program order.
    * - rename
      - ``ok_rat_injective``
      - No two architectural registers map to one physical register, and none
        maps to register 0.
    * - rename
      - ``ok_rat_model``
-     - The speculative RAT equals the retirement RAT replayed with the ops in
-       flight.
+     - The RAT kept with an op in flight is the one before it (the retirement
+       RAT for the oldest op) with ``rd`` mapped to its destination, and the
+       speculative RAT is that of the youngest op, or the retirement RAT when
+       none is in flight.
    * - rename
      - ``ok_ckpt_valid``
      - The checkpoint valid bits equal the checkpoints held by unresolved
        branches in flight, so a checkpoint is freed exactly once, by its
        resolve, by a kill of it or of an older branch, or by a flush.
    * - rename
+     - ``ok_ckpt_held``
+     - Every unresolved branch in flight holds a live checkpoint whose end
+       slot is the branch itself, and every live checkpoint belongs to such a
+       branch. The shadow ROB never holds more than its depth.
+   * - rename
      - ``ok_ckpt_contents``
-     - A held checkpoint contains the RAT after its branch.
+     - A held checkpoint contains the RAT kept with its branch.
+   * - rename
+     - ``ok_map_owned``
+     - Lemma. For every op in flight, the RAT kept with it, the list entries
+       from its own position to the tail and the stale registers of it and
+       the older ops hold every register except register 0 at most once,
+       which is the partition the machine would have with that op
+       committed. Without it the induction at more than one renamed register
+       did not finish in three minutes.
    * - rename
      - ``ok_ckpt_order``
      - The older-checkpoint vector of a held checkpoint is exactly the set of
@@ -138,9 +165,9 @@ Properties
        between them.
    * - rename
      - ``ok_list_heads``
-     - The free-list head is the commit head plus the destinations in flight,
-       and a held checkpoint keeps the head after its branch, which a kill
-       restores.
+     - A held checkpoint keeps the list position kept with its branch, which
+       a kill restores, and the free-list head is the position of the
+       youngest op in flight, or the commit head when none is in flight.
    * - issue queue
      - ``ok_no_double_select``
      - A row is not selected again before it is reinserted or reissued.
@@ -307,16 +334,32 @@ Sizes and engines
      - 4 MSHRs, 3-bit lines
      - abc pdr
      - full proof
+   * - ``rename.ckpt2_kind``
+     - two-checkpoint size, all rename properties
+     - smtbmc bitwuzla, k-induction
+     - full proof
+   * - ``rename.ckpt2_cover7``
+     - two-checkpoint size, nested kill cover
+     - smtbmc bitwuzla
+     - reached at step 5
+   * - ``rename.reg1_kind``
+     - one-register size, all rename properties
+     - smtbmc bitwuzla, k-induction
+     - full proof
+   * - ``rename.reg1_cover7``
+     - one-register size, both nested kill covers
+     - smtbmc bitwuzla
+     - both reached at step 6
+   * - ``rename.reg1_rob8_kind``
+     - one-register size with an 8-op shadow ROB, all rename properties
+     - smtbmc bitwuzla, k-induction
+     - full proof, ``make formal-long`` only
    * - ``rename.bmc4``
      - formal size, all rename properties
      - smtbmc yices
      - bounded, one cycle of operation
-   * - ``rename.ckpt2_bmc5``
-     - two-checkpoint size, all rename properties
-     - smtbmc yices
-     - bounded, two cycles of operation
    * - ``rename.ckpt3_bmc8``
-     - formal size, ``ok_ckpt_valid`` and ``ok_ckpt_order``
+     - formal size, ``ok_ckpt_valid``, ``ok_ckpt_order`` and ``ok_ckpt_held``
      - smtbmc yices
      - bounded, five cycles of operation
    * - ``rename.ckpt3_cover7``
@@ -341,12 +384,43 @@ because only the row count and port count are parameters. The MSHR line
 address is cut to 3 bits so that allocations and writeback hazards collide
 often, and the data paths are left free.
 
-Rename runs with a reduced machine set by ``formal/ooe_rename_sizes.vh``. The
-formal size has 8 architectural registers, 16 physical registers, a free list
-of 8, 3 checkpoints, 4 rename slots and a shadow ROB of 8 ops. The
-two-checkpoint size (``OOE_RENAME_TWO_CKPT``, shadow ROB ``ROB_W`` = 2) has 4
-architectural registers, 12 physical registers, a free list of 8, 2
-checkpoints, 4 rename slots and a shadow ROB of 4 ops. The header includes
+Rename runs with a reduced machine set by ``formal/ooe_rename_sizes.vh``.
+Every size has 4 rename slots and a free list of 8, and the physical
+registers are the list plus one per architectural register.
+
+.. list-table:: Rename sizes
+   :header-rows: 1
+   :widths: 30 30 14 14 12
+
+   * - size
+     - macros
+     - architectural registers
+     - checkpoints
+     - shadow ROB
+   * - formal
+     - none
+     - 8
+     - 3
+     - 8
+   * - two-checkpoint
+     - ``OOE_RENAME_TWO_CKPT``
+     - 4
+     - 2
+     - 4
+   * - one-register
+     - ``OOE_RENAME_ONE_REG``
+     - 2
+     - 3
+     - 4
+
+The one-register size renames only x1, so every destination in a group names
+the same register and the in-group forwarding is used on every slot. Its
+shadow ROB of 4 ops holds a branch for each of the 3 checkpoints but cannot
+hold 8 destinations, so the free list never runs empty in that proof.
+``rename.reg1_rob8_kind`` repeats it with an 8-op shadow ROB
+(``ROB_W`` = 3), which can empty the list. It takes more than three
+CPU-minutes, so it runs only in ``make formal-long``, outside CI. The
+other sizes with a 4-op shadow ROB set ``ROB_W`` = 2. The header includes
 ``ooe_defs.vh`` and then redefines those sizes, so it must be read first and
 ``read_slang`` runs with ``--single-unit``. The free list needs at least 8
 entries because its pointer arithmetic pads ``INDEX_W - 3`` bits.
@@ -355,13 +429,22 @@ entries because its pointer arithmetic pads ``INDEX_W - 3`` bits.
 A clocked immediate assertion is checked one step after the values it
 samples, and the first step of every proof is the reset cycle. A bounded
 proof of depth N therefore checks the reset state and the states after up to
-N - 3 cycles of operation. The cover run shows the offset. Its trace takes
-the three checkpoints in steps 1 to 3 and kills the oldest in step 4, the
-flag register is set in step 5, and the cover is reported in step 6. So
-``rename.ckpt3_bmc8`` checks the state after a kill of the oldest checkpoint
-with every checkpoint in use, and one more cycle after it, while
-``rename.ckpt2_bmc5`` reaches a checkpoint that is taken and then killed or
-resolved, with its RAT and free-list head restored, but not a nested kill.
+N - 3 cycles of operation. The cover runs show the offset. At the formal size
+the trace takes the three checkpoints in steps 1 to 3 and kills the oldest in
+step 4, the flag register is set in step 5, and the cover is reported in step
+6. So ``rename.ckpt3_bmc8`` checks the state after a kill of the oldest
+checkpoint with every checkpoint in use, and one more cycle after it. At the
+two-checkpoint size the kill of the older checkpoint, with the younger one
+live, comes in step 3 and the cover in step 5.
+
+``rename.ckpt2_kind`` and ``rename.reg1_kind`` are k-induction of depth 2,
+for the same reason as the ordering check below, so they hold in every
+reachable state and need no depth to reach a kill. Their cover runs show
+that the environment reaches the nested kills: at two checkpoints a kill of
+the older one with the younger one live, and at three a kill of the oldest,
+which frees all three, and a kill of the middle one, which keeps the oldest
+(``middle_kill_reg``). The middle kill needs three checkpoints, so its cover
+is built only then.
 
 The ordering check runs with ``formal/ooe_lq_order_sizes.vh``, which cuts the
 store queue to 4 entries and the physical address to 5 bits (four 8-byte
@@ -373,22 +456,23 @@ would assume nothing about the first state.
 Run times
 ---------
 
-The figures below come from one ``make formal FORMAL_JOBS=2`` run from an
-empty build directory, timed with ``/usr/bin/time``. It took 209 s of CPU
-time (201 s user, 8 s system) and 358 s of wall-clock time, because the
-machine was shared, with a load average of about 25 on 8 cores. CI must
-finish on a two-core machine, so we keep the whole target within about ten
-CPU-minutes. The seconds
-column is wall-clock time as ``make formal`` prints it, and the CPU column is
-the process time that SymbiYosys reports for a proof. A simulation time
-includes its Verilator build and three seeds of 50,000 cycles. A proof is
-limited to ``FORMAL_TIMEOUT`` (1,800 s), and a time out, an error or an
-undecided result counts as a failure. The VIQ proof, which takes about
-130 s on a quiet machine, ran past 600 s in a full ``make ci`` on a loaded
-machine, so the limit was raised to 1,800 s. ``make formal`` prints one line
-per run and closes with ``N passed, N failed``. It exits non-zero when a run
-fails that is not listed in ``formal/known_failures.txt``, or when a listed
-run passes. The list is empty today.
+The figures below come from one ``make formal FORMAL_JOBS=2`` run with an
+empty ``build/formal``, timed with ``/usr/bin/time``. The compiler cache of
+earlier runs was in place, so most Verilator builds were cache hits. It took
+384 s of CPU time (375 s user, 10 s system) and 289 s of wall-clock time on
+a shared machine with a load average of about 16 on 8 cores. CI must finish
+on a two-core machine, so we keep the whole target within about ten
+CPU-minutes, and a proof over about three CPU-minutes runs in
+``make formal-long`` instead. The seconds column is wall-clock time as
+``make formal`` prints it, and the CPU column is the process time that
+SymbiYosys reports for a proof. A simulation time includes its Verilator
+build and three seeds of 50,000 cycles. A proof is limited to
+``FORMAL_TIMEOUT`` (1,800 s), and a time out, an error or an undecided result
+counts as a failure. The VIQ proof ran past 600 s in a full ``make ci`` on a
+loaded machine, so the limit was raised to 1,800 s. ``make formal`` prints
+one line per run and closes with ``N passed, N failed``. It exits non-zero
+when a run fails that is not listed in ``formal/known_failures.txt``, or when
+a listed run passes. The list is empty today.
 
 .. list-table::
    :header-rows: 1
@@ -400,72 +484,95 @@ run passes. The list is empty today.
      - CPU seconds
    * - ``issue_queue.depth4_pdr``
      - PASS
-     - 44
-     - 11
+     - 23
+     - 8
    * - ``issue_queue.depth6_pdr``
      - PASS
-     - 93
-     - 23
+     - 40
+     - 15
    * - ``issue_queue.depth4_progress_pdr``
      - PASS
-     - 54
-     - 14
+     - 23
+     - 10
    * - ``dcache_mshr.mshr4_pdr``
      - PASS
-     - 7
+     - 4
      - 1
    * - ``rename.bmc4``
      - PASS
-     - 49
-     - 14
-   * - ``rename.ckpt2_bmc5``
+     - 57
+     - 31
+   * - ``rename.ckpt2_kind``
      - PASS
-     - 43
-     - 12
+     - 191
+     - 127
+   * - ``rename.ckpt2_cover7``
+     - PASS
+     - 15
+     - 8
    * - ``rename.ckpt3_bmc8``
      - PASS
-     - 49
-     - 13
+     - 44
+     - 27
    * - ``rename.ckpt3_cover7``
      - PASS
-     - 9
-     - 3
-   * - ``viq.rows4_tags4_pdr``
-     - PASS
-     - 170
-     - 50
-   * - ``lq_order.lq3_sq4_kind``
-     - PASS
-     - 17
-     - 5
-   * - ``lq_order.lq4_sq4_kind``
-     - PASS
-     - 38
-     - 11
-   * - Verilator, issue queue, 6 rows with reissue
+     - 6
+     - 4
+   * - ``rename.reg1_kind``
      - PASS
      - 54
+     - 45
+   * - ``rename.reg1_cover7``
+     - PASS
+     - 16
+     - 12
+   * - ``viq.rows4_tags4_pdr``
+     - PASS
+     - 44
+     - 40
+   * - ``lq_order.lq4_sq4_kind``
+     - PASS
+     - 10
+     - 8
+   * - ``lq_order.lq3_sq4_kind``
+     - PASS
+     - 6
+     - 4
+   * - Verilator, issue queue, 6 rows with reissue
+     - PASS
+     - 2
      - not split out
    * - Verilator, issue queue, 4 rows without reissue
      - PASS
-     - 12
+     - 1
      - not split out
    * - Verilator, MSHRs
      - PASS
-     - 11
+     - 2
      - not split out
-   * - Verilator, rename
+   * - Verilator, rename, formal size
      - PASS
-     - 19
+     - 3
+     - not split out
+   * - Verilator, rename, two-checkpoint size
+     - PASS
+     - 21
+     - not split out
+   * - Verilator, rename, one-register size
+     - PASS
+     - 8
      - not split out
    * - Verilator, VIQ and tag pool with their bound checkers
      - PASS
-     - 20
+     - 1
      - not split out
    * - Verilator, ordering check, 6 loads and 4 stores
      - PASS
-     - 14
+     - 1
      - not split out
+
+``make formal-long`` runs ``rename.reg1_rob8_kind`` alone. It passed in
+366 s of wall-clock time and 327 s of CPU time.
 
 Checks of the checks
 --------------------
@@ -477,14 +584,22 @@ show that the properties are not vacuous:
 - dropping the same-cycle insert order from the age matrix fails
   ``ok_age_order`` at step 3;
 - ending an MSHR fill after three beats fails ``ok_filled_beats`` at step 7;
-- dropping the in-group forwarding of the last rename slot fails
-  ``ok_flight_order`` at step 3;
+- dropping the in-group forwarding into the last rename slot fails
+  ``ok_flight_order`` and ``ok_map_owned`` in ``rename.bmc4`` at step 3;
 - letting the memorization bit verify its tag in the cycle the row is
   invalidated fails ``ok_verify_sound`` at step 10;
 - removing a tag-owning row before its own tag resolves fails ``ok_shadow``
   and ``ok_owners`` at step 5;
 - a kill that frees only its own checkpoint and not the younger ones fails
   ``ok_ckpt_valid`` in ``rename.ckpt3_bmc8`` at step 5.
+
+The same two faults, and a kill that leaves the free-list head at its pop
+position instead of the checkpoint's head, each fail the induction step of
+``rename.reg1_kind`` and of ``rename.ckpt2_kind``. A bounded run of depth 10 at the one-register size
+gives a trace from reset for each: ``ok_ckpt_valid`` fails at step 5 for the
+kill that frees only its own checkpoint, ``ok_list_heads`` at step 5 for the
+head, and ``ok_flight_order`` and ``ok_map_owned`` at step 3 for the
+forwarding.
 
 The ordering check was run the same way, as a bounded proof of depth 12 at 3
 loads, against a copy of ``ooe_lq_order_check`` with each of these faults:
@@ -513,10 +628,9 @@ a legal environment: taking a report for a row that is not issued (the
 load-store unit reports only issued rows) and taking a request for a tag that
 is resolving (a row requests its own tag once).
 
-The same fault of the nested kill passes ``rename.bmc4`` and
-``rename.ckpt2_bmc5``, because neither reaches a kill with two checkpoints
-held, and the Verilator run fails it on ``a_ckpt_valid`` within about 100
-cycles.
+The fault of the nested kill passes ``rename.bmc4``, which does not reach a
+kill with two checkpoints held, and the Verilator run fails it on
+``a_ckpt_valid`` within about 100 cycles.
 
 The rename wrapper found no fault in the RTL. Its early failures in simulation
 were all in the shadow model (a kill did not release the killed branch's hold
@@ -529,26 +643,14 @@ states, which the lemmas now exclude.
 What is not proved
 ------------------
 
-- Rename is bounded. The register numbers, the RAT and the list positions
-  are proved for one cycle of operation at the formal size and for two at the
-  two-checkpoint size, which does not reach a nested kill or a commit
-  between a checkpoint and its kill. The checkpoint valid bits and older
-  vectors are proved for five cycles, which reaches a kill of the oldest of
-  three held checkpoints. Earlier runs of abc pdr for up to thirteen minutes,
-  abc bmc3 and smtbmc with yices, boolector and bitwuzla all stalled one step
-  past the depth of ``rename.bmc4``. We then tried k-induction of depth 2,
-  with a lemma that tied each held checkpoint to its branch in the shadow
-  ROB, and abc pdr, on the checkpoint bookkeeping with and without the list
-  pointers. None finished within three to five minutes, which is past what
-  CI can spend, and the lemma was dropped. Run alone at the formal size to
-  depth 6, ``ok_ckpt_valid``, ``ok_ckpt_order`` and ``ok_free_count`` finish
-  in seconds while ``ok_list_heads`` stalls, and at the two-checkpoint size
-  with an 8-op shadow ROB ``ok_partition``, ``ok_flight_order`` and
-  ``ok_rat_model`` stall alone at depth 5. The cost lies in counting
-  destinations over the shadow ROB and in the partition of register numbers.
-  The Verilator run is the evidence for longer sequences. A next step is to
-  keep each op's list position in the shadow ROB, so that no check counts
-  over it.
+- Rename is proved unbounded at reduced sizes only. In ``make formal`` both
+  unbounded proofs have a 4-op shadow ROB, so the free list never runs
+  empty. That case is proved only at the one-register size by
+  ``make formal-long``. At the formal size (8 registers, 3 checkpoints,
+  8-op shadow ROB) every property is proved for one cycle of operation and
+  the checkpoint bookkeeping for five. k-induction of depth 2 there was
+  stopped after 19 minutes without a result (smtbmc bitwuzla). The
+  Verilator run at the formal size is the evidence for it.
 - The MSHR line uniqueness rests on the controller's rule that it allocates
   only after a miss in every MSHR. ``ooe_dcache_ctrl`` itself is not in the
   proof.

@@ -839,7 +839,7 @@ in ``dv/known_issues.txt``), unless the tree column names an earlier one.
      - ``mutants``, ``mutant-eqy-m03``
      - current
    * - formal
-     - 17 of 17 (proofs and simulation runs)
+     - 22 of 22 (proofs and simulation runs)
      - ``formal``
      - current
    * - flop hold (limit 90%)
