@@ -257,6 +257,10 @@ port                                  dir   width                meaning
 ``train_valid``                       in    1                    a load completed with its computed address
 ``train_pc``                          in    64                   its pc
 ``train_addr``                        in    40                   its address
+``checkpoint_valid``                  in    1                    the renamed group took a branch checkpoint
+``checkpoint_id``                     in    4                    its checkpoint
+``kill_valid``                        in    1                    branch redirect, kills what follows the checkpoint
+``kill_checkpoint``                   in    4                    the killed branch's checkpoint
 ``flush_valid``                       in    1                    commit-time flush (in-flight instance state)
 ====================================  ====  ===================  ===================================================
 
@@ -303,15 +307,19 @@ Lookup
 ~~~~~~
 
 In the predict cycle a slot that was granted its bank read and hits its entry
-forms the stride address and, when allowed, the context address.
+forms the stride address and, when allowed, the context address. Below, *k*
+is the number of earlier slots of the group whose ``lookup_valid`` is set
+and whose ``pc[19:2]`` equals the slot's own.
 
-- The stride base and stride come from the slot's in-flight record (below) if
-  one matches ``pc[19:2]``, and otherwise from *E*.last and *E*.stride. The
-  stride address is base + sext(stride).
-- The stride component is ready when *E*.stride_conf >= 2.
-- The context component is ready when *E*.ctx_valid is set, *E*.ctx_conf >= 2
-  and no in-flight record matches, because the entry's context prediction is
-  only for the instance after the last trained one.
+- If an in-flight record (next section) matches ``pc[19:2]``, the stride
+  address is *E*.last + sext(*R*.stride) x *m*, where *R* is the record and
+  *m* is *R*.accepted - *R*.trained + 1 + *k* taken as a signed 7-bit value.
+- Otherwise the stride address is *E*.last + sext(*E*.stride) x (1 + *k*).
+- The stride component is ready when *E*.stride_conf >= 2 and, if a record
+  matches, its stride is known.
+- The context component is ready when *E*.ctx_valid is set, *E*.ctx_conf >= 2,
+  no in-flight record matches and *k* is 0, because the entry's context
+  prediction is only for the instance after the last trained one.
 - The context address is chosen when the context component is ready and
   either *E*.chooser >= 2 or the stride component is not ready.
 
@@ -322,52 +330,97 @@ is ready. ``predict_addr`` is the chosen address. It is meaningful only with
 Bank grants in the lookup cycle:
 
 - A training whose ``train_pc[3:2]`` selects the bank takes the read port, so a
-  training never waits. Lookups of that bank get no prediction.
-- Otherwise the lowest slot with ``lookup_valid`` in the bank is granted and
-  later slots in the same bank get no prediction. A repeated pc in the group
-  therefore predicts only in its first slot.
+  training never waits.
+- Otherwise the lowest slot with ``lookup_valid`` in the bank takes the port.
+- A later slot of the bank is granted when its ``pc[11:4]`` equals the index
+  that the port reads (the training's or the first slot's), because it reads
+  the same entry. Other slots of the bank get no prediction.
 - A lookup made in a flush cycle gives no prediction.
 
 In-flight instances
 ~~~~~~~~~~~~~~~~~~~
 
-Eight in-flight records in flops give each instance of a load in flight its
-own address. A record holds a valid bit, the key ``pc[19:2]`` (18 bits), the
-speculative last address (40 bits) and the stride (16 bits). Rename raises
-``lookup_accept`` in the predict cycle for every looked-up slot that it
-renames, whether or not it takes the prediction, so that every instance is
-counted. An accept for a slot whose ``lookup_valid`` was low is ignored.
+Eight in-flight records in flops count the instances of a load that rename
+has taken and that have not trained yet. Rename raises ``lookup_accept`` in
+the predict cycle for every looked-up slot that it renames, whether or not it
+takes the prediction, so that every instance is counted. Rename accepts a
+prefix of the group. An accept for a slot whose ``lookup_valid`` was low is
+ignored, and so is every accept in a kill or flush cycle.
 
-For an accepted slot, the instance address is the address the slot predicted
-or would have predicted (the chosen address above, also when
-``predict_valid`` is low). At the end of the predict cycle:
+==================  ====  =====================================================
+field               bits  contents
+==================  ====  =====================================================
+valid               1     record holds a load
+key                 18    ``pc[19:2]``
+accepted            7     accepted instances, modulo 128
+trained             7     trainings counted, modulo 128
+stride              16    the entry's stride as last seen
+stride_known        1     stride was written since the record was allocated
+youngest            16    low bits of the stride address of the youngest accepted instance
+youngest_known      1     that address was formed from a hit
+==================  ====  =====================================================
 
-- If a record matches the slot's key, its speculative last address becomes the
-  instance address. For such a slot the instance address is always the
-  record's speculative last address plus its stride, whether or not the slot
-  was granted or hit. Only the lowest accepted slot that matches a record
-  updates it, because rename never renames two instances of one load in a
-  cycle.
-- If no record matches and the slot was granted and hit, a record is
-  allocated with the key, the instance address and *E*.stride. Allocations take
-  records in ring order from a pointer that advances by one for each, in slot
-  order. An allocation replaces whatever the record held, and wins over an
-  update or a free of that record in the same cycle.
-- A granted slot that missed its entry and has no record changes nothing.
+A record is idle when it is not valid or its two counts are equal. An idle
+record gives the same stride address as no record. The number of instances of
+one load in flight is bounded by the load queue (48 entries), so *m* does not
+wrap in normal operation. The RTL keeps accepted and the difference
+accepted - trained, which is all that a lookup and a kill need.
 
-A training frees the record that matches ``train_pc[19:2]`` in its write cycle
-(T2 below) when:
+At the end of the predict cycle:
 
-- the training does not follow the stride (the entry missed, or *A* differs
-  from *E*.last + sext(*E*.stride)), or
-- *A* equals the record's speculative last address, so every counted instance
-  has trained, unless an accept updates that record in the same cycle.
+- A record that matches accepted slots adds their number to accepted, and
+  its youngest becomes the stride address of the last of them, known when
+  that slot was granted and hit and the record's stride was known.
+- The first accepted slot of a key that no record matches allocates the
+  lowest idle record that no slot of the cycle matches. The record gets the
+  key, accepted equal to the number of accepted slots of that key, trained 0,
+  youngest as above, and the entry's stride, known when the slot was granted
+  and hit. When no record is idle, nothing is allocated and the instances of
+  that key are not counted.
+- A record that a granted, hitting slot matches takes *E*.stride and sets
+  stride_known.
 
-A flush clears every record and sets the ring pointer to 0 at the end of its
-cycle. Accepts in a flush cycle are ignored. The predictor sees no branch kill.
-An accepted instance that is killed leaves its record one stride ahead, so
-later instances of that load are predicted one stride too far until a
-training frees the record.
+A training in its write cycle (T2 below) acts on the record of its key:
+
+- trained is set to accepted when youngest_known is set and *A*\[15:0] equals
+  youngest, because then every accepted instance has trained. This repairs a
+  count that a load trained twice (a reissue) has moved.
+- Otherwise trained is incremented.
+- The record's stride becomes the new entry's stride and stride_known is set.
+  This also applies to a record allocated in that cycle with the training's
+  key, whose trained count stays 0.
+
+A training is never undone. Note that a load on the wrong path can train
+before its branch resolves, because ``train_valid`` comes from the load
+pipe. It moves *E*.last and trained by one instance each, so when the wrong
+path follows the same stride, the stride address stays right after the kill
+restores accepted, with *n* negative until the path is trained again.
+
+Branch checkpoints
+~~~~~~~~~~~~~~~~~~
+
+Each of the 12 checkpoints keeps a copy of the eight accepted counts and a
+stale bit per record. The copy is written only when ``checkpoint_valid`` is
+raised for that checkpoint in a cycle with no kill or flush, and it holds the
+counts after that cycle's accepts, because the branch is the last op of its
+group. The same write clears the checkpoint's stale bits. An allocation sets
+the record's stale bit in every other checkpoint.
+
+A kill (``kill_valid`` without ``flush_valid``) acts at the end of its cycle:
+
+- every record's accepted is loaded from the copy of ``kill_checkpoint``;
+- a record whose stale bit is set in that checkpoint becomes invalid,
+  because every instance it counts is younger than the branch;
+- youngest_known is cleared where accepted changes;
+- trained, stride and the entries are kept, and the caught-up rule does not
+  act in the kill cycle.
+
+The restore is exact for nested checkpoints, because a younger kill never
+touches the copies of older checkpoints and a record's stale bit stays set in
+an older checkpoint once it is allocated after it. A record that was reused
+by a wrong-path allocation loses its earlier load's count. That load was idle
+when it was replaced, so its instances after the checkpoint had all trained,
+and its next addresses come out that many strides too far.
 
 Training
 ~~~~~~~~
@@ -383,12 +436,14 @@ T0      ``train_*`` arrive. The entry's bank read port reads the entry.
 T1      The entry is known. The new entry is formed except its context fields, and
         the context table's read port reads slot(new history, pc).
 T2      The context slot is known. The entry is written, its valid bit is set, the
-        context table slot(*E*.history, pc) is written with *A*, and in-flight
-        records are freed.
+        context table slot(*E*.history, pc) is written with *A*, and the
+        in-flight record of the key counts the training.
 ======  ==============================================================================
 
 A training whose T0 is cycle *t* is seen by lookups made in cycle *t*\+2 or
-later, whose predictions come out in *t*\+3. Every training sees the complete
+later, whose predictions come out in *t*\+3. Its record counts it at the end
+of cycle *t*\+2, so a prediction always pairs *E*.last with a trained count
+that includes the same trainings. Every training sees the complete
 result of every earlier training, whatever the gap between them, through
 bypasses from T2 and from the write of the cycle before. The result is the
 same as applying trainings one at a time in order.
@@ -426,12 +481,13 @@ Reset and flush
 ~~~~~~~~~~~~~~~
 
 Reset clears every entry valid bit, every context slot valid bit, every
-in-flight record, the ring pointer and the lookup and training pipeline
-registers. Array contents are not reset and are only used under a valid bit.
-The first lookup after reset gives no prediction, and a training in the first
-cycle after reset is taken. ``flush_valid`` clears only the in-flight records,
-the ring pointer and the lookup in its cycle. It does not stop a training in
-progress.
+in-flight record with its counts, the stale bits (set) and the lookup and
+training pipeline registers. Array contents and checkpoint copies are not
+reset and are only used under a valid or stale bit. The first lookup after
+reset gives no prediction, and a training in the first cycle after reset is
+taken. ``flush_valid`` clears only the in-flight records, the stale bits (set)
+and the lookup in its cycle, and wins over a kill in the same cycle. It does
+not stop a training in progress.
 
 Store-set predictor
 -------------------

@@ -579,7 +579,8 @@ counts as a failure.
    * - ``test-lap``
      - load-address predictor against its model on two seeds: stride,
        context and chooser learning, in-flight records, training of the
-       bank looked up in every cycle, saturated traffic
+       bank looked up in every cycle, kills of nested checkpoints, saturated
+       traffic with one load repeated in a group
    * - ``test-store-set``, ``test-governor``
      - store-set predictor and governor against their models, with resets
        in traffic and cover points counted by the models (a point not
@@ -594,10 +595,12 @@ only at the top level. Three copies of the model, each with one wrong rule,
 failed against the RTL, which shows that the comparison is sharp.
 
 The LAP testbench measures accuracy and coverage at the predictor's ports.
-In saturated traffic an accepted instance without an in-flight record is not
-counted, and a record allocated late starts from the last trained address, so
-the constant-stride accuracy falls well below the light-traffic figure. This
-follows from the specified design and is listed as a known issue.
+Its front end takes a checkpoint on about a third of the accepted groups and
+kills a random live checkpoint, nested or not. A kill returns every load to
+its next instance at the checkpoint and drops the younger instances, also
+those that have trained already, as wrong-path loads do in the engine. Two
+copies of the RTL, one that ignores the kill and one that ignores the stale
+bits, failed the nested-kill test.
 
 Faults found and the tests that now cover them
 ~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~

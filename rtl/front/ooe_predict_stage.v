@@ -56,6 +56,10 @@ module ooe_predict_stage #(
     input wire                       store_exec_valid,
     input wire [  `OOE_SQ_IDX_W-1:0] store_exec_sq_index,
     input wire [  `OOE_SQ_DEPTH-1:0] kill_sq_mask,
+    input wire                       checkpoint_valid,
+    input wire [    `OOE_CKPT_W-1:0] checkpoint_id,
+    input wire                       kill_valid,
+    input wire [    `OOE_CKPT_W-1:0] kill_checkpoint,
     input wire                       flush_valid,
 
     // GOVERNOR
@@ -137,17 +141,21 @@ module ooe_predict_stage #(
 
   // Every renamed load counts as an instance, whether or not rename used its prediction.
   ooe_lap u_lap (
-      .clk          (clk),
-      .rst_n        (rst_n),
-      .lookup_valid (next_load),
-      .lookup_pc    (next_pc),
-      .predict_valid(lap_predict_valid),
-      .predict_addr (lap_predict_addr),
-      .lookup_accept(take & plain_load),
-      .train_valid  (lap_train_valid),
-      .train_pc     (lap_train_pc),
-      .train_addr   (lap_train_addr),
-      .flush_valid  (flush_valid)
+      .clk             (clk),
+      .rst_n           (rst_n),
+      .lookup_valid    (next_load),
+      .lookup_pc       (next_pc),
+      .predict_valid   (lap_predict_valid),
+      .predict_addr    (lap_predict_addr),
+      .lookup_accept   (take & plain_load),
+      .train_valid     (lap_train_valid),
+      .train_pc        (lap_train_pc),
+      .train_addr      (lap_train_addr),
+      .checkpoint_valid(checkpoint_valid),
+      .checkpoint_id   (checkpoint_id),
+      .kill_valid      (kill_valid),
+      .kill_checkpoint (kill_checkpoint),
+      .flush_valid     (flush_valid)
   );
 
   // ---------------------------------------------------------------------------

@@ -1,4 +1,5 @@
 // Load-address predictor with stride and context components.
+`include "ooe_defs.vh"
 `include "ooe_lap_defs.vh"
 
 module ooe_lap (
@@ -22,7 +23,12 @@ module ooe_lap (
     /* verilator lint_on UNUSEDSIGNAL */
     input wire [39:0] train_addr,
 
-    input wire flush_valid
+    // RECOVERY
+    input wire                   checkpoint_valid,
+    input wire [`OOE_CKPT_W-1:0] checkpoint_id,
+    input wire                   kill_valid,
+    input wire [`OOE_CKPT_W-1:0] kill_checkpoint,
+    input wire                   flush_valid
 );
 
   localparam NUM_SLOTS = 4;
@@ -33,12 +39,17 @@ module ooe_lap (
   localparam STRIDE_W = `OOE_LAP_STRIDE_W;
   localparam ENTRY_W = `OOE_LAPE_W;
   localparam NUM_RECORDS = `OOE_LAP_RECORDS;
-  localparam RECORD_W = `OOE_LAP_RECORD_W;
+  localparam NUM_CKPT = `OOE_NUM_CKPT;
+  localparam COUNT_W = `OOE_LAP_COUNT_W;
+  localparam FACTOR_W = `OOE_LAP_FACTOR_W;
+  localparam PRODUCT_W = STRIDE_W + FACTOR_W;
+  localparam YOUNGEST_W = `OOE_LAP_YOUNGEST_W;
 
   wire [KEY_W-1:0] train_key = train_pc[19:2];
   wire [KEY_W-1:0] lookup_key[0:NUM_SLOTS-1];
 
   genvar g;
+  genvar r;
   generate
     for (g = 0; g < NUM_SLOTS; g = g + 1) begin : g_key
       assign lookup_key[g] = lookup_pc[g*64+2+:KEY_W];
@@ -47,7 +58,7 @@ module ooe_lap (
 
   // BANK GRANTS
   // A training takes its bank's read port, and otherwise the lowest slot in
-  // the bank gets it.
+  // the bank gets it. A later slot that reads the same index shares the read.
   reg [NUM_SLOTS-1:0] lookup_grant;
   reg [  INDEX_W-1:0] bank_read_index[0:NUM_BANKS-1];
 
@@ -55,6 +66,7 @@ module ooe_lap (
     integer bank;
     integer slot;
     reg [NUM_BANKS-1:0] bank_taken;
+    reg [1:0] slot_bank;
     bank_taken = {NUM_BANKS{1'b0}};
     for (bank = 0; bank < NUM_BANKS; bank = bank + 1) begin
       bank_read_index[bank] = {INDEX_W{1'b0}};
@@ -64,11 +76,35 @@ module ooe_lap (
       end
     end
     for (slot = 0; slot < NUM_SLOTS; slot = slot + 1) begin
+      slot_bank = lookup_key[slot][1:0];
       lookup_grant[slot] = 1'b0;
-      if (lookup_valid[slot] && !bank_taken[lookup_key[slot][1:0]]) begin
-        lookup_grant[slot] = 1'b1;
-        bank_taken[lookup_key[slot][1:0]] = 1'b1;
-        bank_read_index[lookup_key[slot][1:0]] = lookup_key[slot][9:2];
+      if (lookup_valid[slot]) begin
+        if (!bank_taken[slot_bank]) begin
+          lookup_grant[slot] = 1'b1;
+          bank_taken[slot_bank] = 1'b1;
+          bank_read_index[slot_bank] = lookup_key[slot][9:2];
+        end else if (bank_read_index[slot_bank] == lookup_key[slot][9:2]) begin
+          lookup_grant[slot] = 1'b1;
+        end
+      end
+    end
+  end
+
+  // SAME-KEY SLOTS
+  reg [NUM_SLOTS-1:0] lookup_same  [0:NUM_SLOTS-1];  // earlier slots with the same key
+  reg [          1:0] lookup_before[0:NUM_SLOTS-1];
+
+  always @* begin : same_key_logic
+    integer slot;
+    integer earlier;
+    for (slot = 0; slot < NUM_SLOTS; slot = slot + 1) begin
+      lookup_same[slot]   = {NUM_SLOTS{1'b0}};
+      lookup_before[slot] = 2'd0;
+      for (earlier = 0; earlier < slot; earlier = earlier + 1) begin
+        if (lookup_valid[earlier] && (lookup_key[earlier] == lookup_key[slot])) begin
+          lookup_same[slot][earlier] = 1'b1;
+          lookup_before[slot] = lookup_before[slot] + 2'd1;
+        end
       end
     end
   end
@@ -114,10 +150,12 @@ module ooe_lap (
   wire [1:0] bypass_bank;
   wire [INDEX_W-1:0] bypass_index;
   wire [ENTRY_W-1:0] bypass_data;
-  wire free_valid;
-  wire [KEY_W-1:0] free_key;
-  wire free_break;
-  wire [ADDR_W-1:0] free_addr;
+  wire count_valid;
+  wire [KEY_W-1:0] count_key;
+  // The caught-up check compares the low address bits only.
+  /* verilator lint_off UNUSEDSIGNAL */
+  wire [ADDR_W-1:0] count_addr;
+  /* verilator lint_on UNUSEDSIGNAL */
 
   ooe_lap_train u_train (
       .clk              (clk),
@@ -135,16 +173,17 @@ module ooe_lap (
       .bypass_bank_reg  (bypass_bank),
       .bypass_index_reg (bypass_index),
       .bypass_data_reg  (bypass_data),
-      .free_valid       (free_valid),
-      .free_key         (free_key),
-      .free_break       (free_break),
-      .free_addr        (free_addr)
+      .count_valid      (count_valid),
+      .count_key        (count_key),
+      .count_addr       (count_addr)
   );
 
   // PREDICT STAGE REGISTERS
   reg [NUM_SLOTS-1:0] predict_lookup_reg;
   reg [NUM_SLOTS-1:0] predict_grant_reg;
   reg [    KEY_W-1:0] predict_key_reg    [0:NUM_SLOTS-1];
+  reg [NUM_SLOTS-1:0] predict_same_reg   [0:NUM_SLOTS-1];
+  reg [          1:0] predict_before_reg [0:NUM_SLOTS-1];
 
   always @(posedge clk) begin
     if (!rst_n || flush_valid) begin
@@ -160,7 +199,9 @@ module ooe_lap (
     for (g = 0; g < NUM_SLOTS; g = g + 1) begin : g_predict_key
       always @(posedge clk) begin
         if (lookup_valid[g]) begin
-          predict_key_reg[g] <= lookup_key[g];
+          predict_key_reg[g]    <= lookup_key[g];
+          predict_same_reg[g]   <= lookup_same[g];
+          predict_before_reg[g] <= lookup_before[g];
         end
       end
     end
@@ -168,15 +209,46 @@ module ooe_lap (
 
   // IN-FLIGHT RECORDS
   reg [NUM_RECORDS-1:0] record_valid_reg;
-  reg [      KEY_W-1:0] record_key_reg   [0:NUM_RECORDS-1];
-  reg [     ADDR_W-1:0] record_last_reg  [0:NUM_RECORDS-1];
-  reg [   STRIDE_W-1:0] record_stride_reg[0:NUM_RECORDS-1];
-  reg [   RECORD_W-1:0] ring_pointer_reg;
+  reg [      KEY_W-1:0] record_key_reg            [0:NUM_RECORDS-1];
+  reg [    COUNT_W-1:0] record_accepted_reg       [0:NUM_RECORDS-1];
+  reg [    COUNT_W-1:0] record_pending_reg        [0:NUM_RECORDS-1];  // accepted, not trained
+  reg [   STRIDE_W-1:0] record_stride_reg         [0:NUM_RECORDS-1];
+  reg [NUM_RECORDS-1:0] record_stride_known_reg;
+  reg [ YOUNGEST_W-1:0] record_youngest_reg       [0:NUM_RECORDS-1];
+  reg [NUM_RECORDS-1:0] record_youngest_known_reg;
+
+  // Signed product of a stride and a small multiple, as a tree of shifted adds.
+  function [PRODUCT_W-1:0] stride_multiple;
+    input [STRIDE_W-1:0] stride;
+    input [FACTOR_W-1:0] factor;
+    reg [PRODUCT_W-1:0] wide;
+    reg [PRODUCT_W-1:0] part0;
+    reg [PRODUCT_W-1:0] part1;
+    reg [PRODUCT_W-1:0] part2;
+    reg [PRODUCT_W-1:0] part3;
+    reg [PRODUCT_W-1:0] part4;
+    reg [PRODUCT_W-1:0] part5;
+    reg [PRODUCT_W-1:0] part6;
+    begin
+      wide = {{FACTOR_W{stride[STRIDE_W-1]}}, stride};
+      part0 = factor[0] ? wide : {PRODUCT_W{1'b0}};
+      part1 = factor[1] ? (wide << 1) : {PRODUCT_W{1'b0}};
+      part2 = factor[2] ? (wide << 2) : {PRODUCT_W{1'b0}};
+      part3 = factor[3] ? (wide << 3) : {PRODUCT_W{1'b0}};
+      part4 = factor[4] ? (wide << 4) : {PRODUCT_W{1'b0}};
+      part5 = factor[5] ? (wide << 5) : {PRODUCT_W{1'b0}};
+      // factor bit 6 weighs -64
+      part6 = factor[6] ? (~(wide << 6) + 1'b1) : {PRODUCT_W{1'b0}};
+      stride_multiple = ((part0 + part1) + (part2 + part3)) + ((part4 + part5) + part6);
+    end
+  endfunction
 
   // PREDICTION
   reg [  NUM_SLOTS-1:0] slot_hit;
-  reg [NUM_RECORDS-1:0] slot_match       [  0:NUM_SLOTS-1];
-  reg [   STRIDE_W-1:0] slot_entry_stride[  0:NUM_SLOTS-1];
+  reg [  NUM_SLOTS-1:0] slot_known;  // stride address is the instance address
+  reg [NUM_RECORDS-1:0] slot_match                                            [0:NUM_SLOTS-1];
+  reg [   STRIDE_W-1:0] slot_entry_stride                                     [0:NUM_SLOTS-1];
+  reg [     ADDR_W-1:0] slot_stride_addr                                      [0:NUM_SLOTS-1];
 
   always @* begin : predict_logic
     integer slot;
@@ -189,9 +261,15 @@ module ooe_lap (
     reg [ENTRY_W-1:0] entry;
     /* verilator lint_on UNUSEDSIGNAL */
     reg entry_valid;
-    reg [ADDR_W-1:0] base;
-    reg [STRIDE_W-1:0] stride;
+    reg [STRIDE_W-1:0] entry_stride;
     reg matched;
+    reg [COUNT_W-1:0] in_flight;
+    reg [STRIDE_W-1:0] record_stride;
+    reg record_known;
+    reg [FACTOR_W-1:0] factor;
+    reg [PRODUCT_W-1:0] offset;
+    reg [STRIDE_W+2:0] entry_offset;
+    reg [STRIDE_W+2:0] wide_stride;
     reg stride_ready;
     reg ctx_ready;
     reg use_ctx;
@@ -207,101 +285,266 @@ module ooe_lap (
 
       slot_hit[slot] = predict_lookup_reg[slot] && predict_grant_reg[slot] && entry_valid &&
           (entry[`OOE_LAPE_TAG_MSB:`OOE_LAPE_TAG_LSB] == predict_key_reg[slot][17:10]);
-      slot_entry_stride[slot] = entry[`OOE_LAPE_STRIDE_MSB:`OOE_LAPE_STRIDE_LSB];
+      entry_stride = entry[`OOE_LAPE_STRIDE_MSB:`OOE_LAPE_STRIDE_LSB];
+      slot_entry_stride[slot] = entry_stride;
 
       // record match, keys are unique
-      base = entry[`OOE_LAPE_LAST_MSB:`OOE_LAPE_LAST_LSB];
-      stride = entry[`OOE_LAPE_STRIDE_MSB:`OOE_LAPE_STRIDE_LSB];
+      in_flight = {COUNT_W{1'b0}};
+      record_stride = {STRIDE_W{1'b0}};
+      record_known = 1'b0;
       for (record = 0; record < NUM_RECORDS; record = record + 1) begin
         slot_match[slot][record] = record_valid_reg[record] &&
             (record_key_reg[record] == predict_key_reg[slot]);
         if (slot_match[slot][record]) begin
-          base   = record_last_reg[record];
-          stride = record_stride_reg[record];
+          in_flight = record_pending_reg[record];
+          record_stride = record_stride_reg[record];
+          record_known = record_stride_known_reg[record];
         end
       end
       matched = |slot_match[slot];
 
+      // stride address, from the record's count or the entry alone
+      factor = in_flight + {{(FACTOR_W - 2) {1'b0}}, predict_before_reg[slot]} +
+          {{(FACTOR_W - 1) {1'b0}}, 1'b1};
+      offset = stride_multiple(record_stride, factor);
+      wide_stride = {{3{entry_stride[STRIDE_W-1]}}, entry_stride};
+      case (predict_before_reg[slot])
+        2'd0: entry_offset = wide_stride;
+        2'd1: entry_offset = wide_stride << 1;
+        2'd2: entry_offset = wide_stride + (wide_stride << 1);
+        default: entry_offset = wide_stride << 2;
+      endcase
+      if (!matched) begin
+        offset = {{(PRODUCT_W - STRIDE_W - 3) {entry_offset[STRIDE_W+2]}}, entry_offset};
+      end
+      slot_stride_addr[slot] = entry[`OOE_LAPE_LAST_MSB:`OOE_LAPE_LAST_LSB] +
+          {{(ADDR_W - PRODUCT_W) {offset[PRODUCT_W-1]}}, offset};
+      slot_known[slot] = slot_hit[slot] && (!matched || record_known);
+
       // chooser
-      stride_ready = entry[`OOE_LAPE_STRIDE_CONF_MSB];
-      ctx_ready = entry[`OOE_LAPE_CTX_VALID] && entry[`OOE_LAPE_CTX_CONF_MSB] && !matched;
+      stride_ready = entry[`OOE_LAPE_STRIDE_CONF_MSB] && (!matched || record_known);
+      ctx_ready = entry[`OOE_LAPE_CTX_VALID] && entry[`OOE_LAPE_CTX_CONF_MSB] && !matched &&
+          (predict_before_reg[slot] == 2'd0);
       use_ctx = ctx_ready && (entry[`OOE_LAPE_CHOOSER_MSB] || !stride_ready);
 
       predict_valid[slot] = slot_hit[slot] && (stride_ready || ctx_ready);
       predict_addr[slot*ADDR_W+:ADDR_W] = use_ctx ?
-          entry[`OOE_LAPE_CTX_ADDR_MSB:`OOE_LAPE_CTX_ADDR_LSB] :
-          base + {{(ADDR_W - STRIDE_W) {stride[STRIDE_W-1]}}, stride};
+          entry[`OOE_LAPE_CTX_ADDR_MSB:`OOE_LAPE_CTX_ADDR_LSB] : slot_stride_addr[slot];
     end
   end
 
-  // RECORD UPDATE
-  wire [NUM_SLOTS-1:0] accept = lookup_accept & predict_lookup_reg & {NUM_SLOTS{!flush_valid}};
+  // RECORD SELECT
+  // Rename accepts a prefix of the group, so the last accepted slot of a key
+  // holds its youngest instance.
+  wire kill_restore = kill_valid && !flush_valid;
+  wire [NUM_SLOTS-1:0] accept = lookup_accept & predict_lookup_reg &
+      {NUM_SLOTS{!flush_valid && !kill_valid}};
   reg [NUM_RECORDS-1:0] record_allocate;
   reg [NUM_RECORDS-1:0] record_update;
-  reg [1:0] allocate_slot[0:NUM_RECORDS-1];
-  reg [1:0] update_slot[0:NUM_RECORDS-1];
-  reg [RECORD_W-1:0] ring_pointer_next;
+  reg [NUM_RECORDS-1:0] record_refresh;
+  reg [COUNT_W-1:0] record_add[0:NUM_RECORDS-1];
+  reg [1:0] record_slot[0:NUM_RECORDS-1];  // youngest accepted instance
+  reg [1:0] refresh_slot[0:NUM_RECORDS-1];
 
   always @* begin : record_select_logic
     integer slot;
+    integer later;
     integer record;
-    reg [RECORD_W-1:0] target;
-    target = ring_pointer_reg;
-    record_allocate = {NUM_RECORDS{1'b0}};
-    record_update = {NUM_RECORDS{1'b0}};
-    for (record = 0; record < NUM_RECORDS; record = record + 1) begin
-      allocate_slot[record] = 2'd0;
-      update_slot[record]   = 2'd0;
+    reg [NUM_RECORDS-1:0] record_free;
+    reg [NUM_RECORDS-1:0] looked_up;
+    reg placed;
+    reg [2:0] group_count;
+    reg [1:0] group_last;
+    looked_up = {NUM_RECORDS{1'b0}};
+    for (slot = 0; slot < NUM_SLOTS; slot = slot + 1) begin
+      if (predict_lookup_reg[slot]) looked_up = looked_up | slot_match[slot];
     end
-    for (slot = NUM_SLOTS - 1; slot >= 0; slot = slot - 1) begin
+    for (record = 0; record < NUM_RECORDS; record = record + 1) begin
+      record_free[record] = !looked_up[record] && (!record_valid_reg[record] ||
+          (record_pending_reg[record] == {COUNT_W{1'b0}}));
+      record_update[record] = 1'b0;
+      record_refresh[record] = 1'b0;
+      record_add[record] = {COUNT_W{1'b0}};
+      record_slot[record] = 2'd0;
+      refresh_slot[record] = 2'd0;
+    end
+
+    // accepts and stride refresh of matched records
+    for (slot = 0; slot < NUM_SLOTS; slot = slot + 1) begin
       for (record = 0; record < NUM_RECORDS; record = record + 1) begin
         if (accept[slot] && slot_match[slot][record]) begin
           record_update[record] = 1'b1;
-          update_slot[record]   = slot[1:0];
+          record_add[record] = record_add[record] + {{(COUNT_W - 1) {1'b0}}, 1'b1};
+          record_slot[record] = slot[1:0];
+        end
+        if (slot_hit[slot] && slot_match[slot][record]) begin
+          record_refresh[record] = 1'b1;
+          refresh_slot[record]   = slot[1:0];
         end
       end
     end
+
+    // allocation by the first accepted slot of an unmatched key
+    record_allocate = {NUM_RECORDS{1'b0}};
     for (slot = 0; slot < NUM_SLOTS; slot = slot + 1) begin
-      if (accept[slot] && slot_hit[slot] && !(|slot_match[slot])) begin
-        record_allocate[target] = 1'b1;
-        allocate_slot[target] = slot[1:0];
-        target = target + 1'b1;
+      group_count = 3'd0;
+      group_last  = slot[1:0];
+      for (later = slot; later < NUM_SLOTS; later = later + 1) begin
+        if (accept[later] && ((later == slot) || predict_same_reg[later][slot])) begin
+          group_count = group_count + 3'd1;
+          group_last  = later[1:0];
+        end
+      end
+      placed = 1'b0;
+      if (accept[slot] && (predict_before_reg[slot] == 2'd0) && !(|slot_match[slot])) begin
+        for (record = 0; record < NUM_RECORDS; record = record + 1) begin
+          if (!placed && record_free[record]) begin
+            placed = 1'b1;
+            record_free[record] = 1'b0;
+            record_allocate[record] = 1'b1;
+            record_add[record] = {{(COUNT_W - 3) {1'b0}}, group_count};
+            record_slot[record] = group_last;
+            record_refresh[record] = slot_hit[slot];
+            refresh_slot[record] = slot[1:0];
+          end
+        end
       end
     end
-    ring_pointer_next = target;
   end
 
-  always @(posedge clk) begin
-    if (!rst_n || flush_valid) begin
-      ring_pointer_reg <= {RECORD_W{1'b0}};
-    end else begin
-      ring_pointer_reg <= ring_pointer_next;
+  // CHECKPOINT COPIES
+  // A copy holds every record's accept count after the group that took the
+  // checkpoint. A stale bit marks a record allocated since, which a kill of
+  // that checkpoint invalidates, because all of its instances are younger.
+  wire capture_valid = checkpoint_valid && !kill_valid && !flush_valid;
+  wire [COUNT_W-1:0] record_accepted_next[0:NUM_RECORDS-1];
+  wire [NUM_CKPT*NUM_RECORDS*COUNT_W-1:0] checkpoint_accepted;
+  wire [NUM_CKPT*NUM_RECORDS-1:0] checkpoint_stale;
+
+  generate
+    for (g = 0; g < NUM_CKPT; g = g + 1) begin : g_checkpoint
+      reg  [NUM_RECORDS*COUNT_W-1:0] copy_reg;  // guarded by the stale bits, not reset
+      reg  [        NUM_RECORDS-1:0] stale_reg;
+      wire                           capture = capture_valid && (checkpoint_id == g);
+
+      for (r = 0; r < NUM_RECORDS; r = r + 1) begin : g_copy
+        always @(posedge clk) begin
+          if (capture) begin
+            copy_reg[r*COUNT_W+:COUNT_W] <= record_accepted_next[r];
+          end
+        end
+      end
+
+      always @(posedge clk) begin
+        if (!rst_n || flush_valid) begin
+          stale_reg <= {NUM_RECORDS{1'b1}};
+        end else if (capture) begin
+          stale_reg <= {NUM_RECORDS{1'b0}};
+        end else if (|record_allocate) begin
+          stale_reg <= stale_reg | record_allocate;
+        end
+      end
+
+      assign checkpoint_accepted[g*NUM_RECORDS*COUNT_W+:NUM_RECORDS*COUNT_W] = copy_reg;
+      assign checkpoint_stale[g*NUM_RECORDS+:NUM_RECORDS] = stale_reg;
     end
-  end
+  endgenerate
+
+  // RESTORE MUX
+  wire [NUM_RECORDS*COUNT_W-1:0] restore_accepted =
+      checkpoint_accepted[kill_checkpoint*NUM_RECORDS*COUNT_W+:NUM_RECORDS*COUNT_W];
+  wire [NUM_RECORDS-1:0] restore_stale = checkpoint_stale[kill_checkpoint*NUM_RECORDS+:NUM_RECORDS];
+
+  // RECORD UPDATE
+  wire [STRIDE_W-1:0] count_stride = entry_write_data[`OOE_LAPE_STRIDE_MSB:`OOE_LAPE_STRIDE_LSB];
 
   generate
     for (g = 0; g < NUM_RECORDS; g = g + 1) begin : g_record
-      wire free_match = free_valid && record_valid_reg[g] && (record_key_reg[g] == free_key);
-      wire free_stride = free_match && free_break;
-      wire free_caught_up = free_match && !record_update[g] && (record_last_reg[g] == free_addr);
+      wire [COUNT_W-1:0] restored = restore_accepted[g*COUNT_W+:COUNT_W];
+      wire [KEY_W-1:0] key_next = record_allocate[g] ? predict_key_reg[record_slot[g]] :
+          record_key_reg[g];
+      wire train_count = count_valid && record_valid_reg[g] && !record_allocate[g] &&
+          (record_key_reg[g] == count_key);
+      wire train_stride = count_valid && (key_next == count_key);
+      wire caught_up = record_youngest_known_reg[g] &&
+          (record_youngest_reg[g] == count_addr[YOUNGEST_W-1:0]) &&
+          !kill_restore;
+
+      assign record_accepted_next[g] = kill_restore ? restored :
+          record_allocate[g] ? record_add[g] : record_accepted_reg[g] + record_add[g];
 
       always @(posedge clk) begin
         if (!rst_n || flush_valid) begin
           record_valid_reg[g] <= 1'b0;
+        end else if (kill_restore && restore_stale[g]) begin
+          record_valid_reg[g] <= 1'b0;
         end else if (record_allocate[g]) begin
           record_valid_reg[g] <= 1'b1;
-        end else if (free_stride || free_caught_up) begin
-          record_valid_reg[g] <= 1'b0;
+        end
+      end
+
+      always @(posedge clk) begin
+        if (!rst_n) begin
+          record_accepted_reg[g] <= {COUNT_W{1'b0}};
+        end else if (kill_restore || record_allocate[g] || record_update[g]) begin
+          record_accepted_reg[g] <= record_accepted_next[g];
+        end
+      end
+
+      // A training that reaches the youngest accepted instance has all of them
+      // trained, which repairs a count thrown off by a repeated training.
+      wire [COUNT_W-1:0] trained_now = {{(COUNT_W - 1) {1'b0}}, train_count};
+      wire [COUNT_W-1:0] pending_next = record_allocate[g] ? record_add[g] :
+          kill_restore ? record_pending_reg[g] + restored - record_accepted_reg[g] - trained_now :
+          (train_count && caught_up) ? record_add[g] :
+          record_pending_reg[g] + record_add[g] - trained_now;
+
+      always @(posedge clk) begin
+        if (!rst_n) begin
+          record_pending_reg[g] <= {COUNT_W{1'b0}};
+        end else if (record_allocate[g] || kill_restore || record_update[g] || train_count) begin
+          record_pending_reg[g] <= pending_next;
         end
       end
 
       always @(posedge clk) begin
         if (record_allocate[g]) begin
-          record_key_reg[g]    <= predict_key_reg[allocate_slot[g]];
-          record_last_reg[g]   <= predict_addr[allocate_slot[g]*ADDR_W+:ADDR_W];
-          record_stride_reg[g] <= slot_entry_stride[allocate_slot[g]];
-        end else if (record_update[g]) begin
-          record_last_reg[g] <= predict_addr[update_slot[g]*ADDR_W+:ADDR_W];
+          record_key_reg[g] <= key_next;
+        end
+      end
+
+      always @(posedge clk) begin
+        if (train_stride) begin
+          record_stride_reg[g] <= count_stride;
+        end else if (record_refresh[g]) begin
+          record_stride_reg[g] <= slot_entry_stride[refresh_slot[g]];
+        end
+      end
+
+      always @(posedge clk) begin
+        if (!rst_n) begin
+          record_stride_known_reg[g] <= 1'b0;
+        end else if (train_stride || record_refresh[g]) begin
+          record_stride_known_reg[g] <= 1'b1;
+        end else if (record_allocate[g]) begin
+          record_stride_known_reg[g] <= 1'b0;
+        end
+      end
+
+      always @(posedge clk) begin
+        if (record_allocate[g] || record_update[g]) begin
+          record_youngest_reg[g] <= slot_stride_addr[record_slot[g]][YOUNGEST_W-1:0];
+        end
+      end
+
+      always @(posedge clk) begin
+        if (!rst_n || flush_valid) begin
+          record_youngest_known_reg[g] <= 1'b0;
+        end else if (kill_restore) begin
+          record_youngest_known_reg[g] <= record_youngest_known_reg[g] &&
+              (restored == record_accepted_reg[g]);
+        end else if (record_allocate[g] || record_update[g]) begin
+          record_youngest_known_reg[g] <= slot_known[record_slot[g]];
         end
       end
     end

@@ -9,10 +9,15 @@ module ooe_lap_checker (
     input wire [   3:0] predict_valid,
     input wire          train_valid,
     input wire [   1:0] train_bank,
+    input wire [   7:0] train_index,
+    input wire          kill_valid,
     input wire          flush_valid,
     input wire [   3:0] lookup_grant,
     input wire [   7:0] record_valid,
     input wire [ 143:0] record_keys,
+    input wire [  55:0] record_accepted,
+    input wire [  55:0] restore_accepted,
+    input wire [   7:0] restore_stale,
     input wire          entry_write_valid,
     input wire [   9:0] entry_write_slot,
     input wire [1023:0] entry_valid
@@ -22,25 +27,29 @@ module ooe_lap_checker (
   localparam KEY_W = `OOE_LAP_KEY_W;
 
   // SAME-BANK GRANTS
-  reg [3:0] bank_grants   [0:3];
-  reg       training_lost;
-  reg       duplicate_key;
+  reg training_lost;
+  reg index_split;
+  reg duplicate_key;
 
   always @* begin : grant_logic
     integer slot;
-    integer bank;
     integer other;
     reg [1:0] slot_bank;
-    for (bank = 0; bank < 4; bank = bank + 1) begin
-      bank_grants[bank] = 4'd0;
-    end
+    reg [7:0] slot_index;
     training_lost = 1'b0;
+    index_split   = 1'b0;
     for (slot = 0; slot < 4; slot = slot + 1) begin
-      slot_bank = lookup_pc[slot*64+2+:2];
+      slot_bank  = lookup_pc[slot*64+2+:2];
+      slot_index = lookup_pc[slot*64+4+:8];
       if (lookup_grant[slot]) begin
-        bank_grants[slot_bank][slot] = 1'b1;
-        if (train_valid && (train_bank == slot_bank)) begin
+        if (train_valid && (train_bank == slot_bank) && (train_index != slot_index)) begin
           training_lost = 1'b1;
+        end
+        for (other = 0; other < 4; other = other + 1) begin
+          if (lookup_grant[other] && (lookup_pc[other*64+2+:2] == slot_bank) &&
+              (lookup_pc[other*64+4+:8] != slot_index)) begin
+            index_split = 1'b1;
+          end
         end
       end
     end
@@ -59,19 +68,11 @@ module ooe_lap_checker (
   // BANK READ PORT
   a_training_wins :
   assert property (@(posedge clk) disable iff (!rst_n) !training_lost)
-  else $error("lookup granted the read port of a bank that a training reads");
+  else $error("lookup granted another index of a bank that a training reads");
 
-  a_grant_one_per_bank :
-  assert property (@(posedge clk) disable iff (!rst_n) $onehot0(
-      bank_grants[0]
-  ) && $onehot0(
-      bank_grants[1]
-  ) && $onehot0(
-      bank_grants[2]
-  ) && $onehot0(
-      bank_grants[3]
-  ))
-  else $error("two lookups granted one bank read port");
+  a_grant_one_index_per_bank :
+  assert property (@(posedge clk) disable iff (!rst_n) !index_split)
+  else $error("lookups granted two indexes of one bank");
 
   a_grant_needs_lookup :
   assert property (@(posedge clk) disable iff (!rst_n) (lookup_grant & ~lookup_valid) == 4'd0)
@@ -103,6 +104,21 @@ module ooe_lap_checker (
   assert property (@(posedge clk) disable iff (!rst_n) flush_valid |=> record_valid == 8'd0)
   else $error("in-flight record survives a flush");
 
+  // BRANCH KILL
+  a_kill_restores_counts :
+  assert property (@(posedge clk) disable iff (!rst_n) kill_valid && !flush_valid |=>
+      record_accepted == $past(
+      restore_accepted
+  ))
+  else $error("accept counts differ from the killed checkpoint's copy");
+
+  a_kill_drops_stale :
+  assert property (@(posedge clk) disable iff (!rst_n) kill_valid && !flush_valid |=>
+      (record_valid & $past(
+      restore_stale
+  )) == 8'd0)
+  else $error("record allocated after the killed checkpoint survives the kill");
+
   // TRAINING WRITE
   a_entry_valid_after_write :
   assert property (@(posedge clk) disable iff (!rst_n) entry_write_valid |=> entry_valid[$past(
@@ -120,6 +136,8 @@ bind ooe_lap ooe_lap_checker u_lap_checker (
     .predict_valid(predict_valid),
     .train_valid(train_valid),
     .train_bank(train_pc[3:2]),
+    .train_index(train_pc[11:4]),
+    .kill_valid(kill_valid),
     .flush_valid(flush_valid),
     .lookup_grant(lookup_grant),
     .record_valid(record_valid_reg),
@@ -133,6 +151,18 @@ bind ooe_lap ooe_lap_checker u_lap_checker (
       record_key_reg[1],
       record_key_reg[0]
     }),
+    .record_accepted({
+      record_accepted_reg[7],
+      record_accepted_reg[6],
+      record_accepted_reg[5],
+      record_accepted_reg[4],
+      record_accepted_reg[3],
+      record_accepted_reg[2],
+      record_accepted_reg[1],
+      record_accepted_reg[0]
+    }),
+    .restore_accepted(restore_accepted),
+    .restore_stale(restore_stale),
     .entry_write_valid(entry_write_valid),
     .entry_write_slot({entry_write_bank, entry_write_index}),
     .entry_valid(entry_valid_reg)

@@ -26,11 +26,10 @@ module ooe_lap_train (
     output reg [`OOE_LAP_INDEX_W-1:0] bypass_index_reg,
     output reg [     `OOE_LAPE_W-1:0] bypass_data_reg,
 
-    // IN-FLIGHT RECORD FREE
-    output wire                       free_valid,
-    output wire [ `OOE_LAP_KEY_W-1:0] free_key,
-    output wire                       free_break,
-    output wire [`OOE_LAP_ADDR_W-1:0] free_addr
+    // IN-FLIGHT RECORD TRAINING COUNT
+    output wire                       count_valid,
+    output wire [ `OOE_LAP_KEY_W-1:0] count_key,
+    output wire [`OOE_LAP_ADDR_W-1:0] count_addr
 );
 
   localparam ADDR_W = `OOE_LAP_ADDR_W;
@@ -70,7 +69,6 @@ module ooe_lap_train (
   reg  [HISTORY_W-1:0] t2_history_reg;
   reg  [          1:0] t2_ctx_conf_reg;  // before the slot valid check
   reg  [          1:0] t2_chooser_reg;
-  reg                  t2_stride_holds_reg;
   reg                  t2_ctx_write_reg;
   reg  [   SLOT_W-1:0] t2_write_slot_reg;
   reg  [   SLOT_W-1:0] t2_read_slot_reg;
@@ -166,19 +164,18 @@ module ooe_lap_train (
 
   always @(posedge clk) begin
     if (t1_valid_reg) begin
-      t2_key_reg          <= t1_key_reg;
-      t2_addr_reg         <= t1_addr_reg;
-      t2_tag_reg          <= t1_tag;
-      t2_stride_reg       <= new_stride;
-      t2_stride_conf_reg  <= new_stride_conf;
-      t2_history_reg      <= new_history;
-      t2_ctx_conf_reg     <= new_ctx_conf;
-      t2_chooser_reg      <= new_chooser;
-      t2_stride_holds_reg <= stride_holds;
-      t2_ctx_write_reg    <= hit;
-      t2_write_slot_reg   <= write_slot;
-      t2_read_slot_reg    <= read_slot;
-      t2_same_slot_reg    <= hit && (write_slot == read_slot);
+      t2_key_reg         <= t1_key_reg;
+      t2_addr_reg        <= t1_addr_reg;
+      t2_tag_reg         <= t1_tag;
+      t2_stride_reg      <= new_stride;
+      t2_stride_conf_reg <= new_stride_conf;
+      t2_history_reg     <= new_history;
+      t2_ctx_conf_reg    <= new_ctx_conf;
+      t2_chooser_reg     <= new_chooser;
+      t2_ctx_write_reg   <= hit;
+      t2_write_slot_reg  <= write_slot;
+      t2_read_slot_reg   <= read_slot;
+      t2_same_slot_reg   <= hit && (write_slot == read_slot);
     end
   end
 
@@ -246,10 +243,9 @@ module ooe_lap_train (
   assign entry_write_bank = t2_key_reg[1:0];
   assign entry_write_index = t2_key_reg[9:2];
 
-  assign free_valid = t2_valid_reg;
-  assign free_key = t2_key_reg;
-  assign free_break = !t2_stride_holds_reg;
-  assign free_addr = t2_addr_reg;
+  assign count_valid = t2_valid_reg;
+  assign count_key = t2_key_reg;
+  assign count_addr = t2_addr_reg;
 
   // BYPASS REGISTERS
   always @(posedge clk) begin

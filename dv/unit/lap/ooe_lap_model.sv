@@ -4,6 +4,8 @@ package ooe_lap_model_pkg;
   localparam int ENTRIES = 1024;
   localparam int CONTEXT_SLOTS = 1024;
   localparam int RECORDS = 8;
+  localparam int CHECKPOINTS = 12;
+  localparam int COUNT_W = 7;
   localparam int ADDR_W = 40;
   localparam int STRIDE_W = 16;
   localparam int NONE = -1;
@@ -24,11 +26,17 @@ package ooe_lap_model_pkg;
     bit [1:0] chooser;
   } lap_entry_t;
 
+  typedef bit [COUNT_W-1:0] count_t;
+
   typedef struct {
     bit        valid;
     bit [17:0] key;
-    addr_t     speculative_last;
+    count_t    accepted;
+    count_t    trained;
     stride_t   stride;
+    bit        stride_known;
+    addr_t     youngest;
+    bit        youngest_known;
   } lap_record_t;
 
   // one slot of the lookup register, read in the lookup cycle
@@ -37,6 +45,7 @@ package ooe_lap_model_pkg;
     bit [63:0]  pc;
     bit         granted;
     bit         hit;
+    int         same_before;  // earlier slots of the group with the same key
     lap_entry_t entry;
   } lap_lookup_t;
 
@@ -53,6 +62,7 @@ package ooe_lap_model_pkg;
     bit    from_context;
     bit    from_record;
     bit    granted_hit;
+    bit    allocated;  // accepted and took a record
   } lap_prediction_t;
 
   function automatic addr_t sext(stride_t stride);
@@ -65,6 +75,15 @@ package ooe_lap_model_pkg;
 
   function automatic bit [9:0] context_slot(bit [9:0] history, bit [63:0] pc);
     return history ^ pc[11:2];
+  endfunction
+
+  // stride times a signed multiple, modulo 2^40
+  function automatic addr_t stride_times(stride_t stride, int multiple);
+    return sext(stride) * addr_t'(multiple);
+  endfunction
+
+  function automatic int signed_count(count_t count);
+    return (count >= count_t'(1 << (COUNT_W - 1))) ? int'(count) - (1 << COUNT_W) : int'(count);
   endfunction
 
   function automatic bit [1:0] up(bit [1:0] count);
@@ -81,7 +100,8 @@ package ooe_lap_model_pkg;
     bit context_valid[CONTEXT_SLOTS];
     addr_t context_addr[CONTEXT_SLOTS];
     lap_record_t record[RECORDS];
-    int ring_pointer;
+    count_t checkpoint_accepted[CHECKPOINTS][RECORDS];
+    bit checkpoint_stale[CHECKPOINTS][RECORDS];
     lap_lookup_t lookup_reg[SLOTS];
     lap_train_t train_t1;
     lap_train_t train_t2;
@@ -89,11 +109,12 @@ package ooe_lap_model_pkg;
     // counters for the report
     int trainings_applied;
     int records_allocated;
-    int records_freed;
-    int allocations_over_update;  // an allocation replaced a record updated in its cycle
-    int allocations_over_free;  // an allocation replaced a record a training would free
-    int broken_frees_with_update;  // a broken stride freed a record updated in its cycle
-    int frees_held_by_update;  // a caught-up record kept because an accept moved it
+    int records_reused;  // allocated over an idle record
+    int allocations_refused;  // no free record
+    int catch_ups;  // training count set to the accept count
+    int kills;
+    int stale_drops;  // records dropped by a kill
+    int nested_kills;  // kills of a checkpoint with a younger live one
 
     function new();
       reset();
@@ -114,8 +135,14 @@ package ooe_lap_model_pkg;
     function void reset();
       foreach (entry_table[index]) entry_table[index].valid = 1'b0;
       foreach (context_valid[index]) context_valid[index] = 1'b0;
-      foreach (record[index]) record[index].valid = 1'b0;
-      ring_pointer = 0;
+      foreach (record[index]) begin
+        record[index].valid = 1'b0;
+        record[index].accepted = '0;
+        record[index].trained = '0;
+        record[index].stride_known = 1'b0;
+        record[index].youngest_known = 1'b0;
+      end
+      foreach (checkpoint_stale[id, index]) checkpoint_stale[id][index] = 1'b1;
       foreach (lookup_reg[index]) lookup_reg[index].valid = 1'b0;
       train_t1.valid = 1'b0;
       train_t2.valid = 1'b0;
@@ -189,114 +216,196 @@ package ooe_lap_model_pkg;
     // register and the records as they stand at the start of the cycle.
     function void step(input bit lookup_valid[SLOTS], input bit [63:0] lookup_pc[SLOTS],
                        input bit lookup_accept[SLOTS], input lap_train_t train,
-                       input bit flush_valid, output lap_prediction_t prediction[SLOTS]);
+                       input bit checkpoint_valid, input int checkpoint_id, input bit kill_valid,
+                       input int kill_checkpoint, input bit flush_valid,
+                       output lap_prediction_t prediction[SLOTS]);
       int matched[SLOTS];
-      addr_t instance_addr[SLOTS];
-      bit updated[RECORDS];
+      addr_t stride_addr[SLOTS];
+      bit known[SLOTS];
+      bit accept[SLOTS];
       lap_record_t next_record[RECORDS];
       bit allocated[RECORDS];
-      bit follows_stride;
+      bit looked_up[RECORDS];
       bit [3:0] bank_taken;
+      bit [7:0] bank_index[4];
+      bit kill_restore = kill_valid && !flush_valid;
 
       // PREDICT CYCLE
       for (int slot = 0; slot < SLOTS; slot++) begin
         lap_lookup_t lookup = lookup_reg[slot];
         bit stride_ready;
         bit context_ready;
-        addr_t stride_addr;
+        bit usable;
         prediction[slot] = '{default: '0};
         matched[slot] = lookup.valid ? record_match(lookup.pc) : NONE;
-        instance_addr[slot] = '0;
         if (matched[slot] != NONE) begin
-          stride_addr = record[matched[slot]].speculative_last + sext(record[matched[slot]].stride);
+          lap_record_t match = record[matched[slot]];
+          // the multiple wraps as a signed 7-bit value
+          int multiple = signed_count(match.accepted - match.trained + 1 + lookup.same_before);
+          stride_addr[slot] = lookup.entry.last + stride_times(match.stride, multiple);
+          usable = match.stride_known;
         end else begin
-          stride_addr = lookup.entry.last + sext(lookup.entry.stride);
+          stride_addr[slot] = lookup.entry.last + stride_times(lookup.entry.stride, 1 + lookup.same_before);
+          usable = 1'b1;
         end
+        known[slot] = lookup.valid && lookup.granted && lookup.hit && usable;
+        accept[slot] = lookup_accept[slot] && lookup.valid && !flush_valid && !kill_valid;
         if (!lookup.valid) continue;
         prediction[slot].from_record = (matched[slot] != NONE);
-        if (!lookup.granted || !lookup.hit) begin
-          instance_addr[slot] = stride_addr;
-          continue;
-        end
-        stride_ready = lookup.entry.stride_conf >= 2;
+        if (!lookup.granted || !lookup.hit) continue;
+        stride_ready = lookup.entry.stride_conf >= 2 && usable;
         context_ready = lookup.entry.ctx_valid && lookup.entry.ctx_conf >= 2 &&
-            matched[slot] == NONE;
+            matched[slot] == NONE && lookup.same_before == 0;
         if (context_ready && (lookup.entry.chooser >= 2 || !stride_ready)) begin
-          instance_addr[slot] = lookup.entry.ctx_addr;
+          prediction[slot].addr = lookup.entry.ctx_addr;
           prediction[slot].from_context = 1'b1;
         end else begin
-          instance_addr[slot] = stride_addr;
+          prediction[slot].addr = stride_addr[slot];
         end
         prediction[slot].valid = stride_ready || context_ready;
-        prediction[slot].addr = instance_addr[slot];
         prediction[slot].granted_hit = 1'b1;
       end
 
       // TRAINING WRITE (T2)
-      follows_stride = 1'b0;
-      if (train_t2.valid) follows_stride = apply_training(train_t2);
+      if (train_t2.valid) void'(apply_training(train_t2));
 
       // IN-FLIGHT RECORDS
       next_record = record;
-      foreach (updated[index]) begin
-        updated[index]   = 1'b0;
+      foreach (allocated[index]) begin
         allocated[index] = 1'b0;
+        looked_up[index] = 1'b0;
       end
-      if (flush_valid) begin
-        foreach (next_record[index]) next_record[index].valid = 1'b0;
-        ring_pointer = 0;
-      end else begin
-        for (int slot = 0; slot < SLOTS; slot++) begin
-          if (!lookup_accept[slot] || !lookup_reg[slot].valid) continue;
-          if (matched[slot] != NONE && !updated[matched[slot]]) begin
-            updated[matched[slot]] = 1'b1;
-            next_record[matched[slot]].speculative_last = instance_addr[slot];
-          end
-        end
+      for (int slot = 0; slot < SLOTS; slot++) begin
+        if (lookup_reg[slot].valid && matched[slot] != NONE) looked_up[matched[slot]] = 1'b1;
+      end
 
-        // an allocation replaces the record whatever else happens to it
-        for (int slot = 0; slot < SLOTS; slot++) begin
-          if (!lookup_accept[slot] || !lookup_reg[slot].valid) continue;
-          if (matched[slot] != NONE || !lookup_reg[slot].granted || !lookup_reg[slot].hit) continue;
-          if (updated[ring_pointer]) allocations_over_update++;
-          allocated[ring_pointer] = 1'b1;
-          next_record[ring_pointer].valid = 1'b1;
-          next_record[ring_pointer].key = lookup_reg[slot].pc[19:2];
-          next_record[ring_pointer].speculative_last = instance_addr[slot];
-          next_record[ring_pointer].stride = lookup_reg[slot].entry.stride;
-          ring_pointer = (ring_pointer + 1) % RECORDS;
-          records_allocated++;
+      // accepts and the stride seen by a lookup of a matched record
+      for (int slot = 0; slot < SLOTS; slot++) begin
+        if (matched[slot] == NONE) continue;
+        if (lookup_reg[slot].granted && lookup_reg[slot].hit) begin
+          next_record[matched[slot]].stride = lookup_reg[slot].entry.stride;
+          next_record[matched[slot]].stride_known = 1'b1;
         end
-        if (train_t2.valid) begin
-          int index = record_match(train_t2.pc);
-          bit caught_up = index != NONE && train_t2.addr == record[index].speculative_last;
-          if (index != NONE && allocated[index] && (!follows_stride || caught_up))
-            allocations_over_free++;
-          if (index != NONE && !allocated[index]) begin
-            if (!follows_stride && updated[index]) broken_frees_with_update++;
-            if (follows_stride && caught_up && updated[index]) frees_held_by_update++;
-            if (!follows_stride || (caught_up && !updated[index])) begin
-              next_record[index].valid = 1'b0;
-              records_freed++;
+        if (accept[slot]) begin
+          next_record[matched[slot]].accepted++;
+          next_record[matched[slot]].youngest = stride_addr[slot];
+          next_record[matched[slot]].youngest_known = known[slot];
+        end
+      end
+
+      // the first accepted slot of a key without a record allocates one
+      for (int slot = 0; slot < SLOTS; slot++) begin
+        int target = NONE;
+        if (!accept[slot] || lookup_reg[slot].same_before != 0 || matched[slot] != NONE) continue;
+        for (int index = 0; index < RECORDS; index++) begin
+          bit idle = !record[index].valid || record[index].accepted == record[index].trained;
+          if (target == NONE && !looked_up[index] && !allocated[index] && idle) target = index;
+        end
+        if (target == NONE) begin
+          allocations_refused++;
+          continue;
+        end
+        if (record[target].valid) records_reused++;
+        records_allocated++;
+        prediction[slot].allocated = 1'b1;
+        allocated[target] = 1'b1;
+        next_record[target].valid = 1'b1;
+        next_record[target].key = lookup_reg[slot].pc[19:2];
+        next_record[target].accepted = '0;
+        next_record[target].trained = '0;
+        next_record[target].stride_known = lookup_reg[slot].granted && lookup_reg[slot].hit;
+        next_record[target].stride = lookup_reg[slot].entry.stride;
+        for (int later = slot; later < SLOTS; later++) begin
+          if (!accept[later] || lookup_reg[later].pc[19:2] != lookup_reg[slot].pc[19:2]) continue;
+          next_record[target].accepted++;
+          next_record[target].youngest = stride_addr[later];
+          next_record[target].youngest_known = known[later];
+        end
+      end
+
+      // training count, and the stride of the training's key
+      if (train_t2.valid) begin
+        for (int index = 0; index < RECORDS; index++) begin
+          if (record[index].valid && !allocated[index] && record[index].key == train_t2.pc[19:2]) begin
+            if (record[index].youngest_known && record[index].youngest[15:0] == train_t2.addr[15:0] &&
+                !kill_restore) begin
+              next_record[index].trained = record[index].accepted;
+              catch_ups++;
+            end else begin
+              next_record[index].trained = record[index].trained + 1'b1;
             end
           end
+          if (next_record[index].key == train_t2.pc[19:2]) begin
+            next_record[index].stride = entry_table[int'(train_t2.pc[11:2])].stride;
+            next_record[index].stride_known = 1'b1;
+          end
+        end
+      end
+
+      // branch kill
+      if (kill_restore) begin
+        kills++;
+        for (int index = 0; index < RECORDS; index++) begin
+          next_record[index].accepted = checkpoint_accepted[kill_checkpoint][index];
+          if (checkpoint_accepted[kill_checkpoint][index] != record[index].accepted)
+            next_record[index].youngest_known = 1'b0;
+          if (checkpoint_stale[kill_checkpoint][index]) begin
+            if (record[index].valid) stale_drops++;
+            next_record[index].valid = 1'b0;
+          end
+        end
+      end
+
+      // checkpoint copies
+      for (int id = 0; id < CHECKPOINTS; id++) begin
+        for (int index = 0; index < RECORDS; index++) begin
+          if (flush_valid) begin
+            checkpoint_stale[id][index] = 1'b1;
+          end else if (checkpoint_valid && !kill_valid && id == checkpoint_id) begin
+            checkpoint_accepted[id][index] = next_record[index].accepted;
+            checkpoint_stale[id][index] = 1'b0;
+          end else if (allocated[index]) begin
+            checkpoint_stale[id][index] = 1'b1;
+          end
+        end
+      end
+
+      if (flush_valid) begin
+        foreach (next_record[index]) begin
+          next_record[index].valid = 1'b0;
+          next_record[index].youngest_known = 1'b0;
         end
       end
       record = next_record;
 
       // LOOKUP CYCLE
       bank_taken = '0;
-      if (train.valid) bank_taken[train.pc[3:2]] = 1'b1;
+      foreach (bank_index[bank]) bank_index[bank] = '0;
+      if (train.valid) begin
+        bank_taken[train.pc[3:2]] = 1'b1;
+        bank_index[train.pc[3:2]] = train.pc[11:4];
+      end
       for (int slot = 0; slot < SLOTS; slot++) begin
+        bit [1:0] bank = lookup_pc[slot][3:2];
         lookup_reg[slot].valid = lookup_valid[slot] && !flush_valid;
         lookup_reg[slot].pc = lookup_pc[slot];
         lookup_reg[slot].granted = 1'b0;
         lookup_reg[slot].hit = 1'b0;
+        lookup_reg[slot].same_before = 0;
         lookup_reg[slot].entry = entry_table[lookup_pc[slot][11:2]];
-        if (!lookup_reg[slot].valid || bank_taken[lookup_pc[slot][3:2]]) continue;
-        lookup_reg[slot].granted = 1'b1;
-        bank_taken[lookup_pc[slot][3:2]] = 1'b1;
-        lookup_reg[slot].hit = lookup_reg[slot].entry.valid &&
+        for (int earlier = 0; earlier < slot; earlier++) begin
+          if (lookup_valid[earlier] && lookup_pc[earlier][19:2] == lookup_pc[slot][19:2])
+            lookup_reg[slot].same_before++;
+        end
+        if (!lookup_reg[slot].valid) continue;
+        if (!bank_taken[bank]) begin
+          bank_taken[bank] = 1'b1;
+          bank_index[bank] = lookup_pc[slot][11:4];
+          lookup_reg[slot].granted = 1'b1;
+        end else if (bank_index[bank] == lookup_pc[slot][11:4]) begin
+          lookup_reg[slot].granted = 1'b1;
+        end
+        lookup_reg[slot].hit = lookup_reg[slot].granted && lookup_reg[slot].entry.valid &&
             lookup_reg[slot].entry.tag == lookup_pc[slot][19:12];
       end
 

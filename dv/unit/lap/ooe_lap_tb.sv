@@ -29,22 +29,30 @@ module ooe_lap_tb;
   logic                    train_valid;
   logic [        PC_W-1:0] train_pc;
   logic [      ADDR_W-1:0] train_addr;
+  logic                    checkpoint_valid;
+  logic [             3:0] checkpoint_id;
+  logic                    kill_valid;
+  logic [             3:0] kill_checkpoint;
   logic                    flush_valid;
 
   always #5 clk = ~clk;
 
   ooe_lap dut (
-      .clk          (clk),
-      .rst_n        (rst_n),
-      .lookup_valid (lookup_valid),
-      .lookup_pc    (lookup_pc),
-      .predict_valid(predict_valid),
-      .predict_addr (predict_addr),
-      .lookup_accept(lookup_accept),
-      .train_valid  (train_valid),
-      .train_pc     (train_pc),
-      .train_addr   (train_addr),
-      .flush_valid  (flush_valid)
+      .clk             (clk),
+      .rst_n           (rst_n),
+      .lookup_valid    (lookup_valid),
+      .lookup_pc       (lookup_pc),
+      .predict_valid   (predict_valid),
+      .predict_addr    (predict_addr),
+      .lookup_accept   (lookup_accept),
+      .train_valid     (train_valid),
+      .train_pc        (train_pc),
+      .train_addr      (train_addr),
+      .checkpoint_valid(checkpoint_valid),
+      .checkpoint_id   (checkpoint_id),
+      .kill_valid      (kill_valid),
+      .kill_checkpoint (kill_checkpoint),
+      .flush_valid     (flush_valid)
   );
 
   // ---------------------------------------------------------------------------
@@ -71,12 +79,20 @@ module ooe_lap_tb;
     int ready;
   } pending_t;
 
+  // stream state after the group that took a checkpoint
+  typedef struct {
+    int id;
+    int loop_position;
+    int next_instance[MAX_STREAMS];
+  } checkpoint_t;
+
   stream_t stream[MAX_STREAMS];
   int stream_count;
   int loop_order[$];  // streams in program order of the loop body
   int loop_position;
   pending_t pending[MAX_STREAMS][$];
   bit [9:0] used_index[$];
+  checkpoint_t live_checkpoint[$];  // oldest first
 
   // lookup group driven last cycle, waiting for its accept
   bit group_valid[SLOTS];
@@ -92,6 +108,10 @@ module ooe_lap_tb;
   bit [63:0] lookup_pc_in[SLOTS];
   bit accept_in[SLOTS];
   lap_train_t train_in;
+  bit checkpoint_in;
+  int checkpoint_id_in;
+  bit kill_in;
+  int kill_checkpoint_in;
   bit flush_in;
 
   // phase controls
@@ -101,6 +121,8 @@ module ooe_lap_tb;
   int stall_percent;
   int pending_limit;  // loads in flight before the front end stalls
   bit full_groups;
+  int checkpoint_percent;  // chance that an accepted group takes a checkpoint
+  int kill_permille;
 
   int cycle;
   int trace_from;
@@ -117,13 +139,15 @@ module ooe_lap_tb;
   int stat_correct[2][STREAM_TYPES];
   int stat_context[2][STREAM_TYPES];
   int stat_context_correct[2][STREAM_TYPES];
-  int stat_uncounted[2];  // accepted with no record and no entry read
-  int stat_behind[2];  // allocated from the entry with older instances in flight
+  int stat_repeated[2];  // instances behind an earlier one of their load in the group
   int trainings;
   int train_bank_conflicts;
   int lookup_bank_conflicts;
   int flushes;
   int flush_accepts;
+  int checkpoints_taken;
+  int kills;
+  int nested_kills;
   int resets;
 
   // ---------------------------------------------------------------------------
@@ -235,6 +259,7 @@ module ooe_lap_tb;
     loop_position = 0;
     for (int index = 0; index < MAX_STREAMS; index++) pending[index].delete();
     foreach (group_valid[slot]) group_valid[slot] = 1'b0;
+    live_checkpoint.delete();
   endtask
 
   function automatic int pending_total();
@@ -252,6 +277,40 @@ module ooe_lap_tb;
       end
     end
     foreach (group_valid[slot]) group_valid[slot] = 1'b0;
+    live_checkpoint.delete();
+  endtask
+
+  // A kill returns every load to its state after the checkpoint's group. Its
+  // younger instances leave, also those that have trained already.
+  task automatic kill_to(int position);
+    checkpoint_t killed = live_checkpoint[position];
+    for (int index = 0; index < stream_count; index++) begin
+      stream[index].next_instance = killed.next_instance[index];
+      for (int entry = pending[index].size() - 1; entry >= 0; entry--) begin
+        if (pending[index][entry].number >= killed.next_instance[index]) pending[index].delete(entry);
+      end
+    end
+    loop_position = killed.loop_position;
+    if (position != live_checkpoint.size() - 1) nested_kills++;
+    while (live_checkpoint.size() > position) void'(live_checkpoint.pop_back());
+    foreach (group_valid[slot]) group_valid[slot] = 1'b0;
+    kills++;
+  endtask
+
+  function automatic int free_checkpoint_id();
+    bit used[12];
+    foreach (live_checkpoint[position]) used[live_checkpoint[position].id] = 1'b1;
+    for (int id = 0; id < 12; id++) if (!used[id]) return id;
+    return NONE;
+  endfunction
+
+  task automatic take_checkpoint(int id, int position);
+    checkpoint_t taken;
+    taken.id = id;
+    taken.loop_position = position;
+    for (int index = 0; index < MAX_STREAMS; index++) taken.next_instance[index] = stream[index].next_instance;
+    live_checkpoint.push_back(taken);
+    checkpoints_taken++;
   endtask
 
   task automatic drive_pins();
@@ -263,6 +322,10 @@ module ooe_lap_tb;
     train_valid = train_in.valid;
     train_pc = train_in.pc;
     train_addr = train_in.addr;
+    checkpoint_valid = checkpoint_in;
+    checkpoint_id = 4'(checkpoint_id_in);
+    kill_valid = kill_in;
+    kill_checkpoint = 4'(kill_checkpoint_in);
     flush_valid = flush_in;
   endtask
 
@@ -275,6 +338,10 @@ module ooe_lap_tb;
     train_in.valid = 1'b0;
     train_in.pc = '0;
     train_in.addr = '0;
+    checkpoint_in = 1'b0;
+    checkpoint_id_in = 0;
+    kill_in = 1'b0;
+    kill_checkpoint_in = 0;
     flush_in = 1'b0;
   endtask
 
@@ -287,17 +354,23 @@ module ooe_lap_tb;
         line = {line, $sformatf(" P%0d=%h", slot, predict_addr[slot*ADDR_W+:ADDR_W])};
     end
     if (train_in.valid) line = {line, $sformatf(" T=%h:%h", train_in.pc[19:0], train_in.addr)};
+    if (checkpoint_in) line = {line, $sformatf(" C%0d", checkpoint_id_in)};
+    if (kill_in) line = {line, $sformatf(" K%0d", kill_checkpoint_in)};
     if (flush_in) line = {line, " FLUSH"};
     for (int index = 0; index < RECORDS; index++) begin
       if (model.record[index].valid)
         line = {
           line,
           $sformatf(
-              " R%0d=%h:%h", index, model.record[index].key, model.record[index].speculative_last
+              " R%0d=%h:%0d/%0d",
+              index,
+              model.record[index].key,
+              model.record[index].accepted,
+              model.record[index].trained
           )
         };
     end
-    $display("%s ring %0d", line, model.ring_pointer);
+    $display("%s", line);
   endtask
 
   // Drives one cycle and compares the predictions with the model.
@@ -305,7 +378,8 @@ module ooe_lap_tb;
     drive_pins();
     #1;
     if (cycle >= trace_from && cycle <= trace_to) trace_cycle();
-    model.step(lookup_in, lookup_pc_in, accept_in, train_in, flush_in, expected);
+    model.step(lookup_in, lookup_pc_in, accept_in, train_in, checkpoint_in, checkpoint_id_in,
+               kill_in, kill_checkpoint_in, flush_in, expected);
     for (int slot = 0; slot < SLOTS; slot++) begin
       actual_valid[slot] = predict_valid[slot];
       actual_addr[slot]  = predict_addr[slot*ADDR_W+:ADDR_W];
@@ -368,9 +442,11 @@ module ooe_lap_tb;
       actual = instance_addr(index, number);
       pending[index].push_back('{index, number, cycle + 1 + rand_below(latency_max)});
       stat_instances[traffic][kind]++;
-      if (!expected[slot].from_record) begin
-        if (!expected[slot].granted_hit) stat_uncounted[traffic]++;
-        else if (pending[index].size() > 1) stat_behind[traffic]++;
+      for (int earlier = 0; earlier < slot; earlier++) begin
+        if (group_taken[earlier] && group_index[earlier] == index) begin
+          stat_repeated[traffic]++;
+          break;
+        end
       end
       if (!actual_valid[slot]) continue;
       stat_predicted[traffic][kind]++;
@@ -382,8 +458,8 @@ module ooe_lap_tb;
     end
   endtask
 
-  // Presents the next loads of the loop. Rename takes a prefix of them and
-  // never two instances of one load, and the rest are looked up again.
+  // Presents the next loads of the loop in slot order. Rename takes a prefix
+  // of them, and the rest are looked up again.
   task automatic next_group();
     int position = loop_position;
     int taken = 0;
@@ -408,9 +484,6 @@ module ooe_lap_tb;
       lookup_pc_in[slot] = stream[index].pc;
       if (banks_seen[stream[index].pc[3:2]]) lookup_bank_conflicts++;
       banks_seen[stream[index].pc[3:2]] = 1'b1;
-      for (int earlier = 0; earlier < order; earlier++) begin
-        if (group_stream[slot_order[earlier]] == index) stop = 1'b1;
-      end
       if (chance(8)) stop = 1'b1;
       group_accept[slot] = !stop;
       if (!stop) taken++;
@@ -459,34 +532,59 @@ module ooe_lap_tb;
       int previous_stream[SLOTS];
       bit previous_taken [SLOTS];
       int position;
+      int kill_position;
       bit flushed;
+      bit killed;
+      bit checkpointed;
+      int taken_id;
+      bit any_taken;
       idle_inputs();
       flush_in = rand_below(1000) < flush_permille;
+      kill_in = !flush_in && live_checkpoint.size() != 0 && rand_below(1000) < kill_permille;
+      kill_position = kill_in ? rand_below(live_checkpoint.size()) : 0;
+      if (kill_in) kill_checkpoint_in = live_checkpoint[kill_position].id;
 
-      // last cycle's group is accepted now, and ignored in a flush cycle
+      // last cycle's group is accepted now, and ignored in a flush or kill cycle
+      any_taken = 1'b0;
       for (int slot = 0; slot < SLOTS; slot++) begin
         accept_in[slot] = group_valid[slot] && group_accept[slot];
         previous_stream[slot] = group_stream[slot];
-        previous_taken[slot] = accept_in[slot] && !flush_in;
+        previous_taken[slot] = accept_in[slot] && !flush_in && !kill_in;
+        any_taken = any_taken || previous_taken[slot];
       end
       if (flush_in) begin
         flushes++;
         foreach (accept_in[slot]) if (accept_in[slot]) flush_accepts++;
       end
 
-      // a group looked up in a flush cycle is never accepted
+      // the group ends at a branch, which takes a free checkpoint
+      if (any_taken && chance(checkpoint_percent) && free_checkpoint_id() != NONE) begin
+        checkpoint_in = 1'b1;
+        checkpoint_id_in = free_checkpoint_id();
+      end
+
+      // a resolved branch frees the oldest checkpoint
+      if (!kill_in && live_checkpoint.size() != 0 && chance(20)) void'(live_checkpoint.pop_front());
+
+      // a group looked up in a flush cycle is never accepted, and the decode
+      // buffer is empty in a kill cycle
       position = loop_position;
-      next_group();
+      if (!kill_in) next_group();
       if (flush_in) begin
         foreach (group_valid[slot]) group_valid[slot] = 1'b0;
         loop_position = position;
       end
-      // run_cycle returns with the inputs idle, so the flush is kept here
+      // run_cycle returns with the inputs idle, so the recovery is kept here
       flushed = flush_in;
+      killed = kill_in;
+      checkpointed = checkpoint_in;
+      taken_id = checkpoint_id_in;
       next_training();
       run_cycle(expected);
       accept_group(previous_stream, previous_taken, expected);
       if (flushed) drop_pending();
+      if (killed) kill_to(kill_position);
+      if (checkpointed) take_checkpoint(taken_id, position);
     end
   endtask
 
@@ -635,7 +733,8 @@ module ooe_lap_tb;
     close_test("chooser");
   endtask
 
-  // Trainings every cycle to the bank that lookups also use every cycle.
+  // Trainings every cycle to the bank that lookups also use every cycle. The
+  // lookup of the trained load shares the training's read.
   task automatic test_train_bank_every_cycle();
     lap_prediction_t expected[SLOTS];
     bit [63:0] trained_pc = 64'h8000_2340;
@@ -653,11 +752,85 @@ module ooe_lap_tb;
       lookup_in[1] = 1'b1;
       lookup_pc_in[1] = trained_pc;
       run_cycle(expected);
-      if (predict_valid[1:0] != 2'b00) report_error("lookup granted a bank held by a training");
+      if (predict_valid[0]) report_error("lookup granted another index of a bank that a training reads");
     end
     idle_cycles(2);
     expect_prediction(trained_pc, 1'b1, base + addr_t'(16 * count), "every training kept");
     close_test("train_bank_every_cycle");
+  endtask
+
+  // Looks up count instances of one load in one group, accepts them in the next
+  // cycle with an optional checkpoint and checks their addresses.
+  task automatic accept_instances(bit [63:0] pc, int count, int checkpoint, bit check, addr_t first,
+                                  addr_t stride, string what);
+    lap_prediction_t expected[SLOTS];
+    idle_inputs();
+    for (int slot = 0; slot < count; slot++) begin
+      lookup_in[slot] = 1'b1;
+      lookup_pc_in[slot] = pc;
+    end
+    run_cycle(expected);
+    idle_inputs();
+    for (int slot = 0; slot < count; slot++) accept_in[slot] = 1'b1;
+    checkpoint_in = (checkpoint >= 0);
+    checkpoint_id_in = (checkpoint >= 0) ? checkpoint : 0;
+    run_cycle(expected);
+    for (int slot = 0; check && slot < count; slot++) begin
+      checks++;
+      if (!actual_valid[slot] || actual_addr[slot] !== first + addr_t'(slot) * stride)
+        report_error($sformatf(
+                     "%s, slot %0d: predict %b %h, expected %h",
+                     what,
+                     slot,
+                     actual_valid[slot],
+                     actual_addr[slot],
+                     first + addr_t'(slot) * stride
+                     ));
+    end
+  endtask
+
+  task automatic kill_checkpoint_now(int checkpoint);
+    lap_prediction_t expected[SLOTS];
+    idle_inputs();
+    kill_in = 1'b1;
+    kill_checkpoint_in = checkpoint;
+    run_cycle(expected);
+  endtask
+
+  // Two nested checkpoints. Killing the younger and then the older returns the
+  // load's count to each copy, and a load first seen after the older
+  // checkpoint loses its record, though its training stays. A training
+  // between the kills is kept.
+  task automatic test_nested_kill();
+    bit [63:0] pc = 64'h8000_6660;
+    bit [63:0] late_pc = 64'h8001_7774;
+    addr_t base = 40'h00_c000_0000;
+    addr_t stride = 40'd16;
+    addr_t late_base = 40'h00_d000_0000;
+    apply_reset(2);
+    for (int number = 0; number < 4; number++) begin
+      train_once(pc, base + addr_t'(number) * stride);
+      train_once(late_pc, late_base + addr_t'(8 * number));
+    end
+    idle_cycles(2);
+
+    accept_instances(pc, 2, 3, 1'b1, base + 4 * stride, stride, "group before checkpoint 3");
+    accept_instances(pc, 3, 7, 1'b1, base + 6 * stride, stride, "group before checkpoint 7");
+    accept_instances(late_pc, 2, -1, 1'b1, late_base + 32, 40'd8, "other load after checkpoint 7");
+    accept_instances(pc, 2, -1, 1'b1, base + 9 * stride, stride, "group after checkpoint 7");
+    train_once(late_pc, late_base + 32);
+    idle_cycles(2);
+    kill_checkpoint_now(7);
+    accept_instances(pc, 1, -1, 1'b1, base + 9 * stride, stride, "after the kill of checkpoint 7");
+    kill_checkpoint_now(3);
+    accept_instances(late_pc, 1, -1, 1'b1, late_base + 40, 40'd8, "other load after the kills");
+    accept_instances(pc, 2, 5, 1'b1, base + 6 * stride, stride, "after the kill of checkpoint 3");
+    train_once(pc, base + 4 * stride);
+    idle_cycles(2);
+    accept_instances(pc, 1, -1, 1'b1, base + 8 * stride, stride, "after one more training");
+    kill_checkpoint_now(5);
+    accept_instances(pc, 4, -1, 1'b1, base + 8 * stride, stride, "after the kill of checkpoint 5");
+    close_test("nested_kill");
   endtask
 
   // ---------------------------------------------------------------------------
@@ -685,12 +858,19 @@ module ooe_lap_tb;
     loop_order.shuffle();
   endtask
 
+  // A loop of one or two strided loads, so groups repeat a load.
+  task automatic build_tight();
+    clear_streams();
+    loop_order.push_back(add_stream(CONSTANT, NONE, NONE));
+    if (chance(50)) loop_order.push_back(add_stream(CONSTANT, NONE, NONE));
+  endtask
+
   // Light phases present about one load in three cycles, as a program would
   // with one load port. Saturated phases train in nearly every cycle.
   task automatic test_random(int cycles);
-    int phase_cycles = cycles / 8;
+    int phase_cycles = cycles / 10;
     apply_reset(2);
-    for (int phase = 0; phase < 8; phase++) begin
+    for (int phase = 0; phase < 10; phase++) begin
       train_every_cycle = 0;
       same_bank_groups = 0;
       full_groups = 0;
@@ -698,6 +878,8 @@ module ooe_lap_tb;
       stall_percent = 80;
       pending_limit = 12;
       traffic = 0;
+      checkpoint_percent = 30;
+      kill_permille = (phase == 3 || phase == 9) ? 5 : 1;
       case (phase)
         0, 4: build_mix(8);
         1, 5: begin
@@ -713,6 +895,14 @@ module ooe_lap_tb;
           train_every_cycle = 1;
           same_bank_groups = 1;
           stall_percent = 30;
+          pending_limit = 48;
+          traffic = 1;
+        end
+        8, 9: begin
+          build_tight();
+          train_every_cycle = 1;
+          full_groups = 1;
+          stall_percent = 5;
           pending_limit = 48;
           traffic = 1;
         end
@@ -760,20 +950,20 @@ module ooe_lap_tb;
     test_chooser();
     test_in_flight();
     test_train_bank_every_cycle();
+    test_nested_kill();
     test_random(cycles);
 
     $display(
-        "lap seed %0d: %0d cycles, %0d checks, %0d trainings (%0d on a looked-up bank), %0d lookups on a bank already in the group, %0d flushes (%0d accepts in them), %0d resets, %0d records allocated, %0d freed",
+        "lap seed %0d: %0d cycles, %0d checks, %0d trainings (%0d on a looked-up bank), %0d lookups on a bank already in the group, %0d flushes (%0d accepts in them), %0d resets",
         seed, cycle, checks, trainings, train_bank_conflicts, lookup_bank_conflicts, flushes,
-        flush_accepts, resets, model.records_allocated, model.records_freed);
+        flush_accepts, resets);
     $display(
-        "  record corners: %0d allocations over an update, %0d over a free, %0d broken-stride frees with an update, %0d caught-up frees held by an update",
-        model.allocations_over_update, model.allocations_over_free, model.broken_frees_with_update,
-        model.frees_held_by_update);
+        "  records: %0d allocated (%0d over an idle record), %0d refused, %0d catch-ups; %0d checkpoints, %0d kills (%0d nested, %0d records dropped)",
+        model.records_allocated, model.records_reused, model.allocations_refused,
+        model.catch_ups, checkpoints_taken, model.kills, nested_kills, model.stale_drops);
     for (int level = 0; level < 2; level++) begin
-      $display(
-          "  %-9s instances not counted (no grant or miss, no record) %0d, records allocated behind older instances %0d",
-          level ? "saturated" : "light", stat_uncounted[level], stat_behind[level]);
+      $display("  %-9s instances behind an earlier one of their load in the group %0d",
+               level ? "saturated" : "light", stat_repeated[level]);
       for (int kind = 0; kind < STREAM_TYPES; kind++) begin
         $display(
             "  %-9s %-12s instances %6d  coverage %5.1f%%  accuracy %5.1f%%  by context %5.1f%%",
