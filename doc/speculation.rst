@@ -394,7 +394,8 @@ A training is never undone. Note that a load on the wrong path can train
 before its branch resolves, because ``train_valid`` comes from the load
 pipe. It moves *E*.last and trained by one instance each, so when the wrong
 path follows the same stride, the stride address stays right after the kill
-restores accepted, with *n* negative until the path is trained again.
+restores accepted, with accepted - trained negative until the path is
+trained again.
 
 Branch checkpoints
 ~~~~~~~~~~~~~~~~~~
@@ -404,7 +405,8 @@ stale bit per record. The copy is written only when ``checkpoint_valid`` is
 raised for that checkpoint in a cycle with no kill or flush, and it holds the
 counts after that cycle's accepts, because the branch is the last op of its
 group. The same write clears the checkpoint's stale bits. An allocation sets
-the record's stale bit in every other checkpoint.
+the record's stale bit in every checkpoint except one written in the same
+cycle.
 
 A kill (``kill_valid`` without ``flush_valid``) acts at the end of its cycle:
 

@@ -245,10 +245,11 @@ package ooe_lap_model_pkg;
           stride_addr[slot] = lookup.entry.last + stride_times(match.stride, multiple);
           usable = match.stride_known;
         end else begin
-          stride_addr[slot] = lookup.entry.last + stride_times(lookup.entry.stride, 1 + lookup.same_before);
+          stride_addr[slot] = lookup.entry.last +
+              stride_times(lookup.entry.stride, 1 + lookup.same_before);
           usable = 1'b1;
         end
-        known[slot] = lookup.valid && lookup.granted && lookup.hit && usable;
+        known[slot]  = lookup.valid && lookup.granted && lookup.hit && usable;
         accept[slot] = lookup_accept[slot] && lookup.valid && !flush_valid && !kill_valid;
         if (!lookup.valid) continue;
         prediction[slot].from_record = (matched[slot] != NONE);

@@ -287,7 +287,8 @@ module ooe_lap_tb;
     for (int index = 0; index < stream_count; index++) begin
       stream[index].next_instance = killed.next_instance[index];
       for (int entry = pending[index].size() - 1; entry >= 0; entry--) begin
-        if (pending[index][entry].number >= killed.next_instance[index]) pending[index].delete(entry);
+        if (pending[index][entry].number >= killed.next_instance[index])
+          pending[index].delete(entry);
       end
     end
     loop_position = killed.loop_position;
@@ -308,7 +309,8 @@ module ooe_lap_tb;
     checkpoint_t taken;
     taken.id = id;
     taken.loop_position = position;
-    for (int index = 0; index < MAX_STREAMS; index++) taken.next_instance[index] = stream[index].next_instance;
+    for (int index = 0; index < MAX_STREAMS; index++)
+      taken.next_instance[index] = stream[index].next_instance;
     live_checkpoint.push_back(taken);
     checkpoints_taken++;
   endtask
@@ -703,7 +705,7 @@ module ooe_lap_tb;
 
     for (int number = 4; number < 7; number++) train_once(pc, base + addr_t'(8 * number));
     idle_cycles(2);
-    expect_prediction(pc, 1'b1, base + addr_t'(8 * 8), "record ahead of a killed instance");
+    expect_prediction(pc, 1'b1, base + addr_t'(8 * 8), "record ahead of an untrained instance");
 
     idle_inputs();
     flush_in = 1'b1;
@@ -752,7 +754,8 @@ module ooe_lap_tb;
       lookup_in[1] = 1'b1;
       lookup_pc_in[1] = trained_pc;
       run_cycle(expected);
-      if (predict_valid[0]) report_error("lookup granted another index of a bank that a training reads");
+      if (predict_valid[0])
+        report_error("lookup granted another index of a bank that a training reads");
     end
     idle_cycles(2);
     expect_prediction(trained_pc, 1'b1, base + addr_t'(16 * count), "every training kept");
@@ -959,8 +962,8 @@ module ooe_lap_tb;
         flush_accepts, resets);
     $display(
         "  records: %0d allocated (%0d over an idle record), %0d refused, %0d catch-ups; %0d checkpoints, %0d kills (%0d nested, %0d records dropped)",
-        model.records_allocated, model.records_reused, model.allocations_refused,
-        model.catch_ups, checkpoints_taken, model.kills, nested_kills, model.stale_drops);
+        model.records_allocated, model.records_reused, model.allocations_refused, model.catch_ups,
+        checkpoints_taken, model.kills, nested_kills, model.stale_drops);
     for (int level = 0; level < 2; level++) begin
       $display("  %-9s instances behind an earlier one of their load in the group %0d",
                level ? "saturated" : "light", stat_repeated[level]);
