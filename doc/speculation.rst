@@ -313,7 +313,7 @@ and whose ``pc[19:2]`` equals the slot's own.
 
 - If an in-flight record (next section) matches ``pc[19:2]``, the stride
   address is *E*.last + sext(*R*.stride) x *m*, where *R* is the record and
-  *m* is *R*.accepted - *R*.trained + 1 + *k* taken as a signed 7-bit value.
+  *m* is *R*.pending + 1 + *k*, modulo 128.
 - Otherwise the stride address is *E*.last + sext(*E*.stride) x (1 + *k*).
 - The stride component is ready when *E*.stride_conf >= 2 and, if a record
   matches, its stride is known.
@@ -353,28 +353,27 @@ field               bits  contents
 valid               1     record holds a load
 key                 18    ``pc[19:2]``
 accepted            7     accepted instances, modulo 128
-trained             7     trainings counted, modulo 128
+pending             7     accepted instances not trained yet
 stride              16    the entry's stride as last seen
 stride_known        1     stride was written since the record was allocated
 youngest            16    low bits of the stride address of the youngest accepted instance
 youngest_known      1     that address was formed from a hit
 ==================  ====  =====================================================
 
-A record is idle when it is not valid or its two counts are equal. An idle
-record gives the same stride address as no record. The number of instances of
-one load in flight is bounded by the load queue (48 entries), so *m* does not
-wrap in normal operation. The RTL keeps accepted and the difference
-accepted - trained, which is all that a lookup and a kill need.
+A record is idle when it is not valid or pending is 0. An idle record gives
+the same stride address as no record. The number of instances of one load in
+flight is bounded by the load queue (48 entries), so *m* does not wrap in
+normal operation.
 
 At the end of the predict cycle:
 
-- A record that matches accepted slots adds their number to accepted, and
-  its youngest becomes the stride address of the last of them, known when
+- A record that matches accepted slots adds their number to accepted and to
+  pending, and its youngest becomes the stride address of the last of them, known when
   that slot was granted and hit and the record's stride was known.
 - The first accepted slot of a key that no record matches allocates the
   lowest idle record that no slot of the cycle matches. The record gets the
-  key, accepted equal to the number of accepted slots of that key, trained 0,
-  youngest as above, and the entry's stride, known when the slot was granted
+  key, accepted and pending equal to the number of accepted slots of that
+  key, youngest as above, and the entry's stride, known when the slot was granted
   and hit. When no record is idle, nothing is allocated and the instances of
   that key are not counted.
 - A record that a granted, hitting slot matches takes *E*.stride and sets
@@ -382,20 +381,22 @@ At the end of the predict cycle:
 
 A training in its write cycle (T2 below) acts on the record of its key:
 
-- trained is set to accepted when youngest_known is set and *A*\[15:0] equals
-  youngest, because then every accepted instance has trained. This repairs a
-  count that a load trained twice (a reissue) has moved.
-- Otherwise trained is incremented.
+- pending is set to the number of the record's accepts in that cycle when
+  youngest_known is set and *A*\[15:0] equals youngest, because then every
+  earlier instance has trained. This repairs a count that a load trained
+  twice (a reissue) has lowered.
+- Otherwise pending is decremented, unless it is 0. A training with nothing
+  pending is for an instance that was never counted.
 - The record's stride becomes the new entry's stride and stride_known is set.
   This also applies to a record allocated in that cycle with the training's
-  key, whose trained count stays 0.
+  key, whose pending count is not decremented.
 
 A training is never undone. Note that a load on the wrong path can train
-before its branch resolves, because ``train_valid`` comes from the load
-pipe. It moves *E*.last and trained by one instance each, so when the wrong
-path follows the same stride, the stride address stays right after the kill
-restores accepted, with accepted - trained negative until the path is
-trained again.
+before its branch resolves, because ``train_valid`` comes from the load pipe
+for every load issued from the memory queue that is not killed by then. The
+kill below therefore assumes that the instances of one load train in program
+order, so the killed instances are the youngest and those that trained are
+the oldest of the killed ones.
 
 Branch checkpoints
 ~~~~~~~~~~~~~~~~~~
@@ -411,18 +412,24 @@ cycle.
 A kill (``kill_valid`` without ``flush_valid``) acts at the end of its cycle:
 
 - every record's accepted is loaded from the copy of ``kill_checkpoint``;
+- pending is lowered by the killed instances (accepted before the kill minus
+  the copy), and set to 0 when it holds fewer, because then the killed
+  instances that trained already were counted off;
 - a record whose stale bit is set in that checkpoint becomes invalid,
   because every instance it counts is younger than the branch;
 - youngest_known is cleared where accepted changes;
-- trained, stride and the entries are kept, and the caught-up rule does not
-  act in the kill cycle.
+- stride and the entries are kept, and a training in the kill cycle
+  decrements the lowered pending count (the caught-up rule does not act).
 
-The restore is exact for nested checkpoints, because a younger kill never
-touches the copies of older checkpoints and a record's stale bit stays set in
-an older checkpoint once it is allocated after it. A record that was reused
-by a wrong-path allocation loses its earlier load's count. That load was idle
-when it was replaced, so its instances after the checkpoint had all trained,
-and its next addresses come out that many strides too far.
+The restore of accepted is exact for nested checkpoints, because a younger
+kill never touches the copies of older checkpoints and a record's stale bit
+stays set in an older checkpoint once it is allocated after it. pending is
+exact under in-order training. A killed instance that trained leaves
+*E*.last on its address, so after a kill that dropped trained instances the
+load is predicted that many strides too far until its next training. At a
+loop exit this does not matter, because the next entry to the loop breaks
+the stride anyway. A record that was reused by a wrong-path allocation loses
+its earlier load's count, which was 0 when it was replaced.
 
 Training
 ~~~~~~~~
@@ -444,8 +451,8 @@ T2      The context slot is known. The entry is written, its valid bit is set, t
 
 A training whose T0 is cycle *t* is seen by lookups made in cycle *t*\+2 or
 later, whose predictions come out in *t*\+3. Its record counts it at the end
-of cycle *t*\+2, so a prediction always pairs *E*.last with a trained count
-that includes the same trainings. Every training sees the complete
+of cycle *t*\+2, so a prediction always pairs *E*.last with a pending count
+that reflects the same trainings. Every training sees the complete
 result of every earlier training, whatever the gap between them, through
 bypasses from T2 and from the write of the cycle before. The result is the
 same as applying trainings one at a time in order.

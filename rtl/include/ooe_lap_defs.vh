@@ -12,7 +12,7 @@
 `define OOE_LAP_CONTEXT_DEPTH 1024
 `define OOE_LAP_RECORDS      8       // in-flight records
 `define OOE_LAP_COUNT_W      7       // accept and pending counts of a record
-`define OOE_LAP_FACTOR_W     7       // signed stride multiple of a lookup
+`define OOE_LAP_FACTOR_W     7       // stride multiple of a lookup
 `define OOE_LAP_YOUNGEST_W   16      // low address bits of the youngest instance
 
 // ENTRY FIELDS

@@ -217,7 +217,7 @@ module ooe_lap (
   reg [ YOUNGEST_W-1:0] record_youngest_reg       [0:NUM_RECORDS-1];
   reg [NUM_RECORDS-1:0] record_youngest_known_reg;
 
-  // Signed product of a stride and a small multiple, as a tree of shifted adds.
+  // Product of a signed stride and a small multiple, as a tree of shifted adds.
   function [PRODUCT_W-1:0] stride_multiple;
     input [STRIDE_W-1:0] stride;
     input [FACTOR_W-1:0] factor;
@@ -237,8 +237,7 @@ module ooe_lap (
       part3 = factor[3] ? (wide << 3) : {PRODUCT_W{1'b0}};
       part4 = factor[4] ? (wide << 4) : {PRODUCT_W{1'b0}};
       part5 = factor[5] ? (wide << 5) : {PRODUCT_W{1'b0}};
-      // factor bit 6 weighs -64
-      part6 = factor[6] ? (~(wide << 6) + 1'b1) : {PRODUCT_W{1'b0}};
+      part6 = factor[6] ? (wide << 6) : {PRODUCT_W{1'b0}};
       stride_multiple = ((part0 + part1) + (part2 + part3)) + ((part4 + part5) + part6);
     end
   endfunction
@@ -492,12 +491,16 @@ module ooe_lap (
       end
 
       // A training that reaches the youngest accepted instance has all of them
-      // trained, which repairs a count thrown off by a repeated training.
-      wire [COUNT_W-1:0] trained_now = {{(COUNT_W - 1) {1'b0}}, train_count};
+      // trained, which repairs a count thrown off by a repeated training. A
+      // training with nothing pending is for an instance that was not counted.
+      wire [COUNT_W-1:0] killed = record_accepted_reg[g] - restored;
+      wire [COUNT_W-1:0] survived = (record_pending_reg[g] > killed) ?
+          record_pending_reg[g] - killed : {COUNT_W{1'b0}};
+      wire [COUNT_W-1:0] pending_before = kill_restore ? survived : record_pending_reg[g];
+      wire trained_now = train_count && (pending_before != {COUNT_W{1'b0}});
       wire [COUNT_W-1:0] pending_next = record_allocate[g] ? record_add[g] :
-          kill_restore ? record_pending_reg[g] + restored - record_accepted_reg[g] - trained_now :
           (train_count && caught_up) ? record_add[g] :
-          record_pending_reg[g] + record_add[g] - trained_now;
+          pending_before + record_add[g] - {{(COUNT_W - 1) {1'b0}}, trained_now};
 
       always @(posedge clk) begin
         if (!rst_n) begin

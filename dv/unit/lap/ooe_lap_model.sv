@@ -32,7 +32,7 @@ package ooe_lap_model_pkg;
     bit        valid;
     bit [17:0] key;
     count_t    accepted;
-    count_t    trained;
+    count_t    pending;         // accepted and not yet trained
     stride_t   stride;
     bit        stride_known;
     addr_t     youngest;
@@ -80,10 +80,6 @@ package ooe_lap_model_pkg;
   // stride times a signed multiple, modulo 2^40
   function automatic addr_t stride_times(stride_t stride, int multiple);
     return sext(stride) * addr_t'(multiple);
-  endfunction
-
-  function automatic int signed_count(count_t count);
-    return (count >= count_t'(1 << (COUNT_W - 1))) ? int'(count) - (1 << COUNT_W) : int'(count);
   endfunction
 
   function automatic bit [1:0] up(bit [1:0] count);
@@ -138,7 +134,7 @@ package ooe_lap_model_pkg;
       foreach (record[index]) begin
         record[index].valid = 1'b0;
         record[index].accepted = '0;
-        record[index].trained = '0;
+        record[index].pending = '0;
         record[index].stride_known = 1'b0;
         record[index].youngest_known = 1'b0;
       end
@@ -225,6 +221,7 @@ package ooe_lap_model_pkg;
       bit accept[SLOTS];
       lap_record_t next_record[RECORDS];
       bit allocated[RECORDS];
+      int added[RECORDS];
       bit looked_up[RECORDS];
       bit [3:0] bank_taken;
       bit [7:0] bank_index[4];
@@ -240,8 +237,8 @@ package ooe_lap_model_pkg;
         matched[slot] = lookup.valid ? record_match(lookup.pc) : NONE;
         if (matched[slot] != NONE) begin
           lap_record_t match = record[matched[slot]];
-          // the multiple wraps as a signed 7-bit value
-          int multiple = signed_count(match.accepted - match.trained + 1 + lookup.same_before);
+          // the multiple wraps as a 7-bit value
+          int multiple = int'(count_t'(match.pending + 1 + lookup.same_before));
           stride_addr[slot] = lookup.entry.last + stride_times(match.stride, multiple);
           usable = match.stride_known;
         end else begin
@@ -274,6 +271,7 @@ package ooe_lap_model_pkg;
       next_record = record;
       foreach (allocated[index]) begin
         allocated[index] = 1'b0;
+        added[index] = 0;
         looked_up[index] = 1'b0;
       end
       for (int slot = 0; slot < SLOTS; slot++) begin
@@ -289,6 +287,7 @@ package ooe_lap_model_pkg;
         end
         if (accept[slot]) begin
           next_record[matched[slot]].accepted++;
+          added[matched[slot]]++;
           next_record[matched[slot]].youngest = stride_addr[slot];
           next_record[matched[slot]].youngest_known = known[slot];
         end
@@ -299,7 +298,7 @@ package ooe_lap_model_pkg;
         int target = NONE;
         if (!accept[slot] || lookup_reg[slot].same_before != 0 || matched[slot] != NONE) continue;
         for (int index = 0; index < RECORDS; index++) begin
-          bit idle = !record[index].valid || record[index].accepted == record[index].trained;
+          bit idle = !record[index].valid || record[index].pending == 0;
           if (target == NONE && !looked_up[index] && !allocated[index] && idle) target = index;
         end
         if (target == NONE) begin
@@ -313,29 +312,41 @@ package ooe_lap_model_pkg;
         next_record[target].valid = 1'b1;
         next_record[target].key = lookup_reg[slot].pc[19:2];
         next_record[target].accepted = '0;
-        next_record[target].trained = '0;
         next_record[target].stride_known = lookup_reg[slot].granted && lookup_reg[slot].hit;
         next_record[target].stride = lookup_reg[slot].entry.stride;
         for (int later = slot; later < SLOTS; later++) begin
           if (!accept[later] || lookup_reg[later].pc[19:2] != lookup_reg[slot].pc[19:2]) continue;
           next_record[target].accepted++;
+          added[target]++;
           next_record[target].youngest = stride_addr[later];
           next_record[target].youngest_known = known[later];
         end
       end
 
-      // training count, and the stride of the training's key
+      // pending counts: a kill drops the killed instances, which are the
+      // youngest, then a training takes one or catches up
+      for (int index = 0; index < RECORDS; index++) begin
+        count_t killed = record[index].accepted - checkpoint_accepted[kill_checkpoint][index];
+        count_t held = record[index].pending;
+        bit trains = train_t2.valid && record[index].valid && !allocated[index] &&
+            record[index].key == train_t2.pc[19:2];
+        if (allocated[index]) begin
+          next_record[index].pending = count_t'(added[index]);
+          continue;
+        end
+        if (kill_restore) held = (held > killed) ? held - killed : '0;
+        if (trains && record[index].youngest_known &&
+            record[index].youngest[15:0] == train_t2.addr[15:0] && !kill_restore) begin
+          next_record[index].pending = count_t'(added[index]);
+          catch_ups++;
+        end else begin
+          next_record[index].pending = held + count_t'(added[index]) - count_t'(trains && held != 0);
+        end
+      end
+
+      // the stride of the training's key
       if (train_t2.valid) begin
         for (int index = 0; index < RECORDS; index++) begin
-          if (record[index].valid && !allocated[index] && record[index].key == train_t2.pc[19:2]) begin
-            if (record[index].youngest_known && record[index].youngest[15:0] == train_t2.addr[15:0] &&
-                !kill_restore) begin
-              next_record[index].trained = record[index].accepted;
-              catch_ups++;
-            end else begin
-              next_record[index].trained = record[index].trained + 1'b1;
-            end
-          end
           if (next_record[index].key == train_t2.pc[19:2]) begin
             next_record[index].stride = entry_table[int'(train_t2.pc[11:2])].stride;
             next_record[index].stride_known = 1'b1;

@@ -368,7 +368,7 @@ module ooe_lap_tb;
               index,
               model.record[index].key,
               model.record[index].accepted,
-              model.record[index].trained
+              model.record[index].pending
           )
         };
     end
