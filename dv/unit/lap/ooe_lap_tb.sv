@@ -801,32 +801,36 @@ module ooe_lap_tb;
   endtask
 
   // Two nested checkpoints. Killing the younger and then the older returns the
-  // load's count to each copy, and a load first seen after the older
-  // checkpoint loses its record, though its training stays. A training
-  // between the kills is kept.
+  // load's count to each copy. A load first seen after the older checkpoint
+  // loses its record, which it took over from an idle load, so the copies of
+  // that record hold the idle load's count. A training between the kills is
+  // kept. Two idle loads are made first, so that the late load reuses one.
   task automatic test_nested_kill();
     bit [63:0] pc = 64'h8000_6660;
     bit [63:0] late_pc = 64'h8001_7774;
+    bit [63:0] idle_pc[2] = '{64'h8002_8888, 64'h8003_999c};
     addr_t base = 40'h00_c000_0000;
-    addr_t stride = 40'd16;
     addr_t late_base = 40'h00_d000_0000;
+    addr_t stride = 40'd16;
     apply_reset(2);
     for (int number = 0; number < 4; number++) begin
       train_once(pc, base + addr_t'(number) * stride);
       train_once(late_pc, late_base + addr_t'(8 * number));
     end
+    foreach (idle_pc[load]) begin
+      accept_instances(idle_pc[load], 3, -1, 1'b0, '0, '0, "");
+      for (int number = 0; number < 3; number++) train_once(idle_pc[load], 40'h00_e000_0000);
+    end
     idle_cycles(2);
 
     accept_instances(pc, 2, 3, 1'b1, base + 4 * stride, stride, "group before checkpoint 3");
     accept_instances(pc, 3, 7, 1'b1, base + 6 * stride, stride, "group before checkpoint 7");
-    accept_instances(late_pc, 2, -1, 1'b1, late_base + 32, 40'd8, "other load after checkpoint 7");
+    accept_instances(late_pc, 4, -1, 1'b1, late_base + 32, 40'd8, "other load after checkpoint 7");
     accept_instances(pc, 2, -1, 1'b1, base + 9 * stride, stride, "group after checkpoint 7");
-    train_once(late_pc, late_base + 32);
-    idle_cycles(2);
     kill_checkpoint_now(7);
     accept_instances(pc, 1, -1, 1'b1, base + 9 * stride, stride, "after the kill of checkpoint 7");
     kill_checkpoint_now(3);
-    accept_instances(late_pc, 1, -1, 1'b1, late_base + 40, 40'd8, "other load after the kills");
+    accept_instances(late_pc, 1, -1, 1'b1, late_base + 32, 40'd8, "other load after the kills");
     accept_instances(pc, 2, 5, 1'b1, base + 6 * stride, stride, "after the kill of checkpoint 3");
     train_once(pc, base + 4 * stride);
     idle_cycles(2);
