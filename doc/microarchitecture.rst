@@ -295,15 +295,19 @@ store-queue indices are allocated in rename. The load-store unit keeps its
 queue tails and a copy of them for each checkpoint.
 
 The load-address predictor, the governor and the store-set predictor sit in
-``ooe_predict_stage``. They are looked up with the decode buffer's next state,
-the group that the decode-buffer register loads at the end of the cycle, so
-their registered answers arrive in that group's rename cycle. A group that
-rename holds back is looked up again every cycle. The LAP is told
+``ooe_predict_stage``. They are looked up one cycle ahead of rename, so their
+registered answers arrive in the rename cycle. The lookup group comes from the
+decode-buffer register and the dispatch port, never from the cycle's take
+count, so the resource check does not reach the bank read addresses of the
+LAP and the SSIT. The decode buffer assumes that rename takes the whole group
+up to its first control op, or nothing again after a cycle in which it took
+nothing. When rename takes another count, the loads, stores and AMOs of the
+next cycle wait one cycle to be looked up in their own slots. The rules are
+in the speculation units note, under "Lookups and the speculation decision".
+
+A group that rename holds back is looked up again every cycle. The LAP is told
 (``lookup_accept``) only of the loads that rename takes, so a held load counts
-as one instance. Because the next state depends on the cycle's take count,
-the path from the resource check through the buffer's shift multiplexer to
-the bank read addresses of the LAP and the SSIT is one of the longer paths of
-the front end.
+as one instance.
 
 In rename every plain load (not LR) gets one of three kinds:
 

@@ -733,12 +733,39 @@ Lookups and the speculation decision
 ~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~
 
 ``ooe_front`` holds the LAP, the governor and the store-set predictor. Their
-lookups are made from the decode buffer's next state (the ops that the
-decode-buffer register loads at the end of the cycle), so the answers arrive in
-the rename cycle of those ops. The LAP and the governor are looked up for
-plain loads and the store-set predictor for plain loads and stores. LR, SC and
-AMOs execute at the head of the reorder buffer and are not looked up. In the
-rename cycle a load slot is given one of three kinds:
+lookups are made in the cycle before rename, for the group that the decode
+buffer expects to hold in the next cycle, so the answers arrive in the rename
+cycle of those ops. The LAP and the governor are looked up for plain loads and
+the store-set predictor for plain loads and stores. LR, SC and AMOs execute at
+the head of the reorder buffer and are not looked up.
+
+The expected group is formed from the decode-buffer register and the dispatch
+port only. We no longer look up the buffer's next state, because that waits on
+rename's take count and so on the issue-queue free counts, and the front end
+missed its clock on that path. The decode buffer keeps two flops, *match* and
+*hold*, and forms the group as follows:
+
+- A slot is ready when it holds an op and either *match* is set or the op is
+  not a load, store or AMO. Rename takes a prefix of the ready slots.
+- The *group* is the ready prefix up to and including its first control op.
+- The *skip count* is 0 when *match* and *hold* are both set, and the length
+  of the group otherwise.
+- Lookup slot *k* carries the op at position *skip* + *k* of the buffer's
+  ops followed by the dispatch port's ops, with the port's valid bit.
+- At the end of the cycle *match* is set when the take count equals the skip
+  count. In a cycle with *match* set, *hold* is set when rename took nothing
+  from a non-empty group and cleared otherwise. Reset, a flush and a kill set
+  *match* and clear *hold*.
+
+When *match* is set, every op held in slot *k* was looked up in slot *k* in the
+cycle before, so each answer and each ``lookup_accept`` belongs to the op in
+its own slot, as with the next-state lookup. A stall that rename did not
+expect clears *match*, and the loads, stores and AMOs of the group then wait
+one cycle while they are looked up again. *hold* keeps the lookups on the
+held group through a long stall, so that only its first cycle and the cycle
+after it ends cost a lookup.
+
+In the rename cycle a load slot is given one of three kinds:
 
 - *Predicted*, when the LAP raises ``predict_valid``, the governor raises
   ``addr_allow``, the load's base register is not ready (its scoreboard

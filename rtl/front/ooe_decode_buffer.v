@@ -19,9 +19,9 @@ module ooe_decode_buffer (
     output wire [           `OOE_WIDTH-1:0] slot_valid,
     output wire [`OOE_WIDTH*`OOE_DOP_W-1:0] slot_op,
 
-    // PREDICTOR LOOKUP, the group held next cycle
-    output wire [           `OOE_WIDTH-1:0] next_valid,
-    output wire [`OOE_WIDTH*`OOE_DOP_W-1:0] next_op
+    // PREDICTOR LOOKUP, the group expected next cycle
+    output reg  [           `OOE_WIDTH-1:0] lookup_valid,
+    output wire [`OOE_WIDTH*`OOE_DOP_W-1:0] lookup_op
 );
 
   localparam COUNT_W = 3;
@@ -114,10 +114,99 @@ module ooe_decode_buffer (
         end
       end
 
-      assign slot_valid[g] = (g < count_reg);
       assign slot_op[g*`OOE_DOP_W+:`OOE_DOP_W] = op_reg[g];
-      assign next_valid[g] = (g < count_next);
-      assign next_op[g*`OOE_DOP_W+:`OOE_DOP_W] = op_next[g];
+    end
+  endgenerate
+
+  // ---------------------------------------------------------------------------
+  // LOOKUP GROUP
+  // ---------------------------------------------------------------------------
+  reg                   lookup_match_reg;  // last lookups were made for the slots held now
+  reg                   lookup_hold_reg;  // rename took nothing from a full match
+  reg  [`OOE_WIDTH-1:0] slot_memory;
+  reg  [`OOE_WIDTH-1:0] slot_control;
+  reg  [`OOE_WIDTH-1:0] slot_ready;
+  reg  [   COUNT_W-1:0] group_count;
+  reg  [   COUNT_W-1:0] skip_count;
+  reg  [`OOE_OPC_W-1:0] opc;
+  reg                   fetch_fault;
+  reg                   group_open;
+  reg  [`OOE_DOP_W-1:0] lookup_slot_op [0:`OOE_WIDTH-1];
+
+  // A load, store or AMO is renamed only with the answers looked up for its own slot.
+  always @* begin : group_logic
+    integer slot;
+    group_count = 0;
+    group_open  = 1'b1;
+    for (slot = 0; slot < `OOE_WIDTH; slot = slot + 1) begin
+      opc = op_reg[slot][`OOE_DOP_OPC_LSB+:`OOE_OPC_W];
+      fetch_fault = op_reg[slot][`OOE_DOP_FETCH_FAULT];
+      slot_memory[slot] = !fetch_fault && ((opc == `OOE_OPC_LOAD) || (opc == `OOE_OPC_STORE) ||
+          (opc == `OOE_OPC_AMO));
+      slot_control[slot] = !fetch_fault &&
+          ((opc == `OOE_OPC_BRANCH) || (opc == `OOE_OPC_JAL) || (opc == `OOE_OPC_JALR));
+      slot_ready[slot] = (slot[COUNT_W-1:0] < count_reg) &&
+          (lookup_match_reg || !slot_memory[slot]);
+
+      group_open = group_open && slot_ready[slot];
+      if (group_open) begin
+        group_count = slot[COUNT_W-1:0] + 3'd1;
+      end
+      group_open = group_open && !slot_control[slot];
+    end
+  end
+
+  // The lookups assume that rename takes the whole group up to its first control op. After a
+  // cycle in which it took nothing they assume it takes nothing again, because such stalls
+  // tend to last.
+  always @* begin
+    if (lookup_match_reg && lookup_hold_reg) begin
+      skip_count = 0;
+    end else begin
+      skip_count = group_count;
+    end
+  end
+
+  always @* begin : lookup_logic
+    integer slot;
+    integer source;
+    for (slot = 0; slot < `OOE_WIDTH; slot = slot + 1) begin
+      lookup_valid[slot]   = 1'b0;
+      lookup_slot_op[slot] = s_dispatch_op[slot*`OOE_DOP_W+:`OOE_DOP_W];
+      if (slot[COUNT_W-1:0] + skip_count < count_reg) begin
+        lookup_valid[slot] = 1'b1;
+        for (source = 0; source < `OOE_WIDTH; source = source + 1) begin
+          if (source[COUNT_W-1:0] == slot[COUNT_W-1:0] + skip_count) begin
+            lookup_slot_op[slot] = op_reg[source];
+          end
+        end
+      end else begin
+        for (source = 0; source < `OOE_WIDTH; source = source + 1) begin
+          if (source[COUNT_W-1:0] + count_reg == slot[COUNT_W-1:0] + skip_count) begin
+            lookup_valid[slot]   = s_dispatch_valid[source];
+            lookup_slot_op[slot] = s_dispatch_op[source*`OOE_DOP_W+:`OOE_DOP_W];
+          end
+        end
+      end
+    end
+  end
+
+  always @(posedge clk) begin
+    if (!rst_n || flush_valid || kill_valid) begin
+      lookup_match_reg <= 1'b1;
+      lookup_hold_reg  <= 1'b0;
+    end else if ((count_reg != 0) || !lookup_match_reg || lookup_hold_reg) begin
+      lookup_match_reg <= (take_count == skip_count);
+      if (lookup_match_reg) begin
+        lookup_hold_reg <= (take_count == 0) && (group_count != 0);
+      end
+    end
+  end
+
+  generate
+    for (g = 0; g < `OOE_WIDTH; g = g + 1) begin : g_lookup
+      assign slot_valid[g] = slot_ready[g];
+      assign lookup_op[g*`OOE_DOP_W+:`OOE_DOP_W] = lookup_slot_op[g];
     end
   endgenerate
 

@@ -133,8 +133,8 @@ module ooe_front #(
   // DECODE BUFFER TO RENAME
   wire [            `OOE_WIDTH-1:0] slot_valid;
   wire [ `OOE_WIDTH*`OOE_DOP_W-1:0] slot_op;
-  wire [            `OOE_WIDTH-1:0] next_valid;
-  wire [ `OOE_WIDTH*`OOE_DOP_W-1:0] next_op;
+  wire [            `OOE_WIDTH-1:0] lookup_valid;
+  wire [ `OOE_WIDTH*`OOE_DOP_W-1:0] lookup_op;
   wire [`OOE_WIDTH*`OOE_AREG_W-1:0] src1_areg;
   wire [`OOE_WIDTH*`OOE_AREG_W-1:0] src2_areg;
   wire [`OOE_WIDTH*`OOE_AREG_W-1:0] dst_areg;
@@ -194,8 +194,8 @@ module ooe_front #(
       .take_count      (take_count),
       .slot_valid      (slot_valid),
       .slot_op         (slot_op),
-      .next_valid      (next_valid),
-      .next_op         (next_op)
+      .lookup_valid    (lookup_valid),
+      .lookup_op       (lookup_op)
   );
 
   // FREE LIST
@@ -286,8 +286,8 @@ module ooe_front #(
   ) u_predict_stage (
       .clk                 (clk),
       .rst_n               (rst_n),
-      .next_valid          (next_valid),
-      .next_op             (next_op),
+      .lookup_valid        (lookup_valid),
+      .lookup_op           (lookup_op),
       .slot_op             (slot_op),
       .take                (take),
       .src1_valid          (src1_valid),

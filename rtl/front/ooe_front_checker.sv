@@ -39,6 +39,13 @@ module ooe_front_checker #(
     input logic [   FL_PTR_W-1:0] tail,
     input logic [            2:0] pop_count,
 
+    // PREDICTOR LOOKUP
+    input logic [           `OOE_WIDTH-1:0] lookup_valid,
+    input logic [`OOE_WIDTH*`OOE_DOP_W-1:0] lookup_op,
+    input logic                             lookup_match,
+    input logic [           `OOE_WIDTH-1:0] slot_memory,
+    input logic [`OOE_WIDTH*`OOE_DOP_W-1:0] slot_op,
+
     // RENAME AND DISPATCH STAGES
     input logic [              `OOE_WIDTH-1:0] take,
     input logic [              `OOE_WIDTH-1:0] sb_alloc_valid,
@@ -189,6 +196,22 @@ module ooe_front_checker #(
   ) <= int'(mq_free_count));
 
   // ---------------------------------------------------------------------------
+  // PREDICTOR LOOKUP
+  // ---------------------------------------------------------------------------
+  // A load, store or AMO is renamed in the slot its own lookup was made for, in the cycle
+  // before, so every predictor answer and accept belongs to that op.
+  for (genvar slot = 0; slot < `OOE_WIDTH; slot++) begin : g_lookup
+    a_memory_after_match :
+    assert property (@(posedge clk) disable iff (!rst_n)
+        take[slot] && slot_memory[slot] |-> lookup_match);
+
+    a_memory_looked_up :
+    assert property (@(posedge clk) disable iff (!rst_n)
+        take[slot] && slot_memory[slot] |-> $past(lookup_valid[slot]) &&
+        ($past(lookup_op[slot*`OOE_DOP_W+:`OOE_DOP_W]) == slot_op[slot*`OOE_DOP_W+:`OOE_DOP_W]));
+  end
+
+  // ---------------------------------------------------------------------------
   // PHYSICAL REGISTERS
   // ---------------------------------------------------------------------------
   a_retirement_partition :
@@ -274,6 +297,11 @@ bind ooe_front ooe_front_checker u_front_checker (
     .commit_head     (u_free_list.commit_head_reg),
     .tail            (u_free_list.tail_reg),
     .pop_count       (u_dispatch.pop_count),
+    .lookup_valid    (lookup_valid),
+    .lookup_op       (lookup_op),
+    .lookup_match    (u_decode_buffer.lookup_match_reg),
+    .slot_memory     (u_decode_buffer.slot_memory),
+    .slot_op         (slot_op),
     .take            (u_dispatch.take),
     .sb_alloc_valid  (sb_alloc_valid),
     .sb_alloc_preg   (sb_alloc_preg),

@@ -11,9 +11,9 @@ module ooe_predict_stage #(
     input wire clk,
     input wire rst_n,
 
-    // LOOKUP, the group the decode buffer holds next cycle
-    input wire [           `OOE_WIDTH-1:0] next_valid,
-    input wire [`OOE_WIDTH*`OOE_DOP_W-1:0] next_op,
+    // LOOKUP, the group the decode buffer expects to hold next cycle
+    input wire [           `OOE_WIDTH-1:0] lookup_valid,
+    input wire [`OOE_WIDTH*`OOE_DOP_W-1:0] lookup_op,
 
     // RENAME
     input  wire [ `OOE_WIDTH*`OOE_DOP_W-1:0] slot_op,
@@ -73,20 +73,21 @@ module ooe_predict_stage #(
   // ---------------------------------------------------------------------------
   // LOOKUP SLOTS
   // ---------------------------------------------------------------------------
-  reg [   `OOE_WIDTH-1:0] next_load;
-  reg [   `OOE_WIDTH-1:0] next_memory;
-  reg [`OOE_WIDTH*64-1:0] next_pc;
-  reg [   `OOE_OPC_W-1:0] next_opc;
+  reg [   `OOE_WIDTH-1:0] lookup_load;
+  reg [   `OOE_WIDTH-1:0] lookup_memory;
+  reg [`OOE_WIDTH*64-1:0] lookup_pc;
+  reg [   `OOE_OPC_W-1:0] lookup_opc;
 
-  always @* begin : next_decode_logic
+  always @* begin : lookup_decode_logic
     integer slot;
     for (slot = 0; slot < `OOE_WIDTH; slot = slot + 1) begin
-      next_opc = next_op[slot*`OOE_DOP_W+`OOE_DOP_OPC_LSB+:`OOE_OPC_W];
-      next_load[slot] = next_valid[slot] && !next_op[slot*`OOE_DOP_W+`OOE_DOP_FETCH_FAULT] &&
-          (next_opc == `OOE_OPC_LOAD);
-      next_memory[slot] = next_valid[slot] && !next_op[slot*`OOE_DOP_W+`OOE_DOP_FETCH_FAULT] &&
-          ((next_opc == `OOE_OPC_LOAD) || (next_opc == `OOE_OPC_STORE));
-      next_pc[slot*64+:64] = next_op[slot*`OOE_DOP_W+`OOE_DOP_PC_LSB+:64];
+      lookup_opc = lookup_op[slot*`OOE_DOP_W+`OOE_DOP_OPC_LSB+:`OOE_OPC_W];
+      lookup_load[slot] = lookup_valid[slot] &&
+          !lookup_op[slot*`OOE_DOP_W+`OOE_DOP_FETCH_FAULT] && (lookup_opc == `OOE_OPC_LOAD);
+      lookup_memory[slot] = lookup_valid[slot] &&
+          !lookup_op[slot*`OOE_DOP_W+`OOE_DOP_FETCH_FAULT] &&
+          ((lookup_opc == `OOE_OPC_LOAD) || (lookup_opc == `OOE_OPC_STORE));
+      lookup_pc[slot*64+:64] = lookup_op[slot*`OOE_DOP_W+`OOE_DOP_PC_LSB+:64];
     end
   end
 
@@ -139,8 +140,8 @@ module ooe_predict_stage #(
   ooe_lap u_lap (
       .clk          (clk),
       .rst_n        (rst_n),
-      .lookup_valid (next_load),
-      .lookup_pc    (next_pc),
+      .lookup_valid (lookup_load),
+      .lookup_pc    (lookup_pc),
       .predict_valid(lap_predict_valid),
       .predict_addr (lap_predict_addr),
       .lookup_accept(take & plain_load),
@@ -163,8 +164,8 @@ module ooe_predict_stage #(
       .clk               (clk),
       .rst_n             (rst_n),
       .spec_ctl          (spec_ctl),
-      .lookup_valid      (next_load),
-      .lookup_pc         (next_pc),
+      .lookup_valid      (lookup_load),
+      .lookup_pc         (lookup_pc),
       .hit_predict       (hit_predict),
       .addr_allow        (addr_allow),
       .hit_train_valid   (hit_train_valid),
@@ -213,8 +214,8 @@ module ooe_predict_stage #(
   ooe_store_set u_store_set (
       .clk                (clk),
       .rst_n              (rst_n),
-      .lookup_valid       (next_memory),
-      .lookup_pc          (next_pc),
+      .lookup_valid       (lookup_memory),
+      .lookup_pc          (lookup_pc),
       .set_valid          (set_valid),
       .set_id             (set_id),
       .rename_valid       (take),

@@ -198,6 +198,8 @@ module ooe_front_tb;
   int               r_stores;
   bit               r_ckpt_valid;
   int               r_ckpt;
+  bit               lookup_match;  // predictor lookups made for the slots held now
+  bit               lookup_hold;
 
   int               rob_head;
   int               lq_head;
@@ -409,6 +411,8 @@ module ooe_front_tb;
     r_loads = 0;
     r_stores = 0;
     r_ckpt_valid = 0;
+    lookup_match = 1;
+    lookup_hold = 0;
     rob_head = 0;
     lq_head = 0;
     sq_head = 0;
@@ -437,6 +441,29 @@ module ooe_front_tb;
     logic [`OOE_BRMASK_W-1:0] m = '0;
     foreach (inflight[i]) if (inflight[i].ctrl && !inflight[i].resolved) m[inflight[i].ckpt] = 1'b1;
     return m;
+  endfunction
+
+  // LOOKUP GROUP
+  // A load, store or AMO is renamed only in a cycle whose predictor lookups were made for the
+  // slots it holds. The lookups assume that rename takes the ready prefix up to its first control
+  // op, or nothing after a cycle in which it took nothing.
+  function automatic bit lookup_needed(input logic [`OOE_DOP_W-1:0] op);
+    int opc = int'(op[`OOE_DOP_OPC_MSB:`OOE_DOP_OPC_LSB]);
+    return !op[`OOE_DOP_FETCH_FAULT] &&
+        (opc == `OOE_OPC_LOAD || opc == `OOE_OPC_STORE || opc == `OOE_OPC_AMO);
+  endfunction
+
+  function automatic int lookup_group();
+    int n = 0;
+    foreach (accepted[i]) begin
+      int opc = int'(accepted[i].dop[`OOE_DOP_OPC_MSB:`OOE_DOP_OPC_LSB]);
+      if (i >= W || (!lookup_match && lookup_needed(accepted[i].dop))) break;
+      n = i + 1;
+      if (!accepted[i].dop[`OOE_DOP_FETCH_FAULT] &&
+          (opc == `OOE_OPC_BRANCH || opc == `OOE_OPC_JAL || opc == `OOE_OPC_JALR))
+        break;
+    end
+    return n;
   endfunction
 
   task automatic rebuild_spec_map();
@@ -736,11 +763,19 @@ module ooe_front_tb;
   task automatic check_rename_stage();
     logic [`OOE_BRMASK_W-1:0] busy;
     int pops = 0;
+    int group;
+    int skip;
     if ((kill_valid || flush_valid) &&
         (rob_alloc_count != 0 || sb_alloc_valid != 0 || ckpt_take_valid || lq_alloc_count != 0 ||
          sq_alloc_count != 0))
       error("allocation in a recovery cycle");
-    // The oldest op in the buffer must be renamed whenever its resources are free.
+    // The oldest op in the buffer must be renamed whenever its resources are free and, for a
+    // load, store or AMO, its lookup was made.
+    group = lookup_group();
+    skip = (lookup_match && lookup_hold) ? 0 : group;
+    for (int s = 0; s < int'(rob_alloc_count) && s < accepted.size(); s++)
+      if (!lookup_match && lookup_needed(accepted[s].dop))
+        error("load, store or AMO renamed without its own lookup");
     busy = unresolved_mask();
     if (!kill_valid && !flush_valid && accepted.size() > 0) begin
       expect_t e = expect_of(accepted[0].dop);
@@ -756,11 +791,19 @@ module ooe_front_tb;
         4: room = room && (queue_rows(0) < iq_cap[0] || queue_rows(1) < iq_cap[1]);
         default: ;
       endcase
+      room = room && (lookup_match || !lookup_needed(accepted[0].dop));
       if (room && rob_alloc_count == 0) error("oldest op stalled with its resources free");
       if (!room) stall_cycles++;
     end
     if ($countones(busy) == `OOE_NUM_CKPT) ckpt_full_cycles++;
     if (model_free_count() < W) reg_low_cycles++;
+    if (kill_valid || flush_valid) begin
+      lookup_match = 1;
+      lookup_hold  = 0;
+    end else begin
+      if (lookup_match) lookup_hold = (rob_alloc_count == 0) && (group != 0);
+      lookup_match = (int'(rob_alloc_count) == skip);
+    end
     r_count  = int'(rob_alloc_count);
     r_loads  = int'(lq_alloc_count);
     r_stores = int'(sq_alloc_count);
