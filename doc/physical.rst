@@ -170,7 +170,7 @@ cgt               NUM_TAGS=16             35,206    6,640   0       5,017     +1
 lap                                       42,783    3,094   24      11,548    +1,374.3     met
 governor                                  30,079    2,090   0       3,253     +1,804.6     met
 store_set                                 36,657    7,658   0       5,749     +1,073.9     met
-front             ROB_DEPTH=128           44,069    6,722   0       6,259     -68.3        met
+front             ROB_DEPTH=128           47,565    6,724   0       6,524     +99.6        met
 viq_int           DEPTH=24, NUM_TAGS=16   15,890    912     0       1,903     +1,285.9     met
 tag_pool          NUM_TAGS=16             3,575     261     0       423       +1,509.8     met
 ================  ======================  ========  ======  ======  ========  ===========  ======
@@ -183,10 +183,10 @@ make target itself was run for ``iq_int0`` only.
 What the figures say:
 
 * Every unit at the default build is within the budget except the load
-  queue (102,784 cells). The front end fits (44,069 cells) since its twelve
-  rename checkpoints sit behind clock gates, and it misses the clock by
-  68.3 ps (below). It is placed at a reduced depth of 16 entries
-  (38,712 cells), and the full queue is a listed miss.
+  queue (102,784 cells). The front end fits (47,565 cells) since its twelve
+  rename checkpoints sit behind clock gates. The load queue is placed at a
+  reduced depth of 16 entries (38,712 cells), and the full queue is a listed
+  miss.
 * The commit unit fits at the default depth because the reorder buffer's PC
   and payload (131 bits an entry) moved from flops into twelve
   ``fakeregfile_32x46`` macros, from 143,244 cells before. At ``ROB_DEPTH``
@@ -217,13 +217,11 @@ them. A path through a black box is timed on the child's own netlist.
 ==============  ======  ========================  ===========================  =================================================
 unit            slack   start                     end                          logic
 ==============  ======  ========================  ===========================  =================================================
-front           -68     ``iq0_free_count``        store-set ``set_id``         queue steering on the free counts, dispatch prefix
-                                                                               and take count, the decode buffer's next state and
-                                                                               the store-set lookup, through ``store_set``'s
-                                                                               netlist
 load_queue      +78     ``kill_ckpt``             ``order_rob``                kill check of every entry against the killed
                                                                                checkpoint, then the ordering check's pick of the
                                                                                oldest overlapping load, 40 stages
+front           +100    ``iq1_held_count``        ``rob_alloc_count``          queue steering on the held and free counts, dispatch
+                                                                               prefix and take count, 36 stages
 store_queue     +668    ``search_word``           ``search_data``              address compare per entry, youngest older store
                                                                                and the 32-to-1 data multiplexer, in
                                                                                ``sq_forward``
@@ -241,16 +239,15 @@ dcache          +1,136  ``mshr_install_id``       data-array macro address     i
 Every path but the data cache's starts at an input port, so the 625 ps
 input delay stands for the driving unit's logic.
 
-The front end misses the clock because the predictors are looked up with
-the decode buffer's next state, which waits on rename's take count and so on
-the issue-queue free counts. Before the store-set training write was moved
-off the lookup path it missed by 627.6 ps (6,308 endpoints, mostly the SSIT
-write). The remaining cut is to look the predictors up from registered
-state, either by carrying each op's prediction in the decode buffer or by a
-predict stage between the decode buffer and rename. Either changes which
-lookup feeds which op, and neither is built.
+The front end missed the clock by 68.3 ps while the predictors were looked
+up with the decode buffer's next state, which waits on rename's take count
+and so on the issue-queue free counts, and the store-set lookup result
+(``set_id``) was its worst endpoint. The lookup group is now formed from the
+decode-buffer register and the dispatch port, so the take count reaches only
+the buffer's own registers, the LAP's ``lookup_accept`` and the store-set
+rename inputs. The worst path left is rename's resource check itself.
 
-The load queue's path is the one to fix first after the front end's. Its
+The load queue's path is the one to fix first. Its
 kill check and the ordering pick could be split over two cycles, because
 the ordering result is used at commit.
 
