@@ -298,11 +298,14 @@ The load-address predictor, the governor and the store-set predictor sit in
 ``ooe_predict_stage``. They are looked up one cycle ahead of rename, so their
 registered answers arrive in the rename cycle. The lookup group comes from the
 decode-buffer register and the dispatch port, never from the cycle's take
-count, so the resource check does not reach the bank read addresses of the
-LAP and the SSIT. The decode buffer assumes that rename takes the whole group
-up to its first control op, or nothing again after a cycle in which it took
-nothing. When rename takes another count, the loads, stores and AMOs of the
-next cycle wait one cycle to be looked up in their own slots. The rules are
+count, so the queue steering of the resource check does not reach the bank
+read addresses of the LAP and the SSIT. The decode buffer repeats the rest
+of the resource check (reorder buffer, physical registers, load and store
+queues, checkpoints) on the group up to its first control op, and assumes
+that rename takes that prefix, or nothing again after a cycle in which it
+took nothing of it. When an issue queue makes rename take another count,
+the loads, stores and AMOs of the next cycle wait one cycle to be looked up
+in their own slots. The rules are
 in the speculation units note, under "Lookups and the speculation decision".
 
 A group that rename holds back is looked up again every cycle. The LAP is told

@@ -170,7 +170,7 @@ cgt               NUM_TAGS=16             35,206    6,640   0       5,017     +1
 lap                                       42,783    3,094   24      11,548    +1,374.3     met
 governor                                  30,079    2,090   0       3,253     +1,804.6     met
 store_set                                 36,657    7,658   0       5,749     +1,073.9     met
-front             ROB_DEPTH=128           47,565    6,724   0       6,524     +99.6        met
+front             ROB_DEPTH=128           48,268    6,724   0       6,577     +174.1       met
 viq_int           DEPTH=24, NUM_TAGS=16   15,890    912     0       1,903     +1,285.9     met
 tag_pool          NUM_TAGS=16             3,575     261     0       423       +1,509.8     met
 ================  ======================  ========  ======  ======  ========  ===========  ======
@@ -183,7 +183,7 @@ make target itself was run for ``iq_int0`` only.
 What the figures say:
 
 * Every unit at the default build is within the budget except the load
-  queue (102,784 cells). The front end fits (47,565 cells) since its twelve
+  queue (102,784 cells). The front end fits (48,268 cells) since its twelve
   rename checkpoints sit behind clock gates. The load queue is placed at a
   reduced depth of 16 entries (38,712 cells), and the full queue is a listed
   miss.
@@ -220,8 +220,9 @@ unit            slack   start                     end                          l
 load_queue      +78     ``kill_ckpt``             ``order_rob``                kill check of every entry against the killed
                                                                                checkpoint, then the ordering check's pick of the
                                                                                oldest overlapping load, 40 stages
-front           +100    ``iq1_held_count``        ``rob_alloc_count``          queue steering on the held and free counts, dispatch
-                                                                               prefix and take count, 36 stages
+front           +174    ``iq0_free_count``        ``s_dispatch_ready``         queue steering on the free counts, dispatch prefix
+                                                                               and take count, then the decode buffer's free
+                                                                               slots, 35 stages
 store_queue     +668    ``search_word``           ``search_data``              address compare per entry, youngest older store
                                                                                and the 32-to-1 data multiplexer, in
                                                                                ``sq_forward``
@@ -243,9 +244,11 @@ The front end missed the clock by 68.3 ps while the predictors were looked
 up with the decode buffer's next state, which waits on rename's take count
 and so on the issue-queue free counts, and the store-set lookup result
 (``set_id``) was its worst endpoint. The lookup group is now formed from the
-decode-buffer register and the dispatch port, so the take count reaches only
-the buffer's own registers, the LAP's ``lookup_accept`` and the store-set
-rename inputs. The worst path left is rename's resource check itself.
+decode-buffer register, the dispatch port and the resource counts that
+rename reads, without the issue-queue steering. The take count now reaches
+only the buffer's own registers and ready output, the LAP's
+``lookup_accept`` and the store-set rename inputs. The worst path left is
+rename's resource check itself.
 
 The load queue's path is the one to fix first. Its
 kill check and the ordering pick could be split over two cycles, because

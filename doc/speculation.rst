@@ -747,7 +747,11 @@ missed its clock on that path. The decode buffer keeps two flops, *match* and
 
 - A slot is ready when it holds an op and either *match* is set or the op is
   not a load, store or AMO. Rename takes a prefix of the ready slots.
-- The *group* is the ready prefix up to and including its first control op.
+- The *group* is the longest ready prefix that ends at its first control op
+  and that rename's resource check would take with every issue queue empty.
+  Free reorder-buffer entries, physical registers, load- and store-queue
+  entries and a free checkpoint are checked as rename checks them. The issue
+  queues are left out because their steering is the slow part of the check.
 - The *skip count* is 0 when *match* and *hold* are both set, and the length
   of the group otherwise.
 - Lookup slot *k* carries the op at position *skip* + *k* of the buffer's
@@ -759,11 +763,12 @@ missed its clock on that path. The decode buffer keeps two flops, *match* and
 
 When *match* is set, every op held in slot *k* was looked up in slot *k* in the
 cycle before, so each answer and each ``lookup_accept`` belongs to the op in
-its own slot, as with the next-state lookup. A stall that rename did not
-expect clears *match*, and the loads, stores and AMOs of the group then wait
-one cycle while they are looked up again. *hold* keeps the lookups on the
-held group through a long stall, so that only its first cycle and the cycle
-after it ends cost a lookup.
+its own slot, as with the next-state lookup. An issue-queue stall makes rename
+take fewer ops than the skip count and clears *match*, and the loads, stores
+and AMOs of the next cycle then wait one cycle while they are looked up
+again. *hold* keeps the lookups on the held group through a long issue-queue
+stall, so that only its first cycle and the cycle after it ends cost a
+lookup.
 
 In the rename cycle a load slot is given one of three kinds:
 

@@ -1,7 +1,9 @@
 // Four-slot boundary register holding the front end's group until rename takes it.
 `include "ooe_defs.vh"
 
-module ooe_decode_buffer (
+module ooe_decode_buffer #(
+    parameter FREE_W = 8
+) (
     input wire clk,
     input wire rst_n,
 
@@ -18,6 +20,14 @@ module ooe_decode_buffer (
     input  wire [                      2:0] take_count,
     output wire [           `OOE_WIDTH-1:0] slot_valid,
     output wire [`OOE_WIDTH*`OOE_DOP_W-1:0] slot_op,
+    input  wire [           `OOE_WIDTH-1:0] dst_alloc,
+
+    // RENAME RESOURCES, without the issue queues
+    input wire [        FREE_W-1:0] preg_free_count,
+    input wire [`OOE_ROB_IDX_W-1:0] rob_free_count,
+    input wire [   `OOE_LQ_IDX_W:0] lq_free_count,
+    input wire [   `OOE_SQ_IDX_W:0] sq_free_count,
+    input wire                      ckpt_available,
 
     // PREDICTOR LOOKUP, the group expected next cycle
     output reg  [           `OOE_WIDTH-1:0] lookup_valid,
@@ -121,26 +131,37 @@ module ooe_decode_buffer (
   // ---------------------------------------------------------------------------
   // LOOKUP GROUP
   // ---------------------------------------------------------------------------
-  reg                   lookup_match_reg;  // last lookups were made for the slots held now
-  reg                   lookup_hold_reg;  // rename took nothing from a full match
-  reg  [`OOE_WIDTH-1:0] slot_memory;
-  reg  [`OOE_WIDTH-1:0] slot_control;
-  reg  [`OOE_WIDTH-1:0] slot_ready;
-  reg  [   COUNT_W-1:0] group_count;
-  reg  [   COUNT_W-1:0] skip_count;
-  reg  [`OOE_OPC_W-1:0] opc;
-  reg                   fetch_fault;
-  reg                   group_open;
-  reg  [`OOE_DOP_W-1:0] lookup_slot_op [0:`OOE_WIDTH-1];
+  reg lookup_match_reg;  // last lookups were made for the slots held now
+  reg lookup_hold_reg;  // rename took nothing in a matched cycle
+  reg [`OOE_WIDTH-1:0] slot_memory;
+  reg [`OOE_WIDTH-1:0] slot_control;
+  reg [`OOE_WIDTH-1:0] slot_ready;
+  reg [`OOE_WIDTH-1:0] slot_fits;
+  reg [COUNT_W-1:0] group_count;
+  reg [COUNT_W-1:0] skip_count;
+  reg [`OOE_OPC_W-1:0] opc;
+  reg fetch_fault;
+  reg is_lr;
+  reg group_open;
+  reg [COUNT_W-1:0] load_used;
+  reg [COUNT_W-1:0] store_used;
+  reg [COUNT_W-1:0] alloc_used;
+  reg [`OOE_DOP_W-1:0] lookup_slot_op[0:`OOE_WIDTH-1];
 
-  // A load, store or AMO is renamed only with the answers looked up for its own slot.
+  // A load, store or AMO is renamed only with the answers looked up for its own slot. The
+  // group is the prefix that rename takes unless an issue queue stops it, checked as dispatch
+  // checks it but without the queue steering, which is the slow part.
   always @* begin : group_logic
     integer slot;
     group_count = 0;
     group_open  = 1'b1;
+    load_used   = 0;
+    store_used  = 0;
+    alloc_used  = 0;
     for (slot = 0; slot < `OOE_WIDTH; slot = slot + 1) begin
       opc = op_reg[slot][`OOE_DOP_OPC_LSB+:`OOE_OPC_W];
       fetch_fault = op_reg[slot][`OOE_DOP_FETCH_FAULT];
+      is_lr = ({1'b0, op_reg[slot][`OOE_DOP_FUNC_LSB+:5]} == `OOE_AMO_LR);
       slot_memory[slot] = !fetch_fault && ((opc == `OOE_OPC_LOAD) || (opc == `OOE_OPC_STORE) ||
           (opc == `OOE_OPC_AMO));
       slot_control[slot] = !fetch_fault &&
@@ -148,7 +169,19 @@ module ooe_decode_buffer (
       slot_ready[slot] = (slot[COUNT_W-1:0] < count_reg) &&
           (lookup_match_reg || !slot_memory[slot]);
 
-      group_open = group_open && slot_ready[slot];
+      load_used = load_used + {2'b00, !fetch_fault && ((opc == `OOE_OPC_LOAD) ||
+          ((opc == `OOE_OPC_AMO) && is_lr))};
+      store_used = store_used + {2'b00, !fetch_fault && ((opc == `OOE_OPC_STORE) ||
+          ((opc == `OOE_OPC_AMO) && !is_lr))};
+      alloc_used = alloc_used + {2'b00, dst_alloc[slot]};
+      slot_fits[slot] =
+          ({{(`OOE_ROB_IDX_W - COUNT_W) {1'b0}}, slot[COUNT_W-1:0]} < rob_free_count) &&
+          ({{(FREE_W - COUNT_W) {1'b0}}, alloc_used} <= preg_free_count) &&
+          ({{(`OOE_LQ_IDX_W + 1 - COUNT_W) {1'b0}}, load_used} <= lq_free_count) &&
+          ({{(`OOE_SQ_IDX_W + 1 - COUNT_W) {1'b0}}, store_used} <= sq_free_count) &&
+          (!slot_control[slot] || ckpt_available);
+
+      group_open = group_open && slot_ready[slot] && slot_fits[slot];
       if (group_open) begin
         group_count = slot[COUNT_W-1:0] + 3'd1;
       end
@@ -156,9 +189,9 @@ module ooe_decode_buffer (
     end
   end
 
-  // The lookups assume that rename takes the whole group up to its first control op. After a
-  // cycle in which it took nothing they assume it takes nothing again, because such stalls
-  // tend to last.
+  // The lookups assume that rename takes the whole group. After a cycle in which it took
+  // nothing of a group they assume it takes nothing again, because issue-queue stalls tend
+  // to last.
   always @* begin
     if (lookup_match_reg && lookup_hold_reg) begin
       skip_count = 0;

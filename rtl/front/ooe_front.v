@@ -183,7 +183,9 @@ module ooe_front #(
   endgenerate
 
   // DECODE BUFFER
-  ooe_decode_buffer u_decode_buffer (
+  ooe_decode_buffer #(
+      .FREE_W(FL_PTR_W)
+  ) u_decode_buffer (
       .clk             (clk),
       .rst_n           (rst_n),
       .s_dispatch_valid(s_dispatch_valid),
@@ -194,6 +196,12 @@ module ooe_front #(
       .take_count      (take_count),
       .slot_valid      (slot_valid),
       .slot_op         (slot_op),
+      .dst_alloc       (dst_alloc),
+      .preg_free_count (preg_free_count),
+      .rob_free_count  (rob_free_count),
+      .lq_free_count   (lq_free_count),
+      .sq_free_count   (sq_free_count),
+      .ckpt_available  (ckpt_available),
       .lookup_valid    (lookup_valid),
       .lookup_op       (lookup_op)
   );

@@ -445,8 +445,9 @@ module ooe_front_tb;
 
   // LOOKUP GROUP
   // A load, store or AMO is renamed only in a cycle whose predictor lookups were made for the
-  // slots it holds. The lookups assume that rename takes the ready prefix up to its first control
-  // op, or nothing after a cycle in which it took nothing.
+  // slots it holds. The lookups assume that rename takes the ready prefix that fits every
+  // resource but the issue queues, up to its first control op, or nothing after a cycle in
+  // which it took nothing of such a prefix.
   function automatic bit lookup_needed(input logic [`OOE_DOP_W-1:0] op);
     int opc = int'(op[`OOE_DOP_OPC_MSB:`OOE_DOP_OPC_LSB]);
     return !op[`OOE_DOP_FETCH_FAULT] &&
@@ -455,13 +456,22 @@ module ooe_front_tb;
 
   function automatic int lookup_group();
     int n = 0;
+    int loads = 0;
+    int stores = 0;
+    int regs = 0;
     foreach (accepted[i]) begin
-      int opc = int'(accepted[i].dop[`OOE_DOP_OPC_MSB:`OOE_DOP_OPC_LSB]);
+      expect_t e = expect_of(accepted[i].dop);
+      int rd = int'(accepted[i].dop[`OOE_DOP_RD_MSB:`OOE_DOP_RD_LSB]);
       if (i >= W || (!lookup_match && lookup_needed(accepted[i].dop))) break;
-      n = i + 1;
-      if (!accepted[i].dop[`OOE_DOP_FETCH_FAULT] &&
-          (opc == `OOE_OPC_BRANCH || opc == `OOE_OPC_JAL || opc == `OOE_OPC_JALR))
+      loads += int'(e.load);
+      stores += int'(e.store);
+      regs += int'(!e.no_queue && accepted[i].dop[`OOE_DOP_RD_VALID] && rd != 0);
+      if (i >= int'(rob_free_count) || regs > model_free_count() || loads > int'(lq_free_count) ||
+          stores > int'(sq_free_count) ||
+          (e.ctrl && $countones(unresolved_mask()) >= `OOE_NUM_CKPT))
         break;
+      n = i + 1;
+      if (e.ctrl) break;
     end
     return n;
   endfunction
