@@ -235,16 +235,30 @@ all          927 of 928       99.9     1494 of 1495      99.9
 ===========  ===============  =======  ================  =======
 
 Line and branch coverage meet the 90% goal over all sets. The one line and
-branch point not reached is in ``ooe_csr.v``. Of the 85 cover points, 83 are
-hit and two are listed in ``dv/coverage/cover_known.txt`` with their
-reasons. The hit counts are in ``build/coverage/cover_points.txt`` after a
-report.
+branch point not reached is in ``ooe_csr.v``. Of the 85 cover points, 83 were
+hit in that run and two were listed in ``dv/coverage/cover_known.txt``. The
+hit counts are in ``build/coverage/cover_points.txt`` after a report.
+
+Two directed programs were added after that run for the two listed points,
+and each was run alone on a coverage build of the ``top`` set (``make
+test-coverage COVERAGE_SETS=top`` with the runner narrowed to the program):
+
+- ``write_error_csr`` hits ``error_mooestatus_set_and_write`` in 3 cycles,
+  so the point has left the known list.
+- ``flush_with_kill`` does not hit ``recovery_redirect_with_flush``. In
+  seven sweeps that crossed a commit-time flush, a kill came 2 or more
+  cycles before the flush, but never in the cycle before it or in its
+  cycle. We watched ``kill_valid``, ``flush_valid`` and the redirect and
+  branch ports in a testbench build with a probe added, and did not trace
+  the cause in the RTL. The point stays in the known list with that reason.
 
 What was not run
 ----------------
 
 - The ``long`` group (``make test-long``) and the one-at-a-time end points of
   ``make test-top-params-full`` are not part of the measurement.
+- ``make coverage`` has not been run in full since ``write_error_csr`` and
+  ``flush_with_kill`` were added, so the figures above do not include them.
 - The instrumentation's cost was measured on a few programs before the
   checkers and register-file slices lost their counters (2.4 to 3.6 times the
   CPU time of a plain run). It was not measured again afterwards.

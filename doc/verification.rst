@@ -70,9 +70,9 @@ set probability (``+l2_ready``) and each burst gets a random latency
 IDs with beats of different IDs interleaved, and write data is accepted
 before, with or after its address. An access outside the image gets DECERR,
 ``+l2_error_line`` gives a line SLVERR on reads and writes,
-``+l2_write_error_line`` gives one SLVERR on writebacks only, and a rate of
-random errors can be set. A writeback that gets an error leaves the image
-unchanged, so a program must not read that line back.
+``+l2_write_error_line`` gives a line SLVERR on every writeback and on no
+read, and a rate of random errors can be set. A writeback that gets an error
+leaves the image unchanged, so a program must not read that line back.
 
 The model checks the master side: burst length, size and type, WRAP start
 and write line alignment, full write strobes, ``wlast`` on the fourth beat,
@@ -311,6 +311,10 @@ one build each. The group ``params`` holds ``mem_loadstore``,
    * - ``flush_under_misses``
      - CSR, ecall, illegal and misaligned flushes at commit with fills,
        dirty writebacks and younger misses outstanding
+   * - ``flush_with_kill``
+     - a mispredicted JALR behind a CSR write, an ECALL and a FENCE.I, its
+       target on a chain one ALU op longer in each step, so its kill moves
+       one cycle a step toward the older op's commit-time flush and past it
    * - ``rob_fill``
      - divide chains at the head with independent work behind
    * - ``kernel_*``, ``nospec_kernel_*``
@@ -320,10 +324,11 @@ one build each. The group ``params`` holds ``mem_loadstore``,
      - stores whose address comes late, and store and load addresses up to
        four cycles apart in both orders
    * - ``irq_*``, ``wfi_*``, ``user_wfi``, ``bus_error``, ``write_error``,
-       ``l2_read_error``
+       ``write_error_csr``, ``l2_read_error``
      - interrupts, priority, masking, vectored mode, interrupts in a
        handler, WFI wake, reset in sleep, a committed store to an unmapped
-       line, SLVERR on a fill and on a writeback
+       line, SLVERR on a fill and on a writeback, and SLVERR on evicted lines
+       while ``mooestatus`` is written back to back
    * - ``noisy_*``, ``slow_l2_*``, ``fast_l2_*``
      - the programs above with wrong paths, dispatch stalls, a slow or a
        fast L2
@@ -847,9 +852,13 @@ in ``dv/known_issues.txt``), unless the tree column names an earlier one.
      - ``test-flop-hold``
      - before the gated rename checkpoints
    * - ISA model against Spike
-     - 43 programs, 35 compared
+     - 92 of 92 programs pass, 72 of them compared with Spike line by line
      - ``dv-model-selftest``
-     - before the speculation programs
+     - current, run alone
+   * - long random programs
+     - 9 of 9 pass (699 CPU seconds in all)
+     - ``test-long``
+     - current, run alone
    * - replay protocol models
      - 6,866 and 6,964 states, no error
      - ``model``
@@ -863,12 +872,9 @@ Not run, or without a result:
 
 - ``make test-gate``'s program run (``gate-program``) has not been run: the
   Verilator build of the linked netlist did not fit in the time.
-- ``make test-long`` was last run before hit speculation (7 of 7).
 - ``make test-flop-hold`` has not been run since the rename checkpoints were
   gated.
 - ``make mutant-eqy-m10`` ends undecided.
-- ``dv-model-selftest`` has not been run since the speculation programs were
-  added.
 - The build with ``INT_IQ_DEPTH`` 16 and ``NUM_TAGS`` 8 that the dispatch
   bound programs were run on is not a make target.
 
@@ -896,3 +902,7 @@ Not covered
   lookup made in a flush cycle is never accepted in the next.
 - Branch kills in the middle of predicted traffic are reached only by the
   top-level programs, not by the front-end predictor testbench.
+- No program makes a branch kill fall in the cycle of a commit-time flush
+  (``recovery_redirect_with_flush``). ``flush_with_kill`` moves the kill
+  across the flush one cycle a step, and the kill never came in the flush
+  cycle or the cycle before it (Coverage, section Results).
