@@ -243,8 +243,10 @@ Two directed programs were added after that run for the two listed points,
 and each was run alone on a coverage build of the ``top`` set (``make
 test-coverage COVERAGE_SETS=top`` with the runner narrowed to the program):
 
-- ``write_error_csr`` hits ``error_mooestatus_set_and_write`` in 3 cycles,
-  so the point has left the known list.
+- ``write_error_csr`` hits ``error_mooestatus_set_and_write`` in 5 cycles,
+  so the point has left the known list. Run by hand with the testbench
+  seeds 1 to 8 in place of the one the runner derives from the test name,
+  it hit the point in 1 to 7 cycles on every seed.
 - ``flush_with_kill`` does not hit ``recovery_redirect_with_flush``. In
   seven sweeps that crossed a commit-time flush, a kill came 2 or more
   cycles before the flush, but never in the cycle before it or in its

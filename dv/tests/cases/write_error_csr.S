@@ -9,9 +9,9 @@
 #define WRITE_ERROR_LINE 0x80a00000
 #define SET_STRIDE       4096
 #define CONFLICT_LINES   64
-#define ROUNDS           40
+#define ROUNDS           48
 #define EVICTIONS        12
-#define CSR_WRITES       32
+#define CSR_WRITES       16
 
   .text
   .globl ooe_main
