@@ -775,6 +775,9 @@ Results
 The figures below come from one clean-clone ``.ci/run`` on the current tree
 (six cores, every check of ``make ci`` passed apart from the failures listed
 in ``dv/known_issues.txt``), unless the tree column names an earlier one.
+A row marked "run alone" comes from that target run by itself on the
+current tree, outside CI. The CI run predates ``write_error_csr`` and
+``flush_with_kill``, and both pass when run alone in ``test-top``.
 
 .. list-table::
    :header-rows: 1
@@ -848,9 +851,11 @@ in ``dv/known_issues.txt``), unless the tree column names an earlier one.
      - ``formal``
      - current
    * - flop hold (limit 90%)
-     - WFI 100.0%, miss stall 98.7%
+     - WFI 100.0% over 564 cycles, miss stall 98.7% over 442,195 cycles, of
+       575,681 flop and memory bits. The three runs pass every testbench
+       check on the netlist
      - ``test-flop-hold``
-     - before the gated rename checkpoints
+     - current, run alone
    * - ISA model against Spike
      - 92 of 92 programs pass, 72 of them compared with Spike line by line
      - ``dv-model-selftest``
@@ -872,8 +877,6 @@ Not run, or without a result:
 
 - ``make test-gate``'s program run (``gate-program``) has not been run: the
   Verilator build of the linked netlist did not fit in the time.
-- ``make test-flop-hold`` has not been run since the rename checkpoints were
-  gated.
 - ``make mutant-eqy-m10`` ends undecided.
 - The build with ``INT_IQ_DEPTH`` 16 and ``NUM_TAGS`` 8 that the dispatch
   bound programs were run on is not a make target.
