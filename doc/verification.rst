@@ -909,3 +909,6 @@ Not covered
   (``recovery_redirect_with_flush``). ``flush_with_kill`` moves the kill
   across the flush one cycle a step, and the kill never came in the flush
   cycle or the cycle before it (Coverage, section Results).
+- ``write_error_csr`` makes a write error fall in the cycle of a
+  ``mooestatus`` write, but the ISA model takes ``mooestatus`` reads from
+  the trace, so the rule that the hardware set wins is not checked.

@@ -1,18 +1,13 @@
 #include "ooe_test.h"
 
-// Each step places an op that flushes at commit ahead of a JALR whose target
-// waits on a chain of ALU ops. Every JALR sits at its own pc, so the front end
-// has no target for it and predicts the fall-through, and the JALR kills
-// younger ops when it resolves. The chain grows by one op a step, so the kill
-// walks across the cycle of the older op's flush.
-//
-// The flushing op is fetched only after an earlier JALR, which waits on the
-// last step's chain, has killed the fall-through path. Every older op is then
-// done, so the flush comes a fixed number of cycles after that kill, and the
-// new chain starts at the same time in every step. Without the barrier the
-// flush waits on the last step's chain and moves with it.
+// A JALR at a pc of its own is predicted to fall through, so it kills when it
+// resolves. Its target waits on a chain one ALU op longer in every step, which
+// moves the kill one cycle a step toward the commit-time flush of an older op.
 #define SWEEP 16
 
+// The flushing op is fetched behind the kill of a JALR that waits on the last
+// chain, so every older op is done and the flush comes a fixed time after that
+// kill. Without it the flush waits on the last chain and moves with the sweep.
 .macro BARRIER
   la t0, 2f
   and t2, t1, zero
@@ -35,7 +30,7 @@
 .endm
 
 // A CSR op at the head flushes sooner than a JALR behind it can resolve, so
-// the flushing ops below wait for one to three multiplies.
+// the flushing ops below wait for one or three multiplies.
 .macro MULTIPLIES count
   mv t2, s4
   .rept \count

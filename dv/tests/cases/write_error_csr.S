@@ -3,8 +3,9 @@
 // The testbench answers every writeback of WRITE_ERROR_LINE with SLVERR. Each
 // round dirties that line, evicts it with stores to fresh lines of the same
 // set, and then writes mooestatus back to back, so the error response lands
-// on some round in the cycle of a CSR write. The hardware set must win there.
-// No line of the region is read back, because the L2 keeps its old contents
+// on some round in the cycle of a CSR write. Reads of mooestatus are taken
+// from the trace, so which write wins in that cycle is not checked here. No
+// line of the region is read back, because the L2 keeps its old contents
 // after an error.
 #define WRITE_ERROR_LINE 0x80a00000
 #define SET_STRIDE       4096
