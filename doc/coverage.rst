@@ -239,9 +239,11 @@ branch point not reached is in ``ooe_csr.v``. Of the 85 cover points, 83 were
 hit in that run and two were listed in ``dv/coverage/cover_known.txt``. The
 hit counts are in ``build/coverage/cover_points.txt`` after a report.
 
-Two directed programs were added after that run for the two listed points,
-and each was run alone on a coverage build of the ``top`` set (``make
-test-coverage COVERAGE_SETS=top`` with the runner narrowed to the program):
+Two directed programs were added after that run for the two listed points.
+We ran the ``top`` set again with them (``make test-coverage
+COVERAGE_SETS=top``, then ``make coverage-report COVERAGE_SETS=top``). Of
+its 105 runs, 102 pass and the 3 others are the listed dispatch-bound
+programs. Lines (925 of 928) and branches (1,489 of 1,495) are as before.
 
 - ``write_error_csr`` hits ``error_mooestatus_set_and_write`` in 5 cycles,
   so the point has left the known list. Run by hand with the testbench
@@ -254,13 +256,17 @@ test-coverage COVERAGE_SETS=top`` with the runner narrowed to the program):
   branch ports in a testbench build with a probe added, and did not trace
   the cause in the RTL. The point stays in the known list with that reason.
 
+The ``top`` set alone hits 82 of the 85 points, with one known. The other
+two (``dcache_write_error`` and ``review_r2_queued_result_killed``) are not
+reached by the ``top`` set, and other sets hit them in the run above.
+
 What was not run
 ----------------
 
 - The ``long`` group (``make test-long``) and the one-at-a-time end points of
   ``make test-top-params-full`` are not part of the measurement.
 - ``make coverage`` has not been run in full since ``write_error_csr`` and
-  ``flush_with_kill`` were added, so the figures above do not include them.
+  ``flush_with_kill`` were added. Only the ``top`` set was run again.
 - The instrumentation's cost was measured on a few programs before the
   checkers and register-file slices lost their counters (2.4 to 3.6 times the
   CPU time of a plain run). It was not measured again afterwards.
