@@ -1008,9 +1008,11 @@ within one window and a quiet phase restores speculation within two.
 
 The reserve caps are registered from ``mspecctl.RESERVE``, which the issue
 queues' ``reserve_cap`` inputs take. The cap gate stops a row with pending
-tags from issuing once the issued rows with pending tags plus the queue's
-ports would pass the cap, but the selects of that cycle can still take the
-count up to the cap. A ``RESERVE`` of 0 is therefore taken as 1, so the cap
+tags from issuing once the registered count of issued rows with pending tags
+plus twice the queue's ports would pass the cap. The slack covers the selects
+of this cycle and those of the cycle before, which the registered count has
+not yet seen, so a queue whose ops use one port stops at the cap less its
+ports, and the count never passes the cap. A ``RESERVE`` of 0 is taken as 1, so the cap
 is at most the depth less one, and the op at dispatch always finds a row that
 no issued op with pending tags can hold.
 
