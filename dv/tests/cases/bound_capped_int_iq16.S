@@ -1,0 +1,2 @@
+#define CAP 14
+#include "bound_capped_int.S"

@@ -1,0 +1,2 @@
+#define CAP 23
+#include "bound_capped_int.S"
