@@ -14,7 +14,8 @@ module ooe_tb_queue_rows #(
     input logic [  DEPTH-1:0] remove_rows,
     input logic [  DEPTH-1:0] reissue_rows,
     input logic [  DEPTH-1:0] row_kill,
-    input logic [        5:0] free_count
+    input logic [        5:0] free_count,
+    input logic [        5:0] reserve_cap
 );
 
   logic   [DEPTH-1:0] valid_reg;
@@ -22,6 +23,9 @@ module ooe_tb_queue_rows #(
   logic               full;
   logic               all_issued;
   logic               blocked;  // full with every row issued
+  int                 cap;  // reserve cap as the queue takes it
+  int                 fewest_reserved;
+  int                 most_reserved;
   longint             blocked_cycles;
   longint             free_count_mismatches;  // shadow count against free_count
   int                 most_valid;
@@ -36,6 +40,7 @@ module ooe_tb_queue_rows #(
   assign full       = &valid_reg;
   assign all_issued = (valid_reg & ~issued_reg) == '0;
   assign blocked    = full && all_issued;
+  assign cap        = int'(reserve_cap);
 
   initial begin
     blocked_cycles = 0;
@@ -48,6 +53,8 @@ module ooe_tb_queue_rows #(
     most_issued_full = 0;
     trace = $test$plusargs("queue_trace");
     cycle = 0;
+    fewest_reserved = DEPTH;
+    most_reserved = 0;
   end
 
   always @(posedge clk) begin
@@ -63,6 +70,8 @@ module ooe_tb_queue_rows #(
       issued_reg <= '0;
     end else begin
       if (blocked) blocked_cycles++;
+      if (DEPTH - cap < fewest_reserved) fewest_reserved = DEPTH - cap;
+      if (DEPTH - cap > most_reserved) most_reserved = DEPTH - cap;
       if (int'(free_count) != DEPTH - $countones(valid_reg)) free_count_mismatches++;
       if ($countones(valid_reg) > most_valid) most_valid = $countones(valid_reg);
       if ($countones(issued_reg) > most_issued) most_issued = $countones(issued_reg);
@@ -93,6 +102,172 @@ module ooe_tb_queue_rows #(
 
 endmodule
 
+// HELD ROWS
+// Shadow of one VIQ slice from its ports. A row is held while it is issued
+// and waits on a tag, its own tag included. pending_rows is checked against
+// the shadow, so a count that drifts from the slice is reported.
+module ooe_tb_held_rows #(
+    parameter int DEPTH    = 24,
+    parameter int NUM_TAGS = 16
+) (
+    input logic                            clk,
+    input logic                            rst_n,
+    input logic [                     3:0] insert_valid,
+    input logic [             4*DEPTH-1:0] insert_rows,
+    input logic [          4*NUM_TAGS-1:0] insert_vector,
+    input logic [                     3:0] insert_own_valid,
+    input logic [4*$clog2(NUM_TAGS)-1:0] insert_own_tag,
+    input logic [               DEPTH-1:0] select_rows,
+    input logic [               DEPTH-1:0] row_kill,
+    input logic [            NUM_TAGS-1:0] tag_clear,
+    input logic [               DEPTH-1:0] remove_rows,
+    input logic [               DEPTH-1:0] reissue_rows,
+    input logic [               DEPTH-1:0] pending_rows
+);
+
+  localparam int TAG_W = $clog2(NUM_TAGS);
+
+  logic   [   DEPTH-1:0] valid_reg;
+  logic   [   DEPTH-1:0] issued_reg;
+  logic   [NUM_TAGS-1:0] vector_reg         [DEPTH];
+  logic   [   DEPTH-1:0] own_valid_reg;
+  logic   [   TAG_W-1:0] own_tag_reg        [DEPTH];
+  logic   [   DEPTH-1:0] pending;
+  logic   [   DEPTH-1:0] held;
+  int                    held_count;
+  int                    most_held;
+  longint                pending_mismatches;  // cycles with pending_rows off the shadow
+  longint                cycle;
+
+  always_comb begin
+    for (int r = 0; r < DEPTH; r++) pending[r] = valid_reg[r] && vector_reg[r] != '0;
+    held = valid_reg & issued_reg & (pending | own_valid_reg);
+    held_count = $countones(held);
+  end
+
+  initial begin
+    most_held = 0;
+    pending_mismatches = 0;
+    cycle = 0;
+  end
+
+  always @(posedge clk) begin
+    cycle <= cycle + 1;
+    if (!rst_n) begin
+      valid_reg <= '0;
+      issued_reg <= '0;
+      own_valid_reg <= '0;
+    end else begin
+      if (held_count > most_held) most_held = held_count;
+      if (pending_rows != pending) begin
+        if (pending_mismatches == 0)
+          $display("ERROR held rows %m: cycle %0d pending_rows %h, shadow %h", cycle, pending_rows,
+                   pending);
+        pending_mismatches++;
+      end
+
+      // rows
+      for (int r = 0; r < DEPTH; r++) begin
+        if (row_kill[r] || remove_rows[r]) begin
+          valid_reg[r] <= 1'b0;
+          issued_reg[r] <= 1'b0;
+          own_valid_reg[r] <= 1'b0;
+        end else if (valid_reg[r]) begin
+          if (reissue_rows[r]) issued_reg[r] <= 1'b0;
+          else if (select_rows[r]) issued_reg[r] <= 1'b1;
+          vector_reg[r] <= vector_reg[r] & ~tag_clear;
+          if (own_valid_reg[r] && tag_clear[own_tag_reg[r]]) own_valid_reg[r] <= 1'b0;
+        end
+      end
+
+      // inserts
+      for (int s = 0; s < 4; s++) begin
+        if (insert_valid[s]) begin
+          for (int r = 0; r < DEPTH; r++) begin
+            if (insert_rows[s*DEPTH+r]) begin
+              valid_reg[r] <= 1'b1;
+              issued_reg[r] <= 1'b0;
+              vector_reg[r] <= insert_vector[s*NUM_TAGS+:NUM_TAGS] & ~tag_clear;
+              own_valid_reg[r] <= insert_own_valid[s] && !tag_clear[insert_own_tag[s*TAG_W+:TAG_W]];
+              own_tag_reg[r] <= insert_own_tag[s*TAG_W+:TAG_W];
+            end
+          end
+        end
+      end
+    end
+  end
+
+endmodule
+
+// RESERVE CAPS
+// A RESERVE of 0 keeps one row, as a RESERVE of 1 does.
+module ooe_tb_reserve_caps #(
+    parameter int INT_IQ_DEPTH = 24,
+    parameter int MEM_IQ_DEPTH = 20
+) (
+    input logic       clk,
+    input logic       rst_n,
+    input logic [7:0] spec_ctl,
+    input logic [5:0] iq0_reserve_cap,
+    input logic [5:0] iq1_reserve_cap,
+    input logic [5:0] mq_reserve_cap
+);
+
+  logic [3:0] reserve_reg;  // RESERVE of the cycle before
+  int         reserved;
+
+  assign reserved = (reserve_reg == 4'd0) ? 1 : int'(reserve_reg);
+
+  always @(posedge clk) begin
+    if (!rst_n) reserve_reg <= 4'd2;
+    else reserve_reg <= spec_ctl[7:4];
+  end
+
+  iq0_cap_follows_reserve :
+  assert property (@(posedge clk) disable iff (!rst_n) int'(iq0_reserve_cap) == INT_IQ_DEPTH - reserved)
+  else $error("iq0_reserve_cap %0d with RESERVE %0d", iq0_reserve_cap, reserve_reg);
+  iq1_cap_follows_reserve :
+  assert property (@(posedge clk) disable iff (!rst_n) int'(iq1_reserve_cap) == INT_IQ_DEPTH - reserved)
+  else $error("iq1_reserve_cap %0d with RESERVE %0d", iq1_reserve_cap, reserve_reg);
+  mq_cap_follows_reserve :
+  assert property (@(posedge clk) disable iff (!rst_n) int'(mq_reserve_cap) == MEM_IQ_DEPTH - reserved)
+  else $error("mq_reserve_cap %0d with RESERVE %0d", mq_reserve_cap, reserve_reg);
+
+endmodule
+
+`ifndef OOE_NETLIST
+bind ooe_viq ooe_tb_held_rows #(
+    .DEPTH   (DEPTH),
+    .NUM_TAGS(NUM_TAGS)
+) u_held_rows (
+    .clk             (clk),
+    .rst_n           (rst_n),
+    .insert_valid    (insert_valid),
+    .insert_rows     (insert_rows),
+    .insert_vector   (insert_vector),
+    .insert_own_valid(insert_own_valid),
+    .insert_own_tag  (insert_own_tag),
+    .select_rows     (select_rows),
+    .row_kill        (row_kill),
+    .tag_clear       (tag_clear),
+    .remove_rows     (remove_rows),
+    .reissue_rows    (reissue_rows),
+    .pending_rows    (pending_rows)
+);
+
+bind ooe_governor ooe_tb_reserve_caps #(
+    .INT_IQ_DEPTH(INT_IQ_DEPTH),
+    .MEM_IQ_DEPTH(MEM_IQ_DEPTH)
+) u_reserve_caps (
+    .clk            (clk),
+    .rst_n          (rst_n),
+    .spec_ctl       (spec_ctl),
+    .iq0_reserve_cap(iq0_reserve_cap),
+    .iq1_reserve_cap(iq1_reserve_cap),
+    .mq_reserve_cap (mq_reserve_cap)
+);
+`endif
+
 // DISPATCH BOUND
 // An ALU op waits on both integer queues, because it can be steered to either.
 // Sleep cycles are skipped without ending an episode, because the queues'
@@ -107,9 +282,16 @@ module ooe_tb_dispatch_bound_monitor #(
     input logic [`OOE_DOP_W-1:0] wait_op,
     input logic                  kill_valid,
     input logic                  flush_valid,
+    input logic                  present,  // an op is in dispatch slot 0
     input logic                  iq0_blocked,
     input logic                  iq1_blocked,
-    input logic                  mq_blocked
+    input logic                  mq_blocked,
+    input logic                  iq0_capped,
+    input logic                  iq1_capped,
+    input logic                  mq_capped,
+    input logic                  iq0_at_cap,  // held rows reach the cap itself
+    input logic                  iq1_at_cap,
+    input logic                  mq_at_cap
 );
 
   // NEEDS
@@ -138,6 +320,29 @@ module ooe_tb_dispatch_bound_monitor #(
   longint both_blocked_cycles;  // IQ0 and IQ1 blocked in one cycle
   bit     required     [NUM_NEEDS];  // +bound_expect_<need>: an episode must be seen
 
+  // capped episodes
+  logic   need_capped;
+  logic   need_at_cap;
+  bit     capped_full;  // the episode saw its queues at the cap itself
+  bit     capped_open;
+  int     capped_need;
+  int     capped_wait;
+  int     capped_held;  // cycles not taken, for any reason
+  longint capped_episodes     [NUM_NEEDS];
+  longint capped_waits        [NUM_NEEDS];  // episodes in which the op waited
+  int     capped_worst        [NUM_NEEDS];
+  longint capped_worst_cycle  [NUM_NEEDS];
+  int     capped_worst_held   [NUM_NEEDS];
+  longint at_cap_episodes     [NUM_NEEDS];
+  longint iq0_at_cap_cycles;
+  longint iq1_at_cap_cycles;
+  longint mq_at_cap_cycles;
+  longint iq0_capped_cycles;
+  longint iq1_capped_cycles;
+  longint mq_capped_cycles;
+  longint both_capped_cycles;
+  bit     capped_required     [NUM_NEEDS];  // +bound_expect_capped_<need>
+
   initial begin
     length = 0;
     episode_need = NEED_NONE;
@@ -154,11 +359,34 @@ module ooe_tb_dispatch_bound_monitor #(
     required[NEED_IQ1] = $test$plusargs("bound_expect_iq1");
     required[NEED_MQ] = $test$plusargs("bound_expect_mq");
     required[NEED_INT] = $test$plusargs("bound_expect_alu");
+    capped_required[NEED_NONE] = 0;
+    capped_required[NEED_IQ0] = $test$plusargs("bound_expect_capped_iq0");
+    capped_required[NEED_IQ1] = $test$plusargs("bound_expect_capped_iq1");
+    capped_required[NEED_MQ] = $test$plusargs("bound_expect_capped_mq");
+    capped_required[NEED_INT] = $test$plusargs("bound_expect_capped_alu");
+    capped_open = 0;
+    capped_need = NEED_NONE;
+    capped_wait = 0;
+    capped_held = 0;
+    capped_full = 0;
+    iq0_at_cap_cycles = 0;
+    iq1_at_cap_cycles = 0;
+    mq_at_cap_cycles = 0;
+    iq0_capped_cycles = 0;
+    iq1_capped_cycles = 0;
+    mq_capped_cycles = 0;
+    both_capped_cycles = 0;
     for (int n = 0; n < NUM_NEEDS; n++) begin
       episodes[n] = 0;
       worst[n] = 0;
       worst_cycle[n] = 0;
       worst_entry[n] = 0;
+      capped_episodes[n] = 0;
+      capped_waits[n] = 0;
+      capped_worst[n] = 0;
+      capped_worst_cycle[n] = 0;
+      capped_worst_held[n] = 0;
+      at_cap_episodes[n] = 0;
     end
   end
 
@@ -180,6 +408,20 @@ module ooe_tb_dispatch_bound_monitor #(
       NEED_INT: need_blocked = iq0_blocked && iq1_blocked;
       default:  need_blocked = 1'b0;
     endcase
+    case (need)
+      NEED_IQ0: need_capped = iq0_capped;
+      NEED_IQ1: need_capped = iq1_capped;
+      NEED_MQ:  need_capped = mq_capped;
+      NEED_INT: need_capped = iq0_capped && iq1_capped;
+      default:  need_capped = 1'b0;
+    endcase
+    case (need)
+      NEED_IQ0: need_at_cap = iq0_at_cap;
+      NEED_IQ1: need_at_cap = iq1_at_cap;
+      NEED_MQ:  need_at_cap = mq_at_cap;
+      NEED_INT: need_at_cap = iq0_at_cap && iq1_at_cap;
+      default:  need_at_cap = 1'b0;
+    endcase
   end
 
   function automatic void close_episode();
@@ -192,6 +434,24 @@ module ooe_tb_dispatch_bound_monitor #(
     end
     length = 0;
     episode_need = NEED_NONE;
+  endfunction
+
+  function automatic void close_capped();
+    if (capped_open) begin
+      capped_episodes[capped_need]++;
+      if (capped_wait != 0) capped_waits[capped_need]++;
+      if (capped_wait > capped_worst[capped_need]) begin
+        capped_worst[capped_need] = capped_wait;
+        capped_worst_cycle[capped_need] = cycle;
+      end
+      if (capped_held > capped_worst_held[capped_need]) capped_worst_held[capped_need] = capped_held;
+      if (capped_full) at_cap_episodes[capped_need]++;
+    end
+    capped_open = 0;
+    capped_need = NEED_NONE;
+    capped_wait = 0;
+    capped_held = 0;
+    capped_full = 0;
   endfunction
 
   // An op that met a blocked queue is followed until it is taken, also
@@ -210,6 +470,44 @@ module ooe_tb_dispatch_bound_monitor #(
         entry_wait++;
         if (need_blocked) entry_need = need;
       end else close_entry_wait(1);
+    end
+  end
+
+  // A capped episode opens when the op in slot 0 finds its queue capped and
+  // lasts until the op is taken. It waits only in cycles in which the queue is
+  // also blocked. With a free row the op is held by the ROB, the free list or
+  // the load and store queues, and an unissued row is an older op that may
+  // itself wait on a miss.
+  always @(posedge clk) begin
+    if (rst_n && !sleep) begin
+      if (iq0_capped) iq0_capped_cycles++;
+      if (iq1_capped) iq1_capped_cycles++;
+      if (mq_capped) mq_capped_cycles++;
+      if (iq0_capped && iq1_capped) both_capped_cycles++;
+      if (iq0_at_cap) iq0_at_cap_cycles++;
+      if (iq1_at_cap) iq1_at_cap_cycles++;
+      if (mq_at_cap) mq_at_cap_cycles++;
+    end
+    if (!rst_n || kill_valid || flush_valid) close_capped();
+    else if (!sleep) begin
+      if (present && need_capped) begin
+        if (!capped_open) begin
+          capped_open = 1;
+          capped_need = need;
+        end
+        if (need_at_cap) capped_full = 1;
+        if (wait_valid) capped_held++;
+        if (wait_valid && need_blocked) begin
+          capped_wait++;
+          if (capped_wait == LIMIT + 1) begin
+            errors++;
+            $display(
+                "ERROR dispatch bound monitor: cycle %0d op at pc %h waited over %0d cycles for a capped queue",
+                cycle, wait_op[`OOE_DOP_PC_MSB:`OOE_DOP_PC_LSB], LIMIT);
+          end
+        end
+        if (!wait_valid) close_capped();
+      end else close_capped();
     end
   end
 
@@ -253,6 +551,22 @@ module ooe_tb_dispatch_bound_monitor #(
              iq1_blocked_cycles, episodes[NEED_IQ1], worst[NEED_IQ1],
              mq_blocked_cycles, episodes[NEED_MQ], worst[NEED_MQ],
              both_blocked_cycles, episodes[NEED_INT], worst[NEED_INT], errors);
+    close_capped();
+    $display("tb: dispatch bound capped: iq0 %0d episodes %0d waits %0d worst (cycle %0d), iq1 %0d episodes %0d waits %0d worst (cycle %0d), mq %0d episodes %0d waits %0d worst (cycle %0d), alu %0d episodes %0d waits %0d worst (cycle %0d)",
+             capped_episodes[NEED_IQ0], capped_waits[NEED_IQ0], capped_worst[NEED_IQ0],
+             capped_worst_cycle[NEED_IQ0], capped_episodes[NEED_IQ1], capped_waits[NEED_IQ1],
+             capped_worst[NEED_IQ1], capped_worst_cycle[NEED_IQ1], capped_episodes[NEED_MQ],
+             capped_waits[NEED_MQ], capped_worst[NEED_MQ], capped_worst_cycle[NEED_MQ],
+             capped_episodes[NEED_INT], capped_waits[NEED_INT], capped_worst[NEED_INT],
+             capped_worst_cycle[NEED_INT]);
+    $display("tb: dispatch bound capped cycles: iq0 %0d, iq1 %0d, mq %0d, both integer queues %0d",
+             iq0_capped_cycles, iq1_capped_cycles, mq_capped_cycles, both_capped_cycles);
+    $display("tb: dispatch bound capped, longest hold at dispatch for any reason: iq0 %0d, iq1 %0d, mq %0d, alu %0d",
+             capped_worst_held[NEED_IQ0], capped_worst_held[NEED_IQ1], capped_worst_held[NEED_MQ],
+             capped_worst_held[NEED_INT]);
+    $display("tb: dispatch bound at the cap itself: iq0 %0d cycles %0d episodes, iq1 %0d cycles %0d episodes, mq %0d cycles %0d episodes, alu %0d episodes",
+             iq0_at_cap_cycles, at_cap_episodes[NEED_IQ0], iq1_at_cap_cycles, at_cap_episodes[NEED_IQ1],
+             mq_at_cap_cycles, at_cap_episodes[NEED_MQ], at_cap_episodes[NEED_INT]);
     if (errors != 0)
       $display("ERROR dispatch bound monitor: %0d episodes over %0d cycles", errors, LIMIT);
 
@@ -261,6 +575,13 @@ module ooe_tb_dispatch_bound_monitor #(
       if (required[n] && episodes[n] == 0) begin
         errors++;
         $display("ERROR dispatch bound monitor: no %s episode, which the test expects",
+                 n == NEED_IQ0 ? "iq0" : n == NEED_IQ1 ? "iq1" : n == NEED_MQ ? "mq" : "alu");
+      end
+    end
+    for (int n = NEED_IQ0; n < NUM_NEEDS; n++) begin
+      if (capped_required[n] && capped_episodes[n] == 0) begin
+        errors++;
+        $display("ERROR dispatch bound monitor: no capped %s episode, which the test expects",
                  n == NEED_IQ0 ? "iq0" : n == NEED_IQ1 ? "iq1" : n == NEED_MQ ? "mq" : "alu");
       end
     end

@@ -421,7 +421,8 @@ module ooe_tb_top #(
       .remove_rows      (remove_rows),
       .reissue_rows     (reissue_rows),
       .row_kill         (row_kill),
-      .free_count       (free_count)
+      .free_count       (free_count),
+      .reserve_cap      (reserve_cap)
   );
 
   ooe_tb_dispatch_bound_monitor u_dispatch_bound (
@@ -432,9 +433,16 @@ module ooe_tb_top #(
       .wait_op    (u_core.u_front.u_dispatch.slot_op[`OOE_DOP_W-1:0]),
       .kill_valid (u_core.u_front.u_dispatch.kill_valid),
       .flush_valid(u_core.u_front.u_dispatch.flush_valid),
+      .present    (u_core.u_front.u_dispatch.slot_valid[0]),
       .iq0_blocked(u_core.u_iq0.u_rows.blocked),
       .iq1_blocked(u_core.u_iq1.u_rows.blocked),
-      .mq_blocked (u_core.u_mq.u_rows.blocked)
+      .mq_blocked (u_core.u_mq.u_rows.blocked),
+      .iq0_capped (u_core.u_iq0_viq.u_held_rows.held_count + 2 >= u_core.u_iq0.u_rows.cap),
+      .iq1_capped (u_core.u_iq1_viq.u_held_rows.held_count + 3 >= u_core.u_iq1.u_rows.cap),
+      .mq_capped  (u_core.u_mq_viq.u_held_rows.held_count + 2 >= u_core.u_mq.u_rows.cap),
+      .iq0_at_cap (u_core.u_iq0_viq.u_held_rows.held_count >= u_core.u_iq0.u_rows.cap),
+      .iq1_at_cap (u_core.u_iq1_viq.u_held_rows.held_count >= u_core.u_iq1.u_rows.cap),
+      .mq_at_cap  (u_core.u_mq_viq.u_held_rows.held_count >= u_core.u_mq.u_rows.cap)
   );
 
   ooe_tb_perf_account u_perf_account (
@@ -501,7 +509,21 @@ module ooe_tb_top #(
     $display("tb: mq rows: most %0d valid, most %0d issued, %0d cycles full and issued, %0d free-count mismatches",
              u_core.u_mq.u_rows.most_valid, u_core.u_mq.u_rows.most_issued,
              u_core.u_mq.u_rows.blocked_cycles, u_core.u_mq.u_rows.free_count_mismatches);
-    return u_dispatch_bound.report();
+    $display("tb: held rows: iq0 most %0d (cap %0d, %0d to %0d rows reserved), iq1 most %0d (cap %0d, %0d to %0d reserved), mq most %0d (cap %0d, %0d to %0d reserved)",
+             u_core.u_iq0_viq.u_held_rows.most_held, u_core.u_iq0.u_rows.cap,
+             u_core.u_iq0.u_rows.fewest_reserved, u_core.u_iq0.u_rows.most_reserved,
+             u_core.u_iq1_viq.u_held_rows.most_held, u_core.u_iq1.u_rows.cap,
+             u_core.u_iq1.u_rows.fewest_reserved, u_core.u_iq1.u_rows.most_reserved,
+             u_core.u_mq_viq.u_held_rows.most_held, u_core.u_mq.u_rows.cap,
+             u_core.u_mq.u_rows.fewest_reserved, u_core.u_mq.u_rows.most_reserved);
+    if (u_core.u_iq0_viq.u_held_rows.pending_mismatches + u_core.u_iq1_viq.u_held_rows.pending_mismatches +
+        u_core.u_mq_viq.u_held_rows.pending_mismatches != 0)
+      $display("ERROR held rows: pending_rows differs from the shadow in %0d iq0, %0d iq1 and %0d mq cycles",
+               u_core.u_iq0_viq.u_held_rows.pending_mismatches,
+               u_core.u_iq1_viq.u_held_rows.pending_mismatches,
+               u_core.u_mq_viq.u_held_rows.pending_mismatches);
+    return u_dispatch_bound.report() + int'(u_core.u_iq0_viq.u_held_rows.pending_mismatches +
+        u_core.u_iq1_viq.u_held_rows.pending_mismatches + u_core.u_mq_viq.u_held_rows.pending_mismatches != 0);
   endfunction
 `else
   function automatic int dispatch_bound_report();
@@ -618,6 +640,29 @@ module ooe_tb_top #(
   end
 `else
   initial if ($test$plusargs("no_hit_spec")) tb_error("+no_hit_spec needs the RTL build, because it sets a CSR flop");
+`endif
+
+  // ROW RESERVE, +spec_reserve=<n> sets mspecctl.RESERVE after every reset
+  // Programs that need another RESERVE use this in place of a CSR write, so
+  // that Spike, which has no mspecctl, can still follow them.
+  int spec_reserve_arg;
+  bit spec_reserve_done;
+
+  initial begin
+    if (!$value$plusargs("spec_reserve=%d", spec_reserve_arg)) spec_reserve_arg = -1;
+    spec_reserve_done = 0;
+  end
+
+`ifndef OOE_NETLIST
+  always @(negedge clk) begin
+    if (!rst_n) spec_reserve_done = 0;
+    else if (spec_reserve_arg >= 0 && !spec_reserve_done) begin
+      u_core.u_commit.u_csr.spec_reserve_reg = spec_reserve_arg[3:0];
+      spec_reserve_done = 1;
+    end
+  end
+`else
+  initial if (spec_reserve_arg >= 0) tb_error("+spec_reserve needs the RTL build, because it sets a CSR flop");
 `endif
 
   // PERFORMANCE RECORD
