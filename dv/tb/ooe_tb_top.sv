@@ -662,7 +662,7 @@ module ooe_tb_top #(
     end
   end
 `else
-  initial if (spec_reserve_arg >= 0) tb_error("+spec_reserve needs the RTL build, because it sets a CSR flop");
+  initial if ($test$plusargs("spec_reserve")) tb_error("+spec_reserve needs the RTL build, because it sets a CSR flop");
 `endif
 
   // PERFORMANCE RECORD
