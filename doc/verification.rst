@@ -32,7 +32,7 @@ file (``dv/tb``)                contents
 ``ooe_tb_irq.sv``               interrupt lines, ``mtime`` and the mailbox
 ``ooe_tb_isa_model.sv``         in-order RV64IMA reference model
 ``ooe_tb_checkers.sv``          concurrent assertions on the core's ports
-``ooe_tb_dispatch_monitor.sv``  queue-row shadows and the dispatch-bound monitor
+``ooe_tb_dispatch_monitor.sv``  queue-row and held-row shadows, the reserve-cap checker and the dispatch-bound monitor
 ``ooe_tb_pkg.sv``               shared types, memory map and the memory image
 ``ooe_tb_model_top.sv``         the model alone, writing a Spike-format commit log
 ==============================  ====================================================
@@ -207,6 +207,44 @@ Built once with the blocked condition weakened to a full queue, the monitor
 failed ``spec_row_reserve`` with IQ0 episodes of up to 27 cycles, which shows
 that an episode can fail a test.
 
+The same monitor checks the bound at the row reserve, the state that the
+specification's bound is written for. ``ooe_tb_held_rows`` is bound into each
+VIQ slice and keeps its rows from the slice's ports: inserts with their
+vector and own tag, selects, reissues, removals, kills and ``tag_clear``. A
+row is held while it is issued and its vector or own tag is unresolved. The
+shadow's rows with a non-empty vector are compared with ``pending_rows`` in
+every cycle, and a difference fails the test. ``ooe_tb_reserve_caps`` is
+bound into the governor and asserts that each cap is the queue's depth less
+the rows that ``RESERVE`` keeps, one cycle after ``spec_ctl``:
+
+=============  ====================  ==========================================
+``RESERVE``    rows the cap keeps    caps of IQ0 and IQ1 (depth 24, 16), MQ
+=============  ====================  ==========================================
+0              1                     23, 15, 19
+1 to 15        ``RESERVE``           24, 16 and 20 less ``RESERVE``
+=============  ====================  ==========================================
+
+The cap gate stops a row with pending tags from issuing once the held rows
+and the queue's ports (2 in IQ0, 3 in IQ1, 2 in the MQ) would pass the cap, so held
+rows stop between the cap less the ports and the cap, depending on how many
+ports select held rows in the cycle before the gate closes. A queue is capped
+in a cycle when its held rows have reached the cap less its ports, and at the
+cap when they have reached the cap itself, so that every row but those the
+reserve keeps holds an issued, unverified op.
+
+A capped episode opens when the op in slot 0 finds the queue it needs capped
+(both integer queues for an ALU op) and closes when the op is taken, the
+queue is no longer capped, or a kill, flush or reset comes. The op waits in
+the cycles in which it is not taken and its queue is also blocked. With a
+free row the op is held by the ROB, the free list or the load and store
+queues, and an unissued row is an older op that can wait on a miss, so
+neither counts. A wait that reaches 17 cycles fails the test. The monitor
+prints, per need, the episodes, those with a wait, the longest wait, the
+longest time in slot 0 whatever held the op, the cycles each queue was
+capped and at the cap, and the episodes that saw the cap itself.
+``+bound_expect_capped_iq0``, ``_iq1``, ``_mq`` and ``_alu`` fail a run with
+no capped episode of that need.
+
 At the end of every test the testbench also prints these counters:
 
 - the worst removal latency, misspeculate events, issues and replayed issues;
@@ -219,7 +257,10 @@ At the end of every test the testbench also prints these counters:
 - cycles with ``NUM_MSHRS`` line reads outstanding, and those of them with a
   misspeculate.
 
-``+no_hit_spec`` sets ``mspecctl.NO_HIT_SPEC`` after every reset.
+``+no_hit_spec`` sets ``mspecctl.NO_HIT_SPEC`` after every reset, and
+``+spec_reserve=<n>`` sets ``mspecctl.RESERVE`` to *n* in the same way. A
+program then runs at another ``RESERVE`` without a CSR write, which Spike
+would not follow.
 
 Netlist build and gate-level runs
 ~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~
@@ -227,7 +268,8 @@ Netlist build and gate-level runs
 With ``+define+OOE_NETLIST`` the testbench takes a flat netlist of
 ``ooe_core`` with no parameters, and every statement that reaches inside the
 core is left out: the VIQ monitors and counters, the queue shadows and the
-dispatch-bound monitor. ``+no_hit_spec`` fails such a run. A netlist run
+dispatch-bound monitor. ``+no_hit_spec`` and ``+spec_reserve`` fail such a
+run. A netlist run
 still checks every retired op against the ISA model, the branch port and the
 port checkers, and can be compared with Spike. ``make test-flop-hold`` uses
 this build (Physical build, section Flop hold).
@@ -473,13 +515,51 @@ program                         RESERVE    waits at dispatch, behind
 ``bound_iq1_div_no_reserve``    0          a divide to x0 and two ALU ops, 21 ALU ops
 ==============================  =========  ==================================================
 
+The ``bound_capped_int`` programs bring both integer queues to the capped
+state together. Each step puts ``CAP`` - 2 multiplies on the predicted word
+and a wake word into IQ0 and ``CAP`` - 3 ALU ops on the word into IQ1, then
+fills the rows left in both queues with ops that need no tag and issue after
+the last multiply. Four ALU ops, four multiplies and four divides follow, so
+that an op of each kind reaches slot 0 while the queues are capped.
+``CAP`` must equal the cap of the build and ``RESERVE``, and the programs
+differ only in it. The ``no_reserve`` ones run with ``+spec_reserve=0``, so
+all four are compared with Spike.
+
+====================================  =========  ======================  ===============
+program                               RESERVE    ``INT_IQ_DEPTH``, cap   make target
+====================================  =========  ======================  ===============
+``bound_capped_int``                  2          24, 22                  ``test-top``
+``bound_capped_int_no_reserve``       0          24, 23                  ``test-top``
+``bound_capped_int_iq16``             2          16, 14                  ``test-top-bound-small``
+``bound_capped_int_iq16_no_reserve``  0          16, 15                  ``test-top-bound-small``
+====================================  =========  ======================  ===============
+
+``make test-top-bound-small`` runs the ``iq16`` programs and every other
+``bound_*`` program on a build with ``INT_IQ_DEPTH`` 16 and ``NUM_TAGS`` 8
+and every other parameter at its default. It is left out of ``make test``
+because of its own engine build, which took 4 min 11 s to 4 min 27 s of CPU
+time in three builds without ccache hits, against 46 s for its 12 runs. With
+every object in ccache, the whole target took 1 min 39 s.
+
 A queue cannot stay full of issued rows for long. The cap gate leaves room for
-a select on every port, so issued rows with pending tags stay at most the cap
-less the ports (20 in IQ0, 19 in IQ1 and 16 in the MQ at the reset
+a select on every port, so issued rows with pending tags mostly stop at the
+cap less the ports (20 in IQ0, 19 in IQ1 and 16 in the MQ at the reset
 ``RESERVE`` of 2), and an issued row with an empty vector leaves one cycle
-after its select. IQ0 and IQ1 can therefore be blocked only with a
-``RESERVE`` of 0. The MQ can be blocked at the reset value, because several
-roots of pending tags issue one a cycle once their base arrives.
+after its select. Only when every port of IQ0 selects such a row in the same
+cycle does IQ0 reach the cap itself, which ``bound_iq0_pairs`` does (22 rows
+at a ``RESERVE`` of 2, 14 on the 16-row build). IQ1 has never come nearer
+than two rows to its cap, because its third port takes only divides. The
+reserve rows then hold at most the ops selected in the cycle before, so
+neither integer queue has been blocked. The MQ can be blocked at the reset
+value, because several roots of pending tags issue one a cycle once their
+base arrives.
+
+Built with one multiply more (``CAP`` - 1 at a ``CAP`` of 22), the default
+build kept IQ0 at 20 held rows for up to 145 cycles (in a run with
+``+no_hit_spec``) while the last multiply on the word was ready and
+unissued. The cap gate as the microarchitecture note gives it (a row may
+issue while the held rows and the ports do not pass the cap) would have let
+it issue. The programs therefore use ``CAP`` - 2 multiplies.
 
 Targets
 ~~~~~~~
@@ -805,6 +885,21 @@ in ``dv/known_issues.txt``), unless the tree column names an earlier one.
        (worst wait 1 cycle)
      - ``test-top``
      - current; the fault on the tree before the fix
+   * - dispatch bound at the row reserve (limit 16 cycles)
+     - capped episodes of IQ0, IQ1 and ALU ops on both: 31, 5 and 60 in
+       ``bound_capped_int``, 37, 6 and 72 in ``bound_capped_int_no_reserve``,
+       every op taken with no wait; IQ0 at the cap itself in
+       ``bound_iq0_pairs`` (6 episodes, no wait); the MQ capped in
+       ``bound_mq_store`` (60 episodes, worst wait 1 cycle)
+     - ``test-top``
+     - current
+   * - the same on ``INT_IQ_DEPTH`` 16 and ``NUM_TAGS`` 8
+     - 28, 5 and 59 in ``bound_capped_int_iq16``, 42, 5 and 60 in
+       ``bound_capped_int_iq16_no_reserve``, no wait; IQ0 at the cap itself
+       in ``bound_iq0_pairs`` (2 episodes) and in both ``bound_int``
+       ``no_reserve`` programs (1 episode each), no wait; the MQ as above
+     - ``test-top-bound-small``
+     - current
    * - replayed share of issues (limit 6%)
      - ``perf_replay_pointer_chase`` 0.31%, ``perf_replay_hash`` 0.05%
      - ``test-perf``
@@ -869,8 +964,8 @@ Not run, or without a result:
 - ``make mutant-eqy-m10`` ends undecided.
 - ``dv-model-selftest`` has not been run since the speculation programs were
   added.
-- The build with ``INT_IQ_DEPTH`` 16 and ``NUM_TAGS`` 8 that the dispatch
-  bound programs were run on is not a make target.
+- ``make test-top-bound-small`` (``INT_IQ_DEPTH`` 16 and ``NUM_TAGS`` 8) is
+  not part of ``make ci``.
 
 Not covered
 -----------
@@ -878,6 +973,9 @@ Not covered
 - With a ``RESERVE`` of 0 taken as 1, no program blocks an integer queue, so
   the case in which an ALU op finds both integer queues blocked is reached
   only on the tree before that fix.
+- No program brings IQ1 to its cap itself, so no ALU op has found both
+  integer queues at the cap itself. Capped integer queues have been found
+  only with a free row, so their 16-cycle check has seen no wait.
 - ``spec_double_invalidate`` and ``spec_graph_double_invalidate`` do not
   reach their case.
 - ``irq_random_stride`` runs ``kernel_stride``, which masks interrupts, so it

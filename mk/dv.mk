@@ -71,7 +71,7 @@ DV_COVER := $(addprefix -f ,$(DV_COVER_F))
 DV_COVER_FILES := $(DV_COVER_F) $(filter %.sv %.v %.svh %.vh,$(if $(DV_COVER_F),$(shell cat $(DV_COVER_F))))
 
 .PHONY: dv-programs dv-model dv-tb dv-params dv-ends dv-model-selftest test-top test-top-params \
-	test-top-params-full test-long dv-tb-try dv-ends-try dv-params-try
+	test-top-params-full test-long dv-tb-try dv-ends-try dv-params-try dv-bound-try test-top-bound-small
 
 # PROGRAMS
 dv-programs: $(DV_HEX)
@@ -166,6 +166,17 @@ test-top-params-full: dv-params-try dv-programs
 
 test-long: dv-tb-try dv-programs
 	$(DV_RUN) --mode top --group long
+
+# DISPATCH BOUND ON SMALL QUEUES
+# The programs of group bound-small on a build with INT_IQ_DEPTH 16 and
+# NUM_TAGS 8 and every other parameter at its default, outside make test
+DV_G_iq16tags8 := $(DV_G_intiq16) $(DV_G_tags8)
+
+dv-bound-try:
+	-@$(MAKE) $(DV_SUBMAKE) $(DV_BUILD)/tb_iq16tags8/ooe_tb
+
+test-top-bound-small: dv-bound-try dv-programs
+	$(DV_RUN) --mode top --group bound-small --params iq16tags8
 
 # DATA-SPECULATION PROGRAMS
 # Seeds in DV_SPEC_CONTROL_SEEDS also write mspecctl, which Spike does not know.
