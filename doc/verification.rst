@@ -538,8 +538,8 @@ program                               RESERVE    ``INT_IQ_DEPTH``, cap   make ta
 ``bound_*`` program on a build with ``INT_IQ_DEPTH`` 16 and ``NUM_TAGS`` 8
 and every other parameter at its default. It is left out of ``make test``
 because of its own engine build, which took 4 min 11 s to 4 min 27 s of CPU
-time in three builds without ccache hits, against 46 s for its 12 runs. With
-every object in ccache, the whole target took 1 min 39 s.
+time in three builds after testbench changes, against 46 s for its 12 runs.
+With every object already in ccache, the whole target took 1 min 39 s.
 
 A queue cannot stay full of issued rows for long. The cap gate leaves room for
 a select on every port, so issued rows with pending tags mostly stop at the

@@ -132,7 +132,7 @@ make ci
 | `make coverage` | `make test-coverage` in its own build folder (`build/coverage/tree`), then the report | no |
 | `make synth`, `make pnr` | ASAP7 synthesis and place and route, unit by unit, from `syn/ooe_config.mk` and `syn/ooe_constraints.sdc`; units too large for one run are split along module boundaries listed in `syn/units.txt` | no |
 | `make test-long` | long random programs | no |
-| `make test-top-bound-small` | the `bound_*` programs of group `bound-small` on a build with `INT_IQ_DEPTH` 16 and `NUM_TAGS` 8, every other parameter at its default; left out of CI because its own engine build takes over 4 CPU-minutes | no |
+| `make test-top-bound-small` | the `bound_*` programs of group `bound-small` on a build with `INT_IQ_DEPTH` 16 and `NUM_TAGS` 8, every other parameter at its default; left out of CI because its own engine build took 4 to 4.5 CPU-minutes after a testbench change | no |
 | `make test-flop-hold` | share of flop bits holding with their enable low in WFI and while stalled on a miss, from a simulation of the engine's word-level Yosys netlist | no |
 | `make synth-core` | the engine's own netlist with every unit's ASAP7 netlist linked under it, timed in OpenSTA at 3,125 ps at the slow corner, paths between units included | no |
 | `make test-gate` | the linked ASAP7 netlist: `irq_mem_burst` on it in Verilator against the ISA model (`gate-program`, not yet run), and a reset from X in Icarus with the platform's cell models and every control output checked known (`gate-reset`) | no |
