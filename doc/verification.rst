@@ -548,11 +548,10 @@ cap less the ports (20 in IQ0, 19 in IQ1 and 16 in the MQ at the reset
 after its select. Only when every port of IQ0 selects such a row in the same
 cycle does IQ0 reach the cap itself, which ``bound_iq0_pairs`` does (22 rows
 at a ``RESERVE`` of 2, 14 on the 16-row build). IQ1 has never come nearer
-than two rows to its cap, because its third port takes only divides. The
-reserve rows then hold at most the ops selected in the cycle before, so
-neither integer queue has been blocked. The MQ can be blocked at the reset
-value, because several roots of pending tags issue one a cycle once their
-base arrives.
+than two rows to its cap, which we attribute to its third port taking only
+divides. Neither integer queue has been blocked in any run. The MQ can be
+blocked at the reset value, because several roots of pending tags issue one
+a cycle once their base arrives.
 
 Built with one multiply more (``CAP`` - 1 at a ``CAP`` of 22), the default
 build kept IQ0 at 20 held rows for up to 145 cycles (in a run with
