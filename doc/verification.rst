@@ -245,6 +245,12 @@ capped and at the cap, and the episodes that saw the cap itself.
 ``+bound_expect_capped_iq0``, ``_iq1``, ``_mq`` and ``_alu`` fail a run with
 no capped episode of that need.
 
+Both new checks have been seen to fail. Built once from a copy whose
+checker did not take a ``RESERVE`` of 0 as 1, ``bound_capped_int_no_reserve``
+stopped on ``mq_cap_follows_reserve`` in cycle 65. With the shadow's vectors
+not cleared by ``tag_clear``, ``bound_capped_int`` failed on the
+``pending_rows`` comparison in all three slices.
+
 At the end of every test the testbench also prints these counters:
 
 - the worst removal latency, misspeculate events, issues and replayed issues;
