@@ -525,7 +525,7 @@ The ``bound_capped_int`` programs bring both integer queues to the capped
 state together. Each step puts ``CAP`` - 2 multiplies on the predicted word
 and a wake word into IQ0 and ``CAP`` - 3 ALU ops on the word into IQ1, then
 fills the rows left in both queues with ops that need no tag and issue after
-the last multiply. Four ALU ops, four multiplies and four divides follow, so
+the last multiply. Eight ALU ops, four multiplies and four divides follow, so
 that an op of each kind reaches slot 0 while the queues are capped.
 ``CAP`` must equal the cap of the build and ``RESERVE``, and the programs
 differ only in it. The ``no_reserve`` ones run with ``+spec_reserve=0``, so

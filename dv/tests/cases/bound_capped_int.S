@@ -121,7 +121,7 @@ ooe_main:
   mul a0, a3, s5
   mul a0, a3, s6
 
-  // ops that find the cap gates closed
+  // ops that find the queues capped
   addi t4, zero, 1
   addi t5, zero, 2
   addi t6, zero, 3
