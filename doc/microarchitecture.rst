@@ -1011,8 +1011,8 @@ queues' ``reserve_cap`` inputs take. The cap gate stops a row with pending
 tags from issuing once the registered count of issued rows with pending tags
 plus twice the queue's ports would pass the cap. The slack covers the selects
 of this cycle and those of the cycle before, which the registered count has
-not yet seen, so a queue whose ops use one port stops at the cap less its
-ports, and the count never passes the cap. A ``RESERVE`` of 0 is taken as 1, so the cap
+not yet seen, so the count never passes the cap, and a fill can stop short of
+it by as much as twice the ports. A ``RESERVE`` of 0 is taken as 1, so the cap
 is at most the depth less one, and the op at dispatch always finds a row that
 no issued op with pending tags can hold.
 
