@@ -33,7 +33,10 @@ ACCOUNT_FIELDS = {
     "speculation": ["made", "used", "right", "wrong", "throttled", "no_tag", "lap_right",
                     "lap_wrong", "hit_fail", "issues",
                     "replayed", "lq_replays"],
-    "occupancy": ["tags", "tags_exhausted", "lq", "mq", "mq_pending"],
+    "access": ["sent", "delivered", "cancelled", "cancel_age", "wait_pick", "wait_load",
+               "wait_replay", "wait_cache", "wait_atomic", "held", "missed", "wrong"],
+    "occupancy": ["tags", "tags_exhausted", "lq", "mq", "mq_pending", "mshrs", "mshrs_full",
+                  "line_reads"],
 }
 
 # Windows that each kind of record measures, in the order the program runs them
@@ -135,6 +138,9 @@ ACCOUNT_ROWS = [
 ] + [
     (f"speculation, {name}", (lambda name: lambda g: g["speculation"][name])(name))
     for name in ACCOUNT_FIELDS["speculation"]
+] + [
+    (f"access, {name.replace('_', ' ')}", (lambda name: lambda g: g["access"][name])(name))
+    for name in ACCOUNT_FIELDS["access"]
 ] + [
     (f"occupancy, {name}", (lambda name: lambda g: g["occupancy"][name])(name))
     for name in ACCOUNT_FIELDS["occupancy"]

@@ -66,6 +66,14 @@ module ooe_tb_perf_account (
   localparam int SLOT_IDLE = 6;
   localparam int NUM_SLOT = 7;
 
+  // PREDICTED ACCESS WAITS, why a pending access did not take the address stage
+  localparam int WAIT_PICK = 0;  // no pick of a pending entry offered
+  localparam int WAIT_LOAD = 1;  // queue issue in the address stage
+  localparam int WAIT_REPLAY = 2;
+  localparam int WAIT_CACHE = 3;
+  localparam int WAIT_ATOMIC = 4;
+  localparam int NUM_WAIT = 5;
+
   // WINDOW STATE
   bit          window_open;
   int          window_count;
@@ -100,6 +108,18 @@ module ooe_tb_perf_account (
   longint      lq_used;
   longint      mq_used;
   longint      mq_pending;
+  longint      mshrs_busy;
+  longint      mshrs_full;
+  longint      access_wait   [NUM_WAIT];
+  longint      access_sent;
+  longint      access_delivered;
+  longint      access_cancelled;
+  longint      access_cancel_age;
+  longint      access_missed;  // sent, not cancelled, delivered nothing
+  longint      access_wrong;  // sent on an address that the verifying issue found wrong
+  longint      line_reads;  // AXI line reads
+  bit          entry_sent    [LQ_DEPTH];
+  longint      verify_held;  // real data of a verifying issue held for the base's tags
 
   // PER LOAD-QUEUE ENTRY
   int          entry_path    [LQ_DEPTH];
@@ -133,6 +153,17 @@ module ooe_tb_perf_account (
     lq_used = 0;
     mq_used = 0;
     mq_pending = 0;
+    mshrs_busy = 0;
+    mshrs_full = 0;
+    access_sent = 0;
+    access_delivered = 0;
+    access_cancelled = 0;
+    access_cancel_age = 0;
+    verify_held = 0;
+    access_missed = 0;
+    access_wrong = 0;
+    line_reads = 0;
+    for (int i = 0; i < NUM_WAIT; i++) access_wait[i] = 0;
     for (int i = 0; i < NUM_HEAD; i++) head_wait[i] = 0;
     for (int i = 0; i < NUM_STALL; i++) stall[i] = 0;
     for (int i = 0; i < `OOE_NUM_PORTS; i++) port_busy[i] = 0;
@@ -158,6 +189,7 @@ module ooe_tb_perf_account (
       entry_issue[e] = -1;
       entry_data[e] = -1;
       entry_dst[e] = '0;
+      entry_sent[e] = 0;
     end
   end
 
@@ -223,9 +255,15 @@ module ooe_tb_perf_account (
         "%s speculation made=%0d used=%0d right=%0d wrong=%0d throttled=%0d no_tag=%0d lap_right=%0d lap_wrong=%0d hit_fail=%0d issues=%0d replayed=%0d lq_replays=%0d",
         head, predict_made, predict_used, predict_right, predict_wrong, predict_throttled,
         predict_no_tag, lap_right, lap_wrong, hit_spec_fail, issues, reissues, lq_replays);
-    $display("%s occupancy tags=%s tags_exhausted=%0d lq=%s mq=%s mq_pending=%s", head,
-             ratio(tags_owned, cycles), tags_exhausted, ratio(lq_used, cycles),
-             ratio(mq_used, cycles), ratio(mq_pending, cycles));
+    $display(
+        "%s access sent=%0d delivered=%0d cancelled=%0d cancel_age=%s wait_pick=%0d wait_load=%0d wait_replay=%0d wait_cache=%0d wait_atomic=%0d held=%0d missed=%0d wrong=%0d",
+        head, access_sent, access_delivered, access_cancelled, ratio(access_cancel_age, access_cancelled),
+        access_wait[WAIT_PICK], access_wait[WAIT_LOAD], access_wait[WAIT_REPLAY], access_wait[WAIT_CACHE],
+        access_wait[WAIT_ATOMIC], verify_held, access_missed, access_wrong);
+    $display("%s occupancy tags=%s tags_exhausted=%0d lq=%s mq=%s mq_pending=%s mshrs=%s mshrs_full=%0d line_reads=%0d",
+             head, ratio(tags_owned, cycles), tags_exhausted, ratio(lq_used, cycles),
+             ratio(mq_used, cycles), ratio(mq_pending, cycles), ratio(mshrs_busy, cycles), mshrs_full,
+             line_reads);
     records++;
   endfunction
 
@@ -363,12 +401,16 @@ module ooe_tb_perf_account (
             entry_rename[entry] = now;
             entry_issue[entry] = -1;
             entry_data[entry] = -1;
+            entry_sent[entry] = 0;
             entry_dst[entry] = ooe_tb_top.u_core.u_front.u_dispatch.dst_alloc[s] ?
                 ooe_tb_top.u_core.u_front.u_dispatch.dst_preg[s*`OOE_PREG_W+:`OOE_PREG_W] : '0;
             load_field++;
           end
         end
       end
+      if (ooe_tb_top.u_core.u_lsu.u_load.u_load_pipe.take_access &&
+          !ooe_tb_top.u_core.u_lsu.u_load.u_load_pipe.ex_in_pipe)
+        entry_sent[int'(ooe_tb_top.u_core.u_lsu.u_load.u_load_pipe.access_idx)] = 1;
       if (ooe_tb_top.u_core.u_lsu.u_load.u_load_pipe.ex_load) begin
         entry = int'(ooe_tb_top.u_core.u_lsu.u_load.u_load_pipe.ex_lq);
         if (entry_issue[entry] < 0) entry_issue[entry] = now - 2;
@@ -410,6 +452,45 @@ module ooe_tb_perf_account (
         if (ooe_tb_top.u_core.u_lsu.u_load.u_load_pipe.load_select_inhibit) load_inhibit++;
         if (ooe_tb_top.u_core.u_lsu.u_load.u_load_pipe.take_replay) lq_replays++;
 
+        // predicted accesses: waits, and entries whose row was selected before the access went
+        if (ooe_tb_top.u_core.u_lsu.u_load.u_load_queue.pending_vec != '0 &&
+            !ooe_tb_top.u_core.u_lsu.u_load.u_load_pipe.take_access) begin
+          if (!ooe_tb_top.u_core.u_lsu.u_load.u_load_pipe.access_valid) access_wait[WAIT_PICK]++;
+          else if (ooe_tb_top.u_core.u_lsu.u_load.u_load_pipe.ex_in_pipe) access_wait[WAIT_LOAD]++;
+          else if (ooe_tb_top.u_core.u_lsu.u_load.u_load_pipe.take_replay) access_wait[WAIT_REPLAY]++;
+          else if (ooe_tb_top.u_core.u_lsu.u_load.u_load_pipe.slot_starve) access_wait[WAIT_CACHE]++;
+          else access_wait[WAIT_ATOMIC]++;
+        end
+        if (ooe_tb_top.u_core.u_lsu.u_load.u_load_pipe.take_access &&
+            !ooe_tb_top.u_core.u_lsu.u_load.u_load_pipe.ex_in_pipe)
+          access_sent++;
+        if (ooe_tb_top.u_core.u_lsu.u_load.u_load_pipe.access_done_valid &&
+            ooe_tb_top.u_core.u_lsu.u_load.u_load_pipe.access_done_deliver)
+          access_delivered++;
+        if (ooe_tb_top.u_core.u_lsu.u_load.u_load_pipe.access_done_valid &&
+            !ooe_tb_top.u_core.u_lsu.u_load.u_load_pipe.access_done_deliver &&
+            !ooe_tb_top.u_core.u_lsu.u_load.u_load_pipe.d1_cancel)
+          access_missed++;
+        if (ooe_tb_top.u_core.u_lsu.u_load.u_load_pipe.ex_predicted &&
+            !ooe_tb_top.u_core.u_lsu.u_load.u_load_pipe.ex_match &&
+            entry_sent[int'(ooe_tb_top.u_core.u_lsu.u_load.u_load_pipe.ex_lq)])
+          access_wrong++;
+        if (ooe_tb_top.u_core.u_lsu.u_load.u_load_pipe.d1_live &&
+            ooe_tb_top.u_core.u_lsu.u_load.u_load_pipe.d1_predicted_reg &&
+            ooe_tb_top.u_core.u_lsu.u_load.u_load_pipe.d1_deliver &&
+            ooe_tb_top.u_core.u_lsu.u_load.u_load_pipe.d1_check_pass &&
+            !ooe_tb_top.u_core.u_lsu.u_load.u_load_pipe.d1_vector_empty)
+          verify_held++;
+        for (int e = 0; e < LQ_DEPTH; e++) begin
+          if (ooe_tb_top.u_core.u_lsu.u_load.u_load_queue.pending_reg[e] &&
+              ooe_tb_top.u_core.u_lsu.u_load.u_load_queue.in_queue[e] &&
+              !ooe_tb_top.u_core.u_lsu.u_load.u_load_queue.is_killed[e] &&
+              !ooe_tb_top.u_core.u_lsu.u_load.u_load_queue.pending_vec[e]) begin
+            access_cancelled++;
+            if (entry_rename[e] >= 0) access_cancel_age += now - entry_rename[e];
+          end
+        end
+
         // predictions of the loads that rename takes
         if (!ooe_tb_top.u_core.u_front.u_dispatch.recover) begin
           for (int s = 0; s < `OOE_WIDTH; s++) begin
@@ -429,7 +510,7 @@ module ooe_tb_perf_account (
           else predict_wrong++;
         end
         if (ooe_tb_top.u_core.addr_train_valid) begin
-          if (ooe_tb_top.u_core.addr_train_correct) lap_right++;
+          if (ooe_tb_top.u_core.u_lsu.u_load.u_load_pipe.d1_match_reg) lap_right++;
           else lap_wrong++;
         end
         if (ooe_tb_top.u_core.u_lsu.u_load.u_load_pipe.report_valid &&
@@ -448,6 +529,9 @@ module ooe_tb_perf_account (
         lq_used += LQ_DEPTH - int'(ooe_tb_top.u_core.u_lsu.u_load.u_load_queue.free_count);
         mq_used += MQ_DEPTH - int'(ooe_tb_top.u_core.u_mq.free_count);
         mq_pending += int'(ooe_tb_top.u_core.u_mq.pending_count_reg);
+        mshrs_busy += $countones(ooe_tb_top.u_core.u_dcache.u_mshr.busy);
+        if (&ooe_tb_top.u_core.u_dcache.u_mshr.busy) mshrs_full++;
+        if (ooe_tb_top.axi_arvalid && ooe_tb_top.axi_arready) line_reads++;
       end
 
       // Delays are taken at commit, so loads of the killed path never count.
