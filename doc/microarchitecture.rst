@@ -574,7 +574,9 @@ load pipeline. The access takes the address stage only when no queue-issued
 load or replay wants it, and an atomic with a reserved slot goes first. An
 access is picked from a registered oldest-first search over pending entries,
 so it can enter the address stage two cycles after allocation at the
-earliest.
+earliest. The entry whose access takes the stage is left out of that
+cycle's search, so the accesses of pending entries can take the stage in
+consecutive cycles.
 
 The access searches the store queue and reads the arrays like any load. When
 DC1 hits or a forward completes, it announces the destination in DC1, drives

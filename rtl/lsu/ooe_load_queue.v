@@ -603,6 +603,14 @@ module ooe_load_queue #(
   assign sq_full_flags  = sq_full_reg;
 
   // PREDICTED-ACCESS PICK, oldest pending entry
+  // The pick is registered, so the entry sent this cycle is left out of the
+  // request. Otherwise the next pick names it again and the stage goes unused.
+  reg [DEPTH-1:0] access_request;
+  always @(*) begin
+    access_request = pending_vec;
+    if (access_take) access_request[access_pick_idx] = 1'b0;
+  end
+
   ooe_lq_oldest_pick #(
       .DEPTH(DEPTH),
       .IDX_W(IDX_W)
@@ -610,7 +618,7 @@ module ooe_load_queue #(
       .clk       (clk),
       .rst_n     (rst_n),
       .head      (head_reg[IDX_W-1:0]),
-      .request   (pending_vec),
+      .request   (access_request),
       .cancel    (flush_valid || kill_valid),
       .pick_valid(access_picked),
       .pick_idx  (access_pick_idx)
