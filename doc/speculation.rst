@@ -608,7 +608,7 @@ Each has 512 entries indexed by ``pc[10:2]``.
 
 - The hit table predicts whether a load hits in the data cache.
 - The address-confidence table tracks whether the address predictor has been
-  right for the load.
+  right for the load and, where the prediction was used, whether it paid.
 
 Parameters: ``INT_IQ_DEPTH`` (24), ``MEM_IQ_DEPTH`` (20), ``WINDOW_ISSUES``
 (1,024, at least 8), ``HIGH_WATER`` (48) and ``LOW_WATER`` (16).
@@ -626,7 +626,7 @@ port                                  dir   width                meaning
 ``hit_train_hit``                     in    1                    it hit (1) or missed (0)
 ``addr_train_valid``                  in    1                    a load with an address prediction computed its address
 ``addr_train_pc``                     in    64                   its pc
-``addr_train_correct``                in    1                    the predicted address was right (1) or wrong (0)
+``addr_train_correct``                in    1                    the predicted address was right and, if used, paid (1), or not (0)
 ``issue_count``                       in    3 x 2                rows selected this cycle in IQ0, IQ1 and MQ
 ``reissue_count``                     in    3 x 6                rows reissued this cycle in IQ0, IQ1 and MQ
 ``throttle_level``                    out   2                    registered: throttle level of the current window
@@ -666,13 +666,23 @@ of the cycle.
 
 - Hit counter: +1 on a hit, saturating at 3, and 0 on a miss.
 - Confidence counter: +1 when the address was right, saturating at 3, and 0
-  when it was wrong.
+  when it was wrong. A predicted load whose access delivered no data before
+  its verifying issue counts as wrong, although its address matched.
 
 The hit table must be trained with loads that own no tag as well, and the
 confidence table with loads whose LAP prediction was not used (the load-store
 unit compares the computed address with the prediction it would have used).
 Otherwise a pc that falls below its threshold is never predicted again, so
 it never trains back up. Both counters reset to 2.
+
+A prediction pays only when the access delivers before the load's own issue.
+The select of a predicted load starts no wakeup counter, so a predicted load
+whose access was cancelled or missed wakes its consumers later than a
+hit-speculated load would. Training such a load as wrong stops the
+prediction for a pc whose base is ready soon after rename, and its later
+instances run hit-speculated. The pc is predicted again after two unpredicted
+instances with a right address, so while the base stays early most instances
+run hit-speculated.
 
 Replay-rate monitor
 ~~~~~~~~~~~~~~~~~~~
@@ -801,7 +811,7 @@ signal                                dir   width                meaning
 ``hit_train_pc``, ``hit_train_hit``   l>f   64, 1                its pc, and whether it hit with its data on time
 ``addr_train_valid``                  l>f   1                    a load with ``lq_alloc_lap_valid`` computed its address
 ``addr_train_pc``                     l>f   64                   its pc
-``addr_train_correct``                l>f   1                    the computed address equals ``lq_alloc_lap_addr``
+``addr_train_correct``                l>f   1                    the computed address equals ``lq_alloc_lap_addr`` and, for a predicted load, its access delivered
 ``order_train_valid``                 l>f   1                    an ordering violation was found
 ``order_train_load_pc``               l>f   64                   the violating load's pc
 ``order_train_store_pc``              l>f   64                   the store's pc

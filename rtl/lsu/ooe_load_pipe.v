@@ -397,6 +397,7 @@ module ooe_load_pipe #(
   reg                      d1_match_reg;
   reg                      d1_stale_reg;  // predicted data met by a later store address
   reg                      d1_lap_valid_reg;
+  reg                      d1_delivered_reg;  // the predicted access delivered before this issue
   reg [      NUM_TAGS-1:0] d1_vector_reg;
   reg [     `OOE_XLEN-1:0] d1_pc_reg;
 
@@ -430,6 +431,7 @@ module ooe_load_pipe #(
       d1_match_reg     <= ex_match;
       d1_stale_reg     <= check_stale;
       d1_lap_valid_reg <= check_lap_valid;
+      d1_delivered_reg <= check_delivered;
       d1_pc_reg        <= ex_mop[`OOE_MOP_PC_MSB:`OOE_MOP_PC_LSB];
     end
   end
@@ -514,6 +516,10 @@ module ooe_load_pipe #(
   assign report_tag          = d1_own_tag_reg;
 
   // TRAINING
+  // A predicted load whose access delivered nothing before its own issue
+  // trains the governor as wrong, although its address matched. Such a load
+  // gains nothing from the prediction and loses the wakeup at select that a
+  // hit-speculated load gets, so the governor stops predicting its pc.
   assign lap_train_valid     = d1_live && d1_queue_reg;
   assign lap_train_pc        = d1_pc_reg;
   assign lap_train_addr      = d1_addr_reg[`OOE_PADDR_W-1:0];
@@ -522,7 +528,7 @@ module ooe_load_pipe #(
   assign hit_train_hit       = d1_deliver;
   assign addr_train_valid    = d1_live && d1_queue_reg && d1_lap_valid_reg;
   assign addr_train_pc       = d1_pc_reg;
-  assign addr_train_correct  = d1_match_reg;
+  assign addr_train_correct  = d1_match_reg && (!d1_predicted_reg || d1_delivered_reg);
 
   // ---------------------------------------------------------------------------
   // DC2: cache response, merge, align

@@ -1153,6 +1153,8 @@ module ooe_lsu_tb;
           !stale_at_verify(i);
       bit trap = prog[i].addr[63:40] != 0 ||
           (prog[i].addr & ((64'd1 << size_of(prog[i])) - 1)) != 0;
+      bit useful = prog[i].pred_addr[39:0] == prog[i].addr[39:0] &&
+          (!prog[i].predicted || prog[i].pre_announce > 0);
       if (!lap_train_valid || lap_train_pc !== pc_of(i) || lap_train_addr !== prog[i].addr[39:0])
         fail($sformatf("op %0d: address training %b %h %h", i, lap_train_valid, lap_train_pc,
                        lap_train_addr));
@@ -1162,8 +1164,7 @@ module ooe_lsu_tb;
       if (hit_train_valid && expect_hits && !hit_train_hit)
         fail($sformatf("op %0d: hit training reports a miss", i));
       if (addr_train_valid !== prog[i].lap_valid ||
-          (addr_train_valid && (addr_train_pc !== pc_of(i) ||
-                                addr_train_correct !== (prog[i].pred_addr[39:0] == prog[i].addr[39:0]))))
+          (addr_train_valid && (addr_train_pc !== pc_of(i) || addr_train_correct !== useful)))
         fail($sformatf("op %0d: predictor training %b/%b", i, addr_train_valid,
                        addr_train_correct));
       if (lap_train_valid) train_lap++;
