@@ -45,8 +45,15 @@ speculation         LAP predictions of renamed loads with a pending base (made),
                     issues whose address matched or not; every LAP address the load-store
                     unit checked (``lap_right``, ``lap_wrong``); failed hit checks; issues,
                     replayed issues and load-queue replays
+access              predicted accesses sent, delivered, cancelled by the row's select (with
+                    the mean cycles from rename to the cancel), missed and sent on a wrong
+                    address; the cycles in which an access was pending and not sent, by
+                    cause (no pick offered, a queue-issued load, a replay, a slot left to
+                    the cache, an atomic); verifying issues whose real data waited for the
+                    base's tags (``held``)
 occupancy           mean owned tags, cycles with no free tag, mean load-queue and memory-queue
-                    entries, and mean issued memory-queue rows with pending tags
+                    entries, mean issued memory-queue rows with pending tags, mean busy
+                    MSHRs, cycles with every MSHR busy, and line reads on the AXI port
 ==================  ==========================================================================
 
 Note that the testbench's front-end model fetches four ops a cycle down the
@@ -57,43 +64,91 @@ window. A group that ends early at a control op is the engine's own rule
 What limits each program
 ------------------------
 
-The figures below are from ``make test-perf`` before the changes of the next
-section. Shares are of the measured call's cycles.
+The figures below are from ``make test-perf`` on the RTL before the two
+changes of the next section, except where a line says otherwise. Shares are
+of the measured call's cycles.
 
 - ``array_sum`` (4 ops an iteration: load, two ALU ops, branch) is bound by
   ALU0. Every branch must issue there, and the steering puts part of the ALU
   ops there too, so ALU0 is busy in 90% of cycles while ALU1 and ALU2 are
-  busy in 47%. Checkpoints run out in 26% of cycles, which we attribute to
-  branches waiting for ALU0, and groups end at the branch in 22%. The loads hit, and their latency is not
-  on a loop-carried chain, so neither kind of speculation can shorten it.
-  With speculation on, the consumers of hit-speculated loads stay in their
-  integer queue until their tags resolve, the free-row steering sees IQ1 as
-  fuller, and about 390 more ALU ops went to ALU0 (179 cycles lost).
+  busy in 47%. Checkpoints run out in 23% of cycles, which we attribute to
+  branches waiting for ALU0, and groups end at the branch in 23%. The loads
+  hit, and their latency is not on a loop-carried chain, so neither kind of
+  speculation can shorten it.
 - ``indirect`` (a gather through an index array) is bound by ALU0 as well
-  (85%), with groups ending at the branch in 35% of cycles. With speculation
-  on, memory-queue dispatch stalls rose from 6.9% to 15.2% of cycles: a
-  hit-speculated load keeps its row until its tag resolves, and the mean
-  memory-queue occupancy rose from 6.0 to 10.8 rows. The same steering shift
-  as above moved about 680 ALU ops to ALU0, and tags ran out in 7% of cycles
-  (the loads then go untagged, which costs nothing). 620 cycles were lost.
+  (85%), with groups ending at the branch in 36% of cycles.
 - ``aos`` is bound by the store queue, full in 65% of cycles in both
-  settings. Why the drain does not keep up with two stores in a 13-op
-  iteration has not been traced.
-  52 loads were predicted with speculation on and 48 of those addresses were
-  wrong, each costing a failed check and a load-queue replay (39 cycles lost).
-- ``stride`` walks a 64 KiB array, twice the cache, and is bound by misses:
-  the ROB is full in 24% of cycles, retirement waits on a miss in 19 to 21%
-  and on loads waiting for their replay slot after a fill in about 22%, and a
-  load takes about 140 cycles from select to data. The LAP is right on 98%
-  of the 1,891 predicted loads, but only 619 predicted accesses reached the
-  address stage before their verifying issues cancelled them, although the
-  stage was idle in 62% of cycles. Why the others were not picked has not
-  been traced. A miss gains little from an access a few cycles early, and
-  517 cycles were lost.
-- ``two_array`` is bound by the store queue (full in 39 to 41% of cycles).
-  It is the one program that gains (2.76%): retirement is blocked in 23.9%
-  of cycles instead of 28.6%, with 2,529 predicted loads right in 99.6% of
-  checks.
+  settings. 52 loads were predicted with speculation on and 48 of those
+  addresses were wrong, each costing a failed check and a load-queue replay.
+- ``two_array`` is bound by the store queue (full in 41% of cycles). Its
+  result follows the store drain, which reaches the cache arrays only through
+  address-stage slots that the load pipe leaves to it. Such slots were taken
+  in 1,020 cycles with speculation off and in 511 with it on, and that
+  difference is the 2.76% gain. The 2,529 predicted loads gained nothing:
+  their rows were selected 2.6 cycles after rename and only 2 accesses went.
+- ``packed_records`` gains 7.7% from hit speculation alone. The LAP was
+  right for 3 and wrong for 7,428 of its checked loads, so no load was
+  predicted.
+
+``stride`` walks a 64 KiB array, twice the cache, and is bound by line
+fills. It reads 3,842 lines in 68,628 cycles with speculation off, one every
+17.9 cycles, with 4.3 MSHRs busy on average and all eight in 19% of cycles.
+The ROB is full in 24% of cycles and a load takes about 140 cycles from
+select to data. With speculation on, 1,882 predicted loads reached their
+verifying issue. Their accesses went in 619 cases and 1,271 were cancelled
+by the row's select, a mean 6.4 cycles after rename. In the cycles in which
+an access was pending and did not go, the cause was:
+
+- no pick offered (1,892 cycles). The oldest-first pick is registered, so a
+  newly allocated entry is offered one cycle late, and an entry that was
+  just sent was offered again in the next cycle.
+- a queue-issued load in the address stage (1,324 cycles).
+- a load-queue replay (248 cycles) or a slot left to the cache (73 cycles).
+
+None of the 619 accesses delivered data. On the current RTL, 201 of the 287
+accesses sent missed and the others were cancelled in DC1 by the row's
+select. An access can start a fill about six cycles ahead of a load that
+waits 140 cycles for it, and the line count does not change (3,842 off,
+3,845 on), so speculation cannot reach the 6% gain on this program. The cycle count of the
+measured call with speculation on also moved by 2.8% (68,693 to 70,614)
+between RTL versions that change only which accesses go, so the -0.75% of
+the RTL before the changes lies within that spread.
+
+``pool_list`` walks a linked list whose next-pointer load is on the loop's
+critical path. The walk hits in the cache (5 line reads), and the memory
+queue is full at dispatch in 62% of cycles with speculation off and 60% with
+it on, because each iteration's loads wait for the previous next pointer
+(32 to 38 cycles from rename to select).
+
+- The LAP was right for 3 and wrong for 8,120 of the checked loads, so the
+  governor throttled all 8,194 predictions and no load was predicted. The
+  walk's loads follow each other within a few cycles, which is the LAP's
+  accuracy problem with many instances in flight that the Known issues list
+  in the README describes.
+- The gain of 4.5% comes from hit speculation. A hit-speculated load takes
+  37.5 cycles from rename to its load-bus write, against 42.8 for a load with
+  speculation off.
+- Hit speculation costs tags. A load takes its tag at rename and keeps it
+  while it waits in the memory queue, so 11.2 of the 16 tags are owned on
+  average and none is free in 30% of cycles. 2,032 of the 9,220 loads went
+  untagged and woke their consumers only with their data.
+
+``row_table`` sums a table column by column through row pointers. The
+column walk misses (651 line reads, retirement waiting on a miss in 13% of
+cycles with speculation off), and the initialization is bound by the store
+queue (full in 27% of cycles). With speculation on, it lost 0.94%.
+
+- The LAP was right for 962 and wrong for 4,632 checked loads, so the
+  governor throttled 4,742 of 5,642 predictions. Of the 897 that were used,
+  the verifying issue found 739 right and 125 wrong.
+- 281 accesses went, 123 delivered data, and 588 were cancelled by the row's
+  select a mean 8.4 cycles after rename. A predicted load took 43.4 cycles
+  from rename to its load-bus write, against 13.3 for a hit-speculated one.
+  Its select starts no wakeup counter, so a predicted load whose access did
+  not deliver wakes its consumers only with its real data.
+- The ROB was full in 4,991 cycles against 4,687 with speculation off, and
+  retirement waited on a miss in 4,067 cycles against 3,817. 212 hit checks
+  failed.
 
 The two programs of the replay limit run with speculation on only.
 
@@ -102,81 +157,79 @@ The two programs of the replay limit run with speculation on only.
 - ``hash`` ends its groups at a branch in 54% of cycles, and retirement waits
   on load data in 26% (hit or miss).
 
-In ``array_sum`` and ``indirect`` every prediction made was throttled,
-because the governor's confidence in the LAP stays low for their loads. The
-results below show why: the LAP's address is wrong for nearly every
-instance of a load whose instances follow each other closely. In ``aos`` the
-LAP is right for 99% of the loads it is checked on, but 48 of the 52 loads
-that were renamed with a pending base and predicted got a wrong address. The
-predictor's in-flight state under back-to-back instances of one load is
-therefore one cause of the missed target, outside the changes below.
-
 Changes
 -------
 
-One cost of speculation that the accounting shows is removed in the RTL.
-Steering counts held rows as free. An ALU op goes to the integer queue with
-more rows free or held, where a held row is an issued row that waits only for
-its tags (``held_count``, the count that the cap gate already keeps). With
-speculation off no row is held and the steering is unchanged. The
-verification issue queue and the cap gate are unchanged.
+Three costs of speculation that the accounting shows are removed in the RTL.
 
-We also tried holding hit speculation back while the memory queue had 8 or
-fewer free rows, because a hit-speculated load keeps its row four cycles
-longer than an untagged one. It took ``indirect`` from -2.11% to -0.01%, but
-with the steering change alone ``indirect`` was already at -0.02%, and the
-rule stopped nearly every hit speculation of ``packed_records`` and
-``pool_list`` (83 and 53 loads against 6,644 and 7,254), whose gains fell to
-0.1%. The rule is not in the RTL.
+- Steering counts held rows as free. An ALU op goes to the integer queue
+  with more rows free or held, where a held row is an issued row that waits
+  only for its tags (``held_count``, the count that the cap gate already
+  keeps). With speculation off no row is held and the steering is unchanged.
+  This took ``array_sum`` from -1.06% to +4.22% and ``indirect`` from -2.11%
+  to -0.02%.
+- The predicted-access pick leaves out the entry sent in the same cycle
+  (``ooe_load_queue``), so an access is no longer offered twice and a cycle
+  lost after each one. On ``stride`` it raised the accesses sent from 619 to
+  719.
+- A predicted load whose access delivered nothing before its verifying
+  issue trains the governor's confidence counter as wrong
+  (``ooe_load_pipe``). Such a prediction gains nothing and costs the load its
+  wakeup at select, so the governor stops predicting its pc, and its next
+  instances run hit-speculated. The predicted loads fell from 2,237 to 1,142
+  on ``stride``, from 4,983 to 2,499 on ``two_array`` and from 910 to 465 on
+  ``row_table``, the delivered accesses stayed at 101 to 132 on
+  ``row_table``, and ``row_table`` went from -1.04% to -0.43%.
+
+The verification issue queue, the cap gate and the select are unchanged.
+
+We also tried two changes that are not in the RTL.
+
+- Holding hit speculation back while the memory queue had 8 or fewer free
+  rows stopped nearly every hit speculation of ``packed_records`` and
+  ``pool_list`` (83 and 53 loads against 6,644 and 7,254), whose gains fell
+  to 0.1%.
+- Reserving the address stage for a pending access, by inhibiting the load
+  select at most one cycle in three, took ``stride`` to -3.13% and
+  ``row_table`` to -2.75%. ``two_array`` rose to +13.16%, because most of the
+  reserved slots found no access and went to the store drain (slots left to
+  the cache fell from 1,020 to 7). That gain belongs to the store drain, not
+  to speculation.
 
 Results
 -------
 
 Committed ops per cycle of the measured call, off and on by ``mspecctl``,
-from ``make test-perf``. Before is the RTL without the steering change, after
-is the current RTL.
+from ``make test-perf``. Before is the RTL before the access pick and the
+training changes, after is the current RTL. The figures with speculation off
+did not move.
 
-====================  ==========  =========  =======  ========  =======
-program               before off  before on  gain     after on  gain
-====================  ==========  =========  =======  ========  =======
-``array_sum``         2.448       2.422      -1.06%   2.551     +4.22%
-``indirect``          2.569       2.515      -2.11%   2.569     -0.02%
-``two_array``         2.093       2.151      +2.76%   2.151     +2.76%
-``aos``               1.478       1.475      -0.19%   1.475     -0.19%
-``stride``            1.239       1.230      -0.75%   1.230     -0.75%
-``packed_records``    0.740       0.797      +7.74%   0.797     +7.73%
-``pool_list``         1.094       1.143      +4.49%   1.143     +4.54%
-``row_table``         1.774       1.746      -1.56%   1.757     -0.94%
-====================  ==========  =========  =======  ========  =======
+====================  ========  =========  =======  ========  =======
+program               off       before on  gain     after on  gain
+====================  ========  =========  =======  ========  =======
+``array_sum``         2.448     2.551      +4.22%   2.551     +4.22%
+``indirect``          2.569     2.569      -0.02%   2.569     -0.02%
+``two_array``         2.093     2.151      +2.76%   2.092     -0.07%
+``aos``               1.478     1.475      -0.19%   1.475     -0.25%
+``stride``            1.239     1.230      -0.75%   1.238     -0.09%
+``packed_records``    0.740     0.797      +7.73%   0.797     +7.73%
+``pool_list``         1.094     1.143      +4.54%   1.143     +4.54%
+``row_table``         1.774     1.757      -0.94%   1.766     -0.43%
+====================  ========  =========  =======  ========  =======
 
-The figures with speculation off did not move, so the change acts only where
-speculation is on. ``packed_records`` meets the specification's 6% gain and
-the other seven do not. The before figures of the last three programs were
-measured on the RTL before the change with the test runner alone.
+``packed_records`` meets the specification's 6% gain and the other seven do
+not.
 
-- ``array_sum`` now gains 4.2%. ALU0 issues 15,024 times instead of 15,464
-  with speculation on, fewer than with it off (15,081), and checkpoint stalls
-  fall from 26.1% to 23.0% of cycles. The program stays bound by ALU0.
-- ``indirect`` no longer loses. The steering keeps its ALU ops off ALU0, and
-  the remaining limit is ALU0 (85%) and groups that end at the branch (36%).
-- ``aos``, ``two_array`` and ``stride`` ran the same cycles as before. Only in
-  ``two_array`` did the steering change (ALU0 issued 256 more ops, because
-  there the multiply that consumes a load waits in IQ0), which the full store
-  queue absorbed. Their limits are as in the list above.
-- The three newer programs were not analysed with the accounting.
-
-The LAP is the other cause. With speculation on, the load-store unit found
-the LAP's address right for 3 and wrong for 3,723 loads of ``array_sum``, 4
-and 3,338 in ``indirect``, and 3,543 and 2,736 in ``two_array`` (7,084 and 627
-with speculation off, when no load is predicted). A load whose instances
-follow each other closely is therefore never confident, and the strided loads
-that could use a prediction run as hit-speculated loads. A predictor that
-counts every accepted instance of a load in its in-flight record reached
-98.9% constant-stride accuracy under saturated lookups in ``make test-lap``,
-but it sees no branch kill, so a killed instance stays on its count. In the
-engine every loop exit left the counts ahead, nearly every predicted address
-was wrong, and the gains of ``packed_records``, ``pool_list`` and
-``two_array`` were lost. That version is not in the RTL.
+- ``two_array`` lost its gain because the store drain now gets its slots in
+  1,020 cycles in both settings, as it did with speculation off before. The
+  load pipe's use of the address stage barely changed (2 and 6 accesses).
+- ``stride`` and ``row_table`` now lose less, within the spread of their
+  miss timing. ``row_table`` still reads 679 lines with speculation on
+  against 651 off, 20 accesses went on a wrong address, and 151 hit checks
+  failed.
+- ``pool_list`` and ``packed_records`` predict no load, so the changes do
+  not reach them. Their gains need a LAP that is right for back-to-back
+  instances of a load.
 
 Replayed issues on the programs of the replay limit, from ``make test-perf``:
 ``pointer_chase`` 0.31% and ``hash`` 0.05%, against the specification's 6%.
