@@ -83,9 +83,10 @@ of the measured call's cycles.
 - ``two_array`` is bound by the store queue (full in 41% of cycles). Its
   result follows the store drain, which reaches the cache arrays only through
   address-stage slots that the load pipe leaves to it. Such slots were taken
-  in 1,020 cycles with speculation off and in 511 with it on, and that
-  difference is the 2.76% gain. The 2,529 predicted loads gained nothing:
-  their rows were selected 2.6 cycles after rename and only 2 accesses went.
+  in 1,020 cycles with speculation off and in 511 with it on, and the run
+  with speculation on was 606 cycles shorter. We attribute the 2.76% gain to
+  the drain, because the 2,529 predicted loads gained nothing. Their rows
+  were selected 2.6 cycles after rename and only 2 accesses went.
 - ``packed_records`` gains 7.7% from hit speculation alone. The LAP was
   right for 3 and wrong for 7,428 of its checked loads, so no load was
   predicted.
@@ -109,10 +110,10 @@ None of the 619 accesses delivered data. On the current RTL, 201 of the 287
 accesses sent missed and the others were cancelled in DC1 by the row's
 select. An access can start a fill about six cycles ahead of a load that
 waits 140 cycles for it, and the line count does not change (3,842 off,
-3,845 on), so speculation cannot reach the 6% gain on this program. The cycle count of the
-measured call with speculation on also moved by 2.8% (68,693 to 70,614)
-between RTL versions that change only which accesses go, so the -0.75% of
-the RTL before the changes lies within that spread.
+3,845 on), so speculation cannot reach the 6% gain on this program. The
+cycle count of the measured call with speculation on also moved by 2.8%
+(68,693 to 70,614) between RTL versions that change only which accesses go,
+so the -0.75% of the RTL before the changes lies within that spread.
 
 ``pool_list`` walks a linked list whose next-pointer load is on the loop's
 critical path. The walk hits in the cache (5 line reads), and the memory
@@ -169,17 +170,18 @@ Three costs of speculation that the accounting shows are removed in the RTL.
   This took ``array_sum`` from -1.06% to +4.22% and ``indirect`` from -2.11%
   to -0.02%.
 - The predicted-access pick leaves out the entry sent in the same cycle
-  (``ooe_load_queue``), so an access is no longer offered twice and a cycle
-  lost after each one. On ``stride`` it raised the accesses sent from 619 to
-  719.
+  (``ooe_load_queue``). Before, the next pick named the entry just sent
+  again, and a cycle was lost after every access. On ``stride`` it raised
+  the accesses sent from 619 to 719.
 - A predicted load whose access delivered nothing before its verifying
   issue trains the governor's confidence counter as wrong
   (``ooe_load_pipe``). Such a prediction gains nothing and costs the load its
   wakeup at select, so the governor stops predicting its pc, and its next
-  instances run hit-speculated. The predicted loads fell from 2,237 to 1,142
-  on ``stride``, from 4,983 to 2,499 on ``two_array`` and from 910 to 465 on
-  ``row_table``, the delivered accesses stayed at 101 to 132 on
-  ``row_table``, and ``row_table`` went from -1.04% to -0.43%.
+  instances run hit-speculated. Against the pick change alone, the
+  predicted loads fell from 2,237 to 1,142 on ``stride``, from 4,983 to
+  2,499 on ``two_array`` and from 910 to 465 on ``row_table``. On
+  ``row_table`` the accesses that delivered data went from 132 to 101, and
+  the result from -1.04% to -0.43%.
 
 The verification issue queue, the cap gate and the select are unchanged.
 
