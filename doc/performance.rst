@@ -111,9 +111,9 @@ accesses sent missed and the others were cancelled in DC1 by the row's
 select. An access can start a fill about six cycles ahead of a load that
 waits 140 cycles for it, and the line count does not change (3,842 off,
 3,845 on), so speculation cannot reach the 6% gain on this program. The
-cycle count of the measured call with speculation on also moved by 2.8%
-(68,693 to 70,614) between RTL versions that change only which accesses go,
-so the -0.75% of the RTL before the changes lies within that spread.
+small loss with speculation on depends on the miss timing. Over three seeds
+of the L2 model it averages -0.5% both before and after the changes of the
+next section (see Results).
 
 ``pool_list`` walks a linked list whose next-pointer load is on the loop's
 critical path. The walk hits in the cache (5 line reads), and the memory
@@ -225,13 +225,28 @@ not.
 - ``two_array`` lost its gain because the store drain now gets its slots in
   1,020 cycles in both settings, as it did with speculation off before. The
   load pipe's use of the address stage barely changed (2 and 6 accesses).
-- ``stride`` and ``row_table`` now lose less, within the spread of their
-  miss timing. ``row_table`` still reads 679 lines with speculation on
-  against 651 off, 20 accesses went on a wrong address, and 151 hit checks
-  failed.
+- ``row_table`` now loses less. It still reads 679 lines with speculation
+  on against 651 off, 20 accesses went on a wrong address, and 151 hit
+  checks failed.
+- ``stride`` gained on the seed of ``make test-perf`` only. The table below
+  shows the two programs with two more seeds of the L2 model's random
+  latency, run by hand with the testbench of ``make test-perf`` and
+  ``+seed``. The loss of ``row_table`` fell on every seed, and that of
+  ``stride`` stayed at -0.5% on average.
 - ``pool_list`` and ``packed_records`` predict no load, so the changes do
   not reach them. Their gains need a LAP that is right for back-to-back
   instances of a load.
+
+==============  ======  =========  =========
+program         seed    before     after
+==============  ======  =========  =========
+``stride``      3357    -0.75%     -0.09%
+``stride``      101     -0.13%     -1.04%
+``stride``      202     -0.74%     -0.45%
+``row_table``   11971   -0.94%     -0.43%
+``row_table``   101     -1.17%     -0.32%
+``row_table``   202     -1.19%     -0.42%
+==============  ======  =========  =========
 
 Replayed issues on the programs of the replay limit, from ``make test-perf``:
 ``pointer_chase`` 0.31% and ``hash`` 0.05%, against the specification's 6%.
