@@ -465,7 +465,7 @@ counter            address  event  counts, per cycle
 =================  =======  =====  ======================================================================
 ``mhpmcounter3``   0xB03    1      issues: rows selected in IQ0, IQ1 and MQ, first issues and reissues alike
 ``mhpmcounter4``   0xB04    2      replayed issues: rows reissued by the verification queue
-``mhpmcounter5``   0xB05    3      misspeculations: tags carried by ``tag_misspeculate``
+``mhpmcounter5``   0xB05    3      misspeculations: tags carried by ``tag_misspeculate``, a killed load's included
 ``mhpmcounter6``   0xB06    4      hit-speculated loads: loads granted a tag at rename without a used address prediction
 ``mhpmcounter7``   0xB07    5      predicted loads: loads granted a tag at rename with a used address prediction
 ``mhpmcounter8``   0xB08    6      predicted loads whose address check passed

@@ -136,6 +136,19 @@ in RR, only when the issue is valid, from the register file or from a result
 bus that carries the register in that cycle. In EX the operand register is
 replaced by a result bus that carries the register in that cycle.
 
+The bypass matches the integer buses on their forwarding valids
+(``wb_forward``), which are the held results before the cycle's kill, flush
+and misspeculate. The register-file write and the completion use the
+qualified ``wb_valid``. A consumer that picks up a result squashed in the same
+cycle is squashed itself, because it is younger than the producer and holds
+every tag of the producer's vector. The MUL/DIV bus is steered by the held
+multiply result in the same way, and the divider never holds its slot in a
+cycle that a multiply owns. The load bus is forwarded on its qualified valid.
+The ALUs and the multiplier load their data registers on ``ex_issued``, the
+EX valid before the cycle's kill, and their valid bits on the qualified
+``ex_valid``. Both changes keep the recovery signals off the address of the
+load pipe and off the wide enables of the multiplier.
+
 A load that owns a tag starts its counter at select, so its dependents are
 selected three cycles later, in the cycle of its DC1. A predicted load is the
 exception: its micro-op carries ``OOE_MOP_PREDICTED``, and its select starts no
@@ -424,6 +437,13 @@ reorder-buffer index: every queue compares its rows' indices with the four
 head slots, so an op retires only after it executed and its row was removed. Exceptions are precise and are taken at the head. Interrupts are taken at
 the head before a head-only op starts executing. Once the retire logic has
 allowed a head-only op to execute, it does not take an interrupt at that op.
+
+The retire count passes a register before ``minstret`` adds it, because the
+count waits on the queues' check of the head slots. A CSR op reaches EX at
+least two cycles after it became the head, and nothing retires while it is
+there, so a read or write of ``minstret`` always finds every older retirement
+added. A bound checker asserts that no count is waiting when a CSR op
+executes.
 
 A load marked by an ordering check does not retire. When it reaches the head
 and is done, the older ops have retired, and the engine flushes and redirects
@@ -751,8 +771,12 @@ The VIQ slices' requests are ORed outside the pool and registered. A request is
 registered only for a tag that is owned, is not resolving in this cycle and
 whose owner is not killed or flushed in this cycle, so the next cycle's
 ``tag_clear`` never names a free tag. ``tag_clear`` and ``tag_misspeculate``
-are these registers with the tags of owners killed in the current cycle
-masked off. A tag becomes free at the end of the cycle in which it is cleared,
+are these registers as they are. A tag whose owner is killed in the broadcast
+cycle stays in the broadcast, which is harmless because every holder of the
+tag dies in the same kill. We keep the kill out of the broadcast because the
+broadcast feeds the squash of every execution unit, and a mask there put the
+flush, the branch kill and the squash in series in one cycle. A tag becomes
+free at the end of the cycle in which it is cleared,
 killed or flushed, and the picks registered at that edge can give it out in
 the following cycle.
 

@@ -38,9 +38,12 @@ removal comes at most two cycles after the later of the row's select and the
 verification of its last tag. For a tag-owning load the own tag counts as one
 of its tags, so the load leaves its queue at most two cycles after the later of
 its select and the verification of its own tag. A branch kill in cycle *k* acts before every
-tag event of *k*: a tag whose owner is killed in *k* is dropped from
-``tag_clear`` and ``tag_misspeculate`` in *k*, and killed rows raise no remove,
-reissue or request.
+tag event of *k*. Killed rows and ops raise no remove, reissue, request, write
+or completion, and a tag whose owner is killed in *k* is freed at the end of
+*k*. The broadcast of *k* is not masked by the kill, so ``tag_clear`` and
+``tag_misspeculate`` can still carry such a tag in *k*. Every holder of the
+tag is younger than its owner and is killed in *k* as well, so the broadcast
+then reaches only killed rows and ops.
 
 Tag pool
 --------
@@ -73,8 +76,8 @@ The *k*-th requesting slot of a cycle gets the *k*-th lowest free tag, and
 the slots past the number of free tags get none. In a kill or flush cycle the
 pool grants nothing. A tag is owned from the end of its grant cycle to the end
 of the cycle in which ``tag_clear`` carries it, its owner is killed, or a flush
-comes. A flush drops every tag from ``tag_clear`` and ``tag_misspeculate`` in
-its cycle, as a kill drops the tags of killed owners.
+comes. ``tag_clear`` and ``tag_misspeculate`` are driven straight from the
+pool's registers, and neither a kill nor a flush of their cycle changes them.
 
 A request for a tag that is not owned, for a tag that ``tag_clear`` carries in
 the same cycle, or both requests for one tag in one cycle, is an assertion

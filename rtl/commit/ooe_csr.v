@@ -391,6 +391,19 @@ module ooe_csr (
   // ---------------------------------------------------------------------------
   // COUNTERS
   // ---------------------------------------------------------------------------
+  // minstret adds the retire count of the previous cycle, so the queues' head
+  // check stays off the adder. A CSR op reads at the head after at least two
+  // cycles there with nothing retiring, by which time the count has landed.
+  reg [2:0] retire_count_reg;
+
+  always @(posedge clk) begin
+    if (!rst_n) begin
+      retire_count_reg <= 3'd0;
+    end else if ((retire_count != 3'd0) || (retire_count_reg != 3'd0)) begin
+      retire_count_reg <= retire_count;
+    end
+  end
+
   // The op that writes minstret retires after its write, and that retirement
   // is not counted, so the next op sees exactly the written value.
   always @(posedge clk) begin
@@ -407,9 +420,9 @@ module ooe_csr (
       if (write_minstret) begin
         minstret_reg         <= write_value;
         minstret_written_reg <= 1'b1;
-      end else if (retire_count != 3'd0) begin
+      end else if (retire_count_reg != 3'd0) begin
         if (!inhibit_ir_reg && !minstret_written_reg) begin
-          minstret_reg <= minstret_reg + {61'd0, retire_count};
+          minstret_reg <= minstret_reg + {61'd0, retire_count_reg};
         end
         minstret_written_reg <= 1'b0;
       end else if (trap_valid) begin

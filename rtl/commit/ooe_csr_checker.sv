@@ -10,8 +10,16 @@ module ooe_csr_checker #(
     input logic [            NUM_HPM-1:0] inhibit_hpm_reg,
     input logic                           write_hpm_counter,
     input logic [                    4:0] hpm_index,
-    input logic [                   63:0] write_value
+    input logic [                   63:0] write_value,
+    input logic                           csr_req_valid,
+    input logic [                    2:0] retire_count_reg
 );
+
+  // minstret is counted a cycle late, which a CSR access must never see
+  a_instret_landed :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      csr_req_valid |-> retire_count_reg == 3'd0)
+  else $error("CSR access while a retire count is still to be added to minstret");
 
   // Previous-cycle values are held in flops rather than taken with $past,
   // because Verilator 5.052 shares the $past state of every iteration of a
@@ -63,5 +71,7 @@ bind ooe_csr ooe_csr_checker u_csr_checker (
     .inhibit_hpm_reg  (inhibit_hpm_reg),
     .write_hpm_counter(write_hpm_counter),
     .hpm_index        (hpm_index),
-    .write_value      (write_value)
+    .write_value      (write_value),
+    .csr_req_valid    (csr_req_valid),
+    .retire_count_reg (retire_count_reg)
 );

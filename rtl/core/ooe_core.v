@@ -320,12 +320,17 @@ module ooe_core #(
   wire [`OOE_NUM_RF_PORTS*`OOE_XLEN-1:0]   rf_read_data;
 
   wire [`OOE_NUM_PORTS-1:0]                ex_valid;
+  /* verilator lint_off UNUSEDSIGNAL */
+  // The load and store ports load their registers on the qualified valid.
+  wire [`OOE_NUM_PORTS-1:0]                ex_issued;
+  /* verilator lint_on UNUSEDSIGNAL */
   wire [`OOE_NUM_PORTS*`OOE_MOP_W-1:0]     ex_mop;
   wire [`OOE_NUM_PORTS*`OOE_BRMASK_W-1:0]  ex_br_mask;
   wire [`OOE_NUM_PORTS*`OOE_XLEN-1:0]      ex_src1;
   wire [`OOE_NUM_PORTS*`OOE_XLEN-1:0]      ex_src2;
 
   wire [3:0]                               int_wb_valid;
+  wire [3:0]                               int_wb_forward;
   wire [4*`OOE_PREG_W-1:0]                 int_wb_preg;
   wire [4*`OOE_XLEN-1:0]                   int_wb_data;
   wire                                     load_wb_valid;
@@ -922,7 +927,7 @@ module ooe_core #(
       .rf_read_en   (rf_issue_read_en),
       .rf_read_preg (rf_issue_read_preg),
       .rf_read_data (rf_read_data[`OOE_NUM_RF_READ*`OOE_XLEN-1:0]),
-      .wb_valid     (wb_valid),
+      .wb_forward   ({load_wb_valid, int_wb_forward}),
       .wb_preg      (wb_preg),
       .wb_data      (wb_data),
       .flush_valid  (flush_valid),
@@ -932,6 +937,7 @@ module ooe_core #(
       .tag_clear    (tag_clear),
       .tag_misspeculate(tag_misspeculate),
       .ex_valid     (ex_valid),
+      .ex_issued    (ex_issued),
       .ex_mop       (ex_mop),
       .ex_br_mask   (ex_br_mask),
       .ex_vector    (ex_vector),
@@ -952,6 +958,7 @@ module ooe_core #(
       .clk                (gclk),
       .rst_n              (rst_n),
       .ex_valid           (ex_valid[4:0]),
+      .ex_issued          (ex_issued[4:0]),
       .ex_mop             (ex_mop[5*`OOE_MOP_W-1:0]),
       .ex_br_mask         (ex_br_mask[5*`OOE_BRMASK_W-1:0]),
       .ex_src1            (ex_src1[5*`OOE_XLEN-1:0]),
@@ -965,6 +972,7 @@ module ooe_core #(
       .kill_mask          (kill_mask),
       .resolve_mask       (resolve_mask),
       .wb_valid           (int_wb_valid),
+      .wb_forward         (int_wb_forward),
       .wb_preg            (int_wb_preg),
       .wb_data            (int_wb_data),
       .cmpl_valid         (int_cmpl_valid),

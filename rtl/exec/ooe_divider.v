@@ -39,6 +39,7 @@ module ooe_divider #(
 
     // RESULT STAGE, qualified by this cycle's kill and flush
     output wire                      out_valid,
+    output wire                      out_present,  // result slot, before this cycle's abandon
     output wire                      out_dst_valid,
     output wire [   `OOE_PREG_W-1:0] out_dst_preg,
     output wire [`OOE_ROB_IDX_W-1:0] out_rob,
@@ -250,6 +251,7 @@ module ooe_divider #(
   assign announce_valid = announce_reg && dst_valid_reg && !abandon;
   assign announce_preg = dst_preg_reg;
   assign out_valid = slot2_reg && !abandon;
+  assign out_present = slot2_reg;
   assign out_dst_valid = dst_valid_reg;
   assign out_dst_preg = dst_preg_reg;
   assign out_rob = rob_reg;

@@ -9,6 +9,7 @@ module ooe_int_cluster #(
 
     // EXECUTE STAGE, ports P0 to P4
     input wire [                4:0] ex_valid,
+    input wire [                4:0] ex_issued,  // before this cycle's kill, loads data only
     input wire [   5*`OOE_MOP_W-1:0] ex_mop,
     input wire [5*`OOE_BRMASK_W-1:0] ex_br_mask,
     input wire [    5*`OOE_XLEN-1:0] ex_src1,
@@ -31,6 +32,7 @@ module ooe_int_cluster #(
 
     // RESULT BUSES ALU0, ALU1, ALU2, MUL/DIV
     output wire [              3:0] wb_valid,
+    output wire [              3:0] wb_forward,  // before this cycle's kill, for the bypass
     output wire [4*`OOE_PREG_W-1:0] wb_preg,
     output wire [  4*`OOE_XLEN-1:0] wb_data,
 
@@ -211,7 +213,7 @@ module ooe_int_cluster #(
       end
 
       always @(posedge clk) begin
-        if (ex_valid[PORT]) begin
+        if (ex_issued[PORT]) begin
           alu_write_reg[alu] <= mop[PORT][`OOE_MOP_DST_VALID] && !ex_exc;
           alu_preg_reg[alu] <= mop[PORT][`OOE_MOP_DST_MSB:`OOE_MOP_DST_LSB];
           alu_rob_reg[alu] <= mop[PORT][`OOE_MOP_ROB_MSB:`OOE_MOP_ROB_LSB];
@@ -225,6 +227,7 @@ module ooe_int_cluster #(
                              !(|(alu_vector_reg[alu] & tag_misspeculate));
 
       assign wb_valid[alu] = alu_live[alu] && alu_write_reg[alu];
+      assign wb_forward[alu] = alu_valid_reg[alu] && alu_write_reg[alu];
       assign wb_preg[alu*`OOE_PREG_W+:`OOE_PREG_W] = alu_preg_reg[alu];
       assign wb_data[alu*`OOE_XLEN+:`OOE_XLEN] = alu_data_reg[alu];
       assign cmpl_valid[alu] = alu_live[alu];
@@ -233,7 +236,7 @@ module ooe_int_cluster #(
   endgenerate
 
   always @(posedge clk) begin
-    if (ex_valid[0]) begin
+    if (ex_issued[0]) begin
       alu0_exc_reg   <= alu0_exc;
       alu0_cause_reg <= is_csr0 ? `OOE_EXC_ILLEGAL : `OOE_EXC_INSN_MISALIGNED;
       alu0_tval_reg  <= is_control0 ? branch_target : {`OOE_XLEN{1'b0}};
@@ -246,6 +249,7 @@ module ooe_int_cluster #(
 
   // MULTIPLIER
   wire mul_out_valid;
+  wire mul_out_present;
   wire mul_out_dst_valid;
   wire [`OOE_PREG_W-1:0] mul_out_preg;
   wire [`OOE_ROB_IDX_W-1:0] mul_out_rob;
@@ -261,6 +265,7 @@ module ooe_int_cluster #(
       .clk             (clk),
       .rst_n           (rst_n),
       .ex_valid        (ex_valid[PORT_MUL]),
+      .ex_issued       (ex_issued[PORT_MUL]),
       .ex_mop          (mop[PORT_MUL]),
       .ex_br_mask      (br_mask[PORT_MUL]),
       .ex_src1         (src1[PORT_MUL]),
@@ -273,6 +278,7 @@ module ooe_int_cluster #(
       .kill_mask       (kill_mask),
       .resolve_mask    (resolve_mask),
       .out_valid       (mul_out_valid),
+      .out_present     (mul_out_present),
       .out_dst_valid   (mul_out_dst_valid),
       .out_dst_preg    (mul_out_preg),
       .out_rob         (mul_out_rob),
@@ -284,6 +290,7 @@ module ooe_int_cluster #(
   wire divider_ex_valid = ex_valid[PORT_DIV] && mop[PORT_DIV][`OOE_MOP_DST_VALID];
   wire divider_inhibit;
   wire div_out_valid;
+  wire div_out_present;
   wire div_out_dst_valid;
   wire [`OOE_PREG_W-1:0] div_out_preg;
   wire [`OOE_ROB_IDX_W-1:0] div_out_rob;
@@ -318,6 +325,7 @@ module ooe_int_cluster #(
       .announce_valid  (div_announce_valid),
       .announce_preg   (div_announce_preg),
       .out_valid       (div_out_valid),
+      .out_present     (div_out_present),
       .out_dst_valid   (div_out_dst_valid),
       .out_dst_preg    (div_out_preg),
       .out_rob         (div_out_rob),
@@ -419,10 +427,16 @@ module ooe_int_cluster #(
   assign div_inhibit = divider_inhibit || skip_enter || (|skip_valid_reg);
 
   // MUL/DIV BUS, the multiplier always has the slot
+  // The bus is steered by the held results, never by this cycle's squash. The
+  // divider plans its slot around every multiply, so a squashed multiply leaves
+  // the slot empty rather than to the divider.
   assign wb_valid[BUS_MULDIV] = mul_out_valid ? mul_out_dst_valid :
                                 (div_out_valid && div_out_dst_valid);
-  assign wb_preg[BUS_MULDIV*`OOE_PREG_W+:`OOE_PREG_W] = mul_out_valid ? mul_out_preg : div_out_preg;
-  assign wb_data[BUS_MULDIV*`OOE_XLEN+:`OOE_XLEN] = mul_out_valid ? mul_out_data : div_out_data;
+  assign wb_forward[BUS_MULDIV] = mul_out_present ? mul_out_dst_valid :
+                                  (div_out_present && div_out_dst_valid);
+  assign wb_preg[BUS_MULDIV*`OOE_PREG_W+:`OOE_PREG_W] = mul_out_present ? mul_out_preg :
+                                                        div_out_preg;
+  assign wb_data[BUS_MULDIV*`OOE_XLEN+:`OOE_XLEN] = mul_out_present ? mul_out_data : div_out_data;
   assign cmpl_valid[BUS_MULDIV] = mul_out_valid || div_out_valid || skip_take;
   assign cmpl_rob[BUS_MULDIV*`OOE_ROB_IDX_W+:`OOE_ROB_IDX_W] = mul_out_valid ? mul_out_rob :
                                                                div_out_valid ? div_out_rob :

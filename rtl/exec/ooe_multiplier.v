@@ -9,6 +9,7 @@ module ooe_multiplier #(
 
     // EXECUTE STAGE
     input wire                     ex_valid,
+    input wire                     ex_issued,  // before this cycle's kill, loads data only
     /* verilator lint_off UNUSEDSIGNAL */
     // Only the function, word and destination fields are read here.
     input wire [   `OOE_MOP_W-1:0] ex_mop,
@@ -30,6 +31,7 @@ module ooe_multiplier #(
 
     // RESULT STAGE, qualified by this cycle's kill and flush
     output wire                      out_valid,
+    output wire                      out_present,  // held result, before this cycle's kill
     output wire                      out_dst_valid,
     output wire [   `OOE_PREG_W-1:0] out_dst_preg,
     output wire [`OOE_ROB_IDX_W-1:0] out_rob,
@@ -75,7 +77,7 @@ module ooe_multiplier #(
 
   // vectors move with their ops and take this cycle's clear on the way
   always @(posedge clk) begin
-    if (ex_valid) stage2_vector_reg <= ex_vector;
+    if (ex_issued) stage2_vector_reg <= ex_vector;
     if (stage2_live) stage3_vector_reg <= stage2_vector_reg & ~tag_clear;
     if (stage3_live) out_vector_reg <= stage3_vector_reg & ~tag_clear;
   end
@@ -127,8 +129,10 @@ module ooe_multiplier #(
   reg [TAG_W-1:0] stage2_tag_reg;
   reg [SEL_W-1:0] stage2_sel_reg;
 
+  // The stage-2 registers load on the issued op, ahead of the squash, so that
+  // their wide enable stays off the kill and misspeculate path.
   always @(posedge clk) begin
-    if (ex_valid) begin
+    if (ex_issued) begin
       stage2_partial_reg <= partial;
       stage2_correction_reg <= correction;
       stage2_tag_reg <= {
@@ -210,6 +214,7 @@ module ooe_multiplier #(
 
   // OUTPUTS
   assign out_valid = out_live;
+  assign out_present = out_valid_reg;
   assign out_dst_valid = out_tag_reg[TAG_W-1];
   assign out_dst_preg = out_tag_reg[`OOE_ROB_IDX_W+:`OOE_PREG_W];
   assign out_rob = out_tag_reg[`OOE_ROB_IDX_W-1:0];

@@ -18,8 +18,8 @@ module ooe_bypass #(
     output wire [`OOE_NUM_RF_READ*`OOE_PREG_W-1:0] rf_read_preg,
     input  wire [  `OOE_NUM_RF_READ*`OOE_XLEN-1:0] rf_read_data,
 
-    // RESULT BUSES
-    input wire [            `OOE_NUM_WB-1:0] wb_valid,
+    // RESULT BUSES, valid before this cycle's kill, flush and misspeculate
+    input wire [            `OOE_NUM_WB-1:0] wb_forward,
     input wire [`OOE_NUM_WB*`OOE_PREG_W-1:0] wb_preg,
     input wire [  `OOE_NUM_WB*`OOE_XLEN-1:0] wb_data,
 
@@ -35,6 +35,7 @@ module ooe_bypass #(
 
     // EXECUTE STAGE
     output wire [              `OOE_NUM_PORTS-1:0] ex_valid,
+    output wire [              `OOE_NUM_PORTS-1:0] ex_issued,
     output wire [   `OOE_NUM_PORTS*`OOE_MOP_W-1:0] ex_mop,
     output wire [`OOE_NUM_PORTS*`OOE_BRMASK_W-1:0] ex_br_mask,
     output wire [     `OOE_NUM_PORTS*NUM_TAGS-1:0] ex_vector,
@@ -100,7 +101,7 @@ module ooe_bypass #(
       wire [MASK_W-1:0] rr_mask = issue_br_mask[port*MASK_W+:MASK_W];
       wire rr_src1_valid = rr_mop[`OOE_MOP_SRC1_VALID];
       wire [PREG_W-1:0] rr_src1 = rr_mop[`OOE_MOP_SRC1_LSB+:PREG_W];
-      wire [XLEN:0] rr_bus1 = bus_match(rr_src1, wb_valid, wb_preg, wb_data);
+      wire [XLEN:0] rr_bus1 = bus_match(rr_src1, wb_forward, wb_preg, wb_data);
 
       reg ex_valid_reg;
       reg [MOP_W-1:0] ex_mop_reg;
@@ -139,11 +140,12 @@ module ooe_bypass #(
       // EX STAGE
       wire ex_src1_valid = ex_mop_reg[`OOE_MOP_SRC1_VALID];
       wire [XLEN:0] ex_bus1 = bus_match(
-          ex_mop_reg[`OOE_MOP_SRC1_LSB+:PREG_W], wb_valid, wb_preg, wb_data
+          ex_mop_reg[`OOE_MOP_SRC1_LSB+:PREG_W], wb_forward, wb_preg, wb_data
       );
 
       assign ex_src1[port*XLEN+:XLEN] = (ex_valid_reg && ex_src1_valid && ex_bus1[XLEN]) ?
           ex_bus1[XLEN-1:0] : operand1_reg;
+      assign ex_issued[port] = ex_valid_reg;
       assign ex_valid_live[port] = ex_valid_reg && !flush_valid &&
           !(kill_valid && |(ex_mask_reg & kill_mask)) && !(|(ex_vector_reg & tag_misspeculate));
       assign ex_mask_live[port*MASK_W+:MASK_W] = ex_mask_reg & ~resolve_mask;
@@ -153,7 +155,7 @@ module ooe_bypass #(
       if (HAS_SRC2) begin : g_src2
         wire rr_src2_valid = rr_mop[`OOE_MOP_SRC2_VALID];
         wire [PREG_W-1:0] rr_src2 = rr_mop[`OOE_MOP_SRC2_LSB+:PREG_W];
-        wire [XLEN:0] rr_bus2 = bus_match(rr_src2, wb_valid, wb_preg, wb_data);
+        wire [XLEN:0] rr_bus2 = bus_match(rr_src2, wb_forward, wb_preg, wb_data);
         reg [XLEN-1:0] operand2_reg;
 
         assign rf_read_en[READ2] = issue_valid[port] && rr_src2_valid;
@@ -173,7 +175,7 @@ module ooe_bypass #(
 
         wire ex_src2_valid = ex_mop_reg[`OOE_MOP_SRC2_VALID];
         wire [XLEN:0] ex_bus2 = bus_match(
-            ex_mop_reg[`OOE_MOP_SRC2_LSB+:PREG_W], wb_valid, wb_preg, wb_data
+            ex_mop_reg[`OOE_MOP_SRC2_LSB+:PREG_W], wb_forward, wb_preg, wb_data
         );
 
         assign ex_src2[port*XLEN+:XLEN] = (ex_valid_reg && ex_src2_valid && ex_bus2[XLEN]) ?

@@ -67,8 +67,12 @@ module ooe_tag_pool #(
     end
   end
 
-  assign tag_clear        = clear_reg & ~dropped;
-  assign tag_misspeculate = misspeculate_reg & ~dropped;
+  // The broadcast leaves the pool straight from its registers. A tag whose owner
+  // dies in this cycle is still named, because every holder is younger than the
+  // owner and dies with it, and keeping the kill off this path keeps the branch
+  // kill and the flush out of every unit's misspeculate squash.
+  assign tag_clear        = clear_reg;
+  assign tag_misspeculate = misspeculate_reg;
   assign owned            = owned_reg;
 
   // ---------------------------------------------------------------------------

@@ -107,11 +107,6 @@ module ooe_tag_pool_checker #(
       (tag_clear & ~owned) == '0 && (tag_misspeculate & ~tag_clear) == '0)
   else $error("broadcast of a free tag, or misspeculate outside the clear");
 
-  a_killed_quiet :
-  assert property (@(posedge clk) disable iff (!rst_n)
-      ((tag_clear | tag_misspeculate) & dropped) == '0)
-  else $error("broadcast of a tag whose owner is killed or flushed");
-
   a_free_on_release :
   assert property (@(posedge clk) disable iff (!rst_n || !started_reg)
       (owned_seen_reg & ~owned & ~release_seen_reg) == '0)

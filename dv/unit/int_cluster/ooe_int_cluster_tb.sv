@@ -27,6 +27,7 @@ module ooe_int_cluster_tb;
   tags_t raw_vector[5];
 
   logic [4:0] ex_valid;
+  logic [4:0] ex_issued;
   logic [5*`OOE_MOP_W-1:0] ex_mop;
   logic [5*`OOE_BRMASK_W-1:0] ex_br_mask;
   logic [5*`OOE_XLEN-1:0] ex_src1;
@@ -47,6 +48,7 @@ module ooe_int_cluster_tb;
   mask_t resolve_mask;
 
   logic [3:0] wb_valid;
+  logic [3:0] wb_forward;
   logic [4*`OOE_PREG_W-1:0] wb_preg;
   logic [4*`OOE_XLEN-1:0] wb_data;
   logic [3:0] cmpl_valid;
@@ -98,6 +100,7 @@ module ooe_int_cluster_tb;
   assign resolve_mask = brk_resolve_mask;
 
   for (genvar p = 0; p < 5; p++) begin : g_drive
+    assign ex_issued[p] = raw_valid[p];
     assign ex_valid[p] = raw_valid[p] && !flush_valid && !(kill_valid && |(raw_mask[p] & kill_mask)) &&
         !(|(raw_vector[p] & tag_misspeculate));
     assign ex_vector[p*NUM_TAGS+:NUM_TAGS] = raw_vector[p] & ~tag_clear;

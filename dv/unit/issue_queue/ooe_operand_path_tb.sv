@@ -71,6 +71,7 @@ module ooe_operand_path_tb;
   logic [                  MASK_W-1:0] kill_mask;
   logic [                  MASK_W-1:0] resolve_mask;
   wire  [                   PORTS-1:0] ex_valid;
+  wire  [                   PORTS-1:0] ex_issued;
   wire  [             PORTS*MOP_W-1:0] ex_mop;
   wire  [            PORTS*MASK_W-1:0] ex_br_mask;
   wire  [              PORTS*XLEN-1:0] ex_src1;
@@ -102,7 +103,7 @@ module ooe_operand_path_tb;
       .rf_read_en   (rf_read_en),
       .rf_read_preg (rf_read_preg),
       .rf_read_data (rf_read_data),
-      .wb_valid     (wb_valid),
+      .wb_forward   (wb_valid),
       .wb_preg      (wb_preg),
       .wb_data      (wb_data),
       .flush_valid  (flush_valid),
@@ -112,6 +113,7 @@ module ooe_operand_path_tb;
       .tag_clear    (tag_clear),
       .tag_misspeculate(tag_misspeculate),
       .ex_valid     (ex_valid),
+      .ex_issued    (ex_issued),
       .ex_mop       (ex_mop),
       .ex_br_mask   (ex_br_mask),
       .ex_vector    (ex_vector),

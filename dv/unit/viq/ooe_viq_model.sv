@@ -163,8 +163,8 @@ package ooe_viq_model_pkg;
         if (owned_reg[t] && (flush_valid || (kill_valid && |(owner_mask_reg[t] & kill_mask))))
           killed_tags[t] = 1'b1;
       end
-      tag_clear = clear_reg & ~killed_tags;
-      tag_misspeculate = misspeculate_reg & ~killed_tags;
+      tag_clear = clear_reg;
+      tag_misspeculate = misspeculate_reg;
       owned = owned_reg;
       free_count = 0;
       for (int t = 0; t < NUM_TAGS; t++) if (!owned_reg[t]) free_count++;

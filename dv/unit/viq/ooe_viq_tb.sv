@@ -797,7 +797,8 @@ module ooe_viq_tb;
   endtask
 
   // Kill in the cycle of a misspeculate: A's failure reissues the surviving
-  // consumer, and B, owned by a killed load of another slice, is dropped.
+  // consumer. B, owned by a killed load of another slice, stays in the
+  // broadcast, and its only holder is killed, so nothing acts on it.
   task automatic test_kill_with_misspeculate();
     int unsigned a, b;
     ckpt_mask_t younger;
@@ -829,8 +830,9 @@ module ooe_viq_tb;
     model.kill_mask = younger;
     model.row_kill = row_bit(2);
     begin_cycle();
-    expect_true(model.tag_misspeculate == tag_bit(a) && model.tag_clear == tag_bit(a),
-                "B dropped from the broadcast by the kill");
+    expect_true(model.tag_misspeculate == (tag_bit(a) | tag_bit(b)) &&
+                    model.tag_clear == (tag_bit(a) | tag_bit(b)),
+                "B kept in the broadcast in the cycle of its owner's kill");
     end_cycle();
     expect_true(last_reissue == row_bit(1), "only the surviving consumer reissued");
     idle_cycle();
