@@ -149,12 +149,12 @@ iq_mem_matrix     DEPTH=20, 2 ports       32,118    3,640   0       4,147     +1
 iq_int0_payload   24 x 144, 4 W, 2 R      38,209    3,744   0       4,666     +2,057.1     met
 iq_int1_payload   24 x 144, 4 W, 3 R      38,410    3,888   0       4,954     +2,057.8     met
 iq_mem_payload    20 x 144, 4 W, 2 R      26,503    3,168   0       3,626     +2,049.2     met
-iq_int0           DEPTH=24, 2 ports       14,093    1,097   0       1,743     +782.8       met
+iq_int0           DEPTH=24, 2 ports       14,152    1,097   0       1,747     +776.2       met
 iq_int1           DEPTH=24, 3 ports       15,080    1,149   0       1,877     +769.1 ¹     met
 iq_mem            DEPTH=20, 2 ports       12,048    933     0       1,473     +804.2 ¹     met
 scoreboard                                3,590     477     0       511       +2,190.7     met
-int_mul           NUM_TAGS=16             31,277    1,038   0       3,803     +1,087.5     met
-int_cluster                               42,996    4,412   0       5,316     +1,087.5     met
+int_mul           NUM_TAGS=16             30,768    1,038   0       3,768     +1,089.5     met
+int_cluster                               43,329    4,412   0       5,342     +1,089.5     met
 lq_order_check                            15,479    112     0       1,805     +1,297.7     met
 load_queue                                102,784   11,468  0       12,415    +78.2        over
 load_queue        DEPTH=16, no boxes      38,712    3,956   0       4,708     +835.1       met
@@ -164,15 +164,16 @@ sq_window                                 24,323    0       0       2,236     +1
 store_queue                               25,218    4,524   0       3,629     +667.7       met
 dcache_mshr       NUM_MSHRS=8             38,826    4,993   0       5,122     +1,351.3     met
 dcache            NUM_MSHRS=8             35,998    4,175   32      16,714    +1,136.3     met
-commit            ROB_DEPTH=128           48,439    4,083   12      6,871     +668.8       met
+commit            ROB_DEPTH=128           48,291    4,086   12      6,869     +718.3       met
 commit            ROB_DEPTH=192           60,512    4,659   12      9,993     +586.4       over
 cgt               NUM_TAGS=16             35,206    6,640   0       5,017     +1,150.0     met
 lap                                       42,783    3,094   24      11,548    +1,374.3     met
-governor                                  30,079    2,090   0       3,253     +1,804.6     met
+governor                                  29,683    2,090   0       3,234     +1,790.1     met
 store_set                                 36,657    7,658   0       5,749     +1,073.9     met
-front             ROB_DEPTH=128           44,069    6,722   0       6,259     -68.3        met
+front             ROB_DEPTH=128           44,357    6,722   0       6,271     -291.7       met
 viq_int           DEPTH=24, NUM_TAGS=16   15,890    912     0       1,903     +1,285.9     met
-tag_pool          NUM_TAGS=16             3,575     261     0       423       +1,509.8     met
+viq_mem           DEPTH=20, NUM_TAGS=16   13,401    760     0       1,598     +1,302.6     met
+tag_pool          NUM_TAGS=16             3,387     261     0       418       +1,481.0     met
 ================  ======================  ========  ======  ======  ========  ===========  ======
 
 ¹ Synthesized by ``make synth-iq_int1`` and ``make synth-iq_mem`` and timed
@@ -183,9 +184,9 @@ make target itself was run for ``iq_int0`` only.
 What the figures say:
 
 * Every unit at the default build is within the budget except the load
-  queue (102,784 cells). The front end fits (44,069 cells) since its twelve
+  queue (102,784 cells). The front end fits (44,357 cells) since its twelve
   rename checkpoints sit behind clock gates, and it misses the clock by
-  68.3 ps (below). It is placed at a reduced depth of 16 entries
+  291.7 ps (below). It is placed at a reduced depth of 16 entries
   (38,712 cells), and the full queue is a listed miss.
 * The commit unit fits at the default depth because the reorder buffer's PC
   and payload (131 bits an entry) moved from flops into twelve
@@ -217,23 +218,22 @@ them. A path through a black box is timed on the child's own netlist.
 ==============  ======  ========================  ===========================  =================================================
 unit            slack   start                     end                          logic
 ==============  ======  ========================  ===========================  =================================================
-front           -68     ``iq0_free_count``        store-set ``set_id``         queue steering on the free counts, dispatch prefix
-                                                                               and take count, the decode buffer's next state and
-                                                                               the store-set lookup, through ``store_set``'s
-                                                                               netlist
+front           -292    ``iq0_free_count``        store-set                    from the free counts to the store-set lookup in
+                                                  ``store_entry_id_reg``       ``u_predict_stage``, 59 stages, through
+                                                                               ``store_set``'s netlist
 load_queue      +78     ``kill_ckpt``             ``order_rob``                kill check of every entry against the killed
                                                                                checkpoint, then the ordering check's pick of the
                                                                                oldest overlapping load, 40 stages
 store_queue     +668    ``search_word``           ``search_data``              address compare per entry, youngest older store
                                                                                and the 32-to-1 data multiplexer, in
                                                                                ``sq_forward``
-commit          +669    ``cmpl_rob``              ``u_rob.exc_tval``           oldest-exception tracking on a completion
+commit          +718    ``cmpl_rob``              ``u_rob.exc_tval``           oldest-exception tracking on a completion
 iq_int1         +769    ``kill_mask``             ``select_own_valid``         kill of rows, request, age-matrix select and grant
                                                                                in ``ooe_issue_matrix``
-iq_int0         +783    ``rob_head``              ``select_own_valid``         compare with each head-only row's ROB index,
+iq_int0         +776    ``rob_head``              ``select_dst_preg``          compare with each head-only row's ROB index,
                                                                                request and select in ``ooe_issue_matrix``
 iq_mem          +804    ``kill_mask``             ``select_own_valid``         as IQ1
-int_cluster     +1,088  ``ex_src1``               multiplier stage 2           first partial-product stage of ``int_mul``
+int_cluster     +1,090  ``ex_src1``               multiplier stage 2           first partial-product stage of ``int_mul``
 store_set       +1,074  ``kill_sq_mask``          ``wait_sq_index``            kill check of each LFST entry and the 64-to-1 read
 dcache          +1,136  ``mshr_install_id``       data-array macro address     install way and set to the data RAM address
 ==============  ======  ========================  ===========================  =================================================
@@ -304,56 +304,67 @@ Results of the engine timing
 ~~~~~~~~~~~~~~~~~~~~~~~~~~~~
 
 ``make synth-core`` on the default build, with every unit linked, measured
-the figures below. The target fails, because the engine misses the clock.
+the figures below. The target fails, because the engine misses the clock by
+100.4 ps.
 
 =========================  =================
 figure                     engine
 =========================  =================
-cells                      1,362,759
-flops                      104,042
+cells                      1,362,451
+flops                      104,045
 macros                     68
-cell area                  180,421 um²
-worst setup slack          -629.8 ps
-total negative slack       -1,075,947.8 ps
+cell area                  180,431 um²
+worst setup slack          -100.4 ps
+total negative slack       -12,250.5 ps
+failing endpoints          133
 =========================  =================
 
-The top's own netlist, with every unit black-boxed, has 25,961 cells. The
+The top's own netlist, with every unit black-boxed, has 26,242 cells. The
 sixteen register-file slices are 445,648 of the cells above.
 
-Four pairs of owners fail among the 5,000 worst endpoints, and every one of
-their paths starts in the commit unit and crosses at least one other unit in
-the same cycle. More endpoints than these fail, so the list may not be
-complete. The unit budgets of
-625 ps at each port (section Constraints) do not hold on these paths:
+Two pairs of owners fail. Fewer than 5,000 endpoints fail, so the list is
+complete. Both paths start at the branch unit's kill checkpoint and pass
+through the load queue:
 
 =======  ===========================  =====================================  ==========================================
 slack    start                        end                                    route
 =======  ===========================  =====================================  ==========================================
--629.8   ``u_retire.flush_valid``     data-array macro address in            ``flush_valid`` to the branch unit's
-         in ``u_commit``              ``u_dcache`` (``addr_in[3]``)          ``brk_kill_mask``, the tag pool's
-                                                                             ``tag_misspeculate``, the multiplier's
-                                                                             squash of tagged ops, the cluster's
-                                                                             ``wb_preg`` (fanout 52), the load pipe,
-                                                                             and the data cache's address
--383.7   ``u_rob.rob_head``           ``u_csr.minstret_reg``                 ``retire_rob`` into IQ0, IQ0's
-         in ``u_commit``              in ``u_commit``                        ``retire_busy``, the top's OR of the
-                                                                             queues, and retire back in the commit
-                                                                             unit
--315.9   ``u_retire.flush_valid``     multiplier stage 2                     as the first, to the multiplier
--202.1   ``u_retire.flush_valid``     ``state_reg`` in the load queue        as the first, to ``wb_preg``
+-100.4   ``u_branch.brk_kill_ckpt``   data-array macro address in            the load queue, the top's load pipe, and
+         in ``u_int_cluster``         ``u_dcache`` (``addr_in[3]``)          the data cache's address multiplexer
+-9.1     ``u_branch.brk_kill_ckpt``   multiplier stage 2 in                  the load queue, the top's glue, and the
+         in ``u_int_cluster``         ``u_int_cluster``                      first partial-product stage
 =======  ===========================  =====================================  ==========================================
 
-The first route runs through four units: the flush from retire becomes a
-branch kill in the integer cluster, the kill misspeculates tags in the tag
-pool, the misspeculated tags squash an op in the multiplier, and the
-squashed write-back reaches the load pipe and the data cache in the same
-cycle. The second is the retire check against the issue queues, from the
-reorder-buffer head to the retire count. Neither is visible in the units'
-own timing runs, which give each port a fixed budget. These paths must be
-cut in the RTL.
+Read against the RTL, the first path most likely runs through the load
+queue's kill check of every entry against the killed checkpoint
+(``is_killed``), which qualifies the predicted access that the queue offers
+to the load pipe (``access_valid``), and the load pipe selects its address
+source on that valid. A predicted access carries no branch mask, so the pipe
+cannot kill it from its own registers. The cells were not traced pin by pin.
+The last gate in the data cache is one AO21x1 driving the address pins of
+all sixteen data macros (80 fF, 540.8 ps). The closest passing pair is the
+load queue to the front end (+125.2 ps).
 
-Among the pairs that pass, the closest is the commit unit to the store
-queue (+3.5 ps, on the same route as the first path).
+Before the cuts below, ``make synth-core`` measured a worst setup slack of
+-629.8 ps, a total negative slack of -1,075,947.8 ps and four failing pairs.
+The worst path ran from the commit flush through the branch kill, the tag
+pool's ``tag_misspeculate``, the multiplier's squash and the MUL/DIV bus to
+the same macro address. The second ran from the reorder-buffer head through
+IQ0's ``retire_busy`` to ``minstret`` (-383.7 ps). The RTL now cuts them in
+three places:
+
+* The tag pool drives ``tag_clear`` and ``tag_misspeculate`` from its
+  registers, without the mask of the cycle's kill and flush.
+* The bypass matches the integer buses on ``wb_forward``, which is taken
+  before the cycle's squash, and the MUL/DIV bus is steered by the held
+  results. The ALUs and the multiplier load their data registers on
+  ``ex_issued``.
+* ``minstret`` adds the retire count of the previous cycle from a register.
+
+No path between the commit unit and another unit fails now. The next cuts
+are to give a predicted access the branch mask of its load, so that the load
+pipe kills it from registers like a queue-issued load, and to drive the data
+macros' address from one buffer or register per way.
 
 Flop hold
 ---------

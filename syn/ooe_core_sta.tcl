@@ -68,6 +68,10 @@ dict for {master count} $count_of {
 }
 set worst [sta::worst_slack -max]
 
+# Endpoints with negative setup slack, counted up to 100,000.
+set failing [llength [find_timing_paths -path_delay max -slack_max 0 \
+    -group_path_count 100000 -endpoint_path_count 1 -unique_paths_to_endpoint]]
+
 # PATHS BETWEEN UNITS
 # The worst path of each pair of owners among the worst endpoints, where an
 # owner is a unit instance or the top's own glue.
@@ -106,6 +110,7 @@ puts $channel "area_um2 [format %.1f $area]"
 puts $channel "unit_instances [dict size $unit_of]"
 puts $channel "missing_units [llength $missing] [join $missing { }]"
 puts $channel "worst_setup_slack_ps [format %.1f $worst]"
+puts $channel "failing_endpoints $failing"
 puts $channel "owner_pairs [dict size $pairs]"
 set rows {}
 dict for {key value} $pairs {
