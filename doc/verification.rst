@@ -861,8 +861,11 @@ in ``dv/known_issues.txt``), unless the tree column names an earlier one.
 
 Not run, or without a result:
 
-- ``make test-gate``'s program run (``gate-program``) has not been run: the
-  Verilator build of the linked netlist did not fit in the time.
+- ``make test-gate``'s program run (``gate-program``) has no result. The
+  Verilator build of the linked netlist (``-O1``, C++ at ``-O0``) passed
+  7.5 GB resident in about 80 s, still verilating, and was stopped there.
+  Icarus does not compile the top testbench (``inside`` expressions,
+  unpacked structs and concurrent assertions).
 - ``make test-long`` was last run before hit speculation (7 of 7).
 - ``make test-flop-hold`` has not been run since the rename checkpoints were
   gated.
