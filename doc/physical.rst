@@ -335,12 +335,13 @@ slack    start                        end                                    rou
          in ``u_int_cluster``         ``u_int_cluster``                      first partial-product stage
 =======  ===========================  =====================================  ==========================================
 
-Read against the RTL, the first path most likely runs through the load
-queue's kill check of every entry against the killed checkpoint
-(``is_killed``), which qualifies the predicted access that the queue offers
-to the load pipe (``access_valid``), and the load pipe selects its address
-source on that valid. A predicted access carries no branch mask, so the pipe
-cannot kill it from its own registers. The cells were not traced pin by pin.
+The first path leaves the load queue on ``entry_killed``, its kill check of
+every entry against the killed checkpoint. The load pipe uses it to kill a
+predicted access in DC1, DC2 and WB, because such an access carries no
+branch mask, and from there the path reaches ``dc_load_valid`` in the top
+and the data cache's address multiplexer. These nets were read from the
+path report, and the cells between them were not traced one by one.
+
 The last gate in the data cache is one AO21x1 driving the address pins of
 all sixteen data macros (80 fF, 540.8 ps). The closest passing pair is the
 load queue to the front end (+125.2 ps).
@@ -363,8 +364,9 @@ three places:
 
 No path between the commit unit and another unit fails now. The next cuts
 are to give a predicted access the branch mask of its load, so that the load
-pipe kills it from registers like a queue-issued load, and to drive the data
-macros' address from one buffer or register per way.
+pipe kills it from its own registers like a queue-issued load rather than
+through ``entry_killed``, and to drive the data macros' address from one
+buffer or register per way.
 
 Flop hold
 ---------
