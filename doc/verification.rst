@@ -863,7 +863,8 @@ Not run, or without a result:
 
 - ``make test-gate``'s program run (``gate-program``) has no result. The
   Verilator build of the linked netlist (``-O1``, C++ at ``-O0``) passed
-  7.5 GB resident in about 80 s, still verilating, and was stopped there.
+  7.5 GB resident in about 80 s and held 10.7 GB after 13 minutes, still
+  verilating, when it was stopped.
   Icarus does not compile the top testbench (``inside`` expressions,
   unpacked structs and concurrent assertions).
 - ``make test-long`` was last run before hit speculation (7 of 7).
