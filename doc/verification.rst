@@ -980,6 +980,12 @@ Not run, or without a result:
 
 - ``make test-gate``'s program run (``gate-program``) has not been run: the
   Verilator build of the linked netlist did not fit in the time.
+- ``make test-gate``'s program run (``gate-program``) has no result. The
+  Verilator build of the linked netlist (``-O1``, C++ at ``-O0``) passed
+  7.5 GB resident in about 80 s and held 10.7 GB after 13 minutes, still
+  verilating, when it was stopped.
+  Icarus does not compile the top testbench (``inside`` expressions,
+  unpacked structs and concurrent assertions).
 - ``make mutant-eqy-m10`` ends undecided.
 - ``make test-top-bound-small`` (``INT_IQ_DEPTH`` 16 and ``NUM_TAGS`` 8) is
   not part of ``make ci``.
