@@ -315,6 +315,11 @@ own results, and the ISA model checks every op they retire.
 ``dv/tests/ooe_tests.txt`` names each test, its program, whether Spike is
 compared, its groups and its plusargs.
 
+A test listed in ``dv/known_issues.txt`` fails as expected (XFAIL) only for
+its own kind of failure. A mismatch against the ISA model, a time-out, a
+crash or a missing file still fails it, so a listed speedup miss cannot hide
+a wrong result.
+
 =============  ==========================================================  ================
 group          runs                                                        target
 =============  ==========================================================  ================

@@ -204,8 +204,11 @@ def main():
         return known.get(name, known.get(name.split("@")[0]))
 
     # A missing file, a time-out, a crash or a runner error is never the expected failure.
+    # A mismatch against the ISA model ("ERROR cycle") is never the listed reason
+    # of a known issue, so it fails the run even for a listed test.
     def hard_error(reason):
-        return reason.startswith(("missing ", "TIMEOUT", "killed by signal", "runner error"))
+        return reason.startswith(("missing ", "TIMEOUT", "killed by signal", "runner error",
+                                  "ERROR cycle"))
 
     # Known failures usually run to the cycle limit, so they start first.
     def job_name(job):

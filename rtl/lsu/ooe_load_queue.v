@@ -362,8 +362,11 @@ module ooe_load_queue #(
         end else begin
           if (sq_release) sq_full_reg[s] <= 1'b0;
 
+          // A queue issue brings the load's own address, so a fill error
+          // left by a predicted access to another line must not stay.
           if (ag_write_valid && ag_write_idx == s[IDX_W-1:0]) begin
             state_reg[s] <= ag_write_atomic ? ST_ATOMIC : ST_PIPE;
+            fault_reg[s] <= 1'b0;
           end else if (vector_kill[s]) begin
             state_reg[s] <= ST_ALLOC;
           end else if (replay_take && replay_idx == s[IDX_W-1:0]) begin
