@@ -167,7 +167,7 @@ dcache            NUM_MSHRS=8             35,998    4,175   32      16,714    +1
 commit            ROB_DEPTH=128           48,291    4,086   12      6,869     +718.3       met
 commit            ROB_DEPTH=192           60,512    4,659   12      9,993     +586.4       over
 cgt               NUM_TAGS=16             35,206    6,640   0       5,017     +1,150.0     met
-lap                                       42,783    3,094   24      11,548    +1,374.3     met
+lap                                       47,958    3,804   24      12,160    +352.8       met
 governor                                  29,683    2,090   0       3,234     +1,790.1     met
 store_set                                 36,657    7,658   0       5,749     +1,073.9     met
 front             ROB_DEPTH=128           48,268    6,724   0       6,577     +174.1       met
@@ -224,6 +224,9 @@ load_queue      +78     ``kill_ckpt``             ``order_rob``                k
 front           +174    ``iq0_free_count``        ``s_dispatch_ready``         queue steering on the free counts, dispatch prefix
                                                                                and take count, then the decode buffer's free
                                                                                slots, 35 stages
+lap             +353    ``record_key_reg``        ``predict_addr``             in-flight record match, stride times the pending
+                                                                               count and the add to the trained address,
+                                                                               46 stages
 store_queue     +668    ``search_word``           ``search_data``              address compare per entry, youngest older store
                                                                                and the 32-to-1 data multiplexer, in
                                                                                ``sq_forward``

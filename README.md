@@ -76,9 +76,11 @@ of the speculation units is in `doc/speculation.rst`.
   Every op in flight carries its tag vector and is killed by a misspeculate of
   any tag in it.
 - Load-address predictor (1,024 entries, stride and context components with
-  confidence counters and a chooser), predicted accesses from the load queue,
-  cancelled by the row's select, and a verifying issue that skips the array
-  read on a match.
+  confidence counters and a chooser), looked up from the decode buffer's
+  registered state, with eight in-flight records that count every renamed
+  instance of a load, per-checkpoint copies of the counts restored on a branch
+  kill, predicted accesses from the load queue cancelled by the row's select,
+  and a verifying issue that skips the array read on a match.
 - Memory-ordering speculation with a store-address search of younger loads
   and a commit-time refetch, and a store-set predictor (1,024-entry SSIT,
   64-entry LFST, periodic clearing).
@@ -160,18 +162,19 @@ tree, never to the product.
 
 | result | figure | measured by |
 |---|---|---|
-| top-level programs, default build, all speculation on | 100 of the 103 programs of group `top` pass, each checked against the ISA model and, where marked, Spike; the 3 others are the listed dispatch-bound programs below | `make test-top` |
+| top-level programs, default build, all speculation on | 104 of the 107 programs of group `top` pass, each checked against the ISA model and, where marked, Spike; the 3 others are the listed dispatch-bound programs below | `make test-top` |
 | removal latency (limit 2 cycles) | worst 1 cycle in every slice of every program of the default and end-point builds (127 runs) | VIQ monitors in `make test-top`, `make test-top-params`, `make test-perf` |
 | selective recovery | every one of 14,506 misspeculate events reissued exactly the issued rows holding the tag, 0 monitor errors, in the same 127 runs | VIQ monitors, same targets |
 | rows invalidated by two different tags | 12 rows; 6 interrupts taken with reissued rows waiting | VIQ corner counters, same targets |
-| 16-cycle dispatch bound | no wait past the bound in any program; `bound_mq_store` blocks the memory queue (60 episodes, worst wait 2 cycles); with a `RESERVE` of 0 taken as 1 no program blocks an integer queue; before that fix `bound_iq0_pairs_no_reserve` waited 168 cycles | dispatch-bound monitor in `make test-top` |
-| replayed share of issues, governor on (limit 6%) | `perf_replay_pointer_chase` 0.31%, `perf_replay_hash` 0.05% | `make test-perf` |
-| committed ops per cycle, speculation on / off by `mspecctl` (limit +6%) | `packed_records` 0.797 / 0.740 (+7.73%, met); `array_sum` 2.551 / 2.448 (+4.22%), `pool_list` 1.143 / 1.094 (+4.54%), `two_array` 2.151 / 2.093 (+2.76%), `indirect` 2.569 / 2.569 (-0.02%), `aos` 1.475 / 1.478 (-0.19%), `stride` 1.230 / 1.239 (-0.75%), `row_table` 1.757 / 1.774 (-0.94%): missed | `make test-perf` |
-| flops holding with their enable low (limit 90%) | WFI 100.0%, stalled on a miss 98.7%, of 575,663 flop and memory bits, on a tree before the rename checkpoints were gated | `make test-flop-hold` (outside CI) |
-| ISA model against Spike | 43 programs, 35 compared line by line, before the programs added with the speculation units | `make dv-model-selftest` |
+| 16-cycle dispatch bound | no wait past the bound in any program. At the default build and at `INT_IQ_DEPTH` 16 with `NUM_TAGS` 8, at `RESERVE` 0 and 2, the `bound_capped_int` programs hold IQ0 and IQ1 at their reserve caps with every other row issued and waiting on tags, and an ALU op finds both capped (59 to 72 episodes a program, worst wait 0); `bound_mq_store` fills the memory queue (60 episodes, worst wait 1 cycle); before a `RESERVE` of 0 was taken as 1, `bound_iq0_pairs_no_reserve` waited 168 cycles | dispatch-bound monitor in `make test-top` and `make test-top-bound-small` |
+| replayed share of issues, governor on (limit 6%) | `perf_replay_pointer_chase` 0.31%, `perf_replay_hash` 0.04% | `make test-perf` |
+| committed ops per cycle, speculation on / off by `mspecctl` (limit +6%) | `packed_records` 0.889 / 0.740 (+20.19%) and `pool_list` 1.216 / 1.094 (+11.12%), met; `array_sum` 2.554 / 2.448 (+4.35%), `two_array` 2.093 / 2.093 (+0.01%), `stride` 1.237 / 1.237 (-0.00%), `indirect` 2.567 / 2.569 (-0.04%), `aos` 1.475 / 1.478 (-0.21%), `row_table` 1.720 / 1.771 (-2.91%), missed | `make test-perf` |
+| flops holding with their enable low (limit 90%) | WFI 100.0%, stalled on a miss 98.7%, of 575,681 flop and memory bits, on the tree before the LAP, predict-stage, load-queue and timing changes of the same release | `make test-flop-hold` (outside CI) |
+| ISA model against Spike | 92 programs pass, 72 compared line by line | `make dv-model-selftest` (outside CI) |
+| long random programs | 9 of 9 pass | `make test-long` (outside CI) |
 | unit tests | front 26, commit 23,317 checks over three ROB depths, issue queue 9, integer cluster 27, LSU 42, LSU ordering 32, data cache 15, all pass | `make test-front` and the other `test-*` targets |
 | VIQ and tag pool against their reference model | 15 of 15 runs pass (five sizes from 16 to 32 rows and 8 to 32 tags) | `make test-viq` |
-| collapsed graph table and load-address predictor against their models | 20 of 20 and 12 of 12 pass | `make test-cgt`, `make test-lap` |
+| collapsed graph table and load-address predictor against their models | 20 of 20 and 14 of 14 pass; the predictor's constant-stride accuracy is 98.8% and 99.2% with quiet lookups and 96.3% and 95.9% with saturated lookups (two seeds) | `make test-cgt`, `make test-lap` |
 | store-set predictor and governor against their models | 60 of 60 and 72 of 72 pass | `make test-store-set`, `make test-governor` |
 | top-level programs at parameter end points | 14 of 14 pass, the seven programs of group `params` on the all-low and the all-high build | `make test-top-params` (in `.ci/run`) |
 | top-level programs at each end point alone | 150 of 150 pass, the fifteen programs of groups `params` and `params-full` at each of the ten end points | `make test-top-params-full` (outside CI) |
@@ -180,10 +183,10 @@ tree, never to the product.
 | RTL coverage (goal 90%) | 927 of 928 line points (99.9%) and 1,494 of 1,495 branch points (99.9%) over every test set of `make test`; Verilator's line points are blocks, so the line figure overstates statement coverage; exclusions with their reasons in `dv/coverage/exclusions.txt` | `make coverage-report` in `make ci` |
 | test-plan cover points | 83 of 85 hit, the 2 others listed in `dv/coverage/cover_known.txt` | `make coverage-report` in `make ci` |
 | mutants | 35 rows over all units: 33 killed, each on the narrowest test that kills it after that test passed unmutated; M03 proved equivalent by dsec (`make mutant-eqy-m03`); M10 survives with its reason, its dsec check undecided (`make mutant-eqy-m10`) | `make mutants` |
-| formal proofs | 17 of 17: issue queue (4 and 6 rows), MSHRs and a VIQ slice of 4 rows with 4 tags by abc pdr; the load-queue ordering check by k-induction at 3 and 4 loads with 4 stores; rename with every property for one and two cycles, and its checkpoint bookkeeping for five cycles through a kill of nested checkpoints | `make formal` |
+| formal proofs | 22 of 22: issue queue (4 and 6 rows), MSHRs and a VIQ slice of 4 rows with 4 tags by abc pdr; the load-queue ordering check by k-induction at 3 and 4 loads with 4 stores; rename by k-induction at 4 architectural registers with 2 checkpoints and at 2 with 3, with covers of nested kills, and at the formal size every property for one cycle and the checkpoint bookkeeping for five | `make formal` |
 | replay protocol | messages model 6,866 states, pipeline model 6,964 states, no error; each review fix removed gives an error trace | `make model`, `make model-faults` |
-| engine timing at 3,125 ps (slow corner), every unit's ASAP7 netlist linked | 1,362,759 cells, 104,042 flops, 68 macros; worst setup slack -629.8 ps, on paths from the commit unit across several units | `make synth-core` |
-| unit timing at 3,125 ps (slow corner) | every unit meets it except the front end (-68.3 ps); unit figures in `doc/physical.rst` | `make synth-<unit>` |
+| engine timing at 3,125 ps (slow corner), every unit's ASAP7 netlist linked | 1,362,451 cells, 104,045 flops, 68 macros; worst setup slack -100.4 ps (133 failing endpoints), from the branch unit's kill checkpoint to the data-cache macro address; measured before the LAP, predict-stage and load-queue changes were merged, and not rerun on this tree | `make synth-core` |
+| unit timing at 3,125 ps (slow corner) | the front end +174.1 ps (48,268 cells) with the registered predictor lookups and the LAP +352.8 ps (47,958 cells) with its in-flight counts; every other unit meets it in `make synth`, run before those two changes and the load queue's access-pick change were merged; unit figures in `doc/physical.rst` | `make synth-front`, `make synth-lap`, `make synth` |
 | unit sizes after ASAP7 synthesis (cells, budget 50,000 a unit) | every unit within the budget at the default build except the load queue, 102,784, placed at a depth of 16 (38,712); commit at `ROB_DEPTH` 192 is 60,512; table in `doc/physical.rst` | `make synth-<unit>` |
 | place and route | the tag pool: 3,448 cells, 46% utilization, every net routed, no router DRC violation, setup slack +1,218.4 ps (WC) and +1,651.8 ps (BC), hold slack +26.8 ps (WC) and +32.9 ps (BC); no other unit placed | `make pnr-tag_pool` |
 | gate-level reset from X | every control output known in the 16 cycles after reset, in Icarus with the platform's cell models | `make gate-reset` (in `make test-gate`) |
