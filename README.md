@@ -129,6 +129,7 @@ make ci
 | `make mutant-eqy-m03`, `make mutant-eqy-m10` | `yosys-abc` `dsec` of the mutated reorder buffer (M03, at `ROB_DEPTH` 64) and data cache (M10, at 4 sets) against the originals | no |
 | `make model` | Murphi models of the replay protocol | no |
 | `make formal` | SymbiYosys proofs at small sizes, each property also run as SVA in Verilator | yes |
+| `make formal-long` | proofs over about three CPU-minutes (rename at one register with an 8-op shadow ROB) | no |
 | `make test-coverage` | `make test` with every simulator built with line coverage, each run writing its own data file under `build/coverage/data` | yes, as the test step |
 | `make coverage-report` | line and branch coverage of the RTL and the cover points, from the data of the last `make test-coverage`, against the 90% goal. It fails when a test target wrote no data or did not pass | yes, after the test step |
 | `make coverage` | `make test-coverage` in its own build folder (`build/coverage/tree`), then the report | no |
@@ -137,7 +138,7 @@ make ci
 | `make test-top-bound-small` | the `bound_*` programs of group `bound-small` on a build with `INT_IQ_DEPTH` 16 and `NUM_TAGS` 8, every other parameter at its default; left out of CI because its own engine build took 4 to 4.5 CPU-minutes after a testbench change | no |
 | `make test-flop-hold` | share of flop bits holding with their enable low in WFI and while stalled on a miss, from a simulation of the engine's word-level Yosys netlist | no |
 | `make synth-core` | the engine's own netlist with every unit's ASAP7 netlist linked under it, timed in OpenSTA at 3,125 ps at the slow corner, paths between units included | no |
-| `make test-gate` | the linked ASAP7 netlist: `irq_mem_burst` on it in Verilator against the ISA model (`gate-program`, not yet run), and a reset from X in Icarus with the platform's cell models and every control output checked known (`gate-reset`) | no |
+| `make test-gate` | the linked ASAP7 netlist: `irq_mem_burst` on it in Verilator against the ISA model (`gate-program`, which fails because the testbench cannot be built, see Known issues), and a reset from X in Icarus with the platform's cell models and every control output checked known (`gate-reset`) | no |
 
 `make ci` runs lint, elab, test, formal and mutants side by side under one
 job limit (`JOBS`, the number of cores by default), then the coverage report,
@@ -198,63 +199,75 @@ limit of each program are in `doc/performance.rst`.
 
 ## Known issues
 
-- The speedup target is missed on seven of the eight strided programs of
-  `make test-perf`: committed ops per cycle with speculation on against off
-  by `mspecctl` are -0.9% to +4.5% there, against the 6% limit, and
-  `perf_speedup_packed_records` meets it (+7.7%). The cycle accounting of
-  `make test-perf` and `doc/performance.rst` give the limit of each program:
-  ALU0, which every branch needs, in `array_sum` and `indirect`, the store
-  queue in `aos` and `two_array`, misses in `stride`, and a load-address
-  predictor that is wrong on nearly every back-to-back instance of a load, so
-  the governor throttles prediction. `pool_list` and `row_table` have not
-  been analysed. Memory-ordering speculation is on in both runs, because
-  `mspecctl` does not turn it off.
-- The load-address predictor's constant-stride accuracy under saturated
-  lookups in its unit testbench is 28.5% (97.4% quiet),
-  because an accepted instance without an in-flight record is not counted
-  and a record allocated late starts from the last trained address. A
-  version that counts every accepted instance reached 98.9%, but the
-  predictor sees no branch kill, so killed instances stayed on their counts,
-  predictions drifted ahead after every loop exit and the engine lost its
-  gains. It is not in the RTL.
-- Before a `RESERVE` of 0 was taken as 1, `bound_iq0_pairs_no_reserve` filled
-  IQ0 with issued rows holding a tag and a multiply waited 168 cycles at
-  dispatch. With the fix no program blocks an integer queue, so the state in
-  which an ALU op finds both integer queues blocked is not reached on the
-  current RTL. `bound_iq1_div_no_reserve`, `bound_int_alu_no_reserve` and
-  `bound_int_mul_no_reserve` expect a blocked queue and are listed in
-  `dv/known_issues.txt`. The build with `INT_IQ_DEPTH` 16 and `NUM_TAGS` 8
-  was run by hand and is not a make target.
-- The engine misses the 3,125 ps clock by 629.8 ps with every unit's ASAP7
-  netlist linked (`make synth-core`). The failing paths start in the commit
-  unit and cross several units in one cycle: a flush into the integer
-  cluster's kill, the tag pool's misspeculate, the multiplier's squash and
-  the load pipe to the data-cache macro address (-629.8 ps), and the ROB head
-  through IQ0's `retire_busy` back to `minstret` (-383.7 ps). Total negative
-  slack is -1,075,948 ps, so the list of failing paths is not complete.
-- The front end misses the clock by 68.3 ps before placement (`make
-  synth-front`): the predictors are looked up with the decode buffer's next
-  state, which waits on rename's take count and so on the issue-queue free
-  counts. The predict stage from registered state is not built, and the
-  steering now adds an adder and a compare on the dispatch path, whose timing
-  was not measured.
-- `make pnr` has placed and routed only the tag pool (no DRC violation,
-  setup and hold met at WC and BC). The other units have not been placed. A
-  parent unit with black boxes needs its children's abstracts, which
-  `mk/syn.mk` does not yet pass to the flow.
+- The speedup target is met on two of the eight strided programs of `make
+  test-perf` (`packed_records` +20.2%, `pool_list` +11.1%) and missed on six,
+  at -2.9% to +4.4% against the 6% limit. The cycle accounting of `make
+  test-perf` and `doc/performance.rst` give the limit of each: ALU0, which
+  every branch needs, in `array_sum` and `indirect`, the store queue and the
+  address-stage slots left to the store drain in `aos` and `two_array`, line
+  fills in `stride`, where a predicted access starts its fill only about six
+  cycles early, and wrong predictions with their replays and extra line reads
+  in `row_table`. A predicted load's select starts no wakeup counter, so a
+  load whose predicted access has not delivered wakes its consumers later
+  than hit speculation would, and the governor's training only limits this.
+  Memory-ordering speculation is on in both runs, because `mspecctl` does not
+  turn it off.
+- The load-address predictor has eight in-flight records. With all eight busy
+  a new load pc gets none and its instances are not counted. A killed
+  instance that already trained leaves the trained address ahead, so the next
+  predictions of that pc are that many strides too far until it trains again,
+  and the pending count is exact only when a pc's instances train in program
+  order.
+- Predicted accesses are sent to the L2 for any physical address the LAP
+  gives, with no check that the address is memory rather than a device. A
+  fill error from a predicted access to another line stayed in the load-queue
+  entry and was reported as the load's access fault after a replay
+  (`perf_speedup_pool_list`); the entry now drops it when the load's own issue
+  writes its address. A test listed as a known issue still fails on a
+  mismatch against the ISA model, which had hidden this failure.
+- Hit-speculation tags are taken at rename and held while a load waits behind
+  a pointer chain, so no tag is free in about 30% of the cycles of
+  `pool_list`, and later loads run untagged.
+- The `bound_capped_int` programs reach IQ1's reserve cap less at most its
+  ports, never the cap itself, and IQ0's cap itself only in
+  `bound_iq0_pairs`. No capped episode of an integer queue has waited, so the
+  16-cycle check has seen only zero-cycle waits there. The dispatch-bound
+  monitor reads dispatch's slot valid, which is low for a held memory op in a
+  cycle whose predictor lookups did not match, so it can close a wait one
+  cycle early and under-count a wait by up to about two cycles.
+  `bound_iq1_div_no_reserve`, `bound_int_alu_no_reserve` and
+  `bound_int_mul_no_reserve` expect a queue full of issued rows, which a
+  `RESERVE` of 0 taken as 1 prevents, and are listed in `dv/known_issues.txt`.
+  `make test-top-bound-small` is outside CI.
+- The engine misses the 3,125 ps clock by 100.4 ps with every unit's ASAP7
+  netlist linked (`make synth-core`, 133 failing endpoints, total negative
+  slack -12,250.5 ps). The path starts at the branch unit's kill checkpoint,
+  leaves the load queue on `entry_killed`, which kills a predicted access in
+  the load pipe, reaches `dc_load_valid`, and ends at the address pins of the
+  sixteen data macros, all driven by one gate (540.8 ps). A predicted access
+  that carries its load's branch mask and a buffered or registered macro
+  address are the next cuts. The figure was measured before the LAP,
+  predict-stage and load-queue changes were merged and was not rerun.
+- The registered predictor lookups cost a cycle for a load, store or AMO
+  after an issue-queue stall, because the lookup group assumes that rename
+  takes the group up to its first control op. This shows as front-end stalls
+  of about 5% of `perf_speedup_stride` cycles with speculation on.
+- PNR_PLACEHOLDER
 - The load queue is over the 50,000-cell place-and-route budget after
   synthesis (102,784 cells with its ordering check placed apart), and it is
   placed at a reduced depth of 16 entries (38,712 cells). The commit unit is
   over it at `ROB_DEPTH` 192 (60,512 cells).
-- `gate-program` of `make test-gate` (the linked ASAP7 netlist in Verilator
-  running `irq_mem_burst`) has not been run, because the build of 1.36
-  million cells did not fit in the time. `gate-reset` passes.
+- `gate-program` of `make test-gate` fails: the netlist testbench cannot be
+  built. Verilator 5.052 on the linked ASAP7 netlist of the engine
+  (1,362,451 cells) held 10.7 GB after 13 minutes, still verilating, when it
+  was stopped, and Icarus does not compile the top testbench (`inside`
+  expressions, unpacked structs and concurrent assertions). `gate-reset`
+  passes.
 - Register groups written with a computed value every cycle (the branch masks
   of the load queue and issue queues, the RAT and retirement RAT, the
   scoreboard ready bits, the store-set SSIT valid bits, the reorder buffer's
   cause bits and its bank read registers) have no enable and load in every
-  stalled cycle. They are about 1.3% of the flop bits. The flop-hold figures
-  predate the gated rename checkpoints and were not measured again.
+  stalled cycle. They are about 1.3% of the flop bits.
 - A word-level netlist read by Yosys's slang front end fails programs with
   stores when Verilator runs it, because Verilator 5.052 reads a part-select
   with a negative start as if the start were 0. The netlist is right (Icarus
@@ -270,20 +283,23 @@ limit of each program are in `doc/performance.rst`.
   one sequencer, and a busy divider takes about 70 cycles for a full 64-bit
   divide.
 - The program of `irq_random_stride` masks interrupts, so it takes none.
-- The rename proofs check every property for one cycle of operation at the
-  formal size and two at the two-checkpoint size. Only the checkpoint
-  bookkeeping (valid bits and order) is proved through a kill of nested
-  checkpoints (five cycles, `rename.ckpt3_bmc8`). No unbounded rename proof
-  finished, so a nested kill's effect on the RAT and free list is caught only
-  in simulation.
+- The rename proofs are unbounded only at reduced sizes (4 architectural
+  registers with 2 checkpoints, and 2 with 3). In CI the free list never runs
+  empty in them, which only `make formal-long` proves, at one register. At
+  the formal size (8 registers, 3 checkpoints) every property is proved for
+  one cycle of operation only, and k-induction there gave no result in 19
+  minutes.
 - The load queue sets `sq_full` from the store-queue count after the whole
   rename group, so a load followed in its group by the store that fills the
   queue gets the flag with 29 to 31 older stores. The flag is read only at 0
   or 32 older stores, so this was found by reading and has no effect.
-- Three cover points are never hit and are listed with their reasons in
-  `dv/coverage/cover_known.txt`: a `mooestatus` write in the cycle of a write
-  error, a branch redirect in the cycle of a commit flush, and a predicted
-  load whose address faults. Directed programs for them are not written.
+- One cover point is never hit and is listed with its reason in
+  `dv/coverage/cover_known.txt`: a branch redirect in the cycle of a commit
+  flush. The engine's kill is gated by the flush, which already kills every
+  younger op, so the point as written cannot be hit, and a point on the kill
+  before that gate has not been written. `write_error_csr` makes a write
+  error meet a `mooestatus` write, but the ISA model takes `mooestatus` reads
+  from the trace, so the rule that the hardware's set wins is not checked.
 - Mutant M10 (data cache) survives with its reason in
   `dv/mutants/known_survivors.tsv`; its `dsec` check at 4 sets
   (`make mutant-eqy-m10`) is undecided.
