@@ -361,8 +361,8 @@ against the RTL named in the fix column.
      - low
      - Stated in the microarchitecture notes. The gate's enable is the
        checkpoint take of rename.
-     - The rename proofs of ``make formal`` are bounded (at most five
-       cycles of operation) and leave the gate out. ``make test-front`` and
+     - The rename proofs of ``make formal`` are unbounded at two reduced
+       sizes and bounded at the formal size, and leave the gate out. ``make test-front`` and
        ``make test-top`` run the gated checkpoints in simulation.
      - partly met
    * - T7
