@@ -130,16 +130,18 @@ Findings
        grant rows with pending tags in one cycle, the queue fills and a
        divide waits past the 16-cycle bound.
      - high
-     - A row with pending tags is not selected when the count plus the
-       queue's port count could pass the cap.
+     - A row with pending tags is not selected when the registered count
+       plus twice the queue's port count could pass the cap, and a
+       ``RESERVE`` of 0 is taken as 1.
      - ``ok_reserve_cap`` in ``make formal`` at 4 and 6 rows with 2 ports.
        The three-port queue only in ``make test-issue`` (cap blocks with
        every port selecting). ``make model-faults``. The dispatch-bound
-       monitor runs in every ``make test-top`` program. The bound has been
-       reached only in the memory queue and in IQ1 with a ``RESERVE`` of 0
-       (``bound_mq_store``, ``bound_iq1_div_no_reserve``). IQ0 has never
-       been blocked, so the case as stated, with the reset ``RESERVE``, has
-       no test that reaches it.
+       monitor runs in every ``make test-top`` program. The
+       ``bound_capped_int`` programs hold both integer queues at their caps
+       with an ALU op waiting, at ``RESERVE`` 0 and 2, in ``make test-top``
+       and at ``INT_IQ_DEPTH`` 16 with ``NUM_TAGS`` 8 in ``make
+       test-top-bound-small``, with no wait past the bound. IQ1 stops short
+       of its cap itself, and no capped episode has yet waited.
      - partly met
    * - R8
      - A row wins the load port before its predicted access. Its check
