@@ -139,16 +139,56 @@ synth-core:
 # One unit at a time, each to a routed layout, then the sign-off checks on the
 # final database: every net routed, no router DRC violation, and no negative
 # setup or hold slack at WC and BC.
+.PHONY: pnr-summary
+
 pnr:
 	@for unit in $(PNR_UNITS); do \
 	  $(MAKE) --no-print-directory pnr-$$unit || exit 1; \
 	done
+	@python3 syn/ooe_pnr_summary.py $(SYN_BUILD) $(PNR_UNITS)
+
+# PNR_SUMMARY names build folders (unit, or unit and reduced parameters).
+PNR_SUMMARY ?= $(PNR_UNITS)
+
+pnr-summary:
+	@python3 syn/ooe_pnr_summary.py $(SYN_BUILD) $(PNR_SUMMARY)
+
+# PARENT UNITS
+# A parent is laid out without its black boxes, in the flow variant own, so
+# that its synthesis run in the variant base keeps the instances that the
+# timing run reads. syn/ooe_own_logic.tcl turns each black-box instance into
+# ports of the parent after the flow's first Yosys step, and the stamp keeps
+# it from running twice on one checkpoint.
+pnr_variant = $(if $(call syn_blackboxes,$(1)),own,base)
+pnr_results = results/asap7/$(call syn_name,$(1))/$(call pnr_variant,$(1))
+pnr_flow = $(call syn_flow,$(call syn_name,$(1)),$(call syn_top,$(1)),$(call syn_lists,$(1)),$(call syn_params,$(1)),$(call syn_blackboxes,$(1))) \
+  FLOW_VARIANT=$(call pnr_variant,$(1))
+
+define pnr_own_logic
+$(call pnr_flow,$(1)) $(call pnr_results,$(1))/1_1_yosys_canonicalize.rtlil > $(SYN_BUILD)/$(call syn_name,$(1)).pnr.log 2>&1 \
+  || { tail -n 30 $(SYN_BUILD)/$(call syn_name,$(1)).pnr.log; exit 1; }
+cd $(SYN_BUILD)/$(call syn_name,$(1))/$(call pnr_results,$(1)) && \
+  if [ ! own_logic.stamp -nt 1_1_yosys_canonicalize.rtlil ]; then \
+    OOE_RTLIL=$$PWD/1_1_yosys_canonicalize.rtlil OOE_TOP=$(call syn_top,$(1)) OOE_BOXES="$(call syn_blackboxes,$(1))" \
+    $(YOSYS) -q -c $(CURDIR)/syn/ooe_own_logic.tcl >> $(SYN_BUILD)/$(call syn_name,$(1)).pnr.log 2>&1 && touch own_logic.stamp \
+    || { tail -n 30 $(SYN_BUILD)/$(call syn_name,$(1)).pnr.log; exit 1; }; \
+  fi
+endef
+
+# The unit file records what was placed, for the summary.
+pnr_params = $(or $(SYN_PARAMS),$(shell awk '$$1 == "$(1)" { print $$4 }' syn/units.txt))
 
 $(addprefix pnr-,$(SYN_UNITS)): pnr-%:
-	$(call syn_flow,$(call syn_name,$*),$(call syn_top,$*),$(call syn_lists,$*),$(call syn_params,$*),$(call syn_blackboxes,$*)) finish > $(SYN_BUILD)/$(call syn_name,$*).pnr.log 2>&1 \
+	@mkdir -p $(SYN_BUILD)/$(call syn_name,$*)
+	@rm -f $(SYN_BUILD)/$(call syn_name,$*)/signoff.rpt
+	@printf 'unit %s\nparameters %s\nvariant %s\nblack_boxes %s\n' $* "$(call pnr_params,$*)" \
+	  $(call pnr_variant,$*) "$(or $(call syn_blackboxes,$*),-)" > $(SYN_BUILD)/$(call syn_name,$*)/pnr_unit.txt
+	$(if $(call syn_blackboxes,$*),$(call pnr_own_logic,$*))
+	$(call pnr_flow,$*) finish $(if $(call syn_blackboxes,$*),>>,>) $(SYN_BUILD)/$(call syn_name,$*).pnr.log 2>&1 \
 	  || { tail -n 30 $(SYN_BUILD)/$(call syn_name,$*).pnr.log; exit 1; }
-	$(call syn_flow,$(call syn_name,$*),$(call syn_top,$*),$(call syn_lists,$*),$(call syn_params,$*),$(call syn_blackboxes,$*)) \
+	$(call pnr_flow,$*) \
 	  OOE_SIGNOFF_REPORT=$(SYN_BUILD)/$(call syn_name,$*)/signoff.rpt \
 	  RUN_SCRIPT=$(CURDIR)/syn/ooe_signoff.tcl RUN_LOG_NAME_STEM=signoff run > $(SYN_BUILD)/$(call syn_name,$*).signoff.log 2>&1 \
 	  || { tail -n 30 $(SYN_BUILD)/$(call syn_name,$*).signoff.log; exit 1; }
 	@cat $(SYN_BUILD)/$(call syn_name,$*)/signoff.rpt
+	@python3 syn/ooe_pnr_summary.py $(SYN_BUILD) $(call syn_name,$*)
