@@ -162,7 +162,18 @@ pnr-summary:
 pnr_variant = $(if $(call syn_blackboxes,$(1)),own,base)
 pnr_results = results/asap7/$(call syn_name,$(1))/$(call pnr_variant,$(1))
 pnr_flow = $(call syn_flow,$(call syn_name,$(1)),$(call syn_top,$(1)),$(call syn_lists,$(1)),$(call syn_params,$(1)),$(call syn_blackboxes,$(1))) \
-  FLOW_VARIANT=$(call pnr_variant,$(1))
+  FLOW_VARIANT=$(call pnr_variant,$(1)) $(if $(call pnr_utilization,$(1)),CORE_UTILIZATION=$(call pnr_utilization,$(1)))
+
+# PIN-LIMITED UNITS
+# The pin placer puts about ten pins on each micron of die edge (two tracks
+# apart on M4 and M5). A unit with more port bits than its die edge holds at
+# the configured 45% is given a lower core utilization, which makes the die
+# about a fifth larger than its pins need. PNR_UTILIZATION on the command line
+# overrides it. A floorplan made at another value must be deleted first,
+# because the flow does not track the setting.
+PNR_UTILIZATION_sq_forward := 8
+pnr_utilization = $(or $(PNR_UTILIZATION),$(PNR_UTILIZATION_$(1)))
+PNR_CONFIG_UTILIZATION := $(shell sed -n 's/^export CORE_UTILIZATION *?= *//p' syn/ooe_config.mk)
 
 define pnr_own_logic
 $(call pnr_flow,$(1)) $(call pnr_results,$(1))/1_1_yosys_canonicalize.rtlil > $(SYN_BUILD)/$(call syn_name,$(1)).pnr.log 2>&1 \
@@ -181,8 +192,9 @@ pnr_params = $(or $(SYN_PARAMS),$(shell awk '$$1 == "$(1)" { print $$4 }' syn/un
 $(addprefix pnr-,$(SYN_UNITS)): pnr-%:
 	@mkdir -p $(SYN_BUILD)/$(call syn_name,$*)
 	@rm -f $(SYN_BUILD)/$(call syn_name,$*)/signoff.rpt
-	@printf 'unit %s\nparameters %s\nvariant %s\nblack_boxes %s\n' $* "$(call pnr_params,$*)" \
-	  $(call pnr_variant,$*) "$(or $(call syn_blackboxes,$*),-)" > $(SYN_BUILD)/$(call syn_name,$*)/pnr_unit.txt
+	@printf 'unit %s\nparameters %s\nvariant %s\nblack_boxes %s\ncore_utilization %s\n' $* "$(call pnr_params,$*)" \
+	  $(call pnr_variant,$*) "$(or $(call syn_blackboxes,$*),-)" "$(or $(call pnr_utilization,$*),$(PNR_CONFIG_UTILIZATION))" \
+	  > $(SYN_BUILD)/$(call syn_name,$*)/pnr_unit.txt
 	$(if $(call syn_blackboxes,$*),$(call pnr_own_logic,$*))
 	$(call pnr_flow,$*) finish $(if $(call syn_blackboxes,$*),>>,>) $(SYN_BUILD)/$(call syn_name,$*).pnr.log 2>&1 \
 	  || { tail -n 30 $(SYN_BUILD)/$(call syn_name,$*).pnr.log; exit 1; }

@@ -5,7 +5,7 @@ import sys
 from pathlib import Path
 
 COLUMNS = [
-    ("unit", 16), ("parameters", 24), ("die um", 13), ("cells", 7), ("util", 5),
+    ("unit", 16), ("parameters", 24), ("die um", 13), ("cells", 7), ("target", 6), ("util", 5),
     ("setup WC", 9), ("setup BC", 9), ("hold WC", 8), ("hold BC", 8),
     ("drc", 4), ("unrouted", 8), ("result", 6),
 ]
@@ -112,12 +112,15 @@ def summarize(build, name):
     if "finish__design__instance__utilization" not in metrics:
         raise MissingFigure(f"no utilization in {metrics_path}")
 
+    target = field(unit, "core_utilization", unit_file) + "%"
+
     passed = all(result == "pass" for _, result in checks.values())
     row = [
         field(unit, "unit", unit_file),
         field(unit, "parameters", unit_file),
         read_die(results / "6_final.def"),
         f"{read_cells(logs / '6_report.log'):,}",
+        target,
         f"{100 * metrics['finish__design__instance__utilization']:.0f}%",
         checks["setup_slack_ps_WC"][0],
         checks["setup_slack_ps_BC"][0],
