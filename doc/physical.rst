@@ -71,10 +71,8 @@ netlist with no cells below it.
   the reduced size (for example ``make synth-load_queue SYN_PARAMS="DEPTH=16
   IDX_W=4" SYN_BOXES=``).
 
-``make pnr`` of a parent needs abstracts (LEF and Liberty) of its placed
-children, which the flow builds for the modules named in ``BLOCKS``.
-``mk/syn.mk`` does not pass them yet, so no parent with black boxes can be
-placed by ``make pnr`` today.
+``make pnr`` lays out a parent without its black boxes, as described in
+section Place and route.
 
 Constraints
 -----------
@@ -471,44 +469,125 @@ power that the enables do not remove.
 Place and route
 ---------------
 
-Units are placed smallest first, one at a time with ``NUM_CORES=2``. The
-tag pool is the first to pass, by ``make pnr-tag_pool`` with the stock
-configuration and constraints, in 89 minutes on a loaded machine (the
-detailed router took 68 of them):
-
-==============================  ===========================================
-check                           ``tag_pool`` (``NUM_TAGS=16``)
-==============================  ===========================================
-cells after synthesis           3,575 (261 flops)
-cells after the flow            3,448 without fill and tap cells, of which
-                                364 are timing-repair buffers and 33 are
-                                in the clock tree
-design area                     426 um², 46% utilization
-global route                    24,142 um, no overflow on any layer
-detailed route                  1,720 violations after the first pass,
-                                0 after the fifth
-unrouted nets                   0
-router DRC violations           0
-setup slack                     +1,218.4 ps (WC), +1,651.8 ps (BC)
-hold slack                      +26.8 ps (WC), +32.9 ps (BC)
-==============================  ===========================================
-
-Timing is taken from the final database with extracted parasitics, with
-separate minimum and maximum delays on every port. The next units by size,
-the scoreboard (3,590 cells) and ``sq_forward`` (7,757 cells), have not been
-placed.
-
-Before this, the register-file slice was built one bit wide (``make
-pnr-regfile_slice SYN_PARAMS="SLICE_W=1"``, 7,670 cells). Its detailed
-router was stopped after about 25 minutes with 4,379 violations left in its
-second pass, and there was no final database. The tag pool also started
-with thousands of violations and needed five passes, so the slice may need
-no more than a longer run. It has not been repeated.
-
-``make pnr`` adds ``syn/ooe_signoff.tcl`` after the flow. It reads the final
-database with extracted parasitics and fails on any unrouted signal net, on a
+``make pnr-<unit>`` takes one unit of ``syn/units.txt`` through the stock
+flow to a routed layout with the configuration and constraints above, and
+then runs ``syn/ooe_signoff.tcl`` on the final database. The sign-off script
+reads the extracted parasitics and fails on any unrouted signal net, on a
 router violation count other than zero (or no count in the router log), and
-on negative setup or hold slack at WC or BC.
+on negative setup or hold slack at WC or BC. Timing has separate minimum and
+maximum delays on every port. ``make pnr`` runs every unit but ``lsu`` in
+the order of the unit list and stops at the first failure.
+
+We place units smallest first, one at a time on two cores
+(``NUM_CORES=2``), to bound the memory that the detailed router takes on a
+shared machine.
+
+Results of place and route
+~~~~~~~~~~~~~~~~~~~~~~~~~~
+
+Each unit below was placed by its own ``make pnr-<unit>`` on the RTL of this
+tree, and its line was printed by ``make pnr-summary``. The die is the
+placed size in microns, cells exclude fill and tap cells, and the target is
+the core utilization that the floorplan was sized for. Slacks are in ps.
+
+==============  ==================  ============  ======  ======  =====  ========  ========  =======  =======  ===  ========
+make target     parameters          die um        cells   target  util   setup WC  setup BC  hold WC  hold BC  DRC  unrouted
+==============  ==================  ============  ======  ======  =====  ========  ========  =======  =======  ===  ========
+pnr-tag_pool    ``NUM_TAGS=16``     ¹             3,448   45%     46%    +1,218.4  +1,651.8  +26.8    +32.9    0    0
+pnr-scoreboard                      37.7 x 37.7   4,095   45%     50%    +2,042.0  +2,279.9  +21.2    +33.9    0    0
+==============  ==================  ============  ======  ======  =====  ========  ========  =======  =======  ===  ========
+
+¹ The tag pool was placed before the summary existed, and its figures were
+read from the same reports by hand. Its die size was not recorded.
+
+Both units pass every sign-off check. The detailed router needed four passes
+for the scoreboard (1,472, 339 and 197 violations, then none) and five for
+the tag pool. On a machine with a load of about 16, the scoreboard took 24
+minutes, 20 of them in the detailed router, and at most 2.0 GB. The tag pool
+took 89 minutes on a more heavily loaded machine.
+
+``make pnr-summary`` runs ``syn/ooe_pnr_summary.py`` on every unit, or on
+the build folders named in ``PNR_SUMMARY``, and ``make pnr-<unit>`` ends
+with the unit's own line. The script reads only files that the run wrote:
+
+* the unit, its parameters and its core utilization from ``pnr_unit.txt``,
+  which ``make pnr-<unit>`` writes before the flow starts;
+* the die from the header of ``6_final.def``;
+* the cells from the flow's cell-usage table in ``6_report.log``;
+* the utilization from the flow's metrics in ``6_report.json``;
+* the slacks, the router violations and the unrouted nets from
+  ``signoff.rpt``.
+
+A unit with a missing file or figure is printed as NO REPORT. The script
+exits with an error if any unit has no report or fails a check.
+
+Pin-limited units
+~~~~~~~~~~~~~~~~~
+
+The pin placer puts about ten pins on each micron of die edge, two tracks
+apart on M4 and M5. Several units of the load-store unit are wide
+combinational blocks whose port bits outnumber the places on a die sized at
+45% utilization. The table gives their port bits, counted on the flow's
+first Yosys checkpoint, their cell area after synthesis and the core
+utilization that ``mk/syn.mk`` sets for them. Only ``sq_forward`` has been
+run at its value.
+
+==================  =========  ===============  ===========
+unit                port bits  cell area (um²)  utilization
+==================  =========  ===============  ===========
+``sq_forward``      3,712      865              8%
+``sq_drain_merge``  3,611      2,050            19%
+``sq_window``       3,857      2,236            18%
+``lq_order_check``  5,013      1,805            8%
+==================  =========  ===============  ===========
+
+At 45% the pin placer stopped ``sq_forward`` with 3,712 pins for 1,932
+places (error PPL-0024). ``mk/syn.mk`` therefore gives such a unit its own
+core utilization (``PNR_UTILIZATION_<unit>``), chosen so that the die edge
+holds about a fifth more places than the unit has pins. The value is
+written to ``pnr_unit.txt`` and shown in the summary. ``PNR_UTILIZATION`` on
+the command line overrides it for one run. The flow does not track the
+setting, so a floorplan made at another value must be deleted before the
+run. Every other setting of the configuration is unchanged.
+
+Parent units
+~~~~~~~~~~~~
+
+A parent is laid out as its own logic alone, without its black boxes,
+rather than with abstracts of its placed children. The children are placed
+with the full power grid up to M6 and route on every layer up to M7, so an
+abstract (LEF and Liberty, which the flow builds for the modules named in
+``BLOCKS``) would block the parent's grid and routing above it. Placing
+children as blocks would need a second power grid and a lower routing
+ceiling for those units. Paths between a parent and its children are timed
+on real cells at both ends by ``make synth-core``.
+
+``make pnr-<parent>`` runs the flow in its variant ``own``
+(``results/asap7/<unit>/own``), so the synthesis run in ``base`` keeps the
+black-box instances that its timing run reads. After the flow's first Yosys
+step, ``syn/ooe_own_logic.tcl`` removes every black-box instance with
+Yosys's ``expose -evert`` and makes each of its connections a port of the
+parent, named after the instance and the pin (``u_matrix_grant_rows``).
+Note that the clock connection of each instance is dropped instead, so that
+no output port is driven by the clock tree. The new ports are timed with
+the same port budgets as every other unit port.
+
+We tried this on the memory issue queue as far as its floorplan, with the
+steps that ``make pnr-iq_mem`` runs. Its own logic has 13,156 cells after
+synthesis and 3,252 port bits, and the floorplan gave 1,553 um² of cells at
+45% utilization with +978.7 ps of setup slack before placement. No parent
+has been laid out further.
+
+Earlier runs
+~~~~~~~~~~~~
+
+The register-file slice was built one bit wide (``make pnr-regfile_slice
+SYN_PARAMS="SLICE_W=1"``, 7,670 cells) on older RTL. Its detailed router
+was stopped after about 25 minutes with 4,379 violations left in its second
+pass, and there was no final database. The tag pool and the scoreboard
+also started with more than a thousand violations and needed four or five
+passes, so the slice may need no more than a longer run. It has not been
+repeated.
 
 Gate-level runs
 ---------------

@@ -172,6 +172,9 @@ pnr_flow = $(call syn_flow,$(call syn_name,$(1)),$(call syn_top,$(1)),$(call syn
 # overrides it. A floorplan made at another value must be deleted first,
 # because the flow does not track the setting.
 PNR_UTILIZATION_sq_forward := 8
+PNR_UTILIZATION_sq_drain_merge := 19
+PNR_UTILIZATION_sq_window := 18
+PNR_UTILIZATION_lq_order_check := 8
 pnr_utilization = $(or $(PNR_UTILIZATION),$(PNR_UTILIZATION_$(1)))
 PNR_CONFIG_UTILIZATION := $(shell sed -n 's/^export CORE_UTILIZATION *?= *//p' syn/ooe_config.mk)
 

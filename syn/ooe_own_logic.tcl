@@ -1,6 +1,3 @@
-# A parent is laid out without its black boxes. Each black-box instance is
-# removed and its connections become ports of the parent, which the port
-# budgets of the constraint file then time like any other unit port.
 yosys -import
 set rtlil $::env(OOE_RTLIL)
 set top $::env(OOE_TOP)
@@ -13,9 +10,9 @@ foreach box $::env(OOE_BOXES) {
 }
 expose -evert -sep _ {*}$boxes
 
-# The engine clock reached each black box straight from the clock port, so the
-# copy that would leave as an output is dropped to keep a data port off the
-# clock tree.
+# Every black box takes the engine clock straight from the clock port. That
+# connection is dropped rather than made an output, to keep a data port off
+# the clock tree.
 delete -port $top/w:*_clk
 opt_clean
 
