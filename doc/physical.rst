@@ -490,21 +490,33 @@ tree, and its line was printed by ``make pnr-summary``. The die is the
 placed size in microns, cells exclude fill and tap cells, and the target is
 the core utilization that the floorplan was sized for. Slacks are in ps.
 
-==============  ==================  ============  ======  ======  =====  ========  ========  =======  =======  ===  ========
-make target     parameters          die um        cells   target  util   setup WC  setup BC  hold WC  hold BC  DRC  unrouted
-==============  ==================  ============  ======  ======  =====  ========  ========  =======  =======  ===  ========
-pnr-tag_pool    ``NUM_TAGS=16``     ¹             3,448   45%     46%    +1,218.4  +1,651.8  +26.8    +32.9    0    0
-pnr-scoreboard                      37.7 x 37.7   4,095   45%     50%    +2,042.0  +2,279.9  +21.2    +33.9    0    0
-==============  ==================  ============  ======  ======  =====  ========  ========  =======  =======  ===  ========
+==============  ===========  =============  ======  ======  ====  ========  ========  =======  =======  ===  ========
+make target     parameters   die um         cells   target  util  setup WC  setup BC  hold WC  hold BC  DRC  unrouted
+==============  ===========  =============  ======  ======  ====  ========  ========  =======  =======  ===  ========
+pnr-tag_pool    NUM_TAGS=16  ¹              3,448   45%     46%   +1,218.4  +1,651.8  +26.8    +32.9    0    0
+pnr-scoreboard               37.7 x 37.7    4,095   45%     50%   +2,042.0  +2,279.9  +21.2    +33.9    0    0
+pnr-sq_forward               108.0 x 108.0  11,049  8%      11%   +69.3     +915.9    +244.8   +145.0   0    0
+==============  ===========  =============  ======  ======  ====  ========  ========  =======  =======  ===  ========
 
 ¹ The tag pool was placed before the summary existed, and its figures were
 read from the same reports by hand. Its die size was not recorded.
 
-Both units pass every sign-off check. The detailed router needed four passes
-for the scoreboard (1,472, 339 and 197 violations, then none) and five for
-the tag pool. On a machine with a load of about 16, the scoreboard took 24
-minutes, 20 of them in the detailed router, and at most 2.0 GB. The tag pool
-took 89 minutes on a more heavily loaded machine.
+Every unit in the table passes every sign-off check.
+
+* The scoreboard took 24 minutes on a machine with a load average of 13 to
+  20, 20 of them in the detailed router, and at most 2.0 GB. The router
+  needed four passes (1,472, 339 and 197 violations, then none).
+* ``sq_forward`` took 40 minutes, 32 of them in the detailed router, and at
+  most 3.7 GB. The router needed eight passes, from 3,662 violations after
+  the first to none after the eighth. Its die is sized for its pins
+  (section Pin-limited units), so wires are long. The flow added 4,078
+  timing-repair buffers to the 7,757 cells of the synthesized netlist, and
+  the worst setup path at WC has only 69.3 ps to spare. It runs from
+  ``search_word`` through the address compare, the pick of the youngest
+  older store and the data multiplexer to ``search_data``, and 250 ps of it
+  is a chain of three buffers on one long net.
+* The tag pool took 89 minutes in an earlier run, 68 of them in the
+  detailed router, which needed five passes.
 
 ``make pnr-summary`` runs ``syn/ooe_pnr_summary.py`` on every unit, or on
 the build folders named in ``PNR_SUMMARY``, and ``make pnr-<unit>`` ends
@@ -649,8 +661,14 @@ Run on the RTL of this tree:
   the units were synthesized, and then ``make synth-core`` with every unit
   linked (section Results of the engine timing);
 * ``make gate-reset`` on the linked netlist;
-* ``make pnr-tag_pool`` with ``NUM_CORES=2``, to a database that passes
-  every sign-off check;
+* ``make pnr-tag_pool``, ``make pnr-scoreboard`` and ``make
+  pnr-sq_forward`` with ``NUM_CORES=2``, each to a database that passes
+  every sign-off check. ``sq_forward`` was first run at 45% utilization,
+  which the pin placer stopped (section Pin-limited units);
+* ``make pnr-summary`` on the scoreboard and ``sq_forward``;
+* the steps of ``make pnr-iq_mem`` up to the floorplan, with
+  ``NUM_CORES=1``, and the flow's first Yosys step for the other units of
+  the pin table, to count their port bits;
 * ``make test-flop-hold`` with the read_verilog front end, before the rename
   checkpoints were gated (about 60 minutes beside a CI run, most of it in
   Verilator);
@@ -669,7 +687,10 @@ Run earlier, on older RTL:
 Not run:
 
 * ``make synth-lsu`` on this tree;
-* ``make pnr`` on any unit but the tag pool;
+* ``make pnr`` as a whole, and ``make pnr-<unit>`` on any unit but the
+  three above;
+* a layout of any parent beyond its floorplan, and of any unit at the
+  utilization given for pin-limited units except ``sq_forward``;
 * ``make gate-program``, and so ``make test-gate`` as a whole (section
   Gate-level runs);
 * a comparison run without ``-noabc`` on ASAP7.
