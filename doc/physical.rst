@@ -539,19 +539,23 @@ Pin-limited units
 The pin placer puts about ten pins on each micron of die edge, two tracks
 apart on M4 and M5. Several units of the load-store unit are wide
 combinational blocks whose port bits outnumber the places on a die sized at
-45% utilization. The table gives their port bits, counted on the flow's
-first Yosys checkpoint, their cell area after synthesis and the core
-utilization that ``mk/syn.mk`` sets for them. Only ``sq_forward`` has been
-run at its value.
+45% utilization, and so is the own logic of each issue queue (section Parent
+units). The table gives their port bits, counted on the flow's first Yosys
+checkpoint, their cell area after synthesis and the core utilization that
+``mk/syn.mk`` sets for them. Only ``sq_forward`` has been run at its value.
+The own logic of the other parents has not been counted.
 
-==================  =========  ===============  ===========
-unit                port bits  cell area (um²)  utilization
-==================  =========  ===============  ===========
-``sq_forward``      3,712      865              8%
-``sq_drain_merge``  3,611      2,050            19%
-``sq_window``       3,857      2,236            18%
-``lq_order_check``  5,013      1,805            8%
-==================  =========  ===============  ===========
+======================  =========  ===============  ===========
+unit                    port bits  cell area (um²)  utilization
+======================  =========  ===============  ===========
+``sq_forward``          3,712      865              8%
+``sq_drain_merge``      3,611      2,050            19%
+``sq_window``           3,857      2,236            18%
+``lq_order_check``      5,013      1,805            8%
+``iq_int0``, own logic  3,388      1,838            19%
+``iq_int1``, own logic  3,770      1,973            16%
+``iq_mem``, own logic   3,252      1,553            18%
+======================  =========  ===============  ===========
 
 At 45% the pin placer stopped ``sq_forward`` with 3,712 pins for 1,932
 places (error PPL-0024). ``mk/syn.mk`` therefore gives such a unit its own
@@ -584,11 +588,11 @@ Note that the clock connection of each instance is dropped instead, so that
 no output port is driven by the clock tree. The new ports are timed with
 the same port budgets as every other unit port.
 
-We tried this on the memory issue queue as far as its floorplan, with the
-steps that ``make pnr-iq_mem`` runs. Its own logic has 13,156 cells after
-synthesis and 3,252 port bits, and the floorplan gave 1,553 um² of cells at
-45% utilization with +978.7 ps of setup slack before placement. No parent
-has been laid out further.
+We ran the steps of ``make pnr-iq_int0``, ``make pnr-iq_int1`` and ``make
+pnr-iq_mem`` at 45% utilization, before their values above were set. Each
+was synthesized (15,368, 16,424 and 13,156 cells), floorplanned and stopped
+by the pin placer (error PPL-0024), which had 2,768, 2,864 and 2,552 places
+for 3,388, 3,770 and 3,252 pins. No parent has been laid out further.
 
 Earlier runs
 ~~~~~~~~~~~~
@@ -666,9 +670,10 @@ Run on the RTL of this tree:
   every sign-off check. ``sq_forward`` was first run at 45% utilization,
   which the pin placer stopped (section Pin-limited units);
 * ``make pnr-summary`` on the scoreboard and ``sq_forward``;
-* the steps of ``make pnr-iq_mem`` up to the floorplan, with
-  ``NUM_CORES=1``, and the flow's first Yosys step for the other units of
-  the pin table, to count their port bits;
+* the steps of ``make pnr-iq_int0``, ``make pnr-iq_int1`` and ``make
+  pnr-iq_mem`` at 45% utilization, up to the pin placer, which stopped each
+  (section Parent units), and the flow's first Yosys step for the other
+  units of the pin table, to count their port bits;
 * ``make test-flop-hold`` with the read_verilog front end, before the rename
   checkpoints were gated (about 60 minutes beside a CI run, most of it in
   Verilator);

@@ -175,6 +175,9 @@ PNR_UTILIZATION_sq_forward := 8
 PNR_UTILIZATION_sq_drain_merge := 19
 PNR_UTILIZATION_sq_window := 18
 PNR_UTILIZATION_lq_order_check := 8
+PNR_UTILIZATION_iq_int0 := 19
+PNR_UTILIZATION_iq_int1 := 16
+PNR_UTILIZATION_iq_mem := 18
 pnr_utilization = $(or $(PNR_UTILIZATION),$(PNR_UTILIZATION_$(1)))
 PNR_CONFIG_UTILIZATION := $(shell sed -n 's/^export CORE_UTILIZATION *?= *//p' syn/ooe_config.mk)
 
