@@ -518,6 +518,13 @@ Every unit in the table passes every sign-off check.
 * The tag pool took 89 minutes in an earlier run, 68 of them in the
   detailed router, which needed five passes.
 
+``make pnr-viq_mem`` (13,401 cells after synthesis, 920 port bits) is not
+finished. It reached 46% utilization with no global-route overflow, and
++910.5 ps of setup and +26.6 ps of hold slack on the global route's
+estimate. Its detailed router had 13,396 violations after the first pass
+and 6,929 at 90% of the second when it was stopped, after 60 minutes in
+all and 27 in the router.
+
 ``make pnr-summary`` runs ``syn/ooe_pnr_summary.py`` on every unit, or on
 the build folders named in ``PNR_SUMMARY``, and ``make pnr-<unit>`` ends
 with the unit's own line. The script reads only files that the run wrote:
@@ -670,6 +677,7 @@ Run on the RTL of this tree:
   every sign-off check. ``sq_forward`` was first run at 45% utilization,
   which the pin placer stopped (section Pin-limited units);
 * ``make pnr-summary`` on the scoreboard and ``sq_forward``;
+* ``make pnr-viq_mem``, stopped in the second pass of the detailed router;
 * the steps of ``make pnr-iq_int0``, ``make pnr-iq_int1`` and ``make
   pnr-iq_mem`` at 45% utilization, up to the pin placer, which stopped each
   (section Parent units), and the flow's first Yosys step for the other
