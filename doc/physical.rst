@@ -523,7 +523,7 @@ finished. It reached 46% utilization with no global-route overflow, and
 +910.5 ps of setup and +26.6 ps of hold slack on the global route's
 estimate. Its detailed router had 13,396 violations after the first pass
 and 6,929 at 90% of the second when it was stopped, after 60 minutes in
-all and 27 in the router.
+all and 45 in the router.
 
 ``make pnr-summary`` runs ``syn/ooe_pnr_summary.py`` on every unit, or on
 the build folders named in ``PNR_SUMMARY``, and ``make pnr-<unit>`` ends
