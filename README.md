@@ -189,7 +189,7 @@ tree, never to the product.
 | engine timing at 3,125 ps (slow corner), every unit's ASAP7 netlist linked | 1,362,451 cells, 104,045 flops, 68 macros; worst setup slack -100.4 ps (133 failing endpoints), from the branch unit's kill checkpoint to the data-cache macro address; measured before the LAP, predict-stage and load-queue changes were merged, and not rerun on this tree | `make synth-core` |
 | unit timing at 3,125 ps (slow corner) | the front end +174.1 ps (48,268 cells) with the registered predictor lookups and the LAP +352.8 ps (47,958 cells) with its in-flight counts; every other unit meets it in `make synth`, run before those two changes and the load queue's access-pick change were merged; unit figures in `doc/physical.rst` | `make synth-front`, `make synth-lap`, `make synth` |
 | unit sizes after ASAP7 synthesis (cells, budget 50,000 a unit) | every unit within the budget at the default build except the load queue, 102,784, placed at a depth of 16 (38,712); commit at `ROB_DEPTH` 192 is 60,512; table in `doc/physical.rst` | `make synth-<unit>` |
-| place and route | the tag pool: 3,448 cells, 46% utilization, every net routed, no router DRC violation, setup slack +1,218.4 ps (WC) and +1,651.8 ps (BC), hold slack +26.8 ps (WC) and +32.9 ps (BC); no other unit placed | `make pnr-tag_pool` |
+| place and route | every net routed, no router DRC violation, setup and hold met at WC and BC: the tag pool (3,448 cells, 46%, setup +1,218.4 / +1,651.8 ps, hold +26.8 / +32.9 ps), the scoreboard (4,095 cells, 50%, setup +2,042.0 / +2,279.9 ps, hold +21.2 / +33.9 ps) and `sq_forward` (11,049 cells at its pin-limited 8% target, 11%, setup +69.3 / +915.9 ps, hold +244.8 / +145.0 ps), WC / BC; no other unit placed; table in `doc/physical.rst` | `make pnr-<unit>`, `make pnr-summary` |
 | gate-level reset from X | every control output known in the 16 cycles after reset, in Icarus with the platform's cell models | `make gate-reset` (in `make test-gate`) |
 
 The removal-latency, selective-recovery and replay-energy targets are met on
@@ -252,7 +252,16 @@ limit of each program are in `doc/performance.rst`.
   after an issue-queue stall, because the lookup group assumes that rename
   takes the group up to its first control op. This shows as front-end stalls
   of about 5% of `perf_speedup_stride` cycles with speculation on.
-- PNR_PLACEHOLDER
+- `make pnr` has placed and routed three units from the one configuration
+  and SDC, each with every net routed, no router DRC violation, and setup and
+  hold met at WC and BC: the tag pool, the scoreboard and the store queue's
+  forwarding search (`sq_forward`, +69.3 ps setup at WC). The other units
+  have not been placed. `viq_mem` was stopped in the detailed router after an
+  hour on two cores. Units with more pins than a die at 45% utilization can
+  hold are placed at a utilization of their own (`PNR_UTILIZATION_<unit>` in
+  `mk/syn.mk`); only `sq_forward` has been run at its value. A parent with
+  black boxes is laid out as its own logic, with each child's instance
+  turned into ports, and no parent has been laid out past its floorplan.
 - The load queue is over the 50,000-cell place-and-route budget after
   synthesis (102,784 cells with its ordering check placed apart), and it is
   placed at a reduced depth of 16 entries (38,712 cells). The commit unit is
