@@ -869,8 +869,7 @@ The figures below come from one clean-clone ``.ci/run`` on the current tree
 (six cores, every check of ``make ci`` passed apart from the failures listed
 in ``dv/known_issues.txt``), unless the tree column names an earlier one.
 A row marked "run alone" comes from that target run by itself on the
-current tree, outside CI. The CI run predates ``write_error_csr`` and
-``flush_with_kill``, and both pass when run alone in ``test-top``.
+current tree, outside CI.
 
 .. list-table::
    :header-rows: 1
@@ -881,20 +880,20 @@ current tree, outside CI. The CI run predates ``write_error_csr`` and
      - make target
      - tree
    * - top-level programs, default build
-     - 100 of the 103 programs of group ``top`` pass; the 3 others are listed
+     - 104 of the 107 programs of group ``top`` pass; the 3 others are listed
        dispatch-bound programs that expect a blocked queue
      - ``test-top``
      - current
    * - removal latency (limit 2)
-     - worst 1 cycle in every slice of 127 runs
+     - worst 1 cycle in every slice of 131 runs
      - ``test-top``, ``test-top-params``, ``test-perf``
      - current
    * - selective recovery
-     - 14,506 misspeculate events, 0 monitor errors
+     - 15,858 misspeculate events, 0 monitor errors
      - same
      - current
    * - rows invalidated by two tags
-     - 12 rows; 6 interrupts taken with reissued rows waiting
+     - 12 rows; 1 interrupt taken with reissued rows waiting
      - same
      - current
    * - dispatch bound (limit 16 cycles)
@@ -922,13 +921,13 @@ current tree, outside CI. The CI run predates ``write_error_csr`` and
      - ``test-top-bound-small``
      - current
    * - replayed share of issues (limit 6%)
-     - ``perf_replay_pointer_chase`` 0.31%, ``perf_replay_hash`` 0.05%
+     - ``perf_replay_pointer_chase`` 0.31%, ``perf_replay_hash`` 0.04%
      - ``test-perf``
      - current
    * - ops per cycle, on / off (limit +6%)
-     - ``packed_records`` +7.73% (met); ``pool_list`` +4.54%,
-       ``array_sum`` +4.22%, ``two_array`` +2.76%, ``indirect`` -0.02%,
-       ``aos`` -0.19%, ``stride`` -0.75%, ``row_table`` -0.94% (missed)
+     - ``packed_records`` +20.19% and ``pool_list`` +11.12% (met);
+       ``array_sum`` +4.35%, ``two_array`` +0.01%, ``stride`` -0.00%,
+       ``indirect`` -0.04%, ``aos`` -0.21%, ``row_table`` -2.91% (missed)
      - ``test-perf``
      - current
    * - parameter end points
@@ -941,17 +940,17 @@ current tree, outside CI. The CI run predates ``write_error_csr`` and
      - current
    * - unit tests
      - front 26, commit 23,317 checks, issue 9, exec 27, LSU 42, LSU
-       ordering 32, data cache 15, VIQ 15 runs, CGT 20, LAP 12, store sets
+       ordering 32, data cache 15, VIQ 15 runs, CGT 20, LAP 14, store sets
        60, governor 72
      - ``test-*``
      - current
    * - coverage (goal 90%)
-     - 927 of 928 line points, 1,494 of 1,495 branch points; 83 of 85 cover
-       points hit, 2 listed
+     - 966 of 967 line points, 1,584 of 1,586 branch points; 84 of 85 cover
+       points hit, 1 listed
      - ``coverage-report``
      - current
    * - mutants
-     - 35 rows, 33 killed, M03 proved equivalent, M10 survives
+     - 33 rows, 31 killed, M03 proved equivalent, M10 survives
      - ``mutants``, ``mutant-eqy-m03``
      - current
    * - formal
@@ -963,15 +962,15 @@ current tree, outside CI. The CI run predates ``write_error_csr`` and
        575,681 flop and memory bits. The three runs pass every testbench
        check on the netlist
      - ``test-flop-hold``
-     - current, run alone
+     - run alone, before the LAP, predict-stage, load-queue and timing changes
    * - ISA model against Spike
      - 92 of 92 programs pass, 72 of them compared with Spike line by line
      - ``dv-model-selftest``
-     - current, run alone
+     - run alone, before the LAP, predict-stage, load-queue and timing changes
    * - long random programs
      - 9 of 9 pass (699 CPU seconds in all)
      - ``test-long``
-     - current, run alone
+     - run alone, before the LAP, predict-stage, load-queue and timing changes
    * - replay protocol models
      - 6,866 and 6,964 states, no error
      - ``model``

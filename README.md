@@ -164,9 +164,9 @@ tree, never to the product.
 | result | figure | measured by |
 |---|---|---|
 | top-level programs, default build, all speculation on | 104 of the 107 programs of group `top` pass, each checked against the ISA model and, where marked, Spike; the 3 others are the listed dispatch-bound programs below | `make test-top` |
-| removal latency (limit 2 cycles) | worst 1 cycle in every slice of every program of the default and end-point builds (127 runs) | VIQ monitors in `make test-top`, `make test-top-params`, `make test-perf` |
-| selective recovery | every one of 14,506 misspeculate events reissued exactly the issued rows holding the tag, 0 monitor errors, in the same 127 runs | VIQ monitors, same targets |
-| rows invalidated by two different tags | 12 rows; 6 interrupts taken with reissued rows waiting | VIQ corner counters, same targets |
+| removal latency (limit 2 cycles) | worst 1 cycle in every slice of every program of the default and end-point builds (131 runs) | VIQ monitors in `make test-top`, `make test-top-params`, `make test-perf` |
+| selective recovery | every one of 15,858 misspeculate events reissued exactly the issued rows holding the tag, 0 monitor errors, in the same 131 runs | VIQ monitors, same targets |
+| rows invalidated by two different tags | 12 rows; 1 interrupt taken with reissued rows waiting | VIQ corner counters, same targets |
 | 16-cycle dispatch bound | no wait past the bound in any program. At the default build and at `INT_IQ_DEPTH` 16 with `NUM_TAGS` 8, at `RESERVE` 0 and 2, the `bound_capped_int` programs hold IQ0 and IQ1 at their reserve caps with every other row issued and waiting on tags, and an ALU op finds both capped (59 to 72 episodes a program, worst wait 0); `bound_mq_store` fills the memory queue (60 episodes, worst wait 1 cycle); before a `RESERVE` of 0 was taken as 1, `bound_iq0_pairs_no_reserve` waited 168 cycles | dispatch-bound monitor in `make test-top` and `make test-top-bound-small` |
 | replayed share of issues, governor on (limit 6%) | `perf_replay_pointer_chase` 0.31%, `perf_replay_hash` 0.04% | `make test-perf` |
 | committed ops per cycle, speculation on / off by `mspecctl` (limit +6%) | `packed_records` 0.889 / 0.740 (+20.19%) and `pool_list` 1.216 / 1.094 (+11.12%), met; `array_sum` 2.554 / 2.448 (+4.35%), `two_array` 2.093 / 2.093 (+0.01%), `stride` 1.237 / 1.237 (-0.00%), `indirect` 2.567 / 2.569 (-0.04%), `aos` 1.475 / 1.478 (-0.21%), `row_table` 1.720 / 1.771 (-2.91%), missed | `make test-perf` |
@@ -179,11 +179,11 @@ tree, never to the product.
 | store-set predictor and governor against their models | 60 of 60 and 72 of 72 pass | `make test-store-set`, `make test-governor` |
 | top-level programs at parameter end points | 14 of 14 pass, the seven programs of group `params` on the all-low and the all-high build | `make test-top-params` (in `.ci/run`) |
 | top-level programs at each end point alone | 150 of 150 pass, the fifteen programs of groups `params` and `params-full` at each of the ten end points | `make test-top-params-full` (outside CI) |
-| whole CI run in a clean clone, empty HOME, six cores (`taskset -c 2-7`, `OOE_JOBS=6`) | passes in 19 min 54 s, 114 CPU-minutes (test with coverage 1,186 s, mutants 550 s, formal 185 s, lint 135 s, elab 123 s, coverage report 4 s, side by side); 23,832 checks and runs pass, none fail | `.ci/run` (`make ci`) |
-| whole CI run in a clean clone, empty HOME, two cores (`taskset -c 0,1`, `OOE_JOBS=2`) | passes in 58 min 6 s, 115 CPU-minutes (test with coverage 3,478 s, mutants 1,458 s, formal 155 s, lint 90 s, elab 78 s, coverage report 4 s); 23,832 checks and runs pass, none fail. Run on cores 0 and 1 while the other six cores ran the six-core run and then `make test-top-params-full` | `.ci/run` (`make ci`) | `.ci/run` (`make ci`) |
-| RTL coverage (goal 90%) | 927 of 928 line points (99.9%) and 1,494 of 1,495 branch points (99.9%) over every test set of `make test`; Verilator's line points are blocks, so the line figure overstates statement coverage; exclusions with their reasons in `dv/coverage/exclusions.txt` | `make coverage-report` in `make ci` |
-| test-plan cover points | 83 of 85 hit, the 2 others listed in `dv/coverage/cover_known.txt` | `make coverage-report` in `make ci` |
-| mutants | 35 rows over all units: 33 killed, each on the narrowest test that kills it after that test passed unmutated; M03 proved equivalent by dsec (`make mutant-eqy-m03`); M10 survives with its reason, its dsec check undecided (`make mutant-eqy-m10`) | `make mutants` |
+| whole CI run in a clean clone, empty HOME, six cores (`taskset -c 2-7`, `OOE_JOBS=6`) | passes in 23 min 12 s (test with coverage 1,380 s, mutants 611 s, formal 558 s, lint 192 s, elab 169 s, coverage report 5 s, side by side); 23,842 checks and runs pass, none fail. Run while the two-core run below used cores 0 and 1 | `.ci/run` (`make ci`) |
+| whole CI run in a clean clone, empty HOME, two cores (`taskset -c 0,1`, `OOE_JOBS=2`) | TWO_CORE_FIGURE | `.ci/run` (`make ci`) |
+| RTL coverage (goal 90%) | 966 of 967 line points (99.9%) and 1,584 of 1,586 branch points (99.9%) over every test set of `make test`; Verilator's line points are blocks, so the line figure overstates statement coverage; exclusions with their reasons in `dv/coverage/exclusions.txt` | `make coverage-report` in `make ci` |
+| test-plan cover points | 84 of 85 hit, the other listed in `dv/coverage/cover_known.txt` | `make coverage-report` in `make ci` |
+| mutants | 33 rows over all units: 31 killed, each on the narrowest test that kills it after that test passed unmutated; M03 proved equivalent by dsec (`make mutant-eqy-m03`); M10 survives with its reason, its dsec check undecided (`make mutant-eqy-m10`); M36 and M37 left the table because their lines are gone | `make mutants` |
 | formal proofs | 22 of 22: issue queue (4 and 6 rows), MSHRs and a VIQ slice of 4 rows with 4 tags by abc pdr; the load-queue ordering check by k-induction at 3 and 4 loads with 4 stores; rename by k-induction at 4 architectural registers with 2 checkpoints and at 2 with 3, with covers of nested kills, and at the formal size every property for one cycle and the checkpoint bookkeeping for five | `make formal` |
 | replay protocol | messages model 6,866 states, pipeline model 6,964 states, no error; each review fix removed gives an error trace | `make model`, `make model-faults` |
 | engine timing at 3,125 ps (slow corner), every unit's ASAP7 netlist linked | 1,362,451 cells, 104,045 flops, 68 macros; worst setup slack -100.4 ps (133 failing endpoints), from the branch unit's kill checkpoint to the data-cache macro address; measured before the LAP, predict-stage and load-queue changes were merged, and not rerun on this tree | `make synth-core` |
@@ -313,8 +313,8 @@ limit of each program are in `doc/performance.rst`.
   `dv/mutants/known_survivors.tsv`; its `dsec` check at 4 sets
   (`make mutant-eqy-m10`) is undecided.
 - `make ci` misses the specification's ten-minute aim for lint, elab and
-  test: its test step, which is `make test` with coverage, took 1,186 s on
-  six cores. The whole run took 19 min 54 s there, inside the half-hour
+  test: its test step, which is `make test` with coverage, took 1,380 s on
+  six cores. The whole run took 23 min 12 s there, inside the half-hour
   aim.
 - Tests that fail and are kept are listed in `dv/known_issues.txt`, surviving
   mutants in `dv/mutants/known_survivors.tsv`.
