@@ -203,8 +203,10 @@ Results
 
 Committed ops per cycle of the measured call, off and on by ``mspecctl``,
 from ``make test-perf``. Before is the RTL before the access pick and the
-training changes, after is the current RTL. The figures with speculation off
-did not move.
+training changes, after is that RTL with the two changes alone, with the LAP
+of the time and the predictors looked up from the decode buffer's next state.
+The figures with speculation off did not move. The figures of the current
+RTL are in the next section.
 
 ====================  ========  =========  =======  ========  =======
 program               off       before on  gain     after on  gain
@@ -219,8 +221,8 @@ program               off       before on  gain     after on  gain
 ``row_table``         1.774     1.757      -0.94%   1.766     -0.43%
 ====================  ========  =========  =======  ========  =======
 
-``packed_records`` meets the specification's 6% gain and the other seven do
-not.
+With these changes alone ``packed_records`` met the specification's 6% gain
+and the other seven did not.
 
 - ``two_array`` lost its gain because the store drain now gets its slots in
   1,020 cycles in both settings, as it did with speculation off before. The
@@ -248,5 +250,43 @@ program         seed    before     after
 ``row_table``   202     -1.19%     -0.42%
 ==============  ======  =========  =========
 
-Replayed issues on the programs of the replay limit, from ``make test-perf``:
-``pointer_chase`` 0.31% and ``hash`` 0.05%, against the specification's 6%.
+Current RTL
+-----------
+
+The current RTL adds two changes to the above. The LAP counts every renamed
+instance of a load in its in-flight records and restores the counts from the
+killed branch's checkpoint (the speculation notes), so its address is right
+for more than 99% of checked loads on every program but ``row_table``. The
+predictors are looked up from the decode buffer's registered state, which
+costs a memory op a cycle after an issue-queue stall. Figures from the
+``make test-perf`` of the clean-clone CI run of this tree:
+
+====================  ========  ========  ========  ===============  =========
+program               off       on        gain      loads predicted  LAP wrong
+====================  ========  ========  ========  ===============  =========
+``packed_records``    0.740     0.889     +20.19%   4,987            37
+``pool_list``         1.094     1.216     +11.12%   864              52
+``array_sum``         2.448     2.554     +4.35%    4,602            32
+``two_array``         2.093     2.093     +0.01%    3,507            37
+``stride``            1.237     1.237     -0.00%    1,511            46
+``indirect``          2.569     2.568     -0.04%    3,803            17
+``aos``               1.478     1.475     -0.21%    52               63
+``row_table``         1.771     1.720     -2.91%    3,790            1,098
+====================  ========  ========  ========  ===============  =========
+
+``packed_records`` and ``pool_list`` meet the specification's 6% gain, now
+that the loads on their chains are predicted, and six programs do not.
+
+- ``array_sum`` and ``indirect`` stay bound by ALU0. Their predicted loads
+  gain nothing over hit speculation, because a predicted load's select starts
+  no wakeup counter.
+- ``aos`` and ``two_array`` stay bound by the store queue and by the
+  address-stage slots that the load pipe leaves to the store drain.
+- ``stride`` stays bound by line fills, and a predicted access starts its
+  fill only a few cycles before the load's own issue would.
+- ``row_table`` lost more than before. Its LAP is wrong for 1,098 of 9,420
+  checked loads, and the wrong predictions cost 161 replayed issues and 78
+  more line reads than with speculation off (730 against 652).
+
+Replayed issues on the programs of the replay limit, from the same run:
+``pointer_chase`` 0.31% and ``hash`` 0.04%, against the specification's 6%.
