@@ -256,7 +256,7 @@ Current RTL
 The current RTL adds two changes to the above. The LAP counts every renamed
 instance of a load in its in-flight records and restores the counts from the
 killed branch's checkpoint (the speculation notes), so its address is right
-for more than 99% of checked loads on every program but ``row_table``. The
+for more than 99% of checked loads on six of the eight programs. The
 predictors are looked up from the decode buffer's registered state, which
 costs a memory op a cycle after an issue-queue stall. Figures from the
 ``make test-perf`` of the clean-clone CI run of this tree:
@@ -265,7 +265,7 @@ costs a memory op a cycle after an issue-queue stall. Figures from the
 program               off       on        gain      loads predicted  LAP wrong
 ====================  ========  ========  ========  ===============  =========
 ``packed_records``    0.740     0.889     +20.19%   4,987            37
-``pool_list``         1.094     1.216     +11.12%   864              52
+``pool_list``         1.094     1.216     +11.12%   864              5,033
 ``array_sum``         2.448     2.554     +4.35%    4,602            32
 ``two_array``         2.093     2.093     +0.01%    3,507            37
 ``stride``            1.237     1.237     -0.00%    1,511            46
@@ -275,7 +275,13 @@ program               off       on        gain      loads predicted  LAP wrong
 ====================  ========  ========  ========  ===============  =========
 
 ``packed_records`` and ``pool_list`` meet the specification's 6% gain, now
-that the loads on their chains are predicted, and six programs do not.
+that loads on their chains are predicted, and six programs do not.
+
+- ``pool_list`` gains although its LAP is wrong for 5,033 of 6,293 checked
+  loads with speculation on (52 of 9,140 with it off). The governor
+  throttles 5,378 predictions, and the 864 predicted loads take their data
+  8.4 cycles before their own select. Why the LAP is so much less accurate
+  with speculation on has not been analysed.
 
 - ``array_sum`` and ``indirect`` stay bound by ALU0. Their predicted loads
   gain nothing over hit speculation, because a predicted load's select starts
