@@ -217,7 +217,9 @@ limit of each program are in `doc/performance.rst`.
   instance that already trained leaves the trained address ahead, so the next
   predictions of that pc are that many strides too far until it trains again,
   and the pending count is exact only when a pc's instances train in program
-  order.
+  order. On `perf_speedup_pool_list` with speculation on, the LAP is wrong
+  for 5,033 of 6,293 checked loads (52 of 9,140 with it off), and why has
+  not been analysed.
 - Predicted accesses are sent to the L2 for any physical address the LAP
   gives, with no check that the address is memory rather than a device. A
   fill error from a predicted access to another line stayed in the load-queue
