@@ -193,7 +193,7 @@ tree, never to the product.
 | gate-level reset from X | every control output known in the 16 cycles after reset, in Icarus with the platform's cell models | `make gate-reset` (in `make test-gate`) |
 
 The removal-latency, selective-recovery and replay-energy targets are met on
-every program that measures them. The speedup target is met on one of the
+every program that measures them. The speedup target is met on two of the
 eight strided programs. The cycle accounting of every measured call and the
 limit of each program are in `doc/performance.rst`.
 
