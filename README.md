@@ -180,7 +180,7 @@ tree, never to the product.
 | top-level programs at parameter end points | 14 of 14 pass, the seven programs of group `params` on the all-low and the all-high build | `make test-top-params` (in `.ci/run`) |
 | top-level programs at each end point alone | 150 of 150 pass, the fifteen programs of groups `params` and `params-full` at each of the ten end points | `make test-top-params-full` (outside CI) |
 | whole CI run in a clean clone, empty HOME, six cores (`taskset -c 2-7`, `OOE_JOBS=6`) | passes in 23 min 12 s (test with coverage 1,380 s, mutants 611 s, formal 558 s, lint 192 s, elab 169 s, coverage report 5 s, side by side); 23,842 checks and runs pass, none fail. Run while the two-core run below used cores 0 and 1 | `.ci/run` (`make ci`) |
-| whole CI run in a clean clone, empty HOME, two cores (`taskset -c 0,1`, `OOE_JOBS=2`) | TWO_CORE_FIGURE | `.ci/run` (`make ci`) |
+| whole CI run in a clean clone, empty HOME, two cores (`taskset -c 0,1`, `OOE_JOBS=2`) | passes in 63 min 45 s (test with coverage 3,816 s, mutants 1,702 s, formal 433 s, lint 77 s, elab 66 s, coverage report 3 s); 23,842 checks and runs pass, none fail. Run on cores 0 and 1 while the six-core run used the other six for its first 23 minutes | `.ci/run` (`make ci`) |
 | RTL coverage (goal 90%) | 966 of 967 line points (99.9%) and 1,584 of 1,586 branch points (99.9%) over every test set of `make test`; Verilator's line points are blocks, so the line figure overstates statement coverage; exclusions with their reasons in `dv/coverage/exclusions.txt` | `make coverage-report` in `make ci` |
 | test-plan cover points | 84 of 85 hit, the other listed in `dv/coverage/cover_known.txt` | `make coverage-report` in `make ci` |
 | mutants | 33 rows over all units: 31 killed, each on the narrowest test that kills it after that test passed unmutated; M03 proved equivalent by dsec (`make mutant-eqy-m03`); M10 survives with its reason, its dsec check undecided (`make mutant-eqy-m10`); M36 and M37 left the table because their lines are gone | `make mutants` |
