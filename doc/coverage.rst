@@ -216,28 +216,28 @@ The figure of a set counts the points of its own builds.
 ===========  ===============  =======  ================  =======
 set          lines            %        branches          %
 ===========  ===============  =======  ================  =======
-top          925 of 928       99.7     1489 of 1495      99.6
-top-params   873 of 928       94.1     1356 of 1495      90.7
-perf         844 of 928       90.9     1304 of 1495      87.2
-commit       136 of 141       96.5     186 of 200        93.0
+top          964 of 967       99.7     1577 of 1586      99.4
+top-params   912 of 967       94.3     1445 of 1586      91.1
+perf         883 of 967       91.3     1394 of 1586      87.9
+commit       138 of 143       96.5     189 of 203        93.1
 dcache       129 of 130       99.2     288 of 289        99.7
-exec         105 of 107       98.1     238 of 241        98.8
-front        196 of 205       95.6     271 of 307        88.3
+exec         105 of 107       98.1     240 of 243        98.8
+front        229 of 241       95.0     348 of 391        89.0
 issue        89 of 90         98.9     63 of 64          98.4
-lsu          199 of 204       97.5     340 of 350        97.1
-lsu-order    199 of 204       97.5     336 of 350        96.0
+lsu          200 of 205       97.6     342 of 352        97.2
+lsu-order    200 of 205       97.6     337 of 352        95.7
 cgt          13 of 13         100.0    23 of 23          100.0
-lap          38 of 38         100.0    81 of 81          100.0
+lap          65 of 65         100.0    149 of 150        99.3
 store-set    37 of 37         100.0    56 of 56          100.0
 governor     19 of 19         100.0    34 of 34          100.0
 viq          36 of 36         100.0    39 of 39          100.0
-all          927 of 928       99.9     1494 of 1495      99.9
+all          966 of 967       99.9     1584 of 1586      99.9
 ===========  ===============  =======  ================  =======
 
-Line and branch coverage meet the 90% goal over all sets. The one line and
-branch point not reached is in ``ooe_csr.v``. Of the 85 cover points, 83 were
-hit in that run and two were listed in ``dv/coverage/cover_known.txt``. The
-hit counts are in ``build/coverage/cover_points.txt`` after a report.
+Line and branch coverage meet the 90% goal over all sets. The points not
+reached are one line and branch point in ``ooe_csr.v`` and one branch point
+in ``ooe_lap.v``. Of the 85 cover points, 84 were hit in that run and one is
+listed in ``dv/coverage/cover_known.txt``. The hit counts are in ``build/coverage/cover_points.txt`` after a report.
 
 Two directed programs were added after that run for the two listed points.
 We ran the ``top`` set again with them (``make test-coverage
