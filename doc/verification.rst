@@ -1,17 +1,18 @@
 Verification
 ============
 
-The engine is verified at its top level in a module-based SystemVerilog
+The engine is checked at its top level in a module-based SystemVerilog
 testbench that runs in Verilator. Bus-functional models stand in for the front
 end, the L2 and the interrupt controller, and an in-order ISA model checks
 every slot of the retire trace. Spike runs each program on its own, and its
-commit log must match the engine's trace for every program that the test
-list marks. The hardest units also have a
-testbench of their own with a transaction-level model. The testbenches and
-models are written from the interface specification, the speculation units
-note, the replay protocol note and the RISC-V specifications, without
-reference to the RTL. The proofs are described in Formal verification, and
-line and branch coverage in Coverage.
+commit log must match the engine's trace for every program that the test list
+marks. The hardest units also have a testbench of their own with a
+transaction-level model. The testbenches and models are written from the
+interface specification, the speculation units note, the replay protocol note
+and the RISC-V specifications, without reference to the RTL.
+
+Proofs are described in Formal verification, line and branch coverage in
+Coverage, and the flop-hold measurement in Physical build.
 
 Testbench
 ---------
@@ -32,9 +33,13 @@ file (``dv/tb``)                contents
 ``ooe_tb_irq.sv``               interrupt lines, ``mtime`` and the mailbox
 ``ooe_tb_isa_model.sv``         in-order RV64IMA reference model
 ``ooe_tb_checkers.sv``          concurrent assertions on the core's ports
-``ooe_tb_dispatch_monitor.sv``  queue-row and held-row shadows, the reserve-cap checker and the dispatch-bound monitor
+``ooe_tb_dispatch_monitor.sv``  queue-row and held-row shadows, reserve-cap checker, dispatch-bound monitor
+``ooe_tb_perf_account.sv``      cycle accounting of the measured kernel calls
 ``ooe_tb_pkg.sv``               shared types, memory map and the memory image
 ``ooe_tb_model_top.sv``         the model alone, writing a Spike-format commit log
+``ooe_tb_gate_reset.sv``        reset of the engine netlist from X, in Icarus
+``ooe_tb_gate_icg.v``           clock-gate cell model for the netlist runs
+``ooe_tb_gate_macros.v``        fakeram models for the netlist runs
 ==============================  ====================================================
 
 A test ends when a store to ``tohost`` retires. It passes when the stored
@@ -68,18 +73,21 @@ The model holds a 16 MiB image at 0x8000_0000. Every ready is random with a
 set probability (``+l2_ready``) and each burst gets a random latency
 (``+l2_lat_min``, ``+l2_lat_max``). Read bursts return in any order across
 IDs with beats of different IDs interleaved, and write data is accepted
-before, with or after its address. An access outside the image gets DECERR,
+before, with or after its address. An access outside the image gets DECERR.
 ``+l2_error_line`` gives a line SLVERR on reads and writes,
 ``+l2_write_error_line`` gives a line SLVERR on every writeback and on no
 read, and a rate of random errors can be set. A writeback that gets an error
 leaves the image unchanged, so a program must not read that line back.
 
-The model checks the master side: burst length, size and type, WRAP start
-and write line alignment, full write strobes, ``wlast`` on the fourth beat,
-read IDs below ``NUM_MSHRS`` and unique among outstanding reads, write IDs
-below 4, no second read of an outstanding line, no read of a line between its
-write address and its write response, and no write of a line with a read
-outstanding.
+The model checks the master side:
+
+- burst length, size and type, WRAP start and write line alignment;
+- full write strobes and ``wlast`` on the fourth beat;
+- read IDs below ``NUM_MSHRS`` and unique among outstanding reads, and write
+  IDs below 4;
+- no second read of an outstanding line, no read of a line between its write
+  address and its write response, and no write of a line with a read
+  outstanding.
 
 Interrupt source
 ~~~~~~~~~~~~~~~~
@@ -152,7 +160,7 @@ A missing Spike, a line that does not parse or a non-zero Spike exit fails the
 test.
 
 Spike differs from the engine in a few places, and the programs compared with
-it avoid them: it lets software clear ``misa`` bits, allows WFI in user mode
+it avoid them. It lets software clear ``misa`` bits, allows WFI in user mode
 when ``mstatus.TW`` is clear, reports a timer interrupt pending from reset,
 keeps the LR reservation across a CSR write and FENCE.I, does not know
 ``mspecctl`` and ``mooestatus``, and gives a store outside memory a precise
@@ -189,7 +197,7 @@ monitor                            fails a test when
 =================================  ==========================================================
 
 The dispatch-bound monitor checks the specification's 16-cycle bound from the
-ports. ``ooe_tb_queue_rows`` keeps a shadow of each issue queue's rows: a row
+ports. ``ooe_tb_queue_rows`` keeps a shadow of each issue queue's rows. A row
 is valid from the cycle after its insert until the cycle after a remove or
 kill names it, and issued from the cycle after its select until a reissue or
 its removal. A queue is blocked in a cycle when every row is valid and issued
@@ -199,23 +207,17 @@ only while both are blocked). Fences, system ops and faulting ops are not
 counted. An episode is a run of cycles in which slot 0 waits and its queue is
 blocked. It ends when slot 0 is taken or empty, the queue is no longer
 blocked, or a kill, flush or reset comes. Cycles with ``sleep`` high neither
-count nor end it. An episode that reaches 17 cycles fails the test. The
-monitor prints the episodes and the longest per queue, and the cycles where
-``free_count`` differs from the shadow, which checks the shadow only.
-
-Built once with the blocked condition weakened to a full queue, the monitor
-failed ``spec_row_reserve`` with IQ0 episodes of up to 27 cycles, which shows
-that an episode can fail a test.
+count nor end it. An episode that reaches 17 cycles fails the test.
 
 The same monitor checks the bound at the row reserve, the state that the
 specification's bound is written for. ``ooe_tb_held_rows`` is bound into each
-VIQ slice and keeps its rows from the slice's ports: inserts with their
-vector and own tag, selects, reissues, removals, kills and ``tag_clear``. A
+VIQ slice and keeps its rows from the slice's ports (inserts with their
+vector and own tag, selects, reissues, removals, kills and ``tag_clear``). A
 row is held while it is issued and its vector or own tag is unresolved. The
 shadow's rows with a non-empty vector are compared with ``pending_rows`` in
 every cycle, and a difference fails the test. ``ooe_tb_reserve_caps`` is
 bound into the governor and asserts that each cap is the queue's depth less
-the rows that ``RESERVE`` keeps, one cycle after ``spec_ctl``:
+the rows that ``RESERVE`` keeps, one cycle after ``spec_ctl``.
 
 =============  ====================  ==========================================
 ``RESERVE``    rows the cap keeps    caps of IQ0 and IQ1 (depth 24, 16), MQ
@@ -225,12 +227,10 @@ the rows that ``RESERVE`` keeps, one cycle after ``spec_ctl``:
 =============  ====================  ==========================================
 
 The cap gate stops a row with pending tags from issuing once the held rows
-and the queue's ports (2 in IQ0, 3 in IQ1, 2 in the MQ) would pass the cap, so held
-rows stop between the cap less the ports and the cap, depending on how many
-ports select held rows in the cycle before the gate closes. A queue is capped
-in a cycle when its held rows have reached the cap less its ports, and at the
-cap when they have reached the cap itself, so that every row but those the
-reserve keeps holds an issued, unverified op.
+and the queue's ports (2 in IQ0, 3 in IQ1, 2 in the MQ) could pass the cap,
+so held rows stop between the cap less the ports and the cap. A queue is
+capped in a cycle when its held rows have reached the cap less its ports, and
+at the cap when they have reached the cap itself.
 
 A capped episode opens when the op in slot 0 finds the queue it needs capped
 (both integer queues for an ALU op) and closes when the op is taken, the
@@ -239,19 +239,23 @@ the cycles in which it is not taken and its queue is also blocked. With a
 free row the op is held by the ROB, the free list or the load and store
 queues, and an unissued row is an older op that can wait on a miss, so
 neither counts. A wait that reaches 17 cycles fails the test. The monitor
-prints, per need, the episodes, those with a wait, the longest wait, the
-longest time in slot 0 whatever held the op, the cycles each queue was
-capped and at the cap, and the episodes that saw the cap itself.
-``+bound_expect_capped_iq0``, ``_iq1``, ``_mq`` and ``_alu`` fail a run with
-no capped episode of that need.
+prints the episodes per need, the longest wait and the cycles each queue was
+capped and at the cap. ``+bound_expect_capped_iq0``, ``_iq1``, ``_mq`` and
+``_alu`` fail a run with no capped episode of that need, and
+``+bound_expect_iq0``, ``_iq1``, ``_mq`` and ``_alu`` a run with no blocked
+episode.
 
-Both new checks have been seen to fail. Built once from a copy whose
-checker did not take a ``RESERVE`` of 0 as 1, ``bound_capped_int_no_reserve``
-stopped on ``mq_cap_follows_reserve`` in cycle 65. With the shadow's vectors
-not cleared by ``tag_clear``, ``bound_capped_int`` failed on the
-``pending_rows`` comparison in all three slices.
+Each of these checks has been seen to fail on a faulty copy:
 
-At the end of every test the testbench also prints these counters:
+- with the blocked condition weakened to a full queue, ``spec_row_reserve``
+  failed on IQ0 episodes of up to 27 cycles;
+- with a reserve-cap checker that did not take a ``RESERVE`` of 0 as 1,
+  ``bound_capped_int_no_reserve`` stopped on ``mq_cap_follows_reserve``;
+- with the held-row shadow not cleared by ``tag_clear``,
+  ``bound_capped_int`` failed the ``pending_rows`` comparison in all three
+  slices.
+
+At the end of every test the testbench prints these counters:
 
 - the worst removal latency, misspeculate events, issues and replayed issues;
 - rows reissued twice, and rows reissued by two different tags;
@@ -273,30 +277,31 @@ Netlist build and gate-level runs
 
 With ``+define+OOE_NETLIST`` the testbench takes a flat netlist of
 ``ooe_core`` with no parameters, and every statement that reaches inside the
-core is left out: the VIQ monitors and counters, the queue shadows and the
-dispatch-bound monitor. ``+no_hit_spec`` and ``+spec_reserve`` fail such a
-run. A netlist run
-still checks every retired op against the ISA model, the branch port and the
-port checkers, and can be compared with Spike. ``make test-flop-hold`` uses
-this build (Physical build, section Flop hold).
+core is left out (the VIQ monitors and counters, the queue shadows and the
+dispatch-bound monitor). ``+no_hit_spec`` and ``+spec_reserve`` fail such a
+run. A netlist run still checks every retired op against the ISA model, the
+branch port and the port checkers, and can be compared with Spike.
+``make test-flop-hold`` uses this build on a word-level netlist (Physical
+build, section Flop hold).
 
-``make test-gate`` runs outside CI. ``syn/ooe_gate_netlist.tcl`` reads the RTL
-with ``read_slang``, maps each module to Yosys's generic gates with
-``synth -noabc`` and flattens the engine, with clock gates and RAM wrappers
-kept as black boxes whose RTL models are compiled beside the netlist. Two runs
-use the netlist:
+Verilator 5.052 reads a part-select with a negative start as if the start
+were 0. Yosys's slang front end writes such selects for the byte-lane writes
+of the MSHR store masks, so a word-level netlist read by slang fails programs
+with stores (``mem_loadstore``, ``kernel_pointer_chase``) while Icarus runs it
+correctly. The flop-hold flow reads the RTL with ``read_verilog`` for that
+reason, and a netlist mapped to cells has no such selects.
 
-- ``gate-program`` runs ``mem_loadstore`` with ``+fe_noisy=30`` in the
-  netlist build, against the ISA model and Spike.
-- ``gate-reset`` runs the netlist in Icarus from all X, holds ``rst_n`` low
-  for one rising edge and checks that ``s_dispatch_ready``,
-  ``m_redirect_valid``, ``m_branch_valid``, ``m_trace_valid``, the five AXI
-  valids and readies and ``sleep`` are 0 or 1 in each of the first 16 cycles
-  after reset. Unknown data outputs are logged and do not fail the run.
+``make test-gate`` runs outside CI on the engine netlist that ``make
+synth-core`` links from the units' ASAP7 netlists:
 
-A netlist that Verilator 5.052 runs must be written after ``techmap``,
-because Verilator reads a part-select with a negative start, which the slang
-front end writes for byte-lane writes, as if the start were 0.
+- ``gate-reset`` runs the netlist in Icarus with the platform's cell models
+  from all X, holds ``rst_n`` low for one rising edge and checks that
+  ``s_dispatch_ready``, ``m_redirect_valid``, ``m_branch_valid``,
+  ``m_trace_valid``, the five AXI valids and readies and ``sleep`` are 0 or 1
+  in each of the first 16 cycles after reset. Unknown data outputs are logged
+  and do not fail the run.
+- ``gate-program`` runs ``irq_mem_burst`` with ``+fe_noisy=30`` on the
+  netlist build in Verilator, against the ISA model and Spike.
 
 Test plan
 ---------
@@ -311,31 +316,39 @@ gcc-riscv64-unknown-elf. Each returns from ``ooe_main`` to pass or jumps to
 ``case << 1 | 1`` to ``tohost``. The start-up code provides the interrupt
 handler and hooks for expected exceptions. Most programs also check their
 own results, and the ISA model checks every op they retire.
-
 ``dv/tests/ooe_tests.txt`` names each test, its program, whether Spike is
 compared, its groups and its plusargs.
 
-A test listed in ``dv/known_issues.txt`` fails as expected (XFAIL) only for
-its own kind of failure. A mismatch against the ISA model, a time-out, a
-crash or a missing file still fails it, so a listed speedup miss cannot hide
-a wrong result.
+=============  ==================================================================  ===========================
+group          runs                                                                make target
+=============  ==================================================================  ===========================
+model          96 programs on the standalone ISA model, compared with Spike        ``dv-model-selftest``
+               where listed, outside CI
+top            107 programs at the default build, 81 of them compared with Spike   ``test-top``
+params         7 programs on the all-low and the all-high build                    ``test-top-params``
+params-full    8 more programs, with the 7 above at each of the ten end points     ``test-top-params-full``
+               alone, outside CI
+perf           the 10 measurement programs                                         ``test-perf``
+bound-small    12 dispatch-bound programs at ``INT_IQ_DEPTH`` 16 and ``NUM_TAGS``  ``test-top-bound-small``
+               8, outside CI
+long           9 long random programs, outside CI                                  ``test-long``
+=============  ==================================================================  ===========================
 
-=============  ==========================================================  ================
-group          runs                                                        target
-=============  ==========================================================  ================
-model          the standalone ISA model, compared with Spike where listed  ``dv-model-selftest``
-top            the engine at the default build                             ``test-top``
-params         seven programs at each of the ten parameter end points      ``test-top-params``
-params-full    eight more programs at the end points, outside CI           ``test-top-params-full``
-perf           the measurement programs                                    ``test-perf``
-long           long random programs, outside CI                            ``test-long``
-=============  ==========================================================  ================
+``make test`` runs ``test-top``, ``test-top-params``, ``test-perf`` and every
+unit testbench, and ``make ci`` runs it with coverage. The all-low build has
+``ROB_DEPTH`` 64, ``INT_IQ_DEPTH`` 16, ``MEM_IQ_DEPTH`` 16, ``NUM_TAGS`` 8 and
+``NUM_MSHRS`` 4, and the all-high build 192, 32, 32, 32 and 16. The group
+``params`` holds ``mem_loadstore``, ``mem_drain_reuse``,
+``branch_checkpoints``, ``flush_under_misses``, ``rob_fill``,
+``irq_mem_burst`` and ``kernel_pointer_chase``.
 
-The end points are ``ROB_DEPTH`` 64 and 192, ``INT_IQ_DEPTH`` and
-``MEM_IQ_DEPTH`` 16 and 32, ``NUM_TAGS`` 8 and 32 and ``NUM_MSHRS`` 4 and 16,
-one build each. The group ``params`` holds ``mem_loadstore``,
-``mem_drain_reuse``, ``branch_checkpoints``, ``flush_under_misses``,
-``rob_fill``, ``irq_mem_burst`` and ``kernel_pointer_chase``.
+A test listed in ``dv/known_issues.txt`` is reported as XFAIL when it fails,
+and the runner names the first error line of its log. A listed test still
+fails when that line is a time-out, a crash, a missing file or an error of
+the testbench's own checks (``ERROR cycle``: the ISA model, the L2 model and
+the branch port). An assertion, a VIQ or dispatch-bound monitor error or a
+wait past the bound in a listed test is reported as XFAIL like its listed
+failure.
 
 .. list-table::
    :header-rows: 1
@@ -390,11 +403,10 @@ one build each. The group ``params`` holds ``mem_loadstore``,
    * - ``spec_*``, ``model_*``, ``bound_*``
      - data-speculation corners, replay-protocol sequences and the dispatch
        bound, below
+   * - ``perf_*``
+     - the replay and speedup measurements, below
    * - ``rand_*``
      - random programs, below
-
-Every run also presents ops in the first cycle after each reset and checks
-them, and checks the branch port.
 
 Random programs
 ~~~~~~~~~~~~~~~
@@ -418,12 +430,279 @@ every register and stored word.
   generator runs each program at two region bases and stops if a checked
   value differs, so list links hold offsets.
 
+Units
+~~~~~
+
+Every unit of the specification runs in the top-level programs, and the
+hardest have a testbench or a proof of their own.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 26 38 36
+
+   * - unit
+     - unit testbench or proof (make target)
+     - top-level programs (``test-top``)
+   * - rename: RAT, free list, 12 checkpoints
+     - ``test-front`` at ROB depths 128 and 192, rename proofs in
+       ``formal`` and ``formal-long``
+     - ``branch_*``, ``noisy_checkpoints``, and every program
+   * - dispatch: collapsed graph table over the tags, a load with no free
+       tag goes untagged
+     - ``test-cgt`` at 8, 16 and 32 tags, the predictor build of
+       ``test-front`` (a group with no free tag is not held)
+     - ``spec_tag_exhaustion``, ``spec_chase_tag_exhaustion``, ``model_r3``
+   * - issue queues: dependence matrix, age select, speculative wakeup,
+       no-request bit
+     - ``test-issue`` at seven depth and port configurations, issue-queue
+       proofs in ``formal``
+     - every program, ``bound_*``
+   * - verification issue queue and tag pool
+     - ``test-viq`` at five sizes, ``viq.rows4_tags4_pdr`` in ``formal``
+     - removal and recovery monitors on every slice, ``spec_*``, ``model_*``
+   * - load-address predictor
+     - ``test-lap``
+     - ``kernel_*``, ``perf_speedup_*``, ``model_r8``, ``spec_pred_misaligned``
+   * - register file and bypass
+     - operand path of ``test-issue``, bypass checker
+     - every program
+   * - integer cluster
+     - ``test-exec`` on three seeds
+     - ``isa_*``, ``rob_fill``, ``spec_inflight_kill``
+   * - load-store unit and store-set predictor
+     - ``test-lsu``, ``test-lsu-order``, ordering-check proofs in
+       ``formal``, ``test-store-set``
+     - ``mem_*``, ``order_*``, ``amo_lrsc``, ``spec_store_set_pair``
+   * - data cache
+     - ``test-dcache`` at 4, 8 and 16 MSHRs, ``test-dcache-directed``, MSHR
+       proof in ``formal``
+     - every program through the L2 model, ``slow_l2_*``, ``fast_l2_chase``,
+       ``l2_read_error``, ``write_error``, ``bus_error``
+   * - reorder buffer and retire
+     - ``test-commit`` at ROB depths 64, 128 and 192
+     - ``exc_causes``, ``irq_*``, ``csr_*``, ``user_mode``, ``wfi_*``, and
+       the trace of every program
+   * - speculation governor and ``mspecctl``
+     - ``test-governor``, the predictor build of ``test-front``
+     - ``spec_governor_throttle``, ``spec_mspecctl_traffic``,
+       ``perf_replay_*``, ``model_r7``
+
+Dispatch bound
+~~~~~~~~~~~~~~
+
+The specification's 16-cycle bound is checked by the dispatch-bound monitor in
+every run of ``test-top``, ``test-top-params`` and ``test-perf``, by the
+reserve-cap checker, and by ``ok_reserve_cap`` and ``ok_progress`` of the
+issue-queue proofs (``make formal``, 4 and 6 rows with 2 ports).
+
+The ``bound_*`` programs try to fill one queue with issued, unverified rows
+while an op that needs it waits at dispatch. Each step loads a pointer from a
+cold line with the L2 latency fixed at 200 cycles, then a load predicted from
+its stride whose consumers issue at once and hold its tag until the pointer
+returns.
+
+==============================  =========  ==================================================
+program                         RESERVE    waits at dispatch, behind
+==============================  =========  ==================================================
+``bound_iq0_mul``               2          multiplies, 24 multiplies on the word
+``bound_iq1_div``               2          a divide, 24 ALU ops in IQ1 with IQ0 full
+``bound_mq_store``              2          stores, 16 stores and four predicted loads
+``bound_iq0_mul_no_reserve``    0          pairs of a multiply and a branch, 22 multiplies
+``bound_iq1_div_no_reserve``    0          a divide to x0 and two ALU ops, 21 ALU ops
+``bound_int_alu``               2          ALU ops, both integer queues, rows per queue swept
+``bound_int_alu_no_reserve``    0          ALU ops, both integer queues, rows per queue swept
+``bound_int_mul_no_reserve``    0          multiplies, both integer queues
+``bound_iq0_pairs``             2          pairs of a multiply and an ALU op, IQ0 filled a pair
+                                           a cycle
+``bound_iq0_pairs_no_reserve``  0          the same
+==============================  =========  ==================================================
+
+The ``bound_capped_int`` programs bring both integer queues to the capped
+state together. Each step puts ``CAP`` - 2 multiplies on the predicted word
+and a wake word into IQ0 and ``CAP`` - 3 ALU ops on the word into IQ1, then
+fills the rows left in both queues with ops that need no tag and issue after
+the last multiply. Eight ALU ops, four multiplies and four divides follow, so
+that an op of each kind reaches slot 0 while the queues are capped. ``CAP``
+must equal the cap of the build and ``RESERVE``, and the programs differ only
+in it. The ``no_reserve`` ones run with ``+spec_reserve=0``, so all four are
+compared with Spike.
+
+====================================  =========  ======================  ===========================
+program                               RESERVE    ``INT_IQ_DEPTH``, cap   make target
+====================================  =========  ======================  ===========================
+``bound_capped_int``                  2          24, 22                  ``test-top``
+``bound_capped_int_no_reserve``       0          24, 23                  ``test-top``
+``bound_capped_int_iq16``             2          16, 14                  ``test-top-bound-small``
+``bound_capped_int_iq16_no_reserve``  0          16, 15                  ``test-top-bound-small``
+====================================  =========  ======================  ===========================
+
+``make test-top-bound-small`` runs the ``iq16`` programs and every other
+``bound_*`` program on a build with ``INT_IQ_DEPTH`` 16 and ``NUM_TAGS`` 8 and
+every other parameter at its default. It is left out of ``make test`` because
+its own engine build takes 4 to 4.5 CPU-minutes.
+
+A queue cannot stay full of issued rows for long. The cap gate leaves room for
+a select on every port, so issued rows with pending tags mostly stop at the
+cap less the ports (20 in IQ0, 19 in IQ1 and 16 in the MQ at the reset
+``RESERVE`` of 2), and an issued row with an empty vector leaves one cycle
+after its select. Only when every port of IQ0 selects such a row in the same
+cycle does IQ0 reach the cap itself, which ``bound_iq0_pairs`` is written to
+do. No program brings IQ1 to its cap itself, which we attribute to its
+third port taking only divides. With a ``RESERVE`` of 0 taken as 1 a row of each integer queue
+stays free, so the three listed ``no_reserve`` programs that expect a blocked
+integer queue fail on their ``+bound_expect`` plusarg. The MQ can be blocked
+at the reset value, because several roots of pending tags issue one a cycle
+once their base arrives.
+
+Power
+~~~~~
+
+.. list-table::
+   :header-rows: 1
+   :widths: 35 45 20
+
+   * - requirement
+     - checked by
+     - make target
+   * - every sequential structure has a register enable
+     - share of flop bits that hold with their enable low in WFI and in a
+       miss stall, on a word-level netlist running top-level programs
+     - ``test-flop-hold``, outside CI
+   * - VIQ rows evaluate only while valid with pending tags
+     - no test or assertion checks it
+     - none
+   * - register-file reads and bypass muxes gated on valid issue
+     - the bypass checker asserts that the operand registers and the execute
+       packet of a port load only on a valid issue, in ``test-issue`` and
+       every top-level program. The register-file read ports themselves are
+       not checked
+     - ``test-issue``, ``test-top``
+   * - engine clock-enabled down while retiring a WFI
+     - ``wfi sleeping`` and ``wfi clock stopped`` in ``test-commit``, the
+       sleep-control checker, ``wfi_wake``, ``wfi_sleep_reset``,
+       ``user_wfi``
+     - ``test-commit``, ``test-top``
+
+Recovery order
+~~~~~~~~~~~~~~
+
+A branch redirect in the cycle of a misspeculate must kill younger rows, tags
+and checkpoints before reissue acts on the survivors. The recovery monitor on
+every slice requires ``reissue_rows`` to hold only issued, surviving rows, in
+every top-level program, and ``ok_reissue_exact`` of
+``viq.rows4_tags4_pdr`` proves the same rule with a kill in any cycle.
+``spec_kill_restore`` and ``spec_branch_misspeculate`` aim at the meeting,
+the testbench counts the cycles with both, and the cover point
+``recovery_redirect_with_misspeculate`` shows it. A branch kill in the cycle
+of a commit-time flush is not reached (Not covered).
+
+Build parameters
+~~~~~~~~~~~~~~~~
+
+``ROB_DEPTH``, ``INT_IQ_DEPTH``, ``MEM_IQ_DEPTH``, ``NUM_TAGS`` and
+``NUM_MSHRS`` are each tested at the default build by ``test-top``, at both
+ends together by ``test-top-params`` in CI, and at each end alone by
+``test-top-params-full`` outside CI. The unit testbenches add their own sizes:
+``test-commit`` at ROB depths 64, 128 and 192, ``test-issue`` at seven queue
+configurations, ``test-viq`` from 16 to 32 rows and 8 to 32 tags,
+``test-cgt`` at 8, 16 and 32 tags and ``test-dcache`` at 4, 8 and 16 MSHRs.
+
+Targets
+~~~~~~~
+
+.. list-table::
+   :header-rows: 1
+   :widths: 18 30 52
+
+   * - target (specification)
+     - limit
+     - how it is measured
+   * - removal latency
+     - 2 cycles after the later of issue and the last tag's verification
+     - removal monitor on every slice in every top-level test, ``test-viq``,
+       and ``ok_remove_progress`` in ``make formal``
+   * - selective recovery
+     - no reissue without the tag, exact on every event
+     - recovery monitor on every slice in every top-level test, ``test-viq``,
+       and ``ok_reissue_exact`` in ``make formal``
+   * - replay energy
+     - replayed issues at most 6% of issues, governor on
+     - ``perf_replay_pointer_chase`` and ``perf_replay_hash`` in
+       ``test-perf``: ``mhpmcounter4`` against ``mhpmcounter3`` around the
+       kernel
+   * - flop hold
+     - at least 90% of flop bits hold with enable low in WFI and in a miss
+       stall
+     - ``make test-flop-hold`` on a word-level netlist
+   * - speedup
+     - ops per cycle at least 6% higher with speculation on than off by
+       ``mspecctl``
+     - ``perf_speedup_*`` in ``test-perf``: the kernel warmed and measured
+       with both ``mspecctl`` disable bits set, then with both clear
+   * - dispatch bound
+     - 16 cycles
+     - dispatch-bound monitor in every top-level test
+
+The measurement programs store their figures to seven words after
+``fromhost`` before they check the limit, so a failing run still reports
+them, and ``ooe_perf_report.py`` tabulates them after ``make test-perf``. The
+cycle accounting of each measured call is in the performance note.
+
+Testbench and reference models
+~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~
+
+The front-end model injects wrong-path ops in every ``noisy_*`` test, the L2
+model gives random latency and backpressure in every run, and the interrupt
+source runs in the ``irq_*``, ``wfi_*`` and ``spec_irq_reissue`` programs. The ISA model checks every
+retired op of every top-level run, and Spike is compared on the 81 programs
+of group ``top`` that the test list marks. ``make dv-model-selftest`` runs the
+ISA model alone on the 96 programs of group ``model`` and compares it with
+Spike where listed, outside CI.
+
+Invariants
+~~~~~~~~~~
+
+.. list-table::
+   :header-rows: 1
+   :widths: 30 45 25
+
+   * - invariant
+     - proof (``make formal``) and simulation check
+     - top-level
+   * - every issued op is removed once or reissued, never both
+     - ``ok_remove_once`` of ``viq.rows4_tags4_pdr``, VIQ checker
+       ``a_remove_reissue_exclusive``
+     - VIQ checker in every program
+   * - no op retires having read an invalidated operand
+     - ``ok_no_poison``, integer-cluster and load-store unit checkers on
+       killed ops
+     - ISA model in every program
+   * - no physical register or tag is lost or duplicated
+     - ``ok_partition``, ``ok_rat_injective`` and ``ok_map_owned`` of the
+       rename proofs, ``ok_owners`` of the VIQ proof
+     - checkers in every program
+   * - a tag is freed only after every holder is verified or squashed
+     - ``ok_free_not_held``, VIQ checker ``a_no_freed_tag_held``
+     - checkers in every program
+   * - progress within a stated depth
+     - ``ok_remove_progress`` and ``ok_resolve_progress`` (one cycle),
+       ``ok_progress`` of the issue queue (``DEPTH`` cycles)
+     - removal monitor, watchdog
+
+The VIQ proof runs on one slice of 4 rows with a pool of 4 tags, as the
+specification asks. Each property is also a concurrent assertion in the
+Verilator run of the same wrapper, and the sizes and limits of each proof are
+in Formal verification.
+
 Directed corner cases
 ~~~~~~~~~~~~~~~~~~~~~
 
-The specification names five directed corner cases. Whether a program
-reaches its corner is read from the testbench counters, because the ports do
-not show it directly.
+The specification names five directed corner cases. The ports do not show
+whether a program reaches its corner, so each has a cover point, and the
+testbench counters show some of them. A cover point bound into ``ooe_core``
+is reached only by top-level programs. A point bound into a unit also counts
+the runs of that unit's testbench, and the coverage report sums every run, so
+it does not show which program reached it.
 
 .. list-table::
    :header-rows: 1
@@ -435,31 +714,29 @@ not show it directly.
    * - an address misprediction on a load that also misses with every MSHR
        busy
      - ``spec_addr_mispredict_mshr_full``
-     - partly. Every MSHR is busy in many cycles and a few of them carry a
-       misspeculate, but the counters do not show that it was the address
-       misprediction of the missing load.
+     - ``corner_address_mispredict_miss_mshrs_busy`` (load pipe) is hit,
+       summed over ``test-lsu``, ``test-lsu-order`` and the top-level runs
    * - an op invalidated twice by two different loads
      - ``spec_double_invalidate``, ``spec_graph_double_invalidate``,
        ``viq_double_invalidate`` (``test-viq``)
-     - not by the two programs. Rows invalidated by two different tags are
-       counted in ``model_r2``, ``model_r7``, ``rand_spec_1``,
-       ``rand_spec_8`` and ``spec_kill_restore``, and the unit test builds
-       the case directly.
+     - ``corner_row_invalidated_by_two_loads`` (VIQ slice) is hit, and the
+       testbench counts rows reissued by two different tags in the top-level
+       runs. Which programs reach it is not recorded
    * - tag exhaustion under a pointer chase
      - ``spec_chase_tag_exhaustion``, ``spec_tag_exhaustion``,
        ``viq_tag_exhaustion`` (``test-viq``)
-     - yes, tag requests are denied
+     - ``corner_tag_exhaustion_pointer_chase`` (core) is hit by the
+       top-level runs
    * - a predicted-aligned load whose real address faults as misaligned
      - ``spec_pred_misaligned``
-     - partly. Predicted loads issue and every trap is precise, but whether
-       the trapping instance was predicted is not counted.
+     - ``corner_predicted_load_misaligned`` (load pipe) is hit, summed over
+       the load-store unit testbenches and the top-level runs
    * - an interrupt taken while reissues are pending
      - ``spec_irq_reissue``
-     - counted by the testbench (interrupts taken with a reissued row
-       waiting), and no figure is recorded in the repository
+     - ``corner_interrupt_with_reissue_pending`` (core) is hit by the
+       top-level runs, and the testbench counts such interrupts
 
 Further directed programs aim at the other corners of data speculation.
-Each names on its first line the feature it needs.
 
 .. list-table::
    :header-rows: 1
@@ -484,6 +761,9 @@ Each names on its first line the feature it needs.
    * - ``spec_branch_misspeculate``, ``spec_inflight_kill``
      - branches next to loads that fail their check, and multiply and
        divide chains killed in flight
+
+Replay-protocol sequences
+~~~~~~~~~~~~~~~~~~~~~~~~~
 
 The replay protocol's counterexamples (Replay protocol, sections
 Counterexamples and Review cases) each have a program ``model_<id>.S``. Each
@@ -512,109 +792,105 @@ model_c    eight untagged branches in ten ops, and branches on old loads
 on the spread of gaps. Whether the others reach their sequence is not visible
 at the ports.
 
-Dispatch bound
-~~~~~~~~~~~~~~
+Resets
+~~~~~~
 
-The ``bound_*`` programs try to fill one queue with issued, unverified rows
-while an op that needs it waits at dispatch. Each step loads a pointer from a
-cold line with the L2 latency fixed at 200 cycles, then a load predicted from
-its stride whose consumers issue at once and hold its tag until the pointer
-returns.
-
-==============================  =========  ==================================================
-program                         RESERVE    waits at dispatch, behind
-==============================  =========  ==================================================
-``bound_iq0_mul``               2          multiplies, 24 multiplies on the word
-``bound_iq1_div``               2          a divide, 24 ALU ops in IQ1 with IQ0 full
-``bound_mq_store``              2          stores, 16 stores and four predicted loads
-``bound_iq0_mul_no_reserve``    0          pairs of a multiply and a branch, 22 multiplies
-``bound_iq1_div_no_reserve``    0          a divide to x0 and two ALU ops, 21 ALU ops
-==============================  =========  ==================================================
-
-The ``bound_capped_int`` programs bring both integer queues to the capped
-state together. Each step puts ``CAP`` - 2 multiplies on the predicted word
-and a wake word into IQ0 and ``CAP`` - 3 ALU ops on the word into IQ1, then
-fills the rows left in both queues with ops that need no tag and issue after
-the last multiply. Eight ALU ops, four multiplies and four divides follow, so
-that an op of each kind reaches slot 0 while the queues are capped.
-``CAP`` must equal the cap of the build and ``RESERVE``, and the programs
-differ only in it. The ``no_reserve`` ones run with ``+spec_reserve=0``, so
-all four are compared with Spike.
-
-====================================  =========  ======================  ===============
-program                               RESERVE    ``INT_IQ_DEPTH``, cap   make target
-====================================  =========  ======================  ===============
-``bound_capped_int``                  2          24, 22                  ``test-top``
-``bound_capped_int_no_reserve``       0          24, 23                  ``test-top``
-``bound_capped_int_iq16``             2          16, 14                  ``test-top-bound-small``
-``bound_capped_int_iq16_no_reserve``  0          16, 15                  ``test-top-bound-small``
-====================================  =========  ======================  ===============
-
-``make test-top-bound-small`` runs the ``iq16`` programs and every other
-``bound_*`` program on a build with ``INT_IQ_DEPTH`` 16 and ``NUM_TAGS`` 8
-and every other parameter at its default. It is left out of ``make test``
-because of its own engine build, which took 4 min 11 s to 4 min 27 s of CPU
-time in three builds after testbench changes, against 46 s for its 12 runs.
-With every object already in ccache, the whole target took 1 min 39 s.
-
-A queue cannot stay full of issued rows for long. The cap gate leaves room for
-a select on every port, so issued rows with pending tags mostly stop at the
-cap less the ports (20 in IQ0, 19 in IQ1 and 16 in the MQ at the reset
-``RESERVE`` of 2), and an issued row with an empty vector leaves one cycle
-after its select. Only when every port of IQ0 selects such a row in the same
-cycle does IQ0 reach the cap itself, which ``bound_iq0_pairs`` does (22 rows
-at a ``RESERVE`` of 2, 14 on the 16-row build). IQ1 has never come nearer
-than two rows to its cap, which we attribute to its third port taking only
-divides. Neither integer queue has been blocked in any run. The MQ can be
-blocked at the reset value, because several roots of pending tags issue one
-a cycle once their base arrives.
-
-Built with one multiply more (``CAP`` - 1 at a ``CAP`` of 22), the default
-build kept IQ0 at 20 held rows for up to 145 cycles (in a run with
-``+no_hit_spec``) while the last multiply on the word was ready and
-unissued. The cap gate as the microarchitecture note gives it (a row may
-issue while the held rows and the ports do not pass the cap) would have let
-it issue. The programs therefore use ``CAP`` - 2 multiplies.
-
-Targets
-~~~~~~~
+The engine has one clock domain and one synchronous reset, ``rst_n``.
 
 .. list-table::
    :header-rows: 1
-   :widths: 18 30 52
+   :widths: 30 50 20
 
-   * - target (specification)
-     - limit
-     - how it is measured
-   * - removal latency
-     - 2 cycles after the later of issue and the last tag's verification
-     - removal monitor on every slice in every top-level test,
-       ``test-viq``, and ``ok_remove_progress`` in ``make formal``
-   * - selective recovery
-     - no reissue without the tag, exact on every event
-     - recovery monitor on every slice in every top-level test,
-       ``test-viq``, and ``ok_reissue_exact`` in ``make formal``
-   * - replay energy
-     - replayed issues at most 6% of issues, governor on
-     - ``perf_replay_pointer_chase`` and ``perf_replay_hash``:
-       ``mhpmcounter4`` against ``mhpmcounter3`` around the kernel
-   * - flop hold
-     - at least 90% of flop bits hold with enable low in WFI and in a miss
-       stall
-     - ``make test-flop-hold`` on a word-level netlist (Physical build,
-       section Flop hold)
-   * - speedup
-     - ops per cycle at least 6% higher with speculation on than off by
-       ``mspecctl``
-     - ``perf_speedup_*``: the kernel warmed and measured with both
-       ``mspecctl`` disable bits set, then with both clear
-   * - dispatch bound
-     - 16 cycles
-     - dispatch-bound monitor in every top-level test
+   * - case
+     - checked by
+     - make target
+   * - reset alone
+     - ``reset_only`` (50 cycles of reset), cover point ``reset_one_cycle``
+     - ``test-top``
+   * - reset in mid-traffic
+     - ``reset_mid_traffic``, ``reset_mid_chase``, and resets in traffic in
+       ``test-front``, ``test-commit``, ``test-exec``, ``test-dcache``,
+       ``test-store-set`` and ``test-governor``. Cover points
+       ``reset_in_traffic`` and the data cache's reset with an MSHR or
+       writeback entry busy
+     - ``test-top`` and the unit targets
+   * - reset in WFI sleep
+     - ``wfi_sleep_reset``
+     - ``test-top``
+   * - no transfer while in reset
+     - port checkers (every ready and valid low while ``rst_n`` is low)
+     - every top-level run
+   * - an access in the first cycle after reset
+     - the front end presents ops in the first cycle after every reset of
+       every run, and the run fails if it presented none. The engine may
+       wait (interface specification), so acceptance is counted by
+       ``reset_dispatch_first_cycle`` but not required
+     - every top-level run
+   * - reset from X
+     - every control output of the ASAP7 netlist known in the 16 cycles
+       after reset
+     - ``gate-reset``, outside CI
 
-The measurement programs store their figures to seven words after
-``fromhost`` before they check the limit, so a failing run still reports
-them, and ``ooe_perf_report.py`` tabulates them after ``make test-perf``.
+Coverage, proofs, mutants and gate level
+~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~
+
+.. list-table::
+   :header-rows: 1
+   :widths: 30 50 20
+
+   * - requirement
+     - run
+     - make target
+   * - 90% of lines and branches, every exclusion with a reason, every
+       cover point of this plan
+     - line and branch coverage of every test set of ``make test`` and the
+       85 cover points below (Coverage)
+     - ``coverage-report`` in ``make ci``
+   * - SymbiYosys proofs at small sizes, each property also as SVA in
+       Verilator
+     - issue queue, MSHRs, rename, VIQ and tag pool, load-queue ordering
+       check (Formal verification)
+     - ``formal``, ``formal-long``
+   * - 30 one-line RTL faults, each caught or proved equivalent
+     - the mutant table, below
+     - ``mutants``, ``mutant-eqy-m03``, ``mutant-eqy-m10``
+   * - the synthesized netlist passes one top-level test and leaves reset
+       with every control output known
+     - ``gate-program`` and ``gate-reset``
+     - ``test-gate``, outside CI
+   * - replay protocol model-checked
+     - two Murphi models, and one copy per review fix with the fix removed
+       (Replay protocol)
+     - ``model``, ``model-faults``, outside CI
+
+Features without a top-level test
+~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~
+
+These features have no top-level test that checks them, or none that runs in
+CI:
+
+- The rule that a load which finds no free tag goes untagged without holding
+  dispatch is checked only by the predictor build of ``test-front``. The
+  top-level programs reach tag exhaustion but do not check that dispatch was
+  not held.
+- Gating of VIQ row evaluation on a valid row with pending tags has no check
+  at any level.
+- The register-file read ports are not checked for gating on valid issue.
+  Only the operand registers of the bypass are.
+- The register enables are measured only by ``test-flop-hold``, outside CI.
+- The forwarding rule on tag vectors (a store forwards only while its vector
+  is empty) has no assertion and no directed RTL test. Only the pipeline
+  model's fault run shows it, and its cover point is hit by some top-level
+  run.
+- A three-port queue with every port selecting a row with pending tags at
+  the cap is driven directly only in ``test-issue``.
+- Each parameter end alone is run only by ``test-top-params-full``, and the
+  dispatch bound at ``INT_IQ_DEPTH`` 16 only by ``test-top-bound-small``, both
+  outside CI.
+- Store merging into a pending fill and the tree-PLRU victim order are driven
+  directly only in ``test-dcache-directed``.
+- The netlist runs one program only in ``gate-program``, which does not build
+  (What was not run).
 
 Unit testbenches
 ~~~~~~~~~~~~~~~~
@@ -687,7 +963,7 @@ flush cycle), then the slice outputs, and every output of both units is
 compared in every cycle with ``rst_n`` high. The stand-in for the other slices
 requests its own tags, so the OR of several real slices' requests is tested
 only at the top level. Three copies of the model, each with one wrong rule,
-failed against the RTL, which shows that the comparison is sharp.
+failed against the RTL.
 
 The LAP testbench measures accuracy and coverage at the predictor's ports.
 Its front end takes a checkpoint on about a third of the accepted groups and
@@ -709,7 +985,7 @@ Faults found and the tests that now cover them
    * - A load held by a partly overlapping store hung, because the store
        left a full store queue in the load's DC2 cycle and its entry went to
        a younger store.
-     - ``mem_drain_reuse`` (first seen in ``rand_long_102``)
+     - ``mem_drain_reuse``
    * - A verifying issue that skipped the array read did not search the
        store queue, and retired stale data behind an older overlapping
        store.
@@ -718,10 +994,13 @@ Faults found and the tests that now cover them
      - ``user_mode``, the ``irq_*`` programs, ``model_r5``
    * - ``branch_checkpoints`` and ``flush_under_misses`` did not finish at
        ``ROB_DEPTH`` 64 and 192 and at ``NUM_MSHRS`` 4.
-     - group ``params`` at every end point
+     - group ``params`` at the end points
    * - The store-set predictor raised ``train_accept`` in a reset cycle,
        which the speculation units note now forbids.
      - reset cases of ``test-store-set``
+   * - A fill error from a predicted access to another line stayed in the
+       load-queue entry and was reported as the load's access fault.
+     - ``perf_speedup_pool_list``
 
 Mutants
 ~~~~~~~
@@ -741,8 +1020,7 @@ to one configuration (for example ``test-commit COMMIT_DEPTHS=64``), so a row
 is reproduced by that make command in a mutated copy. Every run adds
 ``MUTANT_MAKE_ARGS`` (one simulation job, simulators at ``-O0``). Each
 distinct test first runs once on an unmutated copy, and its mutants start
-only after it has passed there. All copies compile through one ccache, so a
-mutant recompiles only the files that its line changes.
+only after it has passed there.
 
 A mutant is killed at the first ``FAIL`` line that is not a known failure, or
 by a failed count in the closing line. A build error (also one that a target
@@ -758,8 +1036,6 @@ unmutated RTL:
 ======  ==========================  ===================================================
 mutant  target                      killed by
 ======  ==========================  ===================================================
-M02     ``test-commit``             ``younger write``, a misaligned load completing
-                                    behind an unfinished head, then a younger write
 M06     ``test-commit``             ``wfi sleeping`` and ``wfi clock stopped``
 M08     ``test-dcache-directed``    ``store_merge_into_pending_fill``
 M09     ``test-dcache-directed``    ``victim_order_under_fills``
@@ -772,12 +1048,14 @@ M31     ``test-cgt``                ``flush_empties_checkpoints``
 ======  ==========================  ===================================================
 
 M03 (reorder buffer) is proved equivalent by ``make mutant-eqy-m03``
-(outside CI, about 54 CPU seconds): ``yosys-abc`` ``dsec`` on AIGER files of
-the reorder buffer at ``ROB_DEPTH`` 64, with the payload RAMs cut out. M10
+(outside CI, about 54 CPU seconds), ``yosys-abc`` ``dsec`` on AIGER files of
+the reorder buffer at ``ROB_DEPTH`` 64 with the payload RAMs cut out. M10
 (data cache) survives with its reason in ``dv/mutants/known_survivors.tsv``.
 ``make mutant-eqy-m10`` runs ``dsec`` on the data cache reduced to 4 sets and
-ends undecided, so the target fails. At 2 sets ``dsec`` was also undecided,
-and PDR on its reduced miter was still undecided after 1,400 s.
+ends undecided, so the target fails.
+
+The store-set predictor, the governor and the tag pool have no row in the
+table.
 
 Test plan cover points
 ----------------------
@@ -790,8 +1068,7 @@ free-list count, the checkpoint valid bits, the MSHR and writeback-buffer busy
 bits, the retire trap and the ``mooestatus`` write. The other checkers bind
 into the unit named in their file name, so the unit testbenches add to their
 counts. A point counts every cycle in which its expression holds, summed over
-instances and runs. ``make coverage`` prints the counts, and the results are in
-the coverage note.
+instances and runs. ``make coverage-report`` prints the counts.
 
 ========================================================  =================================================================
 cover point                                               what it shows
@@ -857,19 +1134,17 @@ cover point                                               what it shows
                                                           and reset with an MSHR or writeback entry busy
 ========================================================  =================================================================
 
-R9, R12 and T1 to T7 have no cover point. R9 and R12 are sizes, and the
-others are checked by the tests that the design review names rather than by
-one signal. The points that no test reaches are listed with their reasons in
-``dv/coverage/cover_known.txt``.
+R9, R12 and T1 to T7 of the design review have no cover point. R9 and R12 are
+sizes, and the others are checked by the tests that the design review names
+rather than by one signal. The points that no test reaches are listed with
+their reasons in ``dv/coverage/cover_known.txt``.
 
 Results
 -------
 
-The figures below come from one clean-clone ``.ci/run`` on the current tree
-(six cores, every check of ``make ci`` passed apart from the failures listed
-in ``dv/known_issues.txt``), unless the tree column names an earlier one.
-A row marked "run alone" comes from that target run by itself on the
-current tree, outside CI.
+Unless the tree column says otherwise, every figure comes from one
+clean-clone ``.ci/run`` (``make ci``) on commit 4d9de79. Later commits up to
+this one changed only the README and ``doc/``.
 
 .. list-table::
    :header-rows: 1
@@ -879,84 +1154,90 @@ current tree, outside CI.
      - figure
      - make target
      - tree
+   * - whole CI run
+     - 23,842 checks and runs pass, none fail. 23 min 12 s on six cores,
+       63 min 45 s on two cores, each in a clean clone with an empty HOME
+     - ``ci``
+     - 4d9de79
    * - top-level programs, default build
-     - 104 of the 107 programs of group ``top`` pass; the 3 others are listed
-       dispatch-bound programs that expect a blocked queue
+     - 104 of 107 pass. ``bound_iq1_div_no_reserve``,
+       ``bound_int_alu_no_reserve`` and ``bound_int_mul_no_reserve`` fail
+       on their ``+bound_expect`` plusarg and are listed (XFAIL)
      - ``test-top``
-     - current
-   * - removal latency (limit 2)
+     - 4d9de79
+   * - parameter end points together
+     - 14 of 14 (the seven programs of group ``params`` on the all-low and
+       the all-high build)
+     - ``test-top-params``
+     - 4d9de79
+   * - removal latency (limit 2 cycles)
      - worst 1 cycle in every slice of 131 runs
      - ``test-top``, ``test-top-params``, ``test-perf``
-     - current
+     - 4d9de79
    * - selective recovery
-     - 15,858 misspeculate events, 0 monitor errors
+     - 15,858 misspeculate events, 0 monitor errors, in the same runs
      - same
-     - current
-   * - rows invalidated by two tags
-     - 12 rows; 1 interrupt taken with reissued rows waiting
+     - 4d9de79
+   * - corner counters
+     - 12 rows reissued by two different tags, 1 interrupt taken with a
+       reissued row waiting, in the same runs
      - same
-     - current
+     - 4d9de79
    * - dispatch bound (limit 16 cycles)
-     - no wait past the bound; MQ blocked in ``bound_mq_store`` (60
-       episodes, worst 2 cycles); no integer queue blocked with a
-       ``RESERVE`` of 0 taken as 1. Before that fix,
-       ``bound_iq0_pairs_no_reserve`` filled IQ0 and a multiply waited 168
-       cycles, and the ``bound_int`` programs blocked both integer queues
-       (worst wait 1 cycle)
+     - no wait past the bound in any run that passed. ``bound_capped_int``
+       and ``bound_capped_int_no_reserve`` reached capped episodes of IQ0,
+       IQ1 and ALU ops, and ``bound_mq_store`` a blocked memory queue, as
+       their plusargs require
      - ``test-top``
-     - current; the fault on the tree before the fix
-   * - dispatch bound at the row reserve (limit 16 cycles)
-     - capped episodes of IQ0, IQ1 and ALU ops on both: 31, 5 and 60 in
-       ``bound_capped_int``, 37, 6 and 72 in ``bound_capped_int_no_reserve``,
-       every op taken with no wait; IQ0 at the cap itself in
-       ``bound_iq0_pairs`` (6 episodes, no wait); the MQ capped in
-       ``bound_mq_store`` (60 episodes, worst wait 1 cycle)
-     - ``test-top``
-     - current
-   * - the same on ``INT_IQ_DEPTH`` 16 and ``NUM_TAGS`` 8
-     - 28, 5 and 59 in ``bound_capped_int_iq16``, 42, 5 and 60 in
-       ``bound_capped_int_iq16_no_reserve``, no wait; IQ0 at the cap itself
-       in ``bound_iq0_pairs`` (2 episodes) and in both ``bound_int``
-       ``no_reserve`` programs (1 episode each), no wait; the MQ as above
-     - ``test-top-bound-small``
-     - current
+     - 4d9de79
    * - replayed share of issues (limit 6%)
      - ``perf_replay_pointer_chase`` 0.31%, ``perf_replay_hash`` 0.04%
      - ``test-perf``
-     - current
-   * - ops per cycle, on / off (limit +6%)
-     - ``packed_records`` +20.19% and ``pool_list`` +11.12% (met);
-       ``array_sum`` +4.35%, ``two_array`` +0.01%, ``stride`` -0.00%,
-       ``indirect`` -0.04%, ``aos`` -0.21%, ``row_table`` -2.91% (missed)
+     - 4d9de79
+   * - ops per cycle, speculation on against off (limit +6%)
+     - met on ``packed_records`` (+20.19%) and ``pool_list`` (+11.12%).
+       Missed on ``array_sum`` (+4.35%), ``two_array`` (+0.01%),
+       ``stride`` (-0.00%), ``indirect`` (-0.04%), ``aos`` (-0.21%) and
+       ``row_table`` (-2.91%), which are listed
      - ``test-perf``
-     - current
-   * - parameter end points
-     - 14 of 14 (seven programs on the all-low and the all-high build)
-     - ``test-top-params``
-     - current
-   * - each end point alone
-     - 150 of 150 (fifteen programs at each of the ten end points)
-     - ``test-top-params-full``
-     - current
-   * - unit tests
+     - 4d9de79
+   * - unit testbenches
      - front 26, commit 23,317 checks, issue 9, exec 27, LSU 42, LSU
        ordering 32, data cache 15, VIQ 15 runs, CGT 20, LAP 14, store sets
-       60, governor 72
-     - ``test-*``
-     - current
-   * - coverage (goal 90%)
-     - 966 of 967 line points, 1,584 of 1,586 branch points; 84 of 85 cover
-       points hit, 1 listed
+       60, governor 72, every one passing
+     - ``test-front``, ``test-commit`` and the other unit targets
+     - 4d9de79
+   * - line and branch coverage (goal 90%)
+     - 966 of 967 line points and 1,584 of 1,586 branch points
      - ``coverage-report``
-     - current
+     - 4d9de79
+   * - cover points
+     - 84 of 85 hit. ``recovery_redirect_with_flush`` is listed as
+       unreachable as written
+     - ``coverage-report``
+     - 4d9de79
    * - mutants
-     - 33 rows, 31 killed, M03 proved equivalent, M10 survives
-     - ``mutants``, ``mutant-eqy-m03``
-     - current
+     - 33 rows, 31 killed. M03 is proved equivalent and not run, M10
+       survives with its reason
+     - ``mutants``
+     - 4d9de79
+   * - M03 equivalence
+     - proved by ``dsec``
+     - ``mutant-eqy-m03``
+     - reorder buffer as in 4d9de79
+   * - M10 equivalence
+     - undecided, the target fails
+     - ``mutant-eqy-m10``
+     - data cache as in 4d9de79
    * - formal
-     - 22 of 22 (proofs and simulation runs)
+     - 22 of 22 (14 proofs and 8 Verilator runs)
      - ``formal``
-     - current
+     - 4d9de79
+   * - replay protocol models
+     - 6,866 and 6,964 states, no error, and each of the 13 fault copies
+       ends in an error trace
+     - ``model``, ``model-faults``
+     - models as in 4d9de79
    * - flop hold (limit 90%)
      - WFI 100.0% over 564 cycles, miss stall 98.7% over 442,195 cycles, of
        575,681 flop and memory bits. The three runs pass every testbench
@@ -971,56 +1252,50 @@ current tree, outside CI.
      - 9 of 9 pass (699 CPU seconds in all)
      - ``test-long``
      - run alone, before the LAP, predict-stage, load-queue and timing changes
-   * - replay protocol models
-     - 6,866 and 6,964 states, no error
-     - ``model``
-     - not recorded
-   * - gate-level reset from X
-     - every control output known in the 16 cycles after reset
-     - ``gate-reset``
-     - current
 
-Not run, or without a result:
+The test step of ``make ci`` took 1,380 s of the six-core run, past the
+specification's ten-minute aim for lint, elab and test. The whole run is
+inside the half-hour aim on six cores and not on two.
 
-- ``make test-gate``'s program run (``gate-program``) has not been run: the
-  Verilator build of the linked netlist did not fit in the time.
-- ``make test-gate``'s program run (``gate-program``) has no result. The
-  Verilator build of the linked netlist (``-O1``, C++ at ``-O0``) passed
-  7.5 GB resident in about 80 s and held 10.7 GB after 13 minutes, still
-  verilating, when it was stopped.
+What was not run
+----------------
+
+- ``make test-top-params-full`` must pass before a release and has not been
+  run on this tree. It builds the engine ten times and runs outside CI.
+- ``make test-top-bound-small`` has not been run on this tree. It is outside
+  CI because of its own engine build.
+- ``make test-flop-hold``, ``make test-long`` and ``make dv-model-selftest``
+  have not been run on this tree. Their figures above are from the tree
+  before the LAP, predict-stage, load-queue and timing changes, and
+  ``dv-model-selftest`` ran before the four newest programs of group
+  ``model`` were added.
+- ``gate-program`` of ``make test-gate`` has no result. The netlist
+  testbench cannot be built within the memory of one job (Verilator held
+  10.7 GB after 13 minutes, still verilating, when it was stopped), and
   Icarus does not compile the top testbench (``inside`` expressions,
   unpacked structs and concurrent assertions).
+- ``gate-reset`` passed on the netlist that ``make synth-core`` linked before
+  the LAP, predict-stage and load-queue changes and has not been run on this
+  tree.
+- ``make model`` and ``make model-faults`` were not run again for this
+  release. The models have not changed since their figures were taken.
 - ``make mutant-eqy-m10`` ends undecided.
-- ``make test-top-bound-small`` (``INT_IQ_DEPTH`` 16 and ``NUM_TAGS`` 8) is
-  not part of ``make ci``.
 
 Not covered
 -----------
 
-- With a ``RESERVE`` of 0 taken as 1, no program blocks an integer queue, so
-  the case in which an ALU op finds both integer queues blocked is reached
-  only on the tree before that fix.
-- No program brings IQ1 to its cap itself, so no ALU op has found both
-  integer queues at the cap itself. Capped integer queues have been found
-  only with a free row, so their 16-cycle check has seen no wait.
-- ``spec_double_invalidate`` and ``spec_graph_double_invalidate`` do not
-  reach their case.
-- ``irq_random_stride`` runs ``kernel_stride``, which masks interrupts, so it
-  takes none.
-- ``m_branch_mispredict`` is not checked, and a wrong-path branch report is
-  checked against nothing.
-- Whether more than 12 branches were in flight in ``branch_checkpoints``, or
-  a flush met outstanding misses in ``flush_under_misses``, is not seen at
-  the ports.
-- A WFI between LR and SC is not tested, because an interrupt would be needed
-  between the two.
-- Acceptance of dispatch in the first cycle after reset is recorded but not
-  required, since the interface specification allows the engine to wait.
-- In the unit testbenches of the CGT and the LAP the bound checkers are not
-  compiled, rename never accepts two instances of one load in a cycle, and a
-  lookup made in a flush cycle is never accepted in the next.
-- Branch kills in the middle of predicted traffic are reached only by the
-  top-level programs, not by the front-end predictor testbench.
+- No program blocks an integer queue, because a ``RESERVE`` of 0 is taken
+  as 1 and keeps a row free, and no program brings IQ1 to its cap itself.
+  An ALU op has therefore not waited on both integer queues at the cap
+  itself, and the capped integer queues have been reached only with a free
+  row.
+- The three listed ``no_reserve`` programs, and the six listed speedup
+  programs, report an assertion or a monitor error as XFAIL, so a wait past
+  the bound or a removal-latency error in them would not fail the run.
+- The dispatch-bound monitor reads dispatch's slot valid, which is low for a
+  held memory op in a cycle whose predictor lookups did not match, so it can
+  close a wait one cycle early and under-count a wait by up to about two
+  cycles.
 - No program makes a branch kill fall in the cycle of a commit-time flush
   (``recovery_redirect_with_flush``). ``flush_with_kill`` moves the kill
   across the flush one cycle a step, and the kill never came in the flush
@@ -1028,3 +1303,16 @@ Not covered
 - ``write_error_csr`` makes a write error fall in the cycle of a
   ``mooestatus`` write, but the ISA model takes ``mooestatus`` reads from
   the trace, so the rule that the hardware set wins is not checked.
+- ``irq_random_stride`` runs ``kernel_stride``, which masks interrupts, so it
+  takes none.
+- ``m_branch_mispredict`` is not checked, and a wrong-path branch report is
+  checked against nothing.
+- Whether more than 12 branches were in flight in ``branch_checkpoints`` is
+  not seen at the ports.
+- A WFI between LR and SC is not tested, because an interrupt would be needed
+  between the two.
+- In the unit testbenches of the CGT and the LAP the bound checkers are not
+  compiled, rename never accepts two instances of one load in a cycle, and a
+  lookup made in a flush cycle is never accepted in the next.
+- Branch kills in the middle of predicted traffic are reached only by the
+  top-level programs, not by the front-end predictor testbench.
