@@ -122,8 +122,9 @@ Findings
        MSHR or the writeback buffer. ``flush_under_misses`` and
        ``slow_l2_flush`` in ``make test-top`` flush at commit with fills and
        writebacks outstanding, and the L2 model fails a reused read ID or a
-       read of a line with a write outstanding. Whether a flush met an
-       outstanding miss in a given run is not counted.
+       read of a line with a write outstanding. The cover point
+       ``review_r6_flush_with_fill_and_writeback``, bound into the engine
+       top, is hit by the top-level runs of ``make ci``.
      - met
    * - R7
      - IQ1 has three ports. With 21 of 22 capped rows used, all three ports
@@ -136,12 +137,14 @@ Findings
      - ``ok_reserve_cap`` in ``make formal`` at 4 and 6 rows with 2 ports.
        The three-port queue only in ``make test-issue`` (cap blocks with
        every port selecting). ``make model-faults``. The dispatch-bound
-       monitor runs in every ``make test-top`` program. The
-       ``bound_capped_int`` programs hold both integer queues at their caps
-       with an ALU op waiting, at ``RESERVE`` 0 and 2, in ``make test-top``
-       and at ``INT_IQ_DEPTH`` 16 with ``NUM_TAGS`` 8 in ``make
-       test-top-bound-small``, with no wait past the bound. IQ1 stops short
-       of its cap itself, and no capped episode has yet waited.
+       monitor runs in every ``make test-top`` program.
+       ``bound_capped_int`` and ``bound_capped_int_no_reserve`` bring both
+       integer queues to the capped state with an ALU op at dispatch, at
+       ``RESERVE`` 2 and 0, and pass in ``make test-top``. Their
+       ``INT_IQ_DEPTH`` 16 forms run in ``make test-top-bound-small``, which
+       has not been run on the current RTL. No program brings IQ1 to its
+       cap itself, and the three listed ``no_reserve`` programs that expect
+       a blocked integer queue would report a wait past the bound as XFAIL.
      - partly met
    * - R8
      - A row wins the load port before its predicted access. Its check
@@ -166,8 +169,9 @@ Findings
        slices.
      - ``make synth-regfile_slice``: 27,853 cells a slice after ASAP7
        synthesis, within the 50,000-cell budget. No slice has been placed.
-       A one-bit slice reached global route with positive slack, and
-       detailed routing did not converge (``make pnr``).
+       A one-bit slice on older RTL (``make pnr-regfile_slice`` with
+       ``SLICE_W`` 1) was stopped in the detailed router with violations
+       left.
      - partly met
    * - R10
      - The context component of the address predictor needs a second table
@@ -191,10 +195,12 @@ Findings
        ``store_drain_merging`` in ``make test-lsu``, and the ``base_ready``
        case of the predictor build of ``make test-front``.
        ``spec_governor_throttle`` in ``make test-top`` for the store-queue
-       search of a skipped read. The outcome the finding is about is not
-       met: ``make test-perf`` measures speculation on at -2.1% to +2.8%
-       against off on the five strided programs, and the cause has not been
-       analysed.
+       search of a skipped read. The outcome the finding is about is met
+       only in part. ``make test-perf`` measures speculation on against off
+       at -2.91% (``row_table``) to +20.19% (``packed_records``) on the
+       eight strided programs and meets the 6% limit on two of them. The
+       limit of each program is in Performance, section What limits each
+       program.
      - partly met
    * - R12
      - Rename with graph checkpoints and the load-store unit are near the
@@ -205,9 +211,13 @@ Findings
        units, and the store queue, issue queues, data cache, integer
        cluster and front end are split further along module boundaries.
      - ``make synth-<unit>``: every unit is within 50,000 cells at the
-       default build except the load queue (102,784), placed at a depth of
-       16, and the commit unit at ``ROB_DEPTH`` 192 (60,512). No full-size
-       unit has been placed (``make pnr``).
+       default build except the load queue (102,784), which is taken to
+       place and route at a depth of 16 (38,712), and the commit unit at
+       ``ROB_DEPTH`` 192 (60,512). ``make pnr`` has placed and routed the
+       tag pool, the scoreboard and the store queue's forwarding search
+       (``sq_forward``). The graph table, the load queue, the store-set
+       predictor and the other parts of the store queue have not been
+       placed.
      - partly met
    * - S1
      - A store holding tag T1 forwards wrong data to a younger untagged
@@ -220,9 +230,13 @@ Findings
        an overlapping load waits as a blocked forward. A reissued store
        clears its address and data valid bits.
      - ``make model-faults`` (case (a)). The store-queue vector checker
-       asserts both rules in every ``make test-top`` program. ``model_a``
-       is built around the case, but whether it reaches it is not counted.
-       No unit test of the load-store unit forwards from a tagged store.
+       asserts in every ``make test-top`` program that a misspeculated
+       entry drops its address valid bit. No assertion checks the
+       forwarding rule, and no unit test of the load-store unit gives a
+       store a tag vector. ``model_a`` is built around the case. The cover
+       point ``review_s1_forward_blocked_by_tagged_store`` is hit in ``make
+       ci``, so a top-level run reaches a blocked forward, but which one is
+       not recorded.
      - partly met
    * - S2
      - A predicted load whose data comes from its real access wakes a
@@ -311,9 +325,9 @@ against the RTL named in the fix column.
        wakeup. The text now names the fields kept with the row:
        destination, ROB index, head-only bit, branch mask, own tag and
        vector.
-     - Predicted loads in every ``make test-top`` program, checked by the
-       ISA model. No directed test of a verifying issue that misses after a
-       matching predicted access.
+     - The predicted loads of the ``make test-top`` programs, checked by
+       the ISA model. No directed test of a verifying issue that misses
+       after a matching predicted access.
      - partly met
    * - T2
      - A store's read of the job tag copy falls in the cycle of a fill's
@@ -354,9 +368,12 @@ against the RTL named in the fix column.
        rename-checkpoint gates.
      - low
      - The figures are stated as measured before that change.
-     - ``make test-flop-hold`` has not been run since the rename
-       checkpoints were gated.
-     - not met
+     - ``make test-flop-hold`` was run after the rename checkpoints were
+       gated (575,681 flop and memory bits, WFI 100.0%, miss stall 98.7%),
+       but before the LAP, predict-stage, load-queue and timing changes.
+       Physical build, section Results of the flop-hold count, still gives
+       the run before the gating. No figure of the current RTL exists.
+     - partly met
    * - T6
      - The rename proof clocks the checkpoint copies with the gate's
        enable, so the gate itself is not in the proof.
@@ -376,3 +393,10 @@ against the RTL named in the fix column.
      - ``make test-store-set`` (back-to-back trainings and clears) checks
        the behaviour against its model.
      - not met
+
+Status
+------
+
+Of the 25 findings, 13 are met (R1 to R6, R8, R10 and S2 to S6), 10 are
+partly met (R7, R9, R11, R12, S1, T1, T2, T4, T5 and T6) and 2 are not met
+(T3 and T7).
