@@ -1086,8 +1086,6 @@ cover point                                               what it shows
 ``corner_interrupt_with_reissue_pending``                 an interrupt taken while a reissued row has not been selected again
 ``review_r1_failing_load_destination_unavailable``        a misspeculate from the memory slice with a register marked
                                                           unavailable in the same cycle
-``review_r2_misspeculate_kills_in_flight``                an op in execute holds the tag that misspeculates (cannot hold
-                                                          as written, see the coverage note)
 ``review_r2_alu_result_killed``                           an ALU result register holds the tag that misspeculates
 ``review_r2_queued_result_killed``                        a divide-queue entry holds the tag that misspeculates
 ``review_r4_store_search_finds_load_in_dc2``              a store's ordering search marks the load that is in DC2
