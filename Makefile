@@ -163,22 +163,15 @@ mutants:
 	  --make-args '$(MUTANT_MAKE_ARGS)'
 
 # EQUIVALENCE PROOFS
-# Mutants that no test can kill are proved equivalent with yosys-abc dsec on
-# the AIGER netlists of the original and the mutated unit, outside CI.
+# Mutants that no test can kill are proved equivalent outside CI. M03 is
+# proved with yosys-abc dsec on the AIGER netlists of the original and the
+# mutated unit.
 MUTANT_EQY_FILE_m03 := ooe_rob.v
-MUTANT_EQY_FILE_m10 := ooe_dcache_tags.v
 
-# The data cache is proved at 4 sets, read through a copy of the definitions.
-MUTANT_EQY_PREP_m10 := mkdir -p build/eqy/m10/include && cp rtl/include/*.vh build/eqy/m10/include/ && \
-	sed -i -e 's/^`define OOE_DC_SETS .*/`define OOE_DC_SETS 4/' \
-	  -e 's/^`define OOE_DC_INDEX_W .*/`define OOE_DC_INDEX_W 2/' \
-	  -e 's/^`define OOE_DC_TAG_W .*/`define OOE_DC_TAG_W 32/' build/eqy/m10/include/ooe_defs.vh
-
-mutant-eqy-m03 mutant-eqy-m10: mutant-eqy-%:
+mutant-eqy-m03: mutant-eqy-%:
 	@mkdir -p build/eqy/$*
 	@rm -f build/eqy/$*/gold.aig build/eqy/$*/gate.aig
 	python3 dv/mutants/ooe_run_mutants.py --write $(shell echo $* | tr a-z A-Z) build/eqy/$*/$(MUTANT_EQY_FILE_$*)
-	$(if $(MUTANT_EQY_PREP_$*),$(MUTANT_EQY_PREP_$*))
 	TMPDIR=/tmp $(YOSYS) -q -l build/eqy/$*/yosys.log -s dv/mutants/eqy/$*.ys > /dev/null \
 	  || { tail -n 20 build/eqy/$*/yosys.log; echo "mutant-eqy-$*: 0 passed, 1 failed"; exit 1; }
 	cd build/eqy/$* && yosys-abc -c "dsec gold.aig gate.aig" > dsec.log 2>&1; cd $(CURDIR); \
@@ -188,3 +181,46 @@ mutant-eqy-m03 mutant-eqy-m10: mutant-eqy-%:
 	  else \
 	    echo "mutant-eqy-$*: 0 passed, 1 failed"; exit 1; \
 	  fi
+
+# M10 is proved in two parts, each at the default geometry and at 4 sets. A
+# miter of the tag block and its mutant is proved by k-induction, with every
+# output equal except the dirty bits of invalid ways. An equivalence check
+# then shows that the sequencer ignores those bits, against a copy of it
+# whose job_dirty port is masked with job_valid.
+MUTANT_EQY_TIMEOUT ?= 1200
+M10_DIR := build/eqy/m10
+M10_CTRL_FILES := dv/mutants/eqy/ooe_dcache_tags_sizes.vh rtl/dcache/ooe_dcache_ctrl.v \
+	$(M10_DIR)/ooe_dcache_ctrl_masked.v --top ooe_dcache_ctrl --top ooe_dcache_ctrl_masked
+
+mutant-eqy-m10:
+	@rm -rf $(M10_DIR) && mkdir -p $(M10_DIR)
+	python3 dv/mutants/ooe_run_mutants.py --write M10 $(M10_DIR)/ooe_dcache_tags.v
+	sed 's/^module ooe_dcache_tags (/module ooe_dcache_tags_mutant (/' $(M10_DIR)/ooe_dcache_tags.v \
+	  > $(M10_DIR)/ooe_dcache_tags_mutant.v
+	sed -e 's/^module ooe_dcache_ctrl #(/module ooe_dcache_ctrl_masked #(/' -e 's/ job_dirty,$$/ job_dirty_port,/' \
+	  -e '0,/^);$$/s//);\n\n  wire [`OOE_DC_WAYS-1:0] job_dirty = job_dirty_port \& job_valid;/' \
+	  rtl/dcache/ooe_dcache_ctrl.v > $(M10_DIR)/ooe_dcache_ctrl_masked.v
+	@passed=0; failed=0; \
+	for task in sets4_kind sets64_kind; do \
+	  start=$$(date +%s); \
+	  timeout $(MUTANT_EQY_TIMEOUT) $(SBY) -f -d $(M10_DIR)/$$task dv/mutants/eqy/m10.sby $$task \
+	    > $(M10_DIR)/$$task.log 2>&1; \
+	  status=$$(awk '{ print $$1; exit }' $(M10_DIR)/$$task/status 2>/dev/null); \
+	  echo "$${status:-ERROR} m10.tags_$$task $$(( $$(date +%s) - start ))s"; \
+	  if [ "$$status" = PASS ]; then passed=$$((passed + 1)); \
+	  else failed=$$((failed + 1)); tail -n 5 $(M10_DIR)/$$task.log; fi; \
+	done; \
+	for size in sets4 sets64; do \
+	  start=$$(date +%s); \
+	  if [ $$size = sets4 ]; then define="-D OOE_DC_SMALL"; else define=""; fi; \
+	  if TMPDIR=/tmp timeout $(MUTANT_EQY_TIMEOUT) $(YOSYS) -q -l $(M10_DIR)/ctrl_$$size.log \
+	      -p "read_slang --single-unit $$define -I rtl/include $(M10_CTRL_FILES); script dv/mutants/eqy/m10_ctrl.ys" \
+	      > /dev/null 2>&1 && grep -q "Equivalence successfully proven" $(M10_DIR)/ctrl_$$size.log; then \
+	    echo "PASS m10.ctrl_$$size $$(( $$(date +%s) - start ))s"; passed=$$((passed + 1)); \
+	  else \
+	    echo "FAIL m10.ctrl_$$size $$(( $$(date +%s) - start ))s"; failed=$$((failed + 1)); \
+	    tail -n 5 $(M10_DIR)/ctrl_$$size.log; \
+	  fi; \
+	done; \
+	echo "mutant-eqy-m10: $$passed passed, $$failed failed"; \
+	test $$failed -eq 0
