@@ -126,7 +126,8 @@ make ci
 | `make test-top-params-full` | the programs of groups `params` and `params-full` at each of the ten parameter end points alone, one build each. It must pass before a release | no |
 | `make mutants` | the one-line RTL faults of `dv/mutants/mutants.tsv` for the units in `dv/mutants/ci_units.txt`, each against the narrowest test that kills it (a make target and its variables, in the table), after that test has passed on an unmutated copy | yes |
 | `make mutants-draw` | adds `MUTANT_COUNT` rows to the mutant table, drawn from the units in `MUTANT_UNITS`. The table is committed before the new rows are run | no |
-| `make mutant-eqy-m03`, `make mutant-eqy-m10` | `yosys-abc` `dsec` of the mutated reorder buffer (M03, at `ROB_DEPTH` 64) and data cache (M10, at 4 sets) against the originals | no |
+| `make mutant-eqy-m03` | `yosys-abc` `dsec` of the mutated reorder buffer (M03) against the original at `ROB_DEPTH` 64 | no |
+| `make mutant-eqy-m10` | the equivalence proof of M10 at the default data-cache geometry and at 4 sets: SymbiYosys k-induction (bitwuzla) on a miter of the tag block and its mutant, and a Yosys `equiv_induct` check that the job sequencer reads a dirty bit only with the valid bit of its way. It takes about 80 s, so it is left out of CI | no |
 | `make model` | Murphi models of the replay protocol | no |
 | `make formal` | SymbiYosys proofs at small sizes, each property also run as SVA in Verilator | yes |
 | `make formal-long` | proofs over about three CPU-minutes (rename at one register with an 8-op shadow ROB) | no |
