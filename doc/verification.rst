@@ -342,13 +342,14 @@ unit testbench, and ``make ci`` runs it with coverage. The all-low build has
 ``branch_checkpoints``, ``flush_under_misses``, ``rob_fill``,
 ``irq_mem_burst`` and ``kernel_pointer_chase``.
 
-A test listed in ``dv/known_issues.txt`` is reported as XFAIL when it fails,
-and the runner names the first error line of its log. A listed test still
-fails when that line is a time-out, a crash, a missing file or an error of
-the testbench's own checks (``ERROR cycle``: the ISA model, the L2 model and
-the branch port). An assertion, a VIQ or dispatch-bound monitor error or a
-wait past the bound in a listed test is reported as XFAIL like its listed
-failure.
+A test listed in ``dv/known_issues.txt`` is reported as XFAIL only when it
+fails in one of the two forms that the list describes: a program that misses
+its measured limit (a ``tohost`` case with no testbench error) or a
+dispatch-bound episode that the program expects and never saw, with no other
+error line. Any other error line in a listed test fails the run, and so do a
+time-out, a crash, a missing file and a Spike mismatch. An assertion, a VIQ
+or dispatch-bound monitor error or a wait past the bound is never taken as
+the listed failure.
 
 .. list-table::
    :header-rows: 1
@@ -1050,9 +1051,15 @@ M31     ``test-cgt``                ``flush_empties_checkpoints``
 M03 (reorder buffer) is proved equivalent by ``make mutant-eqy-m03``
 (outside CI, about 54 CPU seconds), ``yosys-abc`` ``dsec`` on AIGER files of
 the reorder buffer at ``ROB_DEPTH`` 64 with the payload RAMs cut out. M10
-(data cache) survives with its reason in ``dv/mutants/known_survivors.tsv``.
-``make mutant-eqy-m10`` runs ``dsec`` on the data cache reduced to 4 sets and
-ends undecided, so the target fails.
+(data cache) is proved equivalent by ``make mutant-eqy-m10`` (outside CI,
+83 s). The dirty bits are read only together with their line's valid bit,
+and every write of a valid bit writes the dirty bit too, so their reset value
+is never seen. The target proves this in two parts, each at the default
+geometry and at 4 sets: SymbiYosys k-induction (bitwuzla) on a miter of the
+tag block and its mutant, with the invariant that the two dirty vectors
+differ only on invalid lines, and a Yosys ``equiv_induct`` check that the
+job sequencer gives the same result when each dirty bit is masked with its
+line's valid bit. No mutant is waived.
 
 The store-set predictor, the governor and the tag pool have no row in the
 table.
@@ -1215,8 +1222,7 @@ this one changed only the README and ``doc/``.
      - ``coverage-report``
      - 4d9de79
    * - mutants
-     - 33 rows, 31 killed. M03 is proved equivalent and not run, M10
-       survives with its reason
+     - 33 rows, 31 killed. M03 and M10 are proved equivalent and not run
      - ``mutants``
      - 4d9de79
    * - M03 equivalence
@@ -1224,7 +1230,8 @@ this one changed only the README and ``doc/``.
      - ``mutant-eqy-m03``
      - reorder buffer as in 4d9de79
    * - M10 equivalence
-     - undecided, the target fails
+     - proved, 4 of 4 runs (tag block by k-induction and job sequencer by
+       ``equiv_induct``, each at 64 and 4 sets), 83 s
      - ``mutant-eqy-m10``
      - data cache as in 4d9de79
    * - formal
@@ -1287,9 +1294,6 @@ Not covered
   An ALU op has therefore not waited on both integer queues at the cap
   itself, and the capped integer queues have been reached only with a free
   row.
-- The three listed ``no_reserve`` programs, and the six listed speedup
-  programs, report an assertion or a monitor error as XFAIL, so a wait past
-  the bound or a removal-latency error in them would not fail the run.
 - The dispatch-bound monitor reads dispatch's slot valid, which is low for a
   held memory op in a cycle whose predictor lookups did not match, so it can
   close a wait one cycle early and under-count a wait by up to about two

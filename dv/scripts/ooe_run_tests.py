@@ -10,6 +10,7 @@ import subprocess
 import sys
 import threading
 import time
+import re
 import zlib
 
 HERE = os.path.dirname(os.path.abspath(__file__))
@@ -29,6 +30,10 @@ def read_list(path):
             tests.append({"name": fields[0], "program": fields[1], "spike": fields[2] == "yes",
                           "groups": fields[3].split(","), "plusargs": fields[4:]})
     return tests
+
+
+EPISODE_MISSING = re.compile(r"ERROR dispatch bound monitor: no (capped )?\S+ episode, which the test expects")
+TB_ERRORS = re.compile(r"TEST FAILED: (\d+) errors")
 
 
 def read_known(path):
@@ -123,7 +128,7 @@ def run_test(test, args, binary, variant):
     try:
         result = run_checks(test, args, binary, variant, name, cpu)
     except Exception as error:  # a crash of the runner itself fails the test
-        result = name, False, f"runner error: {error!r}"[:200]
+        result = name, False, f"runner error: {error!r}"[:200], ""
     return result + (time.monotonic() - start, cpu[0])
 
 
@@ -144,12 +149,12 @@ def run_checks(test, args, binary, variant, name, cpu):
         command += test["plusargs"]
     for path in (binary, f"{program}.hex"):
         if not os.path.isfile(path):
-            return name, False, f"missing {path}"
+            return name, False, f"missing {path}", ""
     limits = (args.timeout, args.wall_timeout)
     code, output, seconds = run(command, log, limits)
     cpu[0] += seconds
     if not simulation_passed(code, output):
-        return name, False, first_error(code, output)[:200]
+        return name, False, first_error(code, output)[:200], output
 
     if test["spike"]:
         # Spike inherits the CPU limit, so its own wall-clock limit is the runner's.
@@ -159,8 +164,8 @@ def run_checks(test, args, binary, variant, name, cpu):
         cpu[0] += seconds
         if code != 0:
             lines = output.strip().splitlines() or [f"exit code {code}"]
-            return name, False, lines[0][:160]
-    return name, True, ""
+            return name, False, lines[0][:160], output
+    return name, True, "", ""
 
 
 def main():
@@ -210,6 +215,25 @@ def main():
         return reason.startswith(("missing ", "TIMEOUT", "killed by signal", "runner error",
                                   "ERROR cycle"))
 
+    # A listed test fails as expected only in the two forms that the known issues
+    # describe: a program that misses its measured limit (a tohost case with no
+    # testbench error) or a dispatch-bound episode that the test expects and never
+    # saw. Any other error line, an assertion or a monitor error among them, fails
+    # the run even for a listed test.
+    def expected_form(output):
+        lines = [l for l in output.splitlines() if "ERROR" in l or "FAILED" in l or "%Error" in l]
+        episodes = [l for l in lines if EPISODE_MISSING.search(l)]
+        for line in lines:
+            if line in episodes:
+                continue
+            count = TB_ERRORS.search(line)
+            if count and episodes and int(count.group(1)) == len(episodes):
+                continue
+            if "TEST FAILED: tohost" in line and not episodes:
+                continue
+            return False
+        return bool(lines)
+
     # Known failures usually run to the cycle limit, so they start first.
     def job_name(job):
         return job[0]["name"] + (f"@{job[2]}" if job[2] else "")
@@ -221,7 +245,7 @@ def main():
     with concurrent.futures.ThreadPoolExecutor(max_workers=args.j) as pool:
         futures = [pool.submit(run_test, t, args, b, v) for t, b, v in jobs]
         for future in concurrent.futures.as_completed(futures):
-            name, ok, reason, seconds, cpu = future.result()
+            name, ok, reason, output, seconds, cpu = future.result()
             cpu_total += cpu
             reason_known = known_reason(name)
             name = f"{name}  {seconds:.0f} s, {cpu:.0f} s CPU"
@@ -229,7 +253,7 @@ def main():
                 passed += 1
                 note = "  (listed as a known issue, now passing)" if reason_known else ""
                 print(f"PASS  {name}{note}", flush=True)
-            elif reason_known and not hard_error(reason):
+            elif reason_known and not hard_error(reason) and expected_form(output):
                 expected += 1
                 print(f"XFAIL {name}  known issue: {reason_known}  [{reason}]", flush=True)
             else:

@@ -184,7 +184,7 @@ tree, never to the product.
 | whole CI run in a clean clone, empty HOME, two cores (`taskset -c 0,1`, `OOE_JOBS=2`) | passes in 63 min 45 s (test with coverage 3,816 s, mutants 1,702 s, formal 433 s, lint 77 s, elab 66 s, coverage report 3 s); 23,842 checks and runs pass, none fail. Run on cores 0 and 1 while the six-core run used the other six for its first 23 minutes | `.ci/run` (`make ci`) |
 | RTL coverage (goal 90%) | 966 of 967 line points (99.9%) and 1,584 of 1,586 branch points (99.9%) over every test set of `make test`; Verilator's line points are blocks, so the line figure overstates statement coverage; exclusions with their reasons in `dv/coverage/exclusions.txt` | `make coverage-report` in `make ci` |
 | test-plan cover points | 84 of 85 hit, the other listed in `dv/coverage/cover_known.txt` | `make coverage-report` in `make ci` |
-| mutants | 33 rows over all units: 31 killed, each on the narrowest test that kills it after that test passed unmutated; M03 proved equivalent by dsec (`make mutant-eqy-m03`); M10 survives with its reason, its dsec check undecided (`make mutant-eqy-m10`); M36 and M37 left the table because their lines are gone | `make mutants` |
+| mutants | 33 rows over all units: 31 killed, each on the narrowest test that kills it after that test passed unmutated; M03 proved equivalent by dsec (`make mutant-eqy-m03`); M10 proved equivalent by k-induction and an equivalence check (`make mutant-eqy-m10`); M36 and M37 left the table because their lines are gone | `make mutants` |
 | formal proofs | 22 of 22: issue queue (4 and 6 rows), MSHRs and a VIQ slice of 4 rows with 4 tags by abc pdr; the load-queue ordering check by k-induction at 3 and 4 loads with 4 stores; rename by k-induction at 4 architectural registers with 2 checkpoints and at 2 with 3, with covers of nested kills, and at the formal size every property for one cycle and the checkpoint bookkeeping for five | `make formal` |
 | replay protocol | messages model 6,866 states, pipeline model 6,964 states, no error; each review fix removed gives an error trace | `make model`, `make model-faults` |
 | engine timing at 3,125 ps (slow corner), every unit's ASAP7 netlist linked | 1,362,451 cells, 104,045 flops, 68 macros; worst setup slack -100.4 ps (133 failing endpoints), from the branch unit's kill checkpoint to the data-cache macro address; measured before the LAP, predict-stage and load-queue changes were merged, and not rerun on this tree | `make synth-core` |
@@ -312,9 +312,6 @@ limit of each program are in `doc/performance.rst`.
   before that gate has not been written. `write_error_csr` makes a write
   error meet a `mooestatus` write, but the ISA model takes `mooestatus` reads
   from the trace, so the rule that the hardware's set wins is not checked.
-- Mutant M10 (data cache) survives with its reason in
-  `dv/mutants/known_survivors.tsv`; its `dsec` check at 4 sets
-  (`make mutant-eqy-m10`) is undecided.
 - `make ci` misses the specification's ten-minute aim for lint, elab and
   test: its test step, which is `make test` with coverage, took 1,380 s on
   six cores. The whole run took 23 min 12 s there, inside the half-hour
