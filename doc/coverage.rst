@@ -239,22 +239,18 @@ reached are one line and branch point in ``ooe_csr.v`` and one branch point
 in ``ooe_lap.v``. Of the 85 cover points, 84 were hit in that run and one is
 listed in ``dv/coverage/cover_known.txt``. The hit counts are in ``build/coverage/cover_points.txt`` after a report.
 
-Two directed programs were added after that run for the two listed points.
-We ran the ``top`` set again with them (``make test-coverage
-COVERAGE_SETS=top``, then ``make coverage-report COVERAGE_SETS=top``). Of
-its 105 runs, 102 pass and the 3 others are the listed dispatch-bound
-programs. Lines (925 of 928) and branches (1,489 of 1,495) are as before.
+The run includes the two directed programs written for points that earlier
+runs did not reach:
 
-- ``write_error_csr`` hits ``error_mooestatus_set_and_write`` in 5 cycles,
-  so the point has left the known list. Run by hand with the testbench
-  seeds 1 to 8 in place of the one the runner derives from the test name,
-  it hit the point in 1 to 7 cycles on every seed.
+- ``write_error_csr`` hits ``error_mooestatus_set_and_write``. Run by hand
+  with the testbench seeds 1 to 8 in place of the one the runner derives
+  from the test name, it hit the point in 1 to 7 cycles on every seed.
 - ``flush_with_kill`` does not hit ``recovery_redirect_with_flush``. In
   seven sweeps that crossed a commit-time flush, a kill came 2 or more
   cycles before the flush, but never in the cycle before it or in its
-  cycle. We watched ``kill_valid``, ``flush_valid`` and the redirect and
-  branch ports in a testbench build with a probe added, and did not trace
-  the cause in the RTL. The point stays in the known list with that reason.
+  cycle. The point watches the engine's ``kill_valid``, which the branch
+  unit gates with ``flush_valid``, so it cannot be hit as written. It stays
+  in the known list with that reason.
 
 The ``top`` set alone hits 82 of the 85 points, with one known. The other
 two (``dcache_write_error`` and ``review_r2_queued_result_killed``) are not
@@ -265,8 +261,6 @@ What was not run
 
 - The ``long`` group (``make test-long``) and the one-at-a-time end points of
   ``make test-top-params-full`` are not part of the measurement.
-- ``make coverage`` has not been run in full since ``write_error_csr`` and
-  ``flush_with_kill`` were added. Only the ``top`` set was run again.
 - The instrumentation's cost was measured on a few programs before the
   checkers and register-file slices lost their counters (2.4 to 3.6 times the
   CPU time of a plain run). It was not measured again afterwards.

@@ -120,7 +120,7 @@ What the models leave out:
 Counterexamples
 ---------------
 
-Each row is a trace found by the models, with the fix removed or before a rule was added. Each becomes a directed test for the VIQ testbench. None is runnable yet because the VIQ is not built.
+Each row is a trace found by the models, with the fix removed or before a rule was added. Five rows are directed tests of that name in the VIQ testbench (``viq_kill_report``, ``viq_reissue_without_tag``, ``viq_clear_same_cycle``, ``viq_branch_early_remove`` and ``viq_branch_remove_latency``). The other seven have no test of their name. Where their case is checked, the Design review note names the top-level program or cover point that does it.
 
 .. list-table::
    :header-rows: 1
