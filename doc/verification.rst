@@ -1250,13 +1250,30 @@ this one changed only the README and ``doc/``.
      - ``test-flop-hold``
      - run alone, before the LAP, predict-stage, load-queue and timing changes
    * - ISA model against Spike
-     - 92 of 92 programs pass, 72 of them compared with Spike line by line
+     - 96 of 96 programs pass, 76 of them compared with Spike line by line
      - ``dv-model-selftest``
-     - run alone, before the LAP, predict-stage, load-queue and timing changes
+     - run alone on 6c3cf33 (the RTL of 4d9de79)
    * - long random programs
-     - 9 of 9 pass (699 CPU seconds in all)
+     - 9 of 9 pass (745 CPU seconds in all). The seven runs compared with
+       Spike matched 1,576,952 retired ops, and the worst removal latency was
+       1 cycle
      - ``test-long``
-     - run alone, before the LAP, predict-stage, load-queue and timing changes
+     - run alone on 6c3cf33
+   * - dispatch bound at ``INT_IQ_DEPTH`` 16 and ``NUM_TAGS`` 8
+     - 9 of 12 pass, and the three ``no_reserve`` programs that are listed
+       fail only on their ``+bound_expect`` plusarg (XFAIL). The
+       ``bound_capped_int`` programs reached 28 and 42 capped IQ0 episodes,
+       5 and 5 of IQ1 and 59 and 60 ALU ops facing both capped queues, with
+       a worst wait of 1 cycle. ``bound_mq_store`` had 60 episodes with a
+       worst wait of 2 cycles
+     - ``test-top-bound-small``
+     - run alone on 6c3cf33
+   * - each parameter end point alone
+     - 150 of 150 pass (the fifteen programs of groups ``params`` and
+       ``params-full`` at each of the ten end points), 140 of them compared
+       with Spike. 3,381 s wall-clock in all
+     - ``test-top-params-full``
+     - run alone on 6c3cf33
 
 The test step of ``make ci`` took 1,380 s of the six-core run, past the
 specification's ten-minute aim for lint, elab and test. The whole run is
@@ -1265,15 +1282,9 @@ inside the half-hour aim on six cores and not on two.
 What was not run
 ----------------
 
-- ``make test-top-params-full`` must pass before a release and has not been
-  run on this tree. It builds the engine ten times and runs outside CI.
-- ``make test-top-bound-small`` has not been run on this tree. It is outside
-  CI because of its own engine build.
-- ``make test-flop-hold``, ``make test-long`` and ``make dv-model-selftest``
-  have not been run on this tree. Their figures above are from the tree
-  before the LAP, predict-stage, load-queue and timing changes, and
-  ``dv-model-selftest`` ran before the four newest programs of group
-  ``model`` were added.
+- ``make test-flop-hold`` has not been run on this tree. Its figures above
+  are from the tree before the LAP, predict-stage, load-queue and timing
+  changes.
 - ``gate-program`` of ``make test-gate`` has no result. The netlist
   testbench cannot be built within the memory of one job (Verilator held
   10.7 GB after 13 minutes, still verilating, when it was stopped), and
@@ -1284,7 +1295,6 @@ What was not run
   tree.
 - ``make model`` and ``make model-faults`` were not run again for this
   release. The models have not changed since their figures were taken.
-- ``make mutant-eqy-m10`` ends undecided.
 
 Not covered
 -----------

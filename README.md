@@ -172,8 +172,8 @@ tree, never to the product.
 | replayed share of issues, governor on (limit 6%) | `perf_replay_pointer_chase` 0.31%, `perf_replay_hash` 0.04% | `make test-perf` |
 | committed ops per cycle, speculation on / off by `mspecctl` (limit +6%) | `packed_records` 0.889 / 0.740 (+20.19%) and `pool_list` 1.216 / 1.094 (+11.12%), met; `array_sum` 2.554 / 2.448 (+4.35%), `two_array` 2.093 / 2.093 (+0.01%), `stride` 1.237 / 1.237 (-0.00%), `indirect` 2.567 / 2.569 (-0.04%), `aos` 1.475 / 1.478 (-0.21%), `row_table` 1.720 / 1.771 (-2.91%), missed | `make test-perf` |
 | flops holding with their enable low (limit 90%) | WFI 100.0%, stalled on a miss 98.7%, of 575,681 flop and memory bits, on the tree before the LAP, predict-stage, load-queue and timing changes of the same release | `make test-flop-hold` (outside CI) |
-| ISA model against Spike | 92 programs pass, 72 compared line by line | `make dv-model-selftest` (outside CI) |
-| long random programs | 9 of 9 pass | `make test-long` (outside CI) |
+| ISA model against Spike | 96 programs pass, 76 compared line by line | `make dv-model-selftest` (outside CI) |
+| long random programs | 9 of 9 pass, 1,576,952 retired ops compared with Spike in seven of them, worst removal latency 1 cycle | `make test-long` (outside CI) |
 | unit tests | front 26, commit 23,317 checks over three ROB depths, issue queue 9, integer cluster 27, LSU 42, LSU ordering 32, data cache 15, all pass | `make test-front` and the other `test-*` targets |
 | VIQ and tag pool against their reference model | 15 of 15 runs pass (five sizes from 16 to 32 rows and 8 to 32 tags) | `make test-viq` |
 | collapsed graph table and load-address predictor against their models | 20 of 20 and 14 of 14 pass; the predictor's constant-stride accuracy is 98.8% and 99.2% with quiet lookups and 96.3% and 95.9% with saturated lookups (two seeds) | `make test-cgt`, `make test-lap` |
