@@ -281,7 +281,7 @@ that loads on their chains are predicted, and six programs do not.
   loads with speculation on (52 of 9,140 with it off). The governor
   throttles 5,378 predictions, and the 864 predicted loads take their data
   8.4 cycles before their own select. Why the LAP is so much less accurate
-  with speculation on has not been analysed.
+  with speculation on is explained in the next section.
 
 - ``array_sum`` and ``indirect`` stay bound by ALU0. Their predicted loads
   gain nothing over hit speculation, because a predicted load's select starts
@@ -296,3 +296,79 @@ that loads on their chains are predicted, and six programs do not.
 
 Replayed issues on the programs of the replay limit, from the same run:
 ``pointer_chase`` 0.31% and ``hash`` 0.04%, against the specification's 6%.
+
+LAP accuracy on ``pool_list``
+-----------------------------
+
+The LAP is looked up and trained with ``mspecctl`` off as well, and a check
+is counted at every queue issue of a load that the LAP gave an address, used
+or not. The two figures of ``make test-perf`` (52 wrong of 9,140 off, 5,033
+wrong of 6,293 on) are therefore counted the same way. With speculation off,
+49 of the 52 are the first lookups of a walk, whose last address is still
+that of the previous walk's end, and 3 are loads of the killed path.
+
+With speculation on, nearly every wrong address is short by a whole number
+of strides, because the pending count of the load's in-flight record is lower
+than the number of its older instances still in flight. Two events lower it:
+
+- A second training of one load. A load that issues on the data of a
+  mispredicted next pointer computes a wrong address and trains the LAP in
+  DC1, because only a misspeculation that arrives before the load leaves DC1
+  stops its training. When its base misspeculates it is reissued and trains
+  again with the right address. Each training takes one off pending, so the
+  record loses one instance.
+- A caught-up training out of order. A load that issues on a predicted base
+  can train before older instances of its pc whose bases are still waiting.
+  When it is the youngest accepted instance, the caught-up rule sets pending
+  to the accepts of that cycle and drops every older instance not yet
+  trained. A wrong-base training whose address matches the youngest does the
+  same.
+
+Nothing raises the count again before the loop exit. The walk keeps its
+instances in flight without a break, so pending never reaches zero, and the
+youngest address that the caught-up rule compares against is formed from the
+same low count. Only the kill at the loop exit, which brings pending to
+zero, clears it. One event therefore makes every later prediction of that pc
+wrong until the end of the walk, and the governor throttles most of them.
+
+We classified the wrong checks of the measured call with speculation on.
+The counts of 5,033 and 6,293 are from ``make test-perf``. The breakdown comes
+from one run of ``perf_speedup_pool_list`` with the runner's seed on a copy
+of the same testbench build with a temporary monitor, which is not kept in
+the repository.
+
+===================================================================  ============
+state of the load's record at the lookup                             wrong checks
+===================================================================  ============
+pending 1 below the older instances in flight                        2,232
+pending 2 below                                                      1,510
+pending 3 below                                                      255
+pending 5 or 6 below                                                 755
+pending exact, last address from an out-of-order training            244
+first lookup of a walk                                               24
+second trainings, wrong-base trainings and killed instances          13
+total                                                                5,033
+===================================================================  ============
+
+- 12 events lowered a count in the call. 9 were second trainings, the three
+  loads of one iteration in the second walk and of two iterations in the
+  fourth, each behind a mispredicted next pointer. 3 were caught-up
+  trainings, two out of order (dropping 5 and 3 instances) and one on a
+  wrong base (dropping 4).
+- 694 of the 9,225 first trainings of the call came before an older instance
+  of the same pc had trained, each on a base still speculative in DC1 behind
+  a predicted load. With speculation off there were none. An out-of-order
+  pair moves the entry's last address ahead and back again and resets its
+  stride confidence. This is why fewer loads are checked with speculation on
+  and why 244 predictions are one stride short with an exact count.
+
+The count must be lowered once for each instance. The load queue would keep a
+trained bit per entry, set by the load's first training and cleared at
+allocation, and send it with the training, so that the LAP updates the entry
+but not pending for a repeat. This changes the load pipe and the LAP's
+training port, so it is not made here. A change in the LAP alone, a caught-up
+rule that acts only when the training followed the stride (the stride-holds
+term of T1), removes the out-of-order and wrong-base onsets but not the second
+trainings. On a copy of the RTL it took the wrong checks from 5,033 to 4,910
+and the measured call from 22,184 to 22,322 cycles, so it is not in the RTL
+either.

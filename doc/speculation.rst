@@ -388,6 +388,12 @@ A training in its write cycle (T2 below) acts on the record of its key:
   youngest_known is set and *A*\[15:0] equals youngest, because then every
   earlier instance has trained. This repairs a count that a load trained
   twice (a reissue) has lowered.
+  The repair acts only if the youngest trains before the next accept of its
+  key. Every accept forms youngest from the count as it stands, so once the
+  count is low youngest names an older instance, whose training sets pending
+  low again. A younger instance that trains before older ones, or a training
+  on a wrong base whose address matches youngest, also sets pending this way
+  and drops the older instances.
 - Otherwise pending is decremented, unless it is 0. A training with nothing
   pending is for an instance that was never counted.
 - The record's stride becomes the new entry's stride and stride_known is set.

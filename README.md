@@ -219,8 +219,15 @@ limit of each program are in `doc/performance.rst`.
   predictions of that pc are that many strides too far until it trains again,
   and the pending count is exact only when a pc's instances train in program
   order. On `perf_speedup_pool_list` with speculation on, the LAP is wrong
-  for 5,033 of 6,293 checked loads (52 of 9,140 with it off), and why has
-  not been analysed.
+  for 5,033 of 6,293 checked loads (52 of 9,140 with it off, `make
+  test-perf`). A load that issues on a mispredicted next pointer trains once
+  with the wrong address and again after its reissue, and a caught-up
+  training that runs ahead of older instances drops them. Either leaves the
+  record's pending count below the instances in flight, and the walk never
+  drains, so every later prediction of that pc is short by that many strides
+  until the kill at the loop exit. 12 such events account for 4,752 of the
+  wrong checks. The fix needs the load queue to mark a repeat training, as
+  `doc/performance.rst` describes.
 - Predicted accesses are sent to the L2 for any physical address the LAP
   gives, with no check that the address is memory rather than a device. A
   fill error from a predicted access to another line stayed in the load-queue
