@@ -617,7 +617,17 @@ data. The verifying issue or the ordering check makes that good, as the next
 paragraphs describe. The access
 writes no load-queue state apart from the delivered bit, sends no completion
 and starts no fill wait. It carries no tag vector, because its data does not
-depend on the base, and it is killed by a branch kill or flush of its entry.
+depend on the base.
+
+The access carries the branch mask of its load. Every load of a rename group
+has the group's mask, because a control op ends its group, so the load queue
+writes that mask (``lq_alloc_br_mask``) into the entry at allocation and the
+queue issue writes it again. The access takes the mask into the address stage,
+and the load pipeline kills the access from its own stage registers in AG,
+DC1, DC2 and the result stage as it kills a queue-issued load. The
+source select drops an access whose mask meets the cycle's kill, as it does
+for a replay, so a killed access makes no data-cache request. The load
+queue's own kill check by position is never used by the pipeline.
 
 Once the load's memory-queue row is selected, a predicted access that has not
 announced is cancelled. The load pipeline sees the select one cycle later, in

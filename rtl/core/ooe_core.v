@@ -1033,6 +1033,7 @@ module ooe_core #(
       .lq_alloc_own_tag   (lq_alloc_own_tag),
       .lq_alloc_func      (lq_alloc_func),
       .lq_alloc_sq        (lq_alloc_sq),
+      .lq_alloc_br_mask   (tag_request_mask),
       .lq_alloc_wait_valid(lq_alloc_wait_valid),
       .lq_alloc_wait_sq   (lq_alloc_wait_sq),
       .lap_train_valid    (lap_train_valid),

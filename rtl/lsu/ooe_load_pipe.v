@@ -60,11 +60,11 @@ module ooe_load_pipe #(
     input  wire [        TAG_W-1:0] access_tag,
     input  wire [`OOE_SQ_IDX_W-1:0] access_sq,
     input  wire                     access_sq_full,
+    input  wire [`OOE_BRMASK_W-1:0] access_br_mask,
     output wire                     access_take,
     output wire                     access_done_valid,
     output wire [`OOE_LQ_IDX_W-1:0] access_done_idx,
     output wire                     access_done_deliver,
-    input  wire [`OOE_LQ_DEPTH-1:0] entry_killed,
 
     // VERIFYING ISSUE LOOKUP
     output wire [`OOE_LQ_IDX_W-1:0] check_idx,
@@ -245,9 +245,10 @@ module ooe_load_pipe #(
   // source select: queue-issued load, replay, predicted access, atomic
   wire slot_free = !ex_in_pipe && !slot_starve;
   wire replay_ok = pick_valid && !is_killed(pick_br_mask, flush_valid, kill_valid, kill_mask);
+  wire access_ok = access_valid && !is_killed(access_br_mask, flush_valid, kill_valid, kill_mask);
   wire atomic_first = request_valid && slot_atomic;
   wire take_replay = slot_free && replay_ok && !atomic_first;
-  wire take_access = slot_free && access_valid && !take_replay && !atomic_first;
+  wire take_access = slot_free && access_ok && !take_replay && !atomic_first;
   wire take_atomic = slot_free && request_valid && !take_replay && !take_access;
   wire ag_valid = ex_in_pipe || take_replay || take_access || take_atomic;
 
@@ -309,7 +310,7 @@ module ooe_load_pipe #(
       ag_addr      = {{(`OOE_XLEN - `OOE_PADDR_W) {1'b0}}, access_addr};
       ag_sq        = access_sq;
       ag_sq_full   = access_sq_full;
-      ag_br_mask   = BRMASK_ZERO;
+      ag_br_mask   = access_br_mask;
       ag_exc       = 1'b0;
       ag_cause     = `OOE_EXC_LOAD_ACCESS;
       ag_vector    = VECTOR_ZERO;
@@ -467,8 +468,7 @@ module ooe_load_pipe #(
   wire d1_vector_kill = (d1_vector_reg & tag_misspeculate) != VECTOR_ZERO;
   wire d1_vector_empty = (d1_vector_reg & ~tag_clear) == VECTOR_ZERO;
   wire d1_branch_killed = is_killed(d1_br_mask_reg, flush_valid, kill_valid, kill_mask);
-  wire d1_entry_killed = d1_access_reg && entry_killed[d1_lq_reg];
-  wire d1_killed = d1_branch_killed || d1_entry_killed || d1_vector_kill;
+  wire d1_killed = d1_branch_killed || d1_vector_kill;
   wire d1_live = d1_valid_reg && !d1_killed;
 
   // A store with a non-empty vector does not forward, and the load waits as blocked.
@@ -604,9 +604,8 @@ module ooe_load_pipe #(
   end
 
   wire d2_branch_killed = is_killed(d2_br_mask_reg, flush_valid, kill_valid, kill_mask);
-  wire d2_entry_killed = d2_access_reg && entry_killed[d2_lq_reg];
   wire d2_vector_kill = (d2_vector_reg & tag_misspeculate) != VECTOR_ZERO;
-  wire d2_killed = d2_branch_killed || d2_entry_killed || d2_vector_kill;
+  wire d2_killed = d2_branch_killed || d2_vector_kill;
   wire d2_complete = d2_deliver_reg || d2_exc_reg || d2_fault_reg;
 
   // a fill or a freed MSHR may race the response, so both this cycle and the last are honoured
@@ -658,20 +657,16 @@ module ooe_load_pipe #(
   reg [  `OOE_CAUSE_W-1:0] wb_cause_reg;
   reg [     `OOE_XLEN-1:0] wb_tval_reg;
   reg [ `OOE_BRMASK_W-1:0] wb_br_mask_reg;
-  reg                      wb_access_reg;
-  reg [ `OOE_LQ_IDX_W-1:0] wb_lq_reg;
   reg [      NUM_TAGS-1:0] wb_vector_reg;
 
   always @(posedge clk) begin
     if (!rst_n) begin
       wb_valid_reg  <= 1'b0;
       wb_write_reg  <= 1'b0;
-      wb_access_reg <= 1'b0;
       wb_vector_reg <= VECTOR_ZERO;
     end else begin
       wb_valid_reg  <= d2_live && d2_complete && !d2_access_reg;
       wb_write_reg  <= d2_live && d2_deliver_reg && d2_dst_valid_reg && !d2_skip_reg;
-      wb_access_reg <= d2_live && d2_access_reg;
       wb_vector_reg <= d2_vector_reg & ~tag_clear;
     end
   end
@@ -685,15 +680,13 @@ module ooe_load_pipe #(
       wb_exc_reg    <= !d2_deliver_reg;
       wb_cause_reg  <= d2_cause_reg;
       wb_tval_reg   <= d2_addr_reg;
-      wb_lq_reg     <= d2_lq_reg;
     end
     wb_br_mask_reg <= (d2_valid_reg ? d2_br_mask_reg : wb_br_mask_reg) & ~resolve_mask;
   end
 
   wire wb_branch_killed = is_killed(wb_br_mask_reg, flush_valid, kill_valid, kill_mask);
-  wire wb_entry_killed = wb_access_reg && entry_killed[wb_lq_reg];
   wire wb_vector_kill = (wb_vector_reg & tag_misspeculate) != VECTOR_ZERO;
-  wire wb_killed = wb_branch_killed || wb_entry_killed || wb_vector_kill;
+  wire wb_killed = wb_branch_killed || wb_vector_kill;
 
   assign wb_valid     = wb_write_reg && !wb_killed;
   assign wb_preg      = wb_preg_reg;

@@ -17,6 +17,7 @@ module ooe_load_queue #(
     input  wire [        `OOE_WIDTH*TAG_W-1:0] alloc_own_tag,
     input  wire [            `OOE_WIDTH*3-1:0] alloc_func,
     input  wire [`OOE_WIDTH*`OOE_SQ_IDX_W-1:0] alloc_sq,
+    input  wire [           `OOE_BRMASK_W-1:0] alloc_br_mask,  // one mask for the group
     input  wire                     ckpt_take_valid,
     input  wire [  `OOE_CKPT_W-1:0] ckpt_take_id,
     output wire [`OOE_LQ_IDX_W-1:0] tail,
@@ -71,11 +72,11 @@ module ooe_load_queue #(
     output wire [        TAG_W-1:0] access_tag,
     output wire [`OOE_SQ_IDX_W-1:0] access_sq,
     output wire                     access_sq_full,
+    output wire [`OOE_BRMASK_W-1:0] access_br_mask,
     input  wire                     access_take,
     input  wire                     access_done_valid,
     input  wire [`OOE_LQ_IDX_W-1:0] access_done_idx,
     input  wire                     access_done_deliver,
-    output wire [`OOE_LQ_DEPTH-1:0] entry_killed,
 
     // STORE-SET WAIT of the load in DC1
     input  wire [`OOE_LQ_IDX_W-1:0] dc1_idx,
@@ -485,7 +486,9 @@ module ooe_load_queue #(
         addr_reg[q]      <= ag_write_addr;
         pc_reg[q]        <= ag_write_pc;
       end
-      if (ag_write_valid && ag_write_idx == q[IDX_W-1:0])
+      // A predicted access leaves before the queue issue, so it needs the mask from allocation.
+      if (is_alloc[q]) br_mask_reg[q] <= alloc_br_mask & ~resolve_mask;
+      else if (ag_write_valid && ag_write_idx == q[IDX_W-1:0])
         br_mask_reg[q] <= ag_write_br_mask & ~resolve_mask;
       else br_mask_reg[q] <= br_mask_reg[q] & ~resolve_mask;
       if (update_valid && update_idx == q[IDX_W-1:0]) begin
@@ -627,7 +630,9 @@ module ooe_load_queue #(
       .pick_idx  (access_pick_idx)
   );
 
-  assign access_valid = access_picked && pending_vec[access_pick_idx] && !is_killed[access_pick_idx];
+  // A kill in this cycle is left to the load pipe, which checks the access's own
+  // branch mask. The queue's kill check by position is too late for the cache request.
+  assign access_valid = access_picked && pending_vec[access_pick_idx];
   assign access_idx = access_pick_idx;
   assign access_addr = lap_addr_reg[access_pick_idx];
   assign access_func = func_reg[access_pick_idx];
@@ -635,7 +640,7 @@ module ooe_load_queue #(
   assign access_tag = own_tag_reg[access_pick_idx];
   assign access_sq = sq_reg[access_pick_idx];
   assign access_sq_full = sq_full_reg[access_pick_idx];
-  assign entry_killed = is_killed;
+  assign access_br_mask = br_mask_reg[access_pick_idx];
 
   // VERIFYING ISSUE LOOKUP
   assign check_predicted = predicted_reg[check_idx];

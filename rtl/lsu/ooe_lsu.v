@@ -26,6 +26,7 @@ module ooe_lsu #(
     input wire [           `OOE_WIDTH*TAG_W-1:0] lq_alloc_own_tag,
     input wire [               `OOE_WIDTH*3-1:0] lq_alloc_func,
     input wire [   `OOE_WIDTH*`OOE_SQ_IDX_W-1:0] lq_alloc_sq,
+    input wire [              `OOE_BRMASK_W-1:0] lq_alloc_br_mask,  // the group's branch mask
     // STORE-SET WAIT, one field per allocated load in order
     input wire [              `OOE_WIDTH-1:0] lq_alloc_wait_valid,
     input wire [`OOE_WIDTH*`OOE_SQ_IDX_W-1:0] lq_alloc_wait_sq,
@@ -249,6 +250,7 @@ module ooe_lsu #(
       .lq_alloc_own_tag   (lq_alloc_own_tag),
       .lq_alloc_func      (lq_alloc_func),
       .lq_alloc_sq        (lq_alloc_sq),
+      .lq_alloc_br_mask   (lq_alloc_br_mask),
       .lq_alloc_wait_valid(lq_alloc_wait_valid),
       .lq_alloc_wait_sq   (lq_alloc_wait_sq),
       .ex_valid           (ex_valid[0]),

@@ -30,6 +30,7 @@ module ooe_lsu_checker (
     input wire [  `OOE_LQ_IDX_W:0] lq_head_ptr,
     input wire [  `OOE_LQ_IDX_W:0] lq_tail_ptr,
     input wire [`OOE_LQ_DEPTH-1:0] lq_in_queue,
+    input wire [`OOE_LQ_DEPTH-1:0] lq_killed,
     input wire [              3:0] lq_state   [`OOE_LQ_DEPTH],
     input wire [`OOE_SQ_IDX_W-1:0] lq_sq      [`OOE_LQ_DEPTH],
     input wire [`OOE_LQ_DEPTH-1:0] lq_sq_full,
@@ -66,18 +67,21 @@ module ooe_lsu_checker (
     input wire                     starve_slot,
 
     // PREDICTED ACCESS AND VERIFYING ISSUE
-    input wire take_access,
-    input wire ex_skip,
-    input wire d1_access,
-    input wire d1_queue,
-    input wire d1_cancel,
-    input wire d1_vector_kill,
-    input wire report_valid,
-    input wire d2_live,
-    input wire d2_access,
-    input wire update_valid,
-    input wire wb_vector_kill,
-    input wire cmpl_valid
+    input wire                     access_valid,
+    input wire [`OOE_LQ_IDX_W-1:0] access_idx,
+    input wire [`OOE_BRMASK_W-1:0] access_br_mask,
+    input wire                     take_access,
+    input wire                     ex_skip,
+    input wire                     d1_access,
+    input wire                     d1_queue,
+    input wire                     d1_cancel,
+    input wire                     d1_vector_kill,
+    input wire                     report_valid,
+    input wire                     d2_live,
+    input wire                     d2_access,
+    input wire                     update_valid,
+    input wire                     wb_vector_kill,
+    input wire                     cmpl_valid
 );
 
   localparam LQ_DEPTH = `OOE_LQ_DEPTH;
@@ -212,6 +216,13 @@ module ooe_lsu_checker (
   skip_makes_no_request :
   assert property (@(posedge clk) disable iff (!rst_n) queue_in_pipe && ex_skip |-> !dc_load_valid);
 
+  // The pipe kills a predicted access by the mask it carries, so that mask must
+  // give the same answer as the queue's kill check by position.
+  access_mask_matches_queue_kill :
+  assert property (@(posedge clk) disable iff (!rst_n)
+    access_valid && !flush_valid |->
+      lq_killed[access_idx] == (kill_valid && (access_br_mask & kill_mask) != 0));
+
   cancelled_access_silent :
   assert property (@(posedge clk) disable iff (!rst_n) d1_valid && d1_cancel |-> !announce_valid);
 
@@ -267,6 +278,7 @@ bind ooe_lsu ooe_lsu_checker u_lsu_checker (
     .lq_head_ptr        (u_load.u_load_queue.head_reg),
     .lq_tail_ptr        (u_load.u_load_queue.tail_reg),
     .lq_in_queue        (u_load.u_load_queue.in_queue),
+    .lq_killed          (u_load.u_load_queue.is_killed),
     .lq_state           (u_load.u_load_queue.state_reg),
     .lq_sq              (u_load.u_load_queue.sq_reg),
     .lq_sq_full         (u_load.u_load_queue.sq_full_reg),
@@ -297,6 +309,9 @@ bind ooe_lsu ooe_lsu_checker u_lsu_checker (
     .take_replay        (u_load.u_load_pipe.take_replay),
     .take_atomic        (u_load.u_load_pipe.take_atomic),
     .starve_slot        (u_load.u_load_pipe.slot_starve),
+    .access_valid       (u_load.u_load_queue.access_valid),
+    .access_idx         (u_load.u_load_queue.access_idx),
+    .access_br_mask     (u_load.u_load_queue.access_br_mask),
     .take_access        (u_load.u_load_pipe.take_access),
     .ex_skip            (u_load.u_load_pipe.ex_skip),
     .d1_access          (u_load.u_load_pipe.d1_access_reg),

@@ -21,6 +21,7 @@ module ooe_lsu_load #(
     input  wire [        `OOE_WIDTH*TAG_W-1:0] lq_alloc_own_tag,
     input  wire [            `OOE_WIDTH*3-1:0] lq_alloc_func,
     input  wire [`OOE_WIDTH*`OOE_SQ_IDX_W-1:0] lq_alloc_sq,
+    input  wire [           `OOE_BRMASK_W-1:0] lq_alloc_br_mask,
     input  wire [              `OOE_WIDTH-1:0] lq_alloc_wait_valid,
     input  wire [`OOE_WIDTH*`OOE_SQ_IDX_W-1:0] lq_alloc_wait_sq,
 
@@ -194,7 +195,7 @@ module ooe_lsu_load #(
   wire access_done_valid;
   wire [`OOE_LQ_IDX_W-1:0] access_done_idx;
   wire access_done_deliver;
-  wire [`OOE_LQ_DEPTH-1:0] lq_entry_killed;
+  wire [`OOE_BRMASK_W-1:0] access_br_mask;
   wire [`OOE_LQ_IDX_W-1:0] check_idx;
   wire check_predicted;
   wire check_delivered;
@@ -251,6 +252,7 @@ module ooe_lsu_load #(
       .alloc_own_tag      (lq_alloc_own_tag),
       .alloc_func         (lq_alloc_func),
       .alloc_sq           (lq_alloc_sq),
+      .alloc_br_mask      (lq_alloc_br_mask),
       .alloc_wait_valid   (lq_alloc_wait_valid),
       .alloc_wait_sq      (lq_alloc_wait_sq),
       .ckpt_take_valid    (ckpt_take_valid),
@@ -293,11 +295,11 @@ module ooe_lsu_load #(
       .access_tag         (access_tag),
       .access_sq          (access_sq),
       .access_sq_full     (access_sq_full),
+      .access_br_mask     (access_br_mask),
       .access_take        (access_take),
       .access_done_valid  (access_done_valid),
       .access_done_idx    (access_done_idx),
       .access_done_deliver(access_done_deliver),
-      .entry_killed       (lq_entry_killed),
       .dc1_idx            (search_lq),
       .dc1_wait           (search_wait),
       .pick_valid         (pick_valid),
@@ -370,11 +372,11 @@ module ooe_lsu_load #(
       .access_tag         (access_tag),
       .access_sq          (access_sq),
       .access_sq_full     (access_sq_full),
+      .access_br_mask     (access_br_mask),
       .access_take        (access_take),
       .access_done_valid  (access_done_valid),
       .access_done_idx    (access_done_idx),
       .access_done_deliver(access_done_deliver),
-      .entry_killed       (lq_entry_killed),
       .check_idx          (check_idx),
       .check_predicted    (check_predicted),
       .check_delivered    (check_delivered),

@@ -135,6 +135,7 @@ module ooe_lsu_tb;
   logic [4*4-1:0] lq_alloc_own_tag;
   logic [4*3-1:0] lq_alloc_func;
   logic [4*5-1:0] lq_alloc_sq;
+  logic [11:0] lq_alloc_br_mask;
   logic issue_own_valid;
   logic [3:0] issue_own_tag;
   logic [31:0] ex_vector;
@@ -170,6 +171,7 @@ module ooe_lsu_tb;
       .lq_alloc_own_tag   (lq_alloc_own_tag),
       .lq_alloc_func      (lq_alloc_func),
       .lq_alloc_sq        (lq_alloc_sq),
+      .lq_alloc_br_mask   (lq_alloc_br_mask),
       .ex_vector          (ex_vector),
       .tag_misspeculate   (tag_misspeculate),
       .lap_train_valid    (lap_train_valid),
@@ -671,6 +673,7 @@ module ooe_lsu_tb;
     lq_alloc_own_tag = 0;
     lq_alloc_func = 0;
     lq_alloc_sq = 0;
+    lq_alloc_br_mask = 0;
     issue_own_valid = 0;
     issue_own_tag = 0;
     ex_vector = 0;
@@ -909,6 +912,7 @@ module ooe_lsu_tb;
       loads  = 0;
       stores = 0;
       taken  = 0;
+      lq_alloc_br_mask = ckpt_busy;
       while (rename_ptr < prog.size() && taken < 4) begin
         op_t op = prog[rename_ptr];
         if (is_load(op.kind) && int'(lq_free_count) <= loads) break;
