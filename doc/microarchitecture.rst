@@ -728,7 +728,10 @@ Data cache
 The cache is 32 KiB, 8-way, with 64-byte lines and 64 sets, tree PLRU,
 write-back and write-allocate. The data array is sixteen 256 x 64 one-port
 macros (eight ways in two word-interleaved banks) without a write mask, so a
-partial store reads and merges the word before writing it. The tags are held
+partial store reads and merges the word before writing it. A sequencer
+access never shares a cycle with a load read, so each macro takes the
+sequencer's row when the sequencer selects that macro and the load's row
+otherwise. Every macro thus has its own address multiplexer. The tags are held
 twice, in two sets of eight 64 x 28 one-port macros (one per way) that are
 written together. The load copy is read in the address stage with the data
 array, and the job copy serves the store, fill and clean sequencer. Valid,

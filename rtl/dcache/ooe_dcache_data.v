@@ -34,7 +34,11 @@ module ooe_dcache_data #(
         wire job_here = job_access && (job_way == way[2:0]) && job_bank_enable[bank];
 
         // Loads own the arrays in their cycle, so a job is only presented in
-        // a cycle without a load read.
+        // a cycle without a load read. The address is steered by this macro's
+        // own job select, so every macro has its own address multiplexer and
+        // no single gate drives the address pins of all sixteen.
+        wire [ROW_W-1:0] row = job_here ? job_row : load_row;
+
         ooe_ram_1p #(
             .DEPTH (ROWS),
             .WIDTH (`OOE_XLEN),
@@ -43,7 +47,7 @@ module ooe_dcache_data #(
             .clk         (clk),
             .enable      (load_here || job_here),
             .write_enable(job_here && job_write && !load_read),
-            .address     (load_read ? load_row : job_row),
+            .address     (row),
             .write_data  (job_write_data[bank*`OOE_XLEN+:`OOE_XLEN]),
             .read_data   (read_data[(way*2+bank)*`OOE_XLEN+:`OOE_XLEN])
         );
