@@ -306,55 +306,55 @@ Results of the engine timing
 ~~~~~~~~~~~~~~~~~~~~~~~~~~~~
 
 ``make synth-core`` on the default build, with every unit linked, measured
-the figures below. The target fails, because the engine misses the clock by
-100.4 ps.
+the figures below. The target passes, with no negative setup slack at the
+slow corner.
 
 =========================  =================
 figure                     engine
 =========================  =================
-cells                      1,362,451
-flops                      104,045
+cells                      1,369,412
+flops                      104,751
 macros                     68
-cell area                  180,431 um²
-worst setup slack          -100.4 ps
-total negative slack       -12,250.5 ps
-failing endpoints          133
+cell area                  181,114 um²
+worst setup slack          +165.4 ps
+total negative slack       0.0 ps
+failing endpoints          0
 =========================  =================
 
-The top's own netlist, with every unit black-boxed, has 26,242 cells. The
+The top's own netlist, with every unit black-boxed, has 25,854 cells. The
 sixteen register-file slices are 445,648 of the cells above.
 
-Two pairs of owners fail. Fewer than 5,000 endpoints fail, so the list is
-complete. Both paths start at the branch unit's kill checkpoint and pass
-through the load queue:
+No pair of owners fails. The five closest pairs are these:
 
-=======  ===========================  =====================================  ==========================================
-slack    start                        end                                    route
-=======  ===========================  =====================================  ==========================================
--100.4   ``u_branch.brk_kill_ckpt``   data-array macro address in            the load queue, the top's load pipe, and
-         in ``u_int_cluster``         ``u_dcache`` (``addr_in[3]``)          the data cache's address multiplexer
--9.1     ``u_branch.brk_kill_ckpt``   multiplier stage 2 in                  the load queue, the top's glue, and the
-         in ``u_int_cluster``         ``u_int_cluster``                      first partial-product stage
-=======  ===========================  =====================================  ==========================================
+=======  ==================================  ==================================  ===================================
+slack    start                               end                                 route
+=======  ==================================  ==================================  ===================================
++165.4   ``u_multiplier.out_present`` in     predicted-access pick in the load   the top's glue
+         ``u_int_cluster``                   queue (``u_access_pick.pick_idx``)
++214.8   store-queue ``tail_reg``            ``tag_misspeculate`` in the tag     the top's glue and MQ's VIQ
+                                             pool
++266.0   load-queue ``head_reg``             LAP record stride in the front end  port to port
++371.0   LAP ``predict_key_reg``             CGT checkpoint copy                 within the front end, through the
+                                                                                 tag pool
++385.7   load-queue ``head_reg``             reorder-buffer ``head_valid``       through the front end
+=======  ==================================  ==================================  ===================================
 
-The first path leaves the load queue on ``entry_killed``, its kill check of
-every entry against the killed checkpoint. The load pipe uses it to kill a
-predicted access in DC1, DC2 and WB, because such an access carries no
-branch mask, and from there the path reaches ``dc_load_valid`` in the top
-and the data cache's address multiplexer. These nets were read from the
-path report, and the cells between them were not traced one by one.
+The glue cells of the worst path have no net names in the report. Their
+types (a compare, an adder carry chain and two wide ORs) fit the bypass of
+the load's base operand, the address add and its range check, from where
+the load pipe's source select reaches the load queue's next access pick
+through ``access_take``. That reading was not traced net by net.
 
-The last gate in the data cache is one AO21x1 driving the address pins of
-all sixteen data macros (80 fF, 540.8 ps). The closest passing pair is the
-load queue to the front end (+125.2 ps).
+Earlier runs
+~~~~~~~~~~~~
 
-Before the cuts below, ``make synth-core`` measured a worst setup slack of
--629.8 ps, a total negative slack of -1,075,947.8 ps and four failing pairs.
-The worst path ran from the commit flush through the branch kill, the tag
-pool's ``tag_misspeculate``, the multiplier's squash and the MUL/DIV bus to
-the same macro address. The second ran from the reorder-buffer head through
-IQ0's ``retire_busy`` to ``minstret`` (-383.7 ps). The RTL now cuts them in
-three places:
+The first ``make synth-core`` run measured a worst setup slack of -629.8 ps,
+a total negative slack of -1,075,947.8 ps and four failing pairs. Its worst
+path ran from the commit flush through the branch kill, the tag pool's
+``tag_misspeculate``, the multiplier's squash and the MUL/DIV bus to the
+data-array macro address. The second ran from the reorder-buffer head
+through IQ0's ``retire_busy`` to ``minstret`` (-383.7 ps). The RTL cuts them
+in three places:
 
 * The tag pool drives ``tag_clear`` and ``tag_misspeculate`` from its
   registers, without the mask of the cycle's kill and flush.
@@ -364,11 +364,28 @@ three places:
   ``ex_issued``.
 * ``minstret`` adds the retire count of the previous cycle from a register.
 
-No path between the commit unit and another unit fails now. The next cuts
-are to give a predicted access the branch mask of its load, so that the load
-pipe kills it from its own registers like a queue-issued load rather than
-through ``entry_killed``, and to drive the data macros' address from one
-buffer or register per way.
+After those cuts, on RTL before the latest merges, the engine still missed
+the clock by 100.4 ps (total negative slack -12,250.5 ps, 133 failing
+endpoints). Both failing pairs started at the branch unit's kill checkpoint
+(``u_branch.brk_kill_ckpt``) and passed the load queue's kill check of every
+entry by its position (``entry_killed``). The load pipe used that check to
+kill a predicted access in DC1, DC2 and WB, because the access carried no
+branch mask. One path went on to ``dc_load_valid`` and the data cache's
+address multiplexer, whose last gate was one AO21x1 driving the address pins
+of all sixteen data macros (80 fF, 540.8 ps). The other reached the
+multiplier's stage 2 through the top's glue (-9.1 ps). Two more cuts
+removed both:
+
+* A predicted access carries the branch mask of its load, which the load
+  queue writes at allocation, and the load pipe kills it from its own stage
+  registers like a queue-issued load. No output of the load queue that the
+  pipe uses depends on the queue's kill check by position any more.
+* Each data macro has its own address multiplexer, steered by the
+  sequencer's select of that macro. In the data cache's netlist the address
+  pins of the sixteen macros are driven by sixteen separate buses.
+
+The run with both cuts is the only one made after them, so their separate
+effects were not measured.
 
 Flop hold
 ---------
