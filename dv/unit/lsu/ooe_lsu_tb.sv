@@ -1817,6 +1817,19 @@ module ooe_lsu_tb;
       if (i % 5 == 0) push_st(`OOE_MEM_D, rand_addr(3, 512), rand64());
     end
     run_test("predicted_access_cancel_by_select");
+
+    // a branch kill meets the predicted accesses of younger loads in flight
+    default_knobs();
+    for (int i = 0; i < 24; i++) begin
+      push_br(1'b1, $urandom_range(2, 7));
+      for (int j = 0; j < 3; j++) begin
+        logic [63:0] addr = BASE + 64'(2048 + (i * 3 + j) % 64 * 8);
+        push_pred(`OOE_MEM_D, addr, addr, (i * 3 + j) % 16, 40);
+      end
+      mark_wrong(3);
+      push_ld(`OOE_MEM_D, rand_addr(3, 512));
+    end
+    run_test("predicted_access_branch_kill");
   endtask
 
   task automatic test_vector_kill();
@@ -1909,7 +1922,7 @@ module ooe_lsu_tb;
 
   // PREDICTED-LOAD EVENTS, each must be reached
   int count_access_deliver, count_access_empty, count_access_cancel, count_skip, count_check_fail;
-  int count_kill_dc1, count_kill_dc2;
+  int count_kill_dc1, count_kill_dc2, count_access_branch_kill;
   always @(posedge clk) begin
     if (rst_n) begin
       if (u_dut.u_load.access_done_valid && u_dut.u_load.access_done_deliver) count_access_deliver++;
@@ -1921,27 +1934,34 @@ module ooe_lsu_tb;
       if (u_dut.u_load.u_load_pipe.d2_valid_reg &&
           (u_dut.u_load.u_load_pipe.d2_vector_reg & tag_misspeculate) != 0)
         count_kill_dc2++;
+      if ((u_dut.u_load.u_load_pipe.d1_valid_reg && u_dut.u_load.u_load_pipe.d1_access_reg &&
+           u_dut.u_load.u_load_pipe.d1_branch_killed) ||
+          (u_dut.u_load.u_load_pipe.d2_valid_reg && u_dut.u_load.u_load_pipe.d2_access_reg &&
+           u_dut.u_load.u_load_pipe.d2_branch_killed))
+        count_access_branch_kill++;
     end
   end
 
   task automatic check_predicted_events();
-    int counts[7] = '{
+    int counts[8] = '{
         count_access_deliver,
         count_access_empty,
         count_access_cancel,
         count_skip,
         count_check_fail,
         count_kill_dc1,
-        count_kill_dc2
+        count_kill_dc2,
+        count_access_branch_kill
     };
-    string names[7] = '{
+    string names[8] = '{
         "access delivered",
         "access empty",
         "access cancelled",
         "array read skipped",
         "check failed",
         "kill in DC1",
-        "kill in DC2"
+        "kill in DC2",
+        "access branch kill"
     };
     int missing = 0;
     foreach (counts[i]) begin
