@@ -342,6 +342,7 @@ module ooe_tb_dispatch_bound_monitor #(
   longint mq_capped_cycles;
   longint both_capped_cycles;
   bit     capped_required     [NUM_NEEDS];  // +bound_expect_capped_<need>
+  bit     capped_wait_required[NUM_NEEDS];  // +bound_expect_capped_wait_<need>
 
   initial begin
     length = 0;
@@ -364,6 +365,11 @@ module ooe_tb_dispatch_bound_monitor #(
     capped_required[NEED_IQ1] = $test$plusargs("bound_expect_capped_iq1");
     capped_required[NEED_MQ] = $test$plusargs("bound_expect_capped_mq");
     capped_required[NEED_INT] = $test$plusargs("bound_expect_capped_alu");
+    capped_wait_required[NEED_NONE] = 0;
+    capped_wait_required[NEED_IQ0] = $test$plusargs("bound_expect_capped_wait_iq0");
+    capped_wait_required[NEED_IQ1] = $test$plusargs("bound_expect_capped_wait_iq1");
+    capped_wait_required[NEED_MQ] = $test$plusargs("bound_expect_capped_wait_mq");
+    capped_wait_required[NEED_INT] = $test$plusargs("bound_expect_capped_wait_alu");
     capped_open = 0;
     capped_need = NEED_NONE;
     capped_wait = 0;
@@ -582,6 +588,13 @@ module ooe_tb_dispatch_bound_monitor #(
       if (capped_required[n] && capped_episodes[n] == 0) begin
         errors++;
         $display("ERROR dispatch bound monitor: no capped %s episode, which the test expects",
+                 n == NEED_IQ0 ? "iq0" : n == NEED_IQ1 ? "iq1" : n == NEED_MQ ? "mq" : "alu");
+      end
+    end
+    for (int n = NEED_IQ0; n < NUM_NEEDS; n++) begin
+      if (capped_wait_required[n] && capped_waits[n] == 0) begin
+        errors++;
+        $display("ERROR dispatch bound monitor: no capped %s episode that waited, which the test expects",
                  n == NEED_IQ0 ? "iq0" : n == NEED_IQ1 ? "iq1" : n == NEED_MQ ? "mq" : "alu");
       end
     end
