@@ -142,9 +142,12 @@ Findings
        integer queues to the capped state with an ALU op at dispatch, at
        ``RESERVE`` 2 and 0, and pass in ``make test-top``. Their
        ``INT_IQ_DEPTH`` 16 forms run in ``make test-top-bound-small``, which
-       has not been run on the current RTL. No program brings IQ1 to its
-       cap itself, and the three listed ``no_reserve`` programs that expect
-       a blocked integer queue would report a wait past the bound as XFAIL.
+       has not been run on the current RTL. ``bound_capped_int_wait``
+       holds IQ1 at 21 of 22 held rows, fills it with three ops without a
+       tag selected in one cycle, and a divide waits 1 cycle, in
+       ``make test-top``. No program brings IQ1 to its cap itself, and the three
+       listed ``no_reserve`` programs that expect a blocked integer queue
+       would report a wait past the bound as XFAIL.
      - partly met
    * - R8
      - A row wins the load port before its predicted access. Its check

@@ -241,9 +241,10 @@ queues, and an unissued row is an older op that can wait on a miss, so
 neither counts. A wait that reaches 17 cycles fails the test. The monitor
 prints the episodes per need, the longest wait and the cycles each queue was
 capped and at the cap. ``+bound_expect_capped_iq0``, ``_iq1``, ``_mq`` and
-``_alu`` fail a run with no capped episode of that need, and
-``+bound_expect_iq0``, ``_iq1``, ``_mq`` and ``_alu`` a run with no blocked
-episode.
+``_alu`` fail a run with no capped episode of that need,
+``+bound_expect_capped_wait_iq0``, ``_iq1``, ``_mq`` and ``_alu`` a run in
+which no capped episode of that need waited, and ``+bound_expect_iq0``,
+``_iq1``, ``_mq`` and ``_alu`` a run with no blocked episode.
 
 Each of these checks has been seen to fail on a faulty copy:
 
@@ -324,7 +325,7 @@ group          runs                                                             
 =============  ==================================================================  ===========================
 model          96 programs on the standalone ISA model, compared with Spike        ``dv-model-selftest``
                where listed, outside CI
-top            107 programs at the default build, 81 of them compared with Spike   ``test-top``
+top            109 programs at the default build, 83 of them compared with Spike   ``test-top``
 params         7 programs on the all-low and the all-high build                    ``test-top-params``
 params-full    8 more programs, with the 7 above at each of the ten end points     ``test-top-params-full``
                alone, outside CI
@@ -535,7 +536,25 @@ program                               RESERVE    ``INT_IQ_DEPTH``, cap   make ta
 ``bound_capped_int_no_reserve``       0          24, 23                  ``test-top``
 ``bound_capped_int_iq16``             2          16, 14                  ``test-top-bound-small``
 ``bound_capped_int_iq16_no_reserve``  0          16, 15                  ``test-top-bound-small``
+``bound_capped_int_wait``             2          24, 22                  ``test-top``
+``bound_capped_int_wait_no_reserve``  0          24, 23                  ``test-top``
 ====================================  =========  ======================  ===========================
+
+``bound_capped_int_wait`` makes the capped integer queues wait. Each step
+fills both queues before any of their rows issues. IQ0 takes eleven
+multiplies and eleven ALU ops on the predicted word and a wake word, and IQ1
+twenty such ALU ops and a divide on the word and a link of a chain of loads
+from the wake word. A multiply and a branch in IQ0 and a divide and two ALU
+ops in IQ1 take the last rows. They read the end of the chain, so they need
+no tag. Once the wake word arrives, IQ0 issues a pair a cycle up to its cap
+and IQ1 two a cycle, with the divide as a third select when its link
+arrives. The five ops on the chain end are then selected in one cycle, one
+on every port, and both queues are full of issued rows in the next cycle.
+The link that the divide reads and the first op behind the queues (an ALU
+op, a multiply or a divide) are swept over the steps.
+``bound_capped_int_wait_no_reserve`` runs the same program with
+``+spec_reserve=0``. Both are compared with Spike, and both require a capped
+wait of IQ0, of IQ1 and of an ALU op.
 
 ``make test-top-bound-small`` runs the ``iq16`` programs and every other
 ``bound_*`` program on a build with ``INT_IQ_DEPTH`` 16 and ``NUM_TAGS`` 8 and
@@ -547,13 +566,18 @@ a select on every port, so issued rows with pending tags mostly stop at the
 cap less the ports (20 in IQ0, 19 in IQ1 and 16 in the MQ at the reset
 ``RESERVE`` of 2), and an issued row with an empty vector leaves one cycle
 after its select. Only when every port of IQ0 selects such a row in the same
-cycle does IQ0 reach the cap itself, which ``bound_iq0_pairs`` is written to
-do. No program brings IQ1 to its cap itself, which we attribute to its
-third port taking only divides. With a ``RESERVE`` of 0 taken as 1 a row of each integer queue
-stays free, so the three listed ``no_reserve`` programs that expect a blocked
-integer queue fail on their ``+bound_expect`` plusarg. The MQ can be blocked
-at the reset value, because several roots of pending tags issue one a cycle
-once their base arrives.
+cycle does IQ0 reach the cap itself, which ``bound_iq0_pairs`` and
+``bound_capped_int_wait`` are written to do. No program brings IQ1 to its
+cap itself, which we attribute to its third port taking only divides. IQ1
+reaches the cap less one when a divide with pending tags is selected in one
+of the last two cycles that the gate allows. An integer queue is therefore
+blocked only while its held rows are at that top and a row with an empty
+vector has just been selected on every port, and such a row leaves one
+cycle later. With a ``RESERVE`` of 0 taken as 1 a row of each integer queue
+stays free of held rows, so the three listed ``no_reserve`` programs, which
+expect a queue blocked by held rows alone, fail on their ``+bound_expect``
+plusarg. The MQ can be blocked at the reset value, because several roots of
+pending tags issue one a cycle once their base arrives.
 
 Power
 ~~~~~
@@ -1148,8 +1172,11 @@ Results
 -------
 
 Unless the tree column says otherwise, every figure comes from one
-clean-clone ``.ci/run`` (``make ci``) on commit 4d9de79. Later commits up to
-this one changed only the README and ``doc/``.
+clean-clone ``.ci/run`` (``make ci``) on commit 4d9de79. Later commits changed
+only the README and ``doc/``, except 6484e20, which added
+``bound_capped_int_wait`` and the ``+bound_expect_capped_wait`` plusargs.
+The rows marked 6484e20 come from ``make test-top`` on that commit, and
+``make ci`` has not been run on it.
 
 .. list-table::
    :header-rows: 1
@@ -1165,11 +1192,12 @@ this one changed only the README and ``doc/``.
      - ``ci``
      - 4d9de79
    * - top-level programs, default build
-     - 104 of 107 pass. ``bound_iq1_div_no_reserve``,
+     - 106 of 109 pass. ``bound_iq1_div_no_reserve``,
        ``bound_int_alu_no_reserve`` and ``bound_int_mul_no_reserve`` fail
-       on their ``+bound_expect`` plusarg and are listed (XFAIL)
+       on their ``+bound_expect`` plusarg and are listed (XFAIL). 1,405 s
+       with two jobs
      - ``test-top``
-     - 4d9de79
+     - 6484e20, run alone
    * - parameter end points together
      - 14 of 14 (the seven programs of group ``params`` on the all-low and
        the all-high build)
@@ -1189,12 +1217,17 @@ this one changed only the README and ``doc/``.
      - same
      - 4d9de79
    * - dispatch bound (limit 16 cycles)
-     - no wait past the bound in any run that passed. ``bound_capped_int``
-       and ``bound_capped_int_no_reserve`` reached capped episodes of IQ0,
-       IQ1 and ALU ops, and ``bound_mq_store`` a blocked memory queue, as
-       their plusargs require
+     - no wait past the bound in any of the 109 runs.
+       ``bound_capped_int_wait`` and ``bound_capped_int_wait_no_reserve``
+       each waited in 12 of 54 capped IQ0 episodes, 2 of 6 IQ1 episodes and
+       2 of 135 ALU episodes, worst wait 1 cycle in each, with at most 22
+       held rows in IQ0 and 21 in IQ1. ``bound_capped_int`` and
+       ``bound_capped_int_no_reserve`` reached 31 and 37 capped IQ0, 5 and
+       6 IQ1 and 60 and 72 ALU episodes, none of which waited.
+       ``bound_mq_store`` waited in each of its 60 capped MQ episodes,
+       worst 1 cycle
      - ``test-top``
-     - 4d9de79
+     - 6484e20, run alone
    * - replayed share of issues (limit 6%)
      - ``perf_replay_pointer_chase`` 0.31%, ``perf_replay_hash`` 0.04%
      - ``test-perf``
@@ -1265,6 +1298,10 @@ inside the half-hour aim on six cores and not on two.
 What was not run
 ----------------
 
+- On 6484e20, whose dispatch-bound monitor change reaches every engine
+  build, only ``make test-top`` was run. ``make test-perf``,
+  ``make test-top-params``, ``make test-top-bound-small`` and the rest of
+  ``make ci`` were not, so the other figures above are from the trees named.
 - ``make test-top-params-full`` must pass before a release and has not been
   run on this tree. It builds the engine ten times and runs outside CI.
 - ``make test-top-bound-small`` has not been run on this tree. It is outside
@@ -1289,11 +1326,12 @@ What was not run
 Not covered
 -----------
 
-- No program blocks an integer queue, because a ``RESERVE`` of 0 is taken
-  as 1 and keeps a row free, and no program brings IQ1 to its cap itself.
-  An ALU op has therefore not waited on both integer queues at the cap
-  itself, and the capped integer queues have been reached only with a free
-  row.
+- No program brings IQ1 to its cap itself, so no op has waited on IQ1 with
+  its held rows at the cap. The capped integer queues have been blocked only
+  by ``bound_capped_int_wait``, with IQ0 at its cap and IQ1 one row below
+  it, and only for one cycle at a time. No program fills an integer queue
+  with held rows alone, because a ``RESERVE`` of 0 is taken as 1 and keeps a
+  row free of them.
 - The dispatch-bound monitor reads dispatch's slot valid, which is low for a
   held memory op in a cycle whose predictor lookups did not match, so it can
   close a wait one cycle early and under-count a wait by up to about two

@@ -164,11 +164,11 @@ tree, never to the product.
 
 | result | figure | measured by |
 |---|---|---|
-| top-level programs, default build, all speculation on | 104 of the 107 programs of group `top` pass, each checked against the ISA model and, where marked, Spike; the 3 others are the listed dispatch-bound programs below | `make test-top` |
+| top-level programs, default build, all speculation on | 106 of the 109 programs of group `top` pass, each checked against the ISA model and, where marked, Spike; the 3 others are the listed dispatch-bound programs below | `make test-top` |
 | removal latency (limit 2 cycles) | worst 1 cycle in every slice of every program of the default and end-point builds (131 runs) | VIQ monitors in `make test-top`, `make test-top-params`, `make test-perf` |
 | selective recovery | every one of 15,858 misspeculate events reissued exactly the issued rows holding the tag, 0 monitor errors, in the same 131 runs | VIQ monitors, same targets |
 | rows invalidated by two different tags | 12 rows; 1 interrupt taken with reissued rows waiting | VIQ corner counters, same targets |
-| 16-cycle dispatch bound | no wait past the bound in any program. At the default build and at `INT_IQ_DEPTH` 16 with `NUM_TAGS` 8, at `RESERVE` 0 and 2, the `bound_capped_int` programs hold IQ0 and IQ1 at their reserve caps with every other row issued and waiting on tags, and an ALU op finds both capped (59 to 72 episodes a program, worst wait 0); `bound_mq_store` fills the memory queue (60 episodes, worst wait 1 cycle); before a `RESERVE` of 0 was taken as 1, `bound_iq0_pairs_no_reserve` waited 168 cycles | dispatch-bound monitor in `make test-top` and `make test-top-bound-small` |
+| 16-cycle dispatch bound | no wait past the bound in any program. At the default build and at `INT_IQ_DEPTH` 16 with `NUM_TAGS` 8, at `RESERVE` 0 and 2, the `bound_capped_int` programs hold IQ0 and IQ1 at their reserve caps with every other row issued and waiting on tags, and an ALU op finds both capped (59 to 72 episodes a program, worst wait 0); `bound_capped_int_wait` and its `_no_reserve` run hold IQ0 at 22 held rows and IQ1 at 21, fill the rows left with ops that issue in one cycle, and an ALU op, a multiply and a divide then wait (2 of 135, 12 of 54 and 2 of 6 capped episodes waited, worst wait 1 cycle each); `bound_mq_store` fills the memory queue (60 episodes, worst wait 1 cycle); before a `RESERVE` of 0 was taken as 1, `bound_iq0_pairs_no_reserve` waited 168 cycles | dispatch-bound monitor in `make test-top` and `make test-top-bound-small` |
 | replayed share of issues, governor on (limit 6%) | `perf_replay_pointer_chase` 0.31%, `perf_replay_hash` 0.04% | `make test-perf` |
 | committed ops per cycle, speculation on / off by `mspecctl` (limit +6%) | `packed_records` 0.889 / 0.740 (+20.19%) and `pool_list` 1.216 / 1.094 (+11.12%), met; `array_sum` 2.554 / 2.448 (+4.35%), `two_array` 2.093 / 2.093 (+0.01%), `stride` 1.237 / 1.237 (-0.00%), `indirect` 2.567 / 2.569 (-0.04%), `aos` 1.475 / 1.478 (-0.21%), `row_table` 1.720 / 1.771 (-2.91%), missed | `make test-perf` |
 | flops holding with their enable low (limit 90%) | WFI 100.0%, stalled on a miss 98.7%, of 575,681 flop and memory bits, on the tree before the LAP, predict-stage, load-queue and timing changes of the same release | `make test-flop-hold` (outside CI) |
@@ -231,17 +231,23 @@ limit of each program are in `doc/performance.rst`.
 - Hit-speculation tags are taken at rename and held while a load waits behind
   a pointer chain, so no tag is free in about 30% of the cycles of
   `pool_list`, and later loads run untagged.
-- The `bound_capped_int` programs reach IQ1's reserve cap less at most its
-  ports, never the cap itself, and IQ0's cap itself only in
-  `bound_iq0_pairs`. No capped episode of an integer queue has waited, so the
-  16-cycle check has seen only zero-cycle waits there. The dispatch-bound
-  monitor reads dispatch's slot valid, which is low for a held memory op in a
-  cycle whose predictor lookups did not match, so it can close a wait one
-  cycle early and under-count a wait by up to about two cycles.
+- No program brings IQ1 to its reserve cap itself. Its held rows stop at the
+  cap less one at best (21 of 22 in `bound_capped_int_wait`), which we
+  attribute to its third port taking only divides, so no op has waited on IQ1
+  at its cap itself. IQ0 reaches its cap itself only in `bound_iq0_pairs` and
+  `bound_capped_int_wait`. Capped integer queues have waited only in
+  `bound_capped_int_wait` and `bound_capped_int_wait_no_reserve`, which select
+  an op without a tag on every port in one cycle once both queues are capped,
+  and every such wait lasted 1 cycle in `make test-top`. The 16-cycle check
+  has therefore seen capped integer-queue waits of 0 and 1 cycles only. The
+  dispatch-bound monitor reads dispatch's slot valid, which is low for a held
+  memory op in a cycle whose predictor lookups did not match, so it can close
+  a wait one cycle early and under-count a wait by up to about two cycles.
   `bound_iq1_div_no_reserve`, `bound_int_alu_no_reserve` and
-  `bound_int_mul_no_reserve` expect a queue full of issued rows, which a
-  `RESERVE` of 0 taken as 1 prevents, and are listed in `dv/known_issues.txt`.
-  `make test-top-bound-small` is outside CI.
+  `bound_int_mul_no_reserve` expect a queue full of issued rows that hold
+  tags, which a `RESERVE` of 0 taken as 1 prevents, and are listed in
+  `dv/known_issues.txt`. `make test-top-bound-small` is outside CI, and
+  `bound_capped_int_wait` has no `INT_IQ_DEPTH` 16 form.
 - The engine misses the 3,125 ps clock by 100.4 ps with every unit's ASAP7
   netlist linked (`make synth-core`, 133 failing endpoints, total negative
   slack -12,250.5 ps). The path starts at the branch unit's kill checkpoint,
