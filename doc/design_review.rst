@@ -145,9 +145,10 @@ Findings
        has not been run on the current RTL. ``bound_capped_int_wait``
        holds IQ1 at 21 of 22 held rows, fills it with three ops without a
        tag selected in one cycle, and a divide waits 1 cycle, in
-       ``make test-top``. No program brings IQ1 to its cap itself, and the three
+       ``make test-top``. No program brings IQ1 to its cap itself. The three
        listed ``no_reserve`` programs that expect a blocked integer queue
-       would report a wait past the bound as XFAIL.
+       fail as expected only while they see no such episode, and a wait past
+       the bound in any of them fails the run.
      - partly met
    * - R8
      - A row wins the load port before its predicted access. Its check

@@ -187,7 +187,7 @@ tree, never to the product.
 | mutants | 33 rows over all units: 31 killed, each on the narrowest test that kills it after that test passed unmutated; M03 proved equivalent by dsec (`make mutant-eqy-m03`); M10 proved equivalent by k-induction and an equivalence check (`make mutant-eqy-m10`); M36 and M37 left the table because their lines are gone | `make mutants` |
 | formal proofs | 22 of 22: issue queue (4 and 6 rows), MSHRs and a VIQ slice of 4 rows with 4 tags by abc pdr; the load-queue ordering check by k-induction at 3 and 4 loads with 4 stores; rename by k-induction at 4 architectural registers with 2 checkpoints and at 2 with 3, with covers of nested kills, and at the formal size every property for one cycle and the checkpoint bookkeeping for five | `make formal` |
 | replay protocol | messages model 6,866 states, pipeline model 6,964 states, no error; each review fix removed gives an error trace | `make model`, `make model-faults` |
-| engine timing at 3,125 ps (slow corner), every unit's ASAP7 netlist linked | 1,362,451 cells, 104,045 flops, 68 macros; worst setup slack -100.4 ps (133 failing endpoints), from the branch unit's kill checkpoint to the data-cache macro address; measured before the LAP, predict-stage and load-queue changes were merged, and not rerun on this tree | `make synth-core` |
+| engine timing at 3,125 ps (slow corner), every unit's ASAP7 netlist linked | passes: 1,369,412 cells, 104,751 flops, 68 macros, 181,114 um² of cells; worst setup slack +165.4 ps, no failing endpoint, from the multiplier's result to the load queue's predicted-access pick through the top's glue; measured on the RTL of this tree | `make synth-core` |
 | unit timing at 3,125 ps (slow corner) | the front end +174.1 ps (48,268 cells) with the registered predictor lookups and the LAP +352.8 ps (47,958 cells) with its in-flight counts; every other unit meets it in `make synth`, run before those two changes and the load queue's access-pick change were merged; unit figures in `doc/physical.rst` | `make synth-front`, `make synth-lap`, `make synth` |
 | unit sizes after ASAP7 synthesis (cells, budget 50,000 a unit) | every unit within the budget at the default build except the load queue, 102,784, placed at a depth of 16 (38,712); commit at `ROB_DEPTH` 192 is 60,512; table in `doc/physical.rst` | `make synth-<unit>` |
 | place and route | every net routed, no router DRC violation, setup and hold met at WC and BC: the tag pool (3,448 cells, 46%, setup +1,218.4 / +1,651.8 ps, hold +26.8 / +32.9 ps), the scoreboard (4,095 cells, 50%, setup +2,042.0 / +2,279.9 ps, hold +21.2 / +33.9 ps) and `sq_forward` (11,049 cells at its pin-limited 8% target, 11%, setup +69.3 / +915.9 ps, hold +244.8 / +145.0 ps), WC / BC; no other unit placed; table in `doc/physical.rst` | `make pnr-<unit>`, `make pnr-summary` |
@@ -255,15 +255,6 @@ limit of each program are in `doc/performance.rst`.
   tags, which a `RESERVE` of 0 taken as 1 prevents, and are listed in
   `dv/known_issues.txt`. `make test-top-bound-small` is outside CI, and
   `bound_capped_int_wait` has no `INT_IQ_DEPTH` 16 form.
-- The engine misses the 3,125 ps clock by 100.4 ps with every unit's ASAP7
-  netlist linked (`make synth-core`, 133 failing endpoints, total negative
-  slack -12,250.5 ps). The path starts at the branch unit's kill checkpoint,
-  leaves the load queue on `entry_killed`, which kills a predicted access in
-  the load pipe, reaches `dc_load_valid`, and ends at the address pins of the
-  sixteen data macros, all driven by one gate (540.8 ps). A predicted access
-  that carries its load's branch mask and a buffered or registered macro
-  address are the next cuts. The figure was measured before the LAP,
-  predict-stage and load-queue changes were merged and was not rerun.
 - The registered predictor lookups cost a cycle for a load, store or AMO
   after an issue-queue stall, because the lookup group assumes that rename
   takes the group up to its first control op. This shows as front-end stalls
