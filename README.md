@@ -21,7 +21,7 @@ exceptions and a commit trace. The L2 is reached over a 128-bit AXI4 port.
 
 ## Status
 
-Every unit of the first release is in the RTL and wired into the engine.
+Every unit that the specification lists is in the RTL and wired into the engine.
 Loads are issued on a predicted address or on an assumed L1 hit under a
 speculation tag, the collapsed graph table gives every op its tag vector in
 rename, every op carries its vector down its pipeline, and one verification
@@ -58,13 +58,13 @@ of the speculation units is in `doc/speculation.rst`.
   data announcements.
 - Register file of sixteen four-bit slices with 13 issue and 4 trace read ports
   and 5 write ports, operand bypass from every result bus, reads gated on valid
-  issue.
+  issue (not checked for the read ports, see Known issues).
 - Three ALUs with Zba and Zbb, a branch unit that holds a resolution per
   checkpoint until the branch's row is removed, a three-stage multiplier and a
   radix-2 divider with early exit.
 - Load queue of 48 and store queue of 32 entries, store-to-load forwarding
   (including from committed stores, and only from a store whose tag vector is
-  empty), merging of committed stores before they drain, AMO, LR and SC at the
+  empty, a rule that no assertion checks), merging of committed stores before they drain, AMO, LR and SC at the
   head.
 - Data cache of 32 KiB, 8 ways, 64-byte lines, data and tags in one-port
   RAMs, tree PLRU, `NUM_MSHRS` MSHRs
@@ -162,35 +162,40 @@ tree, never to the product.
 
 ## Measured results
 
+The RTL has not changed since 8dd8524. A figure taken on another tree names
+its commit. 4d9de79 and 6c3cf33 have the same RTL, which predates the
+predicted access's branch mask (03e60a9) and the data array's address
+multiplexer per macro (95ec9b9).
+
 | result | figure | measured by |
 |---|---|---|
-| top-level programs, default build, all speculation on | 106 of the 109 programs of group `top` pass, each checked against the ISA model and, where marked, Spike; the 3 others are the listed dispatch-bound programs below | `make test-top` |
-| removal latency (limit 2 cycles) | worst 1 cycle in every slice of every program of the default and end-point builds (131 runs) | VIQ monitors in `make test-top`, `make test-top-params`, `make test-perf` |
-| selective recovery | every one of 15,858 misspeculate events reissued exactly the issued rows holding the tag, 0 monitor errors, in the same 131 runs | VIQ monitors, same targets |
-| rows invalidated by two different tags | 12 rows; 1 interrupt taken with reissued rows waiting | VIQ corner counters, same targets |
-| 16-cycle dispatch bound | no wait past the bound in any program. At the default build and at `INT_IQ_DEPTH` 16 with `NUM_TAGS` 8, at `RESERVE` 0 and 2, the `bound_capped_int` programs hold IQ0 and IQ1 at their reserve caps with every other row issued and waiting on tags, and an ALU op finds both capped (59 to 72 episodes a program, worst wait 0); `bound_capped_int_wait` and its `_no_reserve` run hold IQ0 at 22 held rows and IQ1 at 21, fill the rows left with ops that issue in one cycle, and an ALU op, a multiply and a divide then wait (2 of 135, 12 of 54 and 2 of 6 capped episodes waited, worst wait 1 cycle each); `bound_mq_store` fills the memory queue (60 episodes, worst wait 1 cycle); before a `RESERVE` of 0 was taken as 1, `bound_iq0_pairs_no_reserve` waited 168 cycles | dispatch-bound monitor in `make test-top` and `make test-top-bound-small` |
-| replayed share of issues, governor on (limit 6%) | `perf_replay_pointer_chase` 0.31%, `perf_replay_hash` 0.04% | `make test-perf` |
+| top-level programs, default build, all speculation on | on 6484e20, 106 of the 109 programs of group `top` pass, each checked against the ISA model and, where marked, Spike; the 3 others are the listed dispatch-bound programs below. On the current RTL (8dd8524, before the two newest programs), 104 of 107 pass with the same 3 listed | `make test-top` |
+| removal latency (limit 2 cycles) | worst 1 cycle in every slice of every program of the default and end-point builds, on 4d9de79 (131 runs: the 107 programs of group `top` then, 14 end-point runs and 10 measurement runs) | VIQ monitors in `make test-top`, `make test-top-params`, `make test-perf` |
+| selective recovery | every one of 15,858 misspeculate events reissued exactly the issued rows holding the tag, 0 monitor errors, in the same 131 runs on 4d9de79 | VIQ monitors, same targets |
+| rows invalidated by two different tags | 12 rows; 1 interrupt taken with reissued rows waiting, in the same runs on 4d9de79 | VIQ corner counters, same targets |
+| 16-cycle dispatch bound | no wait past the bound in any program. At the default build (6484e20), `bound_capped_int` and its `_no_reserve` run reach 31 and 37 capped IQ0 episodes, 5 and 6 capped IQ1 episodes and 60 and 72 ALU ops that find both integer queues in the capped state, and none of them waits; `bound_capped_int_wait` and its `_no_reserve` run hold up to 22 rows of IQ0 and 21 of IQ1, fill the rows left with ops that issue in one cycle, and an ALU op, a multiply and a divide then wait (2 of 135, 12 of 54 and 2 of 6 capped episodes waited, worst wait 1 cycle each); `bound_mq_store` waits in each of its 60 capped episodes, worst wait 1 cycle. At `INT_IQ_DEPTH` 16 with `NUM_TAGS` 8 (6c3cf33), the two `bound_capped_int` runs reach 28 and 42 capped IQ0, 5 and 5 IQ1 and 59 and 60 ALU episodes, worst wait 1 cycle, and `bound_mq_store` 60 episodes, worst wait 2 cycles. Before a `RESERVE` of 0 was taken as 1, `bound_iq0_pairs_no_reserve` waited 168 cycles | dispatch-bound monitor in `make test-top` and `make test-top-bound-small` |
+| replayed share of issues, governor on (limit 6%) | `perf_replay_pointer_chase` 0.31%, `perf_replay_hash` 0.04%, on 4d9de79 | `make test-perf` |
 | committed ops per cycle, speculation on / off by `mspecctl` (limit +6%) | `packed_records` 0.889 / 0.740 (+20.19%) and `pool_list` 1.216 / 1.094 (+11.12%), met; `array_sum` 2.554 / 2.448 (+4.35%), `two_array` 2.093 / 2.093 (+0.01%), `stride` 1.237 / 1.237 (-0.00%), `indirect` 2.567 / 2.569 (-0.04%), `aos` 1.475 / 1.478 (-0.21%), `row_table` 1.720 / 1.771 (-2.91%), missed | `make test-perf` |
 | flops holding with their enable low (limit 90%) | WFI 100.0%, stalled on a miss 98.7%, of 575,681 flop and memory bits, on the tree before the LAP, predict-stage, load-queue and timing changes of the same release | `make test-flop-hold` (outside CI) |
-| ISA model against Spike | 96 programs pass, 76 compared line by line | `make dv-model-selftest` (outside CI) |
-| long random programs | 9 of 9 pass, 1,576,952 retired ops compared with Spike in seven of them, worst removal latency 1 cycle | `make test-long` (outside CI) |
-| unit tests | front 26, commit 23,317 checks over three ROB depths, issue queue 9, integer cluster 27, LSU 42, LSU ordering 32, data cache 15, all pass | `make test-front` and the other `test-*` targets |
-| VIQ and tag pool against their reference model | 15 of 15 runs pass (five sizes from 16 to 32 rows and 8 to 32 tags) | `make test-viq` |
-| collapsed graph table and load-address predictor against their models | 20 of 20 and 14 of 14 pass; the predictor's constant-stride accuracy is 98.8% and 99.2% with quiet lookups and 96.3% and 95.9% with saturated lookups (two seeds) | `make test-cgt`, `make test-lap` |
-| store-set predictor and governor against their models | 60 of 60 and 72 of 72 pass | `make test-store-set`, `make test-governor` |
-| top-level programs at parameter end points | 14 of 14 pass, the seven programs of group `params` on the all-low and the all-high build | `make test-top-params` (in `.ci/run`) |
-| top-level programs at each end point alone | 150 of 150 pass, the fifteen programs of groups `params` and `params-full` at each of the ten end points | `make test-top-params-full` (outside CI) |
-| whole CI run in a clean clone, empty HOME, six cores (`taskset -c 2-7`, `OOE_JOBS=6`) | passes in 23 min 12 s (test with coverage 1,380 s, mutants 611 s, formal 558 s, lint 192 s, elab 169 s, coverage report 5 s, side by side); 23,842 checks and runs pass, none fail. Run while the two-core run below used cores 0 and 1 | `.ci/run` (`make ci`) |
-| whole CI run in a clean clone, empty HOME, two cores (`taskset -c 0,1`, `OOE_JOBS=2`) | passes in 63 min 45 s (test with coverage 3,816 s, mutants 1,702 s, formal 433 s, lint 77 s, elab 66 s, coverage report 3 s); 23,842 checks and runs pass, none fail. Run on cores 0 and 1 while the six-core run used the other six for its first 23 minutes | `.ci/run` (`make ci`) |
-| RTL coverage (goal 90%) | 966 of 967 line points (99.9%) and 1,584 of 1,586 branch points (99.9%) over every test set of `make test`; Verilator's line points are blocks, so the line figure overstates statement coverage; exclusions with their reasons in `dv/coverage/exclusions.txt` | `make coverage-report` in `make ci` |
-| test-plan cover points | 84 of 85 hit, the other listed in `dv/coverage/cover_known.txt` | `make coverage-report` in `make ci` |
-| mutants | 33 rows over all units: 31 killed, each on the narrowest test that kills it after that test passed unmutated; M03 proved equivalent by dsec (`make mutant-eqy-m03`); M10 proved equivalent by k-induction and an equivalence check (`make mutant-eqy-m10`); M36 and M37 left the table because their lines are gone | `make mutants` |
-| formal proofs | 22 of 22: issue queue (4 and 6 rows), MSHRs and a VIQ slice of 4 rows with 4 tags by abc pdr; the load-queue ordering check by k-induction at 3 and 4 loads with 4 stores; rename by k-induction at 4 architectural registers with 2 checkpoints and at 2 with 3, with covers of nested kills, and at the formal size every property for one cycle and the checkpoint bookkeeping for five | `make formal` |
-| replay protocol | messages model 6,866 states, pipeline model 6,964 states, no error; each review fix removed gives an error trace | `make model`, `make model-faults` |
+| ISA model against Spike | on 6c3cf33, 96 of the 96 programs that group `model` then held pass, 76 compared line by line. The group now holds 97 | `make dv-model-selftest` (outside CI) |
+| long random programs | 9 of 9 pass on 6c3cf33, 1,576,952 retired ops compared with Spike in seven of them, worst removal latency 1 cycle | `make test-long` (outside CI) |
+| unit tests | on 4d9de79, front 26, commit 23,317 checks over three ROB depths, issue queue 9 and integer cluster 27 pass. On the current RTL (8dd8524), LSU 43, LSU ordering 32 and data cache 6 random and 15 directed runs pass | `make test-front` and the other `test-*` targets |
+| VIQ and tag pool against their reference model | 15 of 15 runs pass (five sizes from 16 to 32 rows and 8 to 32 tags), on 4d9de79 | `make test-viq` |
+| collapsed graph table and load-address predictor against their models | 20 of 20 and 14 of 14 pass on 4d9de79; the predictor's constant-stride accuracy is 98.8% and 99.2% with quiet lookups and 96.3% and 95.9% with saturated lookups (two seeds) | `make test-cgt`, `make test-lap` |
+| store-set predictor and governor against their models | 60 of 60 and 72 of 72 pass, on 4d9de79 | `make test-store-set`, `make test-governor` |
+| top-level programs at parameter end points | 14 of 14 pass on 4d9de79, the seven programs of group `params` on the all-low and the all-high build | `make test-top-params` (in `.ci/run`) |
+| top-level programs at each end point alone | 150 of 150 pass on 6c3cf33, the fifteen programs of groups `params` and `params-full` at each of the ten end points | `make test-top-params-full` (outside CI) |
+| whole CI run in a clean clone, empty HOME, six cores (`taskset -c 2-7`, `OOE_JOBS=6`) | passes on 4d9de79 in 23 min 12 s (test with coverage 1,380 s, mutants 611 s, formal 558 s, lint 192 s, elab 169 s, coverage report 5 s, side by side); 23,842 checks and runs pass, none fail. Run while the two-core run below used cores 0 and 1 | `.ci/run` (`make ci`) |
+| whole CI run in a clean clone, empty HOME, two cores (`taskset -c 0,1`, `OOE_JOBS=2`) | passes on 4d9de79 in 63 min 45 s (test with coverage 3,816 s, mutants 1,702 s, formal 433 s, lint 77 s, elab 66 s, coverage report 3 s); 23,842 checks and runs pass, none fail. Run on cores 0 and 1 while the six-core run used the other six for its first 23 minutes | `.ci/run` (`make ci`) |
+| RTL coverage (goal 90%) | 966 of 967 line points (99.9%) and 1,584 of 1,586 branch points (99.9%) over every test set of `make test`, on 4d9de79; Verilator's line points are blocks, so the line figure overstates statement coverage; the checkers and the register-file slices are built without counters by `dv/coverage/ooe_coverage.vlt`, and the other exclusion is in `dv/coverage/exclusions.txt`, each with its reason | `make coverage-report` in `make ci` |
+| test-plan cover points | 84 of 85 hit on 4d9de79, the other listed in `dv/coverage/cover_known.txt` | `make coverage-report` in `make ci` |
+| mutants | on 4d9de79, 33 rows over every unit but the store-set predictor, the governor and the tag pool, which have none: 31 killed, each on the narrowest test that kills it after that test passed unmutated; M03 proved equivalent by dsec (`make mutant-eqy-m03`); M10 proved equivalent by k-induction and an equivalence check (`make mutant-eqy-m10`). M02 (reorder buffer), M11 (MSHR file), M24 (load pipe), M36 and M37 (tag pool) left the table because their lines are gone | `make mutants` |
+| formal proofs | 22 of 22 on 4d9de79: issue queue (4 and 6 rows), MSHRs and a VIQ slice of 4 rows with 4 tags by abc pdr; the load-queue ordering check by k-induction at 3 and 4 loads with 4 stores; rename by k-induction at 4 architectural registers with 2 checkpoints and at 2 with 3, with covers of nested kills, and at the formal size every property for one cycle and the checkpoint bookkeeping for five | `make formal` |
+| replay protocol | messages model 6,866 states, pipeline model 6,964 states, no error; each review fix removed gives an error trace; models unchanged since 4d9de79 | `make model`, `make model-faults` |
 | engine timing at 3,125 ps (slow corner), every unit's ASAP7 netlist linked | passes: 1,369,412 cells, 104,751 flops, 68 macros, 181,114 um² of cells; worst setup slack +165.4 ps, no failing endpoint, from the multiplier's result to the load queue's predicted-access pick through the top's glue; measured on the RTL of this tree | `make synth-core` |
-| unit timing at 3,125 ps (slow corner) | the front end +174.1 ps (48,268 cells) with the registered predictor lookups and the LAP +352.8 ps (47,958 cells) with its in-flight counts; every other unit meets it in `make synth`, run before those two changes and the load queue's access-pick change were merged; unit figures in `doc/physical.rst` | `make synth-front`, `make synth-lap`, `make synth` |
-| unit sizes after ASAP7 synthesis (cells, budget 50,000 a unit) | every unit within the budget at the default build except the load queue, 102,784, placed at a depth of 16 (38,712); commit at `ROB_DEPTH` 192 is 60,512; table in `doc/physical.rst` | `make synth-<unit>` |
-| place and route | every net routed, no router DRC violation, setup and hold met at WC and BC: the tag pool (3,448 cells, 46%, setup +1,218.4 / +1,651.8 ps, hold +26.8 / +32.9 ps), the scoreboard (4,095 cells, 50%, setup +2,042.0 / +2,279.9 ps, hold +21.2 / +33.9 ps) and `sq_forward` (11,049 cells at its pin-limited 8% target, 11%, setup +69.3 / +915.9 ps, hold +244.8 / +145.0 ps), WC / BC; no other unit placed; table in `doc/physical.rst` | `make pnr-<unit>`, `make pnr-summary` |
+| unit timing at 3,125 ps (slow corner) | the LAP +352.8 ps (47,958 cells) with its in-flight counts, the front end +174.1 ps (48,268 cells) with the registered predictor lookups, and every other unit meets it in `make synth`. The figures of the load queue (+78.2 ps) and the data cache predate 03e60a9 and 95ec9b9 and other changes of their RTL, those of IQ1, MQ and the front end predate later changes of their own logic, and the others are of the current RTL; the commit of each figure is in `doc/physical.rst` | `make synth-front`, `make synth-lap`, `make synth` |
+| unit sizes after ASAP7 synthesis (cells; the specification places a block whole up to 40,000) | over 40,000 at the default build: the load queue 102,784, the commit unit 48,291, the front end 48,268, the LAP 47,958 and the integer cluster 43,329, none of them placed. The load queue is to be placed at a depth of 16 (38,712). Commit at `ROB_DEPTH` 192 is 60,512. Table, with the commit of each figure, in `doc/physical.rst` | `make synth-<unit>` |
+| place and route | every net routed, no router DRC violation, setup and hold met at WC and BC: the tag pool on the RTL before 228dc9e, which made its registers drive `tag_clear` and `tag_misspeculate` (3,448 cells, 46%, setup +1,218.4 / +1,651.8 ps, hold +26.8 / +32.9 ps), the scoreboard (4,095 cells, 50%, setup +2,042.0 / +2,279.9 ps, hold +21.2 / +33.9 ps) and `sq_forward` (11,049 cells at its pin-limited 8% target, 11%, setup +69.3 / +915.9 ps, hold +244.8 / +145.0 ps), WC / BC; no other unit placed; table in `doc/physical.rst` | `make pnr-<unit>`, `make pnr-summary` |
 | gate-level reset from X | every control output known in the 16 cycles after reset, in Icarus with the platform's cell models | `make gate-reset` (in `make test-gate`) |
 
 The removal-latency, selective-recovery and replay-energy targets are met on
@@ -233,8 +238,8 @@ limit of each program are in `doc/performance.rst`.
   fill error from a predicted access to another line stayed in the load-queue
   entry and was reported as the load's access fault after a replay
   (`perf_speedup_pool_list`); the entry now drops it when the load's own issue
-  writes its address. A test listed as a known issue still fails on a
-  mismatch against the ISA model, which had hidden this failure.
+  writes its address. A listed test that fails on an ISA-model mismatch now
+  fails the run, because the listing had hidden this failure.
 - Hit-speculation tags are taken at rename and held while a load waits behind
   a pointer chain, so no tag is free in about 30% of the cycles of
   `pool_list`, and later loads run untagged.
@@ -245,8 +250,10 @@ limit of each program are in `doc/performance.rst`.
   `bound_capped_int_wait`. Capped integer queues have waited only in
   `bound_capped_int_wait` and `bound_capped_int_wait_no_reserve`, which select
   an op without a tag on every port in one cycle once both queues are capped,
-  and every such wait lasted 1 cycle in `make test-top`. The 16-cycle check
-  has therefore seen capped integer-queue waits of 0 and 1 cycles only. The
+  and every such wait lasted 1 cycle in `make test-top`. At `INT_IQ_DEPTH`
+  16 the `bound_capped_int` programs also waited, at most 1 cycle (`make
+  test-top-bound-small` on 6c3cf33). The 16-cycle check has therefore seen
+  capped integer-queue waits of 0 and 1 cycles only. The
   dispatch-bound monitor reads dispatch's slot valid, which is low for a held
   memory op in a cycle whose predictor lookups did not match, so it can close
   a wait one cycle early and under-count a wait by up to about two cycles.
@@ -257,22 +264,27 @@ limit of each program are in `doc/performance.rst`.
   `bound_capped_int_wait` has no `INT_IQ_DEPTH` 16 form.
 - The registered predictor lookups cost a cycle for a load, store or AMO
   after an issue-queue stall, because the lookup group assumes that rename
-  takes the group up to its first control op. This shows as front-end stalls
-  of about 5% of `perf_speedup_stride` cycles with speculation on.
+  takes the group up to its first control op. Its cost has no figure from a
+  make target.
 - `make pnr` has placed and routed three units from the one configuration
   and SDC, each with every net routed, no router DRC violation, and setup and
   hold met at WC and BC: the tag pool, the scoreboard and the store queue's
-  forwarding search (`sq_forward`, +69.3 ps setup at WC). The other units
-  have not been placed. `viq_mem` was stopped in the detailed router after an
-  hour on two cores. Units with more pins than a die at 45% utilization can
+  forwarding search (`sq_forward`, +69.3 ps setup at WC). The tag pool was
+  placed on its RTL before 228dc9e, which made its registers drive
+  `tag_clear` and `tag_misspeculate`, and has not been placed since. The
+  other units have not been placed. `viq_mem` was stopped in the detailed
+  router after an hour on two cores. Units with more pins than a die at 45% utilization can
   hold are placed at a utilization of their own (`PNR_UTILIZATION_<unit>` in
   `mk/syn.mk`); only `sq_forward` has been run at its value. A parent with
   black boxes is laid out as its own logic, with each child's instance
   turned into ports, and no parent has been laid out past its floorplan.
-- The load queue is over the 50,000-cell place-and-route budget after
-  synthesis (102,784 cells with its ordering check placed apart), and it is
-  placed at a reduced depth of 16 entries (38,712 cells). The commit unit is
-  over it at `ROB_DEPTH` 192 (60,512 cells).
+- Five units are over the specification's 40,000 cells for a block placed
+  whole at the default build: the load queue (102,784 cells with its
+  ordering check placed apart), the commit unit (48,291), the front end
+  (48,268), the LAP (47,958) and the integer cluster (43,329). Each must be
+  placed at a reduced size or cut further, and none of them has been placed.
+  The load queue is to be placed at a depth of 16 entries (38,712 cells).
+  The commit unit is 60,512 cells at `ROB_DEPTH` 192.
 - `gate-program` of `make test-gate` fails: the netlist testbench cannot be
   built. Verilator 5.052 on the linked ASAP7 netlist of the engine
   (1,362,451 cells) held 10.7 GB after 13 minutes, still verilating, when it
@@ -316,9 +328,22 @@ limit of each program are in `doc/performance.rst`.
   before that gate has not been written. `write_error_csr` makes a write
   error meet a `mooestatus` write, but the ISA model takes `mooestatus` reads
   from the trace, so the rule that the hardware's set wins is not checked.
+- Three power and forwarding rules of the specification are not checked.
+  Gating of VIQ row evaluation on a valid row with pending tags has no
+  checker in this tree. Register-file reads gated on valid issue are checked
+  only at the bypass operand registers, not at the read ports. Forwarding only
+  from a store whose tag vector is empty has no assertion and no directed RTL
+  test, and only a fault run of the pipeline model shows it.
+- Two design-review findings are not met. T3 (a load to a clean victim
+  between a fill's first and last data write reading the new line's words
+  under the old tag) has not been worked through the RTL and has no directed
+  test. T7 (the store-set training wording) is wording only, and the text has
+  not been reworded, although `make test-store-set` checks the behaviour
+  against its model.
 - `make ci` misses the specification's ten-minute aim for lint, elab and
   test: its test step, which is `make test` with coverage, took 1,380 s on
   six cores. The whole run took 23 min 12 s there, inside the half-hour
   aim.
-- Tests that fail and are kept are listed in `dv/known_issues.txt`, surviving
-  mutants in `dv/mutants/known_survivors.tsv`.
+- This list is the one list of known issues. `dv/known_issues.txt` is the
+  test runner's list of the tests above that are expected to fail, and
+  `dv/mutants/known_survivors.tsv` lists surviving mutants.
