@@ -2,8 +2,8 @@ Physical build
 ==============
 
 The engine is built for ASAP7 at 320 MHz (3,125 ps) at the slow corner, with
-one clock. The full design is too large to place in one piece on a 24 GB
-machine, so place and route runs unit by unit. Every unit goes through the
+one clock. The engine is far past the specification's 40,000 cells for a
+block placed whole, so place and route runs unit by unit. Every unit goes through the
 stock OpenROAD flow with one configuration (``syn/ooe_config.mk``) and one
 constraint file (``syn/ooe_constraints.sdc``), and only the top module, the
 file lists, the parameters and the black boxes change from unit to unit.
@@ -19,8 +19,8 @@ routed layout, one unit at a time, and ``make pnr-<unit>`` runs one unit. All
 runs happen in ``build/syn/<unit>``, never in the source tree, and every log
 stays there. ``make synth`` ends with ``syn/ooe_summary.sh``, which prints
 each unit's cells, flops, macros, area, worst setup slack, whether it is
-within the 50,000-cell budget, its black boxes, and the start and end of its
-worst path. A unit without a timing report fails the summary.
+within the specification's 40,000 cells for a block placed whole, its black
+boxes, and the start and end of its worst path. A unit without a timing report fails the summary.
 
 The configuration sets the following:
 
@@ -101,7 +101,7 @@ Units
 
 ``syn/units.txt`` lists the place-and-route units with their top module,
 file lists, parameters and black boxes. Every unit also reads
-``rtl/common/common.f``. Five blocks are cut into units along module
+``rtl/common/common.f``. Six blocks are cut into units along module
 boundaries, and the parent keeps what is left:
 
 ================  ===================================================================
@@ -128,68 +128,81 @@ Results after synthesis
 -----------------------
 
 Each unit below was synthesized by its ``make synth-<unit>`` target, one
-unit at a time on two cores, on the RTL of this tree, and timed by OpenSTA
-at the slow corner (WC) without placement. Cells are the instance count of
-the mapped netlist, the BUFx2 cells that ABC inserts included, and for a
-parent only its own cells. Area is the cell area that Yosys reports, macros
+unit at a time on two cores, and timed by OpenSTA at the slow corner (WC)
+without placement. The RTL column names the commit that recorded the row.
+Cells are the instance count of the mapped netlist, the BUFx2 cells that ABC
+inserts included, and for a parent only its own cells. Area is the cell area that Yosys reports, macros
 included. Slack is the worst setup slack over every timed path, with
 ``rst_n`` excluded as described above, and for a parent it includes the paths
-through its children. The budget column compares the cell count with the
-50,000-cell limit for one place-and-route unit.
+through its children. The limit column compares the cell count with the
+specification's 40,000 cells, past which a block is placed at a reduced size
+or unit by unit.
 
-================  ======================  ========  ======  ======  ========  ===========  ======
-unit              parameters              cells     flops   macros  area um²  slack ps     budget
-================  ======================  ========  ======  ======  ========  ===========  ======
-regfile_slice     SLICE_W=4               27,853    636     0       2,833     +1,420.0     met
-iq_int0_matrix    DEPTH=24, 2 ports       38,133    4,464   0       4,992     +1,341.8     met
-iq_int1_matrix    DEPTH=24, 3 ports       39,908    4,488   0       5,169     +1,321.8     met
-iq_mem_matrix     DEPTH=20, 2 ports       32,118    3,640   0       4,147     +1,342.8     met
-iq_int0_payload   24 x 144, 4 W, 2 R      38,209    3,744   0       4,666     +2,057.1     met
-iq_int1_payload   24 x 144, 4 W, 3 R      38,410    3,888   0       4,954     +2,057.8     met
-iq_mem_payload    20 x 144, 4 W, 2 R      26,503    3,168   0       3,626     +2,049.2     met
-iq_int0           DEPTH=24, 2 ports       14,152    1,097   0       1,747     +776.2       met
-iq_int1           DEPTH=24, 3 ports       15,080    1,149   0       1,877     +769.1 ¹     met
-iq_mem            DEPTH=20, 2 ports       12,048    933     0       1,473     +804.2 ¹     met
-scoreboard                                3,590     477     0       511       +2,190.7     met
-int_mul           NUM_TAGS=16             30,768    1,038   0       3,768     +1,089.5     met
-int_cluster                               43,329    4,412   0       5,342     +1,089.5     met
-lq_order_check                            15,479    112     0       1,805     +1,297.7     met
-load_queue                                102,784   11,468  0       12,415    +78.2        over
-load_queue        DEPTH=16, no boxes      38,712    3,956   0       4,708     +835.1       met
-sq_forward                                7,757     0       0       865       +667.7       met
-sq_drain_merge                            22,411    0       0       2,050     +991.5       met
-sq_window                                 24,323    0       0       2,236     +1,274.2     met
-store_queue                               25,218    4,524   0       3,629     +667.7       met
-dcache_mshr       NUM_MSHRS=8             38,826    4,993   0       5,122     +1,351.3     met
-dcache            NUM_MSHRS=8             35,998    4,175   32      16,714    +1,136.3     met
-commit            ROB_DEPTH=128           48,291    4,086   12      6,869     +718.3       met
-commit            ROB_DEPTH=192           60,512    4,659   12      9,993     +586.4       over
-cgt               NUM_TAGS=16             35,206    6,640   0       5,017     +1,150.0     met
-lap                                       47,958    3,804   24      12,160    +352.8       met
-governor                                  29,683    2,090   0       3,234     +1,790.1     met
-store_set                                 36,657    7,658   0       5,749     +1,073.9     met
-front             ROB_DEPTH=128           48,268    6,724   0       6,577     +174.1       met
-viq_int           DEPTH=24, NUM_TAGS=16   15,890    912     0       1,903     +1,285.9     met
-viq_mem           DEPTH=20, NUM_TAGS=16   13,401    760     0       1,598     +1,302.6     met
-tag_pool          NUM_TAGS=16             3,387     261     0       418       +1,481.0     met
-================  ======================  ========  ======  ======  ========  ===========  ======
+================  ======================  ========  ======  ======  ========  ===========  ======  ===========
+unit              parameters              cells     flops   macros  area um²  slack ps     limit   RTL
+================  ======================  ========  ======  ======  ========  ===========  ======  ===========
+regfile_slice     SLICE_W=4               27,853    636     0       2,833     +1,420.0     met     a67ca85
+iq_int0_matrix    DEPTH=24, 2 ports       38,133    4,464   0       4,992     +1,341.8     met     a67ca85
+iq_int1_matrix    DEPTH=24, 3 ports       39,908    4,488   0       5,169     +1,321.8     met     a67ca85
+iq_mem_matrix     DEPTH=20, 2 ports       32,118    3,640   0       4,147     +1,342.8     met     a67ca85
+iq_int0_payload   24 x 144, 4 W, 2 R      38,209    3,744   0       4,666     +2,057.1     met     a67ca85
+iq_int1_payload   24 x 144, 4 W, 3 R      38,410    3,888   0       4,954     +2,057.8     met     a67ca85
+iq_mem_payload    20 x 144, 4 W, 2 R      26,503    3,168   0       3,626     +2,049.2     met     a67ca85
+iq_int0           DEPTH=24, 2 ports       14,152    1,097   0       1,747     +776.2       met     f43228b
+iq_int1           DEPTH=24, 3 ports       15,080    1,149   0       1,877     +769.1 ¹     met     a67ca85 ²
+iq_mem            DEPTH=20, 2 ports       12,048    933     0       1,473     +804.2 ¹     met     a67ca85 ²
+scoreboard                                3,590     477     0       511       +2,190.7     met     a67ca85
+int_mul           NUM_TAGS=16             30,768    1,038   0       3,768     +1,089.5     met     f43228b
+int_cluster                               43,329    4,412   0       5,342     +1,089.5     over    f43228b
+lq_order_check                            15,479    112     0       1,805     +1,297.7     met     a67ca85
+load_queue                                102,784   11,468  0       12,415    +78.2        over    a67ca85 ²
+load_queue        DEPTH=16, no boxes      38,712    3,956   0       4,708     +835.1       met     a67ca85 ²
+sq_forward                                7,757     0       0       865       +667.7       met     a67ca85
+sq_drain_merge                            22,411    0       0       2,050     +991.5       met     a67ca85
+sq_window                                 24,323    0       0       2,236     +1,274.2     met     a67ca85
+store_queue                               25,218    4,524   0       3,629     +667.7       met     a67ca85
+dcache_mshr       NUM_MSHRS=8             38,826    4,993   0       5,122     +1,351.3     met     a67ca85
+dcache            NUM_MSHRS=8             35,998    4,175   32      16,714    +1,136.3     met     a67ca85 ²
+commit            ROB_DEPTH=128           48,291    4,086   12      6,869     +718.3       over    f43228b
+commit            ROB_DEPTH=192           60,512    4,659   12      9,993     +586.4       over    a67ca85
+cgt               NUM_TAGS=16             35,206    6,640   0       5,017     +1,150.0     met     a67ca85
+lap                                       47,958    3,804   24      12,160    +352.8       over    3ffa8a1
+governor                                  29,683    2,090   0       3,234     +1,790.1     met     f43228b
+store_set                                 36,657    7,658   0       5,749     +1,073.9     met     a67ca85
+front             ROB_DEPTH=128           48,268    6,724   0       6,577     +174.1       over    415af87 ²
+viq_int           DEPTH=24, NUM_TAGS=16   15,890    912     0       1,903     +1,285.9     met     a67ca85
+viq_mem           DEPTH=20, NUM_TAGS=16   13,401    760     0       1,598     +1,302.6     met     f43228b
+tag_pool          NUM_TAGS=16             3,387     261     0       418       +1,481.0     met     f43228b
+================  ======================  ========  ======  ======  ========  ===========  ======  ===========
 
 ¹ Synthesized by ``make synth-iq_int1`` and ``make synth-iq_mem`` and timed
 with their children's netlists by a standalone OpenSTA run with the same
 libraries and constraints, before ``syn/ooe_sta.tcl`` read black boxes. The
 make target itself was run for ``iq_int0`` only.
 
+² The unit's RTL changed after that commit, and the row has not been
+measured again. The load queue changed with the predicted-access pick
+(5409acc), the fill-error drop (75c8729) and the predicted access's branch
+mask (03e60a9), the data cache with the data-array address multiplexer per
+macro (95ec9b9), IQ1 and MQ (``ooe_issue_queue``) with the steering on held
+rows (c6fd965) and the path cuts of 228dc9e, and the front end's own logic
+with the LAP's instance counts (0005495). Every unmarked row has the same
+RTL in its commit and now.
+
 What the figures say:
 
-* Every unit at the default build is within the budget except the load
-  queue (102,784 cells). The front end fits (48,268 cells) since its twelve
-  rename checkpoints sit behind clock gates. The load queue is placed at a
-  reduced depth of 16 entries (38,712 cells), and the full queue is a listed
-  miss.
-* The commit unit fits at the default depth because the reorder buffer's PC
+* Five units at the default build are over the specification's 40,000
+  cells: the load queue (102,784), the commit unit (48,291), the front end
+  (48,268), the LAP (47,958) and the integer cluster (43,329). Each must be
+  placed at a reduced size or cut further, none of them has been placed, and
+  all five are a listed miss. The load queue is to be placed at a reduced
+  depth of 16 entries (38,712 cells) and has not been placed yet.
+* The front end came down to 48,268 cells when its twelve rename checkpoints
+  were put behind clock gates.
+* The commit unit came down from 143,244 cells when the reorder buffer's PC
   and payload (131 bits an entry) moved from flops into twelve
-  ``fakeregfile_32x46`` macros, from 143,244 cells before. At ``ROB_DEPTH``
-  192 it is over, because the per-entry status logic grows with the depth.
+  ``fakeregfile_32x46`` macros. At ``ROB_DEPTH`` 192 it grows to 60,512
+  cells, because the per-entry status logic grows with the depth.
 * The data cache had no figure until its tag array moved into sixteen
   ``fakeram7_64x28`` macros (two copies, one for loads and one for the
   sequencer). With the tags in flops, ABC mapping did not finish.
@@ -306,7 +319,7 @@ Results of the engine timing
 ~~~~~~~~~~~~~~~~~~~~~~~~~~~~
 
 ``make synth-core`` on the default build, with every unit linked, measured
-the figures below. The target passes, with no negative setup slack at the
+the figures below on 95ec9b9, whose RTL is the current RTL. The target passes, with no negative setup slack at the
 slow corner.
 
 =========================  =================
@@ -442,24 +455,37 @@ load's address comes from the previous load.
 Results of the flop-hold count
 ------------------------------
 
-The figures below were taken on this tree before the rename checkpoints were
-put behind clock gates, and with every other unit as it is here. The netlist
-has 575,663 flop and memory bits on 1,037 gated clocks (the engine gate, the
-CGT's twelve checkpoint copy gates and the store-set predictor's 1,024 SSIT
-word gates). Only ``sleep_reg`` in ``ooe_sleep_ctrl`` runs on the free clock.
+The last run (aa26ea2) was made after the rename checkpoints were put behind
+clock gates and before the LAP, predict-stage, load-queue and timing changes,
+so it is not of the current RTL. Its netlist has 575,681 flop and memory
+bits. The RTL of that run has 1,049 clock gates: the engine gate, the twelve
+copy gates of the CGT checkpoints, the twelve of the rename checkpoints and
+the store-set predictor's 1,024 SSIT word gates. Only ``sleep_reg`` in
+``ooe_sleep_ctrl`` runs on the free clock.
 
-==========  ========  ========  ==================  ==============  ===========  ======
-state       cycles    hold      by a stopped clock  by an enable    enables      result
-                                                                    alone
-==========  ========  ========  ==================  ==============  ===========  ======
-WFI         564       100.0%    100.0%              0.0%            96.5%        pass
-miss stall  442,195   98.7%     2.1%                96.6%           96.6%        pass
-==========  ========  ========  ==================  ==============  ===========  ======
+==========  ========  ========  ======
+state       cycles    hold      result
+==========  ========  ========  ======
+WFI         564       100.0%    pass
+miss stall  442,195   98.7%     pass
+==========  ========  ========  ======
 
 Both figures pass, and the three runs pass every testbench check on the
-netlist, the ISA model comparison included. In the miss stall, the share
-held by a stopped clock is the CGT's checkpoint copies and the SSIT words,
-whose gates are off while no checkpoint is taken and no training writes.
+netlist, the ISA model comparison included. The split below was not
+recorded for that run. The run before it (f325da5), made before the rename checkpoints
+were gated, had 575,663 bits on 1,037 gated clocks and the same two figures.
+Its split was this:
+
+==========  ==================  ==============  =================
+state       by a stopped clock  by an enable    enables alone
+==========  ==================  ==============  =================
+WFI         100.0%              0.0%            96.5%
+miss stall  2.1%                96.6%           96.6%
+==========  ==================  ==============  =================
+
+In the miss stall, the share held by a stopped clock is the CGT's checkpoint
+copies and the SSIT words, whose gates are off while no checkpoint is taken
+and no training writes.
 
 The flow reads the RTL with ``read_verilog`` rather than slang. A netlist
 read by slang and written at word level fails the ISA model comparison on
@@ -474,9 +500,9 @@ written. A netlist mapped to gates has no such selects either, so the ASAP7
 netlists are not affected. The gate-level runs in the verification notes
 give the reproducer.
 
-In WFI every loading bit is ``sleep_reg``. In the miss stall about 7,500
-bits load in each cycle, 1.3% of the total. The registers that load most are
-these:
+In WFI every loading bit is ``sleep_reg``. In the miss stall of the run
+before the gating, about 7,500 bits load in each cycle, 1.3% of the total.
+The registers that load most are these:
 
 ========================================================  ============
 register                                                  bits a cycle
@@ -519,10 +545,13 @@ shared machine.
 Results of place and route
 ~~~~~~~~~~~~~~~~~~~~~~~~~~
 
-Each unit below was placed by its own ``make pnr-<unit>`` on the RTL of this
-tree, and its line was printed by ``make pnr-summary``. The die is the
-placed size in microns, cells exclude fill and tap cells, and the target is
-the core utilization that the floorplan was sized for. Slacks are in ps.
+Each unit below was placed by its own ``make pnr-<unit>``, and its line was
+printed by ``make pnr-summary``. The RTL of the scoreboard and ``sq_forward``
+has not changed since they were placed. The tag pool was placed on the RTL of b9f3add, before
+228dc9e made its registers drive ``tag_clear`` and ``tag_misspeculate``, and
+has not been placed since. The die is the placed size in microns, cells
+exclude fill and tap cells, and the target is the core utilization that the
+floorplan was sized for. Slacks are in ps.
 
 ==============  ===========  =============  ======  ======  ====  ========  ========  =======  =======  ===  ========
 make target     parameters   die um         cells   target  util  setup WC  setup BC  hold WC  hold BC  DRC  unrouted
@@ -532,8 +561,10 @@ pnr-scoreboard               37.7 x 37.7    4,095   45%     50%   +2,042.0  +2,2
 pnr-sq_forward               108.0 x 108.0  11,049  8%      11%   +69.3     +915.9    +244.8   +145.0   0    0
 ==============  ===========  =============  ======  ======  ====  ========  ========  =======  =======  ===  ========
 
-¹ The tag pool was placed before the summary existed, and its figures were
-read from the same reports by hand. Its die size was not recorded.
+¹ The tag pool was placed before ``syn/ooe_pnr_summary.py`` existed. Its
+figures were read from the files that the summary reads (``6_report.log``,
+``6_report.json`` and ``signoff.rpt`` of that run), and its die size was not
+recorded.
 
 Every unit in the table passes every sign-off check.
 
@@ -678,16 +709,19 @@ The netlist is checked in two runs:
 A run that cannot build its netlist, its testbench or its simulator counts
 as failed, and the target prints the pass and fail counts of both runs.
 
-``make gate-reset`` passed on the full netlist: every control output was
-known in each of the 16 cycles after reset, and 20 data outputs were still
-unknown in the first cycle. ``gate-program`` has not been run, because the
-Verilator build of a netlist of this size did not fit in the time left, so
-``make test-gate`` has not been run as a whole.
+``make gate-reset`` passed on the full netlist that ``make synth-core``
+linked before the LAP, predict-stage and load-queue changes: every control
+output was known in each of the 16 cycles after reset, and 20 data outputs
+were still unknown in the first cycle. It has not been run on the current
+RTL. ``gate-program`` has no result, because its testbench could not be
+built. Verilator 5.052 held 10.7 GB after 13 minutes on the netlist, still
+verilating, when it was stopped, and Icarus does not compile the top
+testbench. ``make test-gate`` has therefore not passed as a whole.
 
 What was run and what was not
 -----------------------------
 
-Run on the RTL of this tree:
+Run for the figures in this note:
 
 * ``make synth-<unit>`` for every unit of ``syn/units.txt`` except
   ``iq_int1``, ``iq_mem`` and ``lsu``, one or two at a time with
@@ -704,21 +738,18 @@ Run on the RTL of this tree:
   ``governor``, ``dcache_mshr`` and ``lap``;
 * ``make synth-core SYN_CORE_PARTIAL=1`` with up to 26 units missing, while
   the units were synthesized, and then ``make synth-core`` with every unit
-  linked (section Results of the engine timing);
-* ``make gate-reset`` on the linked netlist;
-* ``make pnr-tag_pool``, ``make pnr-scoreboard`` and ``make
-  pnr-sq_forward`` with ``NUM_CORES=2``, each to a database that passes
-  every sign-off check. ``sq_forward`` was first run at 45% utilization,
-  which the pin placer stopped (section Pin-limited units);
+  linked (section Results of the engine timing), which passed on 95ec9b9,
+  whose RTL is the current RTL;
+* ``make pnr-scoreboard`` and ``make pnr-sq_forward`` with
+  ``NUM_CORES=2``, each to a database that passes every sign-off check.
+  ``sq_forward`` was first run at 45% utilization, which the pin placer
+  stopped (section Pin-limited units);
 * ``make pnr-summary`` on the scoreboard and ``sq_forward``;
 * ``make pnr-viq_mem``, stopped in the second pass of the detailed router;
 * the steps of ``make pnr-iq_int0``, ``make pnr-iq_int1`` and ``make
   pnr-iq_mem`` at 45% utilization, up to the pin placer, which stopped each
   (section Parent units), and the flow's first Yosys step for the other
   units of the pin table, to count their port bits;
-* ``make test-flop-hold`` with the read_verilog front end, before the rename
-  checkpoints were gated (about 60 minutes beside a CI run, most of it in
-  Verilator);
 * a flat synthesis of the engine, stopped after 25 minutes in Yosys's
   generic optimization, before any mapping, when the machine ran short of
   memory;
@@ -727,17 +758,27 @@ Run on the RTL of this tree:
 
 Run earlier, on older RTL:
 
+* ``make gate-reset`` on the netlist linked before the LAP, predict-stage and
+  load-queue changes;
+* ``make pnr-tag_pool`` with ``NUM_CORES=2`` on b9f3add, to a database that
+  passes every sign-off check;
+* ``make test-flop-hold`` with the read_verilog front end on f325da5, before
+  the rename checkpoints were gated (about 60 minutes beside a CI run, most
+  of it in Verilator), and again on aa26ea2, after the gating;
 * ``make synth-lsu`` (134,381 cells);
 * ``make pnr-regfile_slice SYN_PARAMS="SLICE_W=1"`` into the second pass
   of the detailed router.
 
 Not run:
 
-* ``make synth-lsu`` on this tree;
+* ``make synth-lsu`` on the current RTL;
 * ``make pnr`` as a whole, and ``make pnr-<unit>`` on any unit but the
   three above;
 * a layout of any parent beyond its floorplan, and of any unit at the
   utilization given for pin-limited units except ``sq_forward``;
-* ``make gate-program``, and so ``make test-gate`` as a whole (section
-  Gate-level runs);
+* ``make test-gate`` to a pass, because ``gate-program`` could not build its
+  testbench (section Gate-level runs), and ``make gate-reset`` on the current
+  RTL;
+* ``make test-flop-hold`` on the current RTL;
+* ``make pnr-tag_pool`` on its current RTL;
 * a comparison run without ``-noabc`` on ASAP7.

@@ -6,8 +6,8 @@ build=$1
 shift
 units_file=$(dirname "$0")/units.txt
 status=0
-budget=50000
-printf '%-16s %10s %8s %7s %12s %12s %-7s %s\n' unit cells flops macros area_um2 slack_ps budget black_boxes
+budget=40000
+printf '%-16s %10s %8s %7s %12s %12s %-7s %s\n' unit cells flops macros area_um2 slack_ps limit black_boxes
 for unit in "$@"; do
   report=$build/$unit/sta.rpt
   stat=$build/$unit/reports/asap7/$unit/base/synth_stat.txt
