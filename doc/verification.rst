@@ -323,7 +323,7 @@ compared, its groups and its plusargs.
 =============  ==================================================================  ===========================
 group          runs                                                                make target
 =============  ==================================================================  ===========================
-model          96 programs on the standalone ISA model, compared with Spike        ``dv-model-selftest``
+model          97 programs on the standalone ISA model, compared with Spike        ``dv-model-selftest``
                where listed, outside CI
 top            109 programs at the default build, 83 of them compared with Spike   ``test-top``
 params         7 programs on the all-low and the all-high build                    ``test-top-params``
@@ -679,10 +679,11 @@ Testbench and reference models
 The front-end model injects wrong-path ops in every ``noisy_*`` test, the L2
 model gives random latency and backpressure in every run, and the interrupt
 source runs in the ``irq_*``, ``wfi_*`` and ``spec_irq_reissue`` programs. The ISA model checks every
-retired op of every top-level run, and Spike is compared on the 81 programs
+retired op of every top-level run, and Spike is compared on the 83 programs
 of group ``top`` that the test list marks. ``make dv-model-selftest`` runs the
-ISA model alone on the 96 programs of group ``model`` and compares it with
-Spike where listed, outside CI.
+ISA model alone on the 97 programs of group ``model`` and compares it with
+Spike where listed, outside CI. Its last result, 96 of 96, is from 6c3cf33,
+before ``bound_capped_int_wait`` joined the group.
 
 Invariants
 ~~~~~~~~~~
@@ -1172,11 +1173,32 @@ Results
 -------
 
 Unless the tree column says otherwise, every figure comes from one
-clean-clone ``.ci/run`` (``make ci``) on commit 4d9de79. Later commits changed
-only the README and ``doc/``, except 6484e20, which added
-``bound_capped_int_wait`` and the ``+bound_expect_capped_wait`` plusargs.
-The rows marked 6484e20 come from ``make test-top`` on that commit, and
-``make ci`` has not been run on it.
+clean-clone ``.ci/run`` (``make ci``) on commit 4d9de79. Later commits
+changed the RTL, the tests and the flow as well as the documents:
+
+- 03e60a9 gives a predicted access its load's branch mask, in the load
+  queue, the load pipe, the load side and top of the load-store unit, the
+  engine top and the load-store unit's checker, connects the new port in
+  the unit testbench and moves mutant M27 with its line;
+- 95ec9b9 gives each data-cache macro its own address multiplexer
+  (``ooe_dcache_data``);
+- a17fa1a adds a branch kill of predicted accesses in flight to the
+  load-store unit testbench;
+- 8956088 makes the test runner take a listed test as an expected failure
+  only in its listed form;
+- c319143 adds the M10 proof to the Makefile and ``dv/mutants/eqy``, and
+  c5f971e moves M10 from the survivors to the equivalent mutants;
+- 076463b drops the engine-timing line from ``dv/known_issues.txt``;
+- 6484e20 adds ``bound_capped_int_wait`` and the
+  ``+bound_expect_capped_wait`` plusargs to the dispatch-bound monitor.
+
+The RTL has not changed since 8dd8524. On a tree with that RTL, ``make lint
+elab test-lsu test-lsu-order test-dcache test-top test-perf`` passed:
+``test-top`` 104 of its 107 programs with the 3 listed failures, ``test-lsu``
+43, ``test-lsu-order`` 32, ``test-dcache`` 6 random and 15 directed runs, and
+``test-perf`` its 10 runs with the listed speedup misses. The rows marked
+6484e20 come from ``make test-top`` on that commit, whose RTL predates
+03e60a9 and 95ec9b9, and ``make ci`` has not been run on it.
 
 .. list-table::
    :header-rows: 1
@@ -1337,9 +1359,10 @@ Not covered
 -----------
 
 - No program brings IQ1 to its cap itself, so no op has waited on IQ1 with
-  its held rows at the cap. The capped integer queues have been blocked only
-  by ``bound_capped_int_wait``, with IQ0 at its cap and IQ1 one row below
-  it, and only for one cycle at a time. No program fills an integer queue
+  its held rows at the cap. At the default build the capped integer queues
+  have been blocked only by ``bound_capped_int_wait`` and
+  ``bound_capped_int_wait_no_reserve``, with IQ0 at its cap and IQ1 one row
+  below it, and only for one cycle at a time. No program fills an integer queue
   with held rows alone, because a ``RESERVE`` of 0 is taken as 1 and keeps a
   row free of them.
 - The dispatch-bound monitor reads dispatch's slot valid, which is low for a
