@@ -1,12 +1,13 @@
 Design review
 =============
 
-The architecture was reviewed before design work by reviewers who had no part
-in it and who had only the requirements and the plan. They worked concrete
-cases through the plan and reported the faults they could show. A second
-reading of the plan added the cases S1 to S6. Each row gives the failing case,
-its severity, the fix now in the architecture, the tests, runs and proofs that
-cover it, and a status judged from what those tests and proofs do:
+Before design work, concrete cases were worked through the architecture step
+by step (operations that meet on the same state, full queues, errors and
+resets in mid-operation) and its budgets were recomputed. Each finding below
+is a fault shown by its failing case. A second pass added the cases S1 to
+S6. Each row gives the failing case, its severity, the fix now in the
+architecture, the tests, runs and proofs that cover it, and a status judged
+from what those tests and proofs do:
 
 - met: the fix is in the RTL, and a directed test, a proof or a model fault
   run fails on the case without it;
@@ -172,7 +173,8 @@ Findings
        place-and-route unit. The register file is now sixteen four-bit
        slices.
      - ``make synth-regfile_slice``: 27,853 cells a slice after ASAP7
-       synthesis, within the 50,000-cell budget. No slice has been placed.
+       synthesis, below the specification's 40,000 cells for a block placed
+       whole. No slice has been placed.
        A one-bit slice on older RTL (``make pnr-regfile_slice`` with
        ``SLICE_W`` 1) was stopped in the detailed router with violations
        left.
@@ -214,14 +216,17 @@ Findings
        queue and the store-set predictor are separate place-and-route
        units, and the store queue, issue queues, data cache, integer
        cluster and front end are split further along module boundaries.
-     - ``make synth-<unit>``: every unit is within 50,000 cells at the
-       default build except the load queue (102,784), which is taken to
-       place and route at a depth of 16 (38,712), and the commit unit at
-       ``ROB_DEPTH`` 192 (60,512). ``make pnr`` has placed and routed the
-       tag pool, the scoreboard and the store queue's forwarding search
-       (``sq_forward``). The graph table, the load queue, the store-set
-       predictor and the other parts of the store queue have not been
-       placed.
+     - ``make synth-<unit>``: five units are over the specification's
+       40,000 cells for a block placed whole at the default build, the
+       load queue (102,784), the commit unit (48,291), the front end
+       (48,268), the LAP (47,958) and the integer cluster (43,329), and
+       the commit unit is 60,512 at ``ROB_DEPTH`` 192. The load queue is
+       to be placed at a depth of 16 (38,712) and has not been placed.
+       ``make pnr`` has placed and routed the scoreboard, the store
+       queue's forwarding search (``sq_forward``) and the tag pool, the
+       tag pool on its RTL before 228dc9e. The graph table, the load
+       queue, the store-set predictor and the other parts of the store
+       queue have not been placed.
      - partly met
    * - S1
      - A store holding tag T1 forwards wrong data to a younger untagged
@@ -300,13 +305,14 @@ Findings
 Storage changes
 ---------------
 
-Five later changes were reviewed in the same way from their text alone: the
-reorder buffer's PC and payload in banked RAMs read a cycle ahead, the issue
-queues' row payload in a multi-port store read at select, the data-cache tags
-in two copies of one-port RAMs, the store-set training pipeline, and the
-rename checkpoints behind clock gates. No case showed a wrong result in the
-RTL. The findings below are cases the text left open, and each was checked
-against the RTL named in the fix column.
+Five later changes were worked through in the same way from their written
+description alone: the reorder buffer's PC and payload in banked RAMs read a
+cycle ahead, the issue queues' row payload in a multi-port store read at
+select, the data-cache tags in two copies of one-port RAMs, the store-set
+training pipeline, and the rename checkpoints behind clock gates. No case
+showed a wrong result in the RTL. The findings below are cases the
+description left open, and each was checked against the RTL named in the fix
+column.
 
 .. list-table::
    :header-rows: 1
@@ -368,15 +374,16 @@ against the RTL named in the fix column.
        ``make test-commit`` has no kills.
      - partly met
    * - T5
-     - The flop-hold figures list 13 gated clocks, which predate the twelve
-       rename-checkpoint gates.
+     - The flop-hold figures give a count of gated clocks that predates
+       the twelve rename-checkpoint gates.
      - low
-     - The figures are stated as measured before that change.
+     - The figures are stated with the RTL they were measured on.
      - ``make test-flop-hold`` was run after the rename checkpoints were
        gated (575,681 flop and memory bits, WFI 100.0%, miss stall 98.7%),
        but before the LAP, predict-stage, load-queue and timing changes.
-       Physical build, section Results of the flop-hold count, still gives
-       the run before the gating. No figure of the current RTL exists.
+       Physical build, section Results of the flop-hold count, gives that
+       run and the one before the gating. No figure of the current RTL
+       exists.
      - partly met
    * - T6
      - The rename proof clocks the checkpoint copies with the gate's
