@@ -64,8 +64,8 @@ window. A group that ends early at a control op is the engine's own rule
 What limits each program
 ------------------------
 
-The figures below are from ``make test-perf`` on the RTL before the two
-changes of the next section, except where a line says otherwise. Shares are
+The figures below are from ``make test-perf`` on the RTL of 2cabeaf, before
+the two changes of the next section, except where a line says otherwise. Shares are
 of the measured call's cycles.
 
 - ``array_sum`` (4 ops an iteration: load, two ALU ops, branch) is bound by
@@ -106,8 +106,8 @@ an access was pending and did not go, the cause was:
 - a queue-issued load in the address stage (1,324 cycles).
 - a load-queue replay (248 cycles) or a slot left to the cache (73 cycles).
 
-None of the 619 accesses delivered data. On the current RTL, 201 of the 287
-accesses sent missed and the others were cancelled in DC1 by the row's
+None of the 619 accesses delivered data. With both changes of the next
+section (923526a), 201 of the 287 accesses sent missed and the others were cancelled in DC1 by the row's
 select. An access can start a fill about six cycles ahead of a load that
 waits 140 cycles for it, and the line count does not change (3,842 off,
 3,845 on), so speculation cannot reach the 6% gain on this program. The
@@ -185,7 +185,9 @@ Three costs of speculation that the accounting shows are removed in the RTL.
 
 The verification issue queue, the cap gate and the select are unchanged.
 
-We also tried two changes that are not in the RTL.
+We also tried two changes that are not in the RTL. Both were measured by
+``make test-perf`` on copies of the RTL of 4a25f85, which recorded them, and
+neither copy is kept.
 
 - Holding hit speculation back while the memory queue had 8 or fewer free
   rows stopped nearly every hit speculation of ``packed_records`` and
@@ -203,10 +205,10 @@ Results
 
 Committed ops per cycle of the measured call, off and on by ``mspecctl``,
 from ``make test-perf``. Before is the RTL before the access pick and the
-training changes, after is that RTL with the two changes alone, with the LAP
-of the time and the predictors looked up from the decode buffer's next state.
-The figures with speculation off did not move. The figures of the current
-RTL are in the next section.
+training changes (2cabeaf), after is that RTL with the two changes alone
+(923526a), with the LAP of the time and the predictors looked up from the
+decode buffer's next state. The figures with speculation off did not move.
+The figures of later RTL are in the next section.
 
 ====================  ========  =========  =======  ========  =======
 program               off       before on  gain     after on  gain
@@ -232,8 +234,10 @@ and the other seven did not.
   checks failed.
 - ``stride`` gained on the seed of ``make test-perf`` only. The table below
   shows the two programs with two more seeds of the L2 model's random
-  latency, run by hand with the testbench of ``make test-perf`` and
-  ``+seed``. The loss of ``row_table`` fell on every seed, and that of
+  latency. They were run on 2cabeaf and 923526a with the engine simulator
+  that ``make test-perf`` builds (``build/dv/tb_default``), given
+  ``+seed=101`` or ``+seed=202`` in place of the seed that the runner
+  derives from the test name. The loss of ``row_table`` fell on every seed, and that of
   ``stride`` stayed at -0.5% on average.
 - ``pool_list`` and ``packed_records`` predict no load, so the changes do
   not reach them. Their gains need a LAP that is right for back-to-back
@@ -250,16 +254,20 @@ program         seed    before     after
 ``row_table``   202     -1.19%     -0.42%
 ==============  ======  =========  =========
 
-Current RTL
------------
+LAP instance counts and registered lookups
+------------------------------------------
 
-The current RTL adds two changes to the above. The LAP counts every renamed
+The RTL of 4d9de79 adds two changes to the above. The LAP counts every renamed
 instance of a load in its in-flight records and restores the counts from the
 killed branch's checkpoint (the speculation notes), so its address is right
 for more than 99% of checked loads on six of the eight programs. The
 predictors are looked up from the decode buffer's registered state, which
 costs a memory op a cycle after an issue-queue stall. Figures from the
-``make test-perf`` of the clean-clone CI run of this tree:
+``make test-perf`` of the clean-clone CI run on 4d9de79, whose RTL predates
+the predicted access's branch mask (03e60a9) and the data array's address
+multiplexer per macro (95ec9b9). ``make test-perf`` passed on the current RTL
+(8dd8524) with its listed misses, and its figures there are not given
+here.
 
 ====================  ========  ========  ========  ===============  =========
 program               off       on        gain      loads predicted  LAP wrong
@@ -287,9 +295,13 @@ that loads on their chains are predicted, and six programs do not.
   gain nothing over hit speculation, because a predicted load's select starts
   no wakeup counter.
 - ``aos`` and ``two_array`` stay bound by the store queue and by the
-  address-stage slots that the load pipe leaves to the store drain.
-- ``stride`` stays bound by line fills, and a predicted access starts its
-  fill only a few cycles before the load's own issue would.
+  address-stage slots that the load pipe leaves to the store drain. The
+  predicted loads of ``two_array`` are selected 2.4 cycles after rename and
+  send almost no access.
+- ``stride`` stays bound by line fills (3,854 line reads in 68,746 cycles,
+  about 186 cycles from rename to data for a predicted load), and a
+  predicted access starts its fill only about six cycles before the load's
+  own issue would.
 - ``row_table`` lost more than before. Its LAP is wrong for 1,098 of 9,420
   checked loads, and the wrong predictions cost 161 replayed issues and 78
   more line reads than with speculation off (730 against 652).
@@ -334,8 +346,9 @@ wrong until the end of the walk, and the governor throttles most of them.
 We classified the wrong checks of the measured call with speculation on.
 The counts of 5,033 and 6,293 are from ``make test-perf``. The breakdown comes
 from one run of ``perf_speedup_pool_list`` with the runner's seed on a copy
-of the same testbench build with a temporary monitor, which is not kept in
-the repository.
+of the engine simulator that ``make test-perf`` builds from fd7de24, whose RTL
+is that of 4d9de79, with a monitor added. The monitor is not in the
+repository, so the breakdown cannot be repeated from it.
 
 ===================================================================  ============
 state of the load's record at the lookup                             wrong checks
@@ -369,6 +382,6 @@ but not pending for a repeat. This changes the load pipe and the LAP's
 training port, so it is not made here. A change in the LAP alone, a caught-up
 rule that acts only when the training followed the stride (the stride-holds
 term of T1), removes the out-of-order and wrong-base onsets but not the second
-trainings. On a copy of the RTL it took the wrong checks from 5,033 to 4,910
-and the measured call from 22,184 to 22,322 cycles, so it is not in the RTL
-either.
+trainings. On a copy of the RTL of fd7de24, run by ``make test-perf``, it
+took the wrong checks from 5,033 to 4,910 and the measured call from 22,184
+to 22,322 cycles, so it is not in the RTL either. The copy is not kept.
