@@ -2,7 +2,8 @@ Coverage
 ========
 
 Code coverage is measured on the RTL under ``rtl/`` with Verilator's line
-coverage, over the top-level ``top`` group and every unit testbench. The
+coverage, over the top-level groups ``top``, ``params`` (on the all-low and
+the all-high build) and ``perf``, and every unit testbench. The
 specification asks for 90% of lines and 90% of branches after exclusions,
 every exclusion with a written reason, and every cover point of the test plan
 hit. ``make coverage`` fails when any of these is not met.
@@ -34,10 +35,12 @@ file under ``build/coverage/data/<set>`` with
 The sets run one after another, so no more jobs run at once than each test
 target uses on its own.
 
-==========  =====================================================
+==========  ==========================================================================
 set         test target and builds
-==========  =====================================================
+==========  ==========================================================================
 top         ``test-top``: default build, group ``top``
+top-params  ``test-top-params``: group ``params`` on the all-low and all-high builds
+perf        ``test-perf``: default build, group ``perf``
 front       ``test-front``: ROB depth 128 and 192
 commit      ``test-commit``: ROB depth 64, 128 and 192
 issue       ``test-issue``: seven queue configurations, operand path
@@ -50,7 +53,7 @@ cgt         ``test-cgt``: 8, 16 and 32 tags
 lap         ``test-lap``: two seeds
 store-set   ``test-store-set``: two clear intervals, three seeds
 governor    ``test-governor``: three queue-depth configurations, three seeds
-==========  =====================================================
+==========  ==========================================================================
 
 ``COVERAGE_SETS`` in ``mk/coverage.mk`` names the sets that ``make coverage``
 runs.
@@ -86,7 +89,7 @@ Running it
 .. code-block:: sh
 
    make coverage                          # every set, then the report
-   make coverage-run COVERAGE_SETS=lsu    # one set only
+   make test-coverage COVERAGE_SETS=lsu   # one set only
    make coverage-report                   # report again from the stored data
 
 ``coverage-report`` reads only the sets named in ``COVERAGE_SETS``, so a
@@ -154,13 +157,13 @@ dv/coverage/cover.f`` in ``DV_RTL_CHECKERS``) and ran three programs of group
 ``top`` on it and on the coverage build of the ``top`` set side by side, one
 job each, timing the runner with ``/usr/bin/time``.
 
-================  ==================  ======================  ========
-program           test build, CPU s   coverage build, CPU s   ratio
-================  ==================  ======================  ========
-``rand_spec_1``   10.8                25.5                    2.4
-``mem_loadstore`` 3.3                 8.5                     2.6
-``isa_muldiv``    2.0                 7.1                     3.6
-================  ==================  ======================  ========
+=================  ==================  ======================  ========
+program            test build, CPU s   coverage build, CPU s   ratio
+=================  ==================  ======================  ========
+``rand_spec_1``    10.8                25.5                    2.4
+``mem_loadstore``  3.3                 8.5                     2.6
+``isa_muldiv``     2.0                 7.1                     3.6
+=================  ==================  ======================  ========
 
 The ratio is highest on the shortest program, so part of the cost may be
 fixed per run, but that was not measured, and neither was the split between
@@ -172,39 +175,41 @@ own logic, and the generated model of the test build above holds none of
 Issue-queue set
 ~~~~~~~~~~~~~~~
 
-The issue-queue testbench is built with ``-O2 -CFLAGS -O2``. Verilator unrolls
-the row loops of the queue and the matrix, and with ``--coverage-line`` every
-unrolled row increments its own counter in the middle of the generated
-functions. The generated C++ is only 5% larger (5.9 MB against 5.6 MB for
-depth 24), but gcc took 338 s to compile one build with coverage against 171 s
-without, on one job of the shared machine. At ``-O0`` the coverage build
+The issue-queue testbench is compiled at ``-O0`` (``UNIT_OPT_FLAGS``), like
+every other short unit bench in ``make test``, and the wrapper gives its
+coverage builds ``-O0`` as well. Verilator unrolls the row loops of the queue
+and the matrix, and with ``--coverage-line`` every unrolled row increments its
+own counter in the middle of the generated functions. The generated C++ is
+only 5% larger (5.9 MB against 5.6 MB for depth 24), but when the bench was
+built at ``-O2``, gcc took 338 s to compile one build with coverage against
+171 s without, on one job of the shared machine. At ``-O0`` the coverage build
 compiled in 120 s. The testbench runs 20,000 cycles per configuration, so the
-coverage flow compiles its builds at ``-O0``, the same choice that the other
-short unit benches make in ``make test``.
+faster compile outweighs the slower run.
 
 Exclusions
 ----------
 
-``dv/coverage/exclusions.txt`` holds one exclusion a line: a file pattern,
-optionally followed by ``:first-last`` line numbers, then the reason. A line
-without a reason stops the report, and so does an exclusion that no longer
-matches a point.
+Two files exclude code. ``dv/coverage/ooe_coverage.vlt`` builds the checkers
+and the register-file slices without counters (``coverage_off``), with the
+reason in a comment above each line. ``dv/coverage/exclusions.txt`` holds the
+exclusions that the report applies, one a line: a file pattern, optionally
+followed by ``:first-last`` line numbers, then the reason. A line without a
+reason stops the report, and so does an exclusion that no longer matches a
+point.
 
-=====================================  ========================================
-excluded                               reason
-=====================================  ========================================
-``rtl/*/*_checker.sv``                 bound assertion checkers, simulation only,
-                                       left without counters by
-                                       ``ooe_coverage.vlt``
-``ooe_regfile_slice.v``                one word block repeated 2,544 times,
-                                       left without counters by
-                                       ``ooe_coverage.vlt`` because they took
-                                       about 40% of a coverage run. Its reads
-                                       and writes are checked by the operand
-                                       path test and every engine program
-``ooe_bypass.v`` lines 53 to 69        functions used only for localparams, run
-                                       at elaboration and never at run time
-=====================================  ========================================
+=====================================  ========================  ========================================
+excluded                               file                      reason
+=====================================  ========================  ========================================
+``rtl/*/*_checker.sv``                 ``ooe_coverage.vlt``      bound assertion checkers, simulation
+                                                                 only
+``ooe_regfile_slice.v``                ``ooe_coverage.vlt``      one word block repeated 2,544 times,
+                                                                 whose counters took about 40% of a
+                                                                 coverage run. Its reads and writes are
+                                                                 checked by the operand path test and
+                                                                 every engine program
+``ooe_bypass.v`` lines 54 to 70        ``exclusions.txt``        functions used only for localparams, run
+                                                                 at elaboration and never at run time
+=====================================  ========================  ========================================
 
 Results
 -------
@@ -242,9 +247,11 @@ listed in ``dv/coverage/cover_known.txt``. The hit counts are in ``build/coverag
 The run includes the two directed programs written for points that earlier
 runs did not reach:
 
-- ``write_error_csr`` hits ``error_mooestatus_set_and_write``. Run by hand
-  with the testbench seeds 1 to 8 in place of the one the runner derives
-  from the test name, it hit the point in 1 to 7 cycles on every seed.
+- ``write_error_csr`` hits ``error_mooestatus_set_and_write``. Run on
+  3a65369 with the engine simulator that ``make test-top`` builds
+  (``build/dv/tb_default``), given ``+seed=1`` to ``+seed=8`` in place of the
+  seed that the runner derives from the test name, it hit the point in 1 to
+  7 cycles on every seed.
 - ``flush_with_kill`` does not hit ``recovery_redirect_with_flush``. In
   seven sweeps that crossed a commit-time flush, a kill came 2 or more
   cycles before the flush, but never in the cycle before it or in its
