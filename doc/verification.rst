@@ -570,13 +570,25 @@ Power
        miss stall, on a word-level netlist running top-level programs
      - ``test-flop-hold``, outside CI
    * - VIQ rows evaluate only while valid with pending tags
-     - no test or assertion checks it
-     - none
+     - the VIQ checker asserts that a row's vector loads only on an insert
+       or while the row is valid and holds a tag (``a_vector_enable_held``),
+       that an invalid row's control bits load only on an insert
+       (``a_control_enable_valid``), and that a valid row with no held tag,
+       own tag or memorization bit loads them only on its own select, kill
+       or remove (``a_control_enable_waiting``). Cover points
+       ``viq_clear_past_invalid_row`` and ``viq_broadcast_past_idle_row``
+     - ``test-viq``, ``test-top``
    * - register-file reads and bypass muxes gated on valid issue
-     - the bypass checker asserts that the operand registers and the execute
-       packet of a port load only on a valid issue, in ``test-issue`` and
-       every top-level program. The register-file read ports themselves are
-       not checked
+     - the bypass checker asserts that a register-file read port is enabled
+       only with a valid issue on its port and a source that is read
+       (``a_read1_issue``, ``a_read2_issue``), that the execute-stage bypass
+       passes the operand register while the stage holds no issue
+       (``a_ex_bypass1_idle``, ``a_ex_bypass2_idle``), and that the operand
+       registers and the execute packet, whose source fields drive the
+       execute-stage bypass selects, load only on a valid issue. The
+       register-file checker asserts that a disabled read port returns word
+       0 (``a_read_idle``). Cover points ``bypass_read_held_with_source`` and
+       ``bypass_result_past_idle_port``
      - ``test-issue``, ``test-top``
    * - engine clock-enabled down while retiring a WFI
      - ``wfi sleeping`` and ``wfi clock stopped`` in ``test-commit``, the
@@ -845,7 +857,7 @@ Coverage, proofs, mutants and gate level
    * - 90% of lines and branches, every exclusion with a reason, every
        cover point of this plan
      - line and branch coverage of every test set of ``make test`` and the
-       85 cover points below (Coverage)
+       89 cover points below (Coverage)
      - ``coverage-report`` in ``make ci``
    * - SymbiYosys proofs at small sizes, each property also as SVA in
        Verilator
@@ -1132,7 +1144,11 @@ cover point                                               what it shows
 ``speculation_*``                                         a predicted load allocated, a load told to wait by the store sets,
                                                           throttle levels 1 and 2, and the engine entering WFI sleep
 ``viq_*``                                                 a memorization bit set, a memorized row invalidated, a select
-                                                          inhibit
+                                                          inhibit, a clearing tag still held by an invalid row's old
+                                                          vector, a tag clear or check report while a valid row with
+                                                          nothing pending has no queue event
+``bypass_*``                                              a port without a valid issue whose packet names a source, and a
+                                                          result bus carrying source 1 of an execute packet with no issue
 ``load_forwarded_from_store``                             a load that takes its data from the store queue
 ``dcache_*``                                              in the data cache: a fill error on committed store bytes, read
                                                           and write errors, every MSHR busy, the writeback buffer full,
@@ -1285,10 +1301,24 @@ What was not run
 - ``make model`` and ``make model-faults`` were not run again for this
   release. The models have not changed since their figures were taken.
 - ``make mutant-eqy-m10`` ends undecided.
+- The power assertions of the VIQ, bypass and register-file checkers and
+  their four cover points were added after the CI run above. They have
+  passed ``make test-top`` (104 of 107 programs, the three listed
+  ``no_reserve`` programs failing as expected), ``make test-viq`` (15 runs)
+  and ``make test-issue`` (9 runs), but not ``make test-top-params``,
+  ``make formal`` or ``make coverage``, so the four points have no hit
+  count yet.
 
 Not covered
 -----------
 
+- The power assertions check register enables and the execute-stage
+  bypass. Two pieces of combinational logic still follow their inputs while
+  nothing loads from them, and no assertion covers them. The register-read
+  bypass compares of a port with no valid issue match the result buses
+  against the packet it holds from its last issue, and an invalid VIQ row
+  keeps the vector it had when it was killed, so its invalidate and clear
+  terms follow the tag broadcasts.
 - No program blocks an integer queue, because a ``RESERVE`` of 0 is taken
   as 1 and keeps a row free, and no program brings IQ1 to its cap itself.
   An ALU op has therefore not waited on both integer queues at the cap

@@ -2,6 +2,7 @@
 dv/coverage/ooe_cover_rows.sv
 dv/coverage/ooe_cover_core.sv
 dv/coverage/ooe_cover_viq.sv
+dv/coverage/ooe_cover_bypass.sv
 dv/coverage/ooe_cover_issue_queue.sv
 dv/coverage/ooe_cover_load_pipe.sv
 dv/coverage/ooe_cover_lap.sv

@@ -1,4 +1,4 @@
-// Operand registers of the bypass load only on a valid issue.
+// Issue gating of the register reads, operand registers and bypass.
 `include "ooe_defs.vh"
 
 module ooe_bypass_checker (
@@ -6,15 +6,56 @@ module ooe_bypass_checker (
     input wire                                 rst_n,
     input wire                                 flush_valid,
     input wire [           `OOE_NUM_PORTS-1:0] issue_valid,
+    input wire [           `OOE_NUM_PORTS-1:0] issue_src1_valid,
+    /* verilator lint_off UNUSEDSIGNAL */
+    // The bit of the load port is tied low, because that port has no second read.
+    input wire [           `OOE_NUM_PORTS-1:0] issue_src2_valid,
+    /* verilator lint_on UNUSEDSIGNAL */
+    input wire [         `OOE_NUM_RF_READ-1:0] rf_read_en,
     input wire [           `OOE_NUM_PORTS-1:0] ex_valid,
+    input wire [           `OOE_NUM_PORTS-1:0] ex_issued,
     input wire [ `OOE_NUM_PORTS*`OOE_XLEN-1:0] operand1,
     input wire [ `OOE_NUM_PORTS*`OOE_XLEN-1:0] operand2,
+    input wire [ `OOE_NUM_PORTS*`OOE_XLEN-1:0] ex_src1,
+    input wire [ `OOE_NUM_PORTS*`OOE_XLEN-1:0] ex_src2,
     input wire [`OOE_NUM_PORTS*`OOE_MOP_W-1:0] ex_mop
 );
 
   genvar port;
   generate
     for (port = 0; port < `OOE_NUM_PORTS; port = port + 1) begin : g_port
+      // the load port has no second read port, so the ports after it shift down
+      localparam int READ1 = (port <= `OOE_PORT_LOAD) ? 2 * port : 2 * port - 1;
+      localparam bit HAS_SRC2 = (port != `OOE_PORT_LOAD);
+
+      // REGISTER-FILE READS
+      a_read1_issue :
+      assert property (@(posedge clk) disable iff (!rst_n)
+          rf_read_en[READ1] |-> issue_valid[port] && issue_src1_valid[port])
+      else $error("register-file read %0d enabled without a valid issue on port %0d", READ1, port);
+
+      if (HAS_SRC2) begin : g_src2
+        a_read2_issue :
+        assert property (@(posedge clk) disable iff (!rst_n)
+            rf_read_en[READ1+1] |-> issue_valid[port] && issue_src2_valid[port])
+        else
+          $error(
+              "register-file read %0d enabled without a valid issue on port %0d", READ1 + 1, port
+          );
+      end
+
+      // EXECUTE BYPASS
+      a_ex_bypass1_idle :
+      assert property (@(posedge clk) disable iff (!rst_n) !ex_issued[port] |->
+          ex_src1[port*`OOE_XLEN+:`OOE_XLEN] == operand1[port*`OOE_XLEN+:`OOE_XLEN])
+      else $error("execute bypass 1 of port %0d selected a result bus without an issue", port);
+
+      a_ex_bypass2_idle :
+      assert property (@(posedge clk) disable iff (!rst_n) !ex_issued[port] |->
+          ex_src2[port*`OOE_XLEN+:`OOE_XLEN] == operand2[port*`OOE_XLEN+:`OOE_XLEN])
+      else $error("execute bypass 2 of port %0d selected a result bus without an issue", port);
+
+      // OPERAND AND PACKET REGISTERS
       a_operand1_hold :
       assert property (@(posedge clk) disable iff (!rst_n) !issue_valid[port] |=> $stable(
           operand1[port*`OOE_XLEN+:`OOE_XLEN]
@@ -46,7 +87,27 @@ bind ooe_bypass ooe_bypass_checker u_bypass_checker (
     .rst_n(rst_n),
     .flush_valid(flush_valid),
     .issue_valid(issue_valid),
+    .issue_src1_valid({
+      issue_mop[6*`OOE_MOP_W+`OOE_MOP_SRC1_VALID],
+      issue_mop[5*`OOE_MOP_W+`OOE_MOP_SRC1_VALID],
+      issue_mop[4*`OOE_MOP_W+`OOE_MOP_SRC1_VALID],
+      issue_mop[3*`OOE_MOP_W+`OOE_MOP_SRC1_VALID],
+      issue_mop[2*`OOE_MOP_W+`OOE_MOP_SRC1_VALID],
+      issue_mop[1*`OOE_MOP_W+`OOE_MOP_SRC1_VALID],
+      issue_mop[0*`OOE_MOP_W+`OOE_MOP_SRC1_VALID]
+    }),
+    .issue_src2_valid({
+      issue_mop[6*`OOE_MOP_W+`OOE_MOP_SRC2_VALID],
+      1'b0,
+      issue_mop[4*`OOE_MOP_W+`OOE_MOP_SRC2_VALID],
+      issue_mop[3*`OOE_MOP_W+`OOE_MOP_SRC2_VALID],
+      issue_mop[2*`OOE_MOP_W+`OOE_MOP_SRC2_VALID],
+      issue_mop[1*`OOE_MOP_W+`OOE_MOP_SRC2_VALID],
+      issue_mop[0*`OOE_MOP_W+`OOE_MOP_SRC2_VALID]
+    }),
+    .rf_read_en(rf_read_en),
     .ex_valid(ex_valid),
+    .ex_issued(ex_issued),
     .operand1({
       g_port[6].operand1_reg,
       g_port[5].operand1_reg,
@@ -65,5 +126,7 @@ bind ooe_bypass ooe_bypass_checker u_bypass_checker (
       g_port[1].g_src2.operand2_reg,
       g_port[0].g_src2.operand2_reg
     }),
+    .ex_src1(ex_src1),
+    .ex_src2(ex_src2),
     .ex_mop(ex_mop)
 );

@@ -26,7 +26,9 @@ module ooe_viq_checker #(
     input wire [           DEPTH-1:0] own_valid_reg,
     input wire [           DEPTH-1:0] memo_reg,
     input wire [  DEPTH*NUM_TAGS-1:0] vector_reg,
-    input wire [     DEPTH*TAG_W-1:0] own_tag_reg
+    input wire [     DEPTH*TAG_W-1:0] own_tag_reg,
+    input wire [           DEPTH-1:0] control_enable,
+    input wire [           DEPTH-1:0] vector_enable
 );
 
   localparam SLOTS = `OOE_WIDTH;
@@ -39,6 +41,8 @@ module ooe_viq_checker #(
   logic [   DEPTH-1:0] row_cleared;  // a held column or the own tag clears
   logic [   DEPTH-1:0] owns_report;
   logic [   DEPTH-1:0] inserted;
+  logic [   DEPTH-1:0] waiting;  // valid and not yet verified
+  logic [   DEPTH-1:0] queue_event;
   logic                own_tags_unique;
   logic                inserts_disjoint;
   logic [NUM_TAGS-1:0] clear_seen_reg;  // tags freed by last cycle's clear
@@ -58,6 +62,8 @@ module ooe_viq_checker #(
     own_tags_unique = 1'b1;
     for (int row = 0; row < DEPTH; row++) begin
       holding[row] = vector_reg[row*NUM_TAGS+:NUM_TAGS] != '0;
+      waiting[row] = valid_reg[row] && (holding[row] || own_valid_reg[row] || memo_reg[row]);
+      queue_event[row] = row_kill[row] || select_rows[row] || remove_rows[row];
       settled[row] = valid_reg[row] && issued_reg[row] && !holding[row] && !own_valid_reg[row];
       row_cleared[row] = ((vector_reg[row*NUM_TAGS+:NUM_TAGS] & tag_clear) != '0) ||
           (own_valid_reg[row] && tag_clear[own_tag_reg[row*TAG_W+:TAG_W]]);
@@ -184,6 +190,24 @@ module ooe_viq_checker #(
   else $error("memorization bit without an issued own tag");
 
   // ---------------------------------------------------------------------------
+  // ROW ENABLES
+  // ---------------------------------------------------------------------------
+  a_vector_enable_held :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      (vector_enable & ~inserted & ~(valid_reg & holding)) == '0)
+  else $error("vector of an invalid row or an empty vector loaded");
+
+  a_control_enable_valid :
+  assert property (@(posedge clk) disable iff (!rst_n) (control_enable & ~inserted & ~valid_reg) == '0)
+  else $error("control bits of an invalid row loaded");
+
+  // A row with nothing pending still loads on its own select, kill or remove.
+  a_control_enable_waiting :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      (control_enable & valid_reg & ~waiting & ~queue_event) == '0)
+  else $error("row with nothing pending evaluated outside a queue event");
+
+  // ---------------------------------------------------------------------------
   // QUEUE INPUTS
   // ---------------------------------------------------------------------------
   a_insert_free :
@@ -227,5 +251,7 @@ bind ooe_viq ooe_viq_checker #(
     .own_valid_reg       (own_valid_reg),
     .memo_reg            (memo_reg),
     .vector_reg          (vector_reg),
-    .own_tag_reg         (own_tag_reg)
+    .own_tag_reg         (own_tag_reg),
+    .control_enable      (control_enable),
+    .vector_enable       (vector_enable)
 );
