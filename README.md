@@ -316,5 +316,12 @@ limit of each program are in `doc/performance.rst`.
   test: its test step, which is `make test` with coverage, took 1,380 s on
   six cores. The whole run took 23 min 12 s there, inside the half-hour
   aim.
+- The power gates of VIQ rows, register-file reads and bypass muxes are
+  asserted on register enables and on the execute-stage bypass. The
+  register-read bypass compares of an idle port still match the result
+  buses against the packet of its last issue, and an invalid VIQ row keeps
+  the vector it was killed with, so its invalidate and clear terms follow
+  the tag broadcasts. No flop loads from either, and neither is gated or
+  asserted (Verification, section Not covered).
 - Tests that fail and are kept are listed in `dv/known_issues.txt`, surviving
   mutants in `dv/mutants/known_survivors.tsv`.
