@@ -1304,15 +1304,15 @@ What was not run
 - The power assertions of the VIQ, bypass and register-file checkers and
   their four cover points were added after the CI run above. They have
   passed ``make test-top`` (104 of 107 programs, the three listed
-  ``no_reserve`` programs failing as expected), ``make test-viq`` (15 runs)
-  and ``make test-issue`` (9 runs), and the VIQ checker has passed the
-  formal harness simulation (``build/formal/viq.sim``). ``make
-  test-top-params``, the proofs of ``make formal`` and ``make coverage``
-  were not run. A coverage run of the ``viq`` and ``issue`` sets alone
-  (``make test-coverage`` and ``make coverage-report`` with
-  ``COVERAGE_SETS="viq issue"``, one VIQ configuration of 24 rows and 16
-  tags, one issue-queue configuration and both operand-path seeds) hit
-  ``viq_clear_past_invalid_row`` 8,177 times,
+  ``no_reserve`` programs failing as expected), ``make test-viq`` (15 runs),
+  ``make test-issue`` (9 runs) and ``make test-top-params`` (14 of 14),
+  and the VIQ checker has passed the formal harness simulation
+  (``build/formal/viq.sim``). The proofs of ``make formal``, which do not
+  read the bound checkers, and ``make coverage`` were not run. A coverage
+  run of the ``viq`` and ``issue`` sets alone (``make test-coverage`` and
+  ``make coverage-report`` with ``COVERAGE_SETS="viq issue"``, one VIQ
+  configuration of 24 rows and 16 tags, one issue-queue configuration and
+  both operand-path seeds) hit ``viq_clear_past_invalid_row`` 8,177 times,
   ``viq_broadcast_past_idle_row`` 19,547, ``bypass_read_held_with_source``
   31,585 and ``bypass_result_past_idle_port`` 1,080.
 
