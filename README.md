@@ -58,7 +58,7 @@ of the speculation units is in `doc/speculation.rst`.
   data announcements.
 - Register file of sixteen four-bit slices with 13 issue and 4 trace read ports
   and 5 write ports, operand bypass from every result bus, reads gated on valid
-  issue (not checked for the read ports, see Known issues).
+  issue.
 - Three ALUs with Zba and Zbb, a branch unit that holds a resolution per
   checkpoint until the branch's row is removed, a three-stage multiplier and a
   radix-2 divider with early exit.
@@ -328,12 +328,9 @@ limit of each program are in `doc/performance.rst`.
   before that gate has not been written. `write_error_csr` makes a write
   error meet a `mooestatus` write, but the ISA model takes `mooestatus` reads
   from the trace, so the rule that the hardware's set wins is not checked.
-- Three power and forwarding rules of the specification are not checked.
-  Gating of VIQ row evaluation on a valid row with pending tags has no
-  checker in this tree. Register-file reads gated on valid issue are checked
-  only at the bypass operand registers, not at the read ports. Forwarding only
-  from a store whose tag vector is empty has no assertion and no directed RTL
-  test, and only a fault run of the pipeline model shows it.
+- Forwarding only from a store whose tag vector is empty has no assertion
+  and no directed RTL test, and only a fault run of the pipeline model shows
+  it.
 - Two design-review findings are not met. T3 (a load to a clean victim
   between a fill's first and last data write reading the new line's words
   under the old tag) has not been worked through the RTL and has no directed
@@ -344,6 +341,13 @@ limit of each program are in `doc/performance.rst`.
   test: its test step, which is `make test` with coverage, took 1,380 s on
   six cores. The whole run took 23 min 12 s there, inside the half-hour
   aim.
+- The power gates of VIQ rows, register-file reads and bypass muxes are
+  asserted on register enables and on the execute-stage bypass. The
+  register-read bypass compares of an idle port still match the result
+  buses against the packet of its last issue, and an invalid VIQ row keeps
+  the vector it was killed with, so its invalidate and clear terms follow
+  the tag broadcasts. No flop loads from either, and neither is gated or
+  asserted (Verification, section Not covered).
 - This list is the one list of known issues. `dv/known_issues.txt` is the
   test runner's list of the tests above that are expected to fail, and
   `dv/mutants/known_survivors.tsv` lists surviving mutants.
