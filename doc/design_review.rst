@@ -400,14 +400,17 @@ column.
        training every three, same bank and index rather than same pc, and
        the forwarded valid bit across a clear.
      - low
-     - Wording only. The text has not been reworded.
+     - Wording only. The speculation units note (Store-set predictor,
+       Training) now gives the three-cycle training interval with T1 meeting
+       the previous T4, names an entry by bank and index, and states the
+       forwarded valid bit and the array read in a clearing cycle.
      - ``make test-store-set`` (back-to-back trainings and clears) checks
        the behaviour against its model.
-     - not met
+     - met
 
 Status
 ------
 
-Of the 25 findings, 13 are met (R1 to R6, R8, R10 and S2 to S6), 10 are
-partly met (R7, R9, R11, R12, S1, T1, T2, T4, T5 and T6) and 2 are not met
-(T3 and T7).
+Of the 25 findings, 14 are met (R1 to R6, R8, R10, S2 to S6 and T7), 10 are
+partly met (R7, R9, R11, R12, S1, T1, T2, T4, T5 and T6) and 1 is not met
+(T3).

@@ -609,7 +609,8 @@ back, one write a cycle, so it takes the pipeline for four cycles. Both reads
 are registered before the new set ID is formed, because the read ports are
 shared with the lookups and the write must not depend on the lookup pcs.
 ``train_valid`` in cycle *t* is taken (``train_accept``) when no training is in
-its T1 or T2 in cycle *t*. A training that is not taken is dropped, because
+its T1 or T2 in cycle *t*, so a new training can be taken every three cycles
+and its T1 then meets the T4 of the one before. A training that is not taken is dropped, because
 every violation also flushes the machine and is found again if it recurs.
 
 ======  ==============================================================================
@@ -638,13 +639,20 @@ yes                   yes                   the smaller of the two set IDs
 
 Both entries are always written, so a merge moves both the load and the
 store to the smaller set. Other pcs of the larger set keep it until they are
-trained again or cleared. When the two pcs map to the same entry, the entry
-is read twice and written twice with the same value. A training in T0 in
+trained again or cleared. An entry is named by its bank and index
+(``pc[11:2]``), not by the whole pc, so two pcs that differ only above bit 11
+share it. When the load and the store map to the same entry, the entry is
+read twice and written twice with the same value. A training in T0 in
 cycle *t* is seen by a lookup made in cycle *t*\+4 for the store and *t*\+5
 for the load. A training taken in the T3 cycle of the one before it reads its
 load entry in that training's T4. When the two load entries are the same, the
 T4 write is forwarded to the read, so every training sees the complete
-result of the trainings before it. The LFST is not changed by training.
+result of the trainings before it. The forwarded entry is valid even when the
+SSIT clears in that cycle, because the T4 write wins over the clear. A read
+from the array in a clearing cycle sees the valid bit from before the clear,
+so a training can still merge with a set that the clear removes, and its two
+writes then make both entries valid with that set ID. The LFST is not changed
+by training.
 
 Periodic clear
 ~~~~~~~~~~~~~~
