@@ -31,10 +31,13 @@ module ooe_commit_checker #(
     input logic [               `OOE_WIDTH-1:0] m_trace_trap_valid,
     input logic [               `OOE_WIDTH-1:0] head_order,
     input logic [               `OOE_RDR_W-1:0] m_redirect_reason,
-    input logic [                `OOE_XLEN-1:0] m_redirect_pc
+    input logic [                `OOE_XLEN-1:0] m_redirect_pc,
+    input logic [               `OOE_WIDTH-1:0] bank_read_en,
+    input logic [`OOE_WIDTH*$clog2(ROB_DEPTH/`OOE_WIDTH)-1:0] bank_read_row
 );
 
   localparam IDX_W = `OOE_ROB_IDX_W;
+  localparam ROW_W = $clog2(ROB_DEPTH / `OOE_WIDTH);
 
   function automatic logic is_prefix(input logic [`OOE_WIDTH-1:0] bits);
     return (bits & (bits + 1'b1)) == '0;
@@ -208,6 +211,18 @@ module ooe_commit_checker #(
   end
 
   // ---------------------------------------------------------------------------
+  // ENTRY BANK READS
+  // ---------------------------------------------------------------------------
+  // A bank's read register holds while its read enable is low, which is
+  // exact only if the row has not moved.
+  for (genvar bank = 0; bank < `OOE_WIDTH; bank++) begin : g_bank_read
+    a_bank_read_held :
+    assert property (@(posedge clk) disable iff (!rst_n)
+        !bank_read_en[bank] |->
+        bank_read_row[bank*ROW_W+:ROW_W] == $past(bank_read_row[bank*ROW_W+:ROW_W]));
+  end
+
+  // ---------------------------------------------------------------------------
   // TRACE
   // ---------------------------------------------------------------------------
   a_trace_prefix :
@@ -255,5 +270,7 @@ bind ooe_commit ooe_commit_checker #(
     .m_trace_trap_valid(m_trace_trap_valid),
     .head_order        (head_order),
     .m_redirect_reason (m_redirect_reason),
-    .m_redirect_pc     (m_redirect_pc)
+    .m_redirect_pc     (m_redirect_pc),
+    .bank_read_en      (u_rob.bank_read_en),
+    .bank_read_row     (u_rob.bank_read_row)
 );

@@ -152,6 +152,7 @@ module ooe_rob #(
   reg [ROB_DEPTH*CAUSE_W-1:0] cause_next;
   reg [ROB_DEPTH-1:0] order_reg;
   reg [ROB_DEPTH-1:0] order_next;
+  reg [ROB_DEPTH-1:0] status_write;
   reg [`OOE_WIDTH*IDX_W-1:0] alloc_idx;
 
   integer entry;
@@ -226,7 +227,14 @@ module ooe_rob #(
     exc_next     = exc_reg;
     cause_next   = cause_reg;
     order_next   = order_reg;
+    status_write = alloc_select | order_select | issue_select;
     for (entry = 0; entry < ROB_DEPTH; entry = entry + 1) begin
+      for (slot = 0; slot < `OOE_WIDTH; slot = slot + 1) begin
+        status_write[entry] = status_write[entry] | write_select[slot*ROB_DEPTH+entry];
+      end
+      for (port = 0; port < `OOE_NUM_CMPL; port = port + 1) begin
+        status_write[entry] = status_write[entry] | cmpl_select[port*ROB_DEPTH+entry];
+      end
       if (alloc_select[entry]) begin
         written_next[entry] = 1'b0;
         order_next[entry]   = 1'b0;
@@ -256,7 +264,8 @@ module ooe_rob #(
     end
   end
 
-  always @(posedge clk) begin
+  always @(posedge clk) begin : status_update
+    integer index;
     if (!rst_n) begin
       written_reg <= {ROB_DEPTH{1'b0}};
       done_reg    <= {ROB_DEPTH{1'b0}};
@@ -264,11 +273,15 @@ module ooe_rob #(
       cause_reg   <= {(ROB_DEPTH * CAUSE_W) {1'b0}};
       order_reg   <= {ROB_DEPTH{1'b0}};
     end else begin
-      written_reg <= written_next;
-      done_reg    <= done_next;
-      exc_reg     <= exc_next;
-      cause_reg   <= cause_next;
-      order_reg   <= order_next;
+      for (index = 0; index < ROB_DEPTH; index = index + 1) begin
+        if (status_write[index]) begin
+          written_reg[index] <= written_next[index];
+          done_reg[index] <= done_next[index];
+          exc_reg[index] <= exc_next[index];
+          cause_reg[index*CAUSE_W+:CAUSE_W] <= cause_next[index*CAUSE_W+:CAUSE_W];
+          order_reg[index] <= order_next[index];
+        end
+      end
     end
   end
 
@@ -484,6 +497,7 @@ module ooe_rob #(
   reg  [  `OOE_WIDTH*ROW_W-1:0] bank_write_row;
   reg  [        `OOE_WIDTH-1:0] bank_write_en;
   reg  [`OOE_WIDTH*FIELD_W-1:0] bank_write_data;
+  reg  [        `OOE_WIDTH-1:0] bank_read_en;
   reg  [             ROW_W-1:0] tail_near_row;
   reg  [                   1:0] bank_offset;
   wire [             ROW_W-1:0] tail_row;
@@ -501,10 +515,15 @@ module ooe_rob #(
   // head+4..7. The retire count only picks between the two rows, so it meets
   // the macro address setup through one small mux. A flush moves the head to
   // the tail.
+  // The row read in a cycle is the near row of the next head, so a bank's
+  // address moves only on a flush or when its head entry retires. The read
+  // register loads then and in reset, and the RAM wrapper adds the cycle after
+  // a write to the row it holds.
   always @(*) begin
     for (bank = 0; bank < `OOE_WIDTH; bank = bank + 1) begin
       tail_near_row = (bank[1:0] < tail_bank) ? row_after(tail_row) : tail_row;
       bank_offset   = bank[1:0] - head_bank;
+      bank_read_en[bank] = !rst_n || flush_valid || ({1'b0, bank_offset} < retire_count);
       if (flush_valid) begin
         bank_read_row[bank*ROW_W+:ROW_W] = tail_near_row;
       end else if ({1'b0, bank_offset} < retire_count) begin
@@ -551,6 +570,7 @@ module ooe_rob #(
           .write_en  (bank_write_en[gbank]),
           .write_addr(bank_write_row[gbank*ROW_W+:ROW_W]),
           .write_data(bank_write_data[gbank*FIELD_W+:FIELD_W]),
+          .read_en   (bank_read_en[gbank]),
           .read_addr (bank_read_row[gbank*ROW_W+:ROW_W]),
           .read_data (bank_data[gbank*FIELD_W+:FIELD_W])
       );

@@ -10,6 +10,10 @@ module ooe_ram_1r1w #(
     input  wire              write_en,
     input  wire [ADDR_W-1:0] write_addr,
     input  wire [ WIDTH-1:0] write_data,
+    /* verilator lint_off UNUSEDSIGNAL */
+    // The flop array reads without a register.
+    input  wire              read_en,     // low only while read_addr holds its last value
+    /* verilator lint_on UNUSEDSIGNAL */
     input  wire [ADDR_W-1:0] read_addr,
     output wire [ WIDTH-1:0] read_data
 );
@@ -28,6 +32,18 @@ module ooe_ram_1r1w #(
 
     end else begin : g_registered
       wire [WIDTH-1:0] array_data;
+      wire             write_hit = write_en && (write_addr == read_addr);
+      reg              write_hit_reg;
+      wire             read_load;
+
+      // A word written at the held address is read again in the next cycle,
+      // so a held read register never keeps the old word. The flag is
+      // rewritten every cycle and needs no reset.
+      always @(posedge clk) begin
+        write_hit_reg <= write_hit;
+      end
+
+      assign read_load = read_en || write_hit_reg;
 
 `ifdef OOE_ASAP7
       // Tiles of register-file macros, the smallest that holds DEPTH in one
@@ -69,7 +85,9 @@ module ooe_ram_1r1w #(
       end
 
       always @(posedge clk) begin
-        read_row_reg <= read_row;
+        if (read_load) begin
+          read_row_reg <= read_row;
+        end
       end
 
       genvar row;
@@ -82,7 +100,7 @@ module ooe_ram_1r1w #(
             fakeregfile_32x46 u_macro (
                 .rclk     (clk),
                 .wclk     (clk),
-                .ren_in   (1'b1),
+                .ren_in   (read_load),
                 .raddr_in (tile_read_addr),
                 .rdata_out(row_data[row][column*TILE_WIDTH+:TILE_WIDTH]),
                 .wen_in   (tile_write_en),
@@ -94,7 +112,7 @@ module ooe_ram_1r1w #(
             fakeregfile_64x64 u_macro (
                 .rclk     (clk),
                 .wclk     (clk),
-                .ren_in   (1'b1),
+                .ren_in   (read_load),
                 .raddr_in (tile_read_addr),
                 .rdata_out(row_data[row][column*TILE_WIDTH+:TILE_WIDTH]),
                 .wen_in   (tile_write_en),
@@ -106,7 +124,7 @@ module ooe_ram_1r1w #(
             fakeregfile_128x64 u_macro (
                 .rclk     (clk),
                 .wclk     (clk),
-                .ren_in   (1'b1),
+                .ren_in   (read_load),
                 .raddr_in (tile_read_addr),
                 .rdata_out(row_data[row][column*TILE_WIDTH+:TILE_WIDTH]),
                 .wen_in   (tile_write_en),
@@ -129,7 +147,9 @@ module ooe_ram_1r1w #(
         if (write_en) begin
           mem[write_addr] <= write_data;
         end
-        read_reg <= mem[read_addr];
+        if (read_load) begin
+          read_reg <= mem[read_addr];
+        end
       end
 
       assign array_data = read_reg;
@@ -137,23 +157,15 @@ module ooe_ram_1r1w #(
 
       // WRITE-TO-READ BYPASS
       if (BYPASS != 0) begin : g_bypass
-        wire             bypass_hit = write_en && (write_addr == read_addr);
-        reg              bypass_reg;
-        reg  [WIDTH-1:0] bypass_data_reg;
-
-        // The select is rewritten every cycle, like the macro's read address
-        // register, so it needs no reset.
-        always @(posedge clk) begin
-          bypass_reg <= bypass_hit;
-        end
+        reg [WIDTH-1:0] bypass_data_reg;
 
         always @(posedge clk) begin
-          if (bypass_hit) begin
+          if (write_hit) begin
             bypass_data_reg <= write_data;
           end
         end
 
-        assign read_data = bypass_reg ? bypass_data_reg : array_data;
+        assign read_data = write_hit_reg ? bypass_data_reg : array_data;
       end else begin : g_no_bypass
         assign read_data = array_data;
       end

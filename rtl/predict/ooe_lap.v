@@ -128,6 +128,7 @@ module ooe_lap (
           .write_en  (entry_write_valid && (entry_write_bank == g)),
           .write_addr(entry_write_index),
           .write_data(entry_write_data),
+          .read_en   (1'b1),
           .read_addr (bank_read_index[g]),
           .read_data (bank_read_data[g*ENTRY_W+:ENTRY_W])
       );
