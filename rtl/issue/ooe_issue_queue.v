@@ -114,6 +114,7 @@ module ooe_issue_queue #(
   reg     [       DEPTH-1:0] valid_next;
   reg     [       DEPTH-1:0] issued_next;
   reg     [DEPTH*MASK_W-1:0] br_mask_next;
+  reg     [       DEPTH-1:0] br_mask_write;
   reg     [DEPTH*PREG_W-1:0] dst_next;
   reg     [       DEPTH-1:0] dst_valid_next;
   reg     [ DEPTH*ROB_W-1:0] rob_next;
@@ -315,6 +316,25 @@ module ooe_issue_queue #(
     end
   end
 
+  // BRANCH MASK ENABLES
+  // A mask loads on a resolve or when its row is among the picks offered to
+  // this cycle's valid inserts. The picks are counted from insert_valid rather
+  // than insert_live to keep the kill off the enable.
+  reg [DEPTH-1:0] insert_offer;
+  integer offer_count;
+
+  always @* begin
+    insert_offer = {DEPTH{1'b0}};
+    offer_count  = 0;
+    for (slot = 0; slot < SLOTS; slot = slot + 1) begin
+      if (insert_valid[slot]) begin
+        insert_offer = insert_offer | pick_reg[offer_count*DEPTH+:DEPTH];
+        offer_count  = offer_count + 1;
+      end
+    end
+    br_mask_write = insert_offer | {DEPTH{|resolve_mask}};
+  end
+
   // ---------------------------------------------------------------------------
   // FREE ROWS AND COUNTS
   // ---------------------------------------------------------------------------
@@ -403,8 +423,18 @@ module ooe_issue_queue #(
   end
 
   // row contents change only on insert and resolve
+  genvar mask_row;
+  generate
+    for (mask_row = 0; mask_row < DEPTH; mask_row = mask_row + 1) begin : g_br_mask
+      always @(posedge clk) begin
+        if (br_mask_write[mask_row]) begin
+          br_mask_reg[mask_row*MASK_W+:MASK_W] <= br_mask_next[mask_row*MASK_W+:MASK_W];
+        end
+      end
+    end
+  endgenerate
+
   always @(posedge clk) begin
-    br_mask_reg   <= br_mask_next;
     dst_reg       <= dst_next;
     dst_valid_reg <= dst_valid_next;
     rob_reg       <= rob_next;
