@@ -59,6 +59,9 @@ module ooe_rename #(
   reg  [`OOE_NUM_CKPT-1:0] ckpt_valid_next;
   reg  [`OOE_BRMASK_W-1:0] ckpt_older_reg  [0:`OOE_NUM_CKPT-1];
   reg  [`OOE_BRMASK_W-1:0] ckpt_older_next [0:`OOE_NUM_CKPT-1];
+  reg  [    NUM_AREGS-1:1] rat_write;
+  reg  [    NUM_AREGS-1:1] rrat_write;
+  reg  [`OOE_NUM_CKPT-1:0] ckpt_older_write;
 
   reg  [        MAP_W-1:0] renamed_map;
   wire [        MAP_W-1:0] restore_map;
@@ -127,10 +130,12 @@ module ooe_rename #(
     integer arch;
     for (arch = 1; arch < NUM_AREGS; arch = arch + 1) begin
       rat_renamed[arch] = rat_reg[arch];
+      rat_write[arch]   = flush_valid || kill_valid;
       for (slot = 0; slot < `OOE_WIDTH; slot = slot + 1) begin
         if (take[slot] && dst_alloc[slot] &&
             (dst_areg[slot*`OOE_AREG_W+:`OOE_AREG_W] == arch[`OOE_AREG_W-1:0])) begin
           rat_renamed[arch] = dst_preg[slot*`OOE_PREG_W+:`OOE_PREG_W];
+          rat_write[arch]   = 1'b1;
         end
       end
       renamed_map[(arch-1)*`OOE_PREG_W+:`OOE_PREG_W] = rat_renamed[arch];
@@ -142,11 +147,13 @@ module ooe_rename #(
     integer slot;
     integer arch;
     for (arch = 1; arch < NUM_AREGS; arch = arch + 1) begin
-      rrat_next[arch] = rrat_reg[arch];
+      rrat_next[arch]  = rrat_reg[arch];
+      rrat_write[arch] = 1'b0;
       for (slot = 0; slot < `OOE_WIDTH; slot = slot + 1) begin
         if (commit_valid[slot] && commit_dst_valid[slot] &&
             (commit_rd[slot*`OOE_AREG_W+:`OOE_AREG_W] == arch[`OOE_AREG_W-1:0])) begin
-          rrat_next[arch] = commit_dst_preg[slot*`OOE_PREG_W+:`OOE_PREG_W];
+          rrat_next[arch]  = commit_dst_preg[slot*`OOE_PREG_W+:`OOE_PREG_W];
+          rrat_write[arch] = 1'b1;
         end
       end
     end
@@ -166,6 +173,8 @@ module ooe_rename #(
     end
   end
 
+  // The RAT enable carries take, which comes late from the resource check.
+  // Mapped as a flop and a mux, the enable mux follows the next-value muxes.
   always @(posedge clk) begin : rat_update
     integer arch;
     for (arch = 1; arch < NUM_AREGS; arch = arch + 1) begin
@@ -173,8 +182,12 @@ module ooe_rename #(
         rat_reg[arch]  <= arch[`OOE_PREG_W-1:0];
         rrat_reg[arch] <= arch[`OOE_PREG_W-1:0];
       end else begin
-        rat_reg[arch]  <= rat_next[arch];
-        rrat_reg[arch] <= rrat_next[arch];
+        if (rat_write[arch]) begin
+          rat_reg[arch] <= rat_next[arch];
+        end
+        if (rrat_write[arch]) begin
+          rrat_reg[arch] <= rrat_next[arch];
+        end
       end
     end
   end
@@ -213,9 +226,11 @@ module ooe_rename #(
     end
     for (ckpt = 0; ckpt < `OOE_NUM_CKPT; ckpt = ckpt + 1) begin
       if (ckpt_take && (ckpt_id == ckpt[`OOE_CKPT_W-1:0])) begin
-        ckpt_older_next[ckpt] = branch_mask;
+        ckpt_older_next[ckpt]  = branch_mask;
+        ckpt_older_write[ckpt] = 1'b1;
       end else begin
-        ckpt_older_next[ckpt] = ckpt_older_reg[ckpt] & ~resolve_mask;
+        ckpt_older_next[ckpt]  = ckpt_older_reg[ckpt] & ~resolve_mask;
+        ckpt_older_write[ckpt] = |resolve_mask;
       end
     end
   end
@@ -233,7 +248,7 @@ module ooe_rename #(
     for (ckpt = 0; ckpt < `OOE_NUM_CKPT; ckpt = ckpt + 1) begin
       if (!rst_n) begin
         ckpt_older_reg[ckpt] <= {`OOE_BRMASK_W{1'b0}};
-      end else begin
+      end else if (ckpt_older_write[ckpt]) begin
         ckpt_older_reg[ckpt] <= ckpt_older_next[ckpt];
       end
     end
