@@ -106,6 +106,7 @@ module ooe_scoreboard (
   reg [PREGS-1:0] written_reg;
   /* verilator lint_on UNUSEDSIGNAL */
   reg [PREGS-1:0] written_next;
+  reg [PREGS-1:0] ready_write;  // ready and written bits
   reg [PREGS*COUNTER_W-1:0] count_reg;
   reg [PREGS*COUNTER_W-1:0] count_next;
   reg [COUNTER_W-1:0] count;
@@ -115,6 +116,8 @@ module ooe_scoreboard (
     for (preg = 0; preg < PREGS; preg = preg + 1) begin
       count  = count_reg[preg*COUNTER_W+:COUNTER_W];
       expire = (count == {{(COUNTER_W - 1) {1'b0}}, 1'b1});
+      ready_write[preg] = (preg == 0) || flush_valid || alloc_hit[preg] ||
+          unavailable_pregs[preg] || wake_hit[preg] || expire;
       if (preg == 0) begin
         ready_next[preg] = 1'b1;
         written_next[preg] = 1'b1;
@@ -132,8 +135,10 @@ module ooe_scoreboard (
         written_next[preg] = 1'b0;
         count_next[preg*COUNTER_W+:COUNTER_W] = {COUNTER_W{1'b0}};
       end else begin
-        ready_next[preg]   = ready_reg[preg] || wake_hit[preg] || expire;
-        written_next[preg] = written_reg[preg] || wake_hit[preg] || expire;
+        // Only a wakeup or an expiring counter writes here, so the select's
+        // wakeup reaches the enable and not the data.
+        ready_next[preg]   = 1'b1;
+        written_next[preg] = 1'b1;
         if (start_count[preg*COUNTER_W+:COUNTER_W] != {COUNTER_W{1'b0}}) begin
           count_next[preg*COUNTER_W+:COUNTER_W] = start_count[preg*COUNTER_W+:COUNTER_W];
         end else if (count != {COUNTER_W{1'b0}}) begin
@@ -147,15 +152,20 @@ module ooe_scoreboard (
 
   // Every register is ready at reset because the initial mapping holds the
   // architectural state.
-  always @(posedge clk) begin
+  always @(posedge clk) begin : ready_update
+    integer index;
     if (!rst_n) begin
       ready_reg   <= {PREGS{1'b1}};
       written_reg <= {PREGS{1'b1}};
       count_reg   <= {PREGS * COUNTER_W{1'b0}};
     end else begin
-      ready_reg   <= ready_next;
-      written_reg <= written_next;
-      count_reg   <= count_next;
+      for (index = 0; index < PREGS; index = index + 1) begin
+        if (ready_write[index]) begin
+          ready_reg[index]   <= ready_next[index];
+          written_reg[index] <= written_next[index];
+        end
+      end
+      count_reg <= count_next;
     end
   end
 
