@@ -162,15 +162,28 @@ module ooe_store_set #(
     end
   end
 
-  always @(posedge clk) begin
+  // A training write in a clearing cycle still sets its bit.
+  reg [SSIT_ENTRIES-1:0] ssit_valid_next;
+  reg [SSIT_ENTRIES-1:0] ssit_valid_write;
+
+  always @* begin : ssit_valid_logic
+    integer entry;
+    for (entry = 0; entry < SSIT_ENTRIES; entry = entry + 1) begin
+      ssit_valid_next[entry] = entry_write_valid &&
+          ({entry_write_index, entry_write_bank} == entry[INDEX_W+1:0]);
+      ssit_valid_write[entry] = clear_now || ssit_valid_next[entry];
+    end
+  end
+
+  always @(posedge clk) begin : ssit_valid_update
+    integer entry;
     if (!rst_n) begin
       ssit_valid_reg <= {SSIT_ENTRIES{1'b0}};
     end else begin
-      if (clear_now) begin
-        ssit_valid_reg <= {SSIT_ENTRIES{1'b0}};
-      end
-      if (entry_write_valid) begin
-        ssit_valid_reg[{entry_write_index, entry_write_bank}] <= 1'b1;
+      for (entry = 0; entry < SSIT_ENTRIES; entry = entry + 1) begin
+        if (ssit_valid_write[entry]) begin
+          ssit_valid_reg[entry] <= ssit_valid_next[entry];
+        end
       end
     end
   end
