@@ -517,13 +517,22 @@ module ooe_rob #(
   // the tail.
   // The row read in a cycle is the near row of the next head, so a bank's
   // address moves only on a flush or when its head entry retires. The read
-  // register loads then and in reset, and the RAM wrapper adds the cycle after
-  // a write to the row it holds.
+  // register loads then, in reset and in the cycle after it, and the RAM
+  // wrapper adds the cycle after a write to the row it holds. The cycle after
+  // reset is needed because a reset can last a single edge, and the row read
+  // at that edge is still taken from the old head.
+  reg after_reset_reg;
+
+  always @(posedge clk) begin
+    after_reset_reg <= !rst_n;
+  end
+
   always @(*) begin
     for (bank = 0; bank < `OOE_WIDTH; bank = bank + 1) begin
       tail_near_row = (bank[1:0] < tail_bank) ? row_after(tail_row) : tail_row;
       bank_offset   = bank[1:0] - head_bank;
-      bank_read_en[bank] = !rst_n || flush_valid || ({1'b0, bank_offset} < retire_count);
+      bank_read_en[bank] = !rst_n || after_reset_reg || flush_valid ||
+          ({1'b0, bank_offset} < retire_count);
       if (flush_valid) begin
         bank_read_row[bank*ROW_W+:ROW_W] = tail_near_row;
       end else if ({1'b0, bank_offset} < retire_count) begin
