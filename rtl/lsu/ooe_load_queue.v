@@ -490,7 +490,7 @@ module ooe_load_queue #(
       if (is_alloc[q]) br_mask_reg[q] <= alloc_br_mask & ~resolve_mask;
       else if (ag_write_valid && ag_write_idx == q[IDX_W-1:0])
         br_mask_reg[q] <= ag_write_br_mask & ~resolve_mask;
-      else br_mask_reg[q] <= br_mask_reg[q] & ~resolve_mask;
+      else if (|resolve_mask) br_mask_reg[q] <= br_mask_reg[q] & ~resolve_mask;
       if (update_valid && update_idx == q[IDX_W-1:0]) begin
         mshr_reg[q]    <= update_mshr;
         store_reg[q]   <= update_store;
