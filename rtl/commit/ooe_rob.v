@@ -152,7 +152,8 @@ module ooe_rob #(
   reg [ROB_DEPTH*CAUSE_W-1:0] cause_next;
   reg [ROB_DEPTH-1:0] order_reg;
   reg [ROB_DEPTH-1:0] order_next;
-  reg [ROB_DEPTH-1:0] status_write;
+  reg [ROB_DEPTH-1:0] status_write;  // written, done and mark bits
+  reg [ROB_DEPTH-1:0] cause_write;  // exception bit and cause
   reg [`OOE_WIDTH*IDX_W-1:0] alloc_idx;
 
   integer entry;
@@ -227,14 +228,16 @@ module ooe_rob #(
     exc_next     = exc_reg;
     cause_next   = cause_reg;
     order_next   = order_reg;
-    status_write = alloc_select | order_select | issue_select;
+    cause_write  = {ROB_DEPTH{1'b0}};
     for (entry = 0; entry < ROB_DEPTH; entry = entry + 1) begin
       for (slot = 0; slot < `OOE_WIDTH; slot = slot + 1) begin
-        status_write[entry] = status_write[entry] | write_select[slot*ROB_DEPTH+entry];
+        cause_write[entry] = cause_write[entry] | write_select[slot*ROB_DEPTH+entry];
       end
       for (port = 0; port < `OOE_NUM_CMPL; port = port + 1) begin
-        status_write[entry] = status_write[entry] | cmpl_select[port*ROB_DEPTH+entry];
+        cause_write[entry] = cause_write[entry] | cmpl_select[port*ROB_DEPTH+entry];
       end
+      status_write[entry] = alloc_select[entry] | order_select[entry] | issue_select[entry] |
+          cause_write[entry];
       if (alloc_select[entry]) begin
         written_next[entry] = 1'b0;
         order_next[entry]   = 1'b0;
@@ -277,9 +280,11 @@ module ooe_rob #(
         if (status_write[index]) begin
           written_reg[index] <= written_next[index];
           done_reg[index] <= done_next[index];
+          order_reg[index] <= order_next[index];
+        end
+        if (cause_write[index]) begin
           exc_reg[index] <= exc_next[index];
           cause_reg[index*CAUSE_W+:CAUSE_W] <= cause_next[index*CAUSE_W+:CAUSE_W];
-          order_reg[index] <= order_next[index];
         end
       end
     end
@@ -530,7 +535,7 @@ module ooe_rob #(
   always @(*) begin
     for (bank = 0; bank < `OOE_WIDTH; bank = bank + 1) begin
       tail_near_row = (bank[1:0] < tail_bank) ? row_after(tail_row) : tail_row;
-      bank_offset   = bank[1:0] - head_bank;
+      bank_offset = bank[1:0] - head_bank;
       bank_read_en[bank] = !rst_n || after_reset_reg || flush_valid ||
           ({1'b0, bank_offset} < retire_count);
       if (flush_valid) begin
