@@ -50,15 +50,15 @@ module ooe_rename #(
   localparam MAP_W = (NUM_AREGS - 1) * `OOE_PREG_W;
 
   // STATE
-  reg  [  `OOE_PREG_W-1:0] rat_reg         [    1:NUM_AREGS-1];
-  reg  [  `OOE_PREG_W-1:0] rrat_reg        [    1:NUM_AREGS-1];
-  reg  [  `OOE_PREG_W-1:0] rat_next        [    1:NUM_AREGS-1];
-  reg  [  `OOE_PREG_W-1:0] rat_renamed     [    1:NUM_AREGS-1];
-  reg  [  `OOE_PREG_W-1:0] rrat_next       [    1:NUM_AREGS-1];
+  reg  [  `OOE_PREG_W-1:0] rat_reg          [    1:NUM_AREGS-1];
+  reg  [  `OOE_PREG_W-1:0] rrat_reg         [    1:NUM_AREGS-1];
+  reg  [  `OOE_PREG_W-1:0] rat_next         [    1:NUM_AREGS-1];
+  reg  [  `OOE_PREG_W-1:0] rat_renamed      [    1:NUM_AREGS-1];
+  reg  [  `OOE_PREG_W-1:0] rrat_next        [    1:NUM_AREGS-1];
   reg  [`OOE_NUM_CKPT-1:0] ckpt_valid_reg;
   reg  [`OOE_NUM_CKPT-1:0] ckpt_valid_next;
-  reg  [`OOE_BRMASK_W-1:0] ckpt_older_reg  [0:`OOE_NUM_CKPT-1];
-  reg  [`OOE_BRMASK_W-1:0] ckpt_older_next [0:`OOE_NUM_CKPT-1];
+  reg  [`OOE_BRMASK_W-1:0] ckpt_older_reg   [0:`OOE_NUM_CKPT-1];
+  reg  [`OOE_BRMASK_W-1:0] ckpt_older_next  [0:`OOE_NUM_CKPT-1];
   reg  [    NUM_AREGS-1:1] rat_write;
   reg  [    NUM_AREGS-1:1] rrat_write;
   reg  [`OOE_NUM_CKPT-1:0] ckpt_older_write;

@@ -114,7 +114,7 @@ module ooe_scoreboard (
 
   always @* begin
     for (preg = 0; preg < PREGS; preg = preg + 1) begin
-      count  = count_reg[preg*COUNTER_W+:COUNTER_W];
+      count = count_reg[preg*COUNTER_W+:COUNTER_W];
       expire = (count == {{(COUNTER_W - 1) {1'b0}}, 1'b1});
       ready_write[preg] = (preg == 0) || flush_valid || alloc_hit[preg] ||
           unavailable_pregs[preg] || wake_hit[preg] || expire;
