@@ -355,8 +355,11 @@ against the RTL named in the fix column.
        is written there. If the banks were read only when the head moves,
        the killed op's fields would retire.
      - question
-     - The banks are read every cycle at the next head, with a bypass of a
-       word written in the same cycle.
+     - A bank's read register loads when its row at the next head moves,
+       and again in the cycle after a write to the row it holds. A word
+       written in the cycle that it is read comes from the bypass. The bound
+       assertion ``a_bank_read_held`` checks that the row holds while the
+       read enable is low.
      - The ``order killed`` case of ``make test-commit`` writes a new op
        into a killed entry behind the head and checks that two ops retire,
        but not their fields. Every ``make test-top`` program checks the

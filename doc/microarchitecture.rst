@@ -498,6 +498,17 @@ count only chooses between two precomputed rows, and after a flush the rows
 follow the tail. A word written in the cycle that it is read is taken from the
 bypass, so an op written done at dispatch can still retire in the next cycle.
 
+The read register of a bank loads only when its row moves, which happens when
+the bank's head entry retires, on a flush, and in reset and the cycle after
+it. The cycle after reset is needed because a reset can last a single edge,
+at which the row is still taken from the old head. The wrapper also loads the
+register in the cycle after a write to the row it holds, so a new op written
+behind a branch kill never leaves the killed op's word in the register.
+
+The status flops load only on the events that change them. The exception and
+cause bits load on a dispatch write or a completion, and the written, done and
+mark bits also load on allocation, issue and a mark.
+
 ==============  ==============  ===========================================
 ``ROB_DEPTH``   rows per bank   macros per bank under ``OOE_ASAP7``
 ==============  ==============  ===========================================

@@ -442,8 +442,9 @@ load's address comes from the previous load.
 Results of the flop-hold count
 ------------------------------
 
-The figures below were taken on this tree before the rename checkpoints were
-put behind clock gates, and with every other unit as it is here. The netlist
+The figures below were taken on an earlier tree. The rename checkpoint
+clock gates, the LAP, predict-stage, load-queue and timing changes, and the
+register enables described at the end of this section came later. The netlist
 has 575,663 flop and memory bits on 1,037 gated clocks (the engine gate, the
 CGT's twelve checkpoint copy gates and the store-set predictor's 1,024 SSIT
 word gates). Only ``sleep_reg`` in ``ooe_sleep_ctrl`` runs on the free clock.
@@ -492,13 +493,44 @@ register                                                  bits a cycle
 the read registers of the four ROB entry banks            131 each
 ========================================================  ============
 
-Each of these registers is written on every cycle with a computed next value
-(for example ``br_mask_reg[q] <= br_mask_reg[q] & ~resolve_mask``, or
-``rat_reg <= rat_next``), so synthesis finds no enable for it. Writing a
-branch mask only when ``resolve_mask`` is non-zero, and the RAT and the ready
-bits only when an op renames or a register is written, would give them
-enables. They do not decide the figure, but they are the part of the stall
-power that the enables do not remove.
+Each of these registers except ``store_reg`` was then written on every cycle
+with a computed next value, so synthesis found no enable for it (for example
+``br_mask_reg[q] <= br_mask_reg[q] & ~resolve_mask``, or
+``rat_reg <= rat_next``). They now have enables that are high only when their
+value can change:
+
+* A branch mask in an issue queue loads on an insert or a non-zero
+  ``resolve_mask``. In the load queue it loads on allocation, on the address
+  write or on a non-zero ``resolve_mask``. A checkpoint's older mask loads on
+  its capture or a non-zero ``resolve_mask``.
+* A RAT entry loads when an op of the group renames it, or on a kill or a
+  flush. A retirement RAT entry loads when an op that writes it commits.
+* A ready bit and its written bit load on allocation, a wakeup, an expiring
+  latency counter, an unavailable column or a flush.
+* An SSIT valid bit loads on the periodic clear or on a training write to its
+  entry.
+* A ROB entry's exception and cause bits load on a dispatch write or a
+  completion. Its written, done and mark bits also load on allocation, issue
+  and a mark.
+* The read register of a ROB entry bank loads when its row at the next head
+  moves and in the cycle after a write to the row it holds.
+
+On this tree the netlist of ``make test-flop-hold`` (its probe step, which
+writes ``build/power/flops.json``) has 576,392 flop and memory bits, and every
+register above except ``store_reg`` has an enable. In all, 2,111 bits load on
+the engine clock with no enable. The largest groups are these:
+
+* the read registers of the LAP banks and context table (524 bits), which
+  read in every cycle;
+* the free-row picks of the three issue queues (272 bits);
+* ``store_reg`` (240 bits) and ``forward_reg`` (48 bits) in the load queue;
+* the branch masks of the execution and memory pipeline stages (fifteen
+  registers of 12 bits), which are still written with a computed value in
+  every cycle.
+
+A further 15,168 bits have no enable of their own but sit behind the clock
+gates of the SSIT words and of the CGT and rename checkpoints. The flop-hold
+runs were not repeated on this tree.
 
 Place and route
 ---------------

@@ -171,10 +171,10 @@ tree, never to the product.
 | 16-cycle dispatch bound | no wait past the bound in any program. At the default build and at `INT_IQ_DEPTH` 16 with `NUM_TAGS` 8, at `RESERVE` 0 and 2, the `bound_capped_int` programs hold IQ0 and IQ1 at their reserve caps with every other row issued and waiting on tags, and an ALU op finds both capped (59 to 72 episodes a program, worst wait 0); `bound_mq_store` fills the memory queue (60 episodes, worst wait 1 cycle); before a `RESERVE` of 0 was taken as 1, `bound_iq0_pairs_no_reserve` waited 168 cycles | dispatch-bound monitor in `make test-top` and `make test-top-bound-small` |
 | replayed share of issues, governor on (limit 6%) | `perf_replay_pointer_chase` 0.31%, `perf_replay_hash` 0.04% | `make test-perf` |
 | committed ops per cycle, speculation on / off by `mspecctl` (limit +6%) | `packed_records` 0.889 / 0.740 (+20.19%) and `pool_list` 1.216 / 1.094 (+11.12%), met; `array_sum` 2.554 / 2.448 (+4.35%), `two_array` 2.093 / 2.093 (+0.01%), `stride` 1.237 / 1.237 (-0.00%), `indirect` 2.567 / 2.569 (-0.04%), `aos` 1.475 / 1.478 (-0.21%), `row_table` 1.720 / 1.771 (-2.91%), missed | `make test-perf` |
-| flops holding with their enable low (limit 90%) | WFI 100.0%, stalled on a miss 98.7%, of 575,681 flop and memory bits, on the tree before the LAP, predict-stage, load-queue and timing changes of the same release | `make test-flop-hold` (outside CI) |
+| flops holding with their enable low (limit 90%) | WFI 100.0%, stalled on a miss 98.7%, of 575,681 flop and memory bits, on the tree before the LAP, predict-stage, load-queue, timing and register-enable changes of the same release | `make test-flop-hold` (outside CI) |
 | ISA model against Spike | 92 programs pass, 72 compared line by line | `make dv-model-selftest` (outside CI) |
 | long random programs | 9 of 9 pass | `make test-long` (outside CI) |
-| unit tests | front 26, commit 23,317 checks over three ROB depths, issue queue 9, integer cluster 27, LSU 42, LSU ordering 32, data cache 15, all pass | `make test-front` and the other `test-*` targets |
+| unit tests | front 26, commit 23,317 checks over three ROB depths, issue queue 9, integer cluster 27, LSU 43, LSU ordering 32, data cache 15, all pass | `make test-front` and the other `test-*` targets |
 | VIQ and tag pool against their reference model | 15 of 15 runs pass (five sizes from 16 to 32 rows and 8 to 32 tags) | `make test-viq` |
 | collapsed graph table and load-address predictor against their models | 20 of 20 and 14 of 14 pass; the predictor's constant-stride accuracy is 98.8% and 99.2% with quiet lookups and 96.3% and 95.9% with saturated lookups (two seeds) | `make test-cgt`, `make test-lap` |
 | store-set predictor and governor against their models | 60 of 60 and 72 of 72 pass | `make test-store-set`, `make test-governor` |
@@ -275,11 +275,14 @@ limit of each program are in `doc/performance.rst`.
   was stopped, and Icarus does not compile the top testbench (`inside`
   expressions, unpacked structs and concurrent assertions). `gate-reset`
   passes.
-- Register groups written with a computed value every cycle (the branch masks
-  of the load queue and issue queues, the RAT and retirement RAT, the
-  scoreboard ready bits, the store-set SSIT valid bits, the reorder buffer's
-  cause bits and its bank read registers) have no enable and load in every
-  stalled cycle. They are about 1.3% of the flop bits.
+- In the flop-hold netlist, 2,111 of the 576,392 flop and memory bits load on
+  the engine clock without an enable. The largest groups are the read
+  registers of the LAP banks and context table (524 bits, read every cycle),
+  the issue queues' free-row picks (272), the load queue's `store_reg` (240)
+  and `forward_reg` (48), and the branch masks of the execution and memory
+  pipeline stages (fifteen registers of 12 bits), which are written with a
+  computed value every cycle. Measured by the probe step of
+  `make test-flop-hold`, without its runs.
 - A word-level netlist read by Yosys's slang front end fails programs with
   stores when Verilator runs it, because Verilator 5.052 reads a part-select
   with a negative start as if the start were 0. The netlist is right (Icarus
