@@ -176,7 +176,7 @@ multiplexer per macro (95ec9b9).
 | 16-cycle dispatch bound | no wait past the bound in any program. At the default build (6484e20), `bound_capped_int` and its `_no_reserve` run reach 31 and 37 capped IQ0 episodes, 5 and 6 capped IQ1 episodes and 60 and 72 ALU ops that find both integer queues in the capped state, and none of them waits; `bound_capped_int_wait` and its `_no_reserve` run hold up to 22 rows of IQ0 and 21 of IQ1, fill the rows left with ops that issue in one cycle, and an ALU op, a multiply and a divide then wait (2 of 135, 12 of 54 and 2 of 6 capped episodes waited, worst wait 1 cycle each); `bound_mq_store` waits in each of its 60 capped episodes, worst wait 1 cycle. At `INT_IQ_DEPTH` 16 with `NUM_TAGS` 8 (6c3cf33), the two `bound_capped_int` runs reach 28 and 42 capped IQ0, 5 and 5 IQ1 and 59 and 60 ALU episodes, worst wait 1 cycle, and `bound_mq_store` 60 episodes, worst wait 2 cycles. Before a `RESERVE` of 0 was taken as 1, `bound_iq0_pairs_no_reserve` waited 168 cycles | dispatch-bound monitor in `make test-top` and `make test-top-bound-small` |
 | replayed share of issues, governor on (limit 6%) | `perf_replay_pointer_chase` 0.31%, `perf_replay_hash` 0.04%, on 4d9de79 | `make test-perf` |
 | committed ops per cycle, speculation on / off by `mspecctl` (limit +6%) | `packed_records` 0.889 / 0.740 (+20.19%) and `pool_list` 1.216 / 1.094 (+11.12%), met; `array_sum` 2.554 / 2.448 (+4.35%), `two_array` 2.093 / 2.093 (+0.01%), `stride` 1.237 / 1.237 (-0.00%), `indirect` 2.567 / 2.569 (-0.04%), `aos` 1.475 / 1.478 (-0.21%), `row_table` 1.720 / 1.771 (-2.91%), missed | `make test-perf` |
-| flops holding with their enable low (limit 90%) | WFI 100.0%, stalled on a miss 98.7%, of 575,681 flop and memory bits, on the tree before the LAP, predict-stage, load-queue and timing changes of the same release | `make test-flop-hold` (outside CI) |
+| flops holding with their enable low (limit 90%) | WFI 100.0%, stalled on a miss 98.7%, of 575,681 flop and memory bits, on aa26ea2, before the LAP, predict-stage, load-queue, timing and register-enable changes | `make test-flop-hold` (outside CI) |
 | ISA model against Spike | on 6c3cf33, 96 of the 96 programs that group `model` then held pass, 76 compared line by line. The group now holds 97 | `make dv-model-selftest` (outside CI) |
 | long random programs | 9 of 9 pass on 6c3cf33, 1,576,952 retired ops compared with Spike in seven of them, worst removal latency 1 cycle | `make test-long` (outside CI) |
 | unit tests | on 4d9de79, front 26, commit 23,317 checks over three ROB depths, issue queue 9 and integer cluster 27 pass. On the current RTL (8dd8524), LSU 43, LSU ordering 32 and data cache 6 random and 15 directed runs pass | `make test-front` and the other `test-*` targets |
@@ -291,11 +291,14 @@ limit of each program are in `doc/performance.rst`.
   was stopped, and Icarus does not compile the top testbench (`inside`
   expressions, unpacked structs and concurrent assertions). `gate-reset`
   passes.
-- Register groups written with a computed value every cycle (the branch masks
-  of the load queue and issue queues, the RAT and retirement RAT, the
-  scoreboard ready bits, the store-set SSIT valid bits, the reorder buffer's
-  cause bits and its bank read registers) have no enable and load in every
-  stalled cycle. They are about 1.3% of the flop bits.
+- In the flop-hold netlist, 2,111 of the 576,392 flop and memory bits load on
+  the engine clock without an enable. The largest groups are the read
+  registers of the LAP banks and context table (524 bits, read every cycle),
+  the issue queues' free-row picks (272), the load queue's `store_reg` (240)
+  and `forward_reg` (48), and the branch masks of the execution and memory
+  pipeline stages (fifteen registers of 12 bits), which are written with a
+  computed value every cycle. Measured by the probe step of
+  `make test-flop-hold`, without its runs.
 - A word-level netlist read by Yosys's slang front end fails programs with
   stores when Verilator runs it, because Verilator 5.052 reads a part-select
   with a negative start as if the start were 0. The netlist is right (Icarus
