@@ -192,7 +192,7 @@ multiplexer per macro (95ec9b9).
 | mutants | on 4d9de79, 33 rows over every unit but the store-set predictor, the governor and the tag pool, which have none: 31 killed, each on the narrowest test that kills it after that test passed unmutated; M03 proved equivalent by dsec (`make mutant-eqy-m03`); M10 proved equivalent by k-induction and an equivalence check (`make mutant-eqy-m10`). M02 (reorder buffer), M11 (MSHR file), M24 (load pipe), M36 and M37 (tag pool) left the table because their lines are gone | `make mutants` |
 | formal proofs | 22 of 22 on 4d9de79: issue queue (4 and 6 rows), MSHRs and a VIQ slice of 4 rows with 4 tags by abc pdr; the load-queue ordering check by k-induction at 3 and 4 loads with 4 stores; rename by k-induction at 4 architectural registers with 2 checkpoints and at 2 with 3, with covers of nested kills, and at the formal size every property for one cycle and the checkpoint bookkeeping for five | `make formal` |
 | replay protocol | messages model 6,866 states, pipeline model 6,964 states, no error; each review fix removed gives an error trace; models unchanged since 4d9de79 | `make model`, `make model-faults` |
-| engine timing at 3,125 ps (slow corner), every unit's ASAP7 netlist linked | passes: 1,369,412 cells, 104,751 flops, 68 macros, 181,114 um² of cells; worst setup slack +165.4 ps, no failing endpoint, from the multiplier's result to the load queue's predicted-access pick through the top's glue; measured on the RTL of this tree | `make synth-core` |
+| engine timing at 3,125 ps (slow corner), every unit's ASAP7 netlist linked | passes: 1,369,412 cells, 104,751 flops, 68 macros, 181,114 um² of cells; worst setup slack +165.4 ps, no failing endpoint, from the multiplier's result to the load queue's predicted-access pick through the top's glue; measured on 95ec9b9, before the register-enable changes | `make synth-core` |
 | unit timing at 3,125 ps (slow corner) | the LAP +352.8 ps (47,958 cells) with its in-flight counts, the front end +174.1 ps (48,268 cells) with the registered predictor lookups, and every other unit meets it in `make synth`. The figures of the load queue (+78.2 ps) and the data cache predate 03e60a9 and 95ec9b9 and other changes of their RTL, those of IQ1, MQ and the front end predate later changes of their own logic, and the others are of the current RTL; the commit of each figure is in `doc/physical.rst` | `make synth-front`, `make synth-lap`, `make synth` |
 | unit sizes after ASAP7 synthesis (cells; the specification places a block whole up to 40,000) | over 40,000 at the default build: the load queue 102,784, the commit unit 48,291, the front end 48,268, the LAP 47,958 and the integer cluster 43,329, none of them placed. The load queue is to be placed at a depth of 16 (38,712). Commit at `ROB_DEPTH` 192 is 60,512. Table, with the commit of each figure, in `doc/physical.rst` | `make synth-<unit>` |
 | place and route | every net routed, no router DRC violation, setup and hold met at WC and BC: the tag pool on the RTL before 228dc9e, which made its registers drive `tag_clear` and `tag_misspeculate` (3,448 cells, 46%, setup +1,218.4 / +1,651.8 ps, hold +26.8 / +32.9 ps), the scoreboard (4,095 cells, 50%, setup +2,042.0 / +2,279.9 ps, hold +21.2 / +33.9 ps) and `sq_forward` (11,049 cells at its pin-limited 8% target, 11%, setup +69.3 / +915.9 ps, hold +244.8 / +145.0 ps), WC / BC; no other unit placed; table in `doc/physical.rst` | `make pnr-<unit>`, `make pnr-summary` |
