@@ -1,4 +1,4 @@
-// Directed data-cache tests: store merge under a pending fill, victim order and reset state.
+// Directed data-cache tests: store merging, victim order, reset state and loads to a refilled way.
 module ooe_dcache_directed_tb
   import ooe_dcache_tb_pkg::*;
 #(
@@ -212,6 +212,26 @@ module ooe_dcache_directed_tb
   int              install_way;
   longint unsigned install_tag;
   int              install_meets_hit;
+  longint unsigned installed_tag     [int];
+
+  // VICTIM WATCH
+  // Loads to the line being replaced are classed at their address stage by
+  // the sequencer's fill progress and checked when they answer.
+  localparam logic [2:0] JobVictim = 3'd3;
+  localparam logic [2:0] JobFill = 3'd5;
+  typedef struct {
+    longint unsigned address;
+    bit              window;
+  } watched_load_t;
+  bit              victim_watch;
+  int              victim_set;
+  int              victim_way;
+  longint unsigned victim_line;
+  watched_load_t   watched_loads   [$];
+  int              window_loads;
+  int              window_hits;
+  int              in_flight_loads;
+  int              in_flight_hits;
 
   // RANDOM SOURCE
   longint unsigned rng_state;
@@ -299,13 +319,62 @@ module ooe_dcache_directed_tb
       if (fill_valid && int'(fill_mshr) < NUM_MSHRS) fill_seen[fill_mshr] = 1;
       if (dut.u_tags.write_enable && dut.u_tags.write_tag_enable && dut.u_tags.write_valid) begin
         install_seen = 1;
-        install_set  = int'(dut.u_tags.write_set);
-        install_way  = int'(dut.u_tags.write_way);
-        install_tag  = longint'(dut.u_tags.write_tag);
+        install_set = int'(dut.u_tags.write_set);
+        install_way = int'(dut.u_tags.write_way);
+        install_tag = longint'(dut.u_tags.write_tag);
+        installed_tag[install_set*Ways+install_way] = install_tag;
         if (load_dc1_hit) install_meets_hit++;
       end
+      if (victim_watch) watch_victim_loads();
     end
   end
+
+  // A load is in the window when at least one data write of the fill into
+  // the victim way is done and the tag write is still ahead. A load that is
+  // in DC1 during the first data write read its tag and data just before it.
+  function automatic void watch_victim_loads();
+    bit fill_here;
+    bit window;
+    fill_here = dut.u_ctrl.job_state_reg == JobFill && int'(dut.u_ctrl.job_set_reg) == victim_set &&
+        int'(dut.u_ctrl.job_way_reg) == victim_way;
+    window = fill_here && dut.u_ctrl.chunk_reg >= 3'd1 && dut.u_ctrl.chunk_reg <= 3'd3;
+
+    if (load_resp_valid) begin
+      watched_load_t done;
+      if (watched_loads.size() == 0) begin
+        fail("a response without a watched load");
+      end else begin
+        done = watched_loads.pop_front();
+        if (load_resp_status == StatusHit) begin
+          logic [63:0] expected;
+          expected = reference_word(done.address);
+          if (done.window) window_hits++;
+          if (load_resp_data !== expected)
+            fail($sformatf(
+                 "load %h hit with %h, expected %h (window %0d)",
+                 done.address,
+                 load_resp_data,
+                 expected,
+                 done.window
+                 ));
+        end
+      end
+    end
+
+    if (dut.dc1_valid_reg && longint'(dut.dc1_line) == victim_line && fill_here &&
+        dut.u_ctrl.chunk_reg == 3'd0 && dut.u_ctrl.array_write) begin
+      in_flight_loads++;
+      if (dut.load_dc1_hit) in_flight_hits++;
+    end
+
+    if (load_valid) begin
+      watched_load_t issued;
+      issued.address = longint'(load_addr);
+      issued.window  = window && (longint'(load_addr) >> 6) == victim_line;
+      watched_loads.push_back(issued);
+      if (issued.window) window_loads++;
+    end
+  endfunction
 
   // DRIVERS, inputs change and outputs are read at the falling edge
   task automatic step();
@@ -787,6 +856,143 @@ module ooe_dcache_directed_tb
     end_test();
   endtask
 
+  // A clean victim is replaced while loads to its old line keep coming. The
+  // fill's data writes can only take cycles without a load, so loads with
+  // random gaps fall between the first and the last of its four writes. Any
+  // hit must return the old line's word, and the loads pick words that the
+  // fill has already overwritten. The L2 timing does not set the window,
+  // because a fill starts writing only after its fourth beat is in.
+  task automatic test_clean_victim_during_fill(input int set, input int rounds);
+    longint unsigned resident[Ways];
+    int filled;
+    logic [63:0] data;
+    int misses;
+
+    begin_test($sformatf("load_to_clean_victim_during_fill_set%0d", set));
+    read_delay_min = 20;
+    read_delay_max = 40;
+    beat_pct = 50;
+    window_loads = 0;
+    window_hits = 0;
+    in_flight_loads = 0;
+    in_flight_hits = 0;
+
+    // fill the set
+    filled = 0;
+    for (int attempt = 0; attempt < 4 * Ways && filled < Ways; attempt++) begin
+      longint unsigned tag;
+      tag = longint'(random_u32() & 32'h0FFF_FFFF);
+      install_seen = 0;
+      load_until_hit(line_address(tag, set), data, misses);
+      if (!install_seen || install_set != set || install_tag != tag) continue;
+      resident[install_way] = tag;
+      filled++;
+    end
+    if (filled < Ways) fail("the set never filled");
+
+    for (int round = 0; round < rounds && errors == 0; round++) begin
+      int order[Ways];
+      int expected;
+      longint unsigned new_tag;
+      longint unsigned new_line;
+      logic [1:0] status;
+      int mshr;
+      int waited;
+
+      // use every way once, so the tree names the victim
+      for (int w = 0; w < Ways; w++) order[w] = w;
+      for (int w = Ways - 1; w > 0; w--) begin
+        int other = random_range(0, w);
+        int swap = order[w];
+        order[w] = order[other];
+        order[other] = swap;
+      end
+      for (int i = 0; i < Ways; i++) begin
+        load_until_hit(line_address(resident[order[i]], set), data, misses);
+        if (misses != 0) fail($sformatf("resident line in way %0d missed", order[i]));
+        tree_touch(set, order[i]);
+      end
+      expected = tree_victim(set);
+      victim_set = set;
+      victim_way = expected;
+      victim_line = line_address(resident[expected], set) >> 6;
+
+      // miss to a new line of the set
+      new_tag = longint'(random_u32() & 32'h0FFF_FFFF);
+      new_line = line_address(new_tag, set) >> 6;
+      for (int word = 0; word < 8; word++) begin
+        logic [63:0] new_word;
+        logic [63:0] old_word;
+        new_word = reference_word((new_line << 6) + longint'(word * 8));
+        old_word = reference_word((victim_line << 6) + longint'(word * 8));
+        if (new_word === old_word) fail($sformatf("word %0d of the new line equals the old", word));
+      end
+      load(new_line << 6, status, data, mshr);
+      if (status != StatusMiss) fail("the new line did not miss");
+
+      // wait for the victim choice
+      waited = 0;
+      while (!(dut.u_ctrl.job_state_reg == JobVictim && int'(dut.u_ctrl.install_set) == set) &&
+             waited < WaitLimit) begin
+        step();
+        waited++;
+      end
+      if (waited == WaitLimit) begin
+        fail("the fill never chose its victim");
+        break;
+      end
+      if (int'(dut.u_ctrl.fill_way) != expected)
+        fail($sformatf(
+             "fill chose way %0d, tree PLRU victim is way %0d", dut.u_ctrl.fill_way, expected));
+      if (!dut.u_tags.valid_reg[set*Ways+expected] || dut.u_tags.dirty_reg[set*Ways+expected])
+        fail("the victim is not a clean valid line");
+
+      // loads to the victim until the fill is installed
+      victim_watch = 1;
+      waited = 0;
+      while (!fill_seen[mshr] && waited < WaitLimit) begin
+        int written;
+        written = int'(dut.u_ctrl.chunk_reg);
+        if (dut.u_ctrl.job_state_reg != JobFill || written == 0) written = 1;
+        if (!starve && random_range(0, 99) >= 40) begin
+          load_valid = 1'b1;
+          load_addr  = 40'((victim_line << 6) + longint'(random_range(0, 2 * written - 1) * 8));
+        end else begin
+          load_valid = 1'b0;
+        end
+        step();
+        waited++;
+      end
+      load_valid = 1'b0;
+      repeat (3) step();
+      victim_watch = 0;
+      if (waited == WaitLimit) fail("the new line was never installed");
+      if (watched_loads.size() != 0) fail("a watched load got no response");
+      watched_loads.delete();
+      fill_seen[mshr] = 0;
+
+      // both lines read back, the victim from the L2
+      waited = 0;
+      while (!idle && waited < WaitLimit) begin
+        step();
+        waited++;
+      end
+      for (int word = 0; word < 8; word++) begin
+        check_load((new_line << 6) + longint'(word * 8));
+        check_load((victim_line << 6) + longint'(word * 8));
+      end
+
+      // the victim came back into another way
+      for (int w = 0; w < Ways; w++) resident[w] = installed_tag[set*Ways+w];
+      if (resident[expected] != new_tag) fail("the new line is not in the victim way");
+    end
+    if (window_loads == 0) fail("no load met the fill between its first and last data write");
+    if (in_flight_loads == 0) fail("no load was in DC1 at the first data write");
+    $display("  %0d loads in the window (%0d hits), %0d in DC1 at the first write (%0d hits)",
+             window_loads, window_hits, in_flight_loads, in_flight_hits);
+    end_test();
+  endtask
+
   // ---------------------------------------------------------------------------
   // MAIN
   // ---------------------------------------------------------------------------
@@ -805,6 +1011,7 @@ module ooe_dcache_directed_tb
     store_data = 64'd0;
     store_mask = 8'd0;
     clean_req = 1'b0;
+    victim_watch = 0;
     for (int s = 0; s < 64; s++) tree[s] = 7'd0;
 
     test_store_merge_into_mshr(12);
@@ -814,6 +1021,8 @@ module ooe_dcache_directed_tb
     test_victim_order_under_fills(44, 45, 40);
     test_victim_order_under_fills(2, 61, 40);
     test_reset_leaves_nothing_dirty(20);
+    test_clean_victim_during_fill(27, 12);
+    test_clean_victim_during_fill(58, 12);
 
     $display("dcache directed NUM_MSHRS=%0d seed=%0d", NUM_MSHRS, seed);
     $display("%0d passed, %0d failed", passed, failed);
