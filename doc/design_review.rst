@@ -354,12 +354,24 @@ column.
    * - T3
      - A load to a clean victim between a fill's first and last data write
        could read the new line's words under the old tag.
-     - question
-     - Not changed by the tag RAMs: the tag and valid bit are written with
-       the last data write as before. The case was not worked through the
-       RTL.
-     - No directed test, and the case has not been worked through the RTL.
-     - not met
+     - question, none in the RTL
+     - The victim step of the sequencer clears a clean victim's valid bit
+       in the cycle before the fill's first data write, and a dirty victim
+       loses it after its last eviction read. A load reads tag and data in
+       the address stage, a data write never takes a load's cycle, and the
+       valid bits are read from flops in DC1. A load that could see a new
+       word therefore finds the way invalid and misses. The new tag and
+       valid bit are written with the last data write, and
+       ``a_fill_into_invalid_way`` asserts that every fill write goes to an
+       invalid way.
+     - ``load_to_clean_victim_during_fill`` in ``make test-dcache`` loads
+       the victim line in 12 refills on each of two sets and checks every
+       hit against the reference memory. It counts the loads accepted
+       between the first and last data write (52 and 72 on the default
+       seed, all misses) and those in DC1 at the first write (9 and 12). With the valid clear of
+       the victim step removed and the checker left out, the test fails on
+       hits that return the new line's words.
+     - met
    * - T4
      - A branch kill moves the ROB tail into the head window and a new op
        is written there. If the banks were read only when the head moves,
@@ -408,6 +420,6 @@ column.
 Status
 ------
 
-Of the 25 findings, 13 are met (R1 to R6, R8, R10 and S2 to S6), 10 are
-partly met (R7, R9, R11, R12, S1, T1, T2, T4, T5 and T6) and 2 are not met
-(T3 and T7).
+Of the 25 findings, 14 are met (R1 to R6, R8, R10, S2 to S6 and T3), 10
+are partly met (R7, R9, R11, R12, S1, T1, T2, T4, T5 and T6) and 1 is not
+met (T7).

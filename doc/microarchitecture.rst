@@ -743,6 +743,11 @@ read in the cycle the store is accepted, so a store hit costs no extra cycle.
 A dirty victim and a dirty set found by the clean walker wait one cycle for
 their tags. A tag is written only by the last write of a fill, which never
 shares a cycle with a load read, and the job copy is read again after it.
+The victim's valid bit is cleared before the fill's first data write, in the
+victim step for a clean line and after the last eviction read for a dirty
+one. The load pipe reads the valid bits in DC1, a cycle after its tag and
+data reads, so a load to the old line either misses or read the old data
+before the first write.
 
 The tree PLRU keeps seven node bits per set. Way bit 2 picks the subtree below
 the root and way bit 0 the leaf, and each node bit points to the subtree that

@@ -975,8 +975,9 @@ counts as a failure.
      - data cache with its own L2 model at 4, 8 and 16 MSHRs, two seeds
        each, against a byte-level reference memory: secondary misses,
        evictions, cleans, read and write errors, resets in traffic.
-       ``test-dcache-directed`` adds store merging into a pending fill and
-       tree-PLRU victim order.
+       ``test-dcache-directed`` adds store merging into a pending fill,
+       tree-PLRU victim order and loads to a clean victim while its way is
+       refilled.
    * - ``test-viq``
      - one VIQ slice and the tag pool against ``ooe_viq_model`` at five
        sizes (16 to 32 rows, 8 to 32 tags), three seeds, ten directed tests

@@ -331,12 +331,9 @@ limit of each program are in `doc/performance.rst`.
 - Forwarding only from a store whose tag vector is empty has no assertion
   and no directed RTL test, and only a fault run of the pipeline model shows
   it.
-- Two design-review findings are not met. T3 (a load to a clean victim
-  between a fill's first and last data write reading the new line's words
-  under the old tag) has not been worked through the RTL and has no directed
-  test. T7 (the store-set training wording) is wording only, and the text has
-  not been reworded, although `make test-store-set` checks the behaviour
-  against its model.
+- One design-review finding is not met. T7 (the store-set training wording)
+  is wording only, and the text has not been reworded, although
+  `make test-store-set` checks the behaviour against its model.
 - `make ci` misses the specification's ten-minute aim for lint, elab and
   test: its test step, which is `make test` with coverage, took 1,380 s on
   six cores. The whole run took 23 min 12 s there, inside the half-hour
