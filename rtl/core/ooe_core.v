@@ -416,6 +416,7 @@ module ooe_core #(
   wire                                     lap_train_valid;
   wire [`OOE_XLEN-1:0]                     lap_train_pc;
   wire [`OOE_LAP_ADDR_W-1:0]               lap_train_addr;
+  wire                                     lap_train_repeat;
   wire                                     hit_train_valid;
   wire [`OOE_XLEN-1:0]                     hit_train_pc;
   wire                                     hit_train_hit;
@@ -532,6 +533,7 @@ module ooe_core #(
       .lap_train_valid     (lap_train_valid),
       .lap_train_pc        (lap_train_pc),
       .lap_train_addr      (lap_train_addr),
+      .lap_train_repeat    (lap_train_repeat),
       .hit_train_valid     (hit_train_valid),
       .hit_train_pc        (hit_train_pc),
       .hit_train_hit       (hit_train_hit),
@@ -1039,6 +1041,7 @@ module ooe_core #(
       .lap_train_valid    (lap_train_valid),
       .lap_train_pc       (lap_train_pc),
       .lap_train_addr     (lap_train_addr),
+      .lap_train_repeat   (lap_train_repeat),
       .hit_train_valid    (hit_train_valid),
       .hit_train_pc       (hit_train_pc),
       .hit_train_hit      (hit_train_hit),

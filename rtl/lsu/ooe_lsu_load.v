@@ -68,6 +68,7 @@ module ooe_lsu_load #(
     output wire                    lap_train_valid,
     output wire [   `OOE_XLEN-1:0] lap_train_pc,
     output wire [`OOE_PADDR_W-1:0] lap_train_addr,
+    output wire                    lap_train_repeat,
     output wire                    hit_train_valid,
     output wire [   `OOE_XLEN-1:0] hit_train_pc,
     output wire                    hit_train_hit,
@@ -202,6 +203,7 @@ module ooe_lsu_load #(
   wire check_stale;
   wire check_lap_valid;
   wire [`OOE_PADDR_W-1:0] check_lap_addr;
+  wire check_trained;
 
   wire pick_valid;
   wire [`OOE_LQ_IDX_W-1:0] pick_idx;
@@ -283,6 +285,9 @@ module ooe_lsu_load #(
       .check_stale        (check_stale),
       .check_lap_valid    (check_lap_valid),
       .check_lap_addr     (check_lap_addr),
+      .check_trained      (check_trained),
+      .train_valid        (lap_train_valid),
+      .train_idx          (search_lq),
       .tag_clear          (tag_clear),
       .tag_misspeculate   (tag_misspeculate),
       .issue_own_valid    (issue_own_valid),
@@ -383,6 +388,7 @@ module ooe_lsu_load #(
       .check_stale        (check_stale),
       .check_lap_valid    (check_lap_valid),
       .check_lap_addr     (check_lap_addr),
+      .check_trained      (check_trained),
       .report_valid       (report_valid),
       .report_pass        (report_pass),
       .report_tag         (report_tag),
@@ -483,6 +489,7 @@ module ooe_lsu_load #(
       .lap_train_valid    (lap_train_valid),
       .lap_train_pc       (lap_train_pc),
       .lap_train_addr     (lap_train_addr),
+      .lap_train_repeat   (lap_train_repeat),
       .hit_train_valid    (hit_train_valid),
       .hit_train_pc       (hit_train_pc),
       .hit_train_hit      (hit_train_hit),

@@ -22,6 +22,7 @@ module ooe_lap (
     input wire [63:0] train_pc,
     /* verilator lint_on UNUSEDSIGNAL */
     input wire [39:0] train_addr,
+    input wire        train_repeat,
 
     // RECOVERY
     input wire                   checkpoint_valid,
@@ -156,6 +157,7 @@ module ooe_lap (
   /* verilator lint_off UNUSEDSIGNAL */
   wire [ADDR_W-1:0] count_addr;
   /* verilator lint_on UNUSEDSIGNAL */
+  wire count_repeat;
 
   ooe_lap_train u_train (
       .clk              (clk),
@@ -163,6 +165,7 @@ module ooe_lap (
       .train_valid      (train_valid),
       .train_key        (train_key),
       .train_addr       (train_addr),
+      .train_repeat     (train_repeat),
       .entry_read_data  (bank_read_data),
       .entry_valid      (entry_valid_reg),
       .entry_write_valid(entry_write_valid),
@@ -175,7 +178,8 @@ module ooe_lap (
       .bypass_data_reg  (bypass_data),
       .count_valid      (count_valid),
       .count_key        (count_key),
-      .count_addr       (count_addr)
+      .count_addr       (count_addr),
+      .count_repeat     (count_repeat)
   );
 
   // PREDICT STAGE REGISTERS
@@ -462,8 +466,8 @@ module ooe_lap (
       wire [COUNT_W-1:0] restored = restore_accepted[g*COUNT_W+:COUNT_W];
       wire [KEY_W-1:0] key_next = record_allocate[g] ? predict_key_reg[record_slot[g]] :
           record_key_reg[g];
-      wire train_count = count_valid && record_valid_reg[g] && !record_allocate[g] &&
-          (record_key_reg[g] == count_key);
+      wire train_count = count_valid && !count_repeat && record_valid_reg[g] &&
+          !record_allocate[g] && (record_key_reg[g] == count_key);
       wire train_stride = count_valid && (key_next == count_key);
       wire caught_up = record_youngest_known_reg[g] &&
           (record_youngest_reg[g] == count_addr[YOUNGEST_W-1:0]) &&
@@ -491,8 +495,9 @@ module ooe_lap (
       end
 
       // A training that reaches the youngest accepted instance has all of them
-      // trained, which repairs a count thrown off by a repeated training. A
-      // training with nothing pending is for an instance that was not counted.
+      // trained. A training with nothing pending is for an instance that was not
+      // counted. A repeated training of one load instance, after its reissue,
+      // leaves pending alone, because its first training counted it off.
       wire [COUNT_W-1:0] killed = record_accepted_reg[g] - restored;
       wire [COUNT_W-1:0] survived = (record_pending_reg[g] > killed) ?
           record_pending_reg[g] - killed : {COUNT_W{1'b0}};

@@ -9,6 +9,7 @@ module ooe_lap_train (
     input wire                       train_valid,
     input wire [ `OOE_LAP_KEY_W-1:0] train_key,
     input wire [`OOE_LAP_ADDR_W-1:0] train_addr,
+    input wire                       train_repeat,
 
     // ENTRY READ, one cycle after train_valid
     input wire [`OOE_LAP_BANKS*`OOE_LAPE_W-1:0] entry_read_data,
@@ -29,7 +30,8 @@ module ooe_lap_train (
     // IN-FLIGHT RECORD TRAINING COUNT
     output wire                       count_valid,
     output wire [ `OOE_LAP_KEY_W-1:0] count_key,
-    output wire [`OOE_LAP_ADDR_W-1:0] count_addr
+    output wire [`OOE_LAP_ADDR_W-1:0] count_addr,
+    output wire                       count_repeat
 );
 
   localparam ADDR_W = `OOE_LAP_ADDR_W;
@@ -43,6 +45,7 @@ module ooe_lap_train (
   reg              t1_valid_reg;
   reg [ KEY_W-1:0] t1_key_reg;
   reg [ADDR_W-1:0] t1_addr_reg;
+  reg              t1_repeat_reg;
 
   always @(posedge clk) begin
     if (!rst_n) begin
@@ -54,8 +57,9 @@ module ooe_lap_train (
 
   always @(posedge clk) begin
     if (train_valid) begin
-      t1_key_reg  <= train_key;
-      t1_addr_reg <= train_addr;
+      t1_key_reg    <= train_key;
+      t1_addr_reg   <= train_addr;
+      t1_repeat_reg <= train_repeat;
     end
   end
 
@@ -63,6 +67,7 @@ module ooe_lap_train (
   reg                  t2_valid_reg;
   reg  [    KEY_W-1:0] t2_key_reg;
   reg  [   ADDR_W-1:0] t2_addr_reg;
+  reg                  t2_repeat_reg;
   reg  [          7:0] t2_tag_reg;
   reg  [ STRIDE_W-1:0] t2_stride_reg;
   reg  [          1:0] t2_stride_conf_reg;
@@ -166,6 +171,7 @@ module ooe_lap_train (
     if (t1_valid_reg) begin
       t2_key_reg         <= t1_key_reg;
       t2_addr_reg        <= t1_addr_reg;
+      t2_repeat_reg      <= t1_repeat_reg;
       t2_tag_reg         <= t1_tag;
       t2_stride_reg      <= new_stride;
       t2_stride_conf_reg <= new_stride_conf;
@@ -246,6 +252,7 @@ module ooe_lap_train (
   assign count_valid = t2_valid_reg;
   assign count_key = t2_key_reg;
   assign count_addr = t2_addr_reg;
+  assign count_repeat = t2_repeat_reg;
 
   // BYPASS REGISTERS
   always @(posedge clk) begin

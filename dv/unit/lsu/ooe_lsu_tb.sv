@@ -56,6 +56,7 @@ module ooe_lsu_tb;
     bit predicted;
     bit lap_valid;
     logic [63:0] pred_addr;
+    bit lap_trained;  // an issue of this instance has trained the LAP
     logic [63:0] exp_pa;
     int tag;
     logic [15:0] vector;
@@ -145,6 +146,7 @@ module ooe_lsu_tb;
   wire lap_train_valid, hit_train_valid, hit_train_hit, addr_train_valid, addr_train_correct;
   wire [63:0] lap_train_pc, hit_train_pc, addr_train_pc;
   wire [39:0] lap_train_addr;
+  wire lap_train_repeat;
   logic [3:0] lq_alloc_wait_valid;
   logic [19:0] lq_alloc_wait_sq;
   wire order_flush_valid, order_train_valid, store_exec_valid;
@@ -177,6 +179,7 @@ module ooe_lsu_tb;
       .lap_train_valid    (lap_train_valid),
       .lap_train_pc       (lap_train_pc),
       .lap_train_addr     (lap_train_addr),
+      .lap_train_repeat   (lap_train_repeat),
       .hit_train_valid    (hit_train_valid),
       .hit_train_pc       (hit_train_pc),
       .hit_train_hit      (hit_train_hit),
@@ -341,7 +344,7 @@ module ooe_lsu_tb;
   int ag_op_now;
   int ag_op_prev;
   bit expect_hits;
-  int train_lap, train_hit, train_addr, report_count, report_passes;
+  int train_lap, train_hit, train_addr, train_repeat, report_count, report_passes;
   int lq_map[48];
 
   // per-test expectations on predicted loads
@@ -923,6 +926,7 @@ module ooe_lsu_tb;
         op.issued = 1'b0;
         op.done = 1'b0;
         op.dead = 1'b0;
+        op.lap_trained = 1'b0;
         op.alloc_cycle = cycle;
         op.rob = rob_tail;
         rob_map[rob_tail] = rename_ptr;
@@ -1150,6 +1154,9 @@ module ooe_lsu_tb;
         (flush_valid || kill_valid)) begin
       if (lap_train_valid && lap_train_pc !== pc_of(ag_op_prev))
         fail($sformatf("op %0d: address training pc %h", ag_op_prev, lap_train_pc));
+      if (lap_train_valid && lap_train_repeat !== prog[ag_op_prev].lap_trained)
+        fail($sformatf("op %0d: address training repeat %b", ag_op_prev, lap_train_repeat));
+      if (lap_train_valid) prog[ag_op_prev].lap_trained = 1'b1;
     end else if (ag_op_prev >= 0 && prog[ag_op_prev].kind == K_LD &&
                  prog[ag_op_prev].kill_cycle != cycle) begin
       int i = ag_op_prev;
@@ -1162,6 +1169,11 @@ module ooe_lsu_tb;
       if (!lap_train_valid || lap_train_pc !== pc_of(i) || lap_train_addr !== prog[i].addr[39:0])
         fail($sformatf("op %0d: address training %b %h %h", i, lap_train_valid, lap_train_pc,
                        lap_train_addr));
+      if (lap_train_valid && lap_train_repeat !== prog[i].lap_trained)
+        fail($sformatf("op %0d: address training repeat %b, expected %b", i, lap_train_repeat,
+                       prog[i].lap_trained));
+      if (lap_train_valid && prog[i].lap_trained) train_repeat++;
+      if (lap_train_valid) prog[i].lap_trained = 1'b1;
       if (hit_train_valid !== !(skip || trap) ||
           (hit_train_valid && hit_train_pc !== pc_of(i)))
         fail($sformatf("op %0d: hit training %b, expected %b", i, hit_train_valid, !(skip || trap)));
@@ -1943,7 +1955,7 @@ module ooe_lsu_tb;
   end
 
   task automatic check_predicted_events();
-    int counts[8] = '{
+    int counts[9] = '{
         count_access_deliver,
         count_access_empty,
         count_access_cancel,
@@ -1951,9 +1963,10 @@ module ooe_lsu_tb;
         count_check_fail,
         count_kill_dc1,
         count_kill_dc2,
-        count_access_branch_kill
+        count_access_branch_kill,
+        train_repeat
     };
-    string names[8] = '{
+    string names[9] = '{
         "access delivered",
         "access empty",
         "access cancelled",
@@ -1961,7 +1974,8 @@ module ooe_lsu_tb;
         "check failed",
         "kill in DC1",
         "kill in DC2",
-        "access branch kill"
+        "access branch kill",
+        "repeated training"
     };
     int missing = 0;
     foreach (counts[i]) begin
