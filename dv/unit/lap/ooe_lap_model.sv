@@ -53,6 +53,7 @@ package ooe_lap_model_pkg;
     bit        valid;
     bit [63:0] pc;
     addr_t     addr;
+    bit        repeated;  // the instance has trained before, from an earlier issue
   } lap_train_t;
 
   // what the model predicts for one slot, with the reason for the statistics
@@ -108,6 +109,7 @@ package ooe_lap_model_pkg;
     int records_reused;  // allocated over an idle record
     int allocations_refused;  // no free record
     int catch_ups;  // training count set to the accept count
+    int repeats_applied;  // repeated trainings, which leave pending alone
     int kills;
     int stale_drops;  // records dropped by a kill
     int nested_kills;  // kills of a checkpoint with a younger live one
@@ -266,6 +268,7 @@ package ooe_lap_model_pkg;
 
       // TRAINING WRITE (T2)
       if (train_t2.valid) void'(apply_training(train_t2));
+      if (train_t2.valid && train_t2.repeated) repeats_applied++;
 
       // IN-FLIGHT RECORDS
       next_record = record;
@@ -324,12 +327,14 @@ package ooe_lap_model_pkg;
       end
 
       // pending counts: a kill drops the killed instances, which are the
-      // youngest, then a training takes one or catches up
+      // youngest, then a training takes one or catches up. A repeated training
+      // writes the entry and the record's stride but no count, because its
+      // instance was taken off pending by its first training.
       for (int index = 0; index < RECORDS; index++) begin
         count_t killed = record[index].accepted - checkpoint_accepted[kill_checkpoint][index];
         count_t held = record[index].pending;
-        bit trains = train_t2.valid && record[index].valid && !allocated[index] &&
-            record[index].key == train_t2.pc[19:2];
+        bit trains = train_t2.valid && !train_t2.repeated && record[index].valid &&
+            !allocated[index] && record[index].key == train_t2.pc[19:2];
         if (allocated[index]) begin
           next_record[index].pending = count_t'(added[index]);
           continue;

@@ -29,6 +29,7 @@ module ooe_lap_tb;
   logic                    train_valid;
   logic [        PC_W-1:0] train_pc;
   logic [      ADDR_W-1:0] train_addr;
+  logic                    train_repeat;
   logic                    checkpoint_valid;
   logic [             3:0] checkpoint_id;
   logic                    kill_valid;
@@ -48,6 +49,7 @@ module ooe_lap_tb;
       .train_valid     (train_valid),
       .train_pc        (train_pc),
       .train_addr      (train_addr),
+      .train_repeat    (train_repeat),
       .checkpoint_valid(checkpoint_valid),
       .checkpoint_id   (checkpoint_id),
       .kill_valid      (kill_valid),
@@ -79,6 +81,13 @@ module ooe_lap_tb;
     int ready;
   } pending_t;
 
+  // an instance that trained on a wrong base and trains again after its reissue
+  typedef struct {
+    int    stream;
+    addr_t addr;
+    int    ready;
+  } retrain_t;
+
   // stream state after the group that took a checkpoint
   typedef struct {
     int id;
@@ -91,6 +100,7 @@ module ooe_lap_tb;
   int loop_order[$];  // streams in program order of the loop body
   int loop_position;
   pending_t pending[MAX_STREAMS][$];
+  retrain_t retrain[$];
   bit [9:0] used_index[$];
   checkpoint_t live_checkpoint[$];  // oldest first
 
@@ -123,6 +133,8 @@ module ooe_lap_tb;
   bit full_groups;
   int checkpoint_percent;  // chance that an accepted group takes a checkpoint
   int kill_permille;
+  int wrong_base_percent;  // chance that a training is on a wrong base and repeats later
+  bit count_stats;
 
   int cycle;
   int trace_from;
@@ -141,6 +153,7 @@ module ooe_lap_tb;
   int stat_context_correct[2][STREAM_TYPES];
   int stat_repeated[2];  // instances behind an earlier one of their load in the group
   int trainings;
+  int repeated_trainings;
   int train_bank_conflicts;
   int lookup_bank_conflicts;
   int flushes;
@@ -258,6 +271,7 @@ module ooe_lap_tb;
     loop_order.delete();
     loop_position = 0;
     for (int index = 0; index < MAX_STREAMS; index++) pending[index].delete();
+    retrain.delete();
     foreach (group_valid[slot]) group_valid[slot] = 1'b0;
     live_checkpoint.delete();
   endtask
@@ -276,6 +290,7 @@ module ooe_lap_tb;
         pending[index].delete();
       end
     end
+    retrain.delete();
     foreach (group_valid[slot]) group_valid[slot] = 1'b0;
     live_checkpoint.delete();
   endtask
@@ -292,6 +307,7 @@ module ooe_lap_tb;
       end
     end
     loop_position = killed.loop_position;
+    retrain.delete();
     if (position != live_checkpoint.size() - 1) nested_kills++;
     while (live_checkpoint.size() > position) void'(live_checkpoint.pop_back());
     foreach (group_valid[slot]) group_valid[slot] = 1'b0;
@@ -324,6 +340,7 @@ module ooe_lap_tb;
     train_valid = train_in.valid;
     train_pc = train_in.pc;
     train_addr = train_in.addr;
+    train_repeat = train_in.repeated;
     checkpoint_valid = checkpoint_in;
     checkpoint_id = 4'(checkpoint_id_in);
     kill_valid = kill_in;
@@ -340,6 +357,7 @@ module ooe_lap_tb;
     train_in.valid = 1'b0;
     train_in.pc = '0;
     train_in.addr = '0;
+    train_in.repeated = 1'b0;
     checkpoint_in = 1'b0;
     checkpoint_id_in = 0;
     kill_in = 1'b0;
@@ -355,7 +373,11 @@ module ooe_lap_tb;
       if (predict_valid[slot])
         line = {line, $sformatf(" P%0d=%h", slot, predict_addr[slot*ADDR_W+:ADDR_W])};
     end
-    if (train_in.valid) line = {line, $sformatf(" T=%h:%h", train_in.pc[19:0], train_in.addr)};
+    if (train_in.valid)
+      line = {
+        line,
+        $sformatf(" T=%h:%h%s", train_in.pc[19:0], train_in.addr, train_in.repeated ? "R" : "")
+      };
     if (checkpoint_in) line = {line, $sformatf(" C%0d", checkpoint_id_in)};
     if (kill_in) line = {line, $sformatf(" K%0d", kill_checkpoint_in)};
     if (flush_in) line = {line, " FLUSH"};
@@ -443,6 +465,7 @@ module ooe_lap_tb;
       number = stream[index].next_instance++;
       actual = instance_addr(index, number);
       pending[index].push_back('{index, number, cycle + 1 + rand_below(latency_max)});
+      if (!count_stats) continue;
       stat_instances[traffic][kind]++;
       for (int earlier = 0; earlier < slot; earlier++) begin
         if (group_taken[earlier] && group_index[earlier] == index) begin
@@ -499,6 +522,16 @@ module ooe_lap_tb;
     int ready[$];
     int choice;
     pending_t head;
+    if (retrain.size() != 0 && retrain[0].ready <= cycle) begin
+      retrain_t again = retrain.pop_front();
+      train_in.valid = 1'b1;
+      train_in.pc = stream[again.stream].pc;
+      train_in.addr = again.addr;
+      train_in.repeated = 1'b1;
+      trainings++;
+      repeated_trainings++;
+      return;
+    end
     for (int index = 0; index < stream_count; index++) begin
       if (pending[index].size() == 0) continue;
       if (train_every_cycle != 0 || pending[index][0].ready <= cycle) ready.push_back(index);
@@ -520,6 +553,14 @@ module ooe_lap_tb;
     train_in.pc = stream[choice].pc;
     train_in.addr = instance_addr(choice, head.number);
     trainings++;
+    // The simulator evaluates both operands of && when one calls $urandom, so the
+    // draw is nested to leave the other phases' random sequence unchanged.
+    if (wrong_base_percent != 0) begin
+      if (chance(wrong_base_percent)) begin
+        retrain.push_back('{choice, train_in.addr, cycle + 2 + rand_below(latency_max)});
+        train_in.addr = train_in.addr ^ (addr_t'(1 + rand_below(255)) << 20);
+      end
+    end
     for (int slot = 0; slot < SLOTS; slot++) begin
       if (lookup_in[slot] && lookup_pc_in[slot][3:2] == train_in.pc[3:2]) begin
         train_bank_conflicts++;
@@ -800,6 +841,37 @@ module ooe_lap_tb;
     run_cycle(expected);
   endtask
 
+  // Six instances in flight. The first trains on a wrong base and again after
+  // its reissue, and the repeat leaves the two youngest counted, so the next
+  // lookup is three strides past the last trained address.
+  task automatic test_repeat_training();
+    lap_prediction_t expected[SLOTS];
+    bit [63:0] pc = 64'h8000_3338;
+    addr_t base = 40'h00_a800_0000;
+    addr_t stride = 40'd8;
+    apply_reset(2);
+    for (int number = 0; number < 4; number++) train_once(pc, base + addr_t'(number) * stride);
+    idle_cycles(2);
+    accept_instances(pc, 4, -1, 1'b1, base + 4 * stride, stride, "first group in flight");
+    accept_instances(pc, 2, -1, 1'b1, base + 8 * stride, stride, "second group in flight");
+
+    train_once(pc, base + 40'h00_0123_0000);
+    idle_inputs();
+    train_in.valid = 1'b1;
+    train_in.pc = pc;
+    train_in.addr = base + 4 * stride;
+    train_in.repeated = 1'b1;
+    run_cycle(expected);
+    for (int number = 5; number < 8; number++) train_once(pc, base + addr_t'(number) * stride);
+    idle_cycles(2);
+    expect_prediction(pc, 1'b1, base + 10 * stride, "two instances still in flight");
+
+    for (int number = 8; number < 10; number++) train_once(pc, base + addr_t'(number) * stride);
+    idle_cycles(2);
+    expect_prediction(pc, 1'b1, base + 10 * stride, "every instance trained");
+    close_test("repeat_training");
+  endtask
+
   // Two nested checkpoints. Killing the younger and then the older returns the
   // load's count to each copy. A load first seen after the older checkpoint
   // loses its record, which it took over from an idle load, so the copies of
@@ -887,6 +959,8 @@ module ooe_lap_tb;
       traffic = 0;
       checkpoint_percent = 30;
       kill_permille = (phase == 3 || phase == 9) ? 5 : 1;
+      wrong_base_percent = 0;
+      count_stats = 1'b1;
       case (phase)
         0, 4: build_mix(8);
         1, 5: begin
@@ -927,6 +1001,37 @@ module ooe_lap_tb;
     close_test($sformatf("random_%0d", cycles));
   endtask
 
+  // Trainings on a wrong base followed by the instance's repeated training,
+  // with saturated and tight-loop traffic. Left out of the accuracy figures.
+  task automatic test_random_repeat(int cycles);
+    int phase_cycles = cycles / 4;
+    apply_reset(2);
+    for (int phase = 0; phase < 4; phase++) begin
+      same_bank_groups = 0;
+      full_groups = 1;
+      latency_max = 12;
+      stall_percent = 10;
+      pending_limit = 48;
+      traffic = 1;
+      checkpoint_percent = 30;
+      kill_permille = 2;
+      wrong_base_percent = 10;
+      count_stats = 1'b0;
+      train_every_cycle = 1;
+      if (phase % 2 == 0) begin
+        build_tight();
+      end else begin
+        build_mix(6);
+        same_bank_groups = 1;
+        stall_percent = 30;
+      end
+      run_streams(phase_cycles, 2);
+    end
+    wrong_base_percent = 0;
+    count_stats = 1'b1;
+    close_test($sformatf("random_repeat_%0d", cycles));
+  endtask
+
   // ---------------------------------------------------------------------------
   // MAIN
   // ---------------------------------------------------------------------------
@@ -958,16 +1063,18 @@ module ooe_lap_tb;
     test_in_flight();
     test_train_bank_every_cycle();
     test_nested_kill();
+    test_repeat_training();
     test_random(cycles);
+    test_random_repeat(cycles / 4);
 
     $display(
         "lap seed %0d: %0d cycles, %0d checks, %0d trainings (%0d on a looked-up bank), %0d lookups on a bank already in the group, %0d flushes (%0d accepts in them), %0d resets",
         seed, cycle, checks, trainings, train_bank_conflicts, lookup_bank_conflicts, flushes,
         flush_accepts, resets);
     $display(
-        "  records: %0d allocated (%0d over an idle record), %0d refused, %0d catch-ups; %0d checkpoints, %0d kills (%0d nested, %0d records dropped)",
+        "  records: %0d allocated (%0d over an idle record), %0d refused, %0d catch-ups; %0d checkpoints, %0d kills (%0d nested, %0d records dropped); %0d repeated trainings",
         model.records_allocated, model.records_reused, model.allocations_refused, model.catch_ups,
-        checkpoints_taken, model.kills, nested_kills, model.stale_drops);
+        checkpoints_taken, model.kills, nested_kills, model.stale_drops, repeated_trainings);
     for (int level = 0; level < 2; level++) begin
       $display("  %-9s instances behind an earlier one of their load in the group %0d",
                level ? "saturated" : "light", stat_repeated[level]);
