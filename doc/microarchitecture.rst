@@ -696,7 +696,10 @@ wait never happens in this build.
 
 Training is sent from DC1 of every queue-issued load that is not killed
 (``lap_train_*``, ``addr_train_*``, and ``hit_train_*`` when the arrays were
-read). The load queue also keeps each load's pc from its address stage for the
+read). Each load-queue entry has a trained bit, cleared at allocation and set
+by the entry's ``lap_train_valid``. The load pipe reads it with the other
+verifying-issue fields at the address stage, bypasses a training in DC1 of
+that cycle, and sends it in DC1 as ``lap_train_repeat``. The load queue also keeps each load's pc from its address stage for the
 ordering training.
 
 The load-store unit is built from the modules below. The store queue keeps its

@@ -260,6 +260,7 @@ port                                  dir   width                meaning
 ``train_valid``                       in    1                    a load completed with its computed address
 ``train_pc``                          in    64                   its pc
 ``train_addr``                        in    40                   its address
+``train_repeat``                      in    1                    an earlier issue of the same instance has trained
 ``checkpoint_valid``                  in    1                    the renamed group took a branch checkpoint
 ``checkpoint_id``                     in    4                    its checkpoint
 ``kill_valid``                        in    1                    branch redirect, kills what follows the checkpoint
@@ -382,23 +383,30 @@ At the end of the predict cycle:
 - A record that a granted, hitting slot matches takes *E*.stride and sets
   stride_known.
 
-A training in its write cycle (T2 below) acts on the record of its key:
+A load instance can train more than once. A load whose base misspeculates
+after its DC1 has trained on the wrong base, and it trains again after its
+reissue. The load-store unit raises ``train_repeat`` on every training of an
+instance after its first, so that each instance lowers pending once. A
+training in its write cycle (T2 below) acts on the record of its key:
 
-- pending is set to the number of the record's accepts in that cycle when
-  youngest_known is set and *A*\[15:0] equals youngest, because then every
-  earlier instance has trained. This repairs a count that a load trained
-  twice (a reissue) has lowered.
-  The repair acts only if the youngest trains before the next accept of its
-  key. Every accept forms youngest from the count as it stands, so once the
-  count is low youngest names an older instance, whose training sets pending
-  low again. A younger instance that trains before older ones, or a training
-  on a wrong base whose address matches youngest, also sets pending this way
-  and drops the older instances.
+- A repeated training leaves pending unchanged (accepts of the cycle are
+  still added).
+- Otherwise pending is set to the number of the record's accepts in that
+  cycle when youngest_known is set and *A*\[15:0] equals youngest, because
+  then every earlier instance has trained. A younger instance that trains
+  before older ones, or a first training on a wrong base whose address
+  matches youngest, also sets pending this way and drops the older
+  instances. Every accept forms youngest from the count as it stands, so
+  once the count is low youngest names an older instance, whose training
+  sets pending low again.
 - Otherwise pending is decremented, unless it is 0. A training with nothing
   pending is for an instance that was never counted.
-- The record's stride becomes the new entry's stride and stride_known is set.
-  This also applies to a record allocated in that cycle with the training's
-  key, whose pending count is not decremented.
+- The record's stride becomes the new entry's stride and stride_known is set,
+  also for a repeated training. This also applies to a record allocated in
+  that cycle with the training's key, whose pending count is not decremented.
+
+A repeated training writes the entry by the rules of the Training section,
+like any other.
 
 A training is never undone. Note that a load on the wrong path can train
 before its branch resolves, because ``train_valid`` comes from the load pipe
@@ -427,7 +435,7 @@ A kill (``kill_valid`` without ``flush_valid``) acts at the end of its cycle:
 - a record whose stale bit is set in that checkpoint becomes invalid,
   because every instance it counts is younger than the branch;
 - youngest_known is cleared where accepted changes;
-- stride and the entries are kept, and a training in the kill cycle
+- stride and the entries are kept, and a first training in the kill cycle
   decrements the lowered pending count (the caught-up rule does not act).
 
 The restore of accepted is exact for nested checkpoints, because a younger
@@ -455,7 +463,7 @@ T1      The entry is known. The new entry is formed except its context fields, a
         the context table's read port reads slot(new history, pc).
 T2      The context slot is known. The entry is written, its valid bit is set, the
         context table slot(*E*.history, pc) is written with *A*, and the
-        in-flight record of the key counts the training.
+        in-flight record of the key counts a first training.
 ======  ==============================================================================
 
 A training whose T0 is cycle *t* is seen by lookups made in cycle *t*\+2 or
@@ -913,6 +921,7 @@ signal                                dir   width                meaning
 ====================================  ====  ===================  ===================================================
 ``lap_train_valid``                   l>f   1                    a load computed its address on its queue issue and was not killed
 ``lap_train_pc``, ``lap_train_addr``  l>f   64, 40               its pc and address
+``lap_train_repeat``                  l>f   1                    an earlier queue issue of the same load-queue entry raised ``lap_train_valid``
 ``hit_train_valid``                   l>f   1                    a load read the data cache on its queue issue
 ``hit_train_pc``, ``hit_train_hit``   l>f   64, 1                its pc, and whether it hit with its data on time
 ``addr_train_valid``                  l>f   1                    a load with ``lq_alloc_lap_valid`` computed its address

@@ -957,7 +957,8 @@ counts as a failure.
        forwarding, ordering cases at every address-stage distance,
        store-set waits, merging, full queues, atomics, kills and flushes in
        flight, predicted accesses (hit, miss, mismatch, cancel in flight
-       and by select), misspeculate kills in DC1 and DC2
+       and by select), misspeculate kills in DC1 and DC2, and the repeat
+       flag of a load's second training after a kill in DC2
    * - ``test-dcache``
      - data cache with its own L2 model at 4, 8 and 16 MSHRs, two seeds
        each, against a byte-level reference memory: secondary misses,
@@ -976,7 +977,9 @@ counts as a failure.
      - load-address predictor against its model on two seeds: stride,
        context and chooser learning, in-flight records, training of the
        bank looked up in every cycle, kills of nested checkpoints, saturated
-       traffic with one load repeated in a group
+       traffic with one load repeated in a group, and repeated trainings of
+       one instance after a wrong base (a directed test and a random test
+       whose instances are left out of the accuracy figures)
    * - ``test-store-set``, ``test-governor``
      - store-set predictor and governor against their models, with resets
        in traffic and cover points counted by the models (a point not
@@ -996,7 +999,8 @@ kills a random live checkpoint, nested or not. A kill returns every load to
 its next instance at the checkpoint and drops the younger instances, also
 those that have trained already, as wrong-path loads do in the engine. Two
 copies of the RTL, one that ignores the kill and one that ignores the stale
-bits, failed the nested-kill test.
+bits, failed the nested-kill test. A copy of the RTL that lowers pending on a
+repeated training failed both repeated-training tests.
 
 Faults found and the tests that now cover them
 ~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~
