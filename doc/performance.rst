@@ -253,19 +253,21 @@ program         seed    before     after
 Current RTL
 -----------
 
-The current RTL adds two changes to the above. The LAP counts every renamed
+The current RTL adds three changes to the above. The LAP counts every renamed
 instance of a load in its in-flight records and restores the counts from the
 killed branch's checkpoint (the speculation notes), so its address is right
-for more than 99% of checked loads on six of the eight programs. The
-predictors are looked up from the decode buffer's registered state, which
-costs a memory op a cycle after an issue-queue stall. Figures from the
-``make test-perf`` of the clean-clone CI run of this tree:
+for more than 99% of checked loads on six of the eight programs. A load
+instance lowers its record's count once, however often it trains (next
+section). The predictors are looked up from the decode buffer's registered
+state, which costs a memory op a cycle after an issue-queue stall. Figures
+from ``make test-perf`` on the current RTL, in which only ``pool_list``
+moved when the count was made once per instance:
 
 ====================  ========  ========  ========  ===============  =========
 program               off       on        gain      loads predicted  LAP wrong
 ====================  ========  ========  ========  ===============  =========
 ``packed_records``    0.740     0.889     +20.19%   4,987            37
-``pool_list``         1.094     1.216     +11.12%   864              5,033
+``pool_list``         1.094     1.249     +14.20%   2,302            1,971
 ``array_sum``         2.448     2.554     +4.35%    4,602            32
 ``two_array``         2.093     2.093     +0.01%    3,507            37
 ``stride``            1.237     1.237     -0.00%    1,511            46
@@ -277,11 +279,11 @@ program               off       on        gain      loads predicted  LAP wrong
 ``packed_records`` and ``pool_list`` meet the specification's 6% gain, now
 that loads on their chains are predicted, and six programs do not.
 
-- ``pool_list`` gains although its LAP is wrong for 5,033 of 6,293 checked
+- ``pool_list`` gains although its LAP is wrong for 1,971 of 4,858 checked
   loads with speculation on (52 of 9,140 with it off). The governor
-  throttles 5,378 predictions, and the 864 predicted loads take their data
-  8.4 cycles before their own select. Why the LAP is so much less accurate
-  with speculation on is explained in the next section.
+  throttles 2,323 predictions, and the 2,302 predicted loads take their data
+  17.9 cycles before their own select. Why the LAP is less accurate with
+  speculation on is explained in the next section.
 
 - ``array_sum`` and ``indirect`` stay bound by ALU0. Their predicted loads
   gain nothing over hit speculation, because a predicted load's select starts
@@ -303,13 +305,15 @@ LAP accuracy on ``pool_list``
 The LAP is looked up and trained with ``mspecctl`` off as well, and a check
 is counted at every queue issue of a load that the LAP gave an address, used
 or not. The two figures of ``make test-perf`` (52 wrong of 9,140 off, 5,033
-wrong of 6,293 on) are therefore counted the same way. With speculation off,
-49 of the 52 are the first lookups of a walk, whose last address is still
-that of the previous walk's end, and 3 are loads of the killed path.
+wrong of 6,293 on, before the fix at the end of this section) are therefore
+counted the same way. With speculation off, 49 of the 52 are the first
+lookups of a walk, whose last address is still that of the previous walk's
+end, and 3 are loads of the killed path.
 
-With speculation on, nearly every wrong address is short by a whole number
-of strides, because the pending count of the load's in-flight record is lower
-than the number of its older instances still in flight. Two events lower it:
+Before the fix, nearly every wrong address with speculation on was short by
+a whole number of strides, because the pending count of the load's in-flight
+record was lower than the number of its older instances still in flight. Two
+events lower it:
 
 - A second training of one load. A load that issues on the data of a
   mispredicted next pointer computes a wrong address and trains the LAP in
@@ -362,13 +366,36 @@ total                                                                5,033
   stride confidence. This is why fewer loads are checked with speculation on
   and why 244 predictions are one stride short with an exact count.
 
-The count must be lowered once for each instance. The load queue would keep a
-trained bit per entry, set by the load's first training and cleared at
-allocation, and send it with the training, so that the LAP updates the entry
-but not pending for a repeat. This changes the load pipe and the LAP's
-training port, so it is not made here. A change in the LAP alone, a caught-up
-rule that acts only when the training followed the stride (the stride-holds
-term of T1), removes the out-of-order and wrong-base onsets but not the second
-trainings. On a copy of the RTL it took the wrong checks from 5,033 to 4,910
-and the measured call from 22,184 to 22,322 cycles, so it is not in the RTL
-either.
+A change in the LAP alone, a caught-up rule that acts only when the training
+followed the stride (the stride-holds term of T1), removes the out-of-order
+and wrong-base onsets but not the second trainings. On a copy of the RTL
+before the fix it took the wrong checks from 5,033 to 4,910 and the measured
+call from 22,184 to 22,322 cycles, so it is not in the RTL.
+
+The fix lowers the count once for each instance. Each load-queue entry keeps
+a trained bit, cleared at allocation and set by the entry's first training,
+and the load pipe sends it with every training (``lap_train_repeat``). The
+LAP writes the entry for a repeated training as for any other, but leaves
+pending unchanged and does not apply the caught-up rule (the speculation
+notes). This removes the second trainings, 9 of the 12 events above, and
+leaves the caught-up trainings out of order and on a wrong base as they
+were. ``make test-perf`` before and after the fix:
+
+==========================================  ===============  ===============
+``pool_list``                               before           after
+==========================================  ===============  ===============
+LAP wrong, speculation on                   5,033 of 6,293   1,971 of 4,858
+LAP wrong, speculation off                  52 of 9,140      52 of 9,140
+predictions throttled by the governor       5,378            2,323
+predicted loads                             864              2,302
+cycles of the measured call, on             22,184           21,585
+committed ops per cycle, on                 1.216            1.249
+gain over speculation off (1.094)           +11.12%          +14.20%
+==========================================  ===============  ===============
+
+The other seven strided programs and the two programs of the replay limit
+gave the same cycle counts as before. The LAP is still wrong for 41% of the
+checked loads of ``pool_list`` with speculation on. We have not classified
+these wrong checks again. The caught-up trainings are the one onset of the
+table above that the fix leaves, and the stride-holds change was not tried
+on top of the fix.

@@ -170,13 +170,13 @@ tree, never to the product.
 | rows invalidated by two different tags | 12 rows; 1 interrupt taken with reissued rows waiting | VIQ corner counters, same targets |
 | 16-cycle dispatch bound | no wait past the bound in any program. At the default build and at `INT_IQ_DEPTH` 16 with `NUM_TAGS` 8, at `RESERVE` 0 and 2, the `bound_capped_int` programs hold IQ0 and IQ1 at their reserve caps with every other row issued and waiting on tags, and an ALU op finds both capped (59 to 72 episodes a program, worst wait 0); `bound_capped_int_wait` and its `_no_reserve` run hold IQ0 at 22 held rows and IQ1 at 21, fill the rows left with ops that issue in one cycle, and an ALU op, a multiply and a divide then wait (2 of 135, 12 of 54 and 2 of 6 capped episodes waited, worst wait 1 cycle each); `bound_mq_store` fills the memory queue (60 episodes, worst wait 1 cycle); before a `RESERVE` of 0 was taken as 1, `bound_iq0_pairs_no_reserve` waited 168 cycles | dispatch-bound monitor in `make test-top` and `make test-top-bound-small` |
 | replayed share of issues, governor on (limit 6%) | `perf_replay_pointer_chase` 0.31%, `perf_replay_hash` 0.04% | `make test-perf` |
-| committed ops per cycle, speculation on / off by `mspecctl` (limit +6%) | `packed_records` 0.889 / 0.740 (+20.19%) and `pool_list` 1.216 / 1.094 (+11.12%), met; `array_sum` 2.554 / 2.448 (+4.35%), `two_array` 2.093 / 2.093 (+0.01%), `stride` 1.237 / 1.237 (-0.00%), `indirect` 2.567 / 2.569 (-0.04%), `aos` 1.475 / 1.478 (-0.21%), `row_table` 1.720 / 1.771 (-2.91%), missed | `make test-perf` |
+| committed ops per cycle, speculation on / off by `mspecctl` (limit +6%) | `packed_records` 0.889 / 0.740 (+20.19%) and `pool_list` 1.249 / 1.094 (+14.20%), met; `array_sum` 2.554 / 2.448 (+4.35%), `two_array` 2.093 / 2.093 (+0.01%), `stride` 1.237 / 1.237 (-0.00%), `indirect` 2.567 / 2.569 (-0.04%), `aos` 1.475 / 1.478 (-0.21%), `row_table` 1.720 / 1.771 (-2.91%), missed | `make test-perf` |
 | flops holding with their enable low (limit 90%) | WFI 100.0%, stalled on a miss 98.7%, of 575,681 flop and memory bits, on the tree before the LAP, predict-stage, load-queue and timing changes of the same release | `make test-flop-hold` (outside CI) |
 | ISA model against Spike | 96 programs pass, 76 compared line by line | `make dv-model-selftest` (outside CI) |
 | long random programs | 9 of 9 pass, 1,576,952 retired ops compared with Spike in seven of them, worst removal latency 1 cycle | `make test-long` (outside CI) |
 | unit tests | front 26, commit 23,317 checks over three ROB depths, issue queue 9, integer cluster 27, LSU 42, LSU ordering 32, data cache 15, all pass | `make test-front` and the other `test-*` targets |
 | VIQ and tag pool against their reference model | 15 of 15 runs pass (five sizes from 16 to 32 rows and 8 to 32 tags) | `make test-viq` |
-| collapsed graph table and load-address predictor against their models | 20 of 20 and 14 of 14 pass; the predictor's constant-stride accuracy is 98.8% and 99.2% with quiet lookups and 96.3% and 95.9% with saturated lookups (two seeds) | `make test-cgt`, `make test-lap` |
+| collapsed graph table and load-address predictor against their models | 20 of 20 and 18 of 18 pass; the predictor's constant-stride accuracy is 98.8% and 99.2% with quiet lookups and 96.3% and 95.9% with saturated lookups (two seeds) | `make test-cgt`, `make test-lap` |
 | store-set predictor and governor against their models | 60 of 60 and 72 of 72 pass | `make test-store-set`, `make test-governor` |
 | top-level programs at parameter end points | 14 of 14 pass, the seven programs of group `params` on the all-low and the all-high build | `make test-top-params` (in `.ci/run`) |
 | top-level programs at each end point alone | 150 of 150 pass, the fifteen programs of groups `params` and `params-full` at each of the ten end points | `make test-top-params-full` (outside CI) |
@@ -201,7 +201,7 @@ limit of each program are in `doc/performance.rst`.
 ## Known issues
 
 - The speedup target is met on two of the eight strided programs of `make
-  test-perf` (`packed_records` +20.2%, `pool_list` +11.1%) and missed on six,
+  test-perf` (`packed_records` +20.2%, `pool_list` +14.2%) and missed on six,
   at -2.9% to +4.4% against the 6% limit. The cycle accounting of `make
   test-perf` and `doc/performance.rst` give the limit of each: ALU0, which
   every branch needs, in `array_sum` and `indirect`, the store queue and the
@@ -219,15 +219,15 @@ limit of each program are in `doc/performance.rst`.
   predictions of that pc are that many strides too far until it trains again,
   and the pending count is exact only when a pc's instances train in program
   order. On `perf_speedup_pool_list` with speculation on, the LAP is wrong
-  for 5,033 of 6,293 checked loads (52 of 9,140 with it off, `make
-  test-perf`). A load that issues on a mispredicted next pointer trains once
-  with the wrong address and again after its reissue, and a caught-up
-  training that runs ahead of older instances drops them. Either leaves the
-  record's pending count below the instances in flight, and the walk never
-  drains, so every later prediction of that pc is short by that many strides
-  until the kill at the loop exit. 12 such events account for 4,752 of the
-  wrong checks. The fix needs the load queue to mark a repeat training, as
-  `doc/performance.rst` describes.
+  for 1,971 of 4,858 checked loads (52 of 9,140 with it off, `make
+  test-perf`). A load that trains again after its reissue no longer lowers
+  the count, because the load queue marks the repeat, which took the wrong
+  checks down from 5,033 of 6,293. A caught-up training that runs ahead of
+  older instances, or one on a wrong base, still drops them, so the record's
+  pending count falls below the instances in flight, and every later
+  prediction of that pc is short by that many strides until the kill at the
+  loop exit. The remaining wrong checks have not been classified
+  (`doc/performance.rst`).
 - Predicted accesses are sent to the L2 for any physical address the LAP
   gives, with no check that the address is memory rather than a device. A
   fill error from a predicted access to another line stayed in the load-queue
@@ -236,8 +236,9 @@ limit of each program are in `doc/performance.rst`.
   writes its address. A test listed as a known issue still fails on a
   mismatch against the ISA model, which had hidden this failure.
 - Hit-speculation tags are taken at rename and held while a load waits behind
-  a pointer chain, so no tag is free in about 30% of the cycles of
-  `pool_list`, and later loads run untagged.
+  a pointer chain, so no tag is free in about 20% of the measured cycles of
+  `pool_list` (4,220 of 21,585 in `make test-perf`), and later loads run
+  untagged.
 - No program brings IQ1 to its reserve cap itself. Its held rows stop at the
   cap less one at best (21 of 22 in `bound_capped_int_wait`), which we
   attribute to its third port taking only divides, so no op has waited on IQ1
