@@ -3,8 +3,8 @@
 # programs. Both runs use the engine netlist that make synth-core links from
 # the units' ASAP7 netlists, so the units and the top must be synthesized first.
 
-GATE_BUILD := $(BUILD_DIR)/gate
-GATE_NETLIST := $(abspath $(BUILD_DIR))/syn/core/ooe_core_linked.v
+GATE_BUILD ?= $(BUILD_DIR)/gate
+GATE_NETLIST ?= $(abspath $(BUILD_DIR))/syn/core/ooe_core_linked.v
 GATE_PLATFORM = $(FLOW_HOME)/platforms/asap7
 GATE_ICARUS_CELLS = $(wildcard $(GATE_PLATFORM)/verilog/stdcell/*RVT*.v) $(GATE_PLATFORM)/verilog/stdcell/empty.v
 GATE_MACROS := dv/tb/ooe_tb_gate_macros.v
@@ -27,12 +27,56 @@ $(GATE_BUILD)/cells.v: syn/ooe_gate_cells.tcl
 	@mkdir -p $(dir $@)
 	OOE_GATE_LIBS="$(SYN_CELL_LIBS)" OOE_GATE_CELLS=$@ TMPDIR=/tmp $(YOSYS) -q -l $(GATE_BUILD)/cells.log -c syn/ooe_gate_cells.tcl
 
+# UNIT LIBRARIES
+# A flat Verilator build of the engine netlist does not fit in memory, so
+# every unit module of the netlist is verilated on its own into a library
+# (--lib-create), children first, and the testbench links the libraries
+# under the glue of ooe_core. The sixteen register-file slices share one
+# library. The split writes units.mk, which gives the unit order and each
+# unit's children, so the libraries are built by a second make run.
+GATE_UNITS := $(GATE_BUILD)/units
+GATE_LIBS := $(abspath $(GATE_BUILD))/libs
+GATE_MODELS := $(GATE_BUILD)/cells.v $(GATE_ICG) $(GATE_MACROS)
+GATE_JOBS ?= 2
+
+# The libraries are compiled by clang at -O1. gcc 12 at -O1 took four times
+# as long on the register-file slice, and -O0 runs nine times slower.
+GATE_CXX ?= clang++-14
+GATE_LIB_OPT ?= -O0
+GATE_LIB_VFLAGS := --cc -O2 --output-split 20000 --output-split-cfuncs 2000 --x-initial unique \
+	--x-assign unique -Wno-fatal -Wno-lint -Wno-style
+
+-include $(GATE_UNITS)/units.mk
+
+gate_reverse = $(if $(1),$(call gate_reverse,$(wordlist 2,$(words $(1)),$(1))) $(firstword $(1)))
+GATE_STAMPS = $(foreach unit,$(GATE_UNIT_MODULES),$(GATE_LIBS)/$(unit).stamp)
+GATE_WRAPPERS = $(foreach unit,$(GATE_UNIT_MODULES),$(GATE_LIBS)/$(unit)/$(unit).sv)
+# parents ahead of their children, for the static link
+GATE_ARCHIVES = $(foreach unit,$(call gate_reverse,$(GATE_UNIT_MODULES)),$(GATE_LIBS)/$(unit)/lib$(unit).a)
+
+$(GATE_UNITS)/split.stamp: $(GATE_NETLIST) dv/scripts/ooe_gate_split.py
+	@mkdir -p $(GATE_UNITS)
+	python3 dv/scripts/ooe_gate_split.py --netlist $(GATE_NETLIST) --top ooe_core --out $(GATE_UNITS) \
+		--deps $(GATE_UNITS)/units.mk
+	@touch $@
+
+$(GATE_LIBS)/%.stamp: $(GATE_UNITS)/%.v $(GATE_MODELS)
+	@mkdir -p $(GATE_LIBS)/$*
+	@rm -f $@
+	$(VERILATOR) $(GATE_LIB_VFLAGS) --lib-create $* --prefix V$* --top-module $* -Mdir $(GATE_LIBS)/$* $< \
+		$(foreach child,$(GATE_CHILDREN_$*),$(GATE_LIBS)/$(child)/$(child).sv) $(GATE_MODELS) \
+		> $(GATE_LIBS)/$*.log 2>&1 || { tail -n 20 $(GATE_LIBS)/$*.log; exit 1; }
+	+$(MAKE) --no-print-directory -C $(GATE_LIBS)/$* -f V$*.mk lib$*.a CXX=$(GATE_CXX) OPT_FAST=$(GATE_LIB_OPT) \
+		OPT_SLOW=-O0 >> $(GATE_LIBS)/$*.log 2>&1 || { tail -n 20 $(GATE_LIBS)/$*.log; exit 1; }
+	@touch $@
+
 # The testbench leaves out what reaches inside the engine when OOE_NETLIST is defined.
-$(GATE_BUILD)/ooe_tb: $(GATE_BUILD)/cells.v $(DV_TB_FILES) $(GATE_MACROS) $(GATE_ICG) $(GATE_NETLIST)
+$(GATE_BUILD)/ooe_tb: $(GATE_UNITS)/split.stamp $(GATE_STAMPS) $(DV_TB_FILES) $(GATE_MODELS)
+	@test -n "$(GATE_UNIT_MODULES)" || { echo "gate: $(GATE_UNITS)/units.mk names no unit"; exit 1; }
 	@rm -f $@
 	$(VERILATOR) $(DV_VFLAGS) -j $(DV_BUILD_JOBS) +define+OOE_NETLIST +incdir+rtl/include \
-		$(GATE_NETLIST) $(GATE_BUILD)/cells.v $(GATE_ICG) $(GATE_MACROS) --top-module ooe_tb_top \
-		-Mdir $(GATE_BUILD)/obj -o ../ooe_tb $(DV_TB_FILES) > $(GATE_BUILD)/verilator.log 2>&1 \
+		$(GATE_UNITS)/ooe_core.v $(GATE_WRAPPERS) $(GATE_MODELS) --top-module ooe_tb_top \
+		-Mdir $(GATE_BUILD)/obj -o ../ooe_tb $(DV_TB_FILES) $(GATE_ARCHIVES) > $(GATE_BUILD)/verilator.log 2>&1 \
 		|| { tail -n 20 $(GATE_BUILD)/verilator.log; exit 1; }
 
 # Icarus keeps every flop at X until it is written, so nothing is randomized.
@@ -48,7 +92,8 @@ gate-program:
 	@mkdir -p $(GATE_BUILD)
 	@$(MAKE) --no-print-directory $(DV_BUILD)/progs/$(GATE_PROGRAM).hex
 	@rm -f $(GATE_BUILD)/program.result
-	@if ! $(MAKE) --no-print-directory $(GATE_BUILD)/ooe_tb; then \
+	@if ! $(MAKE) --no-print-directory $(GATE_UNITS)/split.stamp || \
+	    ! $(MAKE) --no-print-directory -j$(GATE_JOBS) $(GATE_BUILD)/ooe_tb; then \
 	  echo "gate-program: netlist or testbench build failed"; echo "0 passed, 1 failed" > $(GATE_BUILD)/program.result; exit 1; fi
 	@log=$(GATE_BUILD)/program.log; \
 	timeout 1800 $(GATE_BUILD)/ooe_tb +image=$(DV_BUILD)/progs/$(GATE_PROGRAM).hex \
