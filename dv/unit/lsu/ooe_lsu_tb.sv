@@ -135,6 +135,7 @@ module ooe_lsu_tb;
   logic [4*4-1:0] lq_alloc_own_tag;
   logic [4*3-1:0] lq_alloc_func;
   logic [4*5-1:0] lq_alloc_sq;
+  logic [11:0] lq_alloc_br_mask;
   logic issue_own_valid;
   logic [3:0] issue_own_tag;
   logic [31:0] ex_vector;
@@ -170,6 +171,7 @@ module ooe_lsu_tb;
       .lq_alloc_own_tag   (lq_alloc_own_tag),
       .lq_alloc_func      (lq_alloc_func),
       .lq_alloc_sq        (lq_alloc_sq),
+      .lq_alloc_br_mask   (lq_alloc_br_mask),
       .ex_vector          (ex_vector),
       .tag_misspeculate   (tag_misspeculate),
       .lap_train_valid    (lap_train_valid),
@@ -671,6 +673,7 @@ module ooe_lsu_tb;
     lq_alloc_own_tag = 0;
     lq_alloc_func = 0;
     lq_alloc_sq = 0;
+    lq_alloc_br_mask = 0;
     issue_own_valid = 0;
     issue_own_tag = 0;
     ex_vector = 0;
@@ -909,6 +912,7 @@ module ooe_lsu_tb;
       loads  = 0;
       stores = 0;
       taken  = 0;
+      lq_alloc_br_mask = ckpt_busy;
       while (rename_ptr < prog.size() && taken < 4) begin
         op_t op = prog[rename_ptr];
         if (is_load(op.kind) && int'(lq_free_count) <= loads) break;
@@ -1813,6 +1817,19 @@ module ooe_lsu_tb;
       if (i % 5 == 0) push_st(`OOE_MEM_D, rand_addr(3, 512), rand64());
     end
     run_test("predicted_access_cancel_by_select");
+
+    // a branch kill meets the predicted accesses of younger loads in flight
+    default_knobs();
+    for (int i = 0; i < 24; i++) begin
+      push_br(1'b1, $urandom_range(2, 7));
+      for (int j = 0; j < 3; j++) begin
+        logic [63:0] addr = BASE + 64'(2048 + (i * 3 + j) % 64 * 8);
+        push_pred(`OOE_MEM_D, addr, addr, (i * 3 + j) % 16, 40);
+      end
+      mark_wrong(3);
+      push_ld(`OOE_MEM_D, rand_addr(3, 512));
+    end
+    run_test("predicted_access_branch_kill");
   endtask
 
   task automatic test_vector_kill();
@@ -1905,7 +1922,7 @@ module ooe_lsu_tb;
 
   // PREDICTED-LOAD EVENTS, each must be reached
   int count_access_deliver, count_access_empty, count_access_cancel, count_skip, count_check_fail;
-  int count_kill_dc1, count_kill_dc2;
+  int count_kill_dc1, count_kill_dc2, count_access_branch_kill;
   always @(posedge clk) begin
     if (rst_n) begin
       if (u_dut.u_load.access_done_valid && u_dut.u_load.access_done_deliver) count_access_deliver++;
@@ -1917,27 +1934,34 @@ module ooe_lsu_tb;
       if (u_dut.u_load.u_load_pipe.d2_valid_reg &&
           (u_dut.u_load.u_load_pipe.d2_vector_reg & tag_misspeculate) != 0)
         count_kill_dc2++;
+      if ((u_dut.u_load.u_load_pipe.d1_valid_reg && u_dut.u_load.u_load_pipe.d1_access_reg &&
+           u_dut.u_load.u_load_pipe.d1_branch_killed) ||
+          (u_dut.u_load.u_load_pipe.d2_valid_reg && u_dut.u_load.u_load_pipe.d2_access_reg &&
+           u_dut.u_load.u_load_pipe.d2_branch_killed))
+        count_access_branch_kill++;
     end
   end
 
   task automatic check_predicted_events();
-    int counts[7] = '{
+    int counts[8] = '{
         count_access_deliver,
         count_access_empty,
         count_access_cancel,
         count_skip,
         count_check_fail,
         count_kill_dc1,
-        count_kill_dc2
+        count_kill_dc2,
+        count_access_branch_kill
     };
-    string names[7] = '{
+    string names[8] = '{
         "access delivered",
         "access empty",
         "access cancelled",
         "array read skipped",
         "check failed",
         "kill in DC1",
-        "kill in DC2"
+        "kill in DC2",
+        "access branch kill"
     };
     int missing = 0;
     foreach (counts[i]) begin
