@@ -11,6 +11,7 @@ GATE_MACROS := dv/tb/ooe_tb_gate_macros.v
 GATE_ICG := dv/tb/ooe_tb_gate_icg.v
 GATE_PROGRAM := irq_mem_burst
 GATE_ARGS := +fe_noisy=30
+GATE_TIMEOUT ?= 1800
 GATE_RESET_TB := dv/tb/ooe_tb_gate_reset.sv
 IVERILOG ?= iverilog
 VVP ?= vvp
@@ -39,10 +40,12 @@ GATE_LIBS := $(abspath $(GATE_BUILD))/libs
 GATE_MODELS := $(GATE_BUILD)/cells.v $(GATE_ICG) $(GATE_MACROS)
 GATE_JOBS ?= 2
 
-# The libraries are compiled by clang at -O1. gcc 12 at -O1 took four times
-# as long on the register-file slice, and -O0 runs nine times slower.
+# Libraries are compiled by clang at -O0 to keep the build short. The
+# register-file slice is instantiated sixteen times, so its library alone is
+# compiled at -O1.
 GATE_CXX ?= clang++-14
 GATE_LIB_OPT ?= -O0
+GATE_LIB_OPT_ooe_regfile_slice ?= -O1
 GATE_LIB_VFLAGS := --cc -O2 --output-split 20000 --output-split-cfuncs 2000 --x-initial unique \
 	--x-assign unique -Wno-fatal -Wno-lint -Wno-style
 
@@ -66,7 +69,8 @@ $(GATE_LIBS)/%.stamp: $(GATE_UNITS)/%.v $(GATE_MODELS)
 	$(VERILATOR) $(GATE_LIB_VFLAGS) --lib-create $* --prefix V$* --top-module $* -Mdir $(GATE_LIBS)/$* $< \
 		$(foreach child,$(GATE_CHILDREN_$*),$(GATE_LIBS)/$(child)/$(child).sv) $(GATE_MODELS) \
 		> $(GATE_LIBS)/$*.log 2>&1 || { tail -n 20 $(GATE_LIBS)/$*.log; exit 1; }
-	+$(MAKE) --no-print-directory -C $(GATE_LIBS)/$* -f V$*.mk lib$*.a CXX=$(GATE_CXX) OPT_FAST=$(GATE_LIB_OPT) \
+	+$(MAKE) --no-print-directory -C $(GATE_LIBS)/$* -f V$*.mk lib$*.a CXX=$(GATE_CXX) \
+		OPT_FAST=$(or $(GATE_LIB_OPT_$*),$(GATE_LIB_OPT)) \
 		OPT_SLOW=-O0 >> $(GATE_LIBS)/$*.log 2>&1 || { tail -n 20 $(GATE_LIBS)/$*.log; exit 1; }
 	@touch $@
 
@@ -96,9 +100,12 @@ gate-program:
 	    ! $(MAKE) --no-print-directory -j$(GATE_JOBS) $(GATE_BUILD)/ooe_tb; then \
 	  echo "gate-program: netlist or testbench build failed"; echo "0 passed, 1 failed" > $(GATE_BUILD)/program.result; exit 1; fi
 	@log=$(GATE_BUILD)/program.log; \
-	timeout 1800 $(GATE_BUILD)/ooe_tb +image=$(DV_BUILD)/progs/$(GATE_PROGRAM).hex \
+	timeout $(GATE_TIMEOUT) $(GATE_BUILD)/ooe_tb +image=$(DV_BUILD)/progs/$(GATE_PROGRAM).hex \
 		+commit_log=$(GATE_BUILD)/program.commits +seed=1 +verilator+rand+reset+2 +verilator+seed+1 \
 		$(GATE_ARGS) > $$log 2>&1; code=$$?; \
+	if [ $$code -eq 124 ]; then \
+	  echo "gate-program: $(GATE_PROGRAM) did not finish within $(GATE_TIMEOUT) s on the netlist"; \
+	  echo "0 passed, 1 failed" > $(GATE_BUILD)/program.result; exit 1; fi; \
 	if [ $$code -ne 0 ] || ! grep -q "TEST PASSED" $$log || grep -q -e "TEST FAILED" -e "%Error" $$log; then \
 	  grep -m 5 -e ERROR -e FAILED -e %Error $$log; \
 	  echo "gate-program: $(GATE_PROGRAM) failed on the netlist (exit $$code)"; \
