@@ -322,7 +322,11 @@ failing endpoints          0
 =========================  =================
 
 The top's own netlist, with every unit black-boxed, has 25,854 cells. The
-sixteen register-file slices are 445,648 of the cells above.
+sixteen register-file slices are 445,648 of the cells above. A second run
+from a fresh synthesis of every unit (``SYN_NETLIST_ONLY=1``,
+``SYN_CORES=1``) gave the same figures. Note that IQ1's DIV port is not
+connected in the linked netlist, so its paths are not in them (section
+Black-box port widths).
 
 No pair of owners fails. The five closest pairs are these:
 
@@ -676,13 +680,99 @@ The netlist is checked in two runs:
   checks every retired op, and the commit trace is compared with Spike.
 
 A run that cannot build its netlist, its testbench or its simulator counts
-as failed, and the target prints the pass and fail counts of both runs.
+as failed, and so does a program that does not finish within
+``GATE_TIMEOUT`` (1,800 s unless given). The target prints the pass and
+fail counts of both runs.
 
-``make gate-reset`` passed on the full netlist: every control output was
-known in each of the 16 cycles after reset, and 20 data outputs were still
-unknown in the first cycle. ``gate-program`` has not been run, because the
-Verilator build of a netlist of this size did not fit in the time left, so
-``make test-gate`` has not been run as a whole.
+Unit libraries
+~~~~~~~~~~~~~~
+
+A flat Verilator build of the linked netlist does not fit in the memory of
+one job. Verilator 5.052 held 10.7 GB after 13 minutes, still verilating,
+when it was stopped. ``gate-program`` therefore builds the netlist unit by
+unit:
+
+* ``dv/scripts/ooe_gate_split.py`` writes each module of the linked netlist
+  to a file of its own and a make fragment (``units.mk``) with the order of
+  the units and the children of each parent.
+* Each unit module is verilated into a library of its own (``--lib-create``),
+  children first, and a parent reads the wrappers of its children. The
+  sixteen register-file slices share one library. Libraries are compiled by
+  clang at -O0, except the register-file slice, which is compiled at -O1.
+* The testbench is built around the top's glue (``ooe_core``) and the
+  wrapper of each unit, and links every library.
+
+A library is evaluated through DPI calls from its wrapper: every change of
+an input runs its combinational update, and every edge of its clock input
+runs its sequential update. Every unit runs on the engine clock after the
+engine gate, so the libraries step together.
+
+We built the 30 libraries and the testbench on this tree, on a machine
+shared with other jobs (load average 13 to 22 on eight cores):
+
+* 14 libraries were built one at a time by their own make targets
+  (``build/gate/libs/<module>.stamp``) while the units were still being
+  synthesized, from the same module text that the split later wrote. The
+  other 16 and the testbench took 1,598 s with two jobs, and no process of
+  that build passed 1.2 GB resident.
+* The load queue (91,132 cells) is the largest library. Its Verilator run
+  took 304 s and 2.1 GB, the most of any library, and with its C++ it took
+  514 s.
+* The testbench, with the glue and every library linked, is one executable
+  of 115 MB. Verilator reports 137 UNOPTFLAT warnings on it, each on a
+  combinational path that runs through the wrappers.
+
+Black-box port widths
+~~~~~~~~~~~~~~~~~~~~~
+
+The top is synthesized with its units black-boxed (section Engine timing).
+In the top's netlist each black-box instance is connected at the port
+widths of its module's default parameters, whatever parameters the instance
+sets. Two instances differ from those defaults, and OpenSTA reports 26
+ports whose width differs from the top's net that they are linked to:
+
+* IQ1 (``u_iq1``, ``NUM_PORTS`` 3 against a default of 2). The top keeps
+  only the first two of its issue and select ports, so the third port, which
+  is the DIV port (``issue_valid[4]``), is not connected in the linked
+  netlist. That port's paths are not timed, and a divide cannot issue in the
+  gate-level runs.
+* MQ and its VIQ slice (``u_mq``, ``u_mq_viq``, ``DEPTH`` 20 against a
+  default of 24). The top's row nets are four rows wider than the ports. The
+  unit reads the low bits, which carry the 20 rows, so nothing is lost.
+
+``irq_mem_burst`` contains no divide. The top must be synthesized with each
+black box at its instance's parameters before the linked netlist is the
+whole engine.
+
+Results of the gate-level runs
+~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~
+
+``make -j2 test-gate GATE_TIMEOUT=1200`` on the netlist of ``make
+synth-core`` above printed ``test-gate: 1 passed, 1 failed``.
+
+======================  ======  =================================================
+run                     result  what it did
+======================  ======  =================================================
+``gate-reset``          pass    every control output known in each of the 16
+                                cycles after reset, 20 data outputs still unknown
+                                in the first cycle
+``gate-program``        fail    ``irq_mem_burst`` did not finish within 1,200 s
+======================  ======  =================================================
+
+The Icarus build of ``gate-reset`` took 671 s with its run, in ``make
+gate-reset`` before ``make test-gate``, and 13.0 GB at most. When the
+time-out stopped ``gate-program``, its commit log held 70,080 retired ops
+of the program's about 113,000. The log is buffered, so more may have
+retired, and the run's own output was lost with the process.
+
+To see how fast the netlist runs, we started the same testbench with the
+same plusargs and ``+max_cycles=15000``. It ran the 15,000 cycles in 473 s
+(32 cycles a second) and retired 19,917 ops. The ISA model and the
+testbench checkers reported no error in them, and the run ended on the
+cycle limit. That run shared the machine with ``make test-gate``. At 42 to
+58 retired ops a second, the two rates seen, ``irq_mem_burst`` needs 32 to
+45 minutes, more than the default ``GATE_TIMEOUT`` of 1,800 s. It has not
+been run to its end, and its commit trace has not been compared with Spike.
 
 What was run and what was not
 -----------------------------
@@ -706,6 +796,12 @@ Run on the RTL of this tree:
   the units were synthesized, and then ``make synth-core`` with every unit
   linked (section Results of the engine timing);
 * ``make gate-reset`` on the linked netlist;
+* every unit but ``lsu`` again from a clean build folder, by ``make
+  synth-<unit> SYN_NETLIST_ONLY=1 SYN_CORES=1``, two at a time, and then
+  ``make synth-core``, which gave the figures of the table again;
+* ``make gate-reset`` and ``make test-gate GATE_TIMEOUT=1200`` on that
+  netlist, with the libraries and the testbench built as in section Unit
+  libraries (section Gate-level runs);
 * ``make pnr-tag_pool``, ``make pnr-scoreboard`` and ``make
   pnr-sq_forward`` with ``NUM_CORES=2``, each to a database that passes
   every sign-off check. ``sq_forward`` was first run at 45% utilization,
@@ -738,6 +834,8 @@ Not run:
   three above;
 * a layout of any parent beyond its floorplan, and of any unit at the
   utilization given for pin-limited units except ``sq_forward``;
-* ``make gate-program``, and so ``make test-gate`` as a whole (section
-  Gate-level runs);
+* ``irq_mem_burst`` to its end on the netlist, which needs 32 to 45
+  minutes (section Gate-level runs);
+* a gate-level run of any program with a divide, which the linked netlist
+  cannot issue (section Black-box port widths);
 * a comparison run without ``-noabc`` on ASAP7.

@@ -890,8 +890,8 @@ CI:
   outside CI.
 - Store merging into a pending fill and the tree-PLRU victim order are driven
   directly only in ``test-dcache-directed``.
-- The netlist runs one program only in ``gate-program``, which does not build
-  (What was not run).
+- The netlist runs one program only in ``gate-program``, which does not
+  finish in the time given (What was not run).
 
 Unit testbenches
 ~~~~~~~~~~~~~~~~
@@ -1274,14 +1274,14 @@ What was not run
   before the LAP, predict-stage, load-queue and timing changes, and
   ``dv-model-selftest`` ran before the four newest programs of group
   ``model`` were added.
-- ``gate-program`` of ``make test-gate`` has no result. The netlist
-  testbench cannot be built within the memory of one job (Verilator held
-  10.7 GB after 13 minutes, still verilating, when it was stopped), and
-  Icarus does not compile the top testbench (``inside`` expressions,
-  unpacked structs and concurrent assertions).
-- ``gate-reset`` passed on the netlist that ``make synth-core`` linked before
-  the LAP, predict-stage and load-queue changes and has not been run on this
-  tree.
+- ``gate-program`` of ``make test-gate`` fails. Its testbench builds, with
+  each unit of the linked netlist verilated into a library of its own, but
+  ``irq_mem_burst`` retires 42 to 58 ops a second on the netlist and did not
+  finish within the 1,200 s of ``make test-gate GATE_TIMEOUT=1200``. The
+  linked netlist cannot issue a divide (Physical build, Black-box port
+  widths).
+- ``gate-reset`` passed on the netlist that ``make synth-core`` linked on
+  this tree.
 - ``make model`` and ``make model-faults`` were not run again for this
   release. The models have not changed since their figures were taken.
 - ``make mutant-eqy-m10`` ends undecided.

@@ -139,7 +139,7 @@ make ci
 | `make test-top-bound-small` | the `bound_*` programs of group `bound-small` on a build with `INT_IQ_DEPTH` 16 and `NUM_TAGS` 8, every other parameter at its default; left out of CI because its own engine build took 4 to 4.5 CPU-minutes after a testbench change | no |
 | `make test-flop-hold` | share of flop bits holding with their enable low in WFI and while stalled on a miss, from a simulation of the engine's word-level Yosys netlist | no |
 | `make synth-core` | the engine's own netlist with every unit's ASAP7 netlist linked under it, timed in OpenSTA at 3,125 ps at the slow corner, paths between units included | no |
-| `make test-gate` | the linked ASAP7 netlist: `irq_mem_burst` on it in Verilator against the ISA model (`gate-program`, which fails because the testbench cannot be built, see Known issues), and a reset from X in Icarus with the platform's cell models and every control output checked known (`gate-reset`) | no |
+| `make test-gate` | the linked ASAP7 netlist: `irq_mem_burst` on it in Verilator against the ISA model and Spike, each unit built as a Verilator library of its own (`gate-program`, which fails because the program does not finish in time, see Known issues), and a reset from X in Icarus with the platform's cell models and every control output checked known (`gate-reset`) | no |
 
 `make ci` runs lint, elab, test, formal and mutants side by side under one
 job limit (`JOBS`, the number of cores by default), then the coverage report,
@@ -187,7 +187,7 @@ tree, never to the product.
 | mutants | 33 rows over all units: 31 killed, each on the narrowest test that kills it after that test passed unmutated; M03 proved equivalent by dsec (`make mutant-eqy-m03`); M10 proved equivalent by k-induction and an equivalence check (`make mutant-eqy-m10`); M36 and M37 left the table because their lines are gone | `make mutants` |
 | formal proofs | 22 of 22: issue queue (4 and 6 rows), MSHRs and a VIQ slice of 4 rows with 4 tags by abc pdr; the load-queue ordering check by k-induction at 3 and 4 loads with 4 stores; rename by k-induction at 4 architectural registers with 2 checkpoints and at 2 with 3, with covers of nested kills, and at the formal size every property for one cycle and the checkpoint bookkeeping for five | `make formal` |
 | replay protocol | messages model 6,866 states, pipeline model 6,964 states, no error; each review fix removed gives an error trace | `make model`, `make model-faults` |
-| engine timing at 3,125 ps (slow corner), every unit's ASAP7 netlist linked | 1,362,451 cells, 104,045 flops, 68 macros; worst setup slack -100.4 ps (133 failing endpoints), from the branch unit's kill checkpoint to the data-cache macro address; measured before the LAP, predict-stage and load-queue changes were merged, and not rerun on this tree | `make synth-core` |
+| engine timing at 3,125 ps (slow corner), every unit's ASAP7 netlist linked | 1,369,412 cells, 104,751 flops, 68 macros; worst setup slack +165.4 ps, no failing endpoint; IQ1's DIV port is not connected in the linked netlist, so its paths are not timed (Known issues) | `make synth-core` |
 | unit timing at 3,125 ps (slow corner) | the front end +174.1 ps (48,268 cells) with the registered predictor lookups and the LAP +352.8 ps (47,958 cells) with its in-flight counts; every other unit meets it in `make synth`, run before those two changes and the load queue's access-pick change were merged; unit figures in `doc/physical.rst` | `make synth-front`, `make synth-lap`, `make synth` |
 | unit sizes after ASAP7 synthesis (cells, budget 50,000 a unit) | every unit within the budget at the default build except the load queue, 102,784, placed at a depth of 16 (38,712); commit at `ROB_DEPTH` 192 is 60,512; table in `doc/physical.rst` | `make synth-<unit>` |
 | place and route | every net routed, no router DRC violation, setup and hold met at WC and BC: the tag pool (3,448 cells, 46%, setup +1,218.4 / +1,651.8 ps, hold +26.8 / +32.9 ps), the scoreboard (4,095 cells, 50%, setup +2,042.0 / +2,279.9 ps, hold +21.2 / +33.9 ps) and `sq_forward` (11,049 cells at its pin-limited 8% target, 11%, setup +69.3 / +915.9 ps, hold +244.8 / +145.0 ps), WC / BC; no other unit placed; table in `doc/physical.rst` | `make pnr-<unit>`, `make pnr-summary` |
@@ -242,15 +242,12 @@ limit of each program are in `doc/performance.rst`.
   `bound_int_mul_no_reserve` expect a queue full of issued rows, which a
   `RESERVE` of 0 taken as 1 prevents, and are listed in `dv/known_issues.txt`.
   `make test-top-bound-small` is outside CI.
-- The engine misses the 3,125 ps clock by 100.4 ps with every unit's ASAP7
-  netlist linked (`make synth-core`, 133 failing endpoints, total negative
-  slack -12,250.5 ps). The path starts at the branch unit's kill checkpoint,
-  leaves the load queue on `entry_killed`, which kills a predicted access in
-  the load pipe, reaches `dc_load_valid`, and ends at the address pins of the
-  sixteen data macros, all driven by one gate (540.8 ps). A predicted access
-  that carries its load's branch mask and a buffered or registered macro
-  address are the next cuts. The figure was measured before the LAP,
-  predict-stage and load-queue changes were merged and was not rerun.
+- In the linked engine netlist of `make synth-core`, each black box of the
+  top is connected at the port widths of its module's default parameters.
+  IQ1 has three ports against a default of two, so its third port, the DIV
+  port, is not connected: its paths are not timed and a divide cannot issue
+  in the gate-level runs. OpenSTA reports 26 such ports, the others on MQ and
+  its VIQ slice, whose 20 rows sit in the low bits of the top's 24-row nets.
 - The registered predictor lookups cost a cycle for a load, store or AMO
   after an issue-queue stall, because the lookup group assumes that rename
   takes the group up to its first control op. This shows as front-end stalls
@@ -269,12 +266,11 @@ limit of each program are in `doc/performance.rst`.
   synthesis (102,784 cells with its ordering check placed apart), and it is
   placed at a reduced depth of 16 entries (38,712 cells). The commit unit is
   over it at `ROB_DEPTH` 192 (60,512 cells).
-- `gate-program` of `make test-gate` fails: the netlist testbench cannot be
-  built. Verilator 5.052 on the linked ASAP7 netlist of the engine
-  (1,362,451 cells) held 10.7 GB after 13 minutes, still verilating, when it
-  was stopped, and Icarus does not compile the top testbench (`inside`
-  expressions, unpacked structs and concurrent assertions). `gate-reset`
-  passes.
+- `gate-program` of `make test-gate` fails: `irq_mem_burst` does not finish
+  on the netlist in the time given. The testbench builds, with each unit of
+  the linked netlist verilated into a library of its own, and the netlist
+  retires 42 to 58 ops a second, so the program's 113,000 ops need 32 to 45
+  minutes against the 1,800 s of `GATE_TIMEOUT`. `gate-reset` passes.
 - Register groups written with a computed value every cycle (the branch masks
   of the load queue and issue queues, the RAT and retirement RAT, the
   scoreboard ready bits, the store-set SSIT valid bits, the reorder buffer's
