@@ -582,10 +582,11 @@ Results of place and route
 ~~~~~~~~~~~~~~~~~~~~~~~~~~
 
 Each unit below was placed by its own ``make pnr-<unit>``, and its line was
-printed by ``make pnr-summary``. The RTL of the scoreboard and ``sq_forward``
-has not changed since they were placed. The tag pool was placed on the RTL of b9f3add, before
-228dc9e made its registers drive ``tag_clear`` and ``tag_misspeculate``, and
-has not been placed since. The die is the placed size in microns, cells
+printed by ``make pnr-summary``. The RTL of ``sq_forward`` and
+``sq_drain_merge`` has not changed since they were placed. The scoreboard was
+placed before its ready and written bits got register enables. The tag pool
+was placed on the RTL of b9f3add, before 228dc9e made its registers drive
+``tag_clear`` and ``tag_misspeculate``. Neither has been placed since. The die is the placed size in microns, cells
 exclude fill and tap cells, and the target is the core utilization that the
 floorplan was sized for. Slacks are in ps.
 
@@ -595,6 +596,7 @@ make target     parameters   die um         cells   target  util  setup WC  setu
 pnr-tag_pool    NUM_TAGS=16  ¹              3,448   45%     46%   +1,218.4  +1,651.8  +26.8    +32.9    0    0
 pnr-scoreboard               37.7 x 37.7    4,095   45%     50%   +2,042.0  +2,279.9  +21.2    +33.9    0    0
 pnr-sq_forward               108.0 x 108.0  11,049  8%      11%   +69.3     +915.9    +244.8   +145.0   0    0
+pnr-sq_drain_merge           107.9 x 107.9  24,321  19%     21%   +121.4    +965.6    +251.2   +147.6   0    0
 ==============  ===========  =============  ======  ======  ====  ========  ========  =======  =======  ===  ========
 
 ¹ The tag pool was placed before ``syn/ooe_pnr_summary.py`` existed. Its
@@ -618,6 +620,11 @@ Every unit in the table passes every sign-off check.
   is a chain of three buffers on one long net.
 * The tag pool took 89 minutes in an earlier run, 68 of them in the
   detailed router, which needed five passes.
+* ``sq_drain_merge`` took 140 minutes on the RTL of fd7de24 with
+  ``SYN_CORES=2``, on a machine with a load average of 11 to 17, 89 of them
+  in the detailed router, and at most 4.7 GB. The router needed five passes
+  (9,248, 1,143, 924 and 10 violations, then none). Its die is sized for its
+  pins, like that of ``sq_forward``.
 
 ``make pnr-viq_mem`` (13,401 cells after synthesis, 920 port bits) is not
 finished. It reached 46% utilization with no global-route overflow, and

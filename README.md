@@ -195,7 +195,7 @@ multiplexer per macro (95ec9b9).
 | engine timing at 3,125 ps (slow corner), every unit's ASAP7 netlist linked | passes: 1,369,412 cells, 104,751 flops, 68 macros, 181,114 um² of cells; worst setup slack +165.4 ps, no failing endpoint, from the multiplier's result to the load queue's predicted-access pick through the top's glue; measured on 95ec9b9, before the register-enable changes, and again with the same figures on c265bab (same RTL). IQ1's DIV port is not connected in the linked netlist, so its paths are not timed (Known issues) | `make synth-core` |
 | unit timing at 3,125 ps (slow corner) | the LAP +352.8 ps (47,958 cells) with its in-flight counts, the front end +174.1 ps (48,268 cells) with the registered predictor lookups, and every other unit meets it in `make synth`. The figures of the load queue (+78.2 ps) and the data cache predate 03e60a9 and 95ec9b9 and other changes of their RTL, those of IQ1, MQ and the front end predate later changes of their own logic, and the others are of the current RTL; the commit of each figure is in `doc/physical.rst` | `make synth-front`, `make synth-lap`, `make synth` |
 | unit sizes after ASAP7 synthesis (cells; the specification places a block whole up to 40,000) | over 40,000 at the default build: the load queue 102,784, the commit unit 48,291, the front end 48,268, the LAP 47,958 and the integer cluster 43,329, none of them placed. The load queue is to be placed at a depth of 16 (38,712). Commit at `ROB_DEPTH` 192 is 60,512. Table, with the commit of each figure, in `doc/physical.rst` | `make synth-<unit>` |
-| place and route | every net routed, no router DRC violation, setup and hold met at WC and BC: the tag pool on the RTL before 228dc9e, which made its registers drive `tag_clear` and `tag_misspeculate` (3,448 cells, 46%, setup +1,218.4 / +1,651.8 ps, hold +26.8 / +32.9 ps), the scoreboard (4,095 cells, 50%, setup +2,042.0 / +2,279.9 ps, hold +21.2 / +33.9 ps) and `sq_forward` (11,049 cells at its pin-limited 8% target, 11%, setup +69.3 / +915.9 ps, hold +244.8 / +145.0 ps), WC / BC; no other unit placed; table in `doc/physical.rst` | `make pnr-<unit>`, `make pnr-summary` |
+| place and route | every net routed, no router DRC violation, setup and hold met at WC and BC: the tag pool on the RTL before 228dc9e, which made its registers drive `tag_clear` and `tag_misspeculate` (3,448 cells, 46%, setup +1,218.4 / +1,651.8 ps, hold +26.8 / +32.9 ps), the scoreboard (4,095 cells, 50%, setup +2,042.0 / +2,279.9 ps, hold +21.2 / +33.9 ps) `sq_forward` (11,049 cells at its pin-limited 8% target, 11%, setup +69.3 / +915.9 ps, hold +244.8 / +145.0 ps) and `sq_drain_merge` (24,321 cells at its pin-limited 19% target, 21%, setup +121.4 / +965.6 ps, hold +251.2 / +147.6 ps), WC / BC; the scoreboard was placed before its register enables; no other unit placed; table in `doc/physical.rst` | `make pnr-<unit>`, `make pnr-summary` |
 | gate-level reset from X | every control output known in the 16 cycles after reset, in Icarus with the platform's cell models, on the linked netlist of c265bab | `make gate-reset` (in `make test-gate`) |
 
 The removal-latency, selective-recovery and replay-energy targets are met on
@@ -273,18 +273,23 @@ limit of each program are in `doc/performance.rst`.
   after an issue-queue stall, because the lookup group assumes that rename
   takes the group up to its first control op. Its cost has no figure from a
   make target.
-- `make pnr` has placed and routed three units from the one configuration
-  and SDC, each with every net routed, no router DRC violation, and setup and
-  hold met at WC and BC: the tag pool, the scoreboard and the store queue's
-  forwarding search (`sq_forward`, +69.3 ps setup at WC). The tag pool was
-  placed on its RTL before 228dc9e, which made its registers drive
-  `tag_clear` and `tag_misspeculate`, and has not been placed since. The
-  other units have not been placed. `viq_mem` was stopped in the detailed
-  router after an hour on two cores. Units with more pins than a die at 45% utilization can
-  hold are placed at a utilization of their own (`PNR_UTILIZATION_<unit>` in
-  `mk/syn.mk`); only `sq_forward` has been run at its value. A parent with
-  black boxes is laid out as its own logic, with each child's instance
-  turned into ports, and no parent has been laid out past its floorplan.
+- `make pnr` has placed and routed four of the 31 units of `syn/units.txt`
+  from the one configuration and SDC, each with every net routed, no router
+  DRC violation, and setup and hold met at WC and BC: the tag pool, the
+  scoreboard and the store queue's forwarding search (`sq_forward`, +69.3 ps
+  setup at WC) and drain merge (`sq_drain_merge`, +121.4 ps). The tag pool
+  was placed on its RTL before 228dc9e, which made its registers drive
+  `tag_clear` and `tag_misspeculate`, and the scoreboard before its ready and
+  written bits got register enables. Neither has been placed since. The
+  other units have not been placed. `viq_mem` was stopped twice in the
+  detailed router, the second time after an hour on two cores; its best
+  figure is the global route's estimate of +910.5 ps setup with no overflow.
+  Units with more pins than a die at 45% utilization can hold are placed at a
+  utilization of their own (`PNR_UTILIZATION_<unit>` in `mk/syn.mk`); only
+  `sq_forward` and `sq_drain_merge` have been run at theirs. A parent with
+  black boxes is laid out as its own logic, with each child's instance turned
+  into ports, and no parent has been laid out past its floorplan. A unit
+  takes one to two and a half hours on two cores.
 - Five units are over the specification's 40,000 cells for a block placed
   whole at the default build: the load queue (102,784 cells with its
   ordering check placed apart), the commit unit (48,291), the front end
