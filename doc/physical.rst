@@ -631,7 +631,10 @@ finished. It reached 46% utilization with no global-route overflow, and
 +910.5 ps of setup and +26.6 ps of hold slack on the global route's
 estimate. Its detailed router had 13,396 violations after the first pass
 and 6,929 at 90% of the second when it was stopped, after 60 minutes in
-all and 45 in the router.
+all and 45 in the router. A second run, with ``SYN_CORES=3``, was lost in its
+detailed router with its build folder, and left no report. Under the rule of
+two attempts a unit, ``viq_mem`` is listed as a miss with the first run's
+figures.
 
 ``make pnr-summary`` runs ``syn/ooe_pnr_summary.py`` on every unit, or on
 the build folders named in ``PNR_SUMMARY``, and ``make pnr-<unit>`` ends
