@@ -1194,32 +1194,10 @@ Results
 -------
 
 Unless the tree column says otherwise, every figure comes from one
-clean-clone ``.ci/run`` (``make ci``) on commit 4d9de79. Later commits
-changed the RTL, the tests and the flow as well as the documents:
-
-- 03e60a9 gives a predicted access its load's branch mask, in the load
-  queue, the load pipe, the load side and top of the load-store unit, the
-  engine top and the load-store unit's checker, connects the new port in
-  the unit testbench and moves mutant M27 with its line;
-- 95ec9b9 gives each data-cache macro its own address multiplexer
-  (``ooe_dcache_data``);
-- a17fa1a adds a branch kill of predicted accesses in flight to the
-  load-store unit testbench;
-- 8956088 makes the test runner take a listed test as an expected failure
-  only in its listed form;
-- c319143 adds the M10 proof to the Makefile and ``dv/mutants/eqy``, and
-  c5f971e moves M10 from the survivors to the equivalent mutants;
-- 076463b drops the engine-timing line from ``dv/known_issues.txt``;
-- 6484e20 adds ``bound_capped_int_wait`` and the
-  ``+bound_expect_capped_wait`` plusargs to the dispatch-bound monitor.
-
-The RTL has not changed since 8dd8524. On a tree with that RTL, ``make lint
-elab test-lsu test-lsu-order test-dcache test-top test-perf`` passed:
-``test-top`` 104 of its 107 programs with the 3 listed failures, ``test-lsu``
-43, ``test-lsu-order`` 32, ``test-dcache`` 6 random and 15 directed runs, and
-``test-perf`` its 10 runs with the listed speedup misses. The rows marked
-6484e20 come from ``make test-top`` on that commit, whose RTL predates
-03e60a9 and 95ec9b9, and ``make ci`` has not been run on it.
+clean-clone ``.ci/run`` (``make ci``) on commit 6844048, whose RTL and tests
+are those of this tree. Later commits changed the documents, the
+gate-level flow (``mk/gate.mk`` and ``dv/scripts/ooe_gate_split.py``, which
+``make ci`` does not use) and the synthesis scripts of the engine timing.
 
 .. list-table::
    :header-rows: 1
@@ -1230,77 +1208,82 @@ elab test-lsu test-lsu-order test-dcache test-top test-perf`` passed:
      - make target
      - tree
    * - whole CI run
-     - 23,842 checks and runs pass, none fail. 23 min 12 s on six cores,
-       63 min 45 s on two cores, each in a clean clone with an empty HOME
+     - 23,853 checks and runs pass, none fail. 51 min 30 s on four cores
+       (test step 3,083 s), TWOCORE_SHORT, each in a clean clone with an
+       empty HOME
      - ``ci``
-     - 4d9de79
+     - 6844048
    * - top-level programs, default build
      - 106 of 109 pass. ``bound_iq1_div_no_reserve``,
        ``bound_int_alu_no_reserve`` and ``bound_int_mul_no_reserve`` fail
-       on their ``+bound_expect`` plusarg and are listed (XFAIL). 1,405 s
-       with two jobs
+       on their ``+bound_expect`` plusarg and are listed (XFAIL)
      - ``test-top``
-     - 6484e20, run alone
+     - 6844048
    * - parameter end points together
      - 14 of 14 (the seven programs of group ``params`` on the all-low and
        the all-high build)
      - ``test-top-params``
-     - 4d9de79
+     - 6844048
    * - removal latency (limit 2 cycles)
-     - worst 1 cycle in every slice of 131 runs
+     - worst 1 cycle in every slice of 133 runs (109 of group ``top``, 14
+       end-point runs, 10 measurement runs)
      - ``test-top``, ``test-top-params``, ``test-perf``
-     - 4d9de79
+     - 6844048
    * - selective recovery
-     - 15,858 misspeculate events, 0 monitor errors, in the same runs
+     - 16,059 misspeculate events, 0 monitor errors, in the same runs
      - same
-     - 4d9de79
+     - 6844048
    * - corner counters
-     - 12 rows reissued by two different tags, 1 interrupt taken with a
+     - 13 rows reissued by two different tags, 1 interrupt taken with a
        reissued row waiting, in the same runs
      - same
-     - 4d9de79
+     - 6844048
    * - dispatch bound (limit 16 cycles)
-     - no wait past the bound in any of the 109 runs.
+     - no wait past the bound in any of the 133 runs.
        ``bound_capped_int_wait`` and ``bound_capped_int_wait_no_reserve``
        each waited in 12 of 54 capped IQ0 episodes, 2 of 6 IQ1 episodes and
        2 of 135 ALU episodes, worst wait 1 cycle in each, with at most 22
        held rows in IQ0 and 21 in IQ1. ``bound_capped_int`` and
        ``bound_capped_int_no_reserve`` reached 31 and 37 capped IQ0, 5 and
        6 IQ1 and 60 and 72 ALU episodes, none of which waited.
-       ``bound_mq_store`` waited in each of its 60 capped MQ episodes,
-       worst 1 cycle
+       ``bound_mq_store`` blocked the memory queue in 60 episodes, worst
+       wait 2 cycles
      - ``test-top``
-     - 6484e20, run alone
+     - 6844048
    * - replayed share of issues (limit 6%)
      - ``perf_replay_pointer_chase`` 0.31%, ``perf_replay_hash`` 0.04%
      - ``test-perf``
-     - 4d9de79
+     - 6844048
    * - ops per cycle, speculation on against off (limit +6%)
-     - met on ``packed_records`` (+20.19%) and ``pool_list`` (+11.12%).
+     - met on ``packed_records`` (+20.19%) and ``pool_list`` (+14.20%).
        Missed on ``array_sum`` (+4.35%), ``two_array`` (+0.01%),
        ``stride`` (-0.00%), ``indirect`` (-0.04%), ``aos`` (-0.21%) and
        ``row_table`` (-2.91%), which are listed
      - ``test-perf``
-     - 4d9de79
+     - 6844048
    * - unit testbenches
-     - front 26, commit 23,317 checks, issue 9, exec 27, LSU 42, LSU
-       ordering 32, data cache 15, VIQ 15 runs, CGT 20, LAP 14, store sets
-       60, governor 72, every one passing
-     - ``test-front``, ``test-commit`` and the other unit targets
-     - 4d9de79
+     - commit 23,317 checks, data cache 6 random and 11 directed runs,
+       exec 27, front 26, LSU 43, LSU ordering 32, LAP 18, CGT 20,
+       governor 72, issue 9, store sets 60, VIQ 15 runs, every one passing
+     - ``test-commit``, ``test-dcache`` and the other unit targets
+     - 6844048
    * - line and branch coverage (goal 90%)
-     - 966 of 967 line points and 1,584 of 1,586 branch points
+     - 983 of 984 line points and 1,608 of 1,610 branch points
      - ``coverage-report``
-     - 4d9de79
+     - 6844048
    * - cover points
-     - 84 of 85 hit. ``recovery_redirect_with_flush`` is listed as
+     - 88 of 89 hit. ``recovery_redirect_with_flush`` is listed as
        unreachable as written
      - ``coverage-report``
-     - 4d9de79
+     - 6844048
    * - mutants
      - 33 rows, 31 killed. M03 and M10 are proved equivalent and not run
      - ``mutants``
-     - 4d9de79
+     - 6844048
+   * - formal
+     - 22 of 22 (14 proofs and 8 Verilator runs)
+     - ``formal``
+     - 6844048
    * - M03 equivalence
      - proved by ``dsec``
      - ``mutant-eqy-m03``
@@ -1308,12 +1291,7 @@ elab test-lsu test-lsu-order test-dcache test-top test-perf`` passed:
    * - M10 equivalence
      - proved, 4 of 4 runs (tag block by k-induction and job sequencer by
        ``equiv_induct``, each at 64 and 4 sets), 83 s
-     - ``mutant-eqy-m10``
-     - data cache as in 4d9de79
-   * - formal
-     - 22 of 22 (14 proofs and 8 Verilator runs)
-     - ``formal``
-     - 4d9de79
+     - 4d9de79, whose tag block and sequencer are those of this tree
    * - replay protocol models
      - 6,866 and 6,964 states, no error, and each of the 13 fault copies
        ends in an error trace
@@ -1351,45 +1329,32 @@ elab test-lsu test-lsu-order test-dcache test-top test-perf`` passed:
      - ``test-top-params-full``
      - run alone on 6c3cf33
 
-The test step of ``make ci`` took 1,380 s of the six-core run, past the
-specification's ten-minute aim for lint, elab and test. The whole run is
-inside the half-hour aim on six cores and not on two.
+
+The test step of ``make ci`` took 3,083 s of the four-core run, past the
+specification's ten-minute aim for lint, elab and test, and the whole run
+is past the half-hour aim on four and on two cores.
 
 What was not run
 ----------------
 
-- On 6484e20, whose dispatch-bound monitor change reaches every engine
-  build, only ``make test-top`` was run. ``make test-perf``,
-  ``make test-top-params``, ``make test-top-bound-small`` and the rest of
-  ``make ci`` were not, so the other figures above are from the trees named.
-- ``make test-flop-hold`` has not been run on this tree. Its figures above
-  are from the tree before the LAP, predict-stage, load-queue and timing
-  changes.
+- ``make test-flop-hold`` has not been run to its end on this tree. Its
+  figures above are from aa26ea2, before the LAP, predict-stage, load-queue,
+  timing and register-enable changes. Its netlist step alone ran on the
+  register-enable changes (Physical build, Flop hold).
 - ``gate-program`` of ``make test-gate`` fails. Its testbench builds, with
   each unit of the linked netlist verilated into a library of its own, but
   ``irq_mem_burst`` retires 42 to 58 ops a second on the netlist and did not
   finish within the 1,200 s of ``make test-gate GATE_TIMEOUT=1200``. The
-  linked netlist cannot issue a divide (Physical build, Black-box port
-  widths).
+  linked netlist of c265bab cannot issue a divide (Physical build,
+  Black-box port widths).
 - ``gate-reset`` passed on the netlist that ``make synth-core`` linked on
   c265bab, whose RTL predates the register-enable and LAP-training
   changes.
-- ``make model`` and ``make model-faults`` were not run again for this
-  release. The models have not changed since their figures were taken.
-- The power assertions of the VIQ, bypass and register-file checkers and
-  their four cover points were added after the CI run above. They have
-  passed ``make test-top`` (104 of 107 programs, the three listed
-  ``no_reserve`` programs failing as expected), ``make test-viq`` (15 runs),
-  ``make test-issue`` (9 runs) and ``make test-top-params`` (14 of 14),
-  and the VIQ checker has passed the formal harness simulation
-  (``build/formal/viq.sim``). The proofs of ``make formal``, which do not
-  read the bound checkers, and ``make coverage`` were not run. A coverage
-  run of the ``viq`` and ``issue`` sets alone (``make test-coverage`` and
-  ``make coverage-report`` with ``COVERAGE_SETS="viq issue"``, one VIQ
-  configuration of 24 rows and 16 tags, one issue-queue configuration and
-  both operand-path seeds) hit ``viq_clear_past_invalid_row`` 8,177 times,
-  ``viq_broadcast_past_idle_row`` 19,547, ``bypass_read_held_with_source``
-  31,585 and ``bypass_result_past_idle_port`` 1,080.
+- ``make model`` and ``make model-faults`` were not run again. The models
+  have not changed since their figures were taken.
+- ``make mutant-eqy-m10`` was not run again. The tag block and the job
+  sequencer that it proves (``ooe_dcache_tags`` and ``ooe_dcache_ctrl``)
+  have not changed since 4d9de79.
 
 Not covered
 -----------

@@ -162,38 +162,36 @@ tree, never to the product.
 
 ## Measured results
 
-The RTL has not changed since 8dd8524. A figure taken on another tree names
-its commit. 4d9de79 and 6c3cf33 have the same RTL, which predates the
-predicted access's branch mask (03e60a9) and the data array's address
-multiplexer per macro (95ec9b9).
+Unless a row names another commit, the figures come from one clean-clone
+`.ci/run` (`make ci`) on 6844048, whose RTL and tests are those of this tree.
 
 | result | figure | measured by |
 |---|---|---|
-| top-level programs, default build, all speculation on | on 6484e20, 106 of the 109 programs of group `top` pass, each checked against the ISA model and, where marked, Spike; the 3 others are the listed dispatch-bound programs below. On the current RTL (8dd8524, before the two newest programs), 104 of 107 pass with the same 3 listed | `make test-top` |
-| removal latency (limit 2 cycles) | worst 1 cycle in every slice of every program of the default and end-point builds, on 4d9de79 (131 runs: the 107 programs of group `top` then, 14 end-point runs and 10 measurement runs) | VIQ monitors in `make test-top`, `make test-top-params`, `make test-perf` |
-| selective recovery | every one of 15,858 misspeculate events reissued exactly the issued rows holding the tag, 0 monitor errors, in the same 131 runs on 4d9de79 | VIQ monitors, same targets |
-| rows invalidated by two different tags | 12 rows; 1 interrupt taken with reissued rows waiting, in the same runs on 4d9de79 | VIQ corner counters, same targets |
-| 16-cycle dispatch bound | no wait past the bound in any program. At the default build (6484e20), `bound_capped_int` and its `_no_reserve` run reach 31 and 37 capped IQ0 episodes, 5 and 6 capped IQ1 episodes and 60 and 72 ALU ops that find both integer queues in the capped state, and none of them waits; `bound_capped_int_wait` and its `_no_reserve` run hold up to 22 rows of IQ0 and 21 of IQ1, fill the rows left with ops that issue in one cycle, and an ALU op, a multiply and a divide then wait (2 of 135, 12 of 54 and 2 of 6 capped episodes waited, worst wait 1 cycle each); `bound_mq_store` waits in each of its 60 capped episodes, worst wait 1 cycle. At `INT_IQ_DEPTH` 16 with `NUM_TAGS` 8 (6c3cf33), the two `bound_capped_int` runs reach 28 and 42 capped IQ0, 5 and 5 IQ1 and 59 and 60 ALU episodes, worst wait 1 cycle, and `bound_mq_store` 60 episodes, worst wait 2 cycles. Before a `RESERVE` of 0 was taken as 1, `bound_iq0_pairs_no_reserve` waited 168 cycles | dispatch-bound monitor in `make test-top` and `make test-top-bound-small` |
-| replayed share of issues, governor on (limit 6%) | `perf_replay_pointer_chase` 0.31%, `perf_replay_hash` 0.04%, on 4d9de79 | `make test-perf` |
-| committed ops per cycle, speculation on / off by `mspecctl` (limit +6%) | `packed_records` 0.889 / 0.740 (+20.19%) and `pool_list` 1.249 / 1.094 (+14.20%, on 199717c; the other programs unchanged there), met; `array_sum` 2.554 / 2.448 (+4.35%), `two_array` 2.093 / 2.093 (+0.01%), `stride` 1.237 / 1.237 (-0.00%), `indirect` 2.567 / 2.569 (-0.04%), `aos` 1.475 / 1.478 (-0.21%), `row_table` 1.720 / 1.771 (-2.91%), missed | `make test-perf` |
+| top-level programs, default build, all speculation on | 106 of the 109 programs of group `top` pass, each checked against the ISA model and, where marked, Spike; the 3 others are the listed dispatch-bound programs below | `make test-top` |
+| removal latency (limit 2 cycles) | worst 1 cycle in every slice of 133 runs (the 109 programs of group `top`, 14 end-point runs and 10 measurement runs) | VIQ monitors in `make test-top`, `make test-top-params`, `make test-perf` |
+| selective recovery | every one of 16,059 misspeculate events reissued exactly the issued rows holding the tag, 0 monitor errors, in the same 133 runs | VIQ monitors, same targets |
+| rows invalidated by two different tags | 13 rows; 1 interrupt taken with reissued rows waiting, in the same runs | VIQ corner counters, same targets |
+| 16-cycle dispatch bound | no wait past the bound in any run. `bound_capped_int` and its `_no_reserve` run reach 31 and 37 capped IQ0 episodes, 5 and 6 capped IQ1 episodes and 60 and 72 ALU ops that find both integer queues in the capped state, and none of them waits. `bound_capped_int_wait` and its `_no_reserve` run hold up to 22 rows of IQ0 and 21 of IQ1, fill the rows left with ops that issue in one cycle, and an ALU op, a multiply and a divide then wait (2 of 135, 12 of 54 and 2 of 6 capped episodes waited, worst wait 1 cycle each). `bound_mq_store` blocks the memory queue in 60 episodes, worst wait 2 cycles. At `INT_IQ_DEPTH` 16 with `NUM_TAGS` 8 (6c3cf33), the two `bound_capped_int` runs reach 28 and 42 capped IQ0, 5 and 5 IQ1 and 59 and 60 ALU episodes, worst wait 1 cycle, and `bound_mq_store` 60 episodes, worst wait 2 cycles. Before a `RESERVE` of 0 was taken as 1, `bound_iq0_pairs_no_reserve` waited 168 cycles | dispatch-bound monitor in `make test-top` and `make test-top-bound-small` |
+| replayed share of issues, governor on (limit 6%) | `perf_replay_pointer_chase` 0.31%, `perf_replay_hash` 0.04% | `make test-perf` |
+| committed ops per cycle, speculation on / off by `mspecctl` (limit +6%) | `packed_records` 0.889 / 0.740 (+20.19%) and `pool_list` 1.249 / 1.094 (+14.20%), met; `array_sum` 2.554 / 2.448 (+4.35%), `two_array` 2.093 / 2.093 (+0.01%), `stride` 1.237 / 1.237 (-0.00%), `indirect` 2.568 / 2.569 (-0.04%), `aos` 1.475 / 1.478 (-0.21%), `row_table` 1.720 / 1.771 (-2.91%), missed | `make test-perf` |
 | flops holding with their enable low (limit 90%) | WFI 100.0%, stalled on a miss 98.7%, of 575,681 flop and memory bits, on aa26ea2, before the LAP, predict-stage, load-queue, timing and register-enable changes | `make test-flop-hold` (outside CI) |
 | ISA model against Spike | on 6c3cf33, 96 of the 96 programs that group `model` then held pass, 76 compared line by line. The group now holds 97 | `make dv-model-selftest` (outside CI) |
 | long random programs | 9 of 9 pass on 6c3cf33, 1,576,952 retired ops compared with Spike in seven of them, worst removal latency 1 cycle | `make test-long` (outside CI) |
-| unit tests | on 4d9de79, front 26, commit 23,317 checks over three ROB depths, issue queue 9 and integer cluster 27 pass. On the current RTL (8dd8524), LSU 43, LSU ordering 32 and data cache 6 random and 15 directed runs pass | `make test-front` and the other `test-*` targets |
-| VIQ and tag pool against their reference model | 15 of 15 runs pass (five sizes from 16 to 32 rows and 8 to 32 tags), on 4d9de79 | `make test-viq` |
-| collapsed graph table and load-address predictor against their models | 20 of 20 on 4d9de79 and 18 of 18 on 199717c pass; the predictor's constant-stride accuracy is 98.8% and 99.2% with quiet lookups and 96.3% and 95.9% with saturated lookups (two seeds) | `make test-cgt`, `make test-lap` |
-| store-set predictor and governor against their models | 60 of 60 and 72 of 72 pass, on 4d9de79 | `make test-store-set`, `make test-governor` |
-| top-level programs at parameter end points | 14 of 14 pass on 4d9de79, the seven programs of group `params` on the all-low and the all-high build | `make test-top-params` (in `.ci/run`) |
+| unit tests | commit 23,317 checks over three ROB depths, data cache 6 random and 11 directed runs, integer cluster 27, front 26, LSU 43, LSU ordering 32, issue queue 9, all pass | `make test-commit`, `make test-dcache` and the other `test-*` targets |
+| VIQ and tag pool against their reference model | 15 of 15 runs pass (five sizes from 16 to 32 rows and 8 to 32 tags) | `make test-viq` |
+| collapsed graph table and load-address predictor against their models | 20 of 20 and 18 of 18 pass; the predictor's constant-stride accuracy is 98.8% and 99.2% with quiet lookups and 96.3% and 95.9% with saturated lookups (two seeds, `make test-lap` on 199717c) | `make test-cgt`, `make test-lap` |
+| store-set predictor and governor against their models | 60 of 60 and 72 of 72 pass | `make test-store-set`, `make test-governor` |
+| top-level programs at parameter end points | 14 of 14 pass, the seven programs of group `params` on the all-low and the all-high build | `make test-top-params` (in `.ci/run`) |
 | top-level programs at each end point alone | 150 of 150 pass on 6c3cf33, the fifteen programs of groups `params` and `params-full` at each of the ten end points | `make test-top-params-full` (outside CI) |
-| whole CI run in a clean clone, empty HOME, six cores (`taskset -c 2-7`, `OOE_JOBS=6`) | passes on 4d9de79 in 23 min 12 s (test with coverage 1,380 s, mutants 611 s, formal 558 s, lint 192 s, elab 169 s, coverage report 5 s, side by side); 23,842 checks and runs pass, none fail. Run while the two-core run below used cores 0 and 1 | `.ci/run` (`make ci`) |
-| whole CI run in a clean clone, empty HOME, two cores (`taskset -c 0,1`, `OOE_JOBS=2`) | passes on 4d9de79 in 63 min 45 s (test with coverage 3,816 s, mutants 1,702 s, formal 433 s, lint 77 s, elab 66 s, coverage report 3 s); 23,842 checks and runs pass, none fail. Run on cores 0 and 1 while the six-core run used the other six for its first 23 minutes | `.ci/run` (`make ci`) |
-| RTL coverage (goal 90%) | 966 of 967 line points (99.9%) and 1,584 of 1,586 branch points (99.9%) over every test set of `make test`, on 4d9de79; Verilator's line points are blocks, so the line figure overstates statement coverage; the checkers and the register-file slices are built without counters by `dv/coverage/ooe_coverage.vlt`, and the other exclusion is in `dv/coverage/exclusions.txt`, each with its reason | `make coverage-report` in `make ci` |
-| test-plan cover points | 84 of 85 hit on 4d9de79, the other listed in `dv/coverage/cover_known.txt` | `make coverage-report` in `make ci` |
-| mutants | on 4d9de79, 33 rows over every unit but the store-set predictor, the governor and the tag pool, which have none: 31 killed, each on the narrowest test that kills it after that test passed unmutated; M03 proved equivalent by dsec (`make mutant-eqy-m03`); M10 proved equivalent by k-induction and an equivalence check (`make mutant-eqy-m10`). M02 (reorder buffer), M11 (MSHR file), M24 (load pipe), M36 and M37 (tag pool) left the table because their lines are gone | `make mutants` |
-| formal proofs | 22 of 22 on 4d9de79: issue queue (4 and 6 rows), MSHRs and a VIQ slice of 4 rows with 4 tags by abc pdr; the load-queue ordering check by k-induction at 3 and 4 loads with 4 stores; rename by k-induction at 4 architectural registers with 2 checkpoints and at 2 with 3, with covers of nested kills, and at the formal size every property for one cycle and the checkpoint bookkeeping for five | `make formal` |
+| whole CI run in a clean clone, empty HOME, four cores (`taskset -c 2-5`, `OOE_JOBS=4`) | passes in 51 min 30 s (test with coverage 3,083 s, mutants 1,392 s, formal 946 s, lint 293 s, elab 197 s, coverage report 7 s, side by side); 23,853 checks and runs pass, none fail. Run while the two-core run below used cores 0 and 1 and a layout and a synthesis job used cores 6 and 7 | `.ci/run` (`make ci`) |
+TWOCORE
+| RTL coverage (goal 90%) | 983 of 984 line points (99.9%) and 1,608 of 1,610 branch points (99.9%) over every test set of `make test`; Verilator's line points are blocks, so the line figure overstates statement coverage; the checkers and the register-file slices are built without counters by `dv/coverage/ooe_coverage.vlt`, and the other exclusion is in `dv/coverage/exclusions.txt`, each with its reason | `make coverage-report` in `make ci` |
+| test-plan cover points | 88 of 89 hit, the other listed in `dv/coverage/cover_known.txt` | `make coverage-report` in `make ci` |
+| mutants | 33 rows over every unit but the store-set predictor, the governor and the tag pool, which have none: 31 killed, each on the narrowest test that kills it after that test passed unmutated; M03 proved equivalent by dsec (`make mutant-eqy-m03`); M10 proved equivalent by k-induction and an equivalence check (`make mutant-eqy-m10`). M02 (reorder buffer), M11 (MSHR file), M24 (load pipe), M36 and M37 (tag pool) left the table because their lines are gone | `make mutants` |
+| formal proofs | 22 of 22: issue queue (4 and 6 rows), MSHRs and a VIQ slice of 4 rows with 4 tags by abc pdr; the load-queue ordering check by k-induction at 3 and 4 loads with 4 stores; rename by k-induction at 4 architectural registers with 2 checkpoints and at 2 with 3, with covers of nested kills, and at the formal size every property for one cycle and the checkpoint bookkeeping for five | `make formal` |
 | replay protocol | messages model 6,866 states, pipeline model 6,964 states, no error; each review fix removed gives an error trace; models unchanged since 4d9de79 | `make model`, `make model-faults` |
 | engine timing at 3,125 ps (slow corner), every unit's ASAP7 netlist linked | passes: 1,369,412 cells, 104,751 flops, 68 macros, 181,114 um² of cells; worst setup slack +165.4 ps, no failing endpoint, from the multiplier's result to the load queue's predicted-access pick through the top's glue; measured on 95ec9b9, before the register-enable changes, and again with the same figures on c265bab (same RTL). IQ1's DIV port is not connected in the linked netlist, so its paths are not timed (Known issues) | `make synth-core` |
-| unit timing at 3,125 ps (slow corner) | the LAP +352.8 ps (47,958 cells) with its in-flight counts, the front end +174.1 ps (48,268 cells) with the registered predictor lookups, and every other unit meets it in `make synth`. The figures of the load queue (+78.2 ps) and the data cache predate 03e60a9 and 95ec9b9 and other changes of their RTL, those of IQ1, MQ and the front end predate later changes of their own logic, and the others are of the current RTL; the commit of each figure is in `doc/physical.rst` | `make synth-front`, `make synth-lap`, `make synth` |
+| unit timing at 3,125 ps (slow corner) | every unit meets it, the LAP with +352.8 ps (47,958 cells) and the front end with +174.1 ps (48,268 cells) the closest; each figure is of the commit that `doc/physical.rst` gives for it, and none is of the register-enable and LAP-training changes of this tree | `make synth-<unit>`, `make synth` |
 | unit sizes after ASAP7 synthesis (cells; the specification places a block whole up to 40,000) | over 40,000 at the default build: the load queue 102,784, the commit unit 48,291, the front end 48,268, the LAP 47,958 and the integer cluster 43,329, none of them placed. The load queue is to be placed at a depth of 16 (38,712). Commit at `ROB_DEPTH` 192 is 60,512. Table, with the commit of each figure, in `doc/physical.rst` | `make synth-<unit>` |
 | place and route | every net routed, no router DRC violation, setup and hold met at WC and BC: the tag pool on the RTL before 228dc9e, which made its registers drive `tag_clear` and `tag_misspeculate` (3,448 cells, 46%, setup +1,218.4 / +1,651.8 ps, hold +26.8 / +32.9 ps), the scoreboard (4,095 cells, 50%, setup +2,042.0 / +2,279.9 ps, hold +21.2 / +33.9 ps) `sq_forward` (11,049 cells at its pin-limited 8% target, 11%, setup +69.3 / +915.9 ps, hold +244.8 / +145.0 ps) and `sq_drain_merge` (24,321 cells at its pin-limited 19% target, 21%, setup +121.4 / +965.6 ps, hold +251.2 / +147.6 ps), WC / BC; the scoreboard was placed before its register enables; no other unit placed; table in `doc/physical.rst` | `make pnr-<unit>`, `make pnr-summary` |
 | gate-level reset from X | every control output known in the 16 cycles after reset, in Icarus with the platform's cell models, on the linked netlist of c265bab | `make gate-reset` (in `make test-gate`) |
@@ -346,9 +344,11 @@ limit of each program are in `doc/performance.rst`.
   and no directed RTL test, and only a fault run of the pipeline model shows
   it.
 - `make ci` misses the specification's ten-minute aim for lint, elab and
-  test: its test step, which is `make test` with coverage, took 1,380 s on
-  six cores. The whole run took 23 min 12 s there, inside the half-hour
-  aim.
+  test and its half-hour aim for the whole run: on four cores, sharing the
+  machine with the two-core run and a layout, its test step, which is
+  `make test` with coverage, took 3,083 s and the whole run 51 min 30 s. On
+  six cores with the machine less loaded (4d9de79) the whole run took
+  23 min 12 s.
 - The power gates of VIQ rows, register-file reads and bypass muxes are
   asserted on register enables and on the execute-stage bypass. The
   register-read bypass compares of an idle port still match the result
