@@ -1287,7 +1287,7 @@ gate-level flow (``mk/gate.mk`` and ``dv/scripts/ooe_gate_split.py``, which
    * - M03 equivalence
      - proved by ``dsec``
      - ``mutant-eqy-m03``
-     - reorder buffer as in 4d9de79
+     - run alone on 8a02570
    * - M10 equivalence
      - proved, 4 of 4 runs (tag block by k-induction and job sequencer by
        ``equiv_induct``, each at 64 and 4 sets), 83 s
@@ -1304,9 +1304,9 @@ gate-level flow (``mk/gate.mk`` and ``dv/scripts/ooe_gate_split.py``, which
      - ``test-flop-hold``
      - run alone, before the LAP, predict-stage, load-queue and timing changes
    * - ISA model against Spike
-     - 96 of 96 programs pass, 76 of them compared with Spike line by line
+     - 97 of 97 programs pass, 77 of them compared with Spike line by line
      - ``dv-model-selftest``
-     - run alone on 6c3cf33 (the RTL of 4d9de79)
+     - run alone on 8a02570
    * - long random programs
      - 9 of 9 pass (745 CPU seconds in all). The seven runs compared with
        Spike matched 1,576,952 retired ops, and the worst removal latency was

@@ -175,7 +175,7 @@ Unless a row names another commit, the figures come from one clean-clone
 | replayed share of issues, governor on (limit 6%) | `perf_replay_pointer_chase` 0.31%, `perf_replay_hash` 0.04% | `make test-perf` |
 | committed ops per cycle, speculation on / off by `mspecctl` (limit +6%) | `packed_records` 0.889 / 0.740 (+20.19%) and `pool_list` 1.249 / 1.094 (+14.20%), met; `array_sum` 2.554 / 2.448 (+4.35%), `two_array` 2.093 / 2.093 (+0.01%), `stride` 1.237 / 1.237 (-0.00%), `indirect` 2.568 / 2.569 (-0.04%), `aos` 1.475 / 1.478 (-0.21%), `row_table` 1.720 / 1.771 (-2.91%), missed | `make test-perf` |
 | flops holding with their enable low (limit 90%) | WFI 100.0%, stalled on a miss 98.7%, of 575,681 flop and memory bits, on aa26ea2, before the LAP, predict-stage, load-queue, timing and register-enable changes | `make test-flop-hold` (outside CI) |
-| ISA model against Spike | on 6c3cf33, 96 of the 96 programs that group `model` then held pass, 76 compared line by line. The group now holds 97 | `make dv-model-selftest` (outside CI) |
+| ISA model against Spike | 97 of 97 programs of group `model` pass, 77 compared line by line (run alone on 8a02570, whose programs and model are those of this tree) | `make dv-model-selftest` (outside CI) |
 | long random programs | 9 of 9 pass on 6c3cf33, 1,576,952 retired ops compared with Spike in seven of them, worst removal latency 1 cycle | `make test-long` (outside CI) |
 | unit tests | commit 23,317 checks over three ROB depths, data cache 6 random and 11 directed runs, integer cluster 27, front 26, LSU 43, LSU ordering 32, issue queue 9, all pass | `make test-commit`, `make test-dcache` and the other `test-*` targets |
 | VIQ and tag pool against their reference model | 15 of 15 runs pass (five sizes from 16 to 32 rows and 8 to 32 tags) | `make test-viq` |
