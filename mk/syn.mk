@@ -111,10 +111,19 @@ STA ?= sta
 # look at the paths between the units that have one. Such a run always fails.
 SYN_CORE_PARTIAL ?= 0
 
+# TOP BLACK BOXES
+# A black box of slang takes the port widths of its module's default
+# parameters, whatever its instance sets. The top is therefore read by Yosys's
+# own front end, whose hierarchy pass derives a module for each parameter set,
+# and syn/ooe_core_boxes.tcl turns the units' modules into black boxes. The
+# top's checkpoint is removed first, because the flow does not track that script.
+SYN_CORE_CHECKPOINT := $(SYN_CORE)/results/asap7/core/base/1_1_yosys_canonicalize.rtlil
+
 synth-core:
 	@mkdir -p $(SYN_CORE)
-	@rm -f $(SYN_CORE_LINKED) $(SYN_CORE_MAP) $(SYN_CORE)/sta.rpt
-	$(call syn_flow,core,ooe_core,rtl/ooe_core.f,,$(SYN_CORE_BOXES)) $(SYN_CORE_NETLIST:$(SYN_CORE)/%=%) \
+	@rm -f $(SYN_CORE_LINKED) $(SYN_CORE_MAP) $(SYN_CORE)/sta.rpt $(SYN_CORE_CHECKPOINT)
+	$(call syn_flow,core,ooe_core,rtl/ooe_core.f,,) SYNTH_HDL_FRONTEND= \
+	  SYNTH_CANONICALIZE_TCL=$(CURDIR)/syn/ooe_core_boxes.tcl OOE_BOXES="$(SYN_CORE_BOXES)" $(SYN_CORE_NETLIST:$(SYN_CORE)/%=%) \
 	  > $(SYN_BUILD)/core.synth.log 2>&1 || { tail -n 30 $(SYN_BUILD)/core.synth.log; echo "synth-core: FAIL, no top netlist"; exit 1; }
 	python3 syn/ooe_link_units.py --units syn/units.txt --build $(SYN_BUILD) --top $(SYN_CORE_NETLIST) \
 	  --skip $(SYN_ONLY_UNITS) --out $(SYN_CORE_LINKED) --map $(SYN_CORE_MAP) \

@@ -4,7 +4,7 @@ import re
 import sys
 
 MODULE_RE = re.compile(r"^module\s+(\\\S+|[A-Za-z_][\w$]*)", re.M)
-INSTANCE_RE = re.compile(r"^([ \t]*)([A-Za-z_][\w$]*)\s+#\(", re.M)
+INSTANCE_RE = re.compile(r"^([ \t]*)(?:([A-Za-z_][\w$]*)\s+#\(|\\\$paramod\\(\S+))", re.M)
 NUMBER_RE = re.compile(r"^(\d+)?'(s?)([bdhBDH])([0-9a-fA-F_]+)$")
 BASES = {"b": 2, "d": 10, "h": 16}
 
@@ -77,19 +77,27 @@ def rewrite(text, units, shared, where, instances):
     out = []
     position = 0
     for match in INSTANCE_RE.finditer(text):
-        module = match.group(2)
-        if match.start() < position or module == "module":
+        if match.start() < position or match.group(2) == "module":
             continue
-        end = closing(text, match.end() - 1)
-        unit = resolve(module, parameters_of(text[match.end():end]), units, where)
+        if match.group(2):
+            module = match.group(2)
+            end = closing(text, match.end() - 1) + 1
+            params = parameters_of(text[match.end():end - 1])
+        else:
+            module, *pairs = match.group(3).split("\\")
+            end = match.end()
+            params = {name: value_of(value) for name, value in (pair.split("=", 1) for pair in pairs)}
+        unit = resolve(module, params, units, where)
+        if unit is None and match.group(3):
+            fail(f"{where}: black box {module} is not the top of any unit")
         if unit is None:
             continue
         name = f"ooe_{unit['name']}" if module in shared else module
-        instance = text[end + 1:].split(None, 1)[0]
+        instance = text[end:].split(None, 1)[0]
         instances.append((where, instance, unit["name"]))
         out.append(text[position:match.start()])
         out.append(f"{match.group(1)}{name}")
-        position = end + 1
+        position = end
     out.append(text[position:])
     return "".join(out)
 
