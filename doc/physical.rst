@@ -270,14 +270,24 @@ synth-core`` times the engine from the units' own netlists:
   keeps the glue: the top's own logic, the load and store pipes and the
   atomics of the load-store unit, the bypass network, the register-file
   wrapper, the sleep control and the engine clock gate.
+* Each black box has the port widths of its own instance's parameters
+  (section Black-box port widths). The top is read by Yosys's own front end
+  rather than slang, and its hierarchy pass derives a module for every
+  parameter set. ``syn/ooe_core_boxes.tcl`` runs in the flow's first Yosys
+  step (``SYNTH_CANONICALIZE_TCL``), turns every derived module of a unit
+  into a black box, and names it with its parameter values
+  (``$paramod\ooe_issue_queue\DEPTH=24\NUM_PORTS=3\NUM_TAGS=16\TAG_W=4``).
+  The units themselves are still read by slang.
 * ``syn/ooe_link_units.py`` joins the top's netlist and the netlist of every
   unit (``1_2_yosys.v``) into one file. Each unit is synthesized with its
   own parameters, so a module that several units share (the issue-queue
   parts and the VIQ) is written under the same name by each of them. Such a
   unit's module is renamed ``ooe_<unit>``, and every black-box instance is
-  pointed at the unit whose parameters in ``syn/units.txt`` it carries. An
-  instance that matches no unit or more than one, or a missing netlist,
-  fails the run.
+  pointed at the unit whose parameters in ``syn/units.txt`` it carries. The
+  parameters are read from the black box's name in the top and from the
+  instance's parameter list in a unit. A black box of the top that is no
+  unit's top module, an instance that matches no unit or more than one, and
+  a missing netlist each fail the run.
 * OpenSTA reads the slow-corner Liberty views of the cells and the macros,
   links ``ooe_core`` with no black box allowed, and reads
   ``syn/ooe_constraints.sdc`` with ``OOE_PRE_PLACEMENT=1``
@@ -305,37 +315,35 @@ Two options are meant for a slow machine:
 Results of the engine timing
 ~~~~~~~~~~~~~~~~~~~~~~~~~~~~
 
-``make synth-core`` on the default build, with every unit linked, measured
-the figures below. The target passes, with no negative setup slack at the
-slow corner.
+``make synth-core`` on the default build, with every unit linked and every
+black box at its instance's parameters, measured the figures below on
+commit 226c23e. The units' netlists were those of section Results after
+synthesis, and only the top was synthesized again. The target printed
+``synth-core: pass, worst setup slack 106.0 ps``.
 
 =========================  =================
 figure                     engine
 =========================  =================
-cells                      1,369,412
-flops                      104,751
+cells                      1,372,022
+flops                      105,070
 macros                     68
-cell area                  181,114 um²
-worst setup slack          +165.4 ps
+cell area                  181,488 um²
+worst setup slack          +106.0 ps
 total negative slack       0.0 ps
 failing endpoints          0
 =========================  =================
 
-The top's own netlist, with every unit black-boxed, has 25,854 cells. The
-sixteen register-file slices are 445,648 of the cells above. A second run
-from a fresh synthesis of every unit (``SYN_NETLIST_ONLY=1``,
-``SYN_CORES=1``) gave the same figures. Note that IQ1's DIV port is not
-connected in the linked netlist, so its paths are not in them (section
-Black-box port widths).
-
-No pair of owners fails. The five closest pairs are these:
+The top's own netlist has 28,464 cells in the flow's statistics, its 30
+unit instances included. The sixteen register-file slices are 445,648 of
+the cells above. No pair of owners fails. The five closest pairs
+are these:
 
 =======  ==================================  ==================================  ===================================
 slack    start                               end                                 route
 =======  ==================================  ==================================  ===================================
-+165.4   ``u_multiplier.out_present`` in     predicted-access pick in the load   the top's glue
++106.0   ``u_multiplier.out_present`` in     predicted-access pick in the load   the top's glue
          ``u_int_cluster``                   queue (``u_access_pick.pick_idx``)
-+214.8   store-queue ``tail_reg``            ``tag_misspeculate`` in the tag     the top's glue and MQ's VIQ
++185.3   store-queue ``tail_reg``            ``tag_misspeculate`` in the tag     the top's glue and MQ's VIQ
                                              pool
 +266.0   load-queue ``head_reg``             LAP record stride in the front end  port to port
 +371.0   LAP ``predict_key_reg``             CGT checkpoint copy                 within the front end, through the
@@ -343,14 +351,31 @@ slack    start                               end                                
 +385.7   load-queue ``head_reg``             reorder-buffer ``head_valid``       through the front end
 =======  ==================================  ==================================  ===================================
 
-The glue cells of the worst path have no net names in the report. Their
-types (a compare, an adder carry chain and two wide ORs) fit the bypass of
-the load's base operand, the address add and its range check, from where
-the load pipe's source select reaches the load queue's next access pick
-through ``access_take``. That reading was not traced net by net.
+The 5,000 worst endpoints give nine pairs of owners, one more than before.
+The new pair runs from the integer cluster to the data cache through the
+glue (+403.7 ps).
+
+The worst path starts and ends where it did before the black boxes were
+changed, and its cells in the integer cluster and the load queue are the
+same. Only its glue differs, because the top is now read by Yosys's own
+front end. From the integer cluster's output pin to the first cell of the
+load queue it takes 1,477.0 ps, against 1,401.9 ps before. The glue cells
+have no net names in the report. Their types (a compare, an adder carry
+chain and wide ORs) fit the bypass of the load's base operand, the address
+add and its range check, from where the load pipe's source select reaches
+the load queue's next access pick through ``access_take``. That reading was
+not traced net by net.
 
 Earlier runs
 ~~~~~~~~~~~~
+
+Before the change of section Black-box port widths, with the top read by
+slang, ``make synth-core`` measured 1,369,412 cells, 104,751 flops, 68
+macros, 181,114 um² and a worst setup slack of +165.4 ps, with no failing
+endpoint, on the same unit netlists. The top's netlist had 25,854 cells.
+A second run from a fresh synthesis of every unit (``SYN_NETLIST_ONLY=1``,
+``SYN_CORES=1``) gave the same figures. IQ1's DIV port was not connected
+in that netlist, so its paths were not among them.
 
 The first ``make synth-core`` run measured a worst setup slack of -629.8 ps,
 a total negative slack of -1,075,947.8 ps and four failing pairs. Its worst
@@ -725,30 +750,62 @@ shared with other jobs (load average 13 to 22 on eight cores):
 Black-box port widths
 ~~~~~~~~~~~~~~~~~~~~~
 
-The top is synthesized with its units black-boxed (section Engine timing).
-In the top's netlist each black-box instance is connected at the port
-widths of its module's default parameters, whatever parameters the instance
-sets. Two instances differ from those defaults, and OpenSTA reports 26
-ports whose width differs from the top's net that they are linked to:
+The top is synthesized with its units black-boxed (section Engine timing),
+and each black box must have the port widths of its own instance's
+parameters. Two instances differ from their module's defaults:
 
-* IQ1 (``u_iq1``, ``NUM_PORTS`` 3 against a default of 2). The top keeps
-  only the first two of its issue and select ports, so the third port, which
-  is the DIV port (``issue_valid[4]``), is not connected in the linked
-  netlist. That port's paths are not timed, and a divide cannot issue in the
-  gate-level runs.
+* IQ1 (``u_iq1``, ``NUM_PORTS`` 3 against a default of 2), whose third port
+  is the DIV port (``issue_valid[4]`` of the top);
 * MQ and its VIQ slice (``u_mq``, ``u_mq_viq``, ``DEPTH`` 20 against a
-  default of 24). The top's row nets are four rows wider than the ports. The
-  unit reads the low bits, which carry the 20 rows, so nothing is lost.
+  default of 24).
 
-``irq_mem_burst`` contains no divide. The top must be synthesized with each
-black box at its instance's parameters before the linked netlist is the
-whole engine.
+Slang imports a black box at its module's default parameters, whatever the
+instance sets. The earlier runs read the top that way, so the linked
+netlist kept only the first two of IQ1's issue and select ports, and MQ's
+row nets were four rows wider than its ports. OpenSTA reported 26 ports
+whose width differed from the net that they were linked to. The DIV port's
+paths were not timed, and a divide could not issue in the gate-level runs.
+
+The top is now read by Yosys's own front end, and its black boxes are made
+after the hierarchy pass from the modules that it derives
+(``syn/ooe_core_boxes.tcl``). The units are still read by slang, and their
+netlists were not synthesized again. In the run of section Results of the
+engine timing, OpenSTA reports no port whose width differs from its net.
+The top's netlist connects ``issue_valid[4:2]`` to IQ1's three issue ports,
+and the unit map that the link step writes is the same as before.
+
+IQ1's third port is now timed. We took the worst path through each pin
+group of that port with ``report_checks -through`` on the linked netlist of
+that run, in OpenSTA with the same libraries and constraints. This query is
+not part of a make target.
+
+==============================  ==========  ==================================================================
+pins of IQ1's third port        slack (ps)  worst path
+==============================  ==========  ==================================================================
+``select_inhibit[2]``           +570.3      ``u_retire.flush_valid`` in the commit unit, through the
+                                            integer cluster, the glue, IQ1's matrix and the glue
+                                            again, to ``u_csr.predicted_count_reg`` in the commit unit
+``select_valid[2]``             +909.4      ``u_retire.flush_valid`` to the governor's ``throttle_level``
+``issue_valid[2]``              +1,528.2    ``u_retire.flush_valid`` to the DIV operand register of the
+                                            bypass (``g_port[4].operand1_reg``)
+``issue_mop``, third slot       +2,191.7    IQ1's ``issue_mop`` register to the reorder buffer's
+                                            ``window_done_reg``
+``issue_br_mask``, third slot   +2,472.2    ``u_retire.flush_valid`` to the bypass's ``g_port[4].ex_valid_reg``
+``issue_vector``, third slot    +2,644.6    the tag pool's ``tag_clear`` to the bypass's
+                                            ``g_port[4].ex_vector_reg``
+==============================  ==========  ==================================================================
+
+No constrained path passes the third port's ``select_own_valid``,
+``select_dst_preg``, ``issue_own_valid`` or ``issue_own_tag``. The worst
+path of the engine does not pass IQ1's third port.
 
 Results of the gate-level runs
 ~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~
 
-``make -j2 test-gate GATE_TIMEOUT=1200`` on the netlist of ``make
-synth-core`` above printed ``test-gate: 1 passed, 1 failed``.
+``make -j2 test-gate GATE_TIMEOUT=1200`` printed ``test-gate: 1 passed, 1
+failed``. It ran on the netlist of the earlier ``make synth-core`` runs,
+before every black box took its instance's parameters (section Black-box
+port widths), and neither run has been repeated on the current netlist.
 
 ======================  ======  =================================================
 run                     result  what it did
@@ -794,14 +851,20 @@ Run on the RTL of this tree:
   ``governor``, ``dcache_mshr`` and ``lap``;
 * ``make synth-core SYN_CORE_PARTIAL=1`` with up to 26 units missing, while
   the units were synthesized, and then ``make synth-core`` with every unit
-  linked (section Results of the engine timing);
+  linked, both with the top read by slang (section Engine timing, Earlier
+  runs);
 * ``make gate-reset`` on the linked netlist;
 * every unit but ``lsu`` again from a clean build folder, by ``make
   synth-<unit> SYN_NETLIST_ONLY=1 SYN_CORES=1``, two at a time, and then
-  ``make synth-core``, which gave the figures of the table again;
+  ``make synth-core`` with the top read by slang, which gave the same
+  figures again;
 * ``make gate-reset`` and ``make test-gate GATE_TIMEOUT=1200`` on that
   netlist, with the libraries and the testbench built as in section Unit
   libraries (section Gate-level runs);
+* ``make synth-core`` with every black box at its instance's parameters, on
+  the unit netlists above, and the OpenSTA query of the paths through IQ1's
+  third port on its linked netlist (sections Results of the engine timing
+  and Black-box port widths);
 * ``make pnr-tag_pool``, ``make pnr-scoreboard`` and ``make
   pnr-sq_forward`` with ``NUM_CORES=2``, each to a database that passes
   every sign-off check. ``sq_forward`` was first run at 45% utilization,
@@ -836,6 +899,7 @@ Not run:
   utilization given for pin-limited units except ``sq_forward``;
 * ``irq_mem_burst`` to its end on the netlist, which needs 32 to 45
   minutes (section Gate-level runs);
-* a gate-level run of any program with a divide, which the linked netlist
-  cannot issue (section Black-box port widths);
+* ``make gate-reset`` and ``gate-program`` on the netlist linked with every
+  black box at its instance's parameters, and a gate-level run of any
+  program with a divide;
 * a comparison run without ``-noabc`` on ASAP7.

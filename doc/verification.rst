@@ -1277,11 +1277,13 @@ What was not run
 - ``gate-program`` of ``make test-gate`` fails. Its testbench builds, with
   each unit of the linked netlist verilated into a library of its own, but
   ``irq_mem_burst`` retires 42 to 58 ops a second on the netlist and did not
-  finish within the 1,200 s of ``make test-gate GATE_TIMEOUT=1200``. The
-  linked netlist cannot issue a divide (Physical build, Black-box port
-  widths).
+  finish within the 1,200 s of ``make test-gate GATE_TIMEOUT=1200``.
 - ``gate-reset`` passed on the netlist that ``make synth-core`` linked on
   this tree.
+- Both gate-level runs used the netlist that was linked before every black
+  box of the top took its instance's parameters, in which IQ1's DIV port
+  was not connected (Physical build, Black-box port widths). Neither has
+  run on the current netlist, and no divide has issued on gates.
 - ``make model`` and ``make model-faults`` were not run again for this
   release. The models have not changed since their figures were taken.
 - ``make mutant-eqy-m10`` ends undecided.

@@ -187,7 +187,7 @@ tree, never to the product.
 | mutants | 33 rows over all units: 31 killed, each on the narrowest test that kills it after that test passed unmutated; M03 proved equivalent by dsec (`make mutant-eqy-m03`); M10 proved equivalent by k-induction and an equivalence check (`make mutant-eqy-m10`); M36 and M37 left the table because their lines are gone | `make mutants` |
 | formal proofs | 22 of 22: issue queue (4 and 6 rows), MSHRs and a VIQ slice of 4 rows with 4 tags by abc pdr; the load-queue ordering check by k-induction at 3 and 4 loads with 4 stores; rename by k-induction at 4 architectural registers with 2 checkpoints and at 2 with 3, with covers of nested kills, and at the formal size every property for one cycle and the checkpoint bookkeeping for five | `make formal` |
 | replay protocol | messages model 6,866 states, pipeline model 6,964 states, no error; each review fix removed gives an error trace | `make model`, `make model-faults` |
-| engine timing at 3,125 ps (slow corner), every unit's ASAP7 netlist linked | 1,369,412 cells, 104,751 flops, 68 macros; worst setup slack +165.4 ps, no failing endpoint; IQ1's DIV port is not connected in the linked netlist, so its paths are not timed (Known issues) | `make synth-core` |
+| engine timing at 3,125 ps (slow corner), every unit's ASAP7 netlist linked at its instance's parameters | 1,372,022 cells, 105,070 flops, 68 macros; worst setup slack +106.0 ps, no failing endpoint, no port-width mismatch | `make synth-core` |
 | unit timing at 3,125 ps (slow corner) | the front end +174.1 ps (48,268 cells) with the registered predictor lookups and the LAP +352.8 ps (47,958 cells) with its in-flight counts; every other unit meets it in `make synth`, run before those two changes and the load queue's access-pick change were merged; unit figures in `doc/physical.rst` | `make synth-front`, `make synth-lap`, `make synth` |
 | unit sizes after ASAP7 synthesis (cells, budget 50,000 a unit) | every unit within the budget at the default build except the load queue, 102,784, placed at a depth of 16 (38,712); commit at `ROB_DEPTH` 192 is 60,512; table in `doc/physical.rst` | `make synth-<unit>` |
 | place and route | every net routed, no router DRC violation, setup and hold met at WC and BC: the tag pool (3,448 cells, 46%, setup +1,218.4 / +1,651.8 ps, hold +26.8 / +32.9 ps), the scoreboard (4,095 cells, 50%, setup +2,042.0 / +2,279.9 ps, hold +21.2 / +33.9 ps) and `sq_forward` (11,049 cells at its pin-limited 8% target, 11%, setup +69.3 / +915.9 ps, hold +244.8 / +145.0 ps), WC / BC; no other unit placed; table in `doc/physical.rst` | `make pnr-<unit>`, `make pnr-summary` |
@@ -242,12 +242,6 @@ limit of each program are in `doc/performance.rst`.
   `bound_int_mul_no_reserve` expect a queue full of issued rows, which a
   `RESERVE` of 0 taken as 1 prevents, and are listed in `dv/known_issues.txt`.
   `make test-top-bound-small` is outside CI.
-- In the linked engine netlist of `make synth-core`, each black box of the
-  top is connected at the port widths of its module's default parameters.
-  IQ1 has three ports against a default of two, so its third port, the DIV
-  port, is not connected: its paths are not timed and a divide cannot issue
-  in the gate-level runs. OpenSTA reports 26 such ports, the others on MQ and
-  its VIQ slice, whose 20 rows sit in the low bits of the top's 24-row nets.
 - The registered predictor lookups cost a cycle for a load, store or AMO
   after an issue-queue stall, because the lookup group assumes that rename
   takes the group up to its first control op. This shows as front-end stalls
@@ -270,7 +264,9 @@ limit of each program are in `doc/performance.rst`.
   on the netlist in the time given. The testbench builds, with each unit of
   the linked netlist verilated into a library of its own, and the netlist
   retires 42 to 58 ops a second, so the program's 113,000 ops need 32 to 45
-  minutes against the 1,800 s of `GATE_TIMEOUT`. `gate-reset` passes.
+  minutes against the 1,800 s of `GATE_TIMEOUT`. `gate-reset` passes. Both
+  ran on the netlist that was linked before every black box of the top took
+  its instance's parameters, and neither has run on the current one.
 - Register groups written with a computed value every cycle (the branch masks
   of the load queue and issue queues, the RAT and retirement RAT, the
   scoreboard ready bits, the store-set SSIT valid bits, the reorder buffer's
