@@ -805,7 +805,7 @@ Results of the gate-level runs
 ``make -j2 test-gate GATE_TIMEOUT=1200`` printed ``test-gate: 1 passed, 1
 failed``. It ran on the netlist of the earlier ``make synth-core`` runs,
 before every black box took its instance's parameters (section Black-box
-port widths), and neither run has been repeated on the current netlist.
+port widths).
 
 ======================  ======  =================================================
 run                     result  what it did
@@ -830,6 +830,18 @@ cycle limit. That run shared the machine with ``make test-gate``. At 42 to
 58 retired ops a second, the two rates seen, ``irq_mem_burst`` needs 32 to
 45 minutes, more than the default ``GATE_TIMEOUT`` of 1,800 s. It has not
 been run to its end, and its commit trace has not been compared with Spike.
+
+On the current netlist, ``make gate-program GATE_TIMEOUT=3600`` rebuilt only
+the testbench, because only the glue changed. ``irq_mem_burst`` finished in
+2,131 s (69,160 cycles, 113,061 trace slots), and the testbench printed
+``TEST PASSED`` with the ISA model checking every retired op. The target
+then failed (``gate-program: irq_mem_burst commit trace differs from
+Spike``). Spike takes a timer interrupt at op 10,288, right after the
+program sets ``mie`` and ``mstatus.MIE``, while the engine's interrupts
+come from the testbench's interrupt source. The test list marks
+``irq_mem_burst`` for no Spike comparison for that reason, but
+``gate-program`` compares every run with Spike, so it cannot pass with this
+program. ``gate-reset`` has not been repeated on the current netlist.
 
 What was run and what was not
 -----------------------------
@@ -865,6 +877,8 @@ Run on the RTL of this tree:
   the unit netlists above, and the OpenSTA query of the paths through IQ1's
   third port on its linked netlist (sections Results of the engine timing
   and Black-box port widths);
+* ``make gate-program GATE_TIMEOUT=3600`` on that netlist (section Results
+  of the gate-level runs);
 * ``make pnr-tag_pool``, ``make pnr-scoreboard`` and ``make
   pnr-sq_forward`` with ``NUM_CORES=2``, each to a database that passes
   every sign-off check. ``sq_forward`` was first run at 45% utilization,
@@ -899,7 +913,6 @@ Not run:
   utilization given for pin-limited units except ``sq_forward``;
 * ``irq_mem_burst`` to its end on the netlist, which needs 32 to 45
   minutes (section Gate-level runs);
-* ``make gate-reset`` and ``gate-program`` on the netlist linked with every
-  black box at its instance's parameters, and a gate-level run of any
-  program with a divide;
+* ``make gate-reset`` on the netlist linked with every black box at its
+  instance's parameters, and a gate-level run of any program with a divide;
 * a comparison run without ``-noabc`` on ASAP7.

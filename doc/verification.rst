@@ -1282,8 +1282,12 @@ What was not run
   this tree.
 - Both gate-level runs used the netlist that was linked before every black
   box of the top took its instance's parameters, in which IQ1's DIV port
-  was not connected (Physical build, Black-box port widths). Neither has
-  run on the current netlist, and no divide has issued on gates.
+  was not connected (Physical build, Black-box port widths). On the current
+  netlist, ``make gate-program GATE_TIMEOUT=3600`` ran ``irq_mem_burst`` to
+  its end with the ISA model passing, and then failed the Spike comparison,
+  which this program does not support (Physical build, Results of the
+  gate-level runs). ``gate-reset`` has not run on it, and no divide has
+  issued on gates.
 - ``make model`` and ``make model-faults`` were not run again for this
   release. The models have not changed since their figures were taken.
 - ``make mutant-eqy-m10`` ends undecided.

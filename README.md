@@ -139,7 +139,7 @@ make ci
 | `make test-top-bound-small` | the `bound_*` programs of group `bound-small` on a build with `INT_IQ_DEPTH` 16 and `NUM_TAGS` 8, every other parameter at its default; left out of CI because its own engine build took 4 to 4.5 CPU-minutes after a testbench change | no |
 | `make test-flop-hold` | share of flop bits holding with their enable low in WFI and while stalled on a miss, from a simulation of the engine's word-level Yosys netlist | no |
 | `make synth-core` | the engine's own netlist with every unit's ASAP7 netlist linked under it, timed in OpenSTA at 3,125 ps at the slow corner, paths between units included | no |
-| `make test-gate` | the linked ASAP7 netlist: `irq_mem_burst` on it in Verilator against the ISA model and Spike, each unit built as a Verilator library of its own (`gate-program`, which fails because the program does not finish in time, see Known issues), and a reset from X in Icarus with the platform's cell models and every control output checked known (`gate-reset`) | no |
+| `make test-gate` | the linked ASAP7 netlist: `irq_mem_burst` on it in Verilator against the ISA model and Spike, each unit built as a Verilator library of its own (`gate-program`, which fails, see Known issues), and a reset from X in Icarus with the platform's cell models and every control output checked known (`gate-reset`) | no |
 
 `make ci` runs lint, elab, test, formal and mutants side by side under one
 job limit (`JOBS`, the number of cores by default), then the coverage report,
@@ -260,13 +260,14 @@ limit of each program are in `doc/performance.rst`.
   synthesis (102,784 cells with its ordering check placed apart), and it is
   placed at a reduced depth of 16 entries (38,712 cells). The commit unit is
   over it at `ROB_DEPTH` 192 (60,512 cells).
-- `gate-program` of `make test-gate` fails: `irq_mem_burst` does not finish
-  on the netlist in the time given. The testbench builds, with each unit of
-  the linked netlist verilated into a library of its own, and the netlist
-  retires 42 to 58 ops a second, so the program's 113,000 ops need 32 to 45
-  minutes against the 1,800 s of `GATE_TIMEOUT`. `gate-reset` passes. Both
-  ran on the netlist that was linked before every black box of the top took
-  its instance's parameters, and neither has run on the current one.
+- `gate-program` of `make test-gate` fails. On the current netlist
+  `irq_mem_burst` needs 2,131 s, more than the 1,800 s of `GATE_TIMEOUT`.
+  With `GATE_TIMEOUT=3600` it finishes and passes the ISA model, but the
+  target compares its trace with Spike, which takes a timer interrupt that
+  the testbench does not raise, so the comparison fails at op 10,288. The
+  test list gives this program no Spike comparison. `gate-reset` passed on
+  the netlist linked before every black box took its instance's parameters
+  and has not run on the current one.
 - Register groups written with a computed value every cycle (the branch masks
   of the load queue and issue queues, the RAT and retirement RAT, the
   scoreboard ready bits, the store-set SSIT valid bits, the reorder buffer's
