@@ -836,10 +836,10 @@ the testbench, because only the glue changed. ``irq_mem_burst`` finished in
 2,131 s (69,160 cycles, 113,061 trace slots), and the testbench printed
 ``TEST PASSED`` with the ISA model checking every retired op. The target
 then failed (``gate-program: irq_mem_burst commit trace differs from
-Spike``). Spike takes a timer interrupt at op 10,288, right after the
-program sets ``mie`` and ``mstatus.MIE``, while the engine's interrupts
-come from the testbench's interrupt source. The test list marks
-``irq_mem_burst`` for no Spike comparison for that reason, but
+Spike``). At op 10,288, right after the program sets ``mie`` and
+``mstatus.MIE``, Spike enters the trap handler, while the engine's
+interrupts come from the testbench's interrupt source and none was raised
+there. The test list gives ``irq_mem_burst`` no Spike comparison, but
 ``gate-program`` compares every run with Spike, so it cannot pass with this
 program. ``gate-reset`` has not been repeated on the current netlist.
 
@@ -911,8 +911,6 @@ Not run:
   three above;
 * a layout of any parent beyond its floorplan, and of any unit at the
   utilization given for pin-limited units except ``sq_forward``;
-* ``irq_mem_burst`` to its end on the netlist, which needs 32 to 45
-  minutes (section Gate-level runs);
 * ``make gate-reset`` on the netlist linked with every black box at its
   instance's parameters, and a gate-level run of any program with a divide;
 * a comparison run without ``-noabc`` on ASAP7.

@@ -263,8 +263,8 @@ limit of each program are in `doc/performance.rst`.
 - `gate-program` of `make test-gate` fails. On the current netlist
   `irq_mem_burst` needs 2,131 s, more than the 1,800 s of `GATE_TIMEOUT`.
   With `GATE_TIMEOUT=3600` it finishes and passes the ISA model, but the
-  target compares its trace with Spike, which takes a timer interrupt that
-  the testbench does not raise, so the comparison fails at op 10,288. The
+  target compares its trace with Spike, which enters its trap handler where
+  the testbench raised no interrupt, so the comparison fails at op 10,288. The
   test list gives this program no Spike comparison. `gate-reset` passed on
   the netlist linked before every black box took its instance's parameters
   and has not run on the current one.
