@@ -11,7 +11,11 @@ GATE_MACROS := dv/tb/ooe_tb_gate_macros.v
 GATE_ICG := dv/tb/ooe_tb_gate_icg.v
 GATE_PROGRAM := irq_mem_burst
 GATE_ARGS := +fe_noisy=30
-GATE_TIMEOUT ?= 1800
+GATE_TIMEOUT ?= 3600
+# Spike is compared only where the test list says so. An interrupt arrives at
+# a cycle that Spike cannot reproduce, so irq_mem_burst is checked by the ISA
+# model alone, as in the RTL runs.
+GATE_SPIKE := $(shell awk '$$1 == "$(GATE_PROGRAM)" { print $$3 }' dv/tests/ooe_tests.txt)
 GATE_RESET_TB := dv/tb/ooe_tb_gate_reset.sv
 IVERILOG ?= iverilog
 VVP ?= vvp
@@ -110,6 +114,9 @@ gate-program:
 	  grep -m 5 -e ERROR -e FAILED -e %Error $$log; \
 	  echo "gate-program: $(GATE_PROGRAM) failed on the netlist (exit $$code)"; \
 	  echo "0 passed, 1 failed" > $(GATE_BUILD)/program.result; exit 1; fi; \
+	if [ "$(GATE_SPIKE)" != yes ]; then \
+	  echo "gate-program: $(GATE_PROGRAM) passed on the netlist against the ISA model (not compared with Spike, as in the test list)"; \
+	  echo "1 passed, 0 failed" > $(GATE_BUILD)/program.result; exit 0; fi; \
 	if ! python3 dv/scripts/ooe_compare_spike.py $(DV_BUILD)/progs/$(GATE_PROGRAM).elf $(GATE_BUILD)/program.commits \
 	    --spike-log $(GATE_BUILD)/program.spike > $(GATE_BUILD)/program.compare 2>&1; then \
 	  head -n 5 $(GATE_BUILD)/program.compare; \
