@@ -1344,14 +1344,19 @@ What was not run
 - ``gate-program`` of ``make test-gate`` fails. Its testbench builds, with
   each unit of the linked netlist verilated into a library of its own, but
   ``irq_mem_burst`` retires 42 to 58 ops a second on the netlist and did not
-  finish within the 1,200 s of ``make test-gate GATE_TIMEOUT=1200``. The
-  linked netlist of c265bab cannot issue a divide (Physical build,
-  Black-box port widths).
+  finish within the 1,200 s of ``make test-gate GATE_TIMEOUT=1200``.
 - ``gate-reset`` passed on the netlist that ``make synth-core`` linked on
   c265bab, whose RTL predates the register-enable and LAP-training
   changes.
-- ``make model`` and ``make model-faults`` were not run again. The models
-  have not changed since their figures were taken.
+- Both gate-level runs used the netlist that was linked before every black
+  box of the top took its instance's parameters, in which IQ1's DIV port
+  was not connected (Physical build, Black-box port widths). On the current
+  netlist, ``make gate-program GATE_TIMEOUT=3600`` ran ``irq_mem_burst`` to
+  its end with the ISA model passing, and then failed the Spike comparison,
+  which this program does not support (Physical build, Results of the
+  gate-level runs). ``gate-reset`` has not run on it, and no divide has
+  issued on gates.
+- ``make model`` and ``make model-faults`` were not run again. The models have not changed since their figures were taken.
 - ``make mutant-eqy-m10`` was not run again. The tag block and the job
   sequencer that it proves (``ooe_dcache_tags`` and ``ooe_dcache_ctrl``)
   have not changed since 4d9de79.

@@ -139,7 +139,7 @@ make ci
 | `make test-top-bound-small` | the `bound_*` programs of group `bound-small` on a build with `INT_IQ_DEPTH` 16 and `NUM_TAGS` 8, every other parameter at its default; left out of CI because its own engine build took 4 to 4.5 CPU-minutes after a testbench change | no |
 | `make test-flop-hold` | share of flop bits holding with their enable low in WFI and while stalled on a miss, from a simulation of the engine's word-level Yosys netlist | no |
 | `make synth-core` | the engine's own netlist with every unit's ASAP7 netlist linked under it, timed in OpenSTA at 3,125 ps at the slow corner, paths between units included | no |
-| `make test-gate` | the linked ASAP7 netlist: `irq_mem_burst` on it in Verilator against the ISA model and Spike, each unit built as a Verilator library of its own (`gate-program`, which fails because the program does not finish in time, see Known issues), and a reset from X in Icarus with the platform's cell models and every control output checked known (`gate-reset`) | no |
+| `make test-gate` | the linked ASAP7 netlist: `irq_mem_burst` on it in Verilator against the ISA model and Spike, each unit built as a Verilator library of its own (`gate-program`, which fails, see Known issues), and a reset from X in Icarus with the platform's cell models and every control output checked known (`gate-reset`) | no |
 
 `make ci` runs lint, elab, test, formal and mutants side by side under one
 job limit (`JOBS`, the number of cores by default), then the coverage report,
@@ -190,11 +190,11 @@ TWOCORE
 | mutants | 33 rows over every unit but the store-set predictor, the governor and the tag pool, which have none: 31 killed, each on the narrowest test that kills it after that test passed unmutated; M03 proved equivalent by dsec (`make mutant-eqy-m03`); M10 proved equivalent by k-induction and an equivalence check (`make mutant-eqy-m10`). M02 (reorder buffer), M11 (MSHR file), M24 (load pipe), M36 and M37 (tag pool) left the table because their lines are gone | `make mutants` |
 | formal proofs | 22 of 22: issue queue (4 and 6 rows), MSHRs and a VIQ slice of 4 rows with 4 tags by abc pdr; the load-queue ordering check by k-induction at 3 and 4 loads with 4 stores; rename by k-induction at 4 architectural registers with 2 checkpoints and at 2 with 3, with covers of nested kills, and at the formal size every property for one cycle and the checkpoint bookkeeping for five | `make formal` |
 | replay protocol | messages model 6,866 states, pipeline model 6,964 states, no error; each review fix removed gives an error trace; models unchanged since 4d9de79 | `make model`, `make model-faults` |
-| engine timing at 3,125 ps (slow corner), every unit's ASAP7 netlist linked | passes: 1,369,412 cells, 104,751 flops, 68 macros, 181,114 um² of cells; worst setup slack +165.4 ps, no failing endpoint, from the multiplier's result to the load queue's predicted-access pick through the top's glue; measured on 95ec9b9, before the register-enable changes, and again with the same figures on c265bab (same RTL). IQ1's DIV port is not connected in the linked netlist, so its paths are not timed (Known issues) | `make synth-core` |
+| engine timing at 3,125 ps (slow corner), every unit's ASAP7 netlist linked at its instance's parameters | passes: 1,372,022 cells, 105,070 flops, 68 macros; worst setup slack +106.0 ps, no failing endpoint, no port-width mismatch, from the integer cluster to the load queue through the top's glue; measured on 226c23e, whose RTL predates the register-enable and LAP-training changes of this tree | `make synth-core` |
 | unit timing at 3,125 ps (slow corner) | every unit meets it, the LAP with +352.8 ps (47,958 cells) and the front end with +174.1 ps (48,268 cells) the closest; each figure is of the commit that `doc/physical.rst` gives for it, and none is of the register-enable and LAP-training changes of this tree | `make synth-<unit>`, `make synth` |
 | unit sizes after ASAP7 synthesis (cells; the specification places a block whole up to 40,000) | over 40,000 at the default build: the load queue 102,784, the commit unit 48,291, the front end 48,268, the LAP 47,958 and the integer cluster 43,329, none of them placed. The load queue is to be placed at a depth of 16 (38,712). Commit at `ROB_DEPTH` 192 is 60,512. Table, with the commit of each figure, in `doc/physical.rst` | `make synth-<unit>` |
 | place and route | every net routed, no router DRC violation, setup and hold met at WC and BC: the tag pool on the RTL before 228dc9e, which made its registers drive `tag_clear` and `tag_misspeculate` (3,448 cells, 46%, setup +1,218.4 / +1,651.8 ps, hold +26.8 / +32.9 ps), the scoreboard (4,095 cells, 50%, setup +2,042.0 / +2,279.9 ps, hold +21.2 / +33.9 ps) `sq_forward` (11,049 cells at its pin-limited 8% target, 11%, setup +69.3 / +915.9 ps, hold +244.8 / +145.0 ps) and `sq_drain_merge` (24,321 cells at its pin-limited 19% target, 21%, setup +121.4 / +965.6 ps, hold +251.2 / +147.6 ps), WC / BC; the scoreboard was placed before its register enables; no other unit placed; table in `doc/physical.rst` | `make pnr-<unit>`, `make pnr-summary` |
-| gate-level reset from X | every control output known in the 16 cycles after reset, in Icarus with the platform's cell models, on the linked netlist of c265bab | `make gate-reset` (in `make test-gate`) |
+| gate-level reset from X | every control output known in the 16 cycles after reset, in Icarus with the platform's cell models, on the netlist of c265bab, linked before every black box took its instance's parameters | `make gate-reset` (in `make test-gate`) |
 
 The removal-latency, selective-recovery and replay-energy targets are met on
 every program that measures them. The speedup target is met on two of the
@@ -261,12 +261,6 @@ limit of each program are in `doc/performance.rst`.
   tags, which a `RESERVE` of 0 taken as 1 prevents, and are listed in
   `dv/known_issues.txt`. `make test-top-bound-small` is outside CI, and
   `bound_capped_int_wait` has no `INT_IQ_DEPTH` 16 form.
-- In the linked engine netlist of `make synth-core`, each black box of the
-  top is connected at the port widths of its module's default parameters.
-  IQ1 has three ports against a default of two, so its third port, the DIV
-  port, is not connected: its paths are not timed and a divide cannot issue
-  in the gate-level runs. OpenSTA reports 26 such ports, the others on MQ and
-  its VIQ slice, whose 20 rows sit in the low bits of the top's 24-row nets.
 - The registered predictor lookups cost a cycle for a load, store or AMO
   after an issue-queue stall, because the lookup group assumes that rename
   takes the group up to its first control op. Its cost has no figure from a
@@ -295,11 +289,14 @@ limit of each program are in `doc/performance.rst`.
   placed at a reduced size or cut further, and none of them has been placed.
   The load queue is to be placed at a depth of 16 entries (38,712 cells).
   The commit unit is 60,512 cells at `ROB_DEPTH` 192.
-- `gate-program` of `make test-gate` fails: `irq_mem_burst` does not finish
-  on the netlist in the time given. The testbench builds, with each unit of
-  the linked netlist verilated into a library of its own, and the netlist
-  retires 42 to 58 ops a second, so the program's 113,000 ops need 32 to 45
-  minutes against the 1,800 s of `GATE_TIMEOUT`. `gate-reset` passes.
+- `gate-program` of `make test-gate` fails. On the current netlist
+  `irq_mem_burst` needs 2,131 s, more than the 1,800 s of `GATE_TIMEOUT`.
+  With `GATE_TIMEOUT=3600` it finishes and passes the ISA model, but the
+  target compares its trace with Spike, which enters its trap handler where
+  the testbench raised no interrupt, so the comparison fails at op 10,288. The
+  test list gives this program no Spike comparison. `gate-reset` passed on
+  the netlist linked before every black box took its instance's parameters
+  and has not run on the current one.
 - In the flop-hold netlist, 2,111 of the 576,392 flop and memory bits load on
   the engine clock without an enable. The largest groups are the read
   registers of the LAP banks and context table (524 bits, read every cycle),
