@@ -1356,7 +1356,11 @@ What was not run
   which this program does not support (Physical build, Results of the
   gate-level runs). ``gate-reset`` has not run on it, and no divide has
   issued on gates.
-- ``make model`` and ``make model-faults`` were not run again. The models have not changed since their figures were taken.
+- ``make test-top-params-full`` has not been run on this tree. It was
+  started on 8a02570 and stopped while it built its ten engines, so its
+  figure is from 6c3cf33. It must pass before a release.
+- ``make model`` and ``make model-faults`` were not run again. The models
+  have not changed since their figures were taken.
 - ``make mutant-eqy-m10`` was not run again. The tag block and the job
   sequencer that it proves (``ooe_dcache_tags`` and ``ooe_dcache_ctrl``)
   have not changed since 4d9de79.
