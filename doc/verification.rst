@@ -1317,11 +1317,11 @@ gate-level flow (``mk/gate.mk`` and ``dv/scripts/ooe_gate_split.py``, which
      - 9 of 12 pass, and the three ``no_reserve`` programs that are listed
        fail only on their ``+bound_expect`` plusarg (XFAIL). The
        ``bound_capped_int`` programs reached 28 and 42 capped IQ0 episodes,
-       5 and 5 of IQ1 and 59 and 60 ALU ops facing both capped queues, with
-       a worst wait of 1 cycle. ``bound_mq_store`` had 60 episodes with a
-       worst wait of 2 cycles
+       5 and 5 of IQ1 and 59 and 60 ALU ops facing both capped queues, none
+       of which waited. ``bound_mq_store`` blocked the memory queue in 60
+       episodes with a worst wait of 2 cycles. No run waited past the bound
      - ``test-top-bound-small``
-     - run alone on 6c3cf33
+     - run alone on 8a02570
    * - each parameter end point alone
      - 150 of 150 pass (the fifteen programs of groups ``params`` and
        ``params-full`` at each of the ten end points), 140 of them compared

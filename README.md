@@ -171,7 +171,7 @@ Unless a row names another commit, the figures come from one clean-clone
 | removal latency (limit 2 cycles) | worst 1 cycle in every slice of 133 runs (the 109 programs of group `top`, 14 end-point runs and 10 measurement runs) | VIQ monitors in `make test-top`, `make test-top-params`, `make test-perf` |
 | selective recovery | every one of 16,059 misspeculate events reissued exactly the issued rows holding the tag, 0 monitor errors, in the same 133 runs | VIQ monitors, same targets |
 | rows invalidated by two different tags | 13 rows; 1 interrupt taken with reissued rows waiting, in the same runs | VIQ corner counters, same targets |
-| 16-cycle dispatch bound | no wait past the bound in any run. `bound_capped_int` and its `_no_reserve` run reach 31 and 37 capped IQ0 episodes, 5 and 6 capped IQ1 episodes and 60 and 72 ALU ops that find both integer queues in the capped state, and none of them waits. `bound_capped_int_wait` and its `_no_reserve` run hold up to 22 rows of IQ0 and 21 of IQ1, fill the rows left with ops that issue in one cycle, and an ALU op, a multiply and a divide then wait (2 of 135, 12 of 54 and 2 of 6 capped episodes waited, worst wait 1 cycle each). `bound_mq_store` blocks the memory queue in 60 episodes, worst wait 2 cycles. At `INT_IQ_DEPTH` 16 with `NUM_TAGS` 8 (6c3cf33), the two `bound_capped_int` runs reach 28 and 42 capped IQ0, 5 and 5 IQ1 and 59 and 60 ALU episodes, worst wait 1 cycle, and `bound_mq_store` 60 episodes, worst wait 2 cycles. Before a `RESERVE` of 0 was taken as 1, `bound_iq0_pairs_no_reserve` waited 168 cycles | dispatch-bound monitor in `make test-top` and `make test-top-bound-small` |
+| 16-cycle dispatch bound | no wait past the bound in any run. `bound_capped_int` and its `_no_reserve` run reach 31 and 37 capped IQ0 episodes, 5 and 6 capped IQ1 episodes and 60 and 72 ALU ops that find both integer queues in the capped state, and none of them waits. `bound_capped_int_wait` and its `_no_reserve` run hold up to 22 rows of IQ0 and 21 of IQ1, fill the rows left with ops that issue in one cycle, and an ALU op, a multiply and a divide then wait (2 of 135, 12 of 54 and 2 of 6 capped episodes waited, worst wait 1 cycle each). `bound_mq_store` blocks the memory queue in 60 episodes, worst wait 2 cycles. At `INT_IQ_DEPTH` 16 with `NUM_TAGS` 8 (`make test-top-bound-small` on 8a02570, 9 pass and the 3 listed `no_reserve` programs fail as expected), the two `bound_capped_int` runs reach 28 and 42 capped IQ0, 5 and 5 IQ1 and 59 and 60 ALU episodes, none of which waits, and `bound_mq_store` blocks the memory queue in 60 episodes, worst wait 2 cycles. Before a `RESERVE` of 0 was taken as 1, `bound_iq0_pairs_no_reserve` waited 168 cycles | dispatch-bound monitor in `make test-top` and `make test-top-bound-small` |
 | replayed share of issues, governor on (limit 6%) | `perf_replay_pointer_chase` 0.31%, `perf_replay_hash` 0.04% | `make test-perf` |
 | committed ops per cycle, speculation on / off by `mspecctl` (limit +6%) | `packed_records` 0.889 / 0.740 (+20.19%) and `pool_list` 1.249 / 1.094 (+14.20%), met; `array_sum` 2.554 / 2.448 (+4.35%), `two_array` 2.093 / 2.093 (+0.01%), `stride` 1.237 / 1.237 (-0.00%), `indirect` 2.568 / 2.569 (-0.04%), `aos` 1.475 / 1.478 (-0.21%), `row_table` 1.720 / 1.771 (-2.91%), missed | `make test-perf` |
 | flops holding with their enable low (limit 90%) | WFI 100.0%, stalled on a miss 98.7%, of 575,681 flop and memory bits, on aa26ea2, before the LAP, predict-stage, load-queue, timing and register-enable changes | `make test-flop-hold` (outside CI) |
