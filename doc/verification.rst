@@ -1308,11 +1308,11 @@ gate-level flow (``mk/gate.mk`` and ``dv/scripts/ooe_gate_split.py``, which
      - ``dv-model-selftest``
      - run alone on 8a02570
    * - long random programs
-     - 9 of 9 pass (745 CPU seconds in all). The seven runs compared with
+     - 9 of 9 pass (1,129 CPU seconds in all). The seven runs compared with
        Spike matched 1,576,952 retired ops, and the worst removal latency was
        1 cycle
      - ``test-long``
-     - run alone on 6c3cf33
+     - run alone on 8a02570
    * - dispatch bound at ``INT_IQ_DEPTH`` 16 and ``NUM_TAGS`` 8
      - 9 of 12 pass, and the three ``no_reserve`` programs that are listed
        fail only on their ``+bound_expect`` plusarg (XFAIL). The
