@@ -1209,7 +1209,7 @@ gate-level flow (``mk/gate.mk`` and ``dv/scripts/ooe_gate_split.py``, which
      - tree
    * - whole CI run
      - 23,853 checks and runs pass, none fail. 51 min 30 s on four cores
-       (test step 3,083 s), TWOCORE_SHORT, each in a clean clone with an
+       (test step 3,083 s), 100 min 51 s on two cores (test step 6,044 s) with every other core busy, each in a clean clone with an
        empty HOME
      - ``ci``
      - 6844048
@@ -1332,7 +1332,8 @@ gate-level flow (``mk/gate.mk`` and ``dv/scripts/ooe_gate_split.py``, which
 
 The test step of ``make ci`` took 3,083 s of the four-core run, past the
 specification's ten-minute aim for lint, elab and test, and the whole run
-is past the half-hour aim on four and on two cores.
+is past the half-hour aim on four and on two cores. The two-core run is
+close to the 120 minutes that a two-core CI machine allows.
 
 What was not run
 ----------------

@@ -184,7 +184,7 @@ Unless a row names another commit, the figures come from one clean-clone
 | top-level programs at parameter end points | 14 of 14 pass, the seven programs of group `params` on the all-low and the all-high build | `make test-top-params` (in `.ci/run`) |
 | top-level programs at each end point alone | 150 of 150 pass on 6c3cf33, the fifteen programs of groups `params` and `params-full` at each of the ten end points | `make test-top-params-full` (outside CI) |
 | whole CI run in a clean clone, empty HOME, four cores (`taskset -c 2-5`, `OOE_JOBS=4`) | passes in 51 min 30 s (test with coverage 3,083 s, mutants 1,392 s, formal 946 s, lint 293 s, elab 197 s, coverage report 7 s, side by side); 23,853 checks and runs pass, none fail. Run while the two-core run below used cores 0 and 1 and a layout and a synthesis job used cores 6 and 7 | `.ci/run` (`make ci`) |
-TWOCORE
+| whole CI run in a clean clone, empty HOME, two cores (`taskset -c 0,1`, `OOE_JOBS=2`) | passes in 100 min 51 s (test with coverage 6,044 s, mutants 2,581 s, formal 657 s, lint 130 s, elab 102 s, coverage report 7 s); 23,853 checks and runs pass, none fail. Run while every other core was busy with the four-core run, layouts, a gate-level simulation and runs outside CI | `.ci/run` (`make ci`) |
 | RTL coverage (goal 90%) | 983 of 984 line points (99.9%) and 1,608 of 1,610 branch points (99.9%) over every test set of `make test`; Verilator's line points are blocks, so the line figure overstates statement coverage; the checkers and the register-file slices are built without counters by `dv/coverage/ooe_coverage.vlt`, and the other exclusion is in `dv/coverage/exclusions.txt`, each with its reason | `make coverage-report` in `make ci` |
 | test-plan cover points | 88 of 89 hit, the other listed in `dv/coverage/cover_known.txt` | `make coverage-report` in `make ci` |
 | mutants | 33 rows over every unit but the store-set predictor, the governor and the tag pool, which have none: 31 killed, each on the narrowest test that kills it after that test passed unmutated; M03 proved equivalent by dsec (`make mutant-eqy-m03`); M10 proved equivalent by k-induction and an equivalence check (`make mutant-eqy-m10`). M02 (reorder buffer), M11 (MSHR file), M24 (load pipe), M36 and M37 (tag pool) left the table because their lines are gone | `make mutants` |
@@ -344,8 +344,11 @@ limit of each program are in `doc/performance.rst`.
   test and its half-hour aim for the whole run: on four cores, sharing the
   machine with the two-core run and a layout, its test step, which is
   `make test` with coverage, took 3,083 s and the whole run 51 min 30 s. On
-  six cores with the machine less loaded (4d9de79) the whole run took
-  23 min 12 s.
+  two cores, with every other core busy, the whole run took 100 min 51 s,
+  of which the test step was 6,044 s, close to the 120-minute limit of a
+  two-core CI machine. The three coverage builds of the engine testbench
+  take 450 to 550 s each there. On six cores with the machine less loaded
+  (4d9de79) the whole run took 23 min 12 s.
 - The power gates of VIQ rows, register-file reads and bypass muxes are
   asserted on register enables and on the execute-stage bypass. The
   register-read bypass compares of an idle port still match the result
