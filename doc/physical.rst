@@ -987,10 +987,14 @@ Run earlier, on older RTL:
 Not run:
 
 * ``make synth-lsu`` on the current RTL;
-* ``make pnr`` as a whole, and ``make pnr-<unit>`` on any unit but the
-  three above;
+* ``make pnr`` as a whole, and ``make pnr-<unit>`` to its end on any unit
+  but the four above. ``make pnr-sq_window`` was started on fd7de24 after
+  ``sq_drain_merge`` and was in its detailed router, with no report, when
+  these notes were written;
 * a layout of any parent beyond its floorplan, and of any unit at the
-  utilization given for pin-limited units except ``sq_forward``;
+  utilization given for pin-limited units except ``sq_forward`` and
+  ``sq_drain_merge``;
+* ``make pnr-scoreboard`` on its current RTL;
 * ``make gate-reset`` on the netlist linked with every black box at its
   instance's parameters, and a gate-level run of any program with a divide;
 * ``make test-flop-hold`` on the current RTL;
