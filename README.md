@@ -282,6 +282,12 @@ limit of each program are in `doc/performance.rst`.
   black boxes is laid out as its own logic, with each child's instance turned
   into ports, and no parent has been laid out past its floorplan. A unit
   takes one to two and a half hours on two cores.
+- The register enables and the LAP's trained bit came after the last
+  synthesis runs. No unit has been synthesized with them and `make
+  synth-core` has not been run on them. The RAT's new enable carries the
+  late rename `take`, and the trained bit is bypassed from the load pipe's
+  training valid, which depends on the DC1 kill terms, so both add paths
+  that no timing run has seen.
 - Five units are over the specification's 40,000 cells for a block placed
   whole at the default build: the load queue (102,784 cells with its
   ordering check placed apart), the commit unit (48,291), the front end
