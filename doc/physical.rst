@@ -913,9 +913,14 @@ then failed (``gate-program: irq_mem_burst commit trace differs from
 Spike``). At op 10,288, right after the program sets ``mie`` and
 ``mstatus.MIE``, Spike enters the trap handler, while the engine's
 interrupts come from the testbench's interrupt source and none was raised
-there. The test list gives ``irq_mem_burst`` no Spike comparison, but
-``gate-program`` compares every run with Spike, so it cannot pass with this
-program. ``gate-reset`` has not been repeated on the current netlist.
+there. The test list gives ``irq_mem_burst`` no Spike comparison, and
+``gate-program`` now follows the test list, as the RTL runs do, and waits up
+to 3,600 s by default. ``make gate-program`` with those rules passed on the
+same netlist: ``irq_mem_burst`` ran its 69,160 cycles (113,061 trace slots,
+8 interrupts, 654 AXI reads and 89 AXI writes) in 2,237 s, and the
+testbench printed ``TEST PASSED`` with the ISA model checking every retired
+op. ``gate-reset`` has not been repeated on the current netlist, so ``make
+test-gate`` has not been run as a whole on it.
 
 What was run and what was not
 -----------------------------
@@ -951,8 +956,9 @@ Run for the figures in this note:
   the unit netlists above, and the OpenSTA query of the paths through IQ1's
   third port on its linked netlist (sections Results of the engine timing
   and Black-box port widths);
-* ``make gate-program GATE_TIMEOUT=3600`` on that netlist (section Results
-  of the gate-level runs);
+* ``make gate-program GATE_TIMEOUT=3600`` on that netlist, and ``make
+  gate-program`` again after it took the test list's Spike column (section
+  Results of the gate-level runs);
 * ``make pnr-scoreboard`` and ``make pnr-sq_forward`` with
   ``NUM_CORES=2``, each to a database that passes every sign-off check.
   ``sq_forward`` was first run at 45% utilization, which the pin placer

@@ -302,7 +302,8 @@ synth-core`` links from the units' ASAP7 netlists:
   in each of the first 16 cycles after reset. Unknown data outputs are logged
   and do not fail the run.
 - ``gate-program`` runs ``irq_mem_burst`` with ``+fe_noisy=30`` on the
-  netlist build in Verilator, against the ISA model and Spike.
+  netlist build in Verilator, against the ISA model, and against Spike
+  where the test list compares the program with Spike.
 
 Test plan
 ---------
@@ -927,8 +928,8 @@ CI:
   outside CI.
 - Store merging into a pending fill and the tree-PLRU victim order are driven
   directly only in ``test-dcache-directed``.
-- The netlist runs one program only in ``gate-program``, which does not
-  finish in the time given (What was not run).
+- The netlist runs one program only, in ``gate-program``, and no divide has
+  issued on gates.
 
 Unit testbenches
 ~~~~~~~~~~~~~~~~
@@ -1342,21 +1343,13 @@ What was not run
   figures above are from aa26ea2, before the LAP, predict-stage, load-queue,
   timing and register-enable changes. Its netlist step alone ran on the
   register-enable changes (Physical build, Flop hold).
-- ``gate-program`` of ``make test-gate`` fails. Its testbench builds, with
-  each unit of the linked netlist verilated into a library of its own, but
-  ``irq_mem_burst`` retires 42 to 58 ops a second on the netlist and did not
-  finish within the 1,200 s of ``make test-gate GATE_TIMEOUT=1200``.
-- ``gate-reset`` passed on the netlist that ``make synth-core`` linked on
-  c265bab, whose RTL predates the register-enable and LAP-training
-  changes.
-- Both gate-level runs used the netlist that was linked before every black
-  box of the top took its instance's parameters, in which IQ1's DIV port
-  was not connected (Physical build, Black-box port widths). On the current
-  netlist, ``make gate-program GATE_TIMEOUT=3600`` ran ``irq_mem_burst`` to
-  its end with the ISA model passing, and then failed the Spike comparison,
-  which this program does not support (Physical build, Results of the
-  gate-level runs). ``gate-reset`` has not run on it, and no divide has
-  issued on gates.
+- ``gate-program`` passed on the netlist linked on 226c23e, whose RTL
+  predates the register-enable and LAP-training changes (``irq_mem_burst``
+  in 2,237 s, ISA model, no Spike comparison as in the test list).
+  ``gate-reset`` passed only on the earlier netlist of c265bab, linked
+  before every black box took its instance's parameters, and ``make
+  test-gate`` has not run as a whole on one netlist. No divide has issued
+  on gates.
 - ``make test-top-params-full`` has not been run on this tree. It was
   started on 8a02570 and stopped while it built its ten engines, so its
   figure is from 6c3cf33. It must pass before a release.

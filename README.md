@@ -139,7 +139,7 @@ make ci
 | `make test-top-bound-small` | the `bound_*` programs of group `bound-small` on a build with `INT_IQ_DEPTH` 16 and `NUM_TAGS` 8, every other parameter at its default; left out of CI because its own engine build took 4 to 4.5 CPU-minutes after a testbench change | no |
 | `make test-flop-hold` | share of flop bits holding with their enable low in WFI and while stalled on a miss, from a simulation of the engine's word-level Yosys netlist | no |
 | `make synth-core` | the engine's own netlist with every unit's ASAP7 netlist linked under it, timed in OpenSTA at 3,125 ps at the slow corner, paths between units included | no |
-| `make test-gate` | the linked ASAP7 netlist: `irq_mem_burst` on it in Verilator against the ISA model and Spike, each unit built as a Verilator library of its own (`gate-program`, which fails, see Known issues), and a reset from X in Icarus with the platform's cell models and every control output checked known (`gate-reset`) | no |
+| `make test-gate` | the linked ASAP7 netlist: `irq_mem_burst` on it in Verilator against the ISA model, and Spike where the test list says so, each unit built as a Verilator library of its own (`gate-program`), and a reset from X in Icarus with the platform's cell models and every control output checked known (`gate-reset`) | no |
 
 `make ci` runs lint, elab, test, formal and mutants side by side under one
 job limit (`JOBS`, the number of cores by default), then the coverage report,
@@ -195,6 +195,7 @@ Unless a row names another commit, the figures come from one clean-clone
 | unit sizes after ASAP7 synthesis (cells; the specification places a block whole up to 40,000) | over 40,000 at the default build: the load queue 102,784, the commit unit 48,291, the front end 48,268, the LAP 47,958 and the integer cluster 43,329, none of them placed. The load queue is to be placed at a depth of 16 (38,712). Commit at `ROB_DEPTH` 192 is 60,512. Table, with the commit of each figure, in `doc/physical.rst` | `make synth-<unit>` |
 | place and route | every net routed, no router DRC violation, setup and hold met at WC and BC: the tag pool on the RTL before 228dc9e, which made its registers drive `tag_clear` and `tag_misspeculate` (3,448 cells, 46%, setup +1,218.4 / +1,651.8 ps, hold +26.8 / +32.9 ps), the scoreboard (4,095 cells, 50%, setup +2,042.0 / +2,279.9 ps, hold +21.2 / +33.9 ps) `sq_forward` (11,049 cells at its pin-limited 8% target, 11%, setup +69.3 / +915.9 ps, hold +244.8 / +145.0 ps) and `sq_drain_merge` (24,321 cells at its pin-limited 19% target, 21%, setup +121.4 / +965.6 ps, hold +251.2 / +147.6 ps), WC / BC; the scoreboard was placed before its register enables; no other unit placed; table in `doc/physical.rst` | `make pnr-<unit>`, `make pnr-summary` |
 | gate-level reset from X | every control output known in the 16 cycles after reset, in Icarus with the platform's cell models, on the netlist of c265bab, linked before every black box took its instance's parameters | `make gate-reset` (in `make test-gate`) |
+| gate-level program | `irq_mem_burst` passes on the linked netlist of 226c23e against the ISA model (69,160 cycles, 8 interrupts, 654 AXI reads, 2,237 s); the test list gives it no Spike comparison | `make gate-program` (in `make test-gate`) |
 
 The removal-latency, selective-recovery and replay-energy targets are met on
 every program that measures them. The speedup target is met on two of the
@@ -295,14 +296,11 @@ limit of each program are in `doc/performance.rst`.
   placed at a reduced size or cut further, and none of them has been placed.
   The load queue is to be placed at a depth of 16 entries (38,712 cells).
   The commit unit is 60,512 cells at `ROB_DEPTH` 192.
-- `gate-program` of `make test-gate` fails. On the current netlist
-  `irq_mem_burst` needs 2,131 s, more than the 1,800 s of `GATE_TIMEOUT`.
-  With `GATE_TIMEOUT=3600` it finishes and passes the ISA model, but the
-  target compares its trace with Spike, which enters its trap handler where
-  the testbench raised no interrupt, so the comparison fails at op 10,288. The
-  test list gives this program no Spike comparison. `gate-reset` passed on
-  the netlist linked before every black box took its instance's parameters
-  and has not run on the current one.
+- `gate-reset` has passed only on the netlist linked before every black box
+  took its instance's parameters, and `gate-program` only on the current
+  one, so `make test-gate` has not run as a whole on one netlist. Both
+  netlists predate the register-enable and LAP-training changes. No divide
+  has issued on gates.
 - In the flop-hold netlist, 2,111 of the 576,392 flop and memory bits load on
   the engine clock without an enable. The largest groups are the read
   registers of the LAP banks and context table (524 bits, read every cycle),
