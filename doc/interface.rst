@@ -31,31 +31,31 @@ Physical addresses are 40 bits wide.
 Ports
 -----
 
-=====================  ====  ==============================  ==========================================
-port                   dir   width                           meaning
-=====================  ====  ==============================  ==========================================
-``clk``                in    1                               clock
-``rst_n``              in    1                               synchronous reset, active low
-``s_dispatch_valid``   in    4                               slot valid, a prefix (slot 0 first)
-``s_dispatch_op``      in    4 x ``OOE_DOP_W`` (225)         decoded op per slot, slot 0 in the low bits
-``s_dispatch_ready``   out   4                               slot accepted, a prefix
-``m_redirect_valid``   out   1                               fetch redirect, one-cycle pulse
-``m_redirect_pc``      out   64                              new fetch pc
-``m_redirect_reason``  out   3                               ``OOE_RDR_*``
-``m_branch_valid``     out   1                               resolved control op, one-cycle pulse
-``m_branch_pc``        out   64                              pc of the control op
-``m_branch_taken``     out   1                               taken (always 1 for jumps)
-``m_branch_target``    out   64                              computed target
-``m_branch_mispredict`` out  1                               next pc differed from the predicted one
-``m_branch_kind``      out   2                               0 conditional, 1 JAL, 2 JALR
-``m_axi_*``            --    see below                       AXI4 master, 128-bit data
-``irq_external``       in    1                               machine external interrupt, level
-``irq_timer``          in    1                               machine timer interrupt, level
-``irq_software``       in    1                               machine software interrupt, level
-``mtime``              in    64                              platform time, read by ``time``
-``m_trace_*``          out   4 slots                         retire trace, see below
-``sleep``              out   1                               engine clock stopped in WFI
-=====================  ====  ==============================  ==========================================
+=======================  ====  ==============================  ==========================================
+port                     dir   width                           meaning
+=======================  ====  ==============================  ==========================================
+``clk``                  in    1                               clock
+``rst_n``                in    1                               synchronous reset, active low
+``s_dispatch_valid``     in    4                               slot valid, a prefix (slot 0 first)
+``s_dispatch_op``        in    4 x ``OOE_DOP_W`` (225)         decoded op per slot, slot 0 in the low bits
+``s_dispatch_ready``     out   4                               slot accepted, a prefix
+``m_redirect_valid``     out   1                               fetch redirect, one-cycle pulse
+``m_redirect_pc``        out   64                              new fetch pc
+``m_redirect_reason``    out   3                               ``OOE_RDR_*``
+``m_branch_valid``       out   1                               resolved control op, one-cycle pulse
+``m_branch_pc``          out   64                              pc of the control op
+``m_branch_taken``       out   1                               taken (always 1 for jumps)
+``m_branch_target``      out   64                              computed target
+``m_branch_mispredict``  out   1                               next pc differed from the predicted one
+``m_branch_kind``        out   2                               0 conditional, 1 JAL, 2 JALR
+``m_axi_*``              --    see below                       AXI4 master, 128-bit data
+``irq_external``         in    1                               machine external interrupt, level
+``irq_timer``            in    1                               machine timer interrupt, level
+``irq_software``         in    1                               machine software interrupt, level
+``mtime``                in    64                              platform time, read by ``time``
+``m_trace_*``            out   4 slots                         retire trace, see below
+``sleep``                out   1                               engine clock stopped in WFI
+=======================  ====  ==============================  ==========================================
 
 Reset
 -----
@@ -126,23 +126,23 @@ carried in ``rs1`` with ``rs1_valid`` clear. Shift amounts are in ``imm[5:0]``.
 For RORI and the other immediate Zbb forms the front end sets ``src2_sel`` to
 the immediate.
 
-==================  =============  =============================================
-class               sources        notes
-==================  =============  =============================================
-``ALU``             rs1/pc/0, rs2/imm  LUI is ADD with zero and immediate, AUIPC is ADD with pc and immediate
-``BRANCH``          rs1, rs2       target pc + imm
-``JAL``             none           rd gets pc + 4, target pc + imm
-``JALR``            rs1            rd gets pc + 4, target (rs1 + imm) with bit 0 cleared
+==================  ===================  =============================================
+class               sources              notes
+==================  ===================  =============================================
+``ALU``             rs1/pc/0, rs2/imm    LUI is ADD with zero and immediate, AUIPC is ADD with pc and immediate
+``BRANCH``          rs1, rs2             target pc + imm
+``JAL``             none                 rd gets pc + 4, target pc + imm
+``JALR``            rs1                  rd gets pc + 4, target (rs1 + imm) with bit 0 cleared
 ``MUL``, ``DIV``    rs1, rs2
-``LOAD``            rs1            address rs1 + imm, ``func`` is funct3
-``STORE``           rs1, rs2       address rs1 + imm, data rs2
-``AMO``             rs1, rs2       address rs1 (LR has no rs2), ``func[4:0]`` is funct5
-``CSR``             rs1 or zimm    ``func`` is funct3, CSR address in ``imm[11:0]``
+``LOAD``            rs1                  address rs1 + imm, ``func`` is funct3
+``STORE``           rs1, rs2             address rs1 + imm, data rs2
+``AMO``             rs1, rs2             address rs1 (LR has no rs2), ``func[4:0]`` is funct5
+``CSR``             rs1 or zimm          ``func`` is funct3, CSR address in ``imm[11:0]``
 ``FENCE``           none
 ``FENCE_I``         none
-``SYSTEM``          none           ECALL, EBREAK, MRET, WFI
-``ILLEGAL``         none           raises illegal instruction with ``mtval`` = ``insn``
-==================  =============  =============================================
+``SYSTEM``          none                 ECALL, EBREAK, MRET, WFI
+``ILLEGAL``         none                 raises illegal instruction with ``mtval`` = ``insn``
+==================  ===================  =============================================
 
 An op with ``fetch_fault`` set raises an instruction access fault with
 ``mtval`` equal to its pc, whatever its other fields hold. An op the front end
@@ -272,26 +272,26 @@ oldest, and the trace of a later cycle is always younger. A trap (exception
 or interrupt) also occupies a slot. It is then the last valid slot of its
 cycle, and the op at that pc did not retire.
 
-=========================  ======  ================================================
-field (per slot)           bits    meaning
-=========================  ======  ================================================
-``m_trace_valid``          1       slot holds a retired op or a trap
-``m_trace_pc``             64      pc of the op
-``m_trace_insn``           32      instruction word
-``m_trace_priv``           2       privilege the op ran in (0 user, 3 machine)
-``m_trace_rd_valid``       1       the op wrote a register other than x0
-``m_trace_rd``             5       destination register
-``m_trace_rd_value``       64      value written
-``m_trace_mem_valid``      1       the op accessed memory
-``m_trace_mem_write``      1       the access wrote memory
-``m_trace_mem_addr``       64      byte address of the access
-``m_trace_mem_size``       2       log2 of the access size in bytes
-``m_trace_mem_wdata``      64      data written, in the low bytes
-``m_trace_trap_valid``     1       a trap was taken at this pc
-``m_trace_trap_interrupt`` 1       the trap is an interrupt
-``m_trace_trap_cause``     5       exception or interrupt code
-``m_trace_trap_tval``      64      value written to ``mtval``
-=========================  ======  ================================================
+===========================  ======  ================================================
+field (per slot)             bits    meaning
+===========================  ======  ================================================
+``m_trace_valid``            1       slot holds a retired op or a trap
+``m_trace_pc``               64      pc of the op
+``m_trace_insn``             32      instruction word
+``m_trace_priv``             2       privilege the op ran in (0 user, 3 machine)
+``m_trace_rd_valid``         1       the op wrote a register other than x0
+``m_trace_rd``               5       destination register
+``m_trace_rd_value``         64      value written
+``m_trace_mem_valid``        1       the op accessed memory
+``m_trace_mem_write``        1       the access wrote memory
+``m_trace_mem_addr``         64      byte address of the access
+``m_trace_mem_size``         2       log2 of the access size in bytes
+``m_trace_mem_wdata``        64      data written, in the low bytes
+``m_trace_trap_valid``       1       a trap was taken at this pc
+``m_trace_trap_interrupt``    1       the trap is an interrupt
+``m_trace_trap_cause``       5       exception or interrupt code
+``m_trace_trap_tval``        64      value written to ``mtval``
+===========================  ======  ================================================
 
 A load reports its address and no write. A store reports address, size and
 data. An AMO reports its address, the value written to memory and the old value
