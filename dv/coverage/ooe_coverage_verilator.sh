@@ -24,10 +24,9 @@ case " $* " in
 esac
 
 # C++ OPTIMIZATION
-# The issue-queue testbench asks for -O2, and with the counters in its unrolled row
-# loops gcc takes twice as long as without them (338 s against 171 s for one build).
-# Its runs take seconds, so its coverage builds are compiled at -O0, as the other
-# short unit benches always are.
+# Issue-queue testbench builds get -O0 in OPT_FAST, OPT_SLOW and CFLAGS. Its make target
+# already asks for -O0, and the wrapper keeps it for coverage whatever the target passes,
+# because the counters in the unrolled row loops doubled gcc's time at -O2 (338 s against 171 s).
 optimize=
 for ((i = 0; i < $# - 1; i++)); do
   arg=${*:i+1:1}
