@@ -128,8 +128,8 @@ Cover points
 ------------
 
 The test plan's cover points are SVA ``cover property`` statements in checkers
-bound into the RTL, one file per checker in ``dv/coverage`` (the list is in the
-verification note). With ``--coverage-user``, Verilator 5.052 writes each
+bound into the RTL, one file per checker in ``dv/coverage`` (listed in
+``dv/coverage/cover.f`` and grouped in Verification, section Cover points). With ``--coverage-user``, Verilator 5.052 writes each
 ``cover property`` as a ``v_user`` point whose count is the number of clock
 edges at which the property matched. Without ``--coverage-user`` the cover
 statements compile to nothing. The report sums a point over its instances and
