@@ -1,18 +1,26 @@
 #include "ooe_test.h"
 
 // The testbench answers every writeback of WRITE_ERROR_LINE with SLVERR. Each
-// round dirties that line, evicts it with stores to fresh lines of the same
-// set, and then writes mooestatus back to back, so the error response lands
-// on some round in the cycle of a CSR write. Reads of mooestatus are taken
-// from the trace, so which write wins in that cycle is not checked here. No
-// line of the region is read back, because the L2 keeps its old contents
-// after an error.
+// round dirties that line once, evicts it with stores to fresh lines of the
+// same set, and then swaps zero into mooestatus back to back, so the error
+// response lands on some round in the cycle of a CSR write. A swap returns
+// the bits set before its write, and a set in the cycle of the write must
+// survive it, so every error shows up in exactly one swap. FENCE.I closes each
+// round, so no two errors fall between the same pair of swaps. No line of the
+// region is read back, because the L2 keeps its old contents after an error.
 #define WRITE_ERROR_LINE 0x80a00000
 #define SET_STRIDE       4096
 #define CONFLICT_LINES   64
 #define ROUNDS           48
 #define EVICTIONS        12
-#define CSR_WRITES       16
+#define CSR_SWAPS        16
+
+// count the WRITE_ERROR bits seen and gather every bit
+#define SWAP \
+  csrrw t1, CSR_MOOESTATUS, zero; \
+  or s5, s5, t1; \
+  andi t1, t1, 1; \
+  add s4, s4, t1
 
   .text
   .globl ooe_main
@@ -24,6 +32,8 @@ ooe_main:
   li s6, CONFLICT_LINES + 1
   mul s6, s6, s2
   add s6, s6, s0
+  li s4, 0
+  li s5, 0
 
   li TESTNUM, 1
   csrr t1, CSR_MOOESTATUS
@@ -44,22 +54,26 @@ evict:
   addi t0, t0, -1
   bnez t0, evict
 
-  .rept CSR_WRITES
-  csrw CSR_MOOESTATUS, zero
+  .rept CSR_SWAPS
+  SWAP
   .endr
+
+  // the round's writeback has been answered once FENCE.I retires
+  fence.i
+  SWAP
   addi s1, s1, -1
   bnez s1, round
 
-  // FENCE.I cleans the dirty error line and retires after its response
+  // one error per round, and no fill error
   li TESTNUM, 2
-  sd s1, 8(s0)
   fence.i
-  csrr t1, CSR_MOOESTATUS
-  andi t1, t1, 1
-  OOE_CHECK(t1, 1)
-
+  SWAP
+  SWAP
+  OOE_CHECK(s4, ROUNDS)
   li TESTNUM, 3
-  csrw CSR_MOOESTATUS, zero
+  OOE_CHECK(s5, 1)
+
+  li TESTNUM, 4
   csrr t1, CSR_MOOESTATUS
   OOE_CHECK(t1, 0)
   csrr t1, mip
