@@ -268,6 +268,193 @@ bind ooe_governor ooe_tb_reserve_caps #(
 );
 `endif
 
+// OLDEST OP OUTSIDE THE QUEUES
+// Follows every op from its acceptance at the dispatch port to its queue
+// insert, or to its reorder-buffer write when it needs no queue. The head is
+// the oldest op that has not entered a queue, whether it waits in the decode
+// buffer, in rename or in the reorder buffer. A kill, flush or redirect drops
+// every op that has not entered, because all of them are younger than its
+// cause, and the ops accepted in its cycle are discarded by the engine.
+module ooe_tb_dispatch_wait #(
+    parameter int SIZE = 32
+) (
+    input  logic                                   clk,
+    input  logic                                   rst_n,
+    input  logic [                 `OOE_WIDTH-1:0] accept_valid,
+    input  logic [      `OOE_WIDTH*`OOE_DOP_W-1:0] accept_op,
+    input  logic                                   redirect_valid,
+    input  logic                                   kill_valid,
+    input  logic                                   flush_valid,
+    input  logic [                 `OOE_WIDTH-1:0] rob_write_valid,
+    input  logic [  `OOE_WIDTH*`OOE_ROB_IDX_W-1:0] rob_write_idx,
+    input  logic [     `OOE_WIDTH*`OOE_ROBE_W-1:0] rob_write_entry,
+    input  logic [                 `OOE_WIDTH-1:0] iq0_insert,
+    input  logic [                 `OOE_WIDTH-1:0] iq1_insert,
+    input  logic [                 `OOE_WIDTH-1:0] mq_insert,
+    input  logic [      `OOE_WIDTH*`OOE_MOP_W-1:0] insert_mop,
+    output logic                                   present,     // an op waits outside the queues
+    output logic                                   wait_valid,  // and it does not enter this cycle
+    output logic [                 `OOE_DOP_W-1:0] wait_op
+);
+
+  localparam int POS_W = $clog2(SIZE);
+
+  logic   [     `OOE_DOP_W-1:0] op_reg      [SIZE];
+  logic   [`OOE_ROB_IDX_W-1:0] rob_reg     [SIZE];
+  logic   [           SIZE-1:0] written_reg;
+  logic   [           SIZE-1:0] entered_reg;
+  logic   [          POS_W-1:0] head_reg;
+  int                           count_reg;
+  int                           written_count_reg;  // entries from the head with a ROB index
+
+  logic   [           SIZE-1:0] writing;
+  logic   [`OOE_ROB_IDX_W-1:0] writing_rob [SIZE];
+  logic   [           SIZE-1:0] entering;
+  int                           write_count;
+  logic                         clear;
+
+  int                           errors;
+  longint                       rob_writes;
+  longint                       late_inserts;  // inserts after the op's ROB write cycle
+  int                           most_pending;
+  longint                       cycle;
+
+  assign clear = !rst_n || kill_valid || flush_valid || redirect_valid;
+
+  function automatic logic [POS_W-1:0] position(int offset);
+    return POS_W'((int'(head_reg) + offset) % SIZE);
+  endfunction
+
+  function automatic logic [`OOE_ROB_IDX_W-1:0] mop_rob(int slot);
+    return insert_mop[slot*`OOE_MOP_W+`OOE_MOP_ROB_LSB+:`OOE_ROB_IDX_W];
+  endfunction
+
+  // ROB writes take the oldest entries without an index, in slot order
+  always_comb begin
+    writing = '0;
+    entering = '0;
+    write_count = 0;
+    for (int p = 0; p < SIZE; p++) writing_rob[p] = '0;
+    for (int s = 0; s < `OOE_WIDTH; s++) begin
+      if (rob_write_valid[s] && written_count_reg + write_count < count_reg) begin
+        writing[position(written_count_reg + write_count)] = 1'b1;
+        writing_rob[position(written_count_reg + write_count)] = rob_write_idx[s*`OOE_ROB_IDX_W+:`OOE_ROB_IDX_W];
+        if (rob_write_entry[s*`OOE_ROBE_W+`OOE_ROBE_DONE])
+          entering[position(written_count_reg + write_count)] = 1'b1;
+      end
+      if (rob_write_valid[s]) write_count++;
+    end
+    for (int s = 0; s < `OOE_WIDTH; s++) begin
+      if (iq0_insert[s] || iq1_insert[s] || mq_insert[s]) begin
+        for (int i = 0; i < count_reg; i++) begin
+          if ((written_reg[position(i)] && rob_reg[position(i)] == mop_rob(s)) ||
+              (writing[position(i)] && writing_rob[position(i)] == mop_rob(s)))
+            entering[position(i)] = 1'b1;
+        end
+      end
+    end
+    present = count_reg != 0;
+    wait_valid = present && !entering[head_reg] && !entered_reg[head_reg];
+    wait_op = op_reg[head_reg];
+  end
+
+  initial begin
+    errors = 0;
+    rob_writes = 0;
+    late_inserts = 0;
+    most_pending = 0;
+    cycle = 0;
+  end
+
+  always @(posedge clk) begin
+    int count_next;
+    int written_next;
+    int head_next;
+    cycle++;
+    if (clear) begin
+      head_reg <= '0;
+      count_reg <= 0;
+      written_count_reg <= 0;
+      written_reg <= '0;
+      entered_reg <= '0;
+    end else begin
+
+      // order checks
+      written_next = written_count_reg;
+      for (int s = 0; s < `OOE_WIDTH; s++) begin
+        if (rob_write_valid[s]) begin
+          rob_writes++;
+          if (written_next >= count_reg) begin
+            if (errors < 10)
+              $display("ERROR dispatch wait: cycle %0d ROB write in slot %0d with no accepted op left", cycle, s);
+            errors++;
+          end else if (rob_write_entry[s*`OOE_ROBE_W+`OOE_ROBE_PC_LSB+:`OOE_XLEN] !=
+                       op_reg[position(written_next)][`OOE_DOP_PC_MSB:`OOE_DOP_PC_LSB]) begin
+            if (errors < 10)
+              $display("ERROR dispatch wait: cycle %0d ROB write of pc %h where pc %h was accepted next", cycle,
+                       rob_write_entry[s*`OOE_ROBE_W+`OOE_ROBE_PC_LSB+:`OOE_XLEN],
+                       op_reg[position(written_next)][`OOE_DOP_PC_MSB:`OOE_DOP_PC_LSB]);
+            errors++;
+          end
+          written_next++;
+        end
+      end
+      for (int i = 0; i < count_reg; i++)
+        if (entering[position(i)] && written_reg[position(i)]) late_inserts++;
+
+      // pop every entry that has entered, oldest first
+      if (written_next > count_reg) written_next = count_reg;
+      count_next = count_reg;
+      head_next = int'(head_reg);
+      for (int p = 0; p < SIZE; p++) begin
+        if (writing[p]) begin
+          written_reg[p] <= 1'b1;
+          rob_reg[p] <= writing_rob[p];
+        end
+        if (entering[p]) entered_reg[p] <= 1'b1;
+      end
+      for (int i = 0; i < SIZE; i++) begin
+        logic [POS_W-1:0] p;
+        p = position(i);
+        if (i >= count_reg || !(entered_reg[p] || entering[p])) break;
+        written_reg[p] <= 1'b0;
+        entered_reg[p] <= 1'b0;
+        count_next--;
+        written_next--;
+        head_next = (head_next + 1) % SIZE;
+      end
+      if (written_next < 0) written_next = 0;
+
+      // accepted ops join at the tail
+      for (int s = 0; s < `OOE_WIDTH; s++) begin
+        if (accept_valid[s]) begin
+          if (count_next == SIZE) begin
+            if (errors < 10) $display("ERROR dispatch wait: cycle %0d more than %0d ops outside the queues", cycle, SIZE);
+            errors++;
+          end else begin
+            op_reg[(head_next+count_next)%SIZE] <= accept_op[s*`OOE_DOP_W+:`OOE_DOP_W];
+            written_reg[(head_next+count_next)%SIZE] <= 1'b0;
+            entered_reg[(head_next+count_next)%SIZE] <= 1'b0;
+            count_next++;
+          end
+        end
+      end
+      if (count_next > most_pending) most_pending = count_next;
+      head_reg <= POS_W'(head_next);
+      count_reg <= count_next;
+      written_count_reg <= written_next;
+    end
+  end
+
+  function automatic int report();
+    $display("tb: dispatch wait: %0d ROB writes followed, %0d queue inserts after the ROB write cycle, at most %0d ops outside the queues",
+             rob_writes, late_inserts, most_pending);
+    if (errors != 0) $display("ERROR dispatch wait: %0d ROB writes out of the accepted order", errors);
+    return errors;
+  endfunction
+
+endmodule
+
 // DISPATCH BOUND
 // An ALU op waits on both integer queues, because it can be steered to either.
 // Sleep cycles are skipped without ending an episode, because the queues'
@@ -282,7 +469,7 @@ module ooe_tb_dispatch_bound_monitor #(
     input logic [`OOE_DOP_W-1:0] wait_op,
     input logic                  kill_valid,
     input logic                  flush_valid,
-    input logic                  present,  // an op is in dispatch slot 0
+    input logic                  present,  // an op waits outside the queues
     input logic                  iq0_blocked,
     input logic                  iq1_blocked,
     input logic                  mq_blocked,
@@ -479,8 +666,8 @@ module ooe_tb_dispatch_bound_monitor #(
     end
   end
 
-  // A capped episode opens when the op in slot 0 finds its queue capped and
-  // lasts until the op is taken. It waits only in cycles in which the queue is
+  // A capped episode opens when the oldest op outside the queues finds its
+  // queue capped and lasts until the op enters it. It waits only in cycles in which the queue is
   // also blocked. With a free row the op is held by the ROB, the free list or
   // the load and store queues, and an unissued row is an older op that may
   // itself wait on a miss.

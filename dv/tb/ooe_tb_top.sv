@@ -425,15 +425,46 @@ module ooe_tb_top #(
       .reserve_cap      (reserve_cap)
   );
 
+  logic                  dispatch_wait_present;
+  logic                  dispatch_wait_valid;
+  logic [`OOE_DOP_W-1:0] dispatch_wait_op;
+
+  ooe_tb_dispatch_wait u_dispatch_wait (
+      .clk            (clk),
+      .rst_n          (rst_n),
+      .accept_valid   (dispatch_valid & dispatch_ready),
+      .accept_op      (dispatch_op),
+      .redirect_valid (redirect_valid),
+      .kill_valid     (u_core.u_front.u_dispatch.kill_valid),
+      .flush_valid    (u_core.u_front.u_dispatch.flush_valid),
+      .rob_write_valid(u_core.u_front.u_dispatch.rob_write_valid),
+      .rob_write_idx  (u_core.u_front.u_dispatch.rob_write_idx),
+      .rob_write_entry(u_core.u_front.u_dispatch.rob_write_entry),
+      .iq0_insert     (u_core.u_iq0.insert_accept),
+      .iq1_insert     (u_core.u_iq1.insert_accept),
+      .mq_insert      (u_core.u_mq.insert_accept),
+      .insert_mop     (u_core.u_iq0.insert_mop),
+      .present        (dispatch_wait_present),
+      .wait_valid     (dispatch_wait_valid),
+      .wait_op        (dispatch_wait_op)
+  );
+
+  bind ooe_load_pipe ooe_tb_load_holds u_load_holds (
+      .clk          (clk),
+      .rst_n        (rst_n),
+      .update_valid (update_valid),
+      .update_block (update_block)
+  );
+
   ooe_tb_dispatch_bound_monitor u_dispatch_bound (
       .clk        (clk),
       .rst_n      (rst_n),
       .sleep      (sleep),
-      .wait_valid (u_core.u_front.u_dispatch.slot_valid[0] && !u_core.u_front.u_dispatch.take[0]),
-      .wait_op    (u_core.u_front.u_dispatch.slot_op[`OOE_DOP_W-1:0]),
+      .wait_valid (dispatch_wait_valid),
+      .wait_op    (dispatch_wait_op),
       .kill_valid (u_core.u_front.u_dispatch.kill_valid),
       .flush_valid(u_core.u_front.u_dispatch.flush_valid),
-      .present    (u_core.u_front.u_dispatch.slot_valid[0]),
+      .present    (dispatch_wait_present),
       .iq0_blocked(u_core.u_iq0.u_rows.blocked),
       .iq1_blocked(u_core.u_iq1.u_rows.blocked),
       .mq_blocked (u_core.u_mq.u_rows.blocked),
@@ -522,7 +553,8 @@ module ooe_tb_top #(
                u_core.u_iq0_viq.u_held_rows.pending_mismatches,
                u_core.u_iq1_viq.u_held_rows.pending_mismatches,
                u_core.u_mq_viq.u_held_rows.pending_mismatches);
-    return u_dispatch_bound.report() + int'(u_core.u_iq0_viq.u_held_rows.pending_mismatches +
+    return u_dispatch_wait.report() + u_dispatch_bound.report() +
+        int'(u_core.u_iq0_viq.u_held_rows.pending_mismatches +
         u_core.u_iq1_viq.u_held_rows.pending_mismatches + u_core.u_mq_viq.u_held_rows.pending_mismatches != 0);
   endfunction
 `else
@@ -921,5 +953,23 @@ module ooe_tb_viq_counters #(
       end
     end
   end
+
+endmodule
+
+// Counts load-queue outcomes that hold a load on an older store.
+module ooe_tb_load_holds (
+    input logic clk,
+    input logic rst_n,
+    input logic update_valid,
+    input logic update_block
+);
+
+  longint holds;
+
+  initial holds = 0;
+
+  always @(posedge clk) if (rst_n && update_valid && update_block) holds++;
+
+  final $display("tb: %0d load-queue outcomes held on an older store", holds);
 
 endmodule
