@@ -430,11 +430,12 @@ bits    field              meaning
 ``RESERVE`` sets each issue queue's row-reserve cap to its depth less
 ``RESERVE``. A ``RESERVE`` of 0 acts as 1 and reads back as 0, because a
 queue whose every row holds an issued op with pending tags would hold
-dispatch until those tags resolve, past the 16-cycle bound. With ``NO_ADDR_PRED`` set, no load is predicted. With ``NO_HIT_SPEC`` set, loads that are not
-predicted take no tag and wake their dependents by the load-store unit's
-announcement. The write flushes the engine after it retires, so no tag is
-owned when the new value takes effect. The other fields read back what was
-written.
+dispatch until those tags resolve, past the 16-cycle bound. With
+``NO_ADDR_PRED`` set, no load is predicted. With ``NO_HIT_SPEC`` set, loads
+that are not predicted take no tag and wake their dependents by the
+load-store unit's announcement. The write flushes the engine after it
+retires, so no tag is owned when the new value takes effect. The three fields
+read back what was written, and bits 3:2 and 63:8 read 0.
 
 ``mooestatus``:
 
@@ -466,8 +467,8 @@ counter            address  event  counts, per cycle
 ``mhpmcounter3``   0xB03    1      issues: rows selected in IQ0, IQ1 and MQ, first issues and reissues alike
 ``mhpmcounter4``   0xB04    2      replayed issues: rows reissued by the verification queue
 ``mhpmcounter5``   0xB05    3      misspeculations: tags carried by ``tag_misspeculate``, a killed load's included
-``mhpmcounter6``   0xB06    4      hit-speculated loads: loads granted a tag at rename without a used address prediction
-``mhpmcounter7``   0xB07    5      predicted loads: loads granted a tag at rename with a used address prediction
+``mhpmcounter6``   0xB06    4      hit-speculated loads: loads dispatched with a tag and without a used address prediction
+``mhpmcounter7``   0xB07    5      predicted loads: loads dispatched with a tag and a used address prediction
 ``mhpmcounter8``   0xB08    6      predicted loads whose address check passed
 ``mhpmcounter9``   0xB09    7      ordering flushes: commit-time flushes with reason ``ORDER``
 ``mhpmcounter10``  0xB0A    8      throttled cycles: the governor's throttle level is 1 or 2
@@ -483,10 +484,6 @@ An event is added to its counter one cycle after it happens, because the
 counts pass a register on the way to the adders. A write wins over the count
 of its cycle, and no event is counted while the engine clock is stopped in WFI.
 An inhibited counter holds its value exactly, so software can read it back.
-
-Address prediction, memory-ordering speculation and the governor's throttle are
-not connected to the engine yet, so counters 7 to 10 stay at 0 unless they
-are written.
 
 Requests that meet
 ------------------
