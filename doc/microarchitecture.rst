@@ -9,9 +9,9 @@ from the tag pool, the collapsed graph table gives every op its vector in
 rename, and one verification issue queue slice per issue queue decides removal
 and reissue. The load-address predictor, the store-set predictor and the
 speculation governor are looked up in the front end and decide how each load
-is renamed. Their training inputs from the load-store unit are held at zero
-until that side is connected, so no load is predicted yet. Their rules are in
-the replay protocol note.
+is renamed, and the load-store unit trains them. A predicted load sends an
+access on its predicted address from the load queue before its own issue.
+Their rules are in the speculation units note.
 
 Block diagram
 -------------
@@ -43,7 +43,7 @@ module                      contents
 ``ooe_tag_pool``            speculation tags, grants and the resolve broadcast
 ``ooe_viq``                 verification issue queue slice, one per issue queue
 ``ooe_scoreboard``          readiness and latency counters per physical register
-``ooe_regfile``             160 x 64 in eight byte-wide slices
+``ooe_regfile``             160 x 64 in sixteen four-bit slices
 ``ooe_bypass``              register-read stage and operand bypass
 ``ooe_int_cluster``         three ALUs, branch unit, multiplier, divider
 ``ooe_lsu``                 load queue, store queue, load and store pipelines
@@ -56,7 +56,7 @@ module                      contents
 ``ooe_sleep_ctrl``          WFI sleep and wake on the free-running clock
 ``ooe_clock_gate``          clock-gate wrapper
 ``ooe_ram_1r1w``            one-read one-write RAM wrapper (flops, or macros with a registered read)
-``ooe_ram_1p``              one-port RAM wrapper (data-array macro)
+``ooe_ram_1p``              one-port RAM wrapper (data-array and tag macros)
 ``ooe_ram_multiport``       multi-port RAM wrapper with registered reads (flops), the issue-queue payload store
 ==========================  ======================================================
 
@@ -161,10 +161,10 @@ four cycles after the load.
 The tag-owning load reports its check to the memory queue's slice in DC1. It
 passes when DC1 hits or a forward completes, because the data then reaches the
 load bus in the dependents' execute cycle, and fails otherwise (a miss, a full
-set of MSHRs, a partial overlap, a store-set wait, a busy array or an
-exception). A failing load then completes like an untagged load. The
-report is dropped with the load's execution by a kill or flush, and a replay
-sends none.
+set of MSHRs, a partial overlap, a store with a pending vector, a store-set
+wait, a busy array or an exception). A failing load then completes like an
+untagged load. The report is dropped with the load's execution by a kill or
+flush, and a replay sends none.
 
 The wakeup, select and scoreboard update form one single-cycle loop, which is
 the tightest path in the engine.
@@ -193,6 +193,8 @@ WB of ALU0 to ALU2              one register per ALU
 M2, M3 and result stage         one register per multiplier stage
 divider                         one register for the whole divide
 divide without a destination    one register per entry of its two-entry queue
+AG, DC1, DC2 and result stage   one register per stage in ``ooe_load_pipe``
+load queue                      one register per entry
 store completion stage          one register in ``ooe_store_pipe``
 store queue                     one register per entry
 ==============================  ============================================================
@@ -216,9 +218,9 @@ In every case the kill acts in *m* itself, the cycle in which the VIQ raises
 ``reissue_rows`` for the op's row, so the op's second execution never meets
 its first. With hit speculation alone, every check comes three cycles after
 its load's select, so a holder of the failing tag can only be in register
-read when the misspeculate arrives. The later stages see kills once a load's
-dependents can run ahead of its check. The op's scoreboard column is already unavailable from the
-reissue, and every consumer that the killed op could have woken holds the
+read when the misspeculate arrives. The dependents of a predicted load can run
+ahead of its check, so the later stages see kills as well. The op's scoreboard
+column is already unavailable from the reissue, and every consumer that the killed op could have woken holds the
 same tag and is killed or reissued with it.
 
 The vector registers load only with a valid op or when one of their columns
@@ -265,16 +267,16 @@ module                          port        width                   meaning
 ``ooe_int_cluster``             in          ``NUM_TAGS`` each       ``tag_clear``, ``tag_misspeculate``
 ``ooe_int_cluster``             in          ``NUM_TAGS``            ``tag_owned``, read by its checker only
 ``ooe_lsu``                     in          2 x ``NUM_TAGS``        ``ex_vector`` of P5 and P6
-``ooe_lsu``                     in          ``NUM_TAGS``            ``tag_misspeculate``
+``ooe_lsu``                     in          ``NUM_TAGS`` each       ``tag_clear``, ``tag_misspeculate``
 ``ooe_store_pipe``              in / out    ``NUM_TAGS``            ``ex_vector`` in, ``sq_write_vector`` out
 ``ooe_store_queue``             in          2 x ``NUM_TAGS``        ``write_vector``, one per write port
 ``ooe_store_queue``             out         32                      ``vector_empty`` (``sq_vector_empty``)
 ==============================  ==========  ======================  ==========================================
 
 The multiplier and divider take ``ex_vector``, ``tag_clear`` and
-``tag_misspeculate`` of their own port. The load half of ``ex_vector`` and
-``sq_vector_empty`` are not yet read by the load pipe, so a load's execution
-past register read carries no vector in this build.
+``tag_misspeculate`` of their own port. The load pipeline takes the load half
+of ``ex_vector``, and it reads ``sq_vector_empty`` in DC1 for forwarding, as
+described under Load-store unit.
 
 Rename and dispatch
 -------------------
@@ -524,7 +526,10 @@ Loads and stores take load-queue and store-queue entries in program order in
 rename. A load computes its address in AG and searches the store queue in DC1
 for the youngest older store that overlaps it and has its address, including
 committed stores that have not drained. A store that covers the load forwards
-its bytes. A partial overlap holds the load in the load queue until that store
+its bytes, but only while its own tag vector is empty (``sq_vector_empty`` at
+the start of the cycle). A load that finds the store's vector pending takes no
+data and waits in the load queue until the vector empties or the store leaves
+the queue. A partial overlap holds the load in the load queue until that store
 has been written to the cache. Older stores whose address is still unknown are
 ignored, so a load can run ahead of them. The ordering check below catches the
 loads that should not have.
@@ -563,8 +568,7 @@ address. It therefore ends when the store writes its address, when the store
 leaves the queue, or when a kill empties the entry. A younger store that takes
 the entry later is never older than the load and never holds it. A load whose
 wait holds in DC1 goes to the wait state and replays once it ends. Atomics at
-the head never wait. Until the store-set predictor is wired into the front
-end, ``ooe_core`` ties these inputs low and no load waits.
+the head never wait.
 
 Ordering check
 ~~~~~~~~~~~~~~
@@ -698,12 +702,6 @@ reissues its row, and a replay carries the entry's vector. The load pipeline
 carries the vector through AG, DC1, DC2 and the result stage and drops a load
 that meets ``tag_misspeculate`` there, with no write, announcement, report,
 completion or training.
-
-A store forwards only while its own vector is empty. A load that meets a store
-with a pending vector waits in the load queue until the vector empties or the
-store leaves, and a tag-owning load reports fail. The store queue does not yet
-hold vectors, so ``sq_vector_empty`` is tied high inside ``ooe_lsu`` and this
-wait never happens in this build.
 
 Training is sent from DC1 of every queue-issued load that is not killed
 (``lap_train_*``, ``addr_train_*``, and ``hit_train_*`` when the arrays were
@@ -978,7 +976,9 @@ four entry banks            256 x 121 each, ``ooe_ram_1r1w`` with a registered r
 context table               1,024 x 40, the same wrapper, eight macros
 entry valid bits            1,024 flops, read by the lookups and the training
 context valid bits          1,024 flops
-in-flight records           eight records of 75 bits in flops, a 3-bit ring pointer
+in-flight records           eight records of 67 bits in flops, the lowest free one allocated first
+checkpoint copies           the eight accept counts and a stale bit per record, for each
+                            of the 12 checkpoints
 pipeline registers          lookup keys, training stages T1 and T2, and the two
                             bypass registers
 ==========================  =========================================================
@@ -1007,9 +1007,15 @@ into the next training's 40-bit subtract and counter update.
 placement. The worst path is the predict-cycle path above, ending at
 ``predict_addr``. Place and route has not been run.
 
-The predictor does not see branch kills. An accepted instance that is killed
-leaves its in-flight record one stride ahead until a training of that load
-breaks the stride, catches up with the record, or a flush clears it.
+A record is free when it is invalid or has no pending instance. A checkpoint
+copy takes every record's accept count after the group that took the
+checkpoint, and a record allocated later is marked stale in the copy. A branch
+kill restores the accept counts from the killed checkpoint's copy, lowers each
+pending count by the instances killed, and invalidates the stale records,
+because all of their instances are younger than the branch. A flush clears
+every record. A killed instance that already trained leaves its address in
+the entry, so the next predictions of that pc are one stride too far for each
+such instance until the load trains again.
 
 Power
 -----
