@@ -269,8 +269,8 @@ Trace port
 Up to four ops retire each cycle, and each is reported in one slot of the trace
 in the cycle after it retires. ``m_trace_valid`` is a prefix, slot 0 is the
 oldest, and the trace of a later cycle is always younger. A trap (exception
-or interrupt) also occupies a slot. It is then the last valid slot of its
-cycle, and the op at that pc did not retire.
+or interrupt) is reported alone in slot 0 of its cycle, and the op at that pc
+did not retire.
 
 ===========================  ======  ================================================
 field (per slot)             bits    meaning
