@@ -983,7 +983,7 @@ with redirect reason ``ORDER`` to the load's own pc. The performance counters th
 specified in the interface note.
 
 The counters take their events in ``ooe_core``. Four of them come from the
-units above and are tied to 0 until those units drive them:
+units above:
 
 ====================================  ====  ===================  ===================================================
 signal                                dir   width                meaning

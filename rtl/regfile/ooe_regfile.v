@@ -1,4 +1,4 @@
-// 160 x 64 physical register file built from eight byte-wide slices.
+// 160 x 64 physical register file built from sixteen four-bit slices.
 `include "ooe_defs.vh"
 
 module ooe_regfile (
