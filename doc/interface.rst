@@ -473,7 +473,8 @@ counter            address  event  counts, per cycle
 ``mhpmcounter9``   0xB09    7      ordering flushes: commit-time flushes with reason ``ORDER``
 ``mhpmcounter10``  0xB0A    8      throttled cycles: the governor's throttle level is 1 or 2
 ``mhpmcounter11``  0xB0B    9      miss-stall cycles: no op retires, the reorder buffer is not empty and
-                                   the data cache has a miss or writeback outstanding
+                                   the data cache is busy (an MSHR, a writeback, a buffered store, a
+                                   sequencer job or a clean)
 =================  =======  =====  ======================================================================
 
 The replayed share of issues is ``mhpmcounter4`` / ``mhpmcounter3``. A

@@ -1248,7 +1248,7 @@ module ooe_core #(
     end
   end
 
-  // nothing retires while the data cache has a miss or writeback outstanding
+  // nothing retires while the data cache is busy
   wire [31:0]                              event_rob_free = {{(32 - `OOE_ROB_IDX_W) {1'b0}}, rob_free_count};
   wire                                     event_miss_stall = (commit_valid == {`OOE_WIDTH{1'b0}}) &
       (event_rob_free != ROB_DEPTH) & ~dcache_idle;
