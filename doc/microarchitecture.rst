@@ -927,7 +927,13 @@ memorization bit. The vector loads only on an insert or when a column it
 holds clears, so a waiting row whose tags do not resolve holds its vector
 with the enable low. The payload fields load only on an insert. An idle row,
 an issued row with nothing pending and every invalid row therefore hold all
-their flops.
+their flops. Each row also ANDs ``tag_clear`` and ``tag_misspeculate`` with
+its valid bit before they meet its vector, and the own-tag resolve with its
+own-tag valid bit. A killed row keeps its old vector, and without this gate
+its terms would follow every broadcast. With it, every verify, invalidate and
+clear term of an invalid row, or of a row that holds and owns no tag, stays
+constant.
+
 Collapsed graph table
 ---------------------
 

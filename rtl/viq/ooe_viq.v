@@ -101,6 +101,11 @@ module ooe_viq #(
   // ---------------------------------------------------------------------------
   // Every term here is a flop of this slice or of the tag pool, one vector
   // level deep, so the queue sees remove, reissue and inhibit early.
+  // A row sees the broadcasts only while it is valid, and its own tag only
+  // while that tag is unresolved, because an invalid row keeps the vector it
+  // was killed with and would otherwise follow every broadcast.
+  reg [DEPTH*NUM_TAGS-1:0] clear_terms;  // held columns that clear
+  reg [DEPTH*NUM_TAGS-1:0] invalidate_terms;  // held columns that misspeculate
   reg [DEPTH-1:0] live;
   reg [DEPTH-1:0] vector_empty;
   reg [DEPTH-1:0] invalidate;
@@ -113,15 +118,21 @@ module ooe_viq #(
 
   always @* begin
     for (row = 0; row < DEPTH; row = row + 1) begin
+      clear_terms[row*NUM_TAGS+:NUM_TAGS] = vector_reg[row*NUM_TAGS+:NUM_TAGS] & tag_clear &
+          {NUM_TAGS{valid_reg[row]}};
+      invalidate_terms[row*NUM_TAGS+:NUM_TAGS] = vector_reg[row*NUM_TAGS+:NUM_TAGS] &
+          tag_misspeculate & {NUM_TAGS{valid_reg[row]}};
+
       live[row] = valid_reg[row] && !row_kill[row];
       vector_empty[row] = ~|vector_reg[row*NUM_TAGS+:NUM_TAGS];
-      invalidate[row] = |(vector_reg[row*NUM_TAGS+:NUM_TAGS] & tag_misspeculate);
+      invalidate[row] = |invalidate_terms[row*NUM_TAGS+:NUM_TAGS];
       remove[row] = live[row] && issued_reg[row] && vector_empty[row] && !own_valid_reg[row];
       reissue[row] = live[row] && issued_reg[row] && invalidate[row];
       inhibit[row] = live[row] && invalidate[row];
       pending[row] = valid_reg[row] && !vector_empty[row];
-      cleared_empty[row] = ~|(vector_reg[row*NUM_TAGS+:NUM_TAGS] & ~tag_clear);
-      own_resolving[row] = tag_clear[own_tag_reg[row*TAG_W+:TAG_W]];
+      cleared_empty[row] = ~|(vector_reg[row*NUM_TAGS+:NUM_TAGS] &
+          ~clear_terms[row*NUM_TAGS+:NUM_TAGS]);
+      own_resolving[row] = own_valid_reg[row] && tag_clear[own_tag_reg[row*TAG_W+:TAG_W]];
     end
   end
 
@@ -226,7 +237,8 @@ module ooe_viq #(
       own_valid_next[row] = live[row] && own_valid_reg[row] && !own_resolving[row];
       memo_next[row]      = live[row] && !reissue[row] && !verify_now[row] &&
           (memo_reg[row] || memo_set[row]);
-      vector_next[row*NUM_TAGS+:NUM_TAGS] = vector_reg[row*NUM_TAGS+:NUM_TAGS] & ~tag_clear;
+      vector_next[row*NUM_TAGS+:NUM_TAGS] = vector_reg[row*NUM_TAGS+:NUM_TAGS] &
+          ~clear_terms[row*NUM_TAGS+:NUM_TAGS];
 
       for (slot = 0; slot < SLOTS; slot = slot + 1) begin
         if (insert_valid[slot] && insert_rows[slot*DEPTH+row]) begin
@@ -248,9 +260,8 @@ module ooe_viq #(
       // event, and their vectors load only when a held column clears.
       control_enable[row] = insert_any[row] || (valid_reg[row] && (row_kill[row] ||
           select_rows[row] || remove[row] || reissue[row] || report_hit[row] ||
-          (own_valid_reg[row] && own_resolving[row]) || memo_reg[row]));
-      vector_enable[row] = insert_any[row] ||
-          (valid_reg[row] && |(vector_reg[row*NUM_TAGS+:NUM_TAGS] & tag_clear));
+          own_resolving[row] || memo_reg[row]));
+      vector_enable[row] = insert_any[row] || |clear_terms[row*NUM_TAGS+:NUM_TAGS];
     end
   end
 

@@ -28,7 +28,13 @@ module ooe_viq_checker #(
     input wire [  DEPTH*NUM_TAGS-1:0] vector_reg,
     input wire [     DEPTH*TAG_W-1:0] own_tag_reg,
     input wire [           DEPTH-1:0] control_enable,
-    input wire [           DEPTH-1:0] vector_enable
+    input wire [           DEPTH-1:0] vector_enable,
+    input wire [           DEPTH-1:0] invalidate,
+    input wire [           DEPTH-1:0] cleared_empty,
+    input wire [           DEPTH-1:0] own_resolving,
+    input wire [           DEPTH-1:0] report_hit,
+    input wire [           DEPTH-1:0] verify_now,
+    input wire [  DEPTH*NUM_TAGS-1:0] vector_next
 );
 
   localparam SLOTS = `OOE_WIDTH;
@@ -43,6 +49,8 @@ module ooe_viq_checker #(
   logic [   DEPTH-1:0] inserted;
   logic [   DEPTH-1:0] waiting;  // valid and not yet verified
   logic [   DEPTH-1:0] queue_event;
+  logic [   DEPTH-1:0] quiet;  // invalid, or no tag held or owned
+  logic [   DEPTH-1:0] quiet_moved;  // quiet row with a moving term
   logic                own_tags_unique;
   logic                inserts_disjoint;
   logic [NUM_TAGS-1:0] clear_seen_reg;  // tags freed by last cycle's clear
@@ -64,6 +72,11 @@ module ooe_viq_checker #(
       holding[row] = vector_reg[row*NUM_TAGS+:NUM_TAGS] != '0;
       waiting[row] = valid_reg[row] && (holding[row] || own_valid_reg[row] || memo_reg[row]);
       queue_event[row] = row_kill[row] || select_rows[row] || remove_rows[row];
+      quiet[row] = !valid_reg[row] || (!holding[row] && !own_valid_reg[row]);
+      quiet_moved[row] = quiet[row] && (invalidate[row] || own_resolving[row] ||
+          report_hit[row] || verify_now[row] || cleared_empty[row] == holding[row] ||
+          (!inserted[row] &&
+           vector_next[row*NUM_TAGS+:NUM_TAGS] != vector_reg[row*NUM_TAGS+:NUM_TAGS]));
       settled[row] = valid_reg[row] && issued_reg[row] && !holding[row] && !own_valid_reg[row];
       row_cleared[row] = ((vector_reg[row*NUM_TAGS+:NUM_TAGS] & tag_clear) != '0) ||
           (own_valid_reg[row] && tag_clear[own_tag_reg[row*TAG_W+:TAG_W]]);
@@ -207,6 +220,12 @@ module ooe_viq_checker #(
       (control_enable & valid_reg & ~waiting & ~queue_event) == '0)
   else $error("row with nothing pending evaluated outside a queue event");
 
+  // Every verify, invalidate and clear term of a quiet row keeps the value
+  // that the row's own flops give, whatever the broadcasts and the report.
+  a_quiet_row_terms :
+  assert property (@(posedge clk) disable iff (!rst_n) quiet_moved == '0)
+  else $error("invalid row or row with no pending tag follows a broadcast");
+
   // ---------------------------------------------------------------------------
   // QUEUE INPUTS
   // ---------------------------------------------------------------------------
@@ -253,5 +272,11 @@ bind ooe_viq ooe_viq_checker #(
     .vector_reg          (vector_reg),
     .own_tag_reg         (own_tag_reg),
     .control_enable      (control_enable),
-    .vector_enable       (vector_enable)
+    .vector_enable       (vector_enable),
+    .invalidate          (invalidate),
+    .cleared_empty       (cleared_empty),
+    .own_resolving       (own_resolving),
+    .report_hit          (report_hit),
+    .verify_now          (verify_now),
+    .vector_next         (vector_next)
 );
