@@ -136,6 +136,13 @@ in RR, only when the issue is valid, from the register file or from a result
 bus that carries the register in that cycle. In EX the operand register is
 replaced by a result bus that carries the register in that cycle.
 
+A port compares the result buses only while its stage holds an issue. The
+register-read compares are gated with the queue's registered issue valid
+(``issue_issued``) and the execute compares with the execute valid register,
+so the selects of an idle port stay low and its operands hold. Neither gate
+carries the cycle's kill, flush or misspeculate, because the execute compare
+of the load port lies on the path from the result buses to the load address.
+
 The bypass matches the integer buses on their forwarding valids
 (``wb_forward``), which are the held results before the cycle's kill, flush
 and misspeculate. The register-file write and the completion use the

@@ -256,6 +256,7 @@ module ooe_core #(
   wire [`OOE_NUM_PORTS*`OOE_PREG_W-1:0]    select_dst_preg;
   wire [`OOE_NUM_PORTS-1:0]                select_own_valid;
   wire [`OOE_NUM_PORTS-1:0]                issue_valid;
+  wire [`OOE_NUM_PORTS-1:0]                issue_issued;
   wire [`OOE_NUM_PORTS*`OOE_MOP_W-1:0]     issue_mop;
   wire [`OOE_NUM_PORTS*`OOE_BRMASK_W-1:0]  issue_br_mask;
   wire [INT_IQ_DEPTH-1:0]                  iq0_select_rows;
@@ -587,6 +588,7 @@ module ooe_core #(
       .select_own_valid   (select_own_valid[1:0]),
       .select_rows        (iq0_select_rows),
       .issue_valid        (issue_valid[1:0]),
+      .issue_issued       (issue_issued[1:0]),
       .issue_mop          (issue_mop[2*`OOE_MOP_W-1:0*`OOE_MOP_W]),
       .issue_br_mask      (issue_br_mask[2*`OOE_BRMASK_W-1:0*`OOE_BRMASK_W]),
       .issue_own_valid    (iq0_issue_own_valid),
@@ -635,6 +637,7 @@ module ooe_core #(
       .select_own_valid   (select_own_valid[4:2]),
       .select_rows        (iq1_select_rows),
       .issue_valid        (issue_valid[4:2]),
+      .issue_issued       (issue_issued[4:2]),
       .issue_mop          (issue_mop[5*`OOE_MOP_W-1:2*`OOE_MOP_W]),
       .issue_br_mask      (issue_br_mask[5*`OOE_BRMASK_W-1:2*`OOE_BRMASK_W]),
       .issue_own_valid    (iq1_issue_own_valid),
@@ -683,6 +686,7 @@ module ooe_core #(
       .select_own_valid   (select_own_valid[6:5]),
       .select_rows        (mq_select_rows),
       .issue_valid        (issue_valid[6:5]),
+      .issue_issued       (issue_issued[6:5]),
       .issue_mop          (issue_mop[7*`OOE_MOP_W-1:5*`OOE_MOP_W]),
       .issue_br_mask      (issue_br_mask[7*`OOE_BRMASK_W-1:5*`OOE_BRMASK_W]),
       .issue_own_valid    (mq_issue_own_valid),
@@ -923,6 +927,7 @@ module ooe_core #(
       .clk          (gclk),
       .rst_n        (rst_n),
       .issue_valid  (issue_valid),
+      .issue_issued (issue_issued),
       .issue_mop    (issue_mop),
       .issue_br_mask(issue_br_mask),
       .issue_vector (issue_vector),

@@ -40,6 +40,7 @@ module ooe_issue_queue #(
 
     // ISSUE, register-read stage
     output wire [              NUM_PORTS-1:0] issue_valid,
+    output wire [              NUM_PORTS-1:0] issue_issued,     // before the cycle's recovery
     output wire [   NUM_PORTS*`OOE_MOP_W-1:0] issue_mop,
     output wire [NUM_PORTS*`OOE_BRMASK_W-1:0] issue_br_mask,
     output wire [              NUM_PORTS-1:0] issue_own_valid,
@@ -535,6 +536,7 @@ module ooe_issue_queue #(
   end
 
   assign issue_valid = issue_live;
+  assign issue_issued = issue_valid_reg;
   assign issue_mop = issue_mop_word;
   assign issue_br_mask = issue_br_mask_reg & {NUM_PORTS{~resolve_mask}};
   assign issue_own_valid = issue_own_live;

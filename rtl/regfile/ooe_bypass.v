@@ -9,6 +9,7 @@ module ooe_bypass #(
 
     // ISSUE, register-read stage, global port order P0 to P6
     input wire [              `OOE_NUM_PORTS-1:0] issue_valid,
+    input wire [              `OOE_NUM_PORTS-1:0] issue_issued,   // before the cycle's recovery
     input wire [   `OOE_NUM_PORTS*`OOE_MOP_W-1:0] issue_mop,
     input wire [`OOE_NUM_PORTS*`OOE_BRMASK_W-1:0] issue_br_mask,
     input wire [     `OOE_NUM_PORTS*NUM_TAGS-1:0] issue_vector,
@@ -69,19 +70,28 @@ module ooe_bypass #(
     end
   endfunction
 
-  // value of the result bus whose preg matches, or zero
-  function automatic [XLEN:0] bus_match;
+  // result buses that carry the preg
+  function automatic [BUSES-1:0] bus_select;
     input [PREG_W-1:0] preg;
     input [BUSES-1:0] bus_valid;
     input [BUSES*PREG_W-1:0] bus_preg;
+    integer bus;
+    begin
+      for (bus = 0; bus < BUSES; bus = bus + 1) begin
+        bus_select[bus] = bus_valid[bus] && (bus_preg[bus*PREG_W+:PREG_W] == preg);
+      end
+    end
+  endfunction
+
+  // data of the selected buses, zero with none
+  function automatic [XLEN-1:0] bus_value;
+    input [BUSES-1:0] select;
     input [BUSES*XLEN-1:0] bus_data;
     integer bus;
     begin
-      bus_match = {(XLEN + 1) {1'b0}};
+      bus_value = {XLEN{1'b0}};
       for (bus = 0; bus < BUSES; bus = bus + 1) begin
-        if (bus_valid[bus] && (bus_preg[bus*PREG_W+:PREG_W] == preg)) begin
-          bus_match = bus_match | {1'b1, bus_data[bus*XLEN+:XLEN]};
-        end
+        bus_value = bus_value | (bus_data[bus*XLEN+:XLEN] & {XLEN{select[bus]}});
       end
     end
   endfunction
@@ -101,7 +111,6 @@ module ooe_bypass #(
       wire [MASK_W-1:0] rr_mask = issue_br_mask[port*MASK_W+:MASK_W];
       wire rr_src1_valid = rr_mop[`OOE_MOP_SRC1_VALID];
       wire [PREG_W-1:0] rr_src1 = rr_mop[`OOE_MOP_SRC1_LSB+:PREG_W];
-      wire [XLEN:0] rr_bus1 = bus_match(rr_src1, wb_forward, wb_preg, wb_data);
 
       reg ex_valid_reg;
       reg [MOP_W-1:0] ex_mop_reg;
@@ -110,6 +119,13 @@ module ooe_bypass #(
       reg [XLEN-1:0] operand1_reg;
 
       // RR STAGE
+      // Gate the bus compares of both stages with registered valids (issue_issued,
+      // ex_valid_reg), never with issue_valid or ex_valid. Those carry the cycle's kill,
+      // flush and misspeculate, and the execute-stage compare of the load port lies on
+      // the engine's slowest path, from the result buses to the load address.
+      wire rr_read1 = issue_issued[port] && rr_src1_valid;
+      wire [BUSES-1:0] rr_select1 = bus_select(rr_src1, wb_forward, wb_preg) & {BUSES{rr_read1}};
+
       assign rf_read_en[READ1] = issue_valid[port] && rr_src1_valid;
       assign rf_read_preg[READ1*PREG_W+:PREG_W] = rr_src1;
 
@@ -129,8 +145,8 @@ module ooe_bypass #(
           ex_vector_reg <= issue_vector[port*NUM_TAGS+:NUM_TAGS] & ~tag_clear;
           if (!rr_src1_valid) begin
             operand1_reg <= {XLEN{1'b0}};
-          end else if (rr_bus1[XLEN]) begin
-            operand1_reg <= rr_bus1[XLEN-1:0];
+          end else if (|rr_select1) begin
+            operand1_reg <= bus_value(rr_select1, wb_data);
           end else begin
             operand1_reg <= rf_read_data[READ1*XLEN+:XLEN];
           end
@@ -139,12 +155,14 @@ module ooe_bypass #(
 
       // EX STAGE
       wire ex_src1_valid = ex_mop_reg[`OOE_MOP_SRC1_VALID];
-      wire [XLEN:0] ex_bus1 = bus_match(
-          ex_mop_reg[`OOE_MOP_SRC1_LSB+:PREG_W], wb_forward, wb_preg, wb_data
-      );
+      wire ex_read1 = ex_valid_reg && ex_src1_valid;
+      wire [BUSES-1:0] ex_select1 = bus_select(
+          ex_mop_reg[`OOE_MOP_SRC1_LSB+:PREG_W], wb_forward, wb_preg
+      ) & {BUSES{ex_read1}};
 
-      assign ex_src1[port*XLEN+:XLEN] = (ex_valid_reg && ex_src1_valid && ex_bus1[XLEN]) ?
-          ex_bus1[XLEN-1:0] : operand1_reg;
+      assign ex_src1[port*XLEN+:XLEN] = (|ex_select1) ? bus_value(
+          ex_select1, wb_data
+      ) : operand1_reg;
       assign ex_issued[port] = ex_valid_reg;
       assign ex_valid_live[port] = ex_valid_reg && !flush_valid &&
           !(kill_valid && |(ex_mask_reg & kill_mask)) && !(|(ex_vector_reg & tag_misspeculate));
@@ -155,7 +173,8 @@ module ooe_bypass #(
       if (HAS_SRC2) begin : g_src2
         wire rr_src2_valid = rr_mop[`OOE_MOP_SRC2_VALID];
         wire [PREG_W-1:0] rr_src2 = rr_mop[`OOE_MOP_SRC2_LSB+:PREG_W];
-        wire [XLEN:0] rr_bus2 = bus_match(rr_src2, wb_forward, wb_preg, wb_data);
+        wire rr_read2 = issue_issued[port] && rr_src2_valid;
+        wire [BUSES-1:0] rr_select2 = bus_select(rr_src2, wb_forward, wb_preg) & {BUSES{rr_read2}};
         reg [XLEN-1:0] operand2_reg;
 
         assign rf_read_en[READ2] = issue_valid[port] && rr_src2_valid;
@@ -165,8 +184,8 @@ module ooe_bypass #(
           if (issue_valid[port]) begin
             if (!rr_src2_valid) begin
               operand2_reg <= {XLEN{1'b0}};
-            end else if (rr_bus2[XLEN]) begin
-              operand2_reg <= rr_bus2[XLEN-1:0];
+            end else if (|rr_select2) begin
+              operand2_reg <= bus_value(rr_select2, wb_data);
             end else begin
               operand2_reg <= rf_read_data[READ2*XLEN+:XLEN];
             end
@@ -174,12 +193,14 @@ module ooe_bypass #(
         end
 
         wire ex_src2_valid = ex_mop_reg[`OOE_MOP_SRC2_VALID];
-        wire [XLEN:0] ex_bus2 = bus_match(
-            ex_mop_reg[`OOE_MOP_SRC2_LSB+:PREG_W], wb_forward, wb_preg, wb_data
-        );
+        wire ex_read2 = ex_valid_reg && ex_src2_valid;
+        wire [BUSES-1:0] ex_select2 = bus_select(
+            ex_mop_reg[`OOE_MOP_SRC2_LSB+:PREG_W], wb_forward, wb_preg
+        ) & {BUSES{ex_read2}};
 
-        assign ex_src2[port*XLEN+:XLEN] = (ex_valid_reg && ex_src2_valid && ex_bus2[XLEN]) ?
-            ex_bus2[XLEN-1:0] : operand2_reg;
+        assign ex_src2[port*XLEN+:XLEN] = (|ex_select2) ? bus_value(
+            ex_select2, wb_data
+        ) : operand2_reg;
       end else begin : g_no_src2
         assign ex_src2[port*XLEN+:XLEN] = {XLEN{1'b0}};
       end

@@ -55,6 +55,7 @@ module ooe_operand_path_tb;
   // REGISTER FILE AND BYPASS
   // ---------------------------------------------------------------------------
   logic [                   PORTS-1:0] issue_valid;
+  logic [                   PORTS-1:0] issue_issued;
   logic [             PORTS*MOP_W-1:0] issue_mop;
   logic [            PORTS*MASK_W-1:0] issue_br_mask;
   logic [          PORTS*NUM_TAGS-1:0] issue_vector;
@@ -97,6 +98,7 @@ module ooe_operand_path_tb;
       .clk          (clk),
       .rst_n        (rst_n),
       .issue_valid  (issue_valid),
+      .issue_issued (issue_issued),
       .issue_mop    (issue_mop),
       .issue_br_mask(issue_br_mask),
       .issue_vector (issue_vector),
@@ -247,7 +249,9 @@ module ooe_operand_path_tb;
       mop[`OOE_MOP_SRC2_LSB+:PREG_W] = chance(30) ? wb_preg[rand_below(BUSES)*PREG_W+:PREG_W] :
           written_preg();
       if (port == `OOE_PORT_LOAD) mop[`OOE_MOP_SRC2_VALID] = 1'b0;
-      issue_valid[port] = chance(60);
+      // the queue drops some registered issues in their register-read cycle
+      issue_issued[port] = chance(60);
+      issue_valid[port] = issue_issued[port] && !chance(10);
       issue_mop[port*MOP_W+:MOP_W] = mop;
       issue_br_mask[port*MASK_W+:MASK_W] = MASK_W'($urandom);
       issue_vector[port*NUM_TAGS+:NUM_TAGS] = chance(50) ? NUM_TAGS'($urandom & $urandom) : '0;
@@ -413,6 +417,7 @@ module ooe_operand_path_tb;
     div_announce_valid = 1'b0;
     div_announce_preg = '0;
     issue_valid = '0;
+    issue_issued = '0;
     issue_mop = '0;
     issue_br_mask = '0;
     issue_vector = '0;
