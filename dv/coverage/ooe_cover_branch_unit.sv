@@ -5,7 +5,9 @@ module ooe_cover_branch_unit #(
     input logic                rst_n,
     input logic [NUM_CKPT-1:0] resolved_reg,
     input logic [NUM_CKPT-1:0] verified_reg,
-    input logic [NUM_CKPT-1:0] held_mispredict_reg
+    input logic [NUM_CKPT-1:0] held_mispredict_reg,
+    input logic                kill_valid_reg,
+    input logic                flush_valid
 );
 
   review_r5_mispredict_held_until_verified :
@@ -15,6 +17,10 @@ module ooe_cover_branch_unit #(
   review_s6_verified_before_resolved :
   cover property (@(posedge clk) disable iff (!rst_n) (verified_reg & ~resolved_reg) != '0);
 
+  // The engine's kill is masked by the flush, so the point watches the registered kill.
+  recovery_redirect_with_flush :
+  cover property (@(posedge clk) disable iff (!rst_n) kill_valid_reg && flush_valid);
+
 endmodule
 
 bind ooe_branch_unit ooe_cover_branch_unit u_cover_branch_unit (
@@ -22,5 +28,7 @@ bind ooe_branch_unit ooe_cover_branch_unit u_cover_branch_unit (
     .rst_n              (rst_n),
     .resolved_reg       (resolved_reg),
     .verified_reg       (verified_reg),
-    .held_mispredict_reg(held_mispredict_reg)
+    .held_mispredict_reg(held_mispredict_reg),
+    .kill_valid_reg     (kill_valid_reg),
+    .flush_valid        (flush_valid)
 );

@@ -368,9 +368,6 @@ module ooe_cover_core #(
   recovery_redirect_with_misspeculate :
   cover property (@(posedge gclk) disable iff (!rst_n) kill_valid && misspeculate);
 
-  recovery_redirect_with_flush :
-  cover property (@(posedge gclk) disable iff (!rst_n) kill_valid && flush_valid);
-
   recovery_order_flush :
   cover property (@(posedge gclk) disable iff (!rst_n) order_flush_valid);
 
