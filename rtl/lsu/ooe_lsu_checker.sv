@@ -61,6 +61,7 @@ module ooe_lsu_checker (
     input wire [`OOE_SQ_IDX_W-1:0] d1_sq,
     input wire                     d1_sq_full,
     input wire [`OOE_SQ_IDX_W-1:0] search_idx,
+    input wire                     search_store_tagged,  // the found store's vector holds a tag
     input wire [`OOE_BRMASK_W-1:0] wb_br_mask,
     input wire                     take_replay,
     input wire                     take_atomic,
@@ -175,6 +176,11 @@ module ooe_lsu_checker (
   assert property (@(posedge clk) disable iff (!rst_n) d1_valid && d1_forward |-> store_is_older(
       d1_sq, d1_sq_full, sq_head_ptr[SQ_IDX_W-1:0], search_idx
   ) && sq_entry_valid[search_idx]);
+
+  // A store whose vector holds a tag may still be reissued with other data.
+  forwarding_store_untagged :
+  assert property (@(posedge clk) disable iff (!rst_n) d1_valid && d1_forward |->
+      !search_store_tagged);
 
   // DRAIN WAIT
   // A load held by a partly overlapping store leaves the wait in the cycle
@@ -305,6 +311,7 @@ bind ooe_lsu ooe_lsu_checker u_lsu_checker (
     .d1_sq              (u_load.u_load_pipe.d1_sq_reg),
     .d1_sq_full         (u_load.u_load_pipe.d1_sq_full_reg),
     .search_idx         (u_load.u_load_pipe.search_idx),
+    .search_store_tagged(|u_store_queue.vector_reg[u_load.u_load_pipe.search_idx]),
     .wb_br_mask         (u_load.u_load_pipe.wb_br_mask_reg),
     .take_replay        (u_load.u_load_pipe.take_replay),
     .take_atomic        (u_load.u_load_pipe.take_atomic),

@@ -25,6 +25,7 @@ module ooe_lsu_tb;
     logic [63:0] addr;
     logic [31:0] imm;
     logic [63:0] data;
+    logic [63:0] stale_data;  // store data of an issue that its misspeculate kills
     bit rd_valid;
     bit wrong;
     int wrong_len;
@@ -696,9 +697,12 @@ module ooe_lsu_tb;
           prog[i].vector[t] = 1'b0;
           if (!tag_events[e].misspeculate) begin
             if (prog[i].vector == 0) prog[i].clear_cycle = cycle;
-          end else if (prog[i].issued && !prog[i].done) begin
+          end else if (prog[i].issued && (!prog[i].done || is_store(prog[i].kind))) begin
+            // A completed store still holds its row until its tags resolve, so it
+            // reissues as well.
             prog[i].kill_cycle = cycle;
             prog[i].issued = 1'b0;
+            prog[i].done = 1'b0;
             prog[i].gen++;
             prog[i].ready_cycle = cycle + 2;
           end
@@ -786,6 +790,7 @@ module ooe_lsu_tb;
           break;
         end
         if (!op.done) break;
+        if (is_store(op.kind) && op.vector != 0) break;
         if (op.marked) begin
           // refetch the marked load and everything younger
           flush_pending = 1'b1;
@@ -866,20 +871,18 @@ module ooe_lsu_tb;
         ex_mop[port*`OOE_MOP_W+:`OOE_MOP_W] = encode(slot.op);
         ex_br_mask[port*12+:12] = op.mask;
         ex_src1[port*64+:64] = (op.kind == K_LD || op.kind == K_ST) ? base : op.addr;
-        ex_src2[port*64+:64] = op.data;
+        ex_src2[port*64+:64] = (port == 1 && op.kill_stage > 0) ? op.stale_data : op.data;
         prog[slot.op].ag_cycle = cycle;
         if (prog[slot.op].first_ag_cycle == 0) prog[slot.op].first_ag_cycle = cycle;
-        if (port == 0) begin
-          ex_vector[15:0] = op.vector;
-          ag_op_now = slot.op;
-          for (int t = 0; t < 16; t++) begin
-            if (op.vector[t] && op.kill_stage > 0)
-              tag_events.push_back('{cycle + op.kill_stage, t, 1'b1, slot.op});
-            else if (op.vector[t] && op.clear_delay > 0)
-              tag_events.push_back('{cycle + op.clear_delay, t, 1'b0, slot.op});
-          end
-          prog[slot.op].kill_stage = 0;
+        if (port == 0) ag_op_now = slot.op;
+        ex_vector[port*16+:16] = op.vector;
+        for (int t = 0; t < 16; t++) begin
+          if (op.vector[t] && op.kill_stage > 0)
+            tag_events.push_back('{cycle + op.kill_stage, t, 1'b1, slot.op});
+          else if (op.vector[t] && op.clear_delay > 0)
+            tag_events.push_back('{cycle + op.clear_delay, t, 1'b0, slot.op});
         end
+        prog[slot.op].kill_stage = 0;
       end
     end
     load_line[1] = load_line[0];
@@ -1055,6 +1058,16 @@ module ooe_lsu_tb;
                "predicted access of op %0d (AG %0d): data %h, expected %h; older store %0d AG %0d",
                i, prog[i].access_cycle, wb_data, prog[i].exp_pa, older,
                older >= 0 ? prog[older].ag_cycle : 0));
+        end
+        // An older overlapping store whose address was known before the load's
+        // search is the only source of the load's data, and a load may forward
+        // only from a store whose vector is empty.
+        for (int j = commit_ptr; j < i; j++) begin
+          if (is_store(prog[j].kind) && !prog[j].wrong && prog[j].alloc && !prog[j].dead &&
+              prog[j].vector != 0 && overlaps(i, j) && prog[j].ag_cycle > 0 &&
+              prog[j].ag_cycle + 2 <= prog[i].ag_cycle)
+            fail($sformatf("op %0d delivered while older store %0d holds tags %h", i, j,
+                           prog[j].vector));
         end
         if (prog[i].wait_on >= 0) begin
           op_t held = prog[prog[i].wait_on];
@@ -1857,6 +1870,38 @@ module ooe_lsu_tb;
     run_test("misspeculate_kills_dc1_dc2");
   endtask
 
+  // A store that holds a tag covers younger loads, and the tag clears or misspeculates.
+  task automatic test_tagged_store();
+    default_knobs();
+    for (int i = 0; i < 8; i++) begin
+      logic [63:0] addr = BASE + 64'(1024 + i * 16);
+      push_st(`OOE_MEM_D, addr, rand64());
+      prog[prog.size()-1].vector = 16'(1 << i);
+      prog[prog.size()-1].clear_delay = 8 + i;
+      prog[prog.size()-1].fixed_delay = 0;
+      push_ld(`OOE_MEM_D, addr);
+      prog[prog.size()-1].fixed_delay = 3;
+      push_ld(`OOE_MEM_WU, addr + 4);
+      prog[prog.size()-1].fixed_delay = 4;
+    end
+    run_test("tagged_store_forwards_after_clear");
+
+    default_knobs();
+    for (int i = 0; i < 8; i++) begin
+      logic [63:0] addr = BASE + 64'(1280 + i * 16);
+      push_st(`OOE_MEM_D, addr, rand64());
+      prog[prog.size()-1].stale_data = rand64();
+      prog[prog.size()-1].vector = 16'(1 << (8 + i));
+      prog[prog.size()-1].kill_stage = 8 + i;
+      prog[prog.size()-1].fixed_delay = 0;
+      push_ld(`OOE_MEM_D, addr);
+      prog[prog.size()-1].fixed_delay = 3;
+      push_ld(`OOE_MEM_H, addr + 2);
+      prog[prog.size()-1].fixed_delay = 4;
+    end
+    run_test("tagged_store_misspeculates_under_load");
+  endtask
+
   task automatic test_training();
     default_knobs();
     expect_hits = 1'b1;
@@ -2080,6 +2125,7 @@ module ooe_lsu_tb;
     test_queue_full();
     test_predicted();
     test_vector_kill();
+    test_tagged_store();
     test_training();
     for (int s = 0; s < randoms; s++) test_random(s);
     check_events();
