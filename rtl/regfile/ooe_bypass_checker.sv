@@ -78,15 +78,19 @@ module ooe_bypass_checker (
       else $error("execute bypass 2 of port %0d matched a result bus without an issue", port);
 
       // An idle port keeps its execute operands from one cycle to the next.
-      a_ex_operands_hold :
+      a_ex_src1_hold :
       assert property (@(posedge clk) disable iff (!rst_n)
-          !issue_valid[port] && !ex_issued[port] |=>
-          $stable(
+          !issue_valid[port] && !ex_issued[port] |=> $stable(
           ex_src1[port*`OOE_XLEN+:`OOE_XLEN]
-      ) && $stable(
+      ))
+      else $error("execute operand 1 of idle port %0d changed", port);
+
+      a_ex_src2_hold :
+      assert property (@(posedge clk) disable iff (!rst_n)
+          !issue_valid[port] && !ex_issued[port] |=> $stable(
           ex_src2[port*`OOE_XLEN+:`OOE_XLEN]
       ))
-      else $error("execute operands of idle port %0d changed", port);
+      else $error("execute operand 2 of idle port %0d changed", port);
 
       // EXECUTE BYPASS
       a_ex_bypass1_idle :
