@@ -207,7 +207,7 @@ excluded                               file                      reason
                                                                  coverage run. Its reads and writes are
                                                                  checked by the operand path test and
                                                                  every engine program
-``ooe_bypass.v`` lines 54 to 70        ``exclusions.txt``        functions used only for localparams, run
+``ooe_bypass.v`` lines 55 to 71        ``exclusions.txt``        functions used only for localparams, run
                                                                  at elaboration and never at run time
 =====================================  ========================  ========================================
 
@@ -252,12 +252,10 @@ runs did not reach:
   (``build/dv/tb_default``), given ``+seed=1`` to ``+seed=8`` in place of the
   seed that the runner derives from the test name, it hit the point in 1 to
   7 cycles on every seed.
-- ``flush_with_kill`` does not hit ``recovery_redirect_with_flush``. In
-  seven sweeps that crossed a commit-time flush, a kill came 2 or more
-  cycles before the flush, but never in the cycle before it or in its
-  cycle. The point watches the engine's ``kill_valid``, which the branch
-  unit gates with ``flush_valid``, so it cannot be hit as written. It stays
-  in the known list with that reason.
+- ``flush_with_kill`` hits ``recovery_redirect_with_flush``. The point
+  watches the branch unit's registered kill (``kill_valid_reg``) in the
+  cycle of a commit-time flush, ahead of the gate that drops the kill under
+  the flush, and the program's CSR-write flush sweep reaches it.
 
 The ``top`` set alone hits 82 of the 85 points, with one known. The other
 two (``dcache_write_error`` and ``review_r2_queued_result_killed``) are not
