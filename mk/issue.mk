@@ -124,3 +124,24 @@ synth-units:
 	  test -n "$$cells" || { echo "no cell count for $$unit"; exit 1; }; \
 	  echo "$$unit: $$cells cells"; \
 	done
+
+# LOAD WAKEUP
+# Directed runs of the memory queue and the scoreboard: the wakeup of a
+# predicted load against that of a hit-speculated one.
+LOAD_WAKEUP_TB := dv/unit/issue_queue/ooe_load_wakeup_tb.sv
+LOAD_WAKEUP_BIN := $(ISSUE_BUILD)/load_wakeup/Vooe_load_wakeup_tb
+
+$(LOAD_WAKEUP_BIN): $(LOAD_WAKEUP_TB) $(ISSUE_RTL) $(ISSUE_CHECKERS) rtl/include/ooe_defs.vh
+	@mkdir -p $(@D)
+	$(VERILATOR) $(ISSUE_VFLAGS) --Mdir $(@D) --top-module ooe_load_wakeup_tb \
+		$(LOAD_WAKEUP_TB) $(ISSUE_QUEUE_RTL) rtl/issue/ooe_scoreboard.v $(ISSUE_QUEUE_CHECKERS) \
+		rtl/issue/ooe_scoreboard_checker.sv > $(@D)/build.log 2>&1 || (tail -20 $(@D)/build.log; exit 1)
+
+.PHONY: test-load-wakeup
+test-load-wakeup: $(LOAD_WAKEUP_BIN)
+	@$(LOAD_WAKEUP_BIN) > $(ISSUE_BUILD)/load_wakeup/run.log 2>&1; rc=$$?; \
+	grep -E '^(PASS|FAIL)' $(ISSUE_BUILD)/load_wakeup/run.log; \
+	if [ $$rc -eq 0 ] && grep -q '^PASS$$' $(ISSUE_BUILD)/load_wakeup/run.log; then \
+	  echo "1 passed, 0 failed"; else echo "0 passed, 1 failed"; exit 1; fi
+
+UNIT_TEST_TARGETS += test-load-wakeup

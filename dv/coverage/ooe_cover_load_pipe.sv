@@ -97,7 +97,7 @@ bind ooe_load_pipe ooe_cover_load_pipe u_cover_load_pipe (
     .d1_forward        (d1_forward),
     .d1_deliver        (d1_deliver),
     .d1_check_pass     (d1_check_pass),
-    .d1_vector_empty   (d1_vector_empty),
+    .d1_vector_empty   ((d1_vector_reg & ~tag_clear) == '0),
     .search_older_known(search_older_known),
     .search_hit        (search_hit),
     .dc_load_dc1_hit   (dc_load_dc1_hit),

@@ -162,6 +162,25 @@ def print_account(accounts):
         print(f"  {label:30}" + "".join(f" {value(groups):>15}" for _, groups in columns))
 
 
+def print_rename_to_write(accounts):
+    """Rename to load bus of predicted and hit-speculated loads, speculation on."""
+    print("perf: rename to load bus in cycles, speculation on; predicted loads must take "
+          "no longer than hit-speculated ones")
+    print(f"  {'program':28} {'predicted':>9} {'cycles':>7} {'hit-spec':>9} {'cycles':>7}  result")
+    for name, windows in accounts:
+        for setting, groups in windows:
+            if setting != "on":
+                continue
+            loads = groups["loads"]
+            predicted, hit_spec = loads["predicted_total"], loads["hit_spec_total"]
+            if predicted == "-" or hit_spec == "-":
+                result = "no pair"
+            else:
+                result = "met" if float(predicted) <= float(hit_spec) else "missed"
+            print(f"  {name:28} {loads['predicted']:>9} {predicted:>7} {loads['hit_spec']:>9} "
+                  f"{hit_spec:>7}  {result}")
+
+
 def main():
     parser = argparse.ArgumentParser()
     parser.add_argument("runs", help="folder of the top-level runs")
@@ -215,6 +234,7 @@ def main():
             print(f"  {name:28} {words[1]:10d} {ipc_off:8.3f} {words[3]:10d} {ipc_on:8.3f} "
                   f"{gain:6.2f}% {words[5]:9d} {words[6]:9d}  {result}")
     if accounts:
+        print_rename_to_write(accounts)
         print_account(accounts)
     for name in missing:
         print(f"perf: {name} printed no complete record")

@@ -119,7 +119,7 @@ module ooe_tb_perf_account (
   longint      access_wrong;  // sent on an address that the verifying issue found wrong
   longint      line_reads;  // AXI line reads
   bit          entry_sent    [LQ_DEPTH];
-  longint      verify_held;  // real data of a verifying issue held for the base's tags
+  longint      verify_held;  // real data of a verifying issue used with the base's tags pending
 
   // PER LOAD-QUEUE ENTRY
   int          entry_path    [LQ_DEPTH];
@@ -479,7 +479,8 @@ module ooe_tb_perf_account (
             ooe_tb_top.u_core.u_lsu.u_load.u_load_pipe.d1_predicted_reg &&
             ooe_tb_top.u_core.u_lsu.u_load.u_load_pipe.d1_deliver &&
             ooe_tb_top.u_core.u_lsu.u_load.u_load_pipe.d1_check_pass &&
-            !ooe_tb_top.u_core.u_lsu.u_load.u_load_pipe.d1_vector_empty)
+            (ooe_tb_top.u_core.u_lsu.u_load.u_load_pipe.d1_vector_reg &
+             ~ooe_tb_top.u_core.u_lsu.u_load.u_load_pipe.tag_clear) != '0)
           verify_held++;
         for (int e = 0; e < LQ_DEPTH; e++) begin
           if (ooe_tb_top.u_core.u_lsu.u_load.u_load_queue.pending_reg[e] &&

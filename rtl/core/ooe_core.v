@@ -412,7 +412,7 @@ module ooe_core #(
   wire [`OOE_WIDTH*`OOE_SQ_IDX_W-1:0]      lq_alloc_wait_sq;
   wire [1:0]                               throttle_level;
   wire                                     load_select_predicted;
-  wire [`OOE_NUM_PORTS-1:0]                sb_select_own_valid;
+  wire [`OOE_NUM_PORTS-1:0]                sb_select_predicted;
   wire                                     lap_train_valid;
   wire [`OOE_XLEN-1:0]                     lap_train_pc;
   wire [`OOE_LAP_ADDR_W-1:0]               lap_train_addr;
@@ -704,8 +704,7 @@ module ooe_core #(
   // ---------------------------------------------------------------------------
   // PREDICTOR WIRING
   // ---------------------------------------------------------------------------
-  // Memory-queue rows that hold a predicted load. Their select starts no
-  // wakeup counter, because the predicted access or the real data announces.
+  // Memory-queue rows that hold a predicted load, for the scoreboard's counter start
   reg  [MEM_IQ_DEPTH-1:0]             mq_predicted_rows_reg;
   reg  [MEM_IQ_DEPTH-1:0]             mq_predicted_rows_next;
   integer                             predicted_slot;
@@ -729,8 +728,7 @@ module ooe_core #(
   end
 
   assign load_select_predicted = (mq_select_rows & mq_predicted_rows_reg) != {MEM_IQ_DEPTH{1'b0}};
-  assign sb_select_own_valid = select_own_valid &
-      ~({{(`OOE_NUM_PORTS - 1) {1'b0}}, load_select_predicted} << `OOE_PORT_LOAD);
+  assign sb_select_predicted = {{(`OOE_NUM_PORTS - 1) {1'b0}}, load_select_predicted} << `OOE_PORT_LOAD;
 
   // ---------------------------------------------------------------------------
   // VERIFICATION ISSUE QUEUE AND TAG POOL
@@ -894,7 +892,8 @@ module ooe_core #(
       .alloc_preg         (sb_alloc_preg),
       .select_valid       (select_valid),
       .select_preg        (select_dst_preg),
-      .select_own_valid   (sb_select_own_valid),
+      .select_own_valid   (select_own_valid),
+      .select_predicted   (sb_select_predicted),
       .load_announce_valid(load_announce_valid),
       .load_announce_preg (load_announce_preg),
       .div_announce_valid (div_announce_valid),

@@ -14,6 +14,7 @@ module ooe_scoreboard (
     input wire [            `OOE_NUM_PORTS-1:0] select_valid,
     input wire [`OOE_NUM_PORTS*`OOE_PREG_W-1:0] select_preg,
     input wire [            `OOE_NUM_PORTS-1:0] select_own_valid, // tag-owning load
+    input wire [            `OOE_NUM_PORTS-1:0] select_predicted, // predicted load
 
     // DATA ANNOUNCEMENTS, load-store unit and divider
     input wire                   load_announce_valid,
@@ -35,7 +36,8 @@ module ooe_scoreboard (
   // Wakeup latency per port is 1 on the ALU ports and 3 on the multiplier and
   // for a tag-owning load, whose counters are loaded with the latency less one.
   // The divide and store ports and an untagged load use none because their
-  // producers announce their data.
+  // producers announce their data. A predicted load whose destination is
+  // already ready had its predicted access announced, so it starts no counter.
   function automatic port_fast;
     input [`OOE_PORT_W-1:0] port_index;
     begin
@@ -47,8 +49,10 @@ module ooe_scoreboard (
   function automatic [COUNTER_W-1:0] port_start;
     input [`OOE_PORT_W-1:0] port_index;
     input own_valid;
+    input delivered;
     begin
-      if ((port_index == `OOE_PORT_MUL) || ((port_index == `OOE_PORT_LOAD) && own_valid)) begin
+      if ((port_index == `OOE_PORT_MUL) ||
+          ((port_index == `OOE_PORT_LOAD) && own_valid && !delivered)) begin
         port_start = 2'd2;
       end else begin
         port_start = {COUNTER_W{1'b0}};
@@ -59,6 +63,7 @@ module ooe_scoreboard (
   // ---------------------------------------------------------------------------
   // EVENT DECODE
   // ---------------------------------------------------------------------------
+  reg [PREGS-1:0] ready_reg;
   reg [PREGS-1:0] alloc_hit;
   reg [PREGS-1:0] wake_hit;  // ready from the next cycle
   reg [PREGS*COUNTER_W-1:0] start_count;  // counter load value, zero if none
@@ -83,7 +88,8 @@ module ooe_scoreboard (
             wake_hit[preg] = 1'b1;
           end
           start_count[preg*COUNTER_W+:COUNTER_W] = start_count[preg*COUNTER_W+:COUNTER_W] |
-              port_start(port[`OOE_PORT_W-1:0], select_own_valid[port]);
+              port_start(port[`OOE_PORT_W-1:0], select_own_valid[port],
+                         select_predicted[port] && ready_reg[preg]);
         end
       end
       if ((load_announce_valid && (load_announce_preg == preg[PREG_W-1:0])) ||
@@ -99,7 +105,6 @@ module ooe_scoreboard (
   // The written bit tracks whether the value is final. Without speculation it
   // follows ready, and it is kept so that speculative wakeup can later split
   // the two.
-  reg [PREGS-1:0] ready_reg;
   reg [PREGS-1:0] ready_next;
   /* verilator lint_off UNUSEDSIGNAL */
   // Read by the bound checker only in this build.
@@ -136,10 +141,12 @@ module ooe_scoreboard (
         count_next[preg*COUNTER_W+:COUNTER_W] = {COUNTER_W{1'b0}};
       end else begin
         // Only a wakeup or an expiring counter writes here, so the select's
-        // wakeup reaches the enable and not the data.
+        // wakeup reaches the enable and not the data. A predicted access can
+        // announce in its load's select cycle, and the announcement then
+        // replaces the counter.
         ready_next[preg]   = 1'b1;
         written_next[preg] = 1'b1;
-        if (start_count[preg*COUNTER_W+:COUNTER_W] != {COUNTER_W{1'b0}}) begin
+        if ((start_count[preg*COUNTER_W+:COUNTER_W] != {COUNTER_W{1'b0}}) && !wake_hit[preg]) begin
           count_next[preg*COUNTER_W+:COUNTER_W] = start_count[preg*COUNTER_W+:COUNTER_W];
         end else if (count != {COUNTER_W{1'b0}}) begin
           count_next[preg*COUNTER_W+:COUNTER_W] = count - {{(COUNTER_W - 1) {1'b0}}, 1'b1};

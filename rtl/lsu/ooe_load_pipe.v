@@ -473,7 +473,6 @@ module ooe_load_pipe #(
   assign search_lq      = d1_lq_reg;
 
   wire d1_vector_kill = (d1_vector_reg & tag_misspeculate) != VECTOR_ZERO;
-  wire d1_vector_empty = (d1_vector_reg & ~tag_clear) == VECTOR_ZERO;
   wire d1_branch_killed = is_killed(d1_br_mask_reg, flush_valid, kill_valid, kill_mask);
   wire d1_killed = d1_branch_killed || d1_vector_kill;
   wire d1_live = d1_valid_reg && !d1_killed;
@@ -498,10 +497,13 @@ module ooe_load_pipe #(
   // The row's select cancels a predicted access that has not announced yet.
   wire d1_cancel = d1_access_reg && issue_own_valid && issue_own_tag == d1_own_tag_reg;
 
-  // Real data of a predicted load is used only after a matching check and with
-  // an empty vector. Otherwise the entry replays once the vector is empty.
+  // Real data of a predicted load is used only after a matching check.
+  // Otherwise the entry replays once the vector is empty. A load whose access
+  // had not delivered woke its consumers by counter, and its data is used with
+  // a non-empty vector as well, because the memorization bit holds its tag
+  // until the vector verifies.
   wire d1_check_pass = d1_match_reg && !d1_stale_reg && !d1_skip_conflict;
-  wire d1_real_ok = !d1_predicted_reg || (d1_check_pass && d1_vector_empty);
+  wire d1_real_ok = !d1_predicted_reg || d1_check_pass;
   reg  d1_done;
   always @(*) begin
     if (d1_access_reg) d1_done = d1_deliver && !d1_cancel;
@@ -517,16 +519,18 @@ module ooe_load_pipe #(
 
   // The data is on the load bus in time for the wakeup that the select started only
   // when DC1 hits or forwards, so everything else fails the check. A predicted
-  // load started no wakeup at select and is checked on its address alone.
+  // load with delivered data was woken by its access and is checked on its
+  // address alone.
   assign report_valid        = d1_live && d1_own_valid_reg;
-  assign report_pass         = d1_predicted_reg ? d1_check_pass : d1_deliver;
+  assign report_pass         = d1_predicted_reg ?
+      d1_check_pass && (d1_delivered_reg || d1_deliver) : d1_deliver;
   assign report_tag          = d1_own_tag_reg;
 
   // TRAINING
   // A predicted load whose access delivered nothing before its own issue
   // trains the governor as wrong, although its address matched. Such a load
-  // gains nothing from the prediction and loses the wakeup at select that a
-  // hit-speculated load gets, so the governor stops predicting its pc.
+  // gains nothing from the prediction over hit speculation and still costs a
+  // predicted access, so the governor stops predicting its pc.
   assign lap_train_valid     = d1_live && d1_queue_reg;
   assign lap_train_pc        = d1_pc_reg;
   assign lap_train_addr      = d1_addr_reg[`OOE_PADDR_W-1:0];

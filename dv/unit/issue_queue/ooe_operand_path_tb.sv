@@ -48,6 +48,7 @@ module ooe_operand_path_tb;
       .div_announce_preg  (div_announce_preg),
       .unavailable_pregs  ('0),
       .select_own_valid   ('0),
+      .select_predicted   ('0),
       .preg_ready         (preg_ready)
   );
 

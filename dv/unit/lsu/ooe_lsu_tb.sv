@@ -1137,9 +1137,11 @@ module ooe_lsu_tb;
         if (report_pass) report_passes++;
         // On a matching address the check may still fail when an older
         // overlapping store is in the store queue, because the predicted
-        // access could not have seen it.
+        // access could not have seen it, and when no predicted access
+        // delivered and the load's own read missed.
         if (report_pass ? (prog[i].pred_addr[39:0] != prog[i].addr[39:0]) :
-            ((prog[i].pred_addr[39:0] == prog[i].addr[39:0]) && !older_overlapping_store(i)))
+            ((prog[i].pred_addr[39:0] == prog[i].addr[39:0]) && !older_overlapping_store(i) &&
+             prog[i].pre_announce > 0))
           fail($sformatf("op %0d: report pass %b, addresses %h and %h", i, report_pass,
                          prog[i].pred_addr, prog[i].addr));
         if (report_tag !== 4'(prog[i].tag))
