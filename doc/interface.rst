@@ -468,7 +468,8 @@ counter            address  event  counts, per cycle
 ``mhpmcounter5``   0xB05    3      misspeculations: tags carried by ``tag_misspeculate``, a killed load's included
 ``mhpmcounter6``   0xB06    4      hit-speculated loads: loads granted a tag at rename without a used address prediction
 ``mhpmcounter7``   0xB07    5      predicted loads: loads granted a tag at rename with a used address prediction
-``mhpmcounter8``   0xB08    6      predicted loads whose address check passed
+``mhpmcounter8``   0xB08    6      predicted loads whose check passed: the address matched and, unless
+                                   the predicted access had delivered, the load's own read hit or forwarded
 ``mhpmcounter9``   0xB09    7      ordering flushes: commit-time flushes with reason ``ORDER``
 ``mhpmcounter10``  0xB0A    8      throttled cycles: the governor's throttle level is 1 or 2
 ``mhpmcounter11``  0xB0B    9      miss-stall cycles: no op retires, the reorder buffer is not empty and

@@ -106,8 +106,8 @@ slice, and the slice's pending rows feed the queue's cap gate.
 A row's destination, ROB index, head-only bit, branch mask, own tag and tag
 vector are kept beside its no-request bit, because select, the kill and the
 retire check read them. The memory queue's predicted-load bit is kept per row
-in the engine top from dispatch, and it stops the select-cycle wakeup of a
-predicted load. The rest of the
+in the engine top from dispatch, and the scoreboard reads it at the load
+port's select. The rest of the
 micro-op is written into a payload store (``ooe_ram_multiport``) with one write
 port per dispatch slot. Each port reads the granted row in the select cycle
 into its issue register, so the store is never read combinationally after
@@ -120,7 +120,8 @@ The scoreboard keeps a ready bit and a latency counter per physical register.
   An allocation wins over an expiry in the same cycle.
 - Selection of a producer with latency *L* makes its destination ready for
   select in cycle *t+L*. ALU ports have latency 1, and the multiplier and a
-  tag-owning load 3.
+  tag-owning load 3. A predicted load whose destination is ready at its
+  select, or is announced in that cycle, starts no counter.
 - A column in the VIQ's ``unavailable_pregs`` is not ready from the next cycle
   and its counter stops. It wins over an expiry or an announcement in the same
   cycle, and it becomes ready again by the producer's next select or
@@ -150,9 +151,9 @@ EX valid before the cycle's kill, and their valid bits on the qualified
 load pipe and off the wide enables of the multiplier.
 
 A load that owns a tag starts its counter at select, so its dependents are
-selected three cycles later, in the cycle of its DC1. A predicted load is the
-exception: its micro-op carries ``OOE_MOP_PREDICTED``, and its select starts no
-counter. An untagged load, a load
+selected three cycles later, in the cycle of its DC1. A predicted load whose
+access announced before its select, or in the select cycle, has woken its
+dependents already and starts none. An untagged load, a load
 replayed from the load queue and a load whose tag has resolved announce their
 data in DC1 once the tag compare and the store-queue search show that the data
 will be on the load bus two cycles later, so their dependents are selected
@@ -649,8 +650,11 @@ that announced in the select cycle or earlier is complete and keeps its data.
 
 The queue issue of a predicted load is its verifying issue. The address stage
 computes the address and compares it with the predicted address from the
-entry. The scoreboard starts no latency counter for the select, because the
-consumers are woken by the predicted access or by the real data.
+entry. A load whose access delivered was woken by the access, and its
+select starts no latency counter. A load without delivered data runs as a
+hit-speculated load from its select: the counter wakes its consumers, it
+reads the arrays, and its check needs both the address match and a DC1 hit
+or forward.
 
 .. list-table:: Verifying issue selected in cycle *t*
    :header-rows: 1
@@ -666,9 +670,9 @@ consumers are woken by the predicted access or by the real data.
    * - *t+3*
      - DC1. Store-queue search, also after a skipped read. Report, pass when
        the addresses match, the entry is not stale and, for a skipped read, no
-       older overlapping store is found. A passing match with delivered data announces the destination
-       again. Real data is announced only after a match and with an empty
-       vector.
+       older overlapping store is found. Without delivered data it also needs
+       a hit or a forward. A passing match with delivered data announces the
+       destination again. Real data is announced only after a match.
    * - *t+5*
      - WB. Completion. The register is written only by real data.
 
@@ -686,10 +690,11 @@ The repeated announcement after a skipped read makes the column ready again
 after an invalidation of the load, and the register file already holds the
 value. A mismatch reports fail, and the VIQ marks the destination unavailable
 in that cycle, which would hide an announcement of the same cycle. The entry
-therefore takes no data on a failing check and replays. A predicted load whose
-real data returns while its vector still holds a tag also replays. Its
-replay waits until the entry's vector is empty, so consumers that lack the
-base's tags are woken only with final data.
+therefore takes no data on a failing check and replays. The replay of a
+predicted load waits until the entry's vector is empty, so consumers that
+lack the base's tags are woken only with final data. Real data that passes
+its check with tags still in the vector is used, and the memorization bit
+holds the load's tag until the vector verifies.
 
 Every load-queue entry keeps the vector of its queue issue and clears
 ``tag_clear`` from it every cycle. An entry whose vector meets

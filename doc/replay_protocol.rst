@@ -10,7 +10,7 @@ Normal operation:
 
 - Rename ORs the CGT entries of an op's sources into its vector. A predicted load writes only its own tag to its destination entry. A hit-speculated load writes its sources' vector and its own tag. A load that finds no free tag is untagged.
 - Selection sets the no-request bit and the VIQ issued bit together. They clear together on reissue, so the two bits always agree.
-- A tag-owning load starts its latency counter at select. An untagged load, a replay, a fill and a load completing on its real access wake consumers by LSU announcement.
+- A tag-owning load starts its latency counter at select. A predicted load whose destination is already available, because its predicted access announced, starts none. An untagged load, a replay, a fill and a load completing on its real access wake consumers by LSU announcement.
 - The LSU reports pass or fail once per tag-owning execution. Pass with an empty vector verifies the tag. Pass with pending tags sets the memorization bit, and the tag verifies when the vector empties. Fail misspeculates the tag.
 - A resolving tag is cleared in every holder in that cycle, including every vector written in that cycle, and returns to the pool in the next cycle.
 - An issued row with an empty vector and no unresolved own tag is removed in the next cycle.
@@ -24,7 +24,8 @@ Recovery:
 Rules added by the review cases and the models:
 
 - A store forwards only while its own vector is empty. An overlapping load meanwhile waits as a blocked forward, and a tag-owning load reports fail. Invalidating a store clears its SQ address and data valid bits.
-- A predicted load whose data comes from its computed address (no predicted access, a missed or cancelled one, or a failed check) wakes its consumers only once its own vector is empty. The test is made when the data returns, not at select.
+- A predicted load whose access has not delivered by its select runs as a hit-speculated load from then on. Its counter wakes its consumers, and its report passes only when its own read hits or forwards and its computed address equals the prediction. Its consumers do not carry its base tags, so the address check stands in for them. A pass with pending tags sets the memorization bit, and a reissue by a base tag clears the bit and checks again. A poisoned base can pass only against a wrong prediction, so the check after the base's reissue fails and the consumers reissue.
+- A predicted load that fails its check completes by a replay, and the replay's data wakes its consumers only once the load's own vector is empty. The test is made when the data returns, not at select.
 - A branch row is removed by the normal rule. The branch unit's per-checkpoint entry holds a resolved bit and a verified bit, set when the row is removed. The redirect fires, or the checkpoint is freed, when both are set. Invalidation of the branch clears the resolved bit.
 - An LSU report or branch resolution already produced but not yet acted on carries its execution's vector, and a misspeculate drops it with the execution.
 - A load whose tag has resolved and which is reissued completes as an untagged load. It sends no report and its data is announced.
@@ -38,18 +39,19 @@ These points are not fixed by the architecture, and the models take them as foll
 - Removal does not wait for the op's execution to finish. Retirement does.
 - A tag-owning load in the cap count is the same as any row: it counts while its vector is non-empty.
 - The cap gate uses the count at the start of the cycle, with no lag.
-- A predicted load that is invalidated keeps completed predicted-access data, because that data does not depend on the base. Its column is still made unavailable and restarts on reissue.
+- A predicted load that is invalidated keeps completed predicted-access data, because that data does not depend on the base. Its column is still made unavailable, its reselect starts the counter, and its check is again on the address alone.
+- A predicted access that announces in the cycle of its load's select counts as delivered. The announcement makes the column available in the next cycle, the select starts no counter, and the verifying issue sees the delivered bit and checks the address alone.
 - A poisoned base can match only a wrong prediction, and a branch that read a poisoned operand may resolve either way.
 - A blocked forward on a store that has not yet executed waits, as if the store-set predictor had held the load. Ordering violations are not modeled.
 
 Models
 ------
 
-Both models are in ``model/``. Each review fix is a constant switch at the top of the model. The committed models have every switch set, and ``make model-faults`` builds a copy with one switch cleared and requires an error trace.
+Both models are in ``model/``. Each review fix, and the check rule of a predicted load woken by its counter (``FIX_W``), is a constant switch at the top of the model. The committed models have every switch set, and ``make model-faults`` builds a copy with one switch cleared and requires an error trace.
 
 The message model (``ooe_replay_messages.m``) has four rows: a hit-speculated load (tag 1), a predicted load on it (tag 2), a branch on the predicted load and a younger ALU op. Executions, LSU reports, data announcements, the predicted access, the branch resolution, the kill and tag frees are messages that can be delivered in any order. A message that its receiver does not expect in its state is an error, as is a tag freed while any vector still holds it. Liveness requires every row to leave the queue.
 
-The pipeline model (``ooe_replay_pipeline.m``) steps the engine one cycle per rule, in the order kill, counters, execution and LSU, decision, misspeculate, remove, branch unit, select, dispatch, rename, clear mask and retire. It holds queue rows with no-request bits, VIQ rows with vectors, issued and memorization bits, the CGT and one checkpoint copy, the tag pool, scoreboard columns with latency counters and values, in-flight stages with their vectors, LQ predicted and real access state, SQ valid bits and the branch unit entry. Data carries a poisoned bit. It runs five four-op programs, and each cycle chooses the check outcome, the predicted-access hit, the arrival of a fill, the prediction or branch outcome at rename, and whether the front end withholds an op.
+The pipeline model (``ooe_replay_pipeline.m``) steps the engine one cycle per rule, in the order kill, counters, execution and LSU, decision, misspeculate, remove, branch unit, select, dispatch, rename, clear mask and retire. A predicted access that completes in a cycle is therefore seen by the select of the same cycle, which is the RTL's same-cycle rule. A tag-owning load keeps the address outcome of its first stage until its report, so that a load that fails and replays carries a poisoned base into its replay data. It holds queue rows with no-request bits, VIQ rows with vectors, issued and memorization bits, the CGT and one checkpoint copy, the tag pool, scoreboard columns with latency counters and values, in-flight stages with their vectors, LQ predicted and real access state, SQ valid bits and the branch unit entry. Data carries a poisoned bit. It runs five four-op programs, and each cycle chooses the check outcome, the predicted-access hit, the arrival of a fill, the prediction or branch outcome at rename, and whether the front end withholds an op.
 
 .. list-table:: Pipeline model programs
    :header-rows: 1
@@ -102,9 +104,9 @@ Measured with ``make model`` on this machine, two verifier threads.
      - under 1 s
    * - pipeline
      - 4 ops, 4 rows per queue, 2 tags, 1 checkpoint, IQ 1 port, MQ 2 ports, reserve 2
-     - 6,964
-     - 222,272
-     - 11 s
+     - 6,719
+     - 214,432
+     - 9 s
 
 Neither model needed cutting down. Compile time is about 10 s per model.
 
@@ -115,12 +117,12 @@ What the models leave out:
 - Commit-time flushes, exceptions, interrupts, ordering violations, MSHR limits and the divider are left out.
 - The count lag of the cap gate is zero, and the 16-cycle dispatch bound is not checked because four ops never fill a queue.
 - Pipeline depths are shortened (ALU 1, load report 2 cycles after select, branch resolution 3), keeping the order of wakeup, check and resolution.
-- The message model has no stores, no CGT and no cap, which the pipeline model covers.
+- The message model has no stores, no CGT and no cap, which the pipeline model covers. It has no timing either, and wakes every tag owner at select, so the counter rules of predicted loads are checked in the pipeline model only.
 
 Counterexamples
 ---------------
 
-Each row is a trace found by the models, with the fix removed or before a rule was added. Five rows are directed tests of that name in the VIQ testbench (``viq_kill_report``, ``viq_reissue_without_tag``, ``viq_clear_same_cycle``, ``viq_branch_early_remove`` and ``viq_branch_remove_latency``). The other seven have no test of their name. Where their case is checked, the Design review note names the top-level program or cover point that does it.
+Each row is a trace found by the models, with the fix removed or before a rule was added. Five rows are directed tests of that name in the VIQ testbench (``viq_kill_report``, ``viq_reissue_without_tag``, ``viq_clear_same_cycle``, ``viq_branch_early_remove`` and ``viq_branch_remove_latency``), and ``spec_pred_wakeup`` is a top-level program. The other seven have no test of their name. Where their case is checked, the Design review note names the top-level program or cover point that does it.
 
 .. list-table::
    :header-rows: 1
@@ -168,16 +170,20 @@ Each row is a trace found by the models, with the fix removed or before a rule w
      - pipeline case (a)
    * - viq_predicted_base
      - Predicted load A on a late base returns wrong data. Predicted load P on A fails its check, and its consumer C is invalidated.
-     - P's real data does not wake C while P holds A's tag. C retires the correct value after A's misspeculate and P's reissue.
+     - P's replay data does not wake C while P holds A's tag. C retires the correct value after A's misspeculate and P's reissue.
      - pipeline case (b)
    * - viq_wake_after_clear
      - Predicted load with no predicted access is selected in the cycle its base's tag verifies.
-     - Its consumers are woken when the data returns. The program does not hang.
+     - Its consumers are woken by its counter, or by its data after a failed check. The program does not hang.
      - pipeline, first form of the case (b) fix
    * - viq_branch_remove_latency
      - Untagged branch issued with no pending tags.
      - The row is removed within two cycles of issue, and the redirect or checkpoint free follows resolution.
      - pipeline case (c)
+   * - spec_pred_wakeup
+     - Predicted load P on predicted load A. A's access delivers wrong data, P's access is cancelled by its select, and P's read on the poisoned base hits at P's wrong prediction and passes. P's counter wakes its consumer C.
+     - P's tag waits on the memorization bit. A's failure reissues P, P's next check fails on its address, and C reissues and retires the correct value.
+     - pipeline W
 
 Review cases
 ------------
@@ -211,13 +217,16 @@ Review cases
      - Store forwards only with an empty vector
      - Switch ``FIX_A`` in the pipeline model. A consumer of the forwarding load is removed on poisoned data.
    * - (b)
-     - Real-access data of a predicted load waits for an empty vector, tested when the data returns
+     - Replay data of a predicted load that failed its check waits for an empty vector, tested when the data returns
      - Switch ``FIX_B`` in the pipeline model. The consumer is removed on poisoned data.
    * - (c)
      - Branch unit entry with resolved and verified bits
      - Switch ``FIX_C`` in the pipeline model. The branch row outlives the two-cycle removal bound. The message model has no timing, so it finds no fault here.
+   * - W
+     - A predicted load woken by its counter passes only on a hit at its predicted address
+     - Switch ``FIX_W`` in the pipeline model. With the check on the hit alone, the consumer is removed on poisoned data.
 
 Running
 -------
 
-``make model`` builds and runs both models into ``build/model/`` and fails if rumur is missing, a model reports an error, or a run does not finish in 300 s. ``make model-messages`` and ``make model-pipeline`` run one model each, and ``make model-faults`` runs the 13 fault copies. These targets run outside CI.
+``make model`` builds and runs both models into ``build/model/`` and fails if rumur is missing, a model reports an error, or a run does not finish in 300 s. ``make model-messages`` and ``make model-pipeline`` run one model each, and ``make model-faults`` runs the 14 fault copies. These targets run outside CI.

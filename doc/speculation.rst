@@ -766,11 +766,11 @@ Otherwise a pc that falls below its threshold is never predicted again, so
 it never trains back up. Both counters reset to 2.
 
 A prediction pays only when the access delivers before the load's own issue.
-The select of a predicted load starts no wakeup counter, so a predicted load
-whose access was cancelled or missed wakes its consumers later than a
-hit-speculated load would. Training such a load as wrong stops the
-prediction for a pc whose base is ready soon after rename, and its later
-instances run hit-speculated. The pc is predicted again after two unpredicted
+A predicted load whose access was cancelled or missed runs as a
+hit-speculated load from its select, and it also fails its check on a wrong
+address, so it gains nothing over hit speculation. Training such a load as
+wrong stops the prediction for a pc whose base is ready soon after rename,
+and its later instances run hit-speculated. The pc is predicted again after two unpredicted
 instances with a right address, so while the base stays early most instances
 run hit-speculated.
 
@@ -918,8 +918,55 @@ predicted access is made before the load's address stage, so it takes its
 size and store-queue position from ``lq_alloc_func`` and ``lq_alloc_sq``. The
 load queue and store queue take each load's and store's pc from the op at its
 address stage, where the training ports below need it. The front end also
-sets ``OOE_MOP_PREDICTED`` in a predicted load's micro-op, and the memory
-queue's select of that row then starts no scoreboard counter.
+sets ``OOE_MOP_PREDICTED`` in a predicted load's micro-op, and the engine
+keeps a predicted bit per memory-queue row from it for the scoreboard.
+
+Wakeup of a predicted load
+~~~~~~~~~~~~~~~~~~~~~~~~~~
+
+We decide a predicted load's wakeup at the select of its row. The scoreboard
+gets the load port's ``select_own_valid`` and ``select_predicted`` and starts
+the load's latency counter, as for a hit-speculated load, unless the load is
+predicted and its destination is already ready, which means that its
+predicted access announced. An announcement of the destination in the select
+cycle wins over the counter start, so the counter never runs on a ready
+register. The load-store unit chooses the check from the entry's delivered
+bit at the address stage, which holds every announcement up to the select
+cycle, because the select cancels every access that has not announced by
+then.
+
+.. list-table:: Predicted load at the select of its row
+   :header-rows: 1
+   :widths: 34 30 36
+
+   * - state of the predicted access
+     - consumers woken by
+     - report passes when
+   * - announced before the select cycle
+     - the announcement, no counter
+     - the address matches and the entry is not stale (the read is skipped)
+   * - announces in the select cycle
+     - the announcement, no counter
+     - as above
+   * - not sent, cancelled by the select, or missed
+     - the counter, three cycles after the select
+     - the address matches and DC1 hits or forwards
+   * - announced, then the destination made unavailable by a reissue
+     - the counter of the reselect
+     - as in the first row, with the data kept from the access
+
+A load whose report passes with tags in its vector sets the memorization bit,
+and its tag verifies once the vector is empty. If a base tag misspeculates
+first, the row is reissued, the bit clears, and the next queue issue reports
+again. The consumers of a predicted load carry its own tag and not its base
+tags, so a consumer woken by the counter on data read at a poisoned address
+stays held until that second report. Because the prediction does not depend
+on the base, a poisoned address can match only a wrong prediction, and the
+second report then fails and reissues the consumers.
+
+A load that fails its check completes by a replay from the load queue. The
+replay of a predicted load waits until the entry's vector is empty, so its
+data never wakes a consumer that lacks the base tags.
 
 Training and events from the load-store unit
 ~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~

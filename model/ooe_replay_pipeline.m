@@ -22,7 +22,8 @@ const
   FIX_R7: true;           -- cap gate counts every port of the queue
   FIX_R8: true;           -- predicted access is cancelled by the row's issue
   FIX_A: true;            -- store forwards only with an empty vector
-  FIX_B: true;            -- real-access data of a predicted load waits for its vector
+  FIX_B: true;            -- replay data of a predicted load waits for its vector
+  FIX_W: true;            -- predicted load woken by counter passes only on a hit at its prediction
   FIX_C: true;            -- branch unit entry keeps resolved and verified bits
 
 type
@@ -359,6 +360,15 @@ begin
           o.hit := match;
         else
           o.hit := c_check;
+          -- A predicted load without delivered data woke its consumers by
+          -- counter, and they lack its base tags. Its check also needs the
+          -- address to match, so a poisoned base that passed once cannot pass
+          -- again after the base reissues. The predicted-access choice is
+          -- reused for the match of a poisoned address.
+          if FIX_W & o.own != 0 & program[i].kind = LOAD_PRED then
+            match := (o.exec_bad ? (c_pa & !o.pred_ok) : o.pred_ok);
+            o.hit := c_check & match;
+          end;
           if o.hit then
             regs[i].value := (o.exec_bad ? V_BAD : V_GOOD);
           else
@@ -380,11 +390,6 @@ begin
           end;
         else
           o.exec := 2;
-          -- The wakeup is decided when the data returns, because the vector
-          -- seen at select may have emptied since.
-          if FIX_B & o.predicted & o.pa != PA_DONE & o.hit & !regs[i].avail then
-            real_data(i);
-          end;
         end;
 
       -- second load stage: LSU report
@@ -583,9 +588,9 @@ begin
           if FIX_R8 & (o.pa = PA_WAIT | o.pa = PA_FLY1 | o.pa = PA_FLY2) then
             o.pa := PA_NONE;
           end;
-          -- speculative wakeup of a tag-owning load
-          if o.own != 0
-             & (o.pa = PA_DONE | !o.predicted | !FIX_B | empty(o.vec)) then
+          -- speculative wakeup of a tag-owning load, except a predicted load
+          -- whose delivered data is still available
+          if o.own != 0 & !(o.predicted & regs[i].avail) then
             regs[i].count := 1;
           end;
         else
@@ -749,7 +754,8 @@ begin
       o.no_request := false;
       o.memo := false;
     end;
-    if o.ra = RA_DONE | o.ra = RA_NONE then o.ra_bad := false; end;
+    -- A tag-owning load keeps the address outcome of its first stage until its report.
+    if (o.ra = RA_DONE | o.ra = RA_NONE) & o.exec = 0 then o.ra_bad := false; end;
     end;
   end;
 end;

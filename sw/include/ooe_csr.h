@@ -83,7 +83,7 @@
 #define OOE_HPM_MISSPECULATED    5   /* tags misspeculated */
 #define OOE_HPM_HIT_SPEC         6   /* loads given a tag as hit-speculated */
 #define OOE_HPM_PREDICTED        7   /* loads given a tag as predicted */
-#define OOE_HPM_PREDICT_PASS     8   /* predicted loads whose address check passed */
+#define OOE_HPM_PREDICT_PASS     8   /* predicted loads whose check passed */
 #define OOE_HPM_ORDER_FLUSH      9   /* commit-time flushes with reason ORDER */
 #define OOE_HPM_THROTTLED        10  /* cycles at throttle level 1 or 2 */
 #define OOE_HPM_MISS_STALL       11  /* cycles stalled on a data-cache miss */
