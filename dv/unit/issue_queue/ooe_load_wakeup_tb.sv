@@ -36,6 +36,7 @@ module ooe_load_wakeup_tb;
   wire  [       NUM_PORTS-1:0] select_own_valid;
   wire  [           DEPTH-1:0] select_rows;
   logic [           DEPTH-1:0] remove_rows;
+  logic [           DEPTH-1:0] reissue_rows;  // the VIQ's reissue of a kept row
   wire  [     SLOTS*DEPTH-1:0] insert_rows;
 
   ooe_issue_queue #(
@@ -74,7 +75,7 @@ module ooe_load_wakeup_tb;
       .issue_own_tag      (),
       .issue_vector       (),
       .remove_rows        (remove_rows),
-      .reissue_rows       ('0),
+      .reissue_rows       (reissue_rows),
       .row_kill           (),
       .tag_clear          ('0),
       .tag_misspeculate   ('0),
@@ -93,6 +94,7 @@ module ooe_load_wakeup_tb;
   logic [    SLOTS*PREG_W-1:0] alloc_preg;
   logic                        announce_valid;  // predicted accesses driven by the test
   logic [          PREG_W-1:0] announce_preg;
+  logic [           PREGS-1:0] unavailable_pregs;
   logic                        same_cycle_armed;
   logic [          PREG_W-1:0] same_cycle_preg;
   wire                         same_cycle_hit;
@@ -125,7 +127,7 @@ module ooe_load_wakeup_tb;
       .load_announce_preg (same_cycle_hit ? same_cycle_preg : announce_preg),
       .div_announce_valid (1'b0),
       .div_announce_preg  ('0),
-      .unavailable_pregs  ('0),
+      .unavailable_pregs  (unavailable_pregs),
       .preg_ready         (preg_ready)
   );
 
@@ -136,6 +138,15 @@ module ooe_load_wakeup_tb;
   int errors;
   int select_at[PREGS];  // select cycle of the op writing each register
   int counter_seen[PREGS];  // cycles with a running counter on the register
+  int keep_preg;  // the row writing this register stays after its select
+  logic [DEPTH-1:0] kept_rows;
+  logic [DEPTH-1:0] keep_now;
+
+  always @(*) begin
+    keep_now = '0;
+    if (select_valid[0] && keep_preg >= 0 && select_dst_preg[0+:PREG_W] == PREG_W'(keep_preg))
+      keep_now = select_rows;
+  end
 
   // predicted rows, kept as the engine keeps them
   function automatic logic [DEPTH-1:0] predicted_next();
@@ -155,11 +166,13 @@ module ooe_load_wakeup_tb;
         if (select_valid[port]) select_at[select_dst_preg[port*PREG_W+:PREG_W]] = cycle;
       for (int preg = 0; preg < PREGS; preg++)
         if (u_scoreboard.count_reg[preg*2+:2] != 2'd0) counter_seen[preg]++;
-      remove_rows <= select_rows;
+      remove_rows <= select_rows & ~keep_now;
+      kept_rows <= (kept_rows & ~reissue_rows) | keep_now;
       predicted_rows <= predicted_next();
     end else begin
       cycle <= 0;
       remove_rows <= '0;
+      kept_rows <= '0;
       predicted_rows <= '0;
     end
   end
@@ -227,6 +240,22 @@ module ooe_load_wakeup_tb;
     end
   endtask
 
+  // a consumer of preg alone
+  task automatic insert_consumer(input int src, input int dst);
+    @(negedge clk);
+    insert_valid = 4'b0001;
+    insert_mop = '0;
+    insert_mop[0+:MOP_W] = load_mop(src, dst, 1'b0);
+    insert_port = '0;
+    alloc_valid = 4'b0001;
+    alloc_preg = '0;
+    alloc_preg[0+:PREG_W] = PREG_W'(dst);
+    select_at[dst] = -1;
+    @(negedge clk);
+    insert_valid = '0;
+    alloc_valid = '0;
+  endtask
+
   task automatic announce(input int preg);
     @(negedge clk);
     announce_valid = 1'b1;
@@ -254,6 +283,9 @@ module ooe_load_wakeup_tb;
     insert_own_tag = '0;
     same_cycle_armed = 1'b0;
     same_cycle_preg = '0;
+    unavailable_pregs = '0;
+    reissue_rows = '0;
+    keep_preg = -1;
     alloc_valid = '0;
     alloc_preg = '0;
     announce_valid = 1'b0;
@@ -305,6 +337,32 @@ module ooe_load_wakeup_tb;
     expect_gap("predicted_same_cycle", 46, 47, 1);
     if (counter_seen[46] != 0) begin
       $display("FAIL predicted_same_cycle: counter started beside the announcement");
+      errors++;
+    end
+
+    same_cycle_armed = 1'b0;
+
+    // delivered access, then the load's row is reissued by a base tag: the
+    // column goes unavailable and the reselect starts the counter
+    allocate(62);
+    insert_pair(62, 48, 49, 1'b1, 5);
+    keep_preg = 48;
+    announce(48);
+    announce(62);
+    wait_select(48);
+    @(negedge clk);
+    keep_preg = -1;
+    unavailable_pregs[48] = 1'b1;
+    reissue_rows = kept_rows;
+    select_at[48] = -1;
+    counter_seen[48] = 0;
+    @(negedge clk);
+    unavailable_pregs = '0;
+    reissue_rows = '0;
+    insert_consumer(48, 50);
+    expect_gap("predicted_reissued", 48, 50, HIT_LATENCY);
+    if (counter_seen[48] == 0) begin
+      $display("FAIL predicted_reissued: the reselect started no counter");
       errors++;
     end
 
