@@ -2,17 +2,18 @@
 
 // Needs address prediction. In the first loop each load takes its base from
 // the shift and add just before it, so it is predicted, and its row is
-// selected before or as its predicted access delivers. Its consumers are then woken by the counter of
-// its select and take the data of its own read.
+// selected close to the cycle in which its predicted access delivers, before
+// it, in it or after it. Its consumers are woken by the access or by the
+// counter of its select.
 //
 // In the second loop load A takes its base from a table walked over cold
 // lines, so it is predicted and verified only after a miss. Its prediction
-// follows an 8-byte stride that breaks every eighth step, where the delivered
-// data is a pointer that load P, predicted on A, also predicts. P then passes
-// its check on the wrong base and wakes its consumers. When A fails, P must
-// fail on its own real address, so that its consumers reissue. Each loop is
-// read between two mcycle reads, so the testbench's cycle accounting shows
-// how its loads ran.
+// follows an 8-byte stride that breaks every eighth step, and at a break the
+// predicted data is a pointer on the stride of load P, which is predicted on
+// A. Such a P can pass its check on the wrong base and wake its consumers.
+// When A then fails, P must fail on its real address, so that its consumers
+// reissue. Each loop runs between two mcycle reads, so the testbench's cycle
+// accounting covers it.
 #define STEPS 512
 #define CHASE_STEPS 256
 #define FAR_OFFSET 0x1000
