@@ -184,7 +184,9 @@ module ooe_divider #(
     end else begin
       state_reg <= state_next;
       iter_left_reg <= iter_left_next;
-      mask_reg <= ((state_reg == S_IDLE) ? ex_br_mask : mask_reg) & ~resolve_mask;
+      if (((state_reg == S_IDLE) && ex_valid) || (|resolve_mask)) begin
+        mask_reg <= ((state_reg == S_IDLE) ? ex_br_mask : mask_reg) & ~resolve_mask;
+      end
       select_seen_reg <= select_valid;
       ex_seen_reg <= select_seen_reg;
       announce_reg <= announce_next;

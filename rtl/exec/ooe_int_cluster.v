@@ -208,7 +208,7 @@ module ooe_int_cluster #(
           alu_mask_reg[alu]  <= {`OOE_BRMASK_W{1'b0}};
         end else begin
           alu_valid_reg[alu] <= ex_valid[PORT];
-          alu_mask_reg[alu]  <= br_mask[PORT] & ~resolve_mask;
+          if (ex_issued[PORT]) alu_mask_reg[alu] <= br_mask[PORT] & ~resolve_mask;
         end
       end
 
@@ -405,9 +405,11 @@ module ooe_int_cluster #(
       skip_mask_reg[0] <= {`OOE_BRMASK_W{1'b0}};
       skip_mask_reg[1] <= {`OOE_BRMASK_W{1'b0}};
     end else begin
-      skip_valid_reg   <= skip_valid_next;
-      skip_mask_reg[0] <= skip_mask_next[0];
-      skip_mask_reg[1] <= skip_mask_next[1];
+      skip_valid_reg <= skip_valid_next;
+      if (skip_enter || (|skip_valid_reg)) begin
+        skip_mask_reg[0] <= skip_mask_next[0];
+        skip_mask_reg[1] <= skip_mask_next[1];
+      end
     end
   end
 

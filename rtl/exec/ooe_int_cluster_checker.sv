@@ -14,6 +14,9 @@ module ooe_int_cluster_checker #(
     input logic [                3:0] wb_valid,
     input logic [                3:0] cmpl_valid,
     input logic [3*`OOE_BRMASK_W-1:0] alu_mask,
+    input logic [5*`OOE_BRMASK_W-1:0] ex_br_mask,
+    input logic [3*`OOE_BRMASK_W-1:0] mul_mask,        // M2, M3, result
+    input logic                       div_start,
     input logic                       mul_out_valid,
     input logic                       mul_out_raw,
     input logic [  `OOE_BRMASK_W-1:0] mul_out_mask,
@@ -110,6 +113,54 @@ module ooe_int_cluster_checker #(
   a_div_killed :
   assert property (div_out_valid |-> !hit(div_out_mask))
   else $error("divider completes a killed op");
+
+  // STAGE MASKS
+  // A stage mask loads only with its op, or on a resolve where the stage holds
+  // an op for more than a cycle, so every valid stage must see the mask of its
+  // own op with every resolve since its issue applied.
+  generate
+    for (alu = 0; alu < 3; alu = alu + 1) begin : g_alu_mask
+      localparam integer PORT = (alu == 0) ? 0 : alu + 1;
+
+      a_alu_mask :
+      assert property (alu_valid[alu] |-> alu_mask[alu*`OOE_BRMASK_W+:`OOE_BRMASK_W] == $past(
+          ex_br_mask[PORT*`OOE_BRMASK_W+:`OOE_BRMASK_W] & ~resolve_mask
+      ))
+      else $error("ALU%0d holds a mask other than its op's", alu);
+    end
+  endgenerate
+
+  a_mul_stage2_mask :
+  assert property (mul_valid[0] |-> mul_mask[0+:`OOE_BRMASK_W] == $past(
+      ex_br_mask[1*`OOE_BRMASK_W+:`OOE_BRMASK_W] & ~resolve_mask
+  ))
+  else $error("multiplier M2 holds a mask other than its op's");
+
+  a_mul_stage3_mask :
+  assert property (mul_valid[1] |-> mul_mask[`OOE_BRMASK_W+:`OOE_BRMASK_W] == $past(
+      mul_mask[0+:`OOE_BRMASK_W] & ~resolve_mask
+  ))
+  else $error("multiplier M3 holds a mask other than its op's");
+
+  a_mul_out_mask :
+  assert property (mul_valid[2] |-> mul_out_mask == $past(
+      mul_mask[`OOE_BRMASK_W+:`OOE_BRMASK_W] & ~resolve_mask
+  ))
+  else $error("multiplier result holds a mask other than its op's");
+
+  a_div_mask_loads :
+  assert property (div_start |=> div_out_mask == $past(
+      ex_br_mask[4*`OOE_BRMASK_W+:`OOE_BRMASK_W] & ~resolve_mask
+  ))
+  else $error("divider holds a mask other than its op's");
+
+  a_div_mask_resolved :
+  assert property (div_busy |-> (div_out_mask & $past(resolve_mask)) == '0)
+  else $error("divider mask keeps a resolved branch");
+
+  a_skip_mask_resolved :
+  assert property (skip_valid[0] |-> (skip_head_mask & $past(resolve_mask)) == '0)
+  else $error("divide queue mask keeps a resolved branch");
 
   a_write_completes :
   assert property ((wb_valid & ~cmpl_valid) == 4'b0)
@@ -244,6 +295,10 @@ bind ooe_int_cluster ooe_int_cluster_checker #(
     .wb_valid(wb_valid),
     .cmpl_valid(cmpl_valid),
     .alu_mask({alu_mask_reg[2], alu_mask_reg[1], alu_mask_reg[0]}),
+    .ex_br_mask(ex_br_mask),
+    .mul_mask({u_multiplier.out_mask_reg, u_multiplier.stage3_mask_reg,
+               u_multiplier.stage2_mask_reg}),
+    .div_start(!u_divider.active && u_divider.ex_valid),
     .mul_out_valid(mul_out_valid),
     .mul_out_raw(u_multiplier.out_valid_reg),
     .mul_out_mask(mul_out_mask),

@@ -94,9 +94,10 @@ module ooe_multiplier #(
       stage2_valid_reg <= ex_valid;
       stage3_valid_reg <= stage2_live;
       out_valid_reg    <= stage3_live;
-      stage2_mask_reg  <= ex_br_mask & ~resolve_mask;
-      stage3_mask_reg  <= stage2_mask_reg & ~resolve_mask;
-      out_mask_reg     <= stage3_mask_reg & ~resolve_mask;
+      // A mask is read only while its stage is valid, so it loads with the op.
+      if (ex_issued) stage2_mask_reg <= ex_br_mask & ~resolve_mask;
+      if (stage2_valid_reg) stage3_mask_reg <= stage2_mask_reg & ~resolve_mask;
+      if (stage3_valid_reg) out_mask_reg <= stage3_mask_reg & ~resolve_mask;
     end
   end
 
