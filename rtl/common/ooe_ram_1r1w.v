@@ -12,7 +12,7 @@ module ooe_ram_1r1w #(
     input  wire [ WIDTH-1:0] write_data,
     /* verilator lint_off UNUSEDSIGNAL */
     // The flop array reads without a register.
-    input  wire              read_en,     // low only while read_addr holds its last value
+    input  wire              read_en,     // low holds the last word, current only at a held address
     /* verilator lint_on UNUSEDSIGNAL */
     input  wire [ADDR_W-1:0] read_addr,
     output wire [ WIDTH-1:0] read_data

@@ -62,6 +62,7 @@ module ooe_lap (
   // the bank gets it. A later slot that reads the same index shares the read.
   reg [NUM_SLOTS-1:0] lookup_grant;
   reg [  INDEX_W-1:0] bank_read_index[0:NUM_BANKS-1];
+  reg [NUM_BANKS-1:0] bank_read;  // read register loads
 
   always @* begin : grant_logic
     integer bank;
@@ -89,6 +90,7 @@ module ooe_lap (
         end
       end
     end
+    bank_read = bank_taken;
   end
 
   // SAME-KEY SLOTS
@@ -129,7 +131,7 @@ module ooe_lap (
           .write_en  (entry_write_valid && (entry_write_bank == g)),
           .write_addr(entry_write_index),
           .write_data(entry_write_data),
-          .read_en   (1'b1),
+          .read_en   (bank_read[g]),
           .read_addr (bank_read_index[g]),
           .read_data (bank_read_data[g*ENTRY_W+:ENTRY_W])
       );

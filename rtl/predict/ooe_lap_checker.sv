@@ -13,6 +13,7 @@ module ooe_lap_checker (
     input wire          kill_valid,
     input wire          flush_valid,
     input wire [   3:0] lookup_grant,
+    input wire [   3:0] bank_read,
     input wire [   7:0] record_valid,
     input wire [ 143:0] record_keys,
     input wire [  55:0] record_accepted,
@@ -65,6 +66,14 @@ module ooe_lap_checker (
     end
   end
 
+  function automatic bit grant_banks_read(input bit [3:0] grant, input bit [255:0] pc,
+                                          input bit [3:0] read);
+    for (int slot = 0; slot < 4; slot++) begin
+      if (grant[slot] && !read[pc[slot*64+2+:2]]) return 1'b0;
+    end
+    return 1'b1;
+  endfunction
+
   // BANK READ PORT
   a_training_wins :
   assert property (@(posedge clk) disable iff (!rst_n) !training_lost)
@@ -73,6 +82,17 @@ module ooe_lap_checker (
   a_grant_one_index_per_bank :
   assert property (@(posedge clk) disable iff (!rst_n) !index_split)
   else $error("lookups granted two indexes of one bank");
+
+  // A bank read register holds in a cycle with no read, so every granted
+  // lookup and every training must load the register of its own bank.
+  a_grant_loads_bank :
+  assert property (@(posedge clk) disable iff (!rst_n) grant_banks_read(lookup_grant, lookup_pc,
+                                                                        bank_read))
+  else $error("granted lookup whose bank read register holds");
+
+  a_training_loads_bank :
+  assert property (@(posedge clk) disable iff (!rst_n) train_valid |-> bank_read[train_bank])
+  else $error("training whose bank read register holds");
 
   a_grant_needs_lookup :
   assert property (@(posedge clk) disable iff (!rst_n) (lookup_grant & ~lookup_valid) == 4'd0)
@@ -140,6 +160,7 @@ bind ooe_lap ooe_lap_checker u_lap_checker (
     .kill_valid(kill_valid),
     .flush_valid(flush_valid),
     .lookup_grant(lookup_grant),
+    .bank_read(bank_read),
     .record_valid(record_valid_reg),
     .record_keys({
       record_key_reg[7],

@@ -200,7 +200,7 @@ module ooe_lap_train (
       .write_en  (ctx_write),
       .write_addr(t2_write_slot_reg),
       .write_data(t2_addr_reg),
-      .read_en   (1'b1),
+      .read_en   (t1_valid_reg),
       .read_addr (read_slot),
       .read_data (ctx_read_data)
   );
