@@ -394,6 +394,9 @@ module ooe_issue_queue #(
   // ---------------------------------------------------------------------------
   reg [SLOTS*DEPTH-1:0] pick_reset;
 
+  // The picks follow valid_next alone, so they hold while no row changes.
+  wire pick_load = valid_next != valid_reg;
+
   always @* begin
     pick_reset = {SLOTS * DEPTH{1'b0}};
     for (slot = 0; slot < PICKS_LOW; slot = slot + 1) begin
@@ -418,7 +421,7 @@ module ooe_issue_queue #(
       issued_reg        <= issued_next;
       free_count_reg    <= free_count_next;
       pending_count_reg <= pending_count_next;
-      pick_reg          <= pick_next;
+      if (pick_load) pick_reg <= pick_next;
     end
   end
 

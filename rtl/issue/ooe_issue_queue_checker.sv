@@ -15,6 +15,8 @@ module ooe_issue_queue_checker #(
     input wire [           DEPTH-1:0] reissue_rows,
     input wire [           DEPTH-1:0] valid_reg,
     input wire [           DEPTH-1:0] valid_next,
+    input wire [     `OOE_WIDTH*DEPTH-1:0] pick_reg,
+    input wire [     `OOE_WIDTH*DEPTH-1:0] pick_next,
     input wire [           DEPTH-1:0] issued_reg,
     input wire [           DEPTH-1:0] row_killed,
     input wire [ DEPTH*NUM_PORTS-1:0] grant_rows,
@@ -85,6 +87,14 @@ module ooe_issue_queue_checker #(
       flush_valid || ((valid_reg & ~valid_next & ~row_killed & ~issued_reg) == '0))
   else $error("row freed without being issued");
 
+  // The picks load only when a valid bit changes, and must still be what
+  // the valid bits of the cycle before give.
+  a_picks_held :
+  assert property (@(posedge clk) disable iff (!rst_n) $past(rst_n) |-> pick_reg == $past(
+      pick_next
+  ))
+  else $error("free-row picks differ from the valid rows");
+
   a_free_count :
   assert property (@(posedge clk) disable iff (!rst_n) int'(free_count) == DEPTH - $countones(
       valid_reg
@@ -117,6 +127,8 @@ bind ooe_issue_queue ooe_issue_queue_checker #(
     .reissue_rows(reissue_rows),
     .valid_reg   (valid_reg),
     .valid_next  (valid_next),
+    .pick_reg    (pick_reg),
+    .pick_next   (pick_next),
     .issued_reg  (issued_reg),
     .row_killed  (row_killed),
     .grant_rows  (grant_rows),
