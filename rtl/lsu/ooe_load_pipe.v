@@ -422,7 +422,9 @@ module ooe_load_pipe #(
       d1_access_reg    <= !ex_in_pipe && take_access;
       d1_predicted_reg <= ex_predicted;
       d1_skip_reg      <= ex_skip;
-      d1_vector_reg    <= ag_valid ? ag_vector & ~tag_clear : VECTOR_ZERO;
+      if (ag_valid || (|d1_vector_reg)) begin
+        d1_vector_reg <= ag_valid ? ag_vector & ~tag_clear : VECTOR_ZERO;
+      end
     end
   end
 
@@ -462,7 +464,9 @@ module ooe_load_pipe #(
       d1_fault_reg      <= ag_fault;
       d1_cause_reg      <= ag_cause;
     end
-    d1_br_mask_reg <= (ag_valid ? ag_br_mask : d1_br_mask_reg) & ~resolve_mask;
+    if (ag_valid || (|resolve_mask)) begin
+      d1_br_mask_reg <= (ag_valid ? ag_br_mask : d1_br_mask_reg) & ~resolve_mask;
+    end
   end
 
   assign search_word    = d1_addr_reg[`OOE_PADDR_W-1:3];
@@ -577,7 +581,7 @@ module ooe_load_pipe #(
       free_prev_reg <= 1'b0;
     end else begin
       d2_valid_reg  <= d1_live && !(d1_access_reg && !d1_done);
-      d2_vector_reg <= d1_vector_reg & ~tag_clear;
+      if ((|d1_vector_reg) || (|d2_vector_reg)) d2_vector_reg <= d1_vector_reg & ~tag_clear;
       fill_prev_reg <= dc_fill_valid;
       free_prev_reg <= dc_mshr_free;
     end
@@ -608,7 +612,9 @@ module ooe_load_pipe #(
       d2_forward_mask_reg <= d1_forward ? d1_byte_mask_reg : 8'd0;
       d2_forward_data_reg <= search_data;
     end
-    d2_br_mask_reg <= (d1_valid_reg ? d1_br_mask_reg : d2_br_mask_reg) & ~resolve_mask;
+    if (d1_valid_reg || (|resolve_mask)) begin
+      d2_br_mask_reg <= (d1_valid_reg ? d1_br_mask_reg : d2_br_mask_reg) & ~resolve_mask;
+    end
   end
 
   wire d2_branch_killed = is_killed(d2_br_mask_reg, flush_valid, kill_valid, kill_mask);
@@ -675,7 +681,7 @@ module ooe_load_pipe #(
     end else begin
       wb_valid_reg  <= d2_live && d2_complete && !d2_access_reg;
       wb_write_reg  <= d2_live && d2_deliver_reg && d2_dst_valid_reg && !d2_skip_reg;
-      wb_vector_reg <= d2_vector_reg & ~tag_clear;
+      if ((|d2_vector_reg) || (|wb_vector_reg)) wb_vector_reg <= d2_vector_reg & ~tag_clear;
     end
   end
 
@@ -689,7 +695,9 @@ module ooe_load_pipe #(
       wb_cause_reg  <= d2_cause_reg;
       wb_tval_reg   <= d2_addr_reg;
     end
-    wb_br_mask_reg <= (d2_valid_reg ? d2_br_mask_reg : wb_br_mask_reg) & ~resolve_mask;
+    if (d2_valid_reg || (|resolve_mask)) begin
+      wb_br_mask_reg <= (d2_valid_reg ? d2_br_mask_reg : wb_br_mask_reg) & ~resolve_mask;
+    end
   end
 
   wire wb_branch_killed = is_killed(wb_br_mask_reg, flush_valid, kill_valid, kill_mask);

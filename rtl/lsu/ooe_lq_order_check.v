@@ -68,7 +68,6 @@ module ooe_lq_order_check #(
   reg entry_updated;
   reg delivered;
   reg forward;
-  reg [`OOE_SQ_IDX_W-1:0] forward_store;
   reg entry_overlap;
   reg entry_predicted_overlap;
   reg entry_younger;
@@ -76,6 +75,7 @@ module ooe_lq_order_check #(
   integer o;
 
   wire [`OOE_SQ_IDX_W-1:0] check_gap = check_sq - sq_head;
+  wire [`OOE_SQ_IDX_W-1:0] update_dist = update_store - check_sq;
 
   // CANDIDATES
   always @(*) begin
@@ -106,15 +106,18 @@ module ooe_lq_order_check #(
 
       entry_updated = update_valid && update_idx == o[IDX_W-1:0];
       delivered = entry_done[o] || (entry_updated && update_done);
-      forward = entry_updated ? update_forward : entry_forward[o];
-      forward_store = entry_updated ? update_store : entry_store[o*`OOE_SQ_IDX_W+:`OOE_SQ_IDX_W];
+      // The update is bypassed after the subtract and through gates, so the
+      // load queue's store_reg and forward_reg keep multiplexers of their own,
+      // which synthesis turns into their enables.
+      forward = (entry_updated && update_forward) || (!entry_updated && entry_forward[o]);
 
       // Data forwarded from a store between this store and the load is current.
       // Distances are taken from this store, and a load distance of zero means
       // that all 32 entries are older than the load.
       load_dist = load_sq - check_sq;
       load_span = (load_dist == {`OOE_SQ_IDX_W{1'b0}}) ? SQ_FULL_COUNT : {1'b0, load_dist};
-      forward_dist = forward_store - check_sq;
+      forward_dist = entry_updated ? update_dist :
+          entry_store[o*`OOE_SQ_IDX_W+:`OOE_SQ_IDX_W] - check_sq;
       forward_after = forward && (forward_dist != {`OOE_SQ_IDX_W{1'b0}}) &&
           ({1'b0, forward_dist} < load_span);
 
@@ -129,7 +132,7 @@ module ooe_lq_order_check #(
 
   always @(posedge clk) begin
     if (!rst_n) order_cand_reg <= {DEPTH{1'b0}};
-    else order_cand_reg <= order_cand;
+    else if (check_valid || (|order_cand_reg)) order_cand_reg <= order_cand;
   end
 
   always @(posedge clk) begin

@@ -135,7 +135,7 @@ module ooe_lsu_atomic (
       data_reg      <= capture_data;
       sq_reg        <= capture_sq;
       br_mask_reg   <= capture_br_mask & ~resolve_mask;
-    end else begin
+    end else if (|resolve_mask) begin
       br_mask_reg <= br_mask_reg & ~resolve_mask;
     end
     if (state_reg == ST_PIPE && outcome_valid) mshr_reg <= outcome_mshr;

@@ -187,7 +187,9 @@ module ooe_store_pipe #(
       check_pc_reg   <= ex_mop[`OOE_MOP_PC_MSB:`OOE_MOP_PC_LSB];
       done_vector_reg <= ex_vector;
     end
-    done_br_mask_reg <= (addr_write ? ex_br_mask : done_br_mask_reg) & ~resolve_mask;
+    if (addr_write || (|resolve_mask)) begin
+      done_br_mask_reg <= (addr_write ? ex_br_mask : done_br_mask_reg) & ~resolve_mask;
+    end
   end
 
   assign check_valid = check_valid_reg && !done_killed;
@@ -223,7 +225,9 @@ module ooe_store_pipe #(
       cmpl_cause_reg <= done_cause_reg;
       cmpl_tval_reg  <= done_tval_reg;
     end
-    cmpl_br_mask_reg <= (done_valid_reg ? done_br_mask_reg : cmpl_br_mask_reg) & ~resolve_mask;
+    if (done_valid_reg || (|resolve_mask)) begin
+      cmpl_br_mask_reg <= (done_valid_reg ? done_br_mask_reg : cmpl_br_mask_reg) & ~resolve_mask;
+    end
     if (done_valid_reg || cmpl_valid_reg) begin
       cmpl_vector_reg <= (done_valid_reg ? done_vector_reg : cmpl_vector_reg) & ~tag_clear;
     end

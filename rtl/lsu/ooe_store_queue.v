@@ -355,7 +355,7 @@ module ooe_store_queue #(
 
   always @(posedge clk) begin
     if (!rst_n) kill_sq_mask_reg <= {DEPTH{1'b0}};
-    else kill_sq_mask_reg <= emptied_vec;
+    else if (flush_valid || kill_valid || (|kill_sq_mask_reg)) kill_sq_mask_reg <= emptied_vec;
   end
 
   assign kill_sq_mask = kill_sq_mask_reg;
