@@ -3,6 +3,7 @@
 
 POWER_BUILD := $(BUILD_DIR)/power
 POWER_SCRIPT := dv/scripts/ooe_flop_hold.py
+POWER_PLAIN := dv/scripts/ooe_flop_hold_plain.txt
 POWER_WFI_RUNS := wfi_wake wfi_sleep_reset
 POWER_STALL_RUN := miss_chain
 POWER_ARGS_wfi_wake :=
@@ -20,8 +21,10 @@ $(POWER_BUILD)/core.il: syn/ooe_flop_hold.tcl $(RTL_FILES)
 	@mkdir -p $(dir $@)
 	OOE_FLOP_HOLD_RTLIL=$@ TMPDIR=/tmp $(YOSYS) -q -l $(POWER_BUILD)/yosys.log -c syn/ooe_flop_hold.tcl
 
-$(POWER_BUILD)/probed.il $(POWER_BUILD)/flops.json &: $(POWER_BUILD)/core.il $(POWER_SCRIPT)
-	python3 $(POWER_SCRIPT) probe $< --out $(POWER_BUILD)/probed.il --table $(POWER_BUILD)/flops.json
+# The probe fails on a register without an enable that POWER_PLAIN does not list.
+$(POWER_BUILD)/probed.il $(POWER_BUILD)/flops.json &: $(POWER_BUILD)/core.il $(POWER_SCRIPT) $(POWER_PLAIN)
+	python3 $(POWER_SCRIPT) probe $< --out $(POWER_BUILD)/probed.il --table $(POWER_BUILD)/flops.json \
+		--plain $(POWER_PLAIN)
 
 # Clock gates stay black boxes, and their own model is compiled beside the netlist.
 $(POWER_BUILD)/netlist.v: $(POWER_BUILD)/probed.il $(POWER_BUILD)/flops.json $(POWER_SCRIPT) mk/power.mk

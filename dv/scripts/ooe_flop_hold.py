@@ -2,6 +2,7 @@
 
 import argparse
 import json
+import os
 import re
 import sys
 
@@ -9,6 +10,8 @@ TOP = "ooe_core"
 FREE_CLOCK = "\\clk"
 REQUIRED = 90.0
 STATES = ("wfi", "stall")
+
+PLAIN_LIST = os.path.join(os.path.dirname(os.path.abspath(__file__)), "ooe_flop_hold_plain.txt")
 
 ENABLE_FLOPS = {"$dffe", "$sdffe", "$sdffce"}
 PLAIN_FLOPS = {"$dff", "$sdff"}
@@ -73,6 +76,46 @@ def place(cell):
         name = ".".join(parts + ["(unnamed)"])
     path, _, register = name.rpartition(".")
     return path or "(top)", register
+
+
+def group_name(entry):
+    name = re.sub(r"\[\d+\]", "[*]", entry["path"] + "." + entry["register"])
+    return re.sub(r"\[\*\]$", "", name)
+
+
+def read_plain_list(path):
+    reasons = {}
+    for number, line in enumerate(open(path), 1):
+        if not line.strip():
+            continue
+        fields = line.split(None, 1)
+        if len(fields) < 2:
+            sys.exit(f"flop_hold: {path}:{number}: a group needs a reason")
+        reasons[fields[0]] = fields[1].strip()
+    return reasons
+
+
+# A flop with no enable of its own on clk or the engine gate must be listed
+# with its reason. Flops behind a gate of their own hold with that gate.
+def check_plain(flops, gates, path):
+    groups = {}
+    for flop in flops:
+        if flop["kind"] not in PLAIN_FLOPS or not flop["bits"]:
+            continue
+        if flop["domain"] >= 0 and gates[flop["domain"]]["parent"] >= 0:
+            continue
+        name = group_name(flop)
+        groups[name] = groups.get(name, 0) + flop["bits"]
+    reasons = read_plain_list(path)
+    unlisted = sorted(name for name in groups if name not in reasons)
+    for name in sorted(groups, key=lambda name: -groups[name]):
+        state = "listed" if name in reasons else "NOT LISTED"
+        print(f"flop_hold: no enable, {groups[name]} bits, {state}: {name}")
+    for name in sorted(set(reasons) - set(groups)):
+        print(f"flop_hold: listed group not in the netlist: {name}")
+    print(f"flop_hold: {sum(groups.values())} bits in {len(groups)} groups without an enable, "
+          f"{len(unlisted)} groups not listed in {path}")
+    return not unlisted
 
 
 def probe(args):
@@ -153,14 +196,18 @@ def probe(args):
     if unknown:
         sys.exit(f"flop_hold: storage cells the count does not cover: {unknown}")
 
-    lines[stop:stop] = added
-    open(args.out, "w").write("\n".join(lines) + "\n")
-    json.dump({"gates": gates, "flops": flops}, open(args.table, "w"), indent=1)
     total = sum(flop["bits"] for flop in flops)
     gated = sum(flop["bits"] for flop in flops if flop["domain"] >= 0)
     enabled = sum(flop["bits"] for flop in flops if flop["enable_width"])
     print(f"flop_hold: {len(flops)} storage cells, {total} bits, {enabled} with an enable, "
           f"{gated} on {len(gates)} gated clocks")
+    # Nothing is written on a failure, so a later make runs the check again.
+    if not check_plain(flops, gates, args.plain):
+        sys.exit("flop_hold: FAIL, a register without an enable is not in the list")
+
+    lines[stop:stop] = added
+    open(args.out, "w").write("\n".join(lines) + "\n")
+    json.dump({"gates": gates, "flops": flops}, open(args.table, "w"), indent=1)
 
 
 # ---------------------------------------------------------------------------
@@ -344,6 +391,7 @@ def main():
     step.add_argument("rtlil")
     step.add_argument("--out", required=True)
     step.add_argument("--table", required=True)
+    step.add_argument("--plain", default=PLAIN_LIST)
     step = commands.add_parser("netlist")
     step.add_argument("netlist")
     step.add_argument("--table", required=True)
