@@ -15,8 +15,8 @@ module ooe_issue_queue_checker #(
     input wire [           DEPTH-1:0] reissue_rows,
     input wire [           DEPTH-1:0] valid_reg,
     input wire [           DEPTH-1:0] valid_next,
-    input wire [     `OOE_WIDTH*DEPTH-1:0] pick_reg,
-    input wire [     `OOE_WIDTH*DEPTH-1:0] pick_next,
+    input wire [`OOE_WIDTH*DEPTH-1:0] pick_reg,
+    input wire [`OOE_WIDTH*DEPTH-1:0] pick_next,
     input wire [           DEPTH-1:0] issued_reg,
     input wire [           DEPTH-1:0] row_killed,
     input wire [ DEPTH*NUM_PORTS-1:0] grant_rows,
@@ -90,7 +90,9 @@ module ooe_issue_queue_checker #(
   // The picks load only when a valid bit changes, and must still be what
   // the valid bits of the cycle before give.
   a_picks_held :
-  assert property (@(posedge clk) disable iff (!rst_n) $past(rst_n) |-> pick_reg == $past(
+  assert property (@(posedge clk) disable iff (!rst_n) $past(
+      rst_n
+  ) |-> pick_reg == $past(
       pick_next
   ))
   else $error("free-row picks differ from the valid rows");

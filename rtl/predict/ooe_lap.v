@@ -61,7 +61,7 @@ module ooe_lap (
   // A training takes its bank's read port, and otherwise the lowest slot in
   // the bank gets it. A later slot that reads the same index shares the read.
   reg [NUM_SLOTS-1:0] lookup_grant;
-  reg [  INDEX_W-1:0] bank_read_index[0:NUM_BANKS-1];
+  reg [INDEX_W-1:0] bank_read_index[0:NUM_BANKS-1];
   reg [NUM_BANKS-1:0] bank_read;  // read register loads
 
   always @* begin : grant_logic

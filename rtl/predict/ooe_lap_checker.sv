@@ -86,8 +86,9 @@ module ooe_lap_checker (
   // A bank read register holds in a cycle with no read, so every granted
   // lookup and every training must load the register of its own bank.
   a_grant_loads_bank :
-  assert property (@(posedge clk) disable iff (!rst_n) grant_banks_read(lookup_grant, lookup_pc,
-                                                                        bank_read))
+  assert property (@(posedge clk) disable iff (!rst_n) grant_banks_read(
+      lookup_grant, lookup_pc, bank_read
+  ))
   else $error("granted lookup whose bank read register holds");
 
   a_training_loads_bank :
