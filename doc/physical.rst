@@ -449,6 +449,13 @@ synthesis finds for each register.
 * ``dv/scripts/ooe_flop_hold.py`` adds a named wire for every flop enable,
   every memory write enable and every clock-gate enable. The netlist is
   written as Verilog, and a counter block is added to its ``ooe_core``.
+* The same probe step prints every register that has no enable of its own
+  and is clocked by ``clk`` or the engine gate, with its width, and fails on
+  one that ``dv/scripts/ooe_flop_hold_plain.txt`` does not list. Each line
+  of that file names a register, with ``[*]`` for an array or generate index,
+  and gives the reason why it loads without an enable. Registers behind a
+  clock gate of their own (the SSIT words and the CGT and rename checkpoint
+  copies) are held by that gate and are not listed.
 * The top-level testbench runs the netlist in Verilator in place of the
   RTL. It is built with ``OOE_NETLIST`` defined, which leaves out the engine
   parameters and the monitors that are bound into ``ooe_viq`` or that reach
@@ -485,34 +492,34 @@ load's address comes from the previous load.
 Results of the flop-hold count
 ------------------------------
 
-The last run (aa26ea2) was made after the rename checkpoints were put behind
-clock gates and before the LAP, predict-stage, load-queue and timing changes
-and the register enables described at the end of this section, so it is not
-of the current RTL. Its netlist has 575,681 flop and memory
-bits. The RTL of that run has 1,049 clock gates: the engine gate, the twelve
-copy gates of the CGT checkpoints, the twelve of the rename checkpoints and
-the store-set predictor's 1,024 SSIT word gates. Only ``sleep_reg`` in
-``ooe_sleep_ctrl`` runs on the free clock.
+The last run of ``make test-flop-hold`` is of the RTL of 5ffd99a, with every
+register enable described at the end of this section. Its netlist has
+576,448 flop and memory bits on 1,049 clock gates: the engine gate, the
+twelve copy gates of the CGT checkpoints, the twelve of the rename
+checkpoints and the store-set predictor's 1,024 SSIT word gates. Only
+``sleep_reg`` in ``ooe_sleep_ctrl`` runs on the free clock.
 
-==========  ========  ========  ======
-state       cycles    hold      result
-==========  ========  ========  ======
-WFI         564       100.0%    pass
-miss stall  442,195   98.7%     pass
-==========  ========  ========  ======
+==========  ========  ======  ==================  ============  =============  ======
+state       cycles    hold    by a stopped clock  by an enable  enables alone  result
+==========  ========  ======  ==================  ============  =============  ======
+WFI         564       100.0%  100.0%              0.0%          97.1%          pass
+miss stall  445,362   99.8%   2.6%                97.1%         97.1%          pass
+==========  ========  ======  ==================  ============  =============  ======
 
-Both figures pass, and the three runs pass every testbench check on the
-netlist, the ISA model comparison included. The split below was not
-recorded for that run. The run before it (f325da5), made before the rename checkpoints
-were gated, had 575,663 bits on 1,037 gated clocks and the same two figures.
-Its split was this:
+Both figures are above the specification's 90%, and the three runs pass
+every testbench check on the netlist, the ISA model comparison included. In
+WFI the one loading bit is ``sleep_reg``. In the miss stall about 1,300 bits
+load in each cycle, 0.2% of the total. The registers that load most there
+are the read registers of two LAP banks (98 bits a cycle each), because the
+decode buffer looks its held group up again in every cycle of the stall,
+the LFST valid bits (64), ``mcycle`` and one performance counter, and the
+branch unit's held masks.
 
-==========  ==================  ==============  =================
-state       by a stopped clock  by an enable    enables alone
-==========  ==================  ==============  =================
-WFI         100.0%              0.0%            96.5%
-miss stall  2.1%                96.6%           96.6%
-==========  ==================  ==============  =================
+The run before (aa26ea2), made before the LAP, predict-stage, load-queue
+and timing changes and before the register enables, had 575,681 bits and
+gave 100.0% in WFI and 98.7% in the miss stall (442,195 cycles). Its split
+was not recorded. The split of the run before that (f325da5) was 2.1% by a
+stopped clock and 96.6% by an enable in the miss stall.
 
 In the miss stall, the share held by a stopped clock is the CGT's checkpoint
 copies and the SSIT words, whose gates are off while no checkpoint is taken
@@ -571,22 +578,51 @@ value can change:
 * The read register of a ROB entry bank loads when its row at the next head
   moves and in the cycle after a write to the row it holds.
 
-On this tree the netlist of ``make test-flop-hold`` (its probe step, which
-writes ``build/power/flops.json``) has 576,392 flop and memory bits, and every
-register above except ``store_reg`` has an enable. In all, 2,111 bits load on
-the engine clock with no enable. The largest groups are these:
+That left 2,111 bits that loaded on the engine clock with no enable: the
+read registers of the LAP banks and context table (524 bits), the free-row
+picks of the three issue queues (272), ``store_reg`` (240) and
+``forward_reg`` (48) in the load queue, and the branch masks of the
+execution and memory pipeline stages (fifteen registers of 12 bits). They
+now have enables too:
 
-* the read registers of the LAP banks and context table (524 bits), which
-  read in every cycle;
-* the free-row picks of the three issue queues (272 bits);
-* ``store_reg`` (240 bits) and ``forward_reg`` (48 bits) in the load queue;
-* the branch masks of the execution and memory pipeline stages (fifteen
-  registers of 12 bits), which are still written with a computed value in
-  every cycle.
+* The read register of a LAP bank loads when a training or a granted lookup
+  reads that bank, and the context table's read register when a training is
+  in its first stage. A prediction reads a bank register only for a lookup
+  granted in the cycle before, and the training's second stage reads the
+  context register only after its own read, so neither sees a held word.
+* The free-row picks of an issue queue follow the valid bits alone, so they
+  load only when a valid bit changes.
+* ``store_reg`` and ``forward_reg`` already loaded only on the update of
+  their entry, but the ordering check bypassed the update through the same
+  multiplexer, and Yosys does not turn a multiplexer that has other loads
+  into an enable. The check now bypasses the update after its subtract.
+* The branch mask of an ALU stage and of each multiplier stage loads with
+  its op, because the stage holds an op for one cycle and its mask is read
+  only while the stage is valid.
+* A stage that can hold an op for more than a cycle (the divider, the queue
+  of divides without a destination, the load and store pipe stages and the
+  AMO unit) loads its mask with its op or on a non-zero ``resolve_mask``. A
+  resolve still clears the bit of a held op, valid or not, so a checkpoint
+  that is taken again never kills it.
+* The load pipe's tag vectors, the ordering check's candidates and the
+  store queue's kill mask load only while they or the value they take are
+  non-zero.
 
-A further 15,168 bits have no enable of their own but sit behind the clock
-gates of the SSIT words and of the CGT and rename checkpoints. The flop-hold
-runs were not repeated on this tree.
+Apart from the ALU and multiplier masks, each new enable is low only in a
+cycle in which its register would have loaded its own value. Bound
+assertions cover the others: every granted lookup and every training loads
+the read register of its bank (``ooe_lap_checker``), the picks equal those
+of the valid bits of the cycle before (``ooe_issue_queue_checker``), and
+every valid ALU, multiplier and divider stage holds the mask of its own op
+with every resolve since its issue applied (``ooe_int_cluster_checker``).
+
+The probe of 5ffd99a finds 576,448 flop and memory bits, of which 724
+load on the engine clock with no enable. They are 137 registers, each
+listed with its reason. Most are stage valid bits, queue pointers and
+counts, and the issue queues' row state (the valid, issued and own-tag bits,
+204 bits), whose row enables would carry the kill into the select path. A
+further 15,168 bits have no enable of their own but sit behind the clock
+gates of the SSIT words and of the CGT and rename checkpoints.
 
 Place and route
 ---------------
