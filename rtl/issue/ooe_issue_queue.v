@@ -19,6 +19,7 @@ module ooe_issue_queue #(
     input  wire [         `OOE_WIDTH*TAG_W-1:0] insert_own_tag,
     output wire [                          5:0] free_count,
     output wire [                          5:0] held_count,     // issued rows waiting for their tags
+    output wire [                          5:0] unissued_count, // valid rows not issued, a cycle late
     output wire [               `OOE_WIDTH-1:0] insert_accept,
     output wire [         `OOE_WIDTH*DEPTH-1:0] insert_row_select,
 
@@ -444,6 +445,28 @@ module ooe_issue_queue #(
 
   assign free_count = free_count_reg;
   assign held_count = pending_count_reg;
+
+  // UNISSUED ROWS
+  // Counted from the row registers, so the count lags by a cycle and stays off the select path.
+  reg [COUNT_W-1:0] unissued_reg;
+  reg [COUNT_W-1:0] unissued_next;
+
+  always @* begin
+    unissued_next = {COUNT_W{1'b0}};
+    for (row = 0; row < DEPTH; row = row + 1) begin
+      unissued_next = unissued_next + {{(COUNT_W - 1) {1'b0}}, valid_reg[row] & ~issued_reg[row]};
+    end
+  end
+
+  always @(posedge clk) begin
+    if (!rst_n) begin
+      unissued_reg <= {COUNT_W{1'b0}};
+    end else if (unissued_next != unissued_reg) begin
+      unissued_reg <= unissued_next;
+    end
+  end
+
+  assign unissued_count = unissued_reg;
 
   // ---------------------------------------------------------------------------
   // PAYLOAD STORE

@@ -21,7 +21,8 @@ module ooe_issue_queue_checker #(
     input wire [      `OOE_WIDTH-1:0] insert_write,
     input wire [`OOE_WIDTH*ROW_W-1:0] insert_index,
     input wire [       NUM_PORTS-1:0] grant_any,
-    input wire [ NUM_PORTS*ROW_W-1:0] grant_index
+    input wire [ NUM_PORTS*ROW_W-1:0] grant_index,
+    input wire [                 5:0] unissued
 );
 
   // rows selected since their last insert or reissue
@@ -95,6 +96,14 @@ module ooe_issue_queue_checker #(
   assert property (@(posedge clk) disable iff (!rst_n) $countones(insert_valid) <= int'(free_count))
   else $error("more inserts than free rows");
 
+  a_unissued_count :
+  assert property (@(posedge clk) disable iff (!rst_n) $past(
+      rst_n
+  ) |-> int'(unissued) == $countones(
+      $past(valid_reg & ~issued_reg)
+  ))
+  else $error("unissued_count does not match the unissued rows of the cycle before");
+
   a_grants :
   assert property (@(posedge clk) disable iff (!rst_n) grants_legal(
       grant_rows, valid_reg, issued_reg
@@ -123,5 +132,6 @@ bind ooe_issue_queue ooe_issue_queue_checker #(
     .insert_write(insert_write),
     .insert_index(insert_index),
     .grant_any   (grant_any),
-    .grant_index (grant_index)
+    .grant_index (grant_index),
+    .unissued    (unissued_count)
 );
