@@ -194,8 +194,8 @@ module ooe_core #(
   wire [`OOE_WIDTH*`OOE_IQ_PORT_W-1:0]     insert_port;
   wire [5:0]                               iq0_free_count;
   wire [5:0]                               iq1_free_count;
-  wire [5:0]                               iq0_held_count;
-  wire [5:0]                               iq1_held_count;
+  wire [5:0]                               iq0_unissued_count;
+  wire [5:0]                               iq1_unissued_count;
   wire [5:0]                               mq_free_count;
   wire [`OOE_WIDTH*NUM_TAGS-1:0]           insert_vector;
   wire [`OOE_WIDTH-1:0]                    insert_own_valid;
@@ -302,8 +302,11 @@ module ooe_core #(
   wire [3*TAG_W-1:0]                       iq1_issue_own_tag;
   wire [1:0]                               mq_issue_own_valid;
   wire [2*TAG_W-1:0]                       mq_issue_own_tag;
-  // Only the integer queues' held rows steer ALU ops.
+  // Only the integer queues' unissued rows steer ALU ops, and the held counts are not read.
+  wire [5:0]                               iq0_held_count;
+  wire [5:0]                               iq1_held_count;
   wire [5:0]                               mq_held_count;
+  wire [5:0]                               mq_unissued_count;
   /* verilator lint_on UNUSEDSIGNAL */
   wire [`OOE_WIDTH*`OOE_ROB_IDX_W-1:0]     head_rob;
   wire [`OOE_WIDTH-1:0]                    iq0_retire_busy;
@@ -516,8 +519,8 @@ module ooe_core #(
       .insert_branch    (insert_branch),
       .iq0_free_count   (iq0_free_count),
       .iq1_free_count   (iq1_free_count),
-      .iq0_held_count   (iq0_held_count),
-      .iq1_held_count   (iq1_held_count),
+      .iq0_unissued_count(iq0_unissued_count),
+      .iq1_unissued_count(iq1_unissued_count),
       .mq_free_count    (mq_free_count),
       .spec_ctl            (spec_ctl),
       .preg_ready          (preg_ready),
@@ -572,6 +575,7 @@ module ooe_core #(
       .insert_own_tag     (insert_own_tag),
       .free_count         (iq0_free_count),
       .held_count         (iq0_held_count),
+      .unissued_count     (iq0_unissued_count),
       .insert_accept      (iq0_insert_accept),
       .insert_row_select  (iq0_insert_rows),
       .preg_ready         (preg_ready),
@@ -620,6 +624,7 @@ module ooe_core #(
       .insert_own_tag     (insert_own_tag),
       .free_count         (iq1_free_count),
       .held_count         (iq1_held_count),
+      .unissued_count     (iq1_unissued_count),
       .insert_accept      (iq1_insert_accept),
       .insert_row_select  (iq1_insert_rows),
       .preg_ready         (preg_ready),
@@ -668,6 +673,7 @@ module ooe_core #(
       .insert_own_tag     (insert_own_tag),
       .free_count         (mq_free_count),
       .held_count         (mq_held_count),
+      .unissued_count     (mq_unissued_count),
       .insert_accept      (mq_insert_accept),
       .insert_row_select  (mq_insert_rows),
       .preg_ready         (preg_ready),

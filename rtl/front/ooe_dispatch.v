@@ -86,11 +86,12 @@ module ooe_dispatch #(
     input  wire [                          5:0] iq0_free_count,
     input  wire [                          5:0] iq1_free_count,
     input  wire [                          5:0] mq_free_count,
-    input  wire [                          5:0] iq0_held_count,
-    input  wire [                          5:0] iq1_held_count
+    input  wire [                          5:0] iq0_unissued_count,
+    input  wire [                          5:0] iq1_unissued_count
 );
 
   localparam COUNT_W = 8;
+  localparam SLOT_W = $clog2(`OOE_WIDTH);
   localparam QUEUE_IQ0 = 0;
   localparam QUEUE_IQ1 = 1;
   localparam QUEUE_MQ = 2;
@@ -177,31 +178,33 @@ module ooe_dispatch #(
   // ---------------------------------------------------------------------------
   // STEERING AND RESOURCE CHECK
   // ---------------------------------------------------------------------------
-  reg  [               2:0] iq0_dispatch_count_reg;  // rows being inserted by D
-  reg  [               2:0] iq1_dispatch_count_reg;
-  reg  [               2:0] mq_dispatch_count_reg;
-  reg                       alu_toggle_reg;  // next IQ1 ALU op goes to ALU2
-  reg                       alu_toggle;
+  reg [2:0] iq0_dispatch_count_reg;  // rows being inserted by D
+  reg [2:0] iq1_dispatch_count_reg;
+  reg [2:0] mq_dispatch_count_reg;
+  reg alu_toggle_reg;  // next IQ1 ALU op goes to ALU2
+  reg alu_toggle;
+  reg [`OOE_WIDTH-1:0] prefer_iq1_reg;  // by the ALU op's place among the group's ALU ops
 
-  wire [       COUNT_W-1:0] iq0_avail;
-  wire [       COUNT_W-1:0] iq1_avail;
-  wire [       COUNT_W-1:0] mq_avail;
-  reg  [       COUNT_W-1:0] iq0_used;
-  reg  [       COUNT_W-1:0] iq1_used;
-  reg  [       COUNT_W-1:0] mq_used;
-  reg  [       COUNT_W-1:0] alloc_used;
-  reg  [       COUNT_W-1:0] load_used;
-  reg  [       COUNT_W-1:0] store_used;
-  reg  [               2:0] load_before                                         [0:`OOE_WIDTH-1];
-  reg  [               2:0] store_before                                        [0:`OOE_WIDTH-1];
-  reg  [    `OOE_WIDTH-1:0] to_queue                                            [0:NUM_QUEUES-1];
-  reg  [`OOE_IQ_PORT_W-1:0] port                                                [0:`OOE_WIDTH-1];
-  reg  [    `OOE_WIDTH-1:0] alu_to_iq1;
-  reg                       prefer_iq1;
-  reg  [    `OOE_WIDTH-1:0] fits;
-  reg                       ctrl_before;
-  reg                       prefix_ok;
-  reg                       queue_fits;
+  wire [COUNT_W-1:0] iq0_avail;
+  wire [COUNT_W-1:0] iq1_avail;
+  wire [COUNT_W-1:0] mq_avail;
+  reg [COUNT_W-1:0] iq0_used;
+  reg [COUNT_W-1:0] iq1_used;
+  reg [COUNT_W-1:0] mq_used;
+  reg [COUNT_W-1:0] alloc_used;
+  reg [COUNT_W-1:0] load_used;
+  reg [COUNT_W-1:0] store_used;
+  reg [2:0] load_before[0:`OOE_WIDTH-1];
+  reg [2:0] store_before[0:`OOE_WIDTH-1];
+  reg [`OOE_WIDTH-1:0] to_queue[0:NUM_QUEUES-1];
+  reg [`OOE_IQ_PORT_W-1:0] port[0:`OOE_WIDTH-1];
+  reg [`OOE_WIDTH-1:0] alu_to_iq1;
+  reg prefer_iq1;
+  reg [SLOT_W-1:0] alu_before;  // ALU ops in lower slots
+  reg [`OOE_WIDTH-1:0] fits;
+  reg ctrl_before;
+  reg prefix_ok;
+  reg queue_fits;
 
   assign iq0_avail = (iq0_free_count > {3'b000, iq0_dispatch_count_reg}) ?
       {2'b00, iq0_free_count - {3'b000, iq0_dispatch_count_reg}} : {COUNT_W{1'b0}};
@@ -211,12 +214,8 @@ module ooe_dispatch #(
       {2'b00, mq_free_count - {3'b000, mq_dispatch_count_reg}} : {COUNT_W{1'b0}};
 
   // Ops are steered in slot order against the queues' running free rows, so the decision for
-  // a slot never depends on whether a later slot is taken. An issued row that waits only for
-  // its tags needs no port, so the balance counts it as free. Otherwise the consumers of
-  // hit-speculated loads would push ALU ops onto ALU0, which every branch also needs.
-  wire [COUNT_W-1:0] iq0_steer = iq0_avail + {2'b00, iq0_held_count};
-  wire [COUNT_W-1:0] iq1_steer = iq1_avail + {2'b00, iq1_held_count};
-
+  // a slot never depends on whether a later slot is taken. The preferred queue of each ALU op
+  // comes from a register (QUEUE LOAD below) and stays off the free-row path.
   always @* begin : steer_logic
     integer slot;
     iq0_used   = {COUNT_W{1'b0}};
@@ -229,8 +228,9 @@ module ooe_dispatch #(
     ctrl_before = 1'b0;
     prefix_ok  = !recover;
     queue_fits = 1'b0;
+    alu_before = {SLOT_W{1'b0}};
     for (slot = 0; slot < `OOE_WIDTH; slot = slot + 1) begin
-      prefer_iq1 = (iq1_steer + iq0_used) >= (iq0_steer + iq1_used);
+      prefer_iq1 = prefer_iq1_reg[alu_before];
       alu_to_iq1[slot] = is_alu[slot] &&
           ((prefer_iq1 && (iq1_used < iq1_avail)) || (iq0_used >= iq0_avail));
       to_queue[QUEUE_IQ0][slot] = is_ctrl[slot] || is_csr[slot] || is_mul[slot] ||
@@ -263,6 +263,7 @@ module ooe_dispatch #(
       load_used = load_used + {{(COUNT_W - 1) {1'b0}}, is_load[slot]};
       store_used = store_used + {{(COUNT_W - 1) {1'b0}}, is_store[slot]};
       alu_toggle = alu_toggle ^ alu_to_iq1[slot];
+      alu_before = alu_before + {{(SLOT_W - 1) {1'b0}}, is_alu[slot]};
 
       queue_fits = (iq0_used <= iq0_avail) && (iq1_used <= iq1_avail) && (mq_used <= mq_avail);
       fits[slot] = queue_fits &&
@@ -494,6 +495,50 @@ module ooe_dispatch #(
     if (ckpt_take_valid) begin
       d_bru_ckpt_reg <= ckpt_id;
       d_bru_npc_reg  <= ctrl_npc;
+    end
+  end
+
+  // ---------------------------------------------------------------------------
+  // QUEUE LOAD
+  // ---------------------------------------------------------------------------
+  // The queues count their unissued rows from their row registers a cycle late, so the ops that
+  // dispatch inserts in this cycle and inserted in the last one are added here. The group in
+  // rename is left out to keep the take count off the preference.
+  localparam LOAD_W = 8;
+  localparam [LOAD_W-1:0] STEER_STEP = 8'd3;  // load change when one ALU op moves from IQ0 to IQ1
+  localparam [LOAD_W-1:0] STEER_MARGIN = 8'd5;
+  localparam [`OOE_WIDTH-1:0] PREFER_EMPTY = {{(`OOE_WIDTH - 2) {1'b0}}, 2'b11};
+
+  reg [           2:0] iq0_insert_reg;  // dispatch counts of the last cycle
+  reg [           2:0] iq1_insert_reg;
+  reg [    LOAD_W-1:0] iq0_load;
+  reg [    LOAD_W-1:0] iq1_load;
+  reg [`OOE_WIDTH-1:0] prefer_iq1_next;
+
+  // The ALU op at place k of the next group prefers IQ1 while the IQ1 load, with k more ops,
+  // stays within the margin of twice the IQ0 load. IQ1 has two ALU ports to IQ0's one.
+  always @* begin : queue_load_logic
+    integer slot;
+    iq0_load = {2'b00, iq0_unissued_count} + {5'b00000, iq0_dispatch_count_reg} +
+        {5'b00000, iq0_insert_reg};
+    iq1_load = {2'b00, iq1_unissued_count} + {5'b00000, iq1_dispatch_count_reg} +
+        {5'b00000, iq1_insert_reg};
+
+    for (slot = 0; slot < `OOE_WIDTH; slot = slot + 1) begin
+      prefer_iq1_next[slot] = (iq1_load + STEER_STEP * slot[LOAD_W-1:0]) <=
+          (iq0_load + iq0_load + STEER_MARGIN);
+    end
+  end
+
+  always @(posedge clk) begin
+    if (!rst_n) begin
+      prefer_iq1_reg <= PREFER_EMPTY;
+      iq0_insert_reg <= 3'd0;
+      iq1_insert_reg <= 3'd0;
+    end else begin
+      prefer_iq1_reg <= prefer_iq1_next;
+      iq0_insert_reg <= iq0_dispatch_count_reg;
+      iq1_insert_reg <= iq1_dispatch_count_reg;
     end
   end
 

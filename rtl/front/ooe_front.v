@@ -83,8 +83,8 @@ module ooe_front #(
     input  wire [                          5:0] iq0_free_count,
     input  wire [                          5:0] iq1_free_count,
     input  wire [                          5:0] mq_free_count,
-    input  wire [                          5:0] iq0_held_count,
-    input  wire [                          5:0] iq1_held_count,
+    input  wire [                          5:0] iq0_unissued_count,
+    input  wire [                          5:0] iq1_unissued_count,
 
     // SPECULATION CONTROL AND SCOREBOARD, rename stage
     input wire [               7:0] spec_ctl,
@@ -413,8 +413,8 @@ module ooe_front #(
       .iq0_free_count  (iq0_free_count),
       .iq1_free_count  (iq1_free_count),
       .mq_free_count   (mq_free_count),
-      .iq0_held_count  (iq0_held_count),
-      .iq1_held_count  (iq1_held_count)
+      .iq0_unissued_count(iq0_unissued_count),
+      .iq1_unissued_count(iq1_unissued_count)
   );
 
 endmodule

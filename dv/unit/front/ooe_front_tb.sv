@@ -55,6 +55,8 @@ module ooe_front_tb;
   logic [                 5:0] iq0_free_count;
   logic [                 5:0] iq1_free_count;
   logic [                 5:0] mq_free_count;
+  logic [                 5:0] iq0_unissued_count;
+  logic [                 5:0] iq1_unissued_count;
 
   ooe_front #(
       .ROB_DEPTH(ROB_DEPTH)
@@ -110,8 +112,8 @@ module ooe_front_tb;
       .insert_branch       (),
       .iq0_free_count      (iq0_free_count),
       .iq1_free_count      (iq1_free_count),
-      .iq0_held_count      (6'd0),
-      .iq1_held_count      (6'd0),
+      .iq0_unissued_count  (iq0_unissued_count),
+      .iq1_unissued_count  (iq1_unissued_count),
       .mq_free_count       (mq_free_count),
       // Predictors idle: nothing trains, so no load is predicted, and no tag is ever granted.
       .spec_ctl            (8'h00),
@@ -230,6 +232,9 @@ module ooe_front_tb;
   int               reg_span;
   int               max_release;
   bit               alu_only;
+  int               group_gap;  // present a full group every this many cycles, 0 for random
+  bit               steer_check;
+  int               steered     [             2];  // ALU ops checked into IQ0 and IQ1
 
   task automatic error(input string msg);
     errors++;
@@ -395,6 +400,18 @@ module ooe_front_tb;
     return e;
   endfunction
 
+  // STEERING RULE
+  // With no op inserted into an integer queue in the two cycles before rename, the ALU op at
+  // place k of the group prefers IQ1 when the unissued rows of IQ1 plus 3k are at most twice
+  // those of IQ0 plus 5. It goes to the other queue when the preferred one has no free row.
+  function automatic int expected_alu_queue(input int place);
+    int load0 = int'(iq0_unissued_count);
+    int load1 = int'(iq1_unissued_count);
+    bit prefer_iq1 = (load1 + 3 * place) <= (2 * load0 + 5);
+    if (prefer_iq1) return (iq_cap[1] > 0) ? 1 : 0;
+    return (iq_cap[0] > 0) ? 0 : 1;
+  endfunction
+
   // ---------------------------------------------------------------------------
   // MODEL HELPERS
   // ---------------------------------------------------------------------------
@@ -538,6 +555,7 @@ module ooe_front_tb;
     end
     n = (urand(0, 99) < pct_present) ? urand(1, W) : 0;
     if (urand(0, 3) != 0 && n > 0) n = W;
+    if (group_gap > 0) n = (cycle % group_gap == 0) ? W : 0;
     s_dispatch_valid = '0;
     s_dispatch_op = '0;
     for (int s = 0; s < n; s++) begin
@@ -612,6 +630,7 @@ module ooe_front_tb;
     int d_count = 0;
     logic [`OOE_BRMASK_W-1:0] exp_mask;
     bit saw_ctrl = 0;
+    int alu_place = 0;
     for (int s = 0; s < W; s++) begin
       logic [`OOE_MOP_W-1:0] mop;
       logic [`OOE_ROBE_W-1:0] robe;
@@ -678,6 +697,20 @@ module ooe_front_tb;
           if (!((in_iq0 && port == `OOE_IQ0_ALU0) ||
                 (in_iq1 && (port == `OOE_IQ1_ALU1 || port == `OOE_IQ1_ALU2))))
             error("ALU op not bound to an ALU port");
+          if (steer_check) begin
+            int want = expected_alu_queue(alu_place);
+            if (int'(in_iq1) != want)
+              error($sformatf(
+                    "ALU op %0d of the group in IQ%0d, expected IQ%0d (unissued rows %0d, %0d)",
+                    alu_place,
+                    int'(in_iq1),
+                    want,
+                    iq0_unissued_count,
+                    iq1_unissued_count
+                    ));
+            steered[int'(in_iq1)]++;
+          end
+          alu_place++;
         end
       endcase
       q = in_iq0 ? 0 : in_iq1 ? 1 : in_mq ? 2 : 3;
@@ -763,6 +796,7 @@ module ooe_front_tb;
     end
     if (!saw_ctrl && bru_write_valid) error("branch unit write without a control op");
     if (d_count != r_count) error($sformatf("%0d ops at D, %0d renamed", d_count, r_count));
+    if (steer_check && d_count != 0 && d_count != W) error("steering group split at rename");
     if (r_pending.size() != 0) error("registers popped at R never reached D");
     r_pending.delete();
     if (r_ckpt_valid) error("checkpoint taken at R without a control op at D");
@@ -939,6 +973,8 @@ module ooe_front_tb;
     iq0_free_count = '0;
     iq1_free_count = '0;
     mq_free_count = '0;
+    iq0_unissued_count = '0;
+    iq1_unissued_count = '0;
   endtask
 
   task automatic apply_reset(input int cycles);
@@ -974,6 +1010,8 @@ module ooe_front_tb;
     reg_span = 7;
     max_release = 6;
     alu_only = 0;
+    group_gap = 0;
+    steer_check = 0;
   endtask
 
   // Stop fetching, resolve every branch and retire everything, then the list is full again.
@@ -1085,6 +1123,62 @@ module ooe_front_tb;
     finish_test("reset_mid_traffic", errors_at_start);
   endtask
 
+  // Full groups of ALU ops four cycles apart, so that dispatch inserts nothing in the two cycles
+  // before each rename, under fixed counts of unissued rows.
+  task automatic run_steer_test(input int seed);
+    int errors_at_start = errors;
+    // unissued rows of IQ0 and IQ1, then their row limits
+    int phases[8][4] = '{
+        '{0, 0, 24, 24},
+        '{2, 6, 24, 24},
+        '{8, 4, 24, 24},
+        '{0, 12, 24, 24},
+        '{4, 6, 24, 24},
+        '{2, 8, 24, 24},
+        '{8, 0, 24, 0},
+        '{0, 24, 0, 24}
+    };
+    void'($urandom(seed));
+    dispatched = 0;
+    committed = 0;
+    killed_events = 0;
+    flush_events = 0;
+    stall_cycles = 0;
+    ckpt_full_cycles = 0;
+    reg_low_cycles = 0;
+    steered = '{0, 0};
+    default_knobs();
+    alu_only = 1;
+    pct_kill = 0;
+    pct_flush = 0;
+    pct_resolve = 0;
+    pct_commit = 100;
+    max_release = 3;
+    reg_span = 31;
+    apply_reset(2);
+    foreach (phases[phase]) begin
+      iq0_unissued_count = 6'(phases[phase][0]);
+      iq1_unissued_count = 6'(phases[phase][1]);
+      iq_cap[0] = phases[phase][2];
+      iq_cap[1] = phases[phase][3];
+      group_gap = 4;
+      steer_check = 1;
+      repeat (40) step();
+      group_gap = 0;
+      pct_present = 0;
+      repeat (8) step();
+      steer_check = 0;
+      pct_present = 85;
+    end
+    iq0_unissued_count = '0;
+    iq1_unissued_count = '0;
+    iq_cap[0] = 24;
+    iq_cap[1] = 24;
+    if (steered[0] == 0 || steered[1] == 0) error("steering test never used one of the queues");
+    drain();
+    finish_test("steering_by_queue_load", errors_at_start);
+  endtask
+
   initial begin
     passed = 0;
     failed = 0;
@@ -1101,6 +1195,7 @@ module ooe_front_tb;
     run_test("heavy_recovery", 51, 5000, 4);
     run_test("register_pressure", 61, 5000, 5);
     run_reset_test(71);
+    run_steer_test(81);
     $display("%0d passed, %0d failed", passed, failed);
     if (failed != 0) $fatal(1, "front unit test failed");
     $finish;
