@@ -368,7 +368,7 @@ Steering binds each op to a port at dispatch.
 =====================================  ==================
 op                                     port
 =====================================  ==================
-ALU                                    P0, P2 or P3, on the integer queue with more free or held rows
+ALU                                    P0, P2 or P3, by the load on the integer queues
 BRANCH, JAL, JALR, CSR                 P0
 MUL                                    P1
 DIV                                    P4
@@ -377,14 +377,47 @@ STORE, SC, AMO                         P6
 FENCE, FENCE.I, SYSTEM, illegal        none
 =====================================  ==================
 
-An ALU op is steered in slot order to the integer queue that has more rows
-free or held, counting the ops of the group placed before it. A held row is
-an issued row that waits only for its tags (the queue's ``held_count``, the
-registered count that also feeds the cap gate). It needs no port again unless
-it is reissued, and counting it as taken would send the ALU ops of a loop
-with hit-speculated loads onto ALU0, which every branch also needs. An op
-goes to the preferred queue only while that queue still has a free row, and
-otherwise to the other one.
+ALU ops are steered by the load on the two integer queues rather than by
+their free rows, because ALU0 also takes every branch, jump and CSR op. The
+load of a queue is the number of its ops that have not issued yet. Each
+queue counts its valid rows that are not issued (``unissued_count``) from its
+row registers, so the count lags the rows by a cycle, and dispatch adds the
+ops that it inserts into the queue in this cycle and inserted in the cycle
+before.
+
+From the two loads dispatch registers one preference bit for each place *k*
+(0 to 3) that an ALU op can have among the ALU ops of the next group. The ALU
+op at place *k* prefers IQ1 when
+
+    IQ1 load + 3 *k* <= 2 x IQ0 load + 5.
+
+IQ1 has two ALU ports to IQ0's one, hence the factor of 2, and each op that
+goes to IQ1 rather than to IQ0 moves the difference by 3. With both queues
+empty the first two ALU ops of a group prefer IQ1 and the others IQ0, so a
+group of three ALU ops puts one on each ALU. In a loop whose groups each end
+at a branch, the waiting branches keep the IQ0 load up and the ALU ops go to
+ALU1 and ALU2. Multiplies waiting in IQ0 and divides waiting in IQ1 count as
+load too, which keeps rows free for the ops that only one queue takes.
+
+An ALU op goes to its preferred queue while that queue still has a free row,
+counting the ops of the group placed before it, and otherwise to the other
+one. Within IQ1 the ALU ops alternate between ALU1 and ALU2. Held rows
+(issued rows that wait only for their tags) are not load, because they need
+no port unless they are reissued.
+
+The preference is computed from registers alone and registered, so it leaves
+the group in rename out and is one cycle older than the group that uses it.
+This keeps it off the path from the queues' free counts through the free-row
+checks, the rename prefix and the take count to ``s_dispatch_ready``. The
+registers are:
+
+======================================  ==========================================================
+register                                contents
+======================================  ==========================================================
+``unissued_count`` (issue queue)        valid rows that were not issued a cycle ago
+``prefer_iq1_reg``                      the preference bit of each place among the group's ALU ops
+``iq0_insert_reg``, ``iq1_insert_reg``  the ops that dispatch inserted into each queue a cycle ago
+======================================  ==========================================================
 
 Ops that go to no queue are written into the reorder buffer as done. CSR ops,
 LR, SC and AMOs are marked head-only: their row requests only when its
