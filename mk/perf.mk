@@ -8,10 +8,16 @@
 
 TOP_TEST_TARGETS += test-perf
 
-PERF_REPORT := python3 dv/scripts/ooe_perf_report.py $(DV_BUILD)/runs/top
+# More L2-model seeds, each a second run of every program (make test-perf
+# PERF_SEEDS="101 202"). The report then gives each figure's mean and spread.
+PERF_SEEDS ?=
+PERF_REPORT := python3 dv/scripts/ooe_perf_report.py $(DV_BUILD)/runs/top \
+	$(foreach seed,$(PERF_SEEDS),$(DV_BUILD)/runs/top-seed$(seed))
 
 test-perf: dv-tb-try dv-programs
-	@$(DV_RUN) --mode top --group perf; status=$$?; $(PERF_REPORT) || status=1; exit $$status
+	@$(DV_RUN) --mode top --group perf; status=$$?; \
+	for seed in $(PERF_SEEDS); do $(DV_RUN) --mode top --group perf --seed $$seed || status=1; done; \
+	$(PERF_REPORT) || status=1; exit $$status
 
 # PROGRAM SOURCES that the pattern rule does not name
 PERF_KERNELS := $(patsubst dv/tests/cases/perf_replay_%.S,%,$(wildcard dv/tests/cases/perf_replay_*.S)) \

@@ -35,6 +35,8 @@ ACCOUNT_FIELDS = {
                     "replayed", "lq_replays"],
     "access": ["sent", "delivered", "cancelled", "cancel_age", "wait_pick", "wait_load",
                "wait_replay", "wait_cache", "wait_atomic", "held", "missed", "wrong"],
+    "lap_check": ["behind", "ahead", "uncounted", "base", "break"],
+    "fills": ["access", "speculative", "plain"],
     "occupancy": ["tags", "tags_exhausted", "lq", "mq", "mq_pending", "mshrs", "mshrs_full",
                   "line_reads"],
 }
@@ -142,6 +144,12 @@ ACCOUNT_ROWS = [
     (f"access, {name.replace('_', ' ')}", (lambda name: lambda g: g["access"][name])(name))
     for name in ACCOUNT_FIELDS["access"]
 ] + [
+    (f"lap wrong, {name}", (lambda name: lambda g: g["lap_check"][name])(name))
+    for name in ACCOUNT_FIELDS["lap_check"]
+] + [
+    (f"fills, {name}", (lambda name: lambda g: g["fills"][name])(name))
+    for name in ACCOUNT_FIELDS["fills"]
+] + [
     (f"occupancy, {name}", (lambda name: lambda g: g["occupancy"][name])(name))
     for name in ACCOUNT_FIELDS["occupancy"]
 ]
@@ -162,9 +170,46 @@ def print_account(accounts):
         print(f"  {label:30}" + "".join(f" {value(groups):>15}" for _, groups in columns))
 
 
+def seed_speedups(folder):
+    """{program: (ops per cycle off, on)} of the speedup records of one seed's runs."""
+    result = {}
+    for log in sorted(glob.glob(os.path.join(folder, "perf_speedup_*", "run.log"))):
+        words, _ = read_record(log)
+        if words.get(0) == KIND_SPEEDUP and all(k in words for k in range(1, 5)) \
+                and words[1] and words[3]:
+            result[os.path.basename(os.path.dirname(log))] = (words[2] / words[1],
+                                                              words[4] / words[3])
+    return result
+
+
+def print_seeds(folders):
+    """Mean and spread (largest minus smallest) of each speedup figure over the seeds."""
+    seeds = [seed_speedups(folder) for folder in folders]
+    names = sorted(set().union(*seeds))
+    print(f"perf: committed ops per cycle over {len(folders)} L2-model seeds, mean and spread")
+    print(f"  {'program':28} {'seeds':>5} {'IPC off':>8} {'spread':>7} {'IPC on':>8} {'spread':>7} "
+          f"{'gain':>7} {'spread':>7}  on >= off")
+    incomplete = []
+    for name in names:
+        runs = [seed[name] for seed in seeds if name in seed]
+        if len(runs) != len(folders):
+            incomplete.append(name)
+        offs = [off for off, _ in runs]
+        ons = [on for _, on in runs]
+        gains = [100.0 * (on / off - 1.0) for off, on in runs]
+        mean_off, mean_on = sum(offs) / len(offs), sum(ons) / len(ons)
+        print(f"  {name:28} {len(runs):5d} {mean_off:8.3f} {max(offs) - min(offs):7.3f} "
+              f"{mean_on:8.3f} {max(ons) - min(ons):7.3f} {sum(gains) / len(gains):6.2f}% "
+              f"{max(gains) - min(gains):6.2f}%  {'yes' if mean_on >= mean_off else 'no'}")
+    for name in incomplete:
+        print(f"perf: {name} has no complete record for every seed")
+    return incomplete
+
+
 def main():
     parser = argparse.ArgumentParser()
     parser.add_argument("runs", help="folder of the top-level runs")
+    parser.add_argument("seed_runs", nargs="*", help="folders of the runs with other seeds")
     args = parser.parse_args()
 
     folders = sorted(glob.glob(os.path.join(args.runs, "perf_*")))
@@ -216,11 +261,12 @@ def main():
                   f"{gain:6.2f}% {words[5]:9d} {words[6]:9d}  {result}")
     if accounts:
         print_account(accounts)
+    incomplete = print_seeds([args.runs] + args.seed_runs) if args.seed_runs else []
     for name in missing:
         print(f"perf: {name} printed no complete record")
     for name, reason in unaccounted:
         print(f"perf: {name} cycle accounting incomplete: {reason}")
-    return 1 if missing or unaccounted else 0
+    return 1 if missing or unaccounted or incomplete else 0
 
 
 if __name__ == "__main__":

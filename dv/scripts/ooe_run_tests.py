@@ -133,13 +133,14 @@ def run_test(test, args, binary, variant):
 
 
 def run_checks(test, args, binary, variant, name, cpu):
-    folder = os.path.join(args.build, "runs", args.mode, name)
+    runs = args.mode if args.seed is None else f"{args.mode}-seed{args.seed}"
+    folder = os.path.join(args.build, "runs", runs, name)
     os.makedirs(folder, exist_ok=True)
     log = os.path.join(folder, "run.log")
     open(log, "w").close()
     program = os.path.join(args.build, "progs", test["program"])
     trace = os.path.join(folder, "commits.log")
-    seed = zlib.crc32(name.encode()) % 100000 + 1
+    seed = zlib.crc32(name.encode()) % 100000 + 1 if args.seed is None else args.seed
 
     if args.mode == "model":
         command = [binary, f"+image={program}.hex", f"+commit_log={trace}"]
@@ -180,6 +181,9 @@ def main():
     parser.add_argument("--timeout", type=int, default=1800, help="CPU seconds a run may take")
     parser.add_argument("--wall-timeout", type=int, default=7200,
                         help="wall-clock seconds a run may take")
+    parser.add_argument("--seed", type=int,
+                        help="seed of every run in place of the one derived from the test name; "
+                        "the runs go to a folder of their own")
     parser.add_argument("-j", type=int, default=3)
     args = parser.parse_args()
 

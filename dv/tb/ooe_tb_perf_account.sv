@@ -1,4 +1,5 @@
 `include "ooe_defs.vh"
+`include "ooe_lap_defs.vh"
 
 // CYCLE ACCOUNTING of the measured kernel calls
 // A window opens at a retired read of mcycle and closes at the next one, so
@@ -74,6 +75,14 @@ module ooe_tb_perf_account (
   localparam int WAIT_ATOMIC = 4;
   localparam int NUM_WAIT = 5;
 
+  // WRONG LAP CHECKS, by the offset of the checked address from the LAP's
+  localparam int MISS_BEHIND = 0;  // LAP short by whole strides, count below the instances
+  localparam int MISS_AHEAD = 1;  // LAP ahead by whole strides, trained address ahead
+  localparam int MISS_UNCOUNTED = 2;  // no in-flight record counted the instance
+  localparam int MISS_BASE = 3;  // issue on a wrong base, right after its reissue
+  localparam int MISS_BREAK = 4;  // walk wrap or stride change
+  localparam int NUM_MISS = 5;
+
   // WINDOW STATE
   bit          window_open;
   int          window_count;
@@ -120,6 +129,14 @@ module ooe_tb_perf_account (
   longint      line_reads;  // AXI line reads
   bit          entry_sent    [LQ_DEPTH];
   longint      verify_held;  // real data of a verifying issue held for the base's tags
+  longint      lap_miss      [NUM_MISS];
+  longint      fill_access;  // MSHRs taken by a predicted access
+  longint      fill_speculative;  // by a load whose address waits for tags
+  longint      fill_plain;  // by any other load
+  bit          entry_counted [LQ_DEPTH];  // an in-flight record counted the instance
+  logic [15:0] entry_stride  [LQ_DEPTH];  // entry stride at the lookup
+  int          entry_miss    [LQ_DEPTH];  // class of the instance's wrong checks, or -1
+  int          entry_misses  [LQ_DEPTH];  // its wrong checks in this window
 
   // PER LOAD-QUEUE ENTRY
   int          entry_path    [LQ_DEPTH];
@@ -164,6 +181,10 @@ module ooe_tb_perf_account (
     access_wrong = 0;
     line_reads = 0;
     for (int i = 0; i < NUM_WAIT; i++) access_wait[i] = 0;
+    for (int i = 0; i < NUM_MISS; i++) lap_miss[i] = 0;
+    fill_access = 0;
+    fill_speculative = 0;
+    fill_plain = 0;
     for (int i = 0; i < NUM_HEAD; i++) head_wait[i] = 0;
     for (int i = 0; i < NUM_STALL; i++) stall[i] = 0;
     for (int i = 0; i < `OOE_NUM_PORTS; i++) port_busy[i] = 0;
@@ -190,6 +211,10 @@ module ooe_tb_perf_account (
       entry_data[e] = -1;
       entry_dst[e] = '0;
       entry_sent[e] = 0;
+      entry_counted[e] = 0;
+      entry_stride[e] = '0;
+      entry_miss[e] = -1;
+      entry_misses[e] = 0;
     end
   end
 
@@ -260,6 +285,11 @@ module ooe_tb_perf_account (
         head, access_sent, access_delivered, access_cancelled, ratio(access_cancel_age, access_cancelled),
         access_wait[WAIT_PICK], access_wait[WAIT_LOAD], access_wait[WAIT_REPLAY], access_wait[WAIT_CACHE],
         access_wait[WAIT_ATOMIC], verify_held, access_missed, access_wrong);
+    $display("%s lap_check behind=%0d ahead=%0d uncounted=%0d base=%0d break=%0d", head,
+             lap_miss[MISS_BEHIND], lap_miss[MISS_AHEAD], lap_miss[MISS_UNCOUNTED],
+             lap_miss[MISS_BASE], lap_miss[MISS_BREAK]);
+    $display("%s fills access=%0d speculative=%0d plain=%0d", head, fill_access, fill_speculative,
+             fill_plain);
     $display("%s occupancy tags=%s tags_exhausted=%0d lq=%s mq=%s mq_pending=%s mshrs=%s mshrs_full=%0d line_reads=%0d",
              head, ratio(tags_owned, cycles), tags_exhausted, ratio(lq_used, cycles),
              ratio(mq_used, cycles), ratio(mq_pending, cycles), ratio(mshrs_busy, cycles), mshrs_full,
@@ -375,6 +405,35 @@ module ooe_tb_perf_account (
   endfunction
 
   // ---------------------------------------------------------------------------
+  // LAP CHECKS
+  // ---------------------------------------------------------------------------
+  // A rename slot's instance is counted when a record matched its key or was
+  // allocated for it in the predict cycle.
+  function automatic bit lap_counted(int slot);
+    if (ooe_tb_top.u_core.u_front.u_predict_stage.u_lap.slot_match[slot] != '0) return 1;
+    for (int r = 0; r < `OOE_LAP_RECORDS; r++)
+      if (ooe_tb_top.u_core.u_front.u_predict_stage.u_lap.record_allocate[r] &&
+          ooe_tb_top.u_core.u_front.u_predict_stage.u_lap.predict_key_reg[
+              ooe_tb_top.u_core.u_front.u_predict_stage.u_lap.record_slot[r]] ==
+          ooe_tb_top.u_core.u_front.u_predict_stage.u_lap.predict_key_reg[slot])
+        return 1;
+    return 0;
+  endfunction
+
+  function automatic int lap_miss_class(int entry, logic [`OOE_PADDR_W-1:0] actual,
+                                        logic [`OOE_PADDR_W-1:0] predicted);
+    longint offset;
+    longint stride;
+    if (!entry_counted[entry]) return MISS_UNCOUNTED;
+    offset = longint'(signed'({1'b0, actual})) - longint'(signed'({1'b0, predicted}));
+    stride = longint'(signed'(entry_stride[entry]));
+    if (stride == 0 || offset % stride != 0) return MISS_BREAK;
+    // more strides than the load queue holds instances is a walk that wrapped
+    if (offset / stride > LQ_DEPTH || offset / stride < -LQ_DEPTH) return MISS_BREAK;
+    return (offset / stride > 0) ? MISS_BEHIND : MISS_AHEAD;
+  endfunction
+
+  // ---------------------------------------------------------------------------
   // PER-CYCLE COUNTS
   // ---------------------------------------------------------------------------
   always @(posedge clk) begin
@@ -402,6 +461,10 @@ module ooe_tb_perf_account (
             entry_issue[entry] = -1;
             entry_data[entry] = -1;
             entry_sent[entry] = 0;
+            entry_counted[entry] = lap_counted(s);
+            entry_stride[entry] = ooe_tb_top.u_core.u_front.u_predict_stage.u_lap.slot_entry_stride[s];
+            entry_miss[entry] = -1;
+            entry_misses[entry] = 0;
             entry_dst[entry] = ooe_tb_top.u_core.u_front.u_dispatch.dst_alloc[s] ?
                 ooe_tb_top.u_core.u_front.u_dispatch.dst_preg[s*`OOE_PREG_W+:`OOE_PREG_W] : '0;
             load_field++;
@@ -510,8 +573,25 @@ module ooe_tb_perf_account (
           else predict_wrong++;
         end
         if (ooe_tb_top.u_core.addr_train_valid) begin
-          if (ooe_tb_top.u_core.u_lsu.u_load.u_load_pipe.d1_match_reg) lap_right++;
-          else lap_wrong++;
+          entry = int'(ooe_tb_top.u_core.u_lsu.u_load.u_load_pipe.d1_lq_reg);
+          if (ooe_tb_top.u_core.u_lsu.u_load.u_load_pipe.d1_match_reg) begin
+            lap_right++;
+            // a wrong check of this instance came from an issue on a wrong base
+            if (entry_miss[entry] >= 0 && entry_misses[entry] > 0) begin
+              lap_miss[entry_miss[entry]] -= entry_misses[entry];
+              lap_miss[MISS_BASE] += entry_misses[entry];
+            end
+            entry_miss[entry] = -1;
+            entry_misses[entry] = 0;
+          end else begin
+            lap_wrong++;
+            if (entry_miss[entry] < 0)
+              entry_miss[entry] = lap_miss_class(entry,
+                  ooe_tb_top.u_core.u_lsu.u_load.u_load_pipe.d1_addr_reg[`OOE_PADDR_W-1:0],
+                  ooe_tb_top.u_core.u_lsu.u_load.u_load_queue.lap_addr_reg[entry]);
+            lap_miss[entry_miss[entry]]++;
+            entry_misses[entry]++;
+          end
         end
         if (ooe_tb_top.u_core.u_lsu.u_load.u_load_pipe.report_valid &&
             !ooe_tb_top.u_core.u_lsu.u_load.u_load_pipe.report_pass)
@@ -532,6 +612,11 @@ module ooe_tb_perf_account (
         mshrs_busy += $countones(ooe_tb_top.u_core.u_dcache.u_mshr.busy);
         if (&ooe_tb_top.u_core.u_dcache.u_mshr.busy) mshrs_full++;
         if (ooe_tb_top.axi_arvalid && ooe_tb_top.axi_arready) line_reads++;
+        if (ooe_tb_top.u_core.u_dcache.dc1_alloc) begin
+          if (ooe_tb_top.u_core.u_lsu.u_load.u_load_pipe.d1_access_reg) fill_access++;
+          else if (!ooe_tb_top.u_core.u_lsu.u_load.u_load_pipe.d1_vector_empty) fill_speculative++;
+          else fill_plain++;
+        end
       end
 
       // Delays are taken at commit, so loads of the killed path never count.
@@ -556,6 +641,10 @@ module ooe_tb_perf_account (
           window_open = 0;
         end else begin
           clear_counters();
+          for (int e = 0; e < LQ_DEPTH; e++) begin
+            entry_miss[e]   = -1;
+            entry_misses[e] = 0;
+          end
           window_count++;
           window_spec_ctl = ooe_tb_top.u_core.spec_ctl;
           window_open = 1;
