@@ -707,11 +707,9 @@ wait never happens in this build.
 
 Training is sent from DC1 of every queue-issued load that is not killed
 (``lap_train_*``, ``addr_train_*``, and ``hit_train_*`` when the arrays were
-read). Each load-queue entry has a trained bit, cleared at allocation and set
-by the entry's ``lap_train_valid``. The load pipe reads it with the other
-verifying-issue fields at the address stage, bypasses a training in DC1 of
-that cycle, and sends it in DC1 as ``lap_train_repeat``. The load queue also keeps each load's pc from its address stage for the
-ordering training.
+read). The LAP training carries the load's entry (``lap_train_lq_index``),
+which the predictor uses to find the trained instance. The load queue also
+keeps each load's pc from its address stage for the ordering training.
 
 The load-store unit is built from the modules below. The store queue keeps its
 entries and pointers and passes every entry's fields as flat buses to three
@@ -978,7 +976,11 @@ four entry banks            256 x 121 each, ``ooe_ram_1r1w`` with a registered r
 context table               1,024 x 40, the same wrapper, eight macros
 entry valid bits            1,024 flops, read by the lookups and the training
 context valid bits          1,024 flops
-in-flight records           eight records of 75 bits in flops, a 3-bit ring pointer
+in-flight records           eight records of 58 bits in flops, with a copy of the
+                            accepted counts in each of the 12 checkpoints
+instance slots              48 x 11 bits in flops (counted, record, number), one per
+                            load-queue entry, written at rename and read by the
+                            training
 pipeline registers          lookup keys, training stages T1 and T2, and the two
                             bypass registers
 ==========================  =========================================================
@@ -1007,9 +1009,12 @@ into the next training's 40-bit subtract and counter update.
 placement. The worst path is the predict-cycle path above, ending at
 ``predict_addr``. Place and route has not been run.
 
-The predictor does not see branch kills. An accepted instance that is killed
-leaves its in-flight record one stride ahead until a training of that load
-breaks the stride, catches up with the record, or a flush clears it.
+A training names its load-queue entry, and the instance slot of that entry
+gives the record and the number of the instance, so the record's pending
+count follows the trained instance exactly, whatever the training order. The
+slot is read in T0, and the order check in T1 compares the number with the
+record's trained field or with the training in T2, so neither the prediction
+path nor the training's address path is longer.
 
 Power
 -----

@@ -257,10 +257,11 @@ port                                  dir   width                meaning
 ``predict_valid``                     out   4                    next cycle: a confident prediction
 ``predict_addr``                      out   4 x 40               next cycle: the predicted address
 ``lookup_accept``                     in    4                    next cycle: rename took the prediction for that slot
+``accept_lq_index``                   in    4 x 6                with ``lookup_accept``: the load-queue entry of the slot's load
 ``train_valid``                       in    1                    a load completed with its computed address
 ``train_pc``                          in    64                   its pc
 ``train_addr``                        in    40                   its address
-``train_repeat``                      in    1                    an earlier issue of the same instance has trained
+``train_lq_index``                    in    6                    its load-queue entry
 ``checkpoint_valid``                  in    1                    the renamed group took a branch checkpoint
 ``checkpoint_id``                     in    4                    its checkpoint
 ``kill_valid``                        in    1                    branch redirect, kills what follows the checkpoint
@@ -345,11 +346,11 @@ In-flight instances
 ~~~~~~~~~~~~~~~~~~~
 
 Eight in-flight records in flops count the instances of a load that rename
-has taken and that have not trained yet. Rename raises ``lookup_accept`` in
-the predict cycle for every looked-up slot that it renames, whether or not it
-takes the prediction, so that every instance is counted. Rename accepts a
-prefix of the group. An accept for a slot whose ``lookup_valid`` was low is
-ignored, and so is every accept in a kill or flush cycle.
+has taken. Rename raises ``lookup_accept`` in the predict cycle for every
+looked-up slot that it renames, whether or not it takes the prediction, so
+that every instance is counted. Rename accepts a prefix of the group. An
+accept for a slot whose ``lookup_valid`` was low is ignored, and so is every
+accept in a kill or flush cycle.
 
 ==================  ====  =====================================================
 field               bits  contents
@@ -357,63 +358,59 @@ field               bits  contents
 valid               1     record holds a load
 key                 18    ``pc[19:2]``
 accepted            7     accepted instances, modulo 128
-pending             7     accepted instances not trained yet
+trained             7     number of the instance whose address *E*.last holds
+pending             7     accepted instances younger than that one
+ahead               1     that instance is younger than every accepted one
 stride              16    the entry's stride as last seen
 stride_known        1     stride was written since the record was allocated
-youngest            16    low bits of the stride address of the youngest accepted instance
-youngest_known      1     that address was formed from a hit
 ==================  ====  =====================================================
 
-A record is idle when it is not valid or pending is 0. An idle record gives
+The instances of a record are numbered from 0 in accept order, modulo 128.
+An instance's number is the record's accepted count before the predict cycle
+plus *k*, or *k* alone in a record allocated in that cycle.
+
+Each of the 48 load-queue entries has an instance slot in flops, which holds
+counted, record and number. Every slot with ``lookup_accept`` writes the
+instance slot of its ``accept_lq_index`` at the end of the predict cycle,
+with counted set when the slot was accepted and a record matched its key or
+was allocated for it. Reset clears every counted bit. A training reads the
+instance slot of ``train_lq_index`` in T0 (Training below). The training is
+counted when that slot is counted and the record it names is valid and holds
+the training's key. A counted training names its instance exactly, whatever
+the order in which the instances of the load train and however often one of
+them trains.
+
+pending is accepted - trained - 1, modulo 128, and is recomputed whenever
+accepted or trained changes. When that value is 64 or more, the trained
+instance is younger than every accepted one because a kill dropped it, so
+pending is held at 0 and ahead is set until the next counted training. A
+record is idle when it is not valid or pending is 0. An idle record gives
 the same stride address as no record. The number of instances of one load in
 flight is bounded by the load queue (48 entries), so *m* does not wrap in
 normal operation.
 
 At the end of the predict cycle:
 
-- A record that matches accepted slots adds their number to accepted and to
-  pending, and its youngest becomes the stride address of the last of them, known when
-  that slot was granted and hit and the record's stride was known.
+- A record that matches accepted slots adds their number to accepted.
 - The first accepted slot of a key that no record matches allocates the
   lowest idle record that no slot of the cycle matches. The record gets the
-  key, accepted and pending equal to the number of accepted slots of that
-  key, youngest as above, and the entry's stride, known when the slot was granted
-  and hit. When no record is idle, nothing is allocated and the instances of
-  that key are not counted.
+  key, accepted equal to the number of accepted slots of that key, trained
+  127 (the instance before number 0), and the entry's stride, known when the
+  slot was granted and hit. When no record is idle, nothing is allocated and
+  the instances of that key are not counted.
 - A record that a granted, hitting slot matches takes *E*.stride and sets
   stride_known.
 
-A load instance can train more than once. A load whose base misspeculates
-after its DC1 has trained on the wrong base, and it trains again after its
-reissue. The load-store unit raises ``train_repeat`` on every training of an
-instance after its first, so that each instance lowers pending once. A
-training in its write cycle (T2 below) acts on the record of its key:
-
-- A repeated training leaves pending unchanged (accepts of the cycle are
-  still added).
-- Otherwise pending is set to the number of the record's accepts in that
-  cycle when youngest_known is set and *A*\[15:0] equals youngest, because
-  then every earlier instance has trained. A younger instance that trains
-  before older ones, or a first training on a wrong base whose address
-  matches youngest, also sets pending this way and drops the older
-  instances. Every accept forms youngest from the count as it stands, so
-  once the count is low youngest names an older instance, whose training
-  sets pending low again.
-- Otherwise pending is decremented, unless it is 0. A training with nothing
-  pending is for an instance that was never counted.
-- The record's stride becomes the new entry's stride and stride_known is set,
-  also for a repeated training. This also applies to a record allocated in
-  that cycle with the training's key, whose pending count is not decremented.
-
-A repeated training writes the entry by the rules of the Training section,
-like any other.
+In its write cycle (T2 below) a counted training sets the trained field of
+its record to the training's number, also when a younger instance has
+trained before it or when the instance trained before. A training that is
+not counted leaves every record alone. The record of the training's key
+takes the new entry's stride and sets stride_known for every training, also
+a record allocated in that cycle.
 
 A training is never undone. Note that a load on the wrong path can train
 before its branch resolves, because ``train_valid`` comes from the load pipe
-for every load issued from the memory queue that is not killed by then. The
-kill below therefore assumes that the instances of one load train in program
-order, so the killed instances are the youngest and those that trained are
-the oldest of the killed ones.
+for every load issued from the memory queue that is not killed by then.
 
 Branch checkpoints
 ~~~~~~~~~~~~~~~~~~
@@ -428,48 +425,51 @@ cycle.
 
 A kill (``kill_valid`` without ``flush_valid``) acts at the end of its cycle:
 
-- every record's accepted is loaded from the copy of ``kill_checkpoint``;
-- pending is lowered by the killed instances (accepted before the kill minus
-  the copy), and set to 0 when it holds fewer, because then the killed
-  instances that trained already were counted off;
+- every record's accepted is loaded from the copy of ``kill_checkpoint``,
+  and pending and ahead are recomputed from it and trained (a counted
+  training in the kill cycle sets trained first);
 - a record whose stale bit is set in that checkpoint becomes invalid,
   because every instance it counts is younger than the branch;
-- youngest_known is cleared where accepted changes;
-- stride and the entries are kept, and a first training in the kill cycle
-  decrements the lowered pending count (the caught-up rule does not act).
+- stride and the entries are kept.
 
 The restore of accepted is exact for nested checkpoints, because a younger
 kill never touches the copies of older checkpoints and a record's stale bit
-stays set in an older checkpoint once it is allocated after it. pending is
-exact under in-order training. A killed instance that trained leaves
-*E*.last on its address, so after a kill that dropped trained instances the
-load is predicted that many strides too far until its next training. At a
-loop exit this does not matter, because the next entry to the loop breaks
-the stride anyway. A record that was reused by a wrong-path allocation loses
-its earlier load's count, which was 0 when it was replaced.
+stays set in an older checkpoint once it is allocated after it. A killed
+instance that trained leaves *E*.last on its address, and its record is then
+ahead. A record that is ahead gives no stride address, and the next counted
+training of a surviving or a new instance ends it. A record that was reused
+by a wrong-path allocation loses its earlier load's count, which was 0 when
+it was replaced.
 
 Training
 ~~~~~~~~
 
 ``train_valid`` can be raised in every cycle, and trainings are taken in
-order without backpressure. Trainings of one load are expected in program
-order, because an out-of-order pair looks like a broken stride.
+order without backpressure. In T1 a training is ordered when it is not
+counted, or when its number is one more than its record's trained field as
+the training before it in T2 leaves it. Only an ordered training checks the
+stride. A counted training out of program order, or a second training of one
+instance, says nothing about the stride, so on a hit it writes last,
+history and the context fields and keeps stride, stride_conf, ctx_conf and
+chooser.
 
 ======  ==============================================================================
 cycle   action
 ======  ==============================================================================
-T0      ``train_*`` arrive. The entry's bank read port reads the entry.
-T1      The entry is known. The new entry is formed except its context fields, and
-        the context table's read port reads slot(new history, pc).
+T0      ``train_*`` arrive. The entry's bank read port reads the entry, and the
+        instance slot of ``train_lq_index`` is read.
+T1      The entry is known. The training is found ordered or not, the new entry is
+        formed except its context fields, and the context table's read port reads
+        slot(new history, pc).
 T2      The context slot is known. The entry is written, its valid bit is set, the
-        context table slot(*E*.history, pc) is written with *A*, and the
-        in-flight record of the key counts a first training.
+        context table slot(*E*.history, pc) is written with *A*, and the record
+        of a counted training takes its number.
 ======  ==============================================================================
 
 A training whose T0 is cycle *t* is seen by lookups made in cycle *t*\+2 or
 later, whose predictions come out in *t*\+3. Its record counts it at the end
-of cycle *t*\+2, so a prediction always pairs *E*.last with a pending count
-that reflects the same trainings. Every training sees the complete
+of cycle *t*\+2, so a prediction always pairs *E*.last with the pending count
+of the same instance. Every training sees the complete
 result of every earlier training, whatever the gap between them, through
 bypasses from T2 and from the write of the cycle before. The result is the
 same as applying trainings one at a time in order.
@@ -480,16 +480,20 @@ New entry on a hit:
 field              new value
 =================  =============================================================================
 last               *A*
-stride             kept when the stride holds (*A* = *E*.last + sext(*E*.stride)), else
-                   *A* - *E*.last when that fits in 16 signed bits, else 0
-stride_conf        *E*.stride_conf + 1 (saturating at 3) when the stride holds, else 0
+stride             kept when the training is not ordered or the stride holds (*A* =
+                   *E*.last + sext(*E*.stride)), else *A* - *E*.last when that fits in
+                   16 signed bits, else 0
+stride_conf        kept when the training is not ordered, else *E*.stride_conf + 1
+                   (saturating at 3) when the stride holds, else 0
 history            {*E*.history[7:0], 2'b00} ^ fold(*A*)
 ctx_valid          valid bit of context slot slot(new history, pc)
 ctx_addr           that slot's address, or 0 when it is not valid
-ctx_conf           0 when that slot is not valid, else *E*.ctx_conf + 1 (saturating) when
-                   *E*.ctx_valid is set and *E*.ctx_addr = *A*, else 0
-chooser            +1 (saturating at 3) when only the context address was right, -1
-                   (saturating at 0) when only the stride address was right, else kept
+ctx_conf           0 when that slot is not valid, else kept when the training is not
+                   ordered, else *E*.ctx_conf + 1 (saturating) when *E*.ctx_valid is set
+                   and *E*.ctx_addr = *A*, else 0
+chooser            kept when the training is not ordered, else +1 (saturating at 3) when
+                   only the context address was right, -1 (saturating at 0) when only the
+                   stride address was right, else kept
 =================  =============================================================================
 
 Here "the context address was right" means *E*.ctx_valid is set and
@@ -507,8 +511,8 @@ Reset and flush
 ~~~~~~~~~~~~~~~
 
 Reset clears every entry valid bit, every context slot valid bit, every
-in-flight record with its counts, the stale bits (set) and the lookup and
-training pipeline registers. Array contents and checkpoint copies are not
+in-flight record with its counts, every instance slot's counted bit, the
+stale bits (set) and the lookup and training pipeline registers. Array contents and checkpoint copies are not
 reset and are only used under a valid or stale bit. The first lookup after
 reset gives no prediction, and a training in the first cycle after reset is
 taken. ``flush_valid`` clears only the in-flight records, the stale bits (set)
@@ -929,7 +933,7 @@ signal                                dir   width                meaning
 ====================================  ====  ===================  ===================================================
 ``lap_train_valid``                   l>f   1                    a load computed its address on its queue issue and was not killed
 ``lap_train_pc``, ``lap_train_addr``  l>f   64, 40               its pc and address
-``lap_train_repeat``                  l>f   1                    an earlier queue issue of the same load-queue entry raised ``lap_train_valid``
+``lap_train_lq_index``                l>f   6                    its load-queue entry
 ``hit_train_valid``                   l>f   1                    a load read the data cache on its queue issue
 ``hit_train_pc``, ``hit_train_hit``   l>f   64, 1                its pc, and whether it hit with its data on time
 ``addr_train_valid``                  l>f   1                    a load with ``lq_alloc_lap_valid`` computed its address

@@ -416,7 +416,7 @@ module ooe_core #(
   wire                                     lap_train_valid;
   wire [`OOE_XLEN-1:0]                     lap_train_pc;
   wire [`OOE_LAP_ADDR_W-1:0]               lap_train_addr;
-  wire                                     lap_train_repeat;
+  wire [`OOE_LQ_IDX_W-1:0]                 lap_train_lq_index;
   wire                                     hit_train_valid;
   wire [`OOE_XLEN-1:0]                     hit_train_pc;
   wire                                     hit_train_hit;
@@ -533,7 +533,7 @@ module ooe_core #(
       .lap_train_valid     (lap_train_valid),
       .lap_train_pc        (lap_train_pc),
       .lap_train_addr      (lap_train_addr),
-      .lap_train_repeat    (lap_train_repeat),
+      .lap_train_lq_index  (lap_train_lq_index),
       .hit_train_valid     (hit_train_valid),
       .hit_train_pc        (hit_train_pc),
       .hit_train_hit       (hit_train_hit),
@@ -1041,7 +1041,7 @@ module ooe_core #(
       .lap_train_valid    (lap_train_valid),
       .lap_train_pc       (lap_train_pc),
       .lap_train_addr     (lap_train_addr),
-      .lap_train_repeat   (lap_train_repeat),
+      .lap_train_lq_index (lap_train_lq_index),
       .hit_train_valid    (hit_train_valid),
       .hit_train_pc       (hit_train_pc),
       .hit_train_hit      (hit_train_hit),

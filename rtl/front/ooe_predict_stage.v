@@ -24,6 +24,7 @@ module ooe_predict_stage #(
     input  wire [`OOE_WIDTH*`OOE_PREG_W-1:0] dst_preg,
     input  wire [        `OOE_NUM_PREGS-1:0] preg_ready,
     input  wire [         `OOE_SQ_IDX_W-1:0] sq_tail,
+    input  wire [         `OOE_LQ_IDX_W-1:0] lq_tail,
     output reg  [            `OOE_WIDTH-1:0] tag_want,
     output wire [            `OOE_WIDTH-1:0] predicted,
     input  wire [            `OOE_WIDTH-1:0] tag_grant,
@@ -44,7 +45,7 @@ module ooe_predict_stage #(
     input wire                       lap_train_valid,
     input wire [               63:0] lap_train_pc,
     input wire [`OOE_LAP_ADDR_W-1:0] lap_train_addr,
-    input wire                       lap_train_repeat,
+    input wire [  `OOE_LQ_IDX_W-1:0] lap_train_lq_index,
     input wire                       hit_train_valid,
     input wire [               63:0] hit_train_pc,
     input wire                       hit_train_hit,
@@ -138,6 +139,20 @@ module ooe_predict_stage #(
   // ---------------------------------------------------------------------------
   // LOAD-ADDRESS PREDICTOR
   // ---------------------------------------------------------------------------
+  reg  [`OOE_WIDTH*`OOE_LQ_IDX_W-1:0] rename_lq_index;
+  reg  [             `OOE_LQ_IDX_W:0] lq_sum;
+
+  always @* begin : lq_index_logic
+    integer slot;
+    for (slot = 0; slot < `OOE_WIDTH; slot = slot + 1) begin
+      lq_sum = {1'b0, lq_tail} + {{(`OOE_LQ_IDX_W - 2) {1'b0}}, load_before[slot]};
+      if (lq_sum >= `OOE_LQ_DEPTH) begin
+        lq_sum = lq_sum - `OOE_LQ_DEPTH;
+      end
+      rename_lq_index[slot*`OOE_LQ_IDX_W+:`OOE_LQ_IDX_W] = lq_sum[`OOE_LQ_IDX_W-1:0];
+    end
+  end
+
   wire [                `OOE_WIDTH-1:0] lap_predict_valid;
   wire [`OOE_WIDTH*`OOE_LAP_ADDR_W-1:0] lap_predict_addr;
 
@@ -150,10 +165,11 @@ module ooe_predict_stage #(
       .predict_valid   (lap_predict_valid),
       .predict_addr    (lap_predict_addr),
       .lookup_accept   (take & plain_load),
+      .accept_lq_index (rename_lq_index),
       .train_valid     (lap_train_valid),
       .train_pc        (lap_train_pc),
       .train_addr      (lap_train_addr),
-      .train_repeat    (lap_train_repeat),
+      .train_lq_index  (lap_train_lq_index),
       .checkpoint_valid(checkpoint_valid),
       .checkpoint_id   (checkpoint_id),
       .kill_valid      (kill_valid),

@@ -13,7 +13,7 @@
 `define OOE_LAP_RECORDS      8       // in-flight records
 `define OOE_LAP_COUNT_W      7       // accept and pending counts of a record
 `define OOE_LAP_FACTOR_W     7       // stride multiple of a lookup
-`define OOE_LAP_YOUNGEST_W   16      // low address bits of the youngest instance
+`define OOE_LAP_RECORD_W     3       // record number
 
 // ENTRY FIELDS
 `define OOE_LAPE_TAG_LSB          0

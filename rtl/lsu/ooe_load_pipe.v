@@ -65,6 +65,7 @@ module ooe_load_pipe #(
     output wire                     access_done_valid,
     output wire [`OOE_LQ_IDX_W-1:0] access_done_idx,
     output wire                     access_done_deliver,
+    output wire                     access_flush,
 
     // VERIFYING ISSUE LOOKUP
     output wire [`OOE_LQ_IDX_W-1:0] check_idx,
@@ -73,7 +74,6 @@ module ooe_load_pipe #(
     input  wire                     check_stale,
     input  wire                     check_lap_valid,
     input  wire [ `OOE_PADDR_W-1:0] check_lap_addr,
-    input  wire                     check_trained,
 
     // ATOMIC REQUEST
     input  wire                      request_valid,
@@ -170,7 +170,7 @@ module ooe_load_pipe #(
     output wire                    lap_train_valid,
     output wire [   `OOE_XLEN-1:0] lap_train_pc,
     output wire [`OOE_PADDR_W-1:0] lap_train_addr,
-    output wire                    lap_train_repeat,
+    output wire [`OOE_LQ_IDX_W-1:0] lap_train_lq_index,
     output wire                    hit_train_valid,
     output wire [   `OOE_XLEN-1:0] hit_train_pc,
     output wire                    hit_train_hit,
@@ -401,12 +401,8 @@ module ooe_load_pipe #(
   reg                      d1_stale_reg;  // predicted data met by a later store address
   reg                      d1_lap_valid_reg;
   reg                      d1_delivered_reg;  // the predicted access delivered before this issue
-  reg                      d1_trained_reg;  // an earlier issue of the load trained the LAP
   reg [      NUM_TAGS-1:0] d1_vector_reg;
   reg [     `OOE_XLEN-1:0] d1_pc_reg;
-
-  // A training in DC1 sets the entry's trained bit only at the end of the cycle.
-  wire                     ex_trained = check_trained || (lap_train_valid && d1_lq_reg == ex_lq);
 
   always @(posedge clk) begin
     if (!rst_n) begin
@@ -439,7 +435,6 @@ module ooe_load_pipe #(
       d1_stale_reg     <= check_stale;
       d1_lap_valid_reg <= check_lap_valid;
       d1_delivered_reg <= check_delivered;
-      d1_trained_reg   <= ex_trained;
       d1_pc_reg        <= ex_mop[`OOE_MOP_PC_MSB:`OOE_MOP_PC_LSB];
     end
   end
@@ -515,6 +510,12 @@ module ooe_load_pipe #(
   assign access_done_idx     = d1_lq_reg;
   assign access_done_deliver = d1_done;
 
+  // A verifying issue that finds its predicted address wrong drops every
+  // access not yet sent. The younger predictions of its pc are likely wrong
+  // the same way, and an access on a wrong address would spend a load-pipe
+  // slot and possibly a line fill that the program never needs.
+  assign access_flush        = d1_live && d1_predicted_reg && !d1_match_reg;
+
   // The data is on the load bus in time for the wakeup that the select started only
   // when DC1 hits or forwards, so everything else fails the check. A predicted
   // load started no wakeup at select and is checked on its address alone.
@@ -530,7 +531,7 @@ module ooe_load_pipe #(
   assign lap_train_valid     = d1_live && d1_queue_reg;
   assign lap_train_pc        = d1_pc_reg;
   assign lap_train_addr      = d1_addr_reg[`OOE_PADDR_W-1:0];
-  assign lap_train_repeat    = d1_trained_reg;
+  assign lap_train_lq_index  = d1_lq_reg;
   assign hit_train_valid     = d1_live && d1_queue_reg && d1_lookup && !d1_skip_reg;
   assign hit_train_pc        = d1_pc_reg;
   assign hit_train_hit       = d1_deliver;

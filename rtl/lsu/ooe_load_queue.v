@@ -56,11 +56,6 @@ module ooe_load_queue #(
     output wire                     check_stale,
     output wire                     check_lap_valid,
     output wire [ `OOE_PADDR_W-1:0] check_lap_addr,
-    output wire                     check_trained,
-
-    // LAP TRAINING of the load in DC1
-    input wire                     train_valid,
-    input wire [`OOE_LQ_IDX_W-1:0] train_idx,
 
     // TAG BROADCASTS
     input wire [NUM_TAGS-1:0] tag_clear,
@@ -82,6 +77,7 @@ module ooe_load_queue #(
     input  wire                     access_done_valid,
     input  wire [`OOE_LQ_IDX_W-1:0] access_done_idx,
     input  wire                     access_done_deliver,
+    input  wire                     access_flush,
 
     // STORE-SET WAIT of the load in DC1
     input  wire [`OOE_LQ_IDX_W-1:0] dc1_idx,
@@ -237,10 +233,6 @@ module ooe_load_queue #(
   reg  [  `OOE_PADDR_W-1:0] lap_addr_reg                                           [        DEPTH];
   reg  [   `OOE_PREG_W-1:0] access_dst_reg                                         [        DEPTH];
   reg  [         TAG_W-1:0] own_tag_reg                                            [        DEPTH];
-
-  // A load that is reissued trains the LAP again, and the LAP must count only
-  // its first training against the in-flight instances of its pc.
-  reg  [         DEPTH-1:0] trained_reg;
 
   // tags the load's address depends on, from its queue issue
   reg  [      NUM_TAGS-1:0] vector_reg                                             [        DEPTH];
@@ -426,7 +418,7 @@ module ooe_load_queue #(
         end else if (is_killed[s]) begin
           pending_reg[s] <= 1'b0;
         end else begin
-          if (cancel_hit[s] || (access_take && access_pick_idx == s[IDX_W-1:0]) ||
+          if (cancel_hit[s] || access_flush || (access_take && access_pick_idx == s[IDX_W-1:0]) ||
               (ag_write_valid && ag_write_idx == s[IDX_W-1:0]))
             pending_reg[s] <= 1'b0;
           if (access_done_valid && access_done_deliver && access_done_idx == s[IDX_W-1:0])
@@ -437,17 +429,6 @@ module ooe_load_queue #(
     end
   end
 
-  // LAP TRAINED BITS
-  always @(posedge clk) begin
-    if (!rst_n) begin
-      trained_reg <= {DEPTH{1'b0}};
-    end else begin
-      for (s = 0; s < DEPTH; s = s + 1) begin
-        if (is_alloc[s]) trained_reg[s] <= 1'b0;
-        else if (train_valid && train_idx == s[IDX_W-1:0]) trained_reg[s] <= 1'b1;
-      end
-    end
-  end
 
   always @(posedge clk) begin
     if (!rst_n) begin
@@ -669,7 +650,6 @@ module ooe_load_queue #(
   assign check_stale = stale_reg[check_idx];
   assign check_lap_valid = lap_valid_reg[check_idx];
   assign check_lap_addr = lap_addr_reg[check_idx];
-  assign check_trained = trained_reg[check_idx];
 
   // TRACE WINDOW, oldest uncommitted entries
   genvar w;

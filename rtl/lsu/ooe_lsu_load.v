@@ -65,16 +65,16 @@ module ooe_lsu_load #(
     output wire [     `OOE_XLEN-1:0] cmpl_tval,
 
     // PREDICTOR TRAINING
-    output wire                    lap_train_valid,
-    output wire [   `OOE_XLEN-1:0] lap_train_pc,
-    output wire [`OOE_PADDR_W-1:0] lap_train_addr,
-    output wire                    lap_train_repeat,
-    output wire                    hit_train_valid,
-    output wire [   `OOE_XLEN-1:0] hit_train_pc,
-    output wire                    hit_train_hit,
-    output wire                    addr_train_valid,
-    output wire [   `OOE_XLEN-1:0] addr_train_pc,
-    output wire                    addr_train_correct,
+    output wire                     lap_train_valid,
+    output wire [    `OOE_XLEN-1:0] lap_train_pc,
+    output wire [ `OOE_PADDR_W-1:0] lap_train_addr,
+    output wire [`OOE_LQ_IDX_W-1:0] lap_train_lq_index,
+    output wire                     hit_train_valid,
+    output wire [    `OOE_XLEN-1:0] hit_train_pc,
+    output wire                     hit_train_hit,
+    output wire                     addr_train_valid,
+    output wire [    `OOE_XLEN-1:0] addr_train_pc,
+    output wire                     addr_train_correct,
 
     // STORE-QUEUE SEARCH, DC1
     output wire [ `OOE_PADDR_W-4:0] search_word,
@@ -196,6 +196,7 @@ module ooe_lsu_load #(
   wire access_done_valid;
   wire [`OOE_LQ_IDX_W-1:0] access_done_idx;
   wire access_done_deliver;
+  wire access_flush;
   wire [`OOE_BRMASK_W-1:0] access_br_mask;
   wire [`OOE_LQ_IDX_W-1:0] check_idx;
   wire check_predicted;
@@ -203,7 +204,6 @@ module ooe_lsu_load #(
   wire check_stale;
   wire check_lap_valid;
   wire [`OOE_PADDR_W-1:0] check_lap_addr;
-  wire check_trained;
 
   wire pick_valid;
   wire [`OOE_LQ_IDX_W-1:0] pick_idx;
@@ -285,9 +285,6 @@ module ooe_lsu_load #(
       .check_stale        (check_stale),
       .check_lap_valid    (check_lap_valid),
       .check_lap_addr     (check_lap_addr),
-      .check_trained      (check_trained),
-      .train_valid        (lap_train_valid),
-      .train_idx          (search_lq),
       .tag_clear          (tag_clear),
       .tag_misspeculate   (tag_misspeculate),
       .issue_own_valid    (issue_own_valid),
@@ -305,6 +302,7 @@ module ooe_lsu_load #(
       .access_done_valid  (access_done_valid),
       .access_done_idx    (access_done_idx),
       .access_done_deliver(access_done_deliver),
+      .access_flush       (access_flush),
       .dc1_idx            (search_lq),
       .dc1_wait           (search_wait),
       .pick_valid         (pick_valid),
@@ -382,13 +380,13 @@ module ooe_lsu_load #(
       .access_done_valid  (access_done_valid),
       .access_done_idx    (access_done_idx),
       .access_done_deliver(access_done_deliver),
+      .access_flush       (access_flush),
       .check_idx          (check_idx),
       .check_predicted    (check_predicted),
       .check_delivered    (check_delivered),
       .check_stale        (check_stale),
       .check_lap_valid    (check_lap_valid),
       .check_lap_addr     (check_lap_addr),
-      .check_trained      (check_trained),
       .report_valid       (report_valid),
       .report_pass        (report_pass),
       .report_tag         (report_tag),
@@ -489,7 +487,7 @@ module ooe_lsu_load #(
       .lap_train_valid    (lap_train_valid),
       .lap_train_pc       (lap_train_pc),
       .lap_train_addr     (lap_train_addr),
-      .lap_train_repeat   (lap_train_repeat),
+      .lap_train_lq_index (lap_train_lq_index),
       .hit_train_valid    (hit_train_valid),
       .hit_train_pc       (hit_train_pc),
       .hit_train_hit      (hit_train_hit),

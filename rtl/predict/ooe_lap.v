@@ -15,6 +15,7 @@ module ooe_lap (
     output reg  [  3:0] predict_valid,
     output reg  [159:0] predict_addr,
     input  wire [  3:0] lookup_accept,
+    input  wire [ 23:0] accept_lq_index,
 
     // TRAINING
     input wire        train_valid,
@@ -22,7 +23,7 @@ module ooe_lap (
     input wire [63:0] train_pc,
     /* verilator lint_on UNUSEDSIGNAL */
     input wire [39:0] train_addr,
-    input wire        train_repeat,
+    input wire [ 5:0] train_lq_index,
 
     // RECOVERY
     input wire                   checkpoint_valid,
@@ -44,7 +45,10 @@ module ooe_lap (
   localparam COUNT_W = `OOE_LAP_COUNT_W;
   localparam FACTOR_W = `OOE_LAP_FACTOR_W;
   localparam PRODUCT_W = STRIDE_W + FACTOR_W;
-  localparam YOUNGEST_W = `OOE_LAP_YOUNGEST_W;
+  localparam RECORD_W = `OOE_LAP_RECORD_W;
+  localparam LQ_DEPTH = `OOE_LQ_DEPTH;
+  localparam LQ_IDX_W = `OOE_LQ_IDX_W;
+  localparam [COUNT_W-1:0] COUNT_ONE = {{(COUNT_W - 1) {1'b0}}, 1'b1};
 
   wire [KEY_W-1:0] train_key = train_pc[19:2];
   wire [KEY_W-1:0] lookup_key[0:NUM_SLOTS-1];
@@ -154,11 +158,7 @@ module ooe_lap (
   wire [ENTRY_W-1:0] bypass_data;
   wire count_valid;
   wire [KEY_W-1:0] count_key;
-  // The caught-up check compares the low address bits only.
-  /* verilator lint_off UNUSEDSIGNAL */
-  wire [ADDR_W-1:0] count_addr;
-  /* verilator lint_on UNUSEDSIGNAL */
-  wire count_repeat;
+  wire train_ordered;
 
   ooe_lap_train u_train (
       .clk              (clk),
@@ -166,7 +166,7 @@ module ooe_lap (
       .train_valid      (train_valid),
       .train_key        (train_key),
       .train_addr       (train_addr),
-      .train_repeat     (train_repeat),
+      .t1_ordered       (train_ordered),
       .entry_read_data  (bank_read_data),
       .entry_valid      (entry_valid_reg),
       .entry_write_valid(entry_write_valid),
@@ -178,9 +178,7 @@ module ooe_lap (
       .bypass_index_reg (bypass_index),
       .bypass_data_reg  (bypass_data),
       .count_valid      (count_valid),
-      .count_key        (count_key),
-      .count_addr       (count_addr),
-      .count_repeat     (count_repeat)
+      .count_key        (count_key)
   );
 
   // PREDICT STAGE REGISTERS
@@ -214,13 +212,14 @@ module ooe_lap (
 
   // IN-FLIGHT RECORDS
   reg [NUM_RECORDS-1:0] record_valid_reg;
-  reg [      KEY_W-1:0] record_key_reg            [0:NUM_RECORDS-1];
-  reg [    COUNT_W-1:0] record_accepted_reg       [0:NUM_RECORDS-1];
-  reg [    COUNT_W-1:0] record_pending_reg        [0:NUM_RECORDS-1];  // accepted, not trained
-  reg [   STRIDE_W-1:0] record_stride_reg         [0:NUM_RECORDS-1];
+  reg [KEY_W-1:0] record_key_reg[0:NUM_RECORDS-1];
+  reg [COUNT_W-1:0] record_accepted_reg[0:NUM_RECORDS-1];
+  reg [COUNT_W-1:0] record_pending_reg[0:NUM_RECORDS-1];  // accepted, not trained
+  reg [STRIDE_W-1:0] record_stride_reg[0:NUM_RECORDS-1];
   reg [NUM_RECORDS-1:0] record_stride_known_reg;
-  reg [ YOUNGEST_W-1:0] record_youngest_reg       [0:NUM_RECORDS-1];
-  reg [NUM_RECORDS-1:0] record_youngest_known_reg;
+  reg [COUNT_W-1:0] record_trained_reg[0:NUM_RECORDS-1];  // instance in the entry's last
+  reg [NUM_RECORDS-1:0] record_hold_reg;  // no stride address until a newer instance trains
+  reg [COUNT_W-1:0] record_resume_reg[0:NUM_RECORDS-1];  // first instance after a kill
 
   // Product of a signed stride and a small multiple, as a tree of shifted adds.
   function [PRODUCT_W-1:0] stride_multiple;
@@ -249,10 +248,9 @@ module ooe_lap (
 
   // PREDICTION
   reg [  NUM_SLOTS-1:0] slot_hit;
-  reg [  NUM_SLOTS-1:0] slot_known;  // stride address is the instance address
-  reg [NUM_RECORDS-1:0] slot_match                                            [0:NUM_SLOTS-1];
-  reg [   STRIDE_W-1:0] slot_entry_stride                                     [0:NUM_SLOTS-1];
-  reg [     ADDR_W-1:0] slot_stride_addr                                      [0:NUM_SLOTS-1];
+  reg [NUM_RECORDS-1:0] slot_match       [0:NUM_SLOTS-1];
+  reg [   STRIDE_W-1:0] slot_entry_stride[0:NUM_SLOTS-1];
+  reg [     ADDR_W-1:0] slot_stride_addr [0:NUM_SLOTS-1];
 
   always @* begin : predict_logic
     integer slot;
@@ -269,7 +267,7 @@ module ooe_lap (
     reg matched;
     reg [COUNT_W-1:0] in_flight;
     reg [STRIDE_W-1:0] record_stride;
-    reg record_known;
+    reg record_ready;
     reg [FACTOR_W-1:0] factor;
     reg [PRODUCT_W-1:0] offset;
     reg [STRIDE_W+2:0] entry_offset;
@@ -295,14 +293,14 @@ module ooe_lap (
       // record match, keys are unique
       in_flight = {COUNT_W{1'b0}};
       record_stride = {STRIDE_W{1'b0}};
-      record_known = 1'b0;
+      record_ready = 1'b0;
       for (record = 0; record < NUM_RECORDS; record = record + 1) begin
         slot_match[slot][record] = record_valid_reg[record] &&
             (record_key_reg[record] == predict_key_reg[slot]);
         if (slot_match[slot][record]) begin
           in_flight = record_pending_reg[record];
           record_stride = record_stride_reg[record];
-          record_known = record_stride_known_reg[record];
+          record_ready = record_stride_known_reg[record] && !record_hold_reg[record];
         end
       end
       matched = |slot_match[slot];
@@ -323,10 +321,9 @@ module ooe_lap (
       end
       slot_stride_addr[slot] = entry[`OOE_LAPE_LAST_MSB:`OOE_LAPE_LAST_LSB] +
           {{(ADDR_W - PRODUCT_W) {offset[PRODUCT_W-1]}}, offset};
-      slot_known[slot] = slot_hit[slot] && (!matched || record_known);
 
       // chooser
-      stride_ready = entry[`OOE_LAPE_STRIDE_CONF_MSB] && (!matched || record_known);
+      stride_ready = entry[`OOE_LAPE_STRIDE_CONF_MSB] && (!matched || record_ready);
       ctx_ready = entry[`OOE_LAPE_CTX_VALID] && entry[`OOE_LAPE_CTX_CONF_MSB] && !matched &&
           (predict_before_reg[slot] == 2'd0);
       use_ctx = ctx_ready && (entry[`OOE_LAPE_CHOOSER_MSB] || !stride_ready);
@@ -349,6 +346,9 @@ module ooe_lap (
   reg [COUNT_W-1:0] record_add[0:NUM_RECORDS-1];
   reg [1:0] record_slot[0:NUM_RECORDS-1];  // youngest accepted instance
   reg [1:0] refresh_slot[0:NUM_RECORDS-1];
+  reg [NUM_SLOTS-1:0] slot_counted;  // a record counts the instance
+  reg [RECORD_W-1:0] slot_record[0:NUM_SLOTS-1];
+  reg [COUNT_W-1:0] slot_ordinal[0:NUM_SLOTS-1];  // instance number within the record
 
   always @* begin : record_select_logic
     integer slot;
@@ -362,6 +362,11 @@ module ooe_lap (
     looked_up = {NUM_RECORDS{1'b0}};
     for (slot = 0; slot < NUM_SLOTS; slot = slot + 1) begin
       if (predict_lookup_reg[slot]) looked_up = looked_up | slot_match[slot];
+    end
+    for (slot = 0; slot < NUM_SLOTS; slot = slot + 1) begin
+      slot_counted[slot] = 1'b0;
+      slot_record[slot]  = {RECORD_W{1'b0}};
+      slot_ordinal[slot] = {{(COUNT_W - 2) {1'b0}}, predict_before_reg[slot]};
     end
     for (record = 0; record < NUM_RECORDS; record = record + 1) begin
       record_free[record] = !looked_up[record] && (!record_valid_reg[record] ||
@@ -378,8 +383,12 @@ module ooe_lap (
       for (record = 0; record < NUM_RECORDS; record = record + 1) begin
         if (accept[slot] && slot_match[slot][record]) begin
           record_update[record] = 1'b1;
-          record_add[record] = record_add[record] + {{(COUNT_W - 1) {1'b0}}, 1'b1};
+          record_add[record] = record_add[record] + COUNT_ONE;
           record_slot[record] = slot[1:0];
+          slot_counted[slot] = 1'b1;
+          slot_record[slot] = record[RECORD_W-1:0];
+          slot_ordinal[slot] = record_accepted_reg[record] +
+              {{(COUNT_W - 2) {1'b0}}, predict_before_reg[slot]};
         end
         if (slot_hit[slot] && slot_match[slot][record]) begin
           record_refresh[record] = 1'b1;
@@ -410,11 +419,111 @@ module ooe_lap (
             record_slot[record] = group_last;
             record_refresh[record] = slot_hit[slot];
             refresh_slot[record] = slot[1:0];
+            for (later = slot; later < NUM_SLOTS; later = later + 1) begin
+              if (accept[later] && ((later == slot) || predict_same_reg[later][slot])) begin
+                slot_counted[later] = 1'b1;
+                slot_record[later]  = record[RECORD_W-1:0];
+              end
+            end
           end
         end
       end
     end
   end
+
+  // INSTANCE TABLE
+  // Each load-queue entry keeps the record and the number of its load
+  // instance, so that a training names the instance that it is for. Every
+  // renamed load writes its entry, counted or not.
+  reg  [LQ_DEPTH-1:0] instance_counted_reg;
+  reg  [RECORD_W-1:0] instance_record_reg  [ 0:LQ_DEPTH-1];
+  reg  [ COUNT_W-1:0] instance_ordinal_reg [ 0:LQ_DEPTH-1];
+  wire [LQ_IDX_W-1:0] slot_lq_index        [0:NUM_SLOTS-1];
+
+  generate
+    for (g = 0; g < NUM_SLOTS; g = g + 1) begin : g_lq_index
+      assign slot_lq_index[g] = accept_lq_index[g*LQ_IDX_W+:LQ_IDX_W];
+    end
+  endgenerate
+
+  generate
+    for (g = 0; g < LQ_DEPTH; g = g + 1) begin : g_instance
+      reg write;
+      reg counted;
+      reg [RECORD_W-1:0] owner;
+      reg [COUNT_W-1:0] ordinal;
+
+      always @* begin : instance_write_logic
+        integer slot;
+        write   = 1'b0;
+        counted = 1'b0;
+        owner   = {RECORD_W{1'b0}};
+        ordinal = {COUNT_W{1'b0}};
+        for (slot = 0; slot < NUM_SLOTS; slot = slot + 1) begin
+          if (lookup_accept[slot] && (slot_lq_index[slot] == g)) begin
+            write   = 1'b1;
+            counted = slot_counted[slot];
+            owner   = slot_record[slot];
+            ordinal = slot_ordinal[slot];
+          end
+        end
+      end
+
+      always @(posedge clk) begin
+        if (!rst_n) begin
+          instance_counted_reg[g] <= 1'b0;
+        end else if (write) begin
+          instance_counted_reg[g] <= counted;
+        end
+      end
+
+      always @(posedge clk) begin
+        if (write && counted) begin
+          instance_record_reg[g]  <= owner;
+          instance_ordinal_reg[g] <= ordinal;
+        end
+      end
+    end
+  endgenerate
+
+  // TRAINED INSTANCE
+  // The instance is read in T0 and compared with the record's last trained
+  // instance in T1. Only the instance right after it checks the stride.
+  reg t1_counted_reg;
+  reg [RECORD_W-1:0] t1_record_reg;
+  reg [COUNT_W-1:0] t1_ordinal_reg;
+  reg t2_counted_reg;
+  reg [RECORD_W-1:0] t2_record_reg;
+  reg [COUNT_W-1:0] t2_ordinal_reg;
+
+  wire [RECORD_W-1:0] train_record = instance_record_reg[train_lq_index];
+  wire train_counted = instance_counted_reg[train_lq_index] && record_valid_reg[train_record] &&
+      (record_key_reg[train_record] == train_key);
+
+  always @(posedge clk) begin
+    if (!rst_n) begin
+      t1_counted_reg <= 1'b0;
+      t2_counted_reg <= 1'b0;
+    end else begin
+      t1_counted_reg <= train_valid && train_counted;
+      t2_counted_reg <= t1_counted_reg;
+    end
+  end
+
+  always @(posedge clk) begin
+    if (train_valid) begin
+      t1_record_reg  <= train_record;
+      t1_ordinal_reg <= instance_ordinal_reg[train_lq_index];
+    end
+    if (t1_counted_reg) begin
+      t2_record_reg  <= t1_record_reg;
+      t2_ordinal_reg <= t1_ordinal_reg;
+    end
+  end
+
+  wire t1_after_t2 = t2_counted_reg && (t2_record_reg == t1_record_reg);
+  wire [COUNT_W-1:0] t1_previous = t1_after_t2 ? t2_ordinal_reg : record_trained_reg[t1_record_reg];
+  assign train_ordered = !t1_counted_reg || (t1_ordinal_reg == t1_previous + COUNT_ONE);
 
   // CHECKPOINT COPIES
   // A copy holds every record's accept count after the group that took the
@@ -467,12 +576,9 @@ module ooe_lap (
       wire [COUNT_W-1:0] restored = restore_accepted[g*COUNT_W+:COUNT_W];
       wire [KEY_W-1:0] key_next = record_allocate[g] ? predict_key_reg[record_slot[g]] :
           record_key_reg[g];
-      wire train_count = count_valid && !count_repeat && record_valid_reg[g] &&
-          !record_allocate[g] && (record_key_reg[g] == count_key);
+      wire train_count = count_valid && t2_counted_reg && (t2_record_reg == g) &&
+          record_valid_reg[g] && !record_allocate[g] && (record_key_reg[g] == count_key);
       wire train_stride = count_valid && (key_next == count_key);
-      wire caught_up = record_youngest_known_reg[g] &&
-          (record_youngest_reg[g] == count_addr[YOUNGEST_W-1:0]) &&
-          !kill_restore;
 
       assign record_accepted_next[g] = kill_restore ? restored :
           record_allocate[g] ? record_add[g] : record_accepted_reg[g] + record_add[g];
@@ -495,24 +601,42 @@ module ooe_lap (
         end
       end
 
-      // A training that reaches the youngest accepted instance has all of them
-      // trained. A training with nothing pending is for an instance that was not
-      // counted. A repeated training of one load instance, after its reissue,
-      // leaves pending alone, because its first training counted it off.
-      wire [COUNT_W-1:0] killed = record_accepted_reg[g] - restored;
-      wire [COUNT_W-1:0] survived = (record_pending_reg[g] > killed) ?
-          record_pending_reg[g] - killed : {COUNT_W{1'b0}};
-      wire [COUNT_W-1:0] pending_before = kill_restore ? survived : record_pending_reg[g];
-      wire trained_now = train_count && (pending_before != {COUNT_W{1'b0}});
-      wire [COUNT_W-1:0] pending_next = record_allocate[g] ? record_add[g] :
-          (train_count && caught_up) ? record_add[g] :
-          pending_before + record_add[g] - {{(COUNT_W - 1) {1'b0}}, trained_now};
+      // Pending is the number of accepted instances younger than the trained
+      // one. A kill that drops instances of the load holds the record until
+      // an instance accepted after the kill trains. The kill is most often a
+      // loop exit, after which the walk starts again elsewhere, and it can
+      // also drop the trained instance itself, which would need a negative
+      // count.
+      wire [COUNT_W-1:0] trained_next = train_count ? t2_ordinal_reg :
+          record_allocate[g] ? {COUNT_W{1'b1}} : record_trained_reg[g];
+      wire [COUNT_W-1:0] distance = record_accepted_next[g] - trained_next - COUNT_ONE;
+      wire [COUNT_W-1:0] resume_distance = t2_ordinal_reg - record_resume_reg[g];
+      wire kill_drops = kill_restore && (restored != record_accepted_reg[g]);
+      wire resumed = train_count && !resume_distance[COUNT_W-1];
+      wire hold_next = !record_allocate[g] && (kill_drops || (record_hold_reg[g] && !resumed));
+      wire record_change = record_allocate[g] || kill_restore || record_update[g] || train_count;
 
       always @(posedge clk) begin
         if (!rst_n) begin
           record_pending_reg[g] <= {COUNT_W{1'b0}};
-        end else if (record_allocate[g] || kill_restore || record_update[g] || train_count) begin
-          record_pending_reg[g] <= pending_next;
+          record_hold_reg[g]    <= 1'b0;
+        end else if (record_change) begin
+          record_pending_reg[g] <= distance[COUNT_W-1] ? {COUNT_W{1'b0}} : distance;
+          record_hold_reg[g]    <= hold_next || distance[COUNT_W-1];
+        end
+      end
+
+      always @(posedge clk) begin
+        if (!rst_n) begin
+          record_resume_reg[g] <= {COUNT_W{1'b0}};
+        end else if (kill_drops) begin
+          record_resume_reg[g] <= restored;
+        end
+      end
+
+      always @(posedge clk) begin
+        if (record_allocate[g] || train_count) begin
+          record_trained_reg[g] <= trained_next;
         end
       end
 
@@ -537,23 +661,6 @@ module ooe_lap (
           record_stride_known_reg[g] <= 1'b1;
         end else if (record_allocate[g]) begin
           record_stride_known_reg[g] <= 1'b0;
-        end
-      end
-
-      always @(posedge clk) begin
-        if (record_allocate[g] || record_update[g]) begin
-          record_youngest_reg[g] <= slot_stride_addr[record_slot[g]][YOUNGEST_W-1:0];
-        end
-      end
-
-      always @(posedge clk) begin
-        if (!rst_n || flush_valid) begin
-          record_youngest_known_reg[g] <= 1'b0;
-        end else if (kill_restore) begin
-          record_youngest_known_reg[g] <= record_youngest_known_reg[g] &&
-              (restored == record_accepted_reg[g]);
-        end else if (record_allocate[g] || record_update[g]) begin
-          record_youngest_known_reg[g] <= slot_known[record_slot[g]];
         end
       end
     end

@@ -9,7 +9,7 @@ module ooe_lap_train (
     input wire                       train_valid,
     input wire [ `OOE_LAP_KEY_W-1:0] train_key,
     input wire [`OOE_LAP_ADDR_W-1:0] train_addr,
-    input wire                       train_repeat,
+    input wire                       t1_ordered,   // instance right after the last trained one
 
     // ENTRY READ, one cycle after train_valid
     input wire [`OOE_LAP_BANKS*`OOE_LAPE_W-1:0] entry_read_data,
@@ -28,10 +28,8 @@ module ooe_lap_train (
     output reg [     `OOE_LAPE_W-1:0] bypass_data_reg,
 
     // IN-FLIGHT RECORD TRAINING COUNT
-    output wire                       count_valid,
-    output wire [ `OOE_LAP_KEY_W-1:0] count_key,
-    output wire [`OOE_LAP_ADDR_W-1:0] count_addr,
-    output wire                       count_repeat
+    output wire                      count_valid,
+    output wire [`OOE_LAP_KEY_W-1:0] count_key
 );
 
   localparam ADDR_W = `OOE_LAP_ADDR_W;
@@ -45,7 +43,6 @@ module ooe_lap_train (
   reg              t1_valid_reg;
   reg [ KEY_W-1:0] t1_key_reg;
   reg [ADDR_W-1:0] t1_addr_reg;
-  reg              t1_repeat_reg;
 
   always @(posedge clk) begin
     if (!rst_n) begin
@@ -57,9 +54,8 @@ module ooe_lap_train (
 
   always @(posedge clk) begin
     if (train_valid) begin
-      t1_key_reg    <= train_key;
-      t1_addr_reg   <= train_addr;
-      t1_repeat_reg <= train_repeat;
+      t1_key_reg  <= train_key;
+      t1_addr_reg <= train_addr;
     end
   end
 
@@ -67,7 +63,6 @@ module ooe_lap_train (
   reg                  t2_valid_reg;
   reg  [    KEY_W-1:0] t2_key_reg;
   reg  [   ADDR_W-1:0] t2_addr_reg;
-  reg                  t2_repeat_reg;
   reg  [          7:0] t2_tag_reg;
   reg  [ STRIDE_W-1:0] t2_stride_reg;
   reg  [          1:0] t2_stride_conf_reg;
@@ -133,8 +128,16 @@ module ooe_lap_train (
   reg [1:0] new_ctx_conf;
   reg [1:0] new_chooser;
 
+  // An instance that trains out of order, or a second time, says nothing
+  // about the stride or the context address, so it moves last and leaves
+  // the confidences and the chooser alone.
+  wire unordered_hit = hit && !t1_ordered;
+
   always @* begin
-    if (stride_holds) begin
+    if (unordered_hit) begin
+      new_stride = old_stride;
+      new_stride_conf = old_stride_conf;
+    end else if (stride_holds) begin
       new_stride = old_stride;
       new_stride_conf = (old_stride_conf == 2'd3) ? 2'd3 : old_stride_conf + 2'd1;
     end else begin
@@ -142,7 +145,9 @@ module ooe_lap_train (
       new_stride_conf = 2'd0;
     end
 
-    if (ctx_right) begin
+    if (unordered_hit) begin
+      new_ctx_conf = old_ctx_conf;
+    end else if (ctx_right) begin
       new_ctx_conf = (old_ctx_conf == 2'd3) ? 2'd3 : old_ctx_conf + 2'd1;
     end else begin
       new_ctx_conf = 2'd0;
@@ -150,6 +155,8 @@ module ooe_lap_train (
 
     if (!hit) begin
       new_chooser = 2'd1;
+    end else if (unordered_hit) begin
+      new_chooser = old_chooser;
     end else if (ctx_right && !stride_holds) begin
       new_chooser = (old_chooser == 2'd3) ? 2'd3 : old_chooser + 2'd1;
     end else if (stride_holds && !ctx_right) begin
@@ -171,7 +178,6 @@ module ooe_lap_train (
     if (t1_valid_reg) begin
       t2_key_reg         <= t1_key_reg;
       t2_addr_reg        <= t1_addr_reg;
-      t2_repeat_reg      <= t1_repeat_reg;
       t2_tag_reg         <= t1_tag;
       t2_stride_reg      <= new_stride;
       t2_stride_conf_reg <= new_stride_conf;
@@ -252,8 +258,6 @@ module ooe_lap_train (
 
   assign count_valid = t2_valid_reg;
   assign count_key = t2_key_reg;
-  assign count_addr = t2_addr_reg;
-  assign count_repeat = t2_repeat_reg;
 
   // BYPASS REGISTERS
   always @(posedge clk) begin

@@ -133,7 +133,7 @@ module ooe_front_predict_tb;
       .lap_train_valid     (lap_train_valid),
       .lap_train_pc        (lap_train_pc),
       .lap_train_addr      (lap_train_addr),
-      .lap_train_repeat    (1'b0),
+      .lap_train_lq_index  (6'd0),
       .hit_train_valid     (hit_train_valid),
       .hit_train_pc        (hit_train_pc),
       .hit_train_hit       (hit_train_hit),

@@ -126,7 +126,7 @@ module ooe_front_tb;
       .lap_train_valid     (1'b0),
       .lap_train_pc        ('0),
       .lap_train_addr      ('0),
-      .lap_train_repeat    (1'b0),
+      .lap_train_lq_index  (6'd0),
       .hit_train_valid     (1'b0),
       .hit_train_pc        ('0),
       .hit_train_hit       (1'b0),

@@ -8,6 +8,7 @@ package ooe_lap_model_pkg;
   localparam int COUNT_W = 7;
   localparam int ADDR_W = 40;
   localparam int STRIDE_W = 16;
+  localparam int LQ_ENTRIES = 48;
   localparam int NONE = -1;
 
   typedef bit [ADDR_W-1:0] addr_t;
@@ -32,12 +33,20 @@ package ooe_lap_model_pkg;
     bit        valid;
     bit [17:0] key;
     count_t    accepted;
-    count_t    pending;         // accepted and not yet trained
+    count_t    pending;         // accepted after the trained instance
     stride_t   stride;
     bit        stride_known;
-    addr_t     youngest;
-    bit        youngest_known;
+    count_t    trained;         // number of the instance in the entry's last
+    bit        hold;            // no stride address until an instance after the kill trains
+    count_t    resume;          // number of the first instance after the kill
   } lap_record_t;
+
+  // the record and number of the instance in one load-queue entry
+  typedef struct {
+    bit     counted;
+    int     record;
+    count_t number;
+  } lap_instance_t;
 
   // one slot of the lookup register, read in the lookup cycle
   typedef struct {
@@ -53,7 +62,12 @@ package ooe_lap_model_pkg;
     bit        valid;
     bit [63:0] pc;
     addr_t     addr;
-    bit        repeated;  // the instance has trained before, from an earlier issue
+    int        lq;  // load-queue entry of the instance
+    // filled in by the model: the instance as read in T0, and the T1 order check
+    bit        counted;
+    int        record;
+    count_t    number;
+    bit        ordered;
   } lap_train_t;
 
   // what the model predicts for one slot, with the reason for the statistics
@@ -97,6 +111,7 @@ package ooe_lap_model_pkg;
     bit context_valid[CONTEXT_SLOTS];
     addr_t context_addr[CONTEXT_SLOTS];
     lap_record_t record[RECORDS];
+    lap_instance_t instance_table[LQ_ENTRIES];
     count_t checkpoint_accepted[CHECKPOINTS][RECORDS];
     bit checkpoint_stale[CHECKPOINTS][RECORDS];
     lap_lookup_t lookup_reg[SLOTS];
@@ -108,8 +123,8 @@ package ooe_lap_model_pkg;
     int records_allocated;
     int records_reused;  // allocated over an idle record
     int allocations_refused;  // no free record
-    int catch_ups;  // training count set to the accept count
-    int repeats_applied;  // repeated trainings, which leave pending alone
+    int unordered;  // trainings not right after the last trained instance
+    int holds;  // records held by a kill
     int kills;
     int stale_drops;  // records dropped by a kill
     int nested_kills;  // kills of a checkpoint with a younger live one
@@ -138,8 +153,10 @@ package ooe_lap_model_pkg;
         record[index].accepted = '0;
         record[index].pending = '0;
         record[index].stride_known = 1'b0;
-        record[index].youngest_known = 1'b0;
+        record[index].hold = 1'b0;
+        record[index].resume = '0;
       end
+      foreach (instance_table[index]) instance_table[index].counted = 1'b0;
       foreach (checkpoint_stale[id, index]) checkpoint_stale[id][index] = 1'b1;
       foreach (lookup_reg[index]) lookup_reg[index].valid = 1'b0;
       train_t1.valid = 1'b0;
@@ -154,6 +171,8 @@ package ooe_lap_model_pkg;
     endfunction
 
     // Applies one training at once and returns whether it followed the stride.
+    // A training that is not the instance right after the last trained one
+    // moves last and keeps the confidences and the chooser.
     function bit apply_training(lap_train_t train);
       int index = int'(train.pc[11:2]);
       lap_entry_t old_entry = entry_table[index];
@@ -183,6 +202,7 @@ package ooe_lap_model_pkg;
 
       stride_right = (train.addr == old_entry.last + sext(old_entry.stride));
       context_right = old_entry.ctx_valid && old_entry.ctx_addr == train.addr;
+      if (!train.ordered) unordered++;
 
       // the old history slot is written before the new one is read
       slot = context_slot(old_entry.history, train.pc);
@@ -191,19 +211,23 @@ package ooe_lap_model_pkg;
 
       new_entry.last = train.addr;
       difference = train.addr - old_entry.last;
-      if (stride_right) new_entry.stride = old_entry.stride;
+      if (!train.ordered) new_entry.stride = old_entry.stride;
+      else if (stride_right) new_entry.stride = old_entry.stride;
       else if (difference[ADDR_W-1:STRIDE_W-1] == '0 || difference[ADDR_W-1:STRIDE_W-1] == '1)
         new_entry.stride = difference[STRIDE_W-1:0];
       else new_entry.stride = '0;
-      new_entry.stride_conf = stride_right ? up(old_entry.stride_conf) : 2'd0;
+      if (!train.ordered) new_entry.stride_conf = old_entry.stride_conf;
+      else new_entry.stride_conf = stride_right ? up(old_entry.stride_conf) : 2'd0;
       new_entry.history = {old_entry.history[7:0], 2'b00} ^ fold(train.addr);
       slot = context_slot(new_entry.history, train.pc);
       new_entry.ctx_valid = context_valid[slot];
       new_entry.ctx_addr = context_valid[slot] ? context_addr[slot] : '0;
       if (!context_valid[slot]) new_entry.ctx_conf = 2'd0;
+      else if (!train.ordered) new_entry.ctx_conf = old_entry.ctx_conf;
       else if (context_right) new_entry.ctx_conf = up(old_entry.ctx_conf);
       else new_entry.ctx_conf = 2'd0;
-      if (context_right && !stride_right) new_entry.chooser = up(old_entry.chooser);
+      if (!train.ordered) new_entry.chooser = old_entry.chooser;
+      else if (context_right && !stride_right) new_entry.chooser = up(old_entry.chooser);
       else if (stride_right && !context_right) new_entry.chooser = down(old_entry.chooser);
       new_entry.valid = 1'b1;
       entry_table[index] = new_entry;
@@ -213,14 +237,18 @@ package ooe_lap_model_pkg;
     // One clock. Predictions are those of the predict cycle, from the lookup
     // register and the records as they stand at the start of the cycle.
     function void step(input bit lookup_valid[SLOTS], input bit [63:0] lookup_pc[SLOTS],
-                       input bit lookup_accept[SLOTS], input lap_train_t train,
+                       input bit lookup_accept[SLOTS], input int accept_lq[SLOTS],
+                       input lap_train_t train,
                        input bit checkpoint_valid, input int checkpoint_id, input bit kill_valid,
                        input int kill_checkpoint, input bit flush_valid,
                        output lap_prediction_t prediction[SLOTS]);
       int matched[SLOTS];
       addr_t stride_addr[SLOTS];
-      bit known[SLOTS];
       bit accept[SLOTS];
+      bit counted[SLOTS];
+      int owner[SLOTS];
+      count_t number[SLOTS];
+      count_t previous;
       lap_record_t next_record[RECORDS];
       bit allocated[RECORDS];
       int added[RECORDS];
@@ -228,6 +256,23 @@ package ooe_lap_model_pkg;
       bit [3:0] bank_taken;
       bit [7:0] bank_index[4];
       bit kill_restore = kill_valid && !flush_valid;
+
+      // TRAINED INSTANCE, read in T0 and checked against the record in T1
+      if (train.valid) begin
+        lap_instance_t read = instance_table[train.lq];
+        train.counted = read.counted && record[read.record].valid &&
+            record[read.record].key == train.pc[19:2];
+        train.record = read.record;
+        train.number = read.number;
+      end else begin
+        train.counted = 1'b0;
+      end
+      if (train_t1.valid) begin
+        if (train_t2.valid && train_t2.counted && train_t2.record == train_t1.record)
+          previous = train_t2.number;
+        else previous = record[train_t1.record].trained;
+        train_t1.ordered = !train_t1.counted || train_t1.number == count_t'(previous + 1);
+      end
 
       // PREDICT CYCLE
       for (int slot = 0; slot < SLOTS; slot++) begin
@@ -242,14 +287,16 @@ package ooe_lap_model_pkg;
           // the multiple wraps as a 7-bit value
           int multiple = int'(count_t'(match.pending + 1 + lookup.same_before));
           stride_addr[slot] = lookup.entry.last + stride_times(match.stride, multiple);
-          usable = match.stride_known;
+          usable = match.stride_known && !match.hold;
         end else begin
           stride_addr[slot] = lookup.entry.last +
               stride_times(lookup.entry.stride, 1 + lookup.same_before);
           usable = 1'b1;
         end
-        known[slot]  = lookup.valid && lookup.granted && lookup.hit && usable;
         accept[slot] = lookup_accept[slot] && lookup.valid && !flush_valid && !kill_valid;
+        counted[slot] = 1'b0;
+        owner[slot] = 0;
+        number[slot] = count_t'(lookup.same_before);
         if (!lookup.valid) continue;
         prediction[slot].from_record = (matched[slot] != NONE);
         if (!lookup.granted || !lookup.hit) continue;
@@ -268,7 +315,6 @@ package ooe_lap_model_pkg;
 
       // TRAINING WRITE (T2)
       if (train_t2.valid) void'(apply_training(train_t2));
-      if (train_t2.valid && train_t2.repeated) repeats_applied++;
 
       // IN-FLIGHT RECORDS
       next_record = record;
@@ -291,8 +337,9 @@ package ooe_lap_model_pkg;
         if (accept[slot]) begin
           next_record[matched[slot]].accepted++;
           added[matched[slot]]++;
-          next_record[matched[slot]].youngest = stride_addr[slot];
-          next_record[matched[slot]].youngest_known = known[slot];
+          counted[slot] = 1'b1;
+          owner[slot] = matched[slot];
+          number[slot] = count_t'(record[matched[slot]].accepted + lookup_reg[slot].same_before);
         end
       end
 
@@ -321,32 +368,40 @@ package ooe_lap_model_pkg;
           if (!accept[later] || lookup_reg[later].pc[19:2] != lookup_reg[slot].pc[19:2]) continue;
           next_record[target].accepted++;
           added[target]++;
-          next_record[target].youngest = stride_addr[later];
-          next_record[target].youngest_known = known[later];
+          counted[later] = 1'b1;
+          owner[later] = target;
         end
       end
 
-      // pending counts: a kill drops the killed instances, which are the
-      // youngest, then a training takes one or catches up. A repeated training
-      // writes the entry and the record's stride but no count, because its
-      // instance was taken off pending by its first training.
+      // pending counts: accepted after the trained instance, none while the
+      // trained instance is younger than every accepted one. A kill that drops
+      // instances holds the record until an instance after the kill trains.
       for (int index = 0; index < RECORDS; index++) begin
-        count_t killed = record[index].accepted - checkpoint_accepted[kill_checkpoint][index];
-        count_t held = record[index].pending;
-        bit trains = train_t2.valid && !train_t2.repeated && record[index].valid &&
-            !allocated[index] && record[index].key == train_t2.pc[19:2];
-        if (allocated[index]) begin
-          next_record[index].pending = count_t'(added[index]);
-          continue;
-        end
-        if (kill_restore) held = (held > killed) ? held - killed : '0;
-        if (trains && record[index].youngest_known &&
-            record[index].youngest[15:0] == train_t2.addr[15:0] && !kill_restore) begin
-          next_record[index].pending = count_t'(added[index]);
-          catch_ups++;
-        end else begin
-          next_record[index].pending = held + count_t'(added[index]) - count_t'(trains && held != 0);
-        end
+        count_t accepted_next;
+        count_t trained_next = record[index].trained;
+        count_t distance;
+        count_t resume_distance;
+        bit drops;
+        bit hold;
+        bit trains = train_t2.valid && train_t2.counted && train_t2.record == index &&
+            record[index].valid && !allocated[index] && record[index].key == train_t2.pc[19:2];
+        if (kill_restore) accepted_next = checkpoint_accepted[kill_checkpoint][index];
+        else if (allocated[index]) accepted_next = count_t'(added[index]);
+        else accepted_next = record[index].accepted + count_t'(added[index]);
+        if (trains) trained_next = train_t2.number;
+        else if (allocated[index]) trained_next = '1;
+        if (!(allocated[index] || kill_restore || added[index] != 0 || trains)) continue;
+        distance = accepted_next - trained_next - 1;
+        resume_distance = train_t2.number - record[index].resume;
+        drops = kill_restore && checkpoint_accepted[kill_checkpoint][index] != record[index].accepted;
+        if (allocated[index]) hold = 1'b0;
+        else if (drops) hold = 1'b1;
+        else hold = record[index].hold && !(trains && !resume_distance[COUNT_W-1]);
+        if (drops) next_record[index].resume = checkpoint_accepted[kill_checkpoint][index];
+        if (drops && record[index].valid) holds++;
+        next_record[index].trained = trained_next;
+        next_record[index].hold = hold || distance[COUNT_W-1];
+        next_record[index].pending = distance[COUNT_W-1] ? '0 : distance;
       end
 
       // the stride of the training's key
@@ -364,8 +419,6 @@ package ooe_lap_model_pkg;
         kills++;
         for (int index = 0; index < RECORDS; index++) begin
           next_record[index].accepted = checkpoint_accepted[kill_checkpoint][index];
-          if (checkpoint_accepted[kill_checkpoint][index] != record[index].accepted)
-            next_record[index].youngest_known = 1'b0;
           if (checkpoint_stale[kill_checkpoint][index]) begin
             if (record[index].valid) stale_drops++;
             next_record[index].valid = 1'b0;
@@ -388,12 +441,19 @@ package ooe_lap_model_pkg;
       end
 
       if (flush_valid) begin
-        foreach (next_record[index]) begin
-          next_record[index].valid = 1'b0;
-          next_record[index].youngest_known = 1'b0;
-        end
+        foreach (next_record[index]) next_record[index].valid = 1'b0;
       end
       record = next_record;
+
+      // every renamed load writes its load-queue entry
+      for (int slot = 0; slot < SLOTS; slot++) begin
+        if (!lookup_accept[slot]) continue;
+        instance_table[accept_lq[slot]].counted = counted[slot];
+        if (counted[slot]) begin
+          instance_table[accept_lq[slot]].record = owner[slot];
+          instance_table[accept_lq[slot]].number = number[slot];
+        end
+      end
 
       // LOOKUP CYCLE
       bank_taken = '0;

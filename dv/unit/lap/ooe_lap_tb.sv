@@ -16,6 +16,10 @@ module ooe_lap_tb;
   localparam RANDOM = 4;
   localparam WRAPPING = 5;  // a small table walked again and again
 
+  // Directed trainings of loads that were never accepted use an entry that no
+  // directed accept takes.
+  localparam LQ_UNTRACKED = LQ_ENTRIES - 1;
+
   // ---------------------------------------------------------------------------
   // DUT
   // ---------------------------------------------------------------------------
@@ -26,10 +30,11 @@ module ooe_lap_tb;
   wire  [       SLOTS-1:0] predict_valid;
   wire  [SLOTS*ADDR_W-1:0] predict_addr;
   logic [       SLOTS-1:0] lookup_accept;
+  logic [     SLOTS*6-1:0] accept_lq_index;
   logic                    train_valid;
   logic [        PC_W-1:0] train_pc;
   logic [      ADDR_W-1:0] train_addr;
-  logic                    train_repeat;
+  logic [             5:0] train_lq_index;
   logic                    checkpoint_valid;
   logic [             3:0] checkpoint_id;
   logic                    kill_valid;
@@ -46,10 +51,11 @@ module ooe_lap_tb;
       .predict_valid   (predict_valid),
       .predict_addr    (predict_addr),
       .lookup_accept   (lookup_accept),
+      .accept_lq_index (accept_lq_index),
       .train_valid     (train_valid),
       .train_pc        (train_pc),
       .train_addr      (train_addr),
-      .train_repeat    (train_repeat),
+      .train_lq_index  (train_lq_index),
       .checkpoint_valid(checkpoint_valid),
       .checkpoint_id   (checkpoint_id),
       .kill_valid      (kill_valid),
@@ -79,6 +85,7 @@ module ooe_lap_tb;
     int stream;
     int number;
     int ready;
+    int lq;
   } pending_t;
 
   // an instance that trained on a wrong base and trains again after its reissue
@@ -86,6 +93,7 @@ module ooe_lap_tb;
     int    stream;
     addr_t addr;
     int    ready;
+    int    lq;
   } retrain_t;
 
   // stream state after the group that took a checkpoint
@@ -103,6 +111,9 @@ module ooe_lap_tb;
   retrain_t retrain[$];
   bit [9:0] used_index[$];
   checkpoint_t live_checkpoint[$];  // oldest first
+  int lq_free[$];  // free load-queue entries, in allocation order
+  int directed_lq;  // next entry of a directed accept
+  int accepted_lq[$];  // entries of the last directed group
 
   // lookup group driven last cycle, waiting for its accept
   bit group_valid[SLOTS];
@@ -117,6 +128,7 @@ module ooe_lap_tb;
   bit lookup_in[SLOTS];
   bit [63:0] lookup_pc_in[SLOTS];
   bit accept_in[SLOTS];
+  int accept_lq_in[SLOTS];
   lap_train_t train_in;
   bit checkpoint_in;
   int checkpoint_id_in;
@@ -134,6 +146,7 @@ module ooe_lap_tb;
   int checkpoint_percent;  // chance that an accepted group takes a checkpoint
   int kill_permille;
   int wrong_base_percent;  // chance that a training is on a wrong base and repeats later
+  int out_of_order_percent;  // chance that a younger instance trains first
   bit count_stats;
 
   int cycle;
@@ -144,16 +157,17 @@ module ooe_lap_tb;
   int passed;
   int failed;
 
-  // statistics per traffic level (light, saturated) and stream type
+  // statistics per traffic level (light, saturated, tight loop) and stream type
   int traffic;
-  int stat_instances[2][STREAM_TYPES];
-  int stat_predicted[2][STREAM_TYPES];
-  int stat_correct[2][STREAM_TYPES];
-  int stat_context[2][STREAM_TYPES];
-  int stat_context_correct[2][STREAM_TYPES];
-  int stat_repeated[2];  // instances behind an earlier one of their load in the group
+  int stat_instances[3][STREAM_TYPES];
+  int stat_predicted[3][STREAM_TYPES];
+  int stat_correct[3][STREAM_TYPES];
+  int stat_context[3][STREAM_TYPES];
+  int stat_context_correct[3][STREAM_TYPES];
+  int stat_repeated[3];  // instances behind an earlier one of their load in the group
   int trainings;
   int repeated_trainings;
+  int out_of_order_trainings;
   int train_bank_conflicts;
   int lookup_bank_conflicts;
   int flushes;
@@ -274,6 +288,13 @@ module ooe_lap_tb;
     retrain.delete();
     foreach (group_valid[slot]) group_valid[slot] = 1'b0;
     live_checkpoint.delete();
+    free_all_lq();
+  endtask
+
+  task automatic free_all_lq();
+    lq_free.delete();
+    for (int entry = 0; entry < LQ_ENTRIES; entry++) lq_free.push_back(entry);
+    directed_lq = 0;
   endtask
 
   function automatic int pending_total();
@@ -293,6 +314,7 @@ module ooe_lap_tb;
     retrain.delete();
     foreach (group_valid[slot]) group_valid[slot] = 1'b0;
     live_checkpoint.delete();
+    free_all_lq();
   endtask
 
   // A kill returns every load to its state after the checkpoint's group. Its
@@ -302,11 +324,14 @@ module ooe_lap_tb;
     for (int index = 0; index < stream_count; index++) begin
       stream[index].next_instance = killed.next_instance[index];
       for (int entry = pending[index].size() - 1; entry >= 0; entry--) begin
-        if (pending[index][entry].number >= killed.next_instance[index])
+        if (pending[index][entry].number >= killed.next_instance[index]) begin
+          lq_free.push_back(pending[index][entry].lq);
           pending[index].delete(entry);
+        end
       end
     end
     loop_position = killed.loop_position;
+    foreach (retrain[position]) lq_free.push_back(retrain[position].lq);
     retrain.delete();
     if (position != live_checkpoint.size() - 1) nested_kills++;
     while (live_checkpoint.size() > position) void'(live_checkpoint.pop_back());
@@ -336,11 +361,12 @@ module ooe_lap_tb;
       lookup_valid[slot] = lookup_in[slot];
       lookup_pc[slot*PC_W+:PC_W] = lookup_pc_in[slot];
       lookup_accept[slot] = accept_in[slot];
+      accept_lq_index[slot*6+:6] = 6'(accept_lq_in[slot]);
     end
     train_valid = train_in.valid;
     train_pc = train_in.pc;
     train_addr = train_in.addr;
-    train_repeat = train_in.repeated;
+    train_lq_index = 6'(train_in.lq);
     checkpoint_valid = checkpoint_in;
     checkpoint_id = 4'(checkpoint_id_in);
     kill_valid = kill_in;
@@ -353,11 +379,12 @@ module ooe_lap_tb;
       lookup_in[slot] = 1'b0;
       lookup_pc_in[slot] = '0;
       accept_in[slot] = 1'b0;
+      accept_lq_in[slot] = 0;
     end
     train_in.valid = 1'b0;
     train_in.pc = '0;
     train_in.addr = '0;
-    train_in.repeated = 1'b0;
+    train_in.lq = LQ_UNTRACKED;
     checkpoint_in = 1'b0;
     checkpoint_id_in = 0;
     kill_in = 1'b0;
@@ -376,7 +403,7 @@ module ooe_lap_tb;
     if (train_in.valid)
       line = {
         line,
-        $sformatf(" T=%h:%h%s", train_in.pc[19:0], train_in.addr, train_in.repeated ? "R" : "")
+        $sformatf(" T=%h:%h@%0d", train_in.pc[19:0], train_in.addr, train_in.lq)
       };
     if (checkpoint_in) line = {line, $sformatf(" C%0d", checkpoint_id_in)};
     if (kill_in) line = {line, $sformatf(" K%0d", kill_checkpoint_in)};
@@ -386,11 +413,13 @@ module ooe_lap_tb;
         line = {
           line,
           $sformatf(
-              " R%0d=%h:%0d/%0d",
+              " R%0d=%h:%0d/%0d/%0d%s",
               index,
               model.record[index].key,
               model.record[index].accepted,
-              model.record[index].pending
+              model.record[index].pending,
+              model.record[index].trained,
+              model.record[index].hold ? "H" : ""
           )
         };
     end
@@ -402,8 +431,8 @@ module ooe_lap_tb;
     drive_pins();
     #1;
     if (cycle >= trace_from && cycle <= trace_to) trace_cycle();
-    model.step(lookup_in, lookup_pc_in, accept_in, train_in, checkpoint_in, checkpoint_id_in,
-               kill_in, kill_checkpoint_in, flush_in, expected);
+    model.step(lookup_in, lookup_pc_in, accept_in, accept_lq_in, train_in, checkpoint_in,
+               checkpoint_id_in, kill_in, kill_checkpoint_in, flush_in, expected);
     for (int slot = 0; slot < SLOTS; slot++) begin
       actual_valid[slot] = predict_valid[slot];
       actual_addr[slot]  = predict_addr[slot*ADDR_W+:ADDR_W];
@@ -464,7 +493,8 @@ module ooe_lap_tb;
       kind   = stream[index].kind;
       number = stream[index].next_instance++;
       actual = instance_addr(index, number);
-      pending[index].push_back('{index, number, cycle + 1 + rand_below(latency_max)});
+      pending[index].push_back('{index, number, cycle + 1 + rand_below(latency_max),
+                                 lq_free.pop_front()});
       if (!count_stats) continue;
       stat_instances[traffic][kind]++;
       for (int earlier = 0; earlier < slot; earlier++) begin
@@ -494,7 +524,8 @@ module ooe_lap_tb;
     int slot_order[$];
     foreach (group_valid[slot]) group_valid[slot] = 1'b0;
     if (loop_order.size() == 0 || chance(stall_percent)) return;
-    if (pending_total() >= pending_limit) return;
+    // the group accepted this cycle takes its entries before this one is accepted
+    if (pending_total() >= pending_limit || lq_free.size() < 2 * SLOTS) return;
 
     // loads in random slots, in program order
     wanted = full_groups ? SLOTS : 1 + rand_below(SLOTS);
@@ -527,7 +558,8 @@ module ooe_lap_tb;
       train_in.valid = 1'b1;
       train_in.pc = stream[again.stream].pc;
       train_in.addr = again.addr;
-      train_in.repeated = 1'b1;
+      train_in.lq = again.lq;
+      lq_free.push_back(again.lq);
       trainings++;
       repeated_trainings++;
       return;
@@ -548,18 +580,36 @@ module ooe_lap_tb;
         end
       end
     end
-    head = pending[choice].pop_front();
+    // Out of order now and then, as a load on a predicted base trains before
+    // older instances of its pc whose bases still wait.
+    if (out_of_order_percent != 0 && pending[choice].size() > 1) begin
+      if (chance(out_of_order_percent)) begin
+        int position = 1 + rand_below(pending[choice].size() - 1);
+        head = pending[choice][position];
+        pending[choice].delete(position);
+        out_of_order_trainings++;
+      end else begin
+        head = pending[choice].pop_front();
+      end
+    end else begin
+      head = pending[choice].pop_front();
+    end
     train_in.valid = 1'b1;
     train_in.pc = stream[choice].pc;
     train_in.addr = instance_addr(choice, head.number);
+    train_in.lq = head.lq;
     trainings++;
     // The simulator evaluates both operands of && when one calls $urandom, so the
     // draw is nested to leave the other phases' random sequence unchanged.
     if (wrong_base_percent != 0) begin
       if (chance(wrong_base_percent)) begin
-        retrain.push_back('{choice, train_in.addr, cycle + 2 + rand_below(latency_max)});
+        retrain.push_back('{choice, train_in.addr, cycle + 2 + rand_below(latency_max), head.lq});
         train_in.addr = train_in.addr ^ (addr_t'(1 + rand_below(255)) << 20);
+      end else begin
+        lq_free.push_back(head.lq);
       end
+    end else begin
+      lq_free.push_back(head.lq);
     end
     for (int slot = 0; slot < SLOTS; slot++) begin
       if (lookup_in[slot] && lookup_pc_in[slot][3:2] == train_in.pc[3:2]) begin
@@ -589,8 +639,9 @@ module ooe_lap_tb;
 
       // last cycle's group is accepted now, and ignored in a flush or kill cycle
       any_taken = 1'b0;
-      for (int slot = 0; slot < SLOTS; slot++) begin
+      for (int slot = 0, field = 0; slot < SLOTS; slot++) begin
         accept_in[slot] = group_valid[slot] && group_accept[slot];
+        if (accept_in[slot]) accept_lq_in[slot] = lq_free[field++];
         previous_stream[slot] = group_stream[slot];
         previous_taken[slot] = accept_in[slot] && !flush_in && !kill_in;
         any_taken = any_taken || previous_taken[slot];
@@ -634,14 +685,22 @@ module ooe_lap_tb;
   // ---------------------------------------------------------------------------
   // DIRECTED TESTS
   // ---------------------------------------------------------------------------
-  task automatic train_once(bit [63:0] pc, addr_t addr);
+  task automatic train_once(bit [63:0] pc, addr_t addr, int lq = LQ_UNTRACKED);
     lap_prediction_t expected[SLOTS];
     idle_inputs();
     train_in.valid = 1'b1;
     train_in.pc = pc;
     train_in.addr = addr;
+    train_in.lq = lq;
     run_cycle(expected);
   endtask
+
+  // Load-queue entry of the next directed accept.
+  function automatic int next_directed_lq();
+    int entry = directed_lq;
+    directed_lq = (directed_lq + 1) % LQ_UNTRACKED;
+    return entry;
+  endfunction
 
   task automatic idle_cycles(int cycles);
     lap_prediction_t expected[SLOTS];
@@ -719,12 +778,13 @@ module ooe_lap_tb;
     close_test("context_learn");
   endtask
 
-  // Instances in flight get their own addresses from a record. The last one is
-  // killed and never trains, so the record stays a stride ahead until a flush.
+  // Instances in flight get their own addresses from a record. The last one
+  // never trains, so the record counts it until a flush.
   task automatic test_in_flight();
     lap_prediction_t expected[SLOTS];
     bit [63:0] pc = 64'h8000_4444;
     addr_t base = 40'h00_b000_0000;
+    int entry[4];
     apply_reset(2);
     for (int number = 0; number < 4; number++) train_once(pc, base + addr_t'(8 * number));
     idle_cycles(2);
@@ -734,6 +794,10 @@ module ooe_lap_tb;
       lookup_in[0] = (number < 4);
       lookup_pc_in[0] = pc;
       accept_in[0] = (number > 0);
+      if (number > 0) begin
+        entry[number-1] = next_directed_lq();
+        accept_lq_in[0] = entry[number-1];
+      end
       run_cycle(expected);
       if (number > 0) begin
         checks++;
@@ -744,15 +808,16 @@ module ooe_lap_tb;
       end
     end
 
-    for (int number = 4; number < 7; number++) train_once(pc, base + addr_t'(8 * number));
+    for (int number = 4; number < 7; number++)
+      train_once(pc, base + addr_t'(8 * number), entry[number-4]);
     idle_cycles(2);
-    expect_prediction(pc, 1'b1, base + addr_t'(8 * 8), "record ahead of an untrained instance");
+    expect_prediction(pc, 1'b1, base + addr_t'(8 * 8), "record counts an untrained instance");
 
     idle_inputs();
     flush_in = 1'b1;
     run_cycle(expected);
     expect_prediction(pc, 1'b1, base + addr_t'(8 * 7), "entry after the flush");
-    train_once(pc, base + addr_t'(8 * 7));
+    train_once(pc, base + addr_t'(8 * 7), entry[3]);
     idle_cycles(2);
     expect_prediction(pc, 1'b1, base + addr_t'(8 * 8), "entry after the instance trains");
     close_test("in_flight");
@@ -808,6 +873,7 @@ module ooe_lap_tb;
   task automatic accept_instances(bit [63:0] pc, int count, int checkpoint, bit check, addr_t first,
                                   addr_t stride, string what);
     lap_prediction_t expected[SLOTS];
+    accepted_lq.delete();
     idle_inputs();
     for (int slot = 0; slot < count; slot++) begin
       lookup_in[slot] = 1'b1;
@@ -815,7 +881,11 @@ module ooe_lap_tb;
     end
     run_cycle(expected);
     idle_inputs();
-    for (int slot = 0; slot < count; slot++) accept_in[slot] = 1'b1;
+    for (int slot = 0; slot < count; slot++) begin
+      accept_in[slot] = 1'b1;
+      accept_lq_in[slot] = next_directed_lq();
+      accepted_lq.push_back(accept_lq_in[slot]);
+    end
     checkpoint_in = (checkpoint >= 0);
     checkpoint_id_in = (checkpoint >= 0) ? checkpoint : 0;
     run_cycle(expected);
@@ -833,6 +903,13 @@ module ooe_lap_tb;
     end
   endtask
 
+  task automatic flush_cycle();
+    lap_prediction_t expected[SLOTS];
+    idle_inputs();
+    flush_in = 1'b1;
+    run_cycle(expected);
+  endtask
+
   task automatic kill_checkpoint_now(int checkpoint);
     lap_prediction_t expected[SLOTS];
     idle_inputs();
@@ -842,41 +919,105 @@ module ooe_lap_tb;
   endtask
 
   // Six instances in flight. The first trains on a wrong base and again after
-  // its reissue, and the repeat leaves the two youngest counted, so the next
-  // lookup is three strides past the last trained address.
+  // its reissue, which moves last back onto its stride. The wrong training
+  // breaks the stride, which three in-order trainings learn again, and the
+  // two youngest stay counted, so the next lookup is three strides past the
+  // last trained address.
   task automatic test_repeat_training();
-    lap_prediction_t expected[SLOTS];
     bit [63:0] pc = 64'h8000_3338;
     addr_t base = 40'h00_a800_0000;
     addr_t stride = 40'd8;
+    int entry[6];
     apply_reset(2);
     for (int number = 0; number < 4; number++) train_once(pc, base + addr_t'(number) * stride);
     idle_cycles(2);
     accept_instances(pc, 4, -1, 1'b1, base + 4 * stride, stride, "first group in flight");
+    foreach (accepted_lq[position]) entry[position] = accepted_lq[position];
     accept_instances(pc, 2, -1, 1'b1, base + 8 * stride, stride, "second group in flight");
+    foreach (accepted_lq[position]) entry[4+position] = accepted_lq[position];
 
-    train_once(pc, base + 40'h00_0123_0000);
-    idle_inputs();
-    train_in.valid = 1'b1;
-    train_in.pc = pc;
-    train_in.addr = base + 4 * stride;
-    train_in.repeated = 1'b1;
-    run_cycle(expected);
-    for (int number = 5; number < 8; number++) train_once(pc, base + addr_t'(number) * stride);
+    train_once(pc, base + 40'h00_0123_0000, entry[0]);
+    train_once(pc, base + 4 * stride, entry[0]);
+    for (int number = 5; number < 8; number++)
+      train_once(pc, base + addr_t'(number) * stride, entry[number-4]);
     idle_cycles(2);
     expect_prediction(pc, 1'b1, base + 10 * stride, "two instances still in flight");
 
-    for (int number = 8; number < 10; number++) train_once(pc, base + addr_t'(number) * stride);
+    for (int number = 8; number < 10; number++)
+      train_once(pc, base + addr_t'(number) * stride, entry[number-4]);
     idle_cycles(2);
     expect_prediction(pc, 1'b1, base + 10 * stride, "every instance trained");
     close_test("repeat_training");
   endtask
 
+  // Five instances in flight train youngest first. Each out-of-order training
+  // moves last to its own instance and keeps the stride confidence, so every
+  // lookup in between is right.
+  task automatic test_out_of_order();
+    bit [63:0] pc = 64'h8000_5550;
+    addr_t base = 40'h00_a900_0000;
+    addr_t stride = 40'd24;
+    int entry[5];
+    int order[5] = '{4, 2, 3, 0, 1};
+    apply_reset(2);
+    for (int number = 0; number < 4; number++) train_once(pc, base + addr_t'(number) * stride);
+    idle_cycles(2);
+    accept_instances(pc, 4, -1, 1'b1, base + 4 * stride, stride, "group in flight");
+    foreach (accepted_lq[position]) entry[position] = accepted_lq[position];
+    accept_instances(pc, 1, -1, 1'b1, base + 8 * stride, stride, "one more in flight");
+    entry[4] = accepted_lq[0];
+    foreach (order[position]) begin
+      train_once(pc, base + addr_t'(4 + order[position]) * stride, entry[order[position]]);
+      idle_cycles(2);
+      expect_prediction(pc, 1'b1, base + 9 * stride,
+                        $sformatf("after instance %0d trained", order[position]));
+    end
+    accept_instances(pc, 2, -1, 1'b1, base + 9 * stride, stride, "next group");
+    close_test("out_of_order");
+  endtask
+
+  // A kill drops instances, two of which have trained. The record gives no
+  // stride address until an instance accepted after the kill trains, also
+  // when an older surviving instance trains first.
+  task automatic test_kill_trained();
+    bit [63:0] pc = 64'h8000_6d60;
+    addr_t base = 40'h00_aa00_0000;
+    addr_t stride = 40'd16;
+    int entry[4];
+    apply_reset(2);
+    for (int number = 0; number < 4; number++) train_once(pc, base + addr_t'(number) * stride);
+    idle_cycles(2);
+    accept_instances(pc, 2, 4, 1'b1, base + 4 * stride, stride, "group before checkpoint 4");
+    foreach (accepted_lq[position]) entry[position] = accepted_lq[position];
+    accept_instances(pc, 2, -1, 1'b1, base + 6 * stride, stride, "group after checkpoint 4");
+    foreach (accepted_lq[position]) entry[2+position] = accepted_lq[position];
+    train_once(pc, base + 6 * stride, entry[2]);
+    train_once(pc, base + 7 * stride, entry[3]);
+    idle_cycles(2);
+    kill_checkpoint_now(4);
+    expect_prediction(pc, 1'b0, '0, "trained instances killed");
+    train_once(pc, base + 4 * stride, entry[0]);
+    idle_cycles(2);
+    expect_prediction(pc, 1'b0, '0, "older instance trained");
+    accept_instances(pc, 1, -1, 1'b0, '0, '0, "");
+    expect_no_prediction(0, "instance after the kill");
+    train_once(pc, base + 6 * stride, accepted_lq[0]);
+    idle_cycles(2);
+    expect_prediction(pc, 1'b1, base + 7 * stride, "instance after the kill trained");
+    close_test("kill_trained");
+  endtask
+
+  task automatic expect_no_prediction(int slot, string what);
+    checks++;
+    if (actual_valid[slot]) report_error($sformatf("%s: predict %h", what, actual_addr[slot]));
+  endtask
+
   // Two nested checkpoints. Killing the younger and then the older returns the
-  // load's count to each copy. A load first seen after the older checkpoint
-  // loses its record, which it took over from an idle load, so the copies of
-  // that record hold the idle load's count. A training between the kills is
-  // kept. Two idle loads are made first, so that the late load reuses one.
+  // load's count to each copy, and each kill holds the record until an
+  // instance accepted after it trains. A load first seen after the older
+  // checkpoint loses its record, which it took over from an idle load. A
+  // training between the kills is kept. Two idle loads are made first, so
+  // that the late load reuses one.
   task automatic test_nested_kill();
     bit [63:0] pc = 64'h8000_6660;
     bit [63:0] late_pc = 64'h8001_7774;
@@ -884,6 +1025,8 @@ module ooe_lap_tb;
     addr_t base = 40'h00_c000_0000;
     addr_t late_base = 40'h00_d000_0000;
     addr_t stride = 40'd16;
+    int first_entry;
+    int entry[4];
     apply_reset(2);
     for (int number = 0; number < 4; number++) begin
       train_once(pc, base + addr_t'(number) * stride);
@@ -891,24 +1034,38 @@ module ooe_lap_tb;
     end
     foreach (idle_pc[load]) begin
       accept_instances(idle_pc[load], 3, -1, 1'b0, '0, '0, "");
-      for (int number = 0; number < 3; number++) train_once(idle_pc[load], 40'h00_e000_0000);
+      for (int number = 0; number < 3; number++)
+        train_once(idle_pc[load], 40'h00_e000_0000, accepted_lq[number]);
     end
     idle_cycles(2);
 
     accept_instances(pc, 2, 3, 1'b1, base + 4 * stride, stride, "group before checkpoint 3");
+    first_entry = accepted_lq[0];
     accept_instances(pc, 3, 7, 1'b1, base + 6 * stride, stride, "group before checkpoint 7");
     accept_instances(late_pc, 4, -1, 1'b1, late_base + 32, 40'd8, "other load after checkpoint 7");
     accept_instances(pc, 2, -1, 1'b1, base + 9 * stride, stride, "group after checkpoint 7");
     kill_checkpoint_now(7);
-    accept_instances(pc, 1, -1, 1'b1, base + 9 * stride, stride, "after the kill of checkpoint 7");
+    accept_instances(pc, 1, -1, 1'b0, '0, '0, "");
+    expect_no_prediction(0, "after the kill of checkpoint 7");
     kill_checkpoint_now(3);
     accept_instances(late_pc, 1, -1, 1'b1, late_base + 32, 40'd8, "other load after the kills");
-    accept_instances(pc, 2, 5, 1'b1, base + 6 * stride, stride, "after the kill of checkpoint 3");
-    train_once(pc, base + 4 * stride);
+    accept_instances(pc, 2, 5, 1'b0, '0, '0, "");
+    foreach (accepted_lq[position]) entry[position] = accepted_lq[position];
+    expect_no_prediction(0, "after the kill of checkpoint 3");
+    train_once(pc, base + 4 * stride, first_entry);
     idle_cycles(2);
-    accept_instances(pc, 1, -1, 1'b1, base + 8 * stride, stride, "after one more training");
+    expect_prediction(pc, 1'b0, '0, "older instance trained");
+    train_once(pc, base + 6 * stride, entry[0]);
+    idle_cycles(2);
+    accept_instances(pc, 1, -1, 1'b1, base + 8 * stride, stride, "after an instance past the kill");
     kill_checkpoint_now(5);
-    accept_instances(pc, 4, -1, 1'b1, base + 8 * stride, stride, "after the kill of checkpoint 5");
+    train_once(pc, base + 7 * stride, entry[1]);
+    accept_instances(pc, 4, -1, 1'b0, '0, '0, "");
+    foreach (accepted_lq[position]) entry[position] = accepted_lq[position];
+    expect_no_prediction(3, "after the kill of checkpoint 5");
+    train_once(pc, base + 8 * stride, entry[0]);
+    idle_cycles(2);
+    expect_prediction(pc, 1'b1, base + 12 * stride, "three instances in flight after the kills");
     close_test("nested_kill");
   endtask
 
@@ -960,6 +1117,7 @@ module ooe_lap_tb;
       checkpoint_percent = 30;
       kill_permille = (phase == 3 || phase == 9) ? 5 : 1;
       wrong_base_percent = 0;
+      out_of_order_percent = 0;
       count_stats = 1'b1;
       case (phase)
         0, 4: build_mix(8);
@@ -985,7 +1143,7 @@ module ooe_lap_tb;
           full_groups = 1;
           stall_percent = 5;
           pending_limit = 48;
-          traffic = 1;
+          traffic = 2;
         end
         default: begin
           build_mix(14);
@@ -995,14 +1153,18 @@ module ooe_lap_tb;
           traffic = 1;
         end
       endcase
+      // The last phase's loads leave without training, so a flush clears
+      // their in-flight records as a real machine's trainings would.
       if (phase == 5) apply_reset(1);
+      else flush_cycle();
       run_streams(phase_cycles, (phase == 3 || phase == 4) ? 20 : 2);
     end
     close_test($sformatf("random_%0d", cycles));
   endtask
 
   // Trainings on a wrong base followed by the instance's repeated training,
-  // with saturated and tight-loop traffic. Left out of the accuracy figures.
+  // and younger instances that train first, with saturated and tight-loop
+  // traffic. Left out of the accuracy figures.
   task automatic test_random_repeat(int cycles);
     int phase_cycles = cycles / 4;
     apply_reset(2);
@@ -1016,6 +1178,7 @@ module ooe_lap_tb;
       checkpoint_percent = 30;
       kill_permille = 2;
       wrong_base_percent = 10;
+      out_of_order_percent = 10;
       count_stats = 1'b0;
       train_every_cycle = 1;
       if (phase % 2 == 0) begin
@@ -1025,9 +1188,11 @@ module ooe_lap_tb;
         same_bank_groups = 1;
         stall_percent = 30;
       end
+      flush_cycle();
       run_streams(phase_cycles, 2);
     end
     wrong_base_percent = 0;
+    out_of_order_percent = 0;
     count_stats = 1'b1;
     close_test($sformatf("random_repeat_%0d", cycles));
   endtask
@@ -1038,6 +1203,7 @@ module ooe_lap_tb;
   initial begin
     int seed;
     int cycles;
+    string level_name[3] = '{"light", "saturated", "tight"};
     string names[STREAM_TYPES] = '{
         "constant",
         "multi-stride",
@@ -1064,6 +1230,8 @@ module ooe_lap_tb;
     test_train_bank_every_cycle();
     test_nested_kill();
     test_repeat_training();
+    test_out_of_order();
+    test_kill_trained();
     test_random(cycles);
     test_random_repeat(cycles / 4);
 
@@ -1072,16 +1240,17 @@ module ooe_lap_tb;
         seed, cycle, checks, trainings, train_bank_conflicts, lookup_bank_conflicts, flushes,
         flush_accepts, resets);
     $display(
-        "  records: %0d allocated (%0d over an idle record), %0d refused, %0d catch-ups; %0d checkpoints, %0d kills (%0d nested, %0d records dropped); %0d repeated trainings",
-        model.records_allocated, model.records_reused, model.allocations_refused, model.catch_ups,
-        checkpoints_taken, model.kills, nested_kills, model.stale_drops, repeated_trainings);
-    for (int level = 0; level < 2; level++) begin
+        "  records: %0d allocated (%0d over an idle record), %0d refused, %0d held by a kill; %0d checkpoints, %0d kills (%0d nested, %0d records dropped); %0d repeated and %0d out-of-order trainings, %0d trainings off the stride order",
+        model.records_allocated, model.records_reused, model.allocations_refused, model.holds,
+        checkpoints_taken, model.kills, nested_kills, model.stale_drops, repeated_trainings,
+        out_of_order_trainings, model.unordered);
+    for (int level = 0; level < 3; level++) begin
       $display("  %-9s instances behind an earlier one of their load in the group %0d",
-               level ? "saturated" : "light", stat_repeated[level]);
+               level_name[level], stat_repeated[level]);
       for (int kind = 0; kind < STREAM_TYPES; kind++) begin
         $display(
             "  %-9s %-12s instances %6d  coverage %5.1f%%  accuracy %5.1f%%  by context %5.1f%%",
-            level ? "saturated" : "light", names[kind], stat_instances[level][kind], percent(
+            level_name[level], names[kind], stat_instances[level][kind], percent(
             stat_predicted[level][kind], stat_instances[level][kind]), percent(
             stat_correct[level][kind], stat_predicted[level][kind]), percent(
             stat_context[level][kind], stat_predicted[level][kind]));

@@ -146,7 +146,7 @@ module ooe_lsu_tb;
   wire lap_train_valid, hit_train_valid, hit_train_hit, addr_train_valid, addr_train_correct;
   wire [63:0] lap_train_pc, hit_train_pc, addr_train_pc;
   wire [39:0] lap_train_addr;
-  wire lap_train_repeat;
+  wire [5:0] lap_train_lq_index;
   logic [3:0] lq_alloc_wait_valid;
   logic [19:0] lq_alloc_wait_sq;
   wire order_flush_valid, order_train_valid, store_exec_valid;
@@ -179,7 +179,7 @@ module ooe_lsu_tb;
       .lap_train_valid    (lap_train_valid),
       .lap_train_pc       (lap_train_pc),
       .lap_train_addr     (lap_train_addr),
-      .lap_train_repeat   (lap_train_repeat),
+      .lap_train_lq_index (lap_train_lq_index),
       .hit_train_valid    (hit_train_valid),
       .hit_train_pc       (hit_train_pc),
       .hit_train_hit      (hit_train_hit),
@@ -1154,8 +1154,8 @@ module ooe_lsu_tb;
         (flush_valid || kill_valid)) begin
       if (lap_train_valid && lap_train_pc !== pc_of(ag_op_prev))
         fail($sformatf("op %0d: address training pc %h", ag_op_prev, lap_train_pc));
-      if (lap_train_valid && lap_train_repeat !== prog[ag_op_prev].lap_trained)
-        fail($sformatf("op %0d: address training repeat %b", ag_op_prev, lap_train_repeat));
+      if (lap_train_valid && lap_train_lq_index !== 6'(prog[ag_op_prev].lq))
+        fail($sformatf("op %0d: address training entry %0d", ag_op_prev, lap_train_lq_index));
       if (lap_train_valid) prog[ag_op_prev].lap_trained = 1'b1;
     end else if (ag_op_prev >= 0 && prog[ag_op_prev].kind == K_LD &&
                  prog[ag_op_prev].kill_cycle != cycle) begin
@@ -1169,9 +1169,9 @@ module ooe_lsu_tb;
       if (!lap_train_valid || lap_train_pc !== pc_of(i) || lap_train_addr !== prog[i].addr[39:0])
         fail($sformatf("op %0d: address training %b %h %h", i, lap_train_valid, lap_train_pc,
                        lap_train_addr));
-      if (lap_train_valid && lap_train_repeat !== prog[i].lap_trained)
-        fail($sformatf("op %0d: address training repeat %b, expected %b", i, lap_train_repeat,
-                       prog[i].lap_trained));
+      if (lap_train_valid && lap_train_lq_index !== 6'(prog[i].lq))
+        fail($sformatf("op %0d: address training entry %0d, expected %0d", i, lap_train_lq_index,
+                       prog[i].lq));
       if (lap_train_valid && prog[i].lap_trained) train_repeat++;
       if (lap_train_valid) prog[i].lap_trained = 1'b1;
       if (hit_train_valid !== !(skip || trap) ||
