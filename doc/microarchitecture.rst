@@ -1004,8 +1004,8 @@ record match, to the 40-bit stride add and the output multiplexer. The
 training's slowest path runs from the context macro through the T2 bypass
 into the next training's 40-bit subtract and counter update.
 
-``make synth-lap`` gives 41,659 cells, of which 3,094 are flops, and 24
-``fakeregfile_128x64`` macros, with a worst setup slack of +1,338 ps before
+``make synth-lap`` gives 53,716 cells, of which 4,333 are flops, and 24
+``fakeregfile_128x64`` macros, with a worst setup slack of +456.1 ps before
 placement. The worst path is the predict-cycle path above, ending at
 ``predict_addr``. Place and route has not been run.
 

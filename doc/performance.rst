@@ -51,10 +51,25 @@ access              predicted accesses sent, delivered, cancelled by the row's s
                     cause (no pick offered, a queue-issued load, a replay, a slot left to
                     the cache, an atomic); verifying issues whose real data waited for the
                     base's tags (``held``)
+lap_check           wrong LAP checks by the offset of the real address from the LAP's:
+                    short by 1 to 48 strides (``behind``), past it by 1 to 48 strides
+                    (``ahead``), an instance that no in-flight record counted
+                    (``uncounted``), a check whose instance was right after its reissue
+                    (``base``), and any other offset (``break``, a walk that wrapped or
+                    restarted, or a stride change)
+fills               MSHRs allocated by a predicted access, by a load whose address waits
+                    for tags, and by any other load
 occupancy           mean owned tags, cycles with no free tag, mean load-queue and memory-queue
                     entries, mean issued memory-queue rows with pending tags, mean busy
                     MSHRs, cycles with every MSHR busy, and line reads on the AXI port
 ==================  ==========================================================================
+
+The stride of a ``lap_check`` class is the entry's stride when the load was
+looked up. ``make test-perf PERF_SEEDS="101 202"`` runs every program again
+with each listed L2-model seed in place of the one that the runner derives
+from the test name, and adds a table of the mean and the spread (largest
+minus smallest) of each speedup figure over all the seeds. The default run
+uses one seed.
 
 Note that the testbench's front-end model fetches four ops a cycle down the
 predicted path, across taken branches, and never fell short in any measured
@@ -403,8 +418,143 @@ gain over speculation off (1.094)           +11.12%          +14.20%
 ==========================================  ===============  ===============
 
 The other seven strided programs and the two programs of the replay limit
-gave the same cycle counts as before. The LAP is still wrong for 41% of the
-checked loads of ``pool_list`` with speculation on. We have not classified
-these wrong checks again. The caught-up trainings are the one onset of the
-table above that the fix leaves, and the stride-holds change was not tried
-on top of the fix.
+gave the same cycle counts as before. The caught-up trainings were left by
+this fix, and the next section removes them with the pending count itself.
+
+LAP instance numbers and the kill hold
+--------------------------------------
+
+The testbench now classifies every wrong LAP check of a measured call
+(``lap_check`` in Cycle accounting). We ran ``make test-perf`` on 27d22bd,
+the RTL of the table above, with the classifying testbench on a copy of that
+tree. The three programs whose predicted loads were wrong most often gave:
+
+================================  ===============  ===============  ===============
+wrong checks, speculation on      ``aos``          ``pool_list``    ``row_table``
+================================  ===============  ===============  ===============
+checked loads                     8,174            4,858            9,420
+count below the instances         0                1,930        2
+trained address ahead             0                1         5
+all eight records busy            0                0                0
+wrong base                        0                0                0
+walk wrap, restart or other       63               40         1,091
+predicted loads, wrong            52 of 52         103 of 2,302     498 of 3,790
+================================  ===============  ===============  ===============
+
+- In ``pool_list`` nearly every wrong check is short by whole strides, so
+  the pending count was below the instances in flight. This is the onset
+  that the trained bit left (caught-up trainings out of order).
+- In ``row_table`` nearly every wrong check is off by more strides than the
+  load queue holds. These are the column wraps. The inner loop leaves every
+  64 rows, and the instances renamed after the exit are predicted past the
+  last row. With speculation off the LAP is wrong for 966 checks of the same
+  kind, because it is looked up and trained in both settings.
+- In ``aos`` every wrong check is of that kind too, and all 52 predicted
+  loads were wrong. A load is predicted only while its base is pending, and
+  the walk of each call starts again at the array's first element.
+
+Three changes remove these causes.
+
+- Every load-queue entry has an instance slot in the LAP, which rename
+  writes with the record and the number of the instance, and the training
+  carries its load-queue entry (``lap_train_lq_index``) in place of the
+  trained bit. The record keeps the number of the trained instance, and its
+  pending count is recomputed as the accepted count minus that number, so a
+  training out of order, on a wrong base or a second time leaves it exact.
+  Only the instance right after the last trained one checks the stride, so
+  an out-of-order pair no longer breaks the stride confidence. The slot is
+  read in T0 and compared in T1, off the predict-cycle path.
+- A kill that drops instances of a load holds its record, which then gives
+  no stride address until an instance accepted after the kill trains. The
+  kill is usually the loop exit, after which the walk starts elsewhere, and
+  it can drop the trained instance itself.
+- A verifying issue that finds its predicted address wrong drops every
+  predicted access that has not been sent (``access_flush`` from the load
+  pipe to the load queue). The younger instances of the same pc are most
+  likely wrong the same way, and their accesses would spend load-pipe slots
+  and line fills.
+
+``make test-perf`` on 0ce0513, with the same seeds as the runs above:
+
+====================  ========  ========  ========  ===============  ===============  ===========
+program               off       on        gain      LAP wrong (on)   predicted wrong  line reads
+====================  ========  ========  ========  ===============  ===============  ===========
+``packed_records``    0.740     0.889     +20.21%   10 of 8,138      9 of 5,161       0, 0
+``pool_list``         1.094     1.328     +21.43%   26 of 9,134      19 of 4,916      5, 5
+``two_array``         2.093     2.278     +8.83%    13 of 9,164      6 of 2,444       0, 0
+``array_sum``         2.448     2.555     +4.37%    8 of 8,170       7 of 4,596       0, 0
+``stride``            1.237     1.239     +0.15%    22 of 9,952      19 of 1,502      3,842, 3,846
+``indirect``          2.569     2.568     -0.02%    4 of 8,167       0 of 3,810       0, 0
+``aos``               1.478     1.478     -0.04%    15 of 8,117      13 of 13         1, 0
+``row_table``         1.771     1.755     -0.91%    25 of 8,972      14 of 4,073      652, 677
+====================  ========  ========  ========  ===============  ===============  ===========
+
+Line reads are with speculation off and on. Of the wrong checks that remain,
+3 are ahead (``pool_list``), none is below, uncounted or on a wrong base, and
+every other one is a walk wrap or restart. With the instance numbers alone
+(the first change) ``pool_list`` reached +21.89% with 72 wrong checks, and
+``row_table`` stayed at -2.35% with 1,061, because its wrong checks are the
+wraps.
+
+- ``pool_list`` gains from predicted loads whose addresses are now right,
+  4,916 predicted against 2,302.
+- ``row_table`` predicts the column wrap no longer. Of its remaining loss,
+  the 24 line fills started by predicted accesses are the visible part
+  (``fills``), and the figure moves with the L2 model's latency (Seeds
+  below).
+- ``two_array`` now meets the specification's 6% gain. The store queue is
+  full at dispatch in 35.3% of the measured cycles against 40.5% with
+  speculation off, and the address-stage slots left to the store drain fell
+  from 4.5% to 1.2% of the cycles. We have not found which change in the load
+  pipe's use gives the drain its time.
+- ``aos`` still predicts the first loads of each call on the previous walk's
+  stride. The record of such a load is idle or gone by then, so the kill
+  hold does not reach it.
+
+The LAP unit test (``make test-lap``) counts the same accuracy in isolation.
+In its tight-loop phases, one or two constant-stride loads with up to 48
+instances in flight, the LAP is right for 99.5% to 99.7% of the instances it
+predicts. In its saturated phases, with more loads in flight than there are
+records, instances that no record counts bring the accuracy down to 85.3%
+to 88.9% (seeds 21 and 22). No engine program shows this, because
+``uncounted`` is 0 in all of them.
+
+Seeds
+~~~~~
+
+``make test-perf PERF_SEEDS="101 202"`` on 0ce0513 gives each program with
+the runner's seed and with seeds 101 and 202 of the L2 model. Gains are of
+committed ops per cycle with speculation on over those with it off.
+
+====================  ==============  ========  ========  ========  ========  ========
+program               runner's seed   101       202       mean      spread    on >= off
+====================  ==============  ========  ========  ========  ========  ========
+``pool_list``         +21.43%         +21.45%   +21.41%   +21.43%   0.04%     yes
+``packed_records``    +20.21%         +20.21%   +20.21%   +20.21%   0.00%     yes
+``two_array``         +8.83%          +8.83%    +8.83%    +8.83%    0.00%     yes
+``array_sum``         +4.37%          +4.37%    +4.37%    +4.37%    0.00%     yes
+``stride``            +0.15%          -0.04%    +0.30%    +0.14%    0.34%     yes
+``indirect``          -0.02%          -0.02%    -0.02%    -0.02%    0.00%     no
+``aos``               -0.04%          -0.02%    -0.02%    -0.03%    0.01%     no
+``row_table``         -0.91%          -0.09%    -0.15%    -0.38%    0.82%     no
+====================  ==============  ========  ========  ========  ========  ========
+
+Three programs meet the specification's 6% gain, against two before these
+changes. Five have a mean with speculation on at least that with it off, and
+three stay below it.
+
+- ``row_table`` and ``stride`` are the programs whose figures move with the
+  seed. The predicted accesses of ``row_table`` start 24 line fills that
+  speculation off does not need (652 line reads off, 677 on, with the
+  runner's seed).
+- ``aos`` loses its 13 wrong predictions at the start of each call, past the
+  end of the array that the previous call walked.
+- ``indirect`` predicts right, and its 7 lost cycles are not explained by the
+  accounting. Its predicted loads wait 11.45 cycles from rename to data,
+  against 14.36 for its hit-speculated ones.
+
+A fill rule for predicted accesses is not in the RTL, so these fills remain.
+Under it an access that misses would start its fill only at the governor's
+full confidence for its pc. It needs that confidence carried from rename to
+the load queue and a request on the data cache's load port that allocates no
+MSHR. The governor is unchanged.

@@ -166,7 +166,7 @@ dcache            NUM_MSHRS=8             35,998    4,175   32      16,714    +1
 commit            ROB_DEPTH=128           48,291    4,086   12      6,869     +718.3       over    f43228b
 commit            ROB_DEPTH=192           60,512    4,659   12      9,993     +586.4       over    a67ca85
 cgt               NUM_TAGS=16             35,206    6,640   0       5,017     +1,150.0     met     a67ca85
-lap                                       47,958    3,804   24      12,160    +352.8       over    3ffa8a1
+lap                                       53,716    4,333   24      12,862    +456.1       over    0ce0513
 governor                                  29,683    2,090   0       3,234     +1,790.1     met     f43228b
 store_set                                 36,657    7,658   0       5,749     +1,073.9     met     a67ca85
 front             ROB_DEPTH=128           48,268    6,724   0       6,577     +174.1       over    415af87 ²
@@ -182,18 +182,19 @@ make target itself was run for ``iq_int0`` only.
 
 ² The unit's RTL changed after that commit, and the row has not been
 measured again. The load queue changed with the predicted-access pick
-(5409acc), the fill-error drop (75c8729) and the predicted access's branch
-mask (03e60a9), the data cache with the data-array address multiplexer per
+(5409acc), the fill-error drop (75c8729), the predicted access's branch
+mask (03e60a9) and the access drop after a wrong prediction (0ce0513), the data cache with the data-array address multiplexer per
 macro (95ec9b9), IQ1 and MQ (``ooe_issue_queue``) with the steering on held
 rows (c6fd965) and the path cuts of 228dc9e, and the front end's own logic
-with the LAP's instance counts (0005495). Every unmarked row has the same
+with the LAP's instance counts (0005495) and the load-queue entry of each
+renamed load (0ce0513). Every unmarked row has the same
 RTL in its commit and now.
 
 What the figures say:
 
 * Five units at the default build are over the specification's 40,000
-  cells: the load queue (102,784), the commit unit (48,291), the front end
-  (48,268), the LAP (47,958) and the integer cluster (43,329). Each must be
+  cells: the load queue (102,784), the LAP (53,716), the commit unit
+  (48,291), the front end (48,268) and the integer cluster (43,329). Each must be
   placed at a reduced size or cut further, none of them has been placed, and
   all five are a listed miss. The load queue is to be placed at a reduced
   depth of 16 entries (38,712 cells) and has not been placed yet.
@@ -235,9 +236,9 @@ load_queue      +78     ``kill_ckpt``             ``order_rob``                k
 front           +174    ``iq0_free_count``        ``s_dispatch_ready``         queue steering on the free counts, dispatch prefix
                                                                                and take count, then the decode buffer's free
                                                                                slots, 35 stages
-lap             +353    ``record_key_reg``        ``predict_addr``             in-flight record match, stride times the pending
-                                                                               count and the add to the trained address,
-                                                                               46 stages
+lap             +456    ``predict_key_reg``       ``predict_addr``             tag compare and in-flight record match, stride
+                                                                               times the pending count and the add to the
+                                                                               trained address, 44 stages
 store_queue     +668    ``search_word``           ``search_data``              address compare per entry, youngest older store
                                                                                and the 32-to-1 data multiplexer, in
                                                                                ``sq_forward``
