@@ -7,23 +7,23 @@ module ooe_lap (
     input wire rst_n,
 
     // LOOKUP, decode-buffer slots
-    input  wire [  3:0] lookup_valid,
+    input wire [3:0] lookup_valid,
     // The predictor uses pc bits 19:2 only.
     /* verilator lint_off UNUSEDSIGNAL */
-    input  wire [255:0] lookup_pc,
+    input wire [255:0] lookup_pc,
     /* verilator lint_on UNUSEDSIGNAL */
-    output reg  [  3:0] predict_valid,
-    output reg  [159:0] predict_addr,
-    input  wire [  3:0] lookup_accept,
-    input  wire [ 23:0] accept_lq_index,
+    output reg [3:0] predict_valid,
+    output reg [159:0] predict_addr,
+    input wire [3:0] lookup_accept,
+    input wire [4*`OOE_LQ_IDX_W-1:0] accept_lq_index,
 
     // TRAINING
-    input wire        train_valid,
+    input wire                     train_valid,
     /* verilator lint_off UNUSEDSIGNAL */
-    input wire [63:0] train_pc,
+    input wire [             63:0] train_pc,
     /* verilator lint_on UNUSEDSIGNAL */
-    input wire [39:0] train_addr,
-    input wire [ 5:0] train_lq_index,
+    input wire [             39:0] train_addr,
+    input wire [`OOE_LQ_IDX_W-1:0] train_lq_index,
 
     // RECOVERY
     input wire                   checkpoint_valid,
@@ -214,7 +214,7 @@ module ooe_lap (
   reg [NUM_RECORDS-1:0] record_valid_reg;
   reg [KEY_W-1:0] record_key_reg[0:NUM_RECORDS-1];
   reg [COUNT_W-1:0] record_accepted_reg[0:NUM_RECORDS-1];
-  reg [COUNT_W-1:0] record_pending_reg[0:NUM_RECORDS-1];  // accepted, not trained
+  reg [COUNT_W-1:0] record_pending_reg[0:NUM_RECORDS-1];  // accepted after the trained one
   reg [STRIDE_W-1:0] record_stride_reg[0:NUM_RECORDS-1];
   reg [NUM_RECORDS-1:0] record_stride_known_reg;
   reg [COUNT_W-1:0] record_trained_reg[0:NUM_RECORDS-1];  // instance in the entry's last
