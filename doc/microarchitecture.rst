@@ -750,11 +750,9 @@ completion or training.
 
 Training is sent from DC1 of every queue-issued load that is not killed
 (``lap_train_*``, ``addr_train_*``, and ``hit_train_*`` when the arrays were
-read). Each load-queue entry has a trained bit, cleared at allocation and set
-by the entry's ``lap_train_valid``. The load pipe reads it with the other
-verifying-issue fields at the address stage, bypasses a training in DC1 of
-that cycle, and sends it in DC1 as ``lap_train_repeat``. The load queue also keeps each load's pc from its address stage for the
-ordering training.
+read). The LAP training carries the load's entry (``lap_train_lq_index``),
+which the predictor uses to find the trained instance. The load queue also
+keeps each load's pc from its address stage for the ordering training.
 
 The load-store unit is built from the modules below. The store queue keeps its
 entries and pointers and passes every entry's fields as flat buses to three
@@ -1027,9 +1025,12 @@ four entry banks            256 x 121 each, ``ooe_ram_1r1w`` with a registered r
 context table               1,024 x 40, the same wrapper, eight macros
 entry valid bits            1,024 flops, read by the lookups and the training
 context valid bits          1,024 flops
-in-flight records           eight records of 67 bits in flops, the lowest free one allocated first
+in-flight records           eight records of 58 bits in flops, the lowest free one allocated first
 checkpoint copies           the eight accept counts and a stale bit per record, for each
                             of the 12 checkpoints
+instance slots              48 x 11 bits in flops (counted, record, number), one per
+                            load-queue entry, written at rename and read by the
+                            training
 pipeline registers          lookup keys, training stages T1 and T2, and the two
                             bypass registers
 ==========================  =========================================================
@@ -1053,8 +1054,8 @@ record match, to the 40-bit stride add and the output multiplexer. The
 training's slowest path runs from the context macro through the T2 bypass
 into the next training's 40-bit subtract and counter update.
 
-``make synth-lap`` gives 41,659 cells, of which 3,094 are flops, and 24
-``fakeregfile_128x64`` macros, with a worst setup slack of +1,338 ps before
+``make synth-lap`` gives 53,716 cells, of which 4,333 are flops, and 24
+``fakeregfile_128x64`` macros, with a worst setup slack of +456.1 ps before
 placement. The worst path is the predict-cycle path above, ending at
 ``predict_addr``. Place and route has not been run.
 
@@ -1064,9 +1065,15 @@ checkpoint, and a record allocated later is marked stale in the copy. A branch
 kill restores the accept counts from the killed checkpoint's copy, lowers each
 pending count by the instances killed, and invalidates the stale records,
 because all of their instances are younger than the branch. A flush clears
-every record. A killed instance that already trained leaves its address in
-the entry, so the next predictions of that pc are one stride too far for each
-such instance until the load trains again.
+every record. A kill that drops instances of a load holds its record, which
+gives no stride address until an instance renamed after the kill trains.
+
+A training names its load-queue entry, and the instance slot of that entry
+gives the record and the number of the instance, so the record's pending
+count follows the trained instance exactly, whatever the training order. The
+slot is read in T0, and the order check in T1 compares the number with the
+record's trained field or with the training in T2, so neither the prediction
+path nor the training's address path is longer.
 
 Power
 -----

@@ -177,7 +177,7 @@ dcache            NUM_MSHRS=8             35,998    4,175   32      16,714    +1
 commit            ROB_DEPTH=128           48,291    4,086   12      6,869     +718.3       over    f43228b
 commit            ROB_DEPTH=192           60,512    4,659   12      9,993     +586.4       over    a67ca85
 cgt               NUM_TAGS=16             35,206    6,640   0       5,017     +1,150.0     met     a67ca85
-lap                                       47,958    3,804   24      12,160    +352.8       over    3ffa8a1
+lap                                       53,716    4,333   24      12,862    +456.1       over    0ce0513
 governor                                  29,683    2,090   0       3,234     +1,790.1     met     f43228b
 store_set                                 36,657    7,658   0       5,749     +1,073.9     met     a67ca85
 front             ROB_DEPTH=128           48,268    6,724   0       6,577     +174.1       over    415af87 ²
