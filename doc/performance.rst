@@ -433,11 +433,11 @@ tree. The three programs whose predicted loads were wrong most often gave:
 wrong checks, speculation on      ``aos``          ``pool_list``    ``row_table``
 ================================  ===============  ===============  ===============
 checked loads                     8,174            4,858            9,420
-count below the instances         0                1,930        2
-trained address ahead             0                1         5
+count below the instances         0                1,930            2
+trained address ahead             0                1                5
 all eight records busy            0                0                0
 wrong base                        0                0                0
-walk wrap, restart or other       63               40         1,091
+walk wrap, restart or other       63               40               1,091
 predicted loads, wrong            52 of 52         103 of 2,302     498 of 3,790
 ================================  ===============  ===============  ===============
 
