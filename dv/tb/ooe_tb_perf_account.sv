@@ -615,7 +615,9 @@ module ooe_tb_perf_account (
         if (ooe_tb_top.axi_arvalid && ooe_tb_top.axi_arready) line_reads++;
         if (ooe_tb_top.u_core.u_dcache.dc1_alloc) begin
           if (ooe_tb_top.u_core.u_lsu.u_load.u_load_pipe.d1_access_reg) fill_access++;
-          else if (!ooe_tb_top.u_core.u_lsu.u_load.u_load_pipe.d1_vector_empty) fill_speculative++;
+          else if ((ooe_tb_top.u_core.u_lsu.u_load.u_load_pipe.d1_vector_reg &
+                    ~ooe_tb_top.u_core.u_lsu.u_load.u_load_pipe.tag_clear) != '0)
+            fill_speculative++;
           else fill_plain++;
         end
       end
