@@ -493,27 +493,33 @@ with the run.
 ==================  ===========  =============  ======  ======  ====  ========  ========  =======  =======  ===  ========  =======
 make target         parameters   die um         cells   target  util  setup WC  setup BC  hold WC  hold BC  DRC  unrouted  RTL
 ==================  ===========  =============  ======  ======  ====  ========  ========  =======  =======  ===  ========  =======
-pnr-tag_pool        NUM_TAGS=16  ¹              3,448   45%     46%   +1,218.4  +1,651.8  +26.8    +32.9    0    0         b9f3add
-pnr-scoreboard                   37.7 x 37.7    4,095   45%     50%   +2,042.0  +2,279.9  +21.2    +33.9    0    0         b708b04 ²
+pnr-tag_pool        NUM_TAGS=16  34.5 x 34.5    3,196   45%     45%   +1,333.2  +1,656.7  +25.2    +31.1    0    0         27d22bd
+pnr-scoreboard                   38.9 x 38.9    5,396   45%     54%   +1,933.1  +2,231.6  +22.5    +32.0    0    0         77b6da3
 pnr-sq_forward                   108.0 x 108.0  11,049  8%      11%   +69.3     +915.9    +244.8   +145.0   0    0         51c7718
 pnr-sq_drain_merge               107.9 x 107.9  24,321  19%     21%   +121.4    +965.6    +251.2   +147.6   0    0         fd7de24
+pnr-sq_window                    115.5 x 115.5  26,444  18%     20%   +284.9    +1,066.2  +223.4   +130.1   0    0         27d22bd
 ==================  ===========  =============  ======  ======  ====  ========  ========  =======  =======  ===  ========  =======
 
-¹ Placed before ``syn/ooe_pnr_summary.py`` existed. Its figures were read
-from the files that the summary reads, and its die size was not recorded.
-Its RTL predates 228dc9e, which made its registers drive ``tag_clear`` and
-``tag_misspeculate``.
-
-² Placed before its ready and written bits got register enables.
-
-The RTL of ``sq_forward`` and ``sq_drain_merge`` has not changed since they
-were placed.
+The RTL of every unit in the table is unchanged in this tree, apart from
+comments. Each was placed with ``SYN_CORES=2`` on a machine shared with
+other jobs: the tag pool took 45 minutes, ``sq_window`` 97 and the
+scoreboard 18.
 
 Every unit in the table passes every sign-off check. The worst setup path of
 ``sq_forward`` at WC runs from ``search_word`` through the address compare,
 the pick of the youngest older store and the data multiplexer to
 ``search_data``, and 250 ps of it is a chain of three buffers on one long
 net, because its die is sized for its pins.
+
+Two runs were stopped by the machine's out-of-memory killer in the detailed
+router, while other jobs shared the machine, and have no report:
+
+* ``make pnr-lq_order_check`` (pin-limited, 8% target) reached the first
+  pass of the detailed router at 11.8 GB, with 1,995 violations at 60% of
+  that pass, after 33 minutes in the router.
+* ``make pnr-regfile_slice`` reached the first pass of the detailed router
+  at 7.8 GB, with 19,095 violations at 20% of that pass, after 38 minutes in
+  the router.
 
 ``make pnr-viq_mem`` (13,401 cells, 920 port bits) is a miss. Its first run
 reached 46% utilization with no global-route overflow and +910.5 ps of setup
@@ -566,9 +572,8 @@ These were not run on the RTL of this tree:
   the register enables or the LAP's trained bit, and the RAT's new enable
   and the trained bit add paths that no timing run has seen.
 * ``make synth-lsu``.
-* ``make pnr`` as a whole, ``make pnr-<unit>`` to its end on any unit but
-  the four above, and ``make pnr-scoreboard`` and ``make pnr-tag_pool`` on
-  their current RTL.
+* ``make pnr`` as a whole, and ``make pnr-<unit>`` to its end on any unit
+  but the five above.
 * A layout of any parent beyond its floorplan, and of any pin-limited unit
-  but ``sq_forward`` and ``sq_drain_merge`` at its own utilization.
+  but ``sq_forward``, ``sq_drain_merge`` and ``sq_window`` at its own utilization.
 * A run without ``-noabc``, to measure its effect on ASAP7.
