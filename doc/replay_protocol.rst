@@ -24,7 +24,7 @@ Recovery:
 Rules added by the review cases and the models:
 
 - A store forwards only while its own vector is empty. An overlapping load meanwhile waits as a blocked forward, and a tag-owning load reports fail. Invalidating a store clears its SQ address and data valid bits.
-- A predicted load whose access has not delivered by its select runs as a hit-speculated load from then on. Its counter wakes its consumers, and its report passes only when its own read hits or forwards and its computed address equals the prediction. Its consumers do not carry its base tags, so the address check stands in for them. A pass with pending tags sets the memorization bit, and a reissue by a base tag clears the bit and checks again. A poisoned base can pass only against a wrong prediction, so the check after the base's reissue fails and the consumers reissue.
+- A predicted load whose access has not delivered by its select runs as a hit-speculated load from then on, if its vector is empty at the select. Its counter wakes its consumers, and its report passes only when its own read hits or forwards and its computed address equals the prediction. Its consumers do not carry its base tags, so a load whose vector still holds a tag at its select starts no counter, its report passes on the address alone with the memorization bit set, and its data is used only once the vector is empty. A base tag that failed after a counter wakeup would kill the load's write with no consumer reissued. The pipeline model still lets such a load start its counter and gives data only a poisoned bit, so it does not show this case.
 - A predicted load that fails its check completes by a replay, and the replay's data wakes its consumers only once the load's own vector is empty. The test is made when the data returns, not at select.
 - A branch row is removed by the normal rule. The branch unit's per-checkpoint entry holds a resolved bit and a verified bit, set when the row is removed. The redirect fires, or the checkpoint is freed, when both are set. Invalidation of the branch clears the resolved bit.
 - An LSU report or branch resolution already produced but not yet acted on carries its execution's vector, and a misspeculate drops it with the execution.
@@ -181,7 +181,7 @@ Each row is a trace found by the models, with the fix removed or before a rule w
      - The row is removed within two cycles of issue, and the redirect or checkpoint free follows resolution.
      - pipeline case (c)
    * - spec_pred_wakeup
-     - Predicted load P on predicted load A. A's access delivers wrong data, P's access is cancelled by its select, and P's read on the poisoned base hits at P's wrong prediction and passes. P's counter wakes its consumer C.
+     - Predicted load P on predicted load A. A's access delivers wrong data, P's access is cancelled by its select, and P's read on the poisoned base hits at P's wrong prediction. In the RTL, P's vector holds A's tag at its select, so P starts no counter and its data waits for the vector.
      - P's tag waits on the memorization bit. A's failure reissues P, P's next check fails on its address, and C reissues and retires the correct value.
      - pipeline W
 

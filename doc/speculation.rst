@@ -934,10 +934,12 @@ the load's latency counter, as for a hit-speculated load, unless the load is
 predicted and its destination is already ready, which means that its
 predicted access announced. An announcement of the destination in the select
 cycle wins over the counter start, so the counter never runs on a ready
-register. The load-store unit chooses the check from the entry's delivered
-bit at the address stage, which holds every announcement up to the select
-cycle, because the select cancels every access that has not announced by
-then.
+register. The engine also clears the load port's ``select_own_valid`` when
+the selected row's vector, less that cycle's ``tag_clear``, still holds a
+tag, so such a load starts no counter. The load-store unit chooses the check
+from the entry's delivered bit at the address stage, which holds every
+announcement up to the select cycle, because the select cancels every access
+that has not announced by then.
 
 .. list-table:: Predicted load at the select of its row
    :header-rows: 1
@@ -952,21 +954,25 @@ then.
    * - announces in the select cycle
      - the announcement, no counter
      - as above
-   * - not sent, cancelled by the select, or missed
+   * - not sent, cancelled by the select, or missed, with an empty vector
      - the counter, three cycles after the select
      - the address matches and DC1 hits or forwards
+   * - not sent, cancelled by the select, or missed, with a tag in the vector
+     - the load's data, once the vector is empty and the entry replays
+     - the address matches (the data is not used at DC1)
    * - announced, then the destination made unavailable by a reissue
      - the counter of the reselect
      - as in the first row, with the data kept from the access
 
-A load whose report passes with tags in its vector sets the memorization bit,
-and its tag verifies once the vector is empty. If a base tag misspeculates
-first, the row is reissued, the bit clears, and the next queue issue reports
-again. The consumers of a predicted load carry its own tag and not its base
-tags, so a consumer woken by the counter on data read at a poisoned address
-stays held until that second report. Because the prediction does not depend
-on the base, a poisoned address can match only a wrong prediction, and the
-second report then fails and reissues the consumers.
+The consumers of a predicted load carry its own tag and not its base tags.
+A counter may wake them only when no base tag can fail afterwards, because a
+base tag that failed after they woke would kill the load's write in DC1, DC2
+or WB, and nothing would reissue a consumer that had already read the
+register. Real data of a predicted load is therefore used in DC1 only with an
+empty vector. A load whose report passes with tags in its vector sets the
+memorization bit, and its tag verifies once the vector is empty. If a base
+tag misspeculates first, the row is reissued, the bit clears, and the next
+queue issue reports again.
 
 A load that fails its check completes by a replay from the load queue. The
 replay of a predicted load waits until the entry's vector is empty, so its

@@ -128,7 +128,7 @@ module ooe_tb_perf_account (
   longint      access_wrong;  // sent on an address that the verifying issue found wrong
   longint      line_reads;  // AXI line reads
   bit          entry_sent    [LQ_DEPTH];
-  longint      verify_held;  // real data of a verifying issue used with the base's tags pending
+  longint      verify_held;  // real data of a verifying issue held for the base's tags
   longint      lap_miss      [NUM_MISS];
   longint      fill_access;  // MSHRs taken by a predicted access
   longint      fill_speculative;  // by a load whose address waits for tags

@@ -417,6 +417,8 @@ module ooe_core #(
   wire [1:0]                               throttle_level;
   wire                                     load_select_predicted;
   wire [`OOE_NUM_PORTS-1:0]                sb_select_predicted;
+  wire                                     load_select_pending;
+  wire [`OOE_NUM_PORTS-1:0]                sb_select_own_valid;
   wire                                     lap_train_valid;
   wire [`OOE_XLEN-1:0]                     lap_train_pc;
   wire [`OOE_LAP_ADDR_W-1:0]               lap_train_addr;
@@ -737,8 +739,24 @@ module ooe_core #(
     else mq_predicted_rows_reg <= mq_predicted_rows_next;
   end
 
+  // A predicted load whose vector still holds a tag at its select starts no
+  // counter. Its consumers carry only its own tag, so a base tag that fails
+  // after they woke would kill its write with nothing to reissue them.
+  reg  [MEM_IQ_DEPTH-1:0]             mq_vector_live;
+  integer                             vector_row;
+
+  always @* begin
+    for (vector_row = 0; vector_row < MEM_IQ_DEPTH; vector_row = vector_row + 1) begin
+      mq_vector_live[vector_row] = |(mq_row_vector[vector_row*NUM_TAGS+:NUM_TAGS] & ~tag_clear);
+    end
+  end
+
   assign load_select_predicted = (mq_select_rows & mq_predicted_rows_reg) != {MEM_IQ_DEPTH{1'b0}};
+  assign load_select_pending = (mq_select_rows & mq_predicted_rows_reg & mq_vector_live) !=
+      {MEM_IQ_DEPTH{1'b0}};
   assign sb_select_predicted = {{(`OOE_NUM_PORTS - 1) {1'b0}}, load_select_predicted} << `OOE_PORT_LOAD;
+  assign sb_select_own_valid = select_own_valid &
+      ~({{(`OOE_NUM_PORTS - 1) {1'b0}}, load_select_pending} << `OOE_PORT_LOAD);
 
   // ---------------------------------------------------------------------------
   // VERIFICATION ISSUE QUEUE AND TAG POOL
@@ -902,7 +920,7 @@ module ooe_core #(
       .alloc_preg         (sb_alloc_preg),
       .select_valid       (select_valid),
       .select_preg        (select_dst_preg),
-      .select_own_valid   (select_own_valid),
+      .select_own_valid   (sb_select_own_valid),
       .select_predicted   (sb_select_predicted),
       .load_announce_valid(load_announce_valid),
       .load_announce_preg (load_announce_preg),

@@ -496,13 +496,13 @@ module ooe_load_pipe #(
   // The row's select cancels a predicted access that has not announced yet.
   wire d1_cancel = d1_access_reg && issue_own_valid && issue_own_tag == d1_own_tag_reg;
 
-  // Real data of a predicted load is used only after a matching check.
-  // Otherwise the entry replays once the vector is empty. A load whose access
-  // had not delivered woke its consumers by counter, and its data is used with
-  // a non-empty vector as well, because the memorization bit holds its tag
-  // until the vector verifies.
+  // Real data of a predicted load is used only after a matching check and with
+  // an empty vector. Otherwise the entry replays once the vector is empty. Its
+  // consumers carry only its own tag, so data written under a base tag that
+  // later fails would be read with nothing to reissue them.
+  wire d1_vector_empty = (d1_vector_reg & ~tag_clear) == VECTOR_ZERO;
   wire d1_check_pass = d1_match_reg && !d1_stale_reg && !d1_skip_conflict;
-  wire d1_real_ok = !d1_predicted_reg || d1_check_pass;
+  wire d1_real_ok = !d1_predicted_reg || (d1_check_pass && d1_vector_empty);
   reg  d1_done;
   always @(*) begin
     if (d1_access_reg) d1_done = d1_deliver && !d1_cancel;
@@ -524,11 +524,11 @@ module ooe_load_pipe #(
 
   // The data is on the load bus in time for the wakeup that the select started only
   // when DC1 hits or forwards, so everything else fails the check. A predicted
-  // load with delivered data was woken by its access and is checked on its
-  // address alone.
+  // load with delivered data was woken by its access, and one with a pending
+  // vector started no counter, so both are checked on their address alone.
   assign report_valid        = d1_live && d1_own_valid_reg;
   assign report_pass         = d1_predicted_reg ?
-      d1_check_pass && (d1_delivered_reg || d1_deliver) : d1_deliver;
+      d1_check_pass && (d1_delivered_reg || d1_deliver || !d1_vector_empty) : d1_deliver;
   assign report_tag          = d1_own_tag_reg;
 
   // TRAINING
