@@ -197,6 +197,23 @@ data-array address multiplexer per macro (95ec9b9), IQ1 and MQ with the
 steering on held rows (c6fd965) and the path cuts of 228dc9e, and the front
 end with the LAP's instance counts (0005495).
 
+The unit netlists that ``make synth-core`` linked on ccf8ac9 (section Engine
+timing) were not timed unit by unit. Their cell counts, from the flow's
+``synth_stat.txt``, differ from the table for these units:
+
+================  ========  ================  ========
+unit              cells     unit              cells
+================  ========  ================  ========
+iq_int0           14,439    dcache            34,446
+iq_int1           15,822    commit            48,841
+iq_mem            12,098    lap               53,398
+scoreboard        4,235     store_set         36,949
+int_mul           31,654    front             48,688
+int_cluster       42,627    viq_int           15,628
+lq_order_check    15,420    viq_mem           12,616
+load_queue        103,170   store_queue       25,010
+================  ========  ================  ========
+
 Five units are over the 40,000 cells at the default build: the load queue,
 the commit unit, the front end, the LAP and the integer cluster. Each must be
 placed at a reduced size or cut further, and the load queue is to be placed
@@ -249,26 +266,42 @@ pass`` only when every unit is linked and no setup slack is negative.
 machine, and ``SYN_CORE_PARTIAL=1`` links a missing unit as an empty black
 box, which always fails.
 
-``make synth-core`` on commit 226c23e, on the unit netlists of section
-Results after synthesis, printed ``synth-core: pass, worst setup slack 106.0
-ps``. The RTL of 226c23e predates the register-enable and LAP-training
-changes.
+``make synth-core`` on commit ccf8ac9 printed ``synth-core: pass, worst
+setup slack 141.4 ps``. Every unit was synthesized for it with
+``SYN_NETLIST_ONLY=1`` and ``SYN_CORES=1``, one unit at a time, in about 40
+minutes on a shared machine, on 9e41eda, whose unit RTL is that of ccf8ac9.
+The top took 5 minutes. The same run
+on the tree before that commit (9e41eda), whose glue differs only in the
+predicted load's counter start and DC1 data rule, gave 1,379,102 cells and
++113.8 ps.
 
 =========================  =================
 figure                     engine
 =========================  =================
-cells                      1,372,022
-flops                      105,070
+cells                      1,379,779
+flops                      105,630
 macros                     68
-cell area                  181,488 um²
-worst setup slack          +106.0 ps
-total negative slack       0.0 ps
+cell area                  182,388 um²
+worst setup slack          +141.4 ps
 failing endpoints          0
 =========================  =================
 
-The worst path runs from the multiplier's ``out_present`` in the integer
-cluster through the top's glue to the predicted-access pick in the load
-queue. OpenSTA reports no port whose width differs from its net.
+The report names nine pairs of owners among the 5,000 worst endpoints. The
+five with the least slack are these:
+
+=======  ===================================  =======================================
+slack    start                                end
+=======  ===================================  =======================================
++141.4   reorder-buffer ``rob_head``          load queue ``sq_full_flags``
++189.4   reorder-buffer ``rob_head``          store queue ``kill_sq_mask``
++194.6   reorder-buffer ``rob_head``          trace ``m_trace_rd_value``
++217.8   load queue ``head_reg``              LAP record stride in the front end
++244.1   store queue ``tail_reg``             tag pool ``tag_misspeculate``
+=======  ===================================  =======================================
+
+The worst path passes IQ0, the top's glue and the store queue on its way from
+the commit unit to the load queue. OpenSTA reports no port whose width differs
+from its net.
 
 Flop hold
 ---------
@@ -568,9 +601,9 @@ Not run
 
 These were not run on the RTL of this tree:
 
-* ``make synth`` and ``make synth-core``. No unit has been synthesized with
-  the register enables or the LAP's trained bit, and the RAT's new enable
-  and the trained bit add paths that no timing run has seen.
+* ``make synth`` as a whole, with each unit's own timing run. The units
+  were synthesized to their netlists for ``make synth-core`` only, and the
+  unit rows of section Results after synthesis keep the commits they name.
 * ``make synth-lsu``.
 * ``make pnr`` as a whole, and ``make pnr-<unit>`` to its end on any unit
   but the five above.

@@ -147,9 +147,12 @@ bound into every ``ooe_viq`` slice of every top-level test:
 
 The dispatch-bound monitor checks the specification's 16-cycle bound from the
 ports. ``ooe_tb_queue_rows`` shadows each issue queue's rows, and a queue is
-blocked when every row is valid and issued at the start of a cycle. The op in
-dispatch slot 0 needs IQ0 (branch, jump, CSR, MUL), IQ1 (DIV), the MQ (memory
-ops) or either integer queue (ALU). A wait on a blocked queue that reaches 17
+blocked when every row is valid and issued at the start of a cycle.
+``ooe_tb_dispatch_wait`` follows every op from its acceptance at the dispatch
+port through its reorder-buffer write to its queue insert, and clears it on a
+kill, flush or redirect. The oldest op that has not entered its queue needs
+IQ0 (branch, jump, CSR, MUL), IQ1 (DIV), the MQ (memory ops) or either
+integer queue (ALU), and its wait ends at its queue insert. A wait on a blocked queue that reaches 17
 cycles fails the test, and so does one that starts with the queue's held rows
 at the reserve cap less its ports. ``ooe_tb_held_rows`` compares its shadow of
 each slice's held rows with ``pending_rows``, and ``ooe_tb_reserve_caps``
@@ -208,6 +211,8 @@ make target                   what it runs and checks                           
 ``test-commit``               reorder buffer, CSRs and retire at ROB depths 64, 128, 192      yes
 ``test-issue``                issue queue at seven depth and port configurations, and the     yes
                               operand path (scoreboard, register file, bypass)
+``test-load-wakeup``          the scoreboard's counter start for predicted loads: cancelled,  yes
+                              reissued and same-cycle announcements
 ``test-exec``                 integer cluster, with kills in every stage of every unit        yes
 ``test-lsu``                  load-store unit with a data-cache stand-in, predicted accesses  yes
 ``test-lsu-order``            its ordering cases at every address-stage distance              yes
@@ -228,7 +233,9 @@ make target                   what it runs and checks                           
 ``coverage-report``           line, branch and cover-point coverage (Coverage)                yes
 ``model``, ``model-faults``   the replay protocol's Murphi models, and one copy per review    no
                               fix with the fix removed, which must end in an error trace
-``test-flop-hold``            flop bits held by a low enable in WFI and in a miss stall       no
+``test-flop-hold``            flop bits held by a low enable in WFI and in a miss stall, and  no
+                              a probe that fails on a register without an enable that
+                              ``dv/scripts/ooe_flop_hold_plain.txt`` does not list
 ``test-gate``                 ``gate-reset`` and ``gate-program`` on the ASAP7 netlist        no
 ============================  ==============================================================  =====
 
@@ -391,18 +398,18 @@ sequencer with each dirty bit masked by its valid bit.
 Not covered
 ~~~~~~~~~~~
 
-- Idle register-read bypass compares and invalid VIQ rows still follow the
-  result buses and tag broadcasts. No flop loads from them, and no assertion
-  covers them.
 - No program brings IQ1 to its cap itself or fills an integer queue with held
   rows alone, and capped integer queues have waited one cycle at a time.
-- The dispatch-bound monitor can under-count a wait of a held memory op by up
-  to about two cycles, because it reads dispatch's slot valid.
-- A branch kill in the cycle of a commit-time flush is never reached.
-- The hardware set of ``mooestatus`` winning over a CSR write is not checked,
-  because the ISA model takes ``mooestatus`` reads from the trace.
-- Forwarding only from a store with an empty tag vector is shown only by a
-  fault run of the pipeline model, with no assertion or directed RTL test.
+- The ISA model takes ``mooestatus`` reads from the trace. The rule that the
+  hardware's set wins over a CSR write is checked only by ``write_error_csr``,
+  which counts every error in exactly one of its swaps.
+- A predicted load's base tag failing after a wakeup counter woke its
+  consumers is excluded by the RTL's counter rule (Speculation units, section
+  Wakeup of a predicted load). No directed program reaches the timing of that
+  case, and the pipeline model does not show it.
+- The bypass cover point ``bypass_read_result_past_idle_port`` is hit in the
+  first cycles after reset, on the payload registers of ports that never
+  issued.
 - That a load with no free tag does not hold dispatch is checked only in
   ``test-front``.
 - ``irq_random_stride`` takes no interrupt, a WFI between LR and SC is not
