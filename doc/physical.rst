@@ -531,12 +531,14 @@ pnr-scoreboard                   38.9 x 38.9    5,396   45%     54%   +1,933.1  
 pnr-sq_forward                   108.0 x 108.0  11,049  8%      11%   +69.3     +915.9    +244.8   +145.0   0    0         51c7718
 pnr-sq_drain_merge               107.9 x 107.9  24,321  19%     21%   +121.4    +965.6    +251.2   +147.6   0    0         fd7de24
 pnr-sq_window                    115.5 x 115.5  26,444  18%     20%   +284.9    +1,066.2  +223.4   +130.1   0    0         27d22bd
+pnr-viq_int         DEPTH=24,    68.6 x 68.6    15,974  45%     47%   +855.8    +1,399.4  +40.6    +26.9    0    0         29c97c9
+                    NUM_TAGS=16
 ==================  ===========  =============  ======  ======  ====  ========  ========  =======  =======  ===  ========  =======
 
 The RTL of every unit in the table is unchanged in this tree, apart from
 comments. Each was placed with ``SYN_CORES=2`` on a machine shared with
-other jobs: the tag pool took 45 minutes, ``sq_window`` 97 and the
-scoreboard 18.
+other jobs: the tag pool took 45 minutes, ``sq_window`` 97, the
+scoreboard 18 and ``viq_int`` 107.
 
 Every unit in the table passes every sign-off check. The worst setup path of
 ``sq_forward`` at WC runs from ``search_word`` through the address compare,
@@ -606,7 +608,7 @@ These were not run on the RTL of this tree:
   unit rows of section Results after synthesis keep the commits they name.
 * ``make synth-lsu``.
 * ``make pnr`` as a whole, and ``make pnr-<unit>`` to its end on any unit
-  but the five above.
+  but the six above.
 * A layout of any parent beyond its floorplan, and of any pin-limited unit
   but ``sq_forward``, ``sq_drain_merge`` and ``sq_window`` at its own utilization.
 * A run without ``-noabc``, to measure its effect on ASAP7.
