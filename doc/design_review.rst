@@ -160,8 +160,9 @@ removed at a time, and each such run ends in an error trace.
        decoders and each a place-and-route unit.
      - ``make synth-regfile_slice``: 27,853 cells a slice, below the
        specification's 40,000 cells for a block placed whole. No slice has
-       been placed, and a one-bit slice on older RTL was stopped in the
-       detailed router with violations left.
+       been placed. A one-bit slice on older RTL was stopped in the detailed
+       router with violations left, and the full slice was stopped there by
+       the machine's memory limit.
      - partly met
    * - R10
      - The context component of the address predictor needs a second table
@@ -184,8 +185,8 @@ removed at a time, and each such run ends in an error trace.
      - ``predicted_access_hit_and_verify`` and ``store_drain_merging`` in
        ``make test-lsu``, the ``base_ready`` case of ``make test-front``,
        and ``spec_governor_throttle`` in ``make test-top``. ``make
-       test-perf`` meets the 6% speedup limit on two of the eight strided
-       programs (Performance, section What limits each program).
+       test-perf`` meets the 6% speedup limit on three of the eight strided
+       programs (Performance).
      - partly met
    * - R12
      - Rename with graph checkpoints and the load-store unit are near the
@@ -197,9 +198,10 @@ removed at a time, and each such run ends in an error trace.
        front end are split further along module boundaries.
      - ``make synth-<unit>``: five units are over the specification's
        40,000 cells at the default build (Physical build). ``make pnr`` has
-       placed ``sq_forward``, ``sq_drain_merge``, the scoreboard before its
-       register enables, and the tag pool on its RTL before 228dc9e. The graph table, the load queue, the store-set
-       predictor and the rest of the store queue have not been placed.
+       placed ``sq_forward``, ``sq_drain_merge``, ``sq_window``, the
+       scoreboard, the tag pool and ``viq_int``. The graph table, the load
+       queue, the store-set predictor and the rest of the store queue have
+       not been placed.
      - partly met
    * - S1
      - A store holding tag T1 forwards wrong data to a younger untagged
@@ -215,9 +217,12 @@ removed at a time, and each such run ends in an error trace.
        asserts in every ``make test-top`` program that a misspeculated entry
        drops its address valid bit. ``model_a`` is built around the case,
        and cover point ``review_s1_forward_blocked_by_tagged_store`` is hit
-       by a top-level run. No assertion checks the forwarding rule, and no
-       unit test gives a store a tag vector.
-     - partly met
+       by a top-level run. ``forwarding_store_untagged`` in the LSU checker,
+       and ``tagged_store_forwards_after_clear`` and
+       ``tagged_store_misspeculates_under_load`` in ``make test-lsu``, each
+       fail on a copy that forwards from a tagged store.
+       ``spec_tagged_store_forward`` in ``make test-top``.
+     - met
    * - S2
      - A predicted load whose data comes from its real access wakes a
        consumer that lacks the base's tags. The base's tag later
@@ -225,10 +230,16 @@ removed at a time, and each such run ends in an error trace.
        with a wrong value.
      - high
      - When a predicted load's data comes from its real access, its
-       consumers are woken only once the load's own vector is empty.
+       consumers are woken only once the load's own vector is empty. A
+       predicted load starts a wakeup counter at its select only when its
+       vector, less that cycle's ``tag_clear``, is empty, and its DC1 data is
+       used only with an empty vector.
      - ``make model-faults`` (case (b)). ``predicted_check_mismatch`` in
        ``make test-lsu``. ``model_b`` in ``make test-top``, though whether it
-       reaches the case is not counted.
+       reaches the case is not counted. ``rand_spec_long_201`` of ``make
+       test-long`` retired a wrong value on 9e41eda, whose counter also
+       started with a pending vector, and passes on ccf8ac9. The pipeline
+       model does not show the counter case.
      - met
    * - S3
      - A program stores a new instruction, runs FENCE.I and jumps to it. The
@@ -277,12 +288,14 @@ removed at a time, and each such run ends in an error trace.
        missed verifying access.
      - high as worded, none in the RTL
      - The predicted bit is kept per memory-queue row in the engine top from
-       dispatch (``mq_predicted_rows``) and masks the select-cycle wakeup.
-       The description now names the fields kept with the row.
-     - The predicted loads of ``make test-top``, checked by the ISA model.
-       No directed test of a verifying issue that misses after a matching
-       predicted access.
-     - partly met
+       dispatch (``mq_predicted_rows``). With the row's vector it decides
+       the select-cycle counter, which starts only for a predicted load with
+       an empty vector whose access has not announced, and such a load's
+       report fails on a missed read. The description now names the fields
+       kept with the row.
+     - ``make test-load-wakeup``, and ``spec_pred_wakeup`` and the
+       predicted loads of ``make test-top``, checked by the ISA model.
+     - met
    * - T2
      - A store's read of the job tag copy falls in the cycle of a fill's tag
        write, or a tag write changes the set the copy holds, so the
@@ -326,10 +339,10 @@ removed at a time, and each such run ends in an error trace.
        twelve rename-checkpoint gates.
      - low
      - The figures are stated with the RTL they were measured on.
-     - ``make test-flop-hold`` ran after the gating but before the LAP,
-       predict-stage, load-queue and timing changes (Physical build, section
-       Results of the flop-hold count). No figure of the current RTL exists.
-     - partly met
+     - ``make test-flop-hold`` on 3c4a001, whose registers are those of the
+       current RTL, gives 1,049 clock gates and the figures of Physical
+       build, section Flop hold.
+     - met
    * - T6
      - The rename proof clocks the checkpoint copies with the gate's
        enable, so the gate itself is not in the proof.
@@ -352,4 +365,4 @@ removed at a time, and each such run ends in an error trace.
        against its model.
      - met
 
-Of the 25 findings, 15 are met and 10 are partly met.
+Of the 25 findings, 18 are met and 7 are partly met.
