@@ -365,137 +365,79 @@ load's address comes from the previous load.
 Results of the flop-hold count
 ------------------------------
 
-The last run of ``make test-flop-hold`` is of the RTL of 5ffd99a, with every
-register enable described at the end of this section. Its netlist has
-576,448 flop and memory bits on 1,049 clock gates: the engine gate, the
-twelve copy gates of the CGT checkpoints, the twelve of the rename
-checkpoints and the store-set predictor's 1,024 SSIT word gates. Only
-``sleep_reg`` in ``ooe_sleep_ctrl`` runs on the free clock.
+``make test-flop-hold`` on 3c4a001, whose registers are those of this tree,
+counts 576,705 flop and memory bits, 576,704 of them on 1,049 clock gates:
+the engine gate, the twelve copy gates of the CGT checkpoints, the twelve of
+the rename checkpoints and the store-set predictor's 1,024 SSIT word gates.
+Only ``sleep_reg`` in ``ooe_sleep_ctrl`` runs on the free clock.
 
 ==========  ========  ======  ==================  ============  =============  ======
 state       cycles    hold    by a stopped clock  by an enable  enables alone  result
 ==========  ========  ======  ==================  ============  =============  ======
-WFI         564       100.0%  100.0%              0.0%          97.1%          pass
-miss stall  445,362   99.8%   2.6%                97.1%         97.1%          pass
+WFI         545       100.0%  100.0%              0.0%          97.1%          pass
+miss stall  445,898   99.8%   2.6%                97.1%         97.1%          pass
 ==========  ========  ======  ==================  ============  =============  ======
 
 Both figures are above the specification's 90%, and the three runs pass
 every testbench check on the netlist, the ISA model comparison included. In
-WFI the one loading bit is ``sleep_reg``. In the miss stall about 1,300 bits
-load in each cycle, 0.2% of the total. The registers that load most there
-are the read registers of two LAP banks (98 bits a cycle each), because the
-decode buffer looks its held group up again in every cycle of the stall,
-the LFST valid bits (64), ``mcycle`` and one performance counter, and the
-branch unit's held masks.
+WFI the one loading bit is ``sleep_reg``. In the miss stall the registers
+that load most are the read registers of two LAP banks (98 bits a cycle
+each), because the decode buffer looks its held group up again in every
+cycle of the stall, the LFST valid bits (64), ``mcycle`` and one
+performance counter, and the branch unit's held masks. The share held by a
+stopped clock is the CGT's checkpoint copies and the SSIT words, whose gates
+are off while no checkpoint is taken and no training writes.
 
-The run before (aa26ea2), made before the LAP, predict-stage, load-queue
-and timing changes and before the register enables, had 575,681 bits and
-gave 100.0% in WFI and 98.7% in the miss stall (442,195 cycles). Its split
-was not recorded. The split of the run before that (f325da5) was 2.1% by a
-stopped clock and 96.6% by an enable in the miss stall.
+Every register group has an enable that is high only when its value can
+change, with these rules for the groups that were written every cycle
+before:
 
-In the miss stall, the share held by a stopped clock is the CGT's checkpoint
-copies and the SSIT words, whose gates are off while no checkpoint is taken
-and no training writes.
+* A branch mask loads with its op or on a non-zero ``resolve_mask``, in the
+  issue queues, the load queue, the checkpoints' older masks and every
+  pipeline stage that can hold an op for more than a cycle. An ALU or
+  multiplier stage loads its mask with its op alone, because its mask is
+  read only while the stage is valid.
+* A RAT entry loads when an op of the group renames it, or on a kill or a
+  flush, and a retirement RAT entry when an op that writes it commits.
+* A ready bit and its written bit load on allocation, a wakeup, an expiring
+  latency counter, an unavailable column or a flush.
+* An SSIT valid bit loads on the periodic clear or a training write to its
+  entry.
+* A ROB entry's exception and cause bits load on a dispatch write or a
+  completion, and the read register of a ROB entry bank when its row at the
+  next head moves and in the cycle after a write to the row it holds.
+* The read register of a LAP bank loads when a training or a granted lookup
+  reads that bank, and the context table's read register in the training's
+  first stage.
+* The free-row picks of an issue queue load only when a valid bit changes.
+* The load pipe's tag vectors, the ordering check's candidates and the
+  store queue's kill mask load only while they or the value they take are
+  non-zero. The ordering check bypasses an entry update after its subtract,
+  so that Yosys finds the enable of ``store_reg`` and ``forward_reg``.
+
+Bound assertions cover the enables that could hold a needed value: every
+granted lookup and every training loads the read register of its bank
+(``ooe_lap_checker``), the picks equal those of the valid bits of the cycle
+before (``ooe_issue_queue_checker``), every valid ALU, multiplier and
+divider stage holds the mask of its own op with every resolve since its
+issue applied (``ooe_int_cluster_checker``), and every ROB bank read is held
+(``a_bank_read_held``).
+
+The probe finds 688 bits in 140 registers that load on the engine clock with
+no enable, each listed with its reason in
+``dv/scripts/ooe_flop_hold_plain.txt``. Most are stage valid bits, queue
+pointers and counts, and the issue queues' valid and issued bits, whose row
+enables would carry the kill into the select path. A further 15,168 bits
+have no enable of their own but sit behind the clock gates of the SSIT words
+and of the CGT and rename checkpoints.
 
 The flow reads the RTL with ``read_verilog`` rather than slang. A netlist
 read by slang and written at word level fails the ISA model comparison on
-programs with stores (for example ``mem_loadstore`` and
-``kernel_pointer_chase``), while the RTL passes them. The netlist itself is
-right. Slang keeps the MSHR store masks (``store_mask_reg`` in
-``ooe_dcache_mshr``) as a memory, and ``write_verilog`` writes its byte-lane
-writes as part-selects with a negative start, which Verilator 5.052
-simulates as if the start were 0. Icarus simulates them correctly.
-``read_verilog`` splits that memory into registers, so no such select is
-written. A netlist mapped to gates has no such selects either, so the ASAP7
-netlists are not affected. The gate-level runs in the verification notes
-give the reproducer.
-
-In WFI every loading bit is ``sleep_reg``. In the miss stall of the run
-before the gating, about 7,500 bits load in each cycle, 1.3% of the total.
-The registers that load most are these:
-
-========================================================  ============
-register                                                  bits a cycle
-========================================================  ============
-``u_front.u_predict_stage.u_store_set.ssit_valid_reg``    1,024
-``u_commit.u_rob.cause_reg``                              640
-``u_lsu.u_load.u_load_queue.br_mask_reg``                 576
-``u_iq0.br_mask_reg``, ``u_iq1.br_mask_reg``              288 each
-``u_front.u_rename.rat_reg``, ``rrat_reg``                248 each
-``u_lsu.u_load.u_load_queue.store_reg``                   240
-``u_mq.br_mask_reg``                                      240
-``u_scoreboard.ready_reg``                                159
-the read registers of the four ROB entry banks            131 each
-========================================================  ============
-
-Each of these registers except ``store_reg`` was then written on every cycle
-with a computed next value, so synthesis found no enable for it (for example
-``br_mask_reg[q] <= br_mask_reg[q] & ~resolve_mask``, or
-``rat_reg <= rat_next``). They now have enables that are high only when their
-value can change:
-
-* A branch mask in an issue queue loads on an insert or a non-zero
-  ``resolve_mask``. In the load queue it loads on allocation, on the address
-  write or on a non-zero ``resolve_mask``. A checkpoint's older mask loads on
-  its capture or a non-zero ``resolve_mask``.
-* A RAT entry loads when an op of the group renames it, or on a kill or a
-  flush. A retirement RAT entry loads when an op that writes it commits.
-* A ready bit and its written bit load on allocation, a wakeup, an expiring
-  latency counter, an unavailable column or a flush.
-* An SSIT valid bit loads on the periodic clear or on a training write to its
-  entry.
-* A ROB entry's exception and cause bits load on a dispatch write or a
-  completion. Its written, done and mark bits also load on allocation, issue
-  and a mark.
-* The read register of a ROB entry bank loads when its row at the next head
-  moves and in the cycle after a write to the row it holds.
-
-That left 2,111 bits that loaded on the engine clock with no enable: the
-read registers of the LAP banks and context table (524 bits), the free-row
-picks of the three issue queues (272), ``store_reg`` (240) and
-``forward_reg`` (48) in the load queue, and the branch masks of the
-execution and memory pipeline stages (fifteen registers of 12 bits). They
-now have enables too:
-
-* The read register of a LAP bank loads when a training or a granted lookup
-  reads that bank, and the context table's read register when a training is
-  in its first stage. A prediction reads a bank register only for a lookup
-  granted in the cycle before, and the training's second stage reads the
-  context register only after its own read, so neither sees a held word.
-* The free-row picks of an issue queue follow the valid bits alone, so they
-  load only when a valid bit changes.
-* ``store_reg`` and ``forward_reg`` already loaded only on the update of
-  their entry, but the ordering check bypassed the update through the same
-  multiplexer, and Yosys does not turn a multiplexer that has other loads
-  into an enable. The check now bypasses the update after its subtract.
-* The branch mask of an ALU stage and of each multiplier stage loads with
-  its op, because the stage holds an op for one cycle and its mask is read
-  only while the stage is valid.
-* A stage that can hold an op for more than a cycle (the divider, the queue
-  of divides without a destination, the load and store pipe stages and the
-  AMO unit) loads its mask with its op or on a non-zero ``resolve_mask``. A
-  resolve still clears the bit of a held op, valid or not, so a checkpoint
-  that is taken again never kills it.
-* The load pipe's tag vectors, the ordering check's candidates and the
-  store queue's kill mask load only while they or the value they take are
-  non-zero.
-
-Apart from the ALU and multiplier masks, each new enable is low only in a
-cycle in which its register would have loaded its own value. Bound
-assertions cover the others: every granted lookup and every training loads
-the read register of its bank (``ooe_lap_checker``), the picks equal those
-of the valid bits of the cycle before (``ooe_issue_queue_checker``), and
-every valid ALU, multiplier and divider stage holds the mask of its own op
-with every resolve since its issue applied (``ooe_int_cluster_checker``).
-
-The probe of 5ffd99a finds 576,448 flop and memory bits, of which 724
-load on the engine clock with no enable. They are 137 registers, each
-listed with its reason. Most are stage valid bits, queue pointers and
-counts, and the issue queues' row state (the valid, issued and own-tag bits,
-204 bits), whose row enables would carry the kill into the select path. A
-further 15,168 bits have no enable of their own but sit behind the clock
-gates of the SSIT words and of the CGT and rename checkpoints.
+programs with stores, while the RTL passes them. Slang keeps the MSHR store
+masks (``store_mask_reg`` in ``ooe_dcache_mshr``) as a memory, and
+``write_verilog`` writes its byte-lane writes as part-selects with a negative
+start, which Verilator 5.052 simulates as if the start were 0. Icarus
+simulates them correctly, and a netlist mapped to gates has no such selects.
 
 Place and route
 ---------------
