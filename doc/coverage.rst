@@ -214,52 +214,49 @@ excluded                               file                      reason
 Results
 -------
 
-The figures are from the coverage step of one clean-clone ``.ci/run`` on six
-cores, in which every set's test target passed and every run wrote its data.
-The figure of a set counts the points of its own builds.
+The figures are from the coverage step of one clean-clone ``.ci/run`` on
+eight cores on 38f2f36, in which every set's test target passed and every
+run wrote its data, with the ``top`` set run again on 469e6cc, which adds
+``write_error_csr_meet`` and changes no RTL. The figure of a set counts the
+points of its own builds.
 
 ===========  ===============  =======  ================  =======
 set          lines            %        branches          %
 ===========  ===============  =======  ================  =======
-top          964 of 967       99.7     1577 of 1586      99.4
-top-params   912 of 967       94.3     1445 of 1586      91.1
-perf         883 of 967       91.3     1394 of 1586      87.9
-commit       138 of 143       96.5     189 of 203        93.1
-dcache       129 of 130       99.2     288 of 289        99.7
-exec         105 of 107       98.1     240 of 243        98.8
-front        229 of 241       95.0     348 of 391        89.0
-issue        89 of 90         98.9     63 of 64          98.4
-lsu          200 of 205       97.6     342 of 352        97.2
-lsu-order    200 of 205       97.6     337 of 352        95.7
+top          1009 of 1012     99.7     1651 of 1658      99.6
+top-params   955 of 1012      94.4     1514 of 1658      91.3
+perf         927 of 1012      91.6     1464 of 1658      88.3
+commit       142 of 147       96.6     195 of 209        93.3
+dcache       129 of 130       99.2     290 of 291        99.7
+exec         105 of 107       98.1     252 of 255        98.8
+front        250 of 266       94.0     369 of 417        88.5
+issue        99 of 100        99.0     72 of 73          98.6
+load-wakeup  86 of 87         98.9     55 of 57          96.5
+lsu          209 of 210       99.5     368 of 371        99.2
+lsu-order    205 of 210       97.6     353 of 371        95.1
 cgt          13 of 13         100.0    23 of 23          100.0
-lap          65 of 65         100.0    149 of 150        99.3
-store-set    37 of 37         100.0    56 of 56          100.0
+lap          81 of 81         100.0    169 of 169        100.0
+store-set    40 of 40         100.0    54 of 54          100.0
 governor     19 of 19         100.0    34 of 34          100.0
 viq          36 of 36         100.0    39 of 39          100.0
-all          966 of 967       99.9     1584 of 1586      99.9
+all          1011 of 1012     99.9     1657 of 1658      99.9
 ===========  ===============  =======  ================  =======
 
-Line and branch coverage meet the 90% goal over all sets. The points not
-reached are one line and branch point in ``ooe_csr.v`` and one branch point
-in ``ooe_lap.v``. Of the 85 cover points, 84 were hit in that run and one is
-listed in ``dv/coverage/cover_known.txt``. The hit counts are in ``build/coverage/cover_points.txt`` after a report.
+Line and branch coverage meet the 90% goal over all sets. The point not
+reached is one line and branch point in ``ooe_csr.v``. All 90 cover points
+were hit, and ``dv/coverage/cover_known.txt`` lists none. The hit counts are
+in ``build/coverage/cover_points.txt`` after a report.
 
-The run includes the two directed programs written for points that earlier
-runs did not reach:
+Two directed programs exist for points that other programs did not reach:
 
-- ``write_error_csr`` hits ``error_mooestatus_set_and_write``. Run on
-  3a65369 with the engine simulator that ``make test-top`` builds
-  (``build/dv/tb_default``), given ``+seed=1`` to ``+seed=8`` in place of the
-  seed that the runner derives from the test name, it hit the point in 1 to
-  7 cycles on every seed.
+- ``write_error_csr_meet`` hits ``error_mooestatus_set_and_write``. It
+  writes ``mooestatus`` back to back while an AXI write error is due, so the
+  error response lands in the cycle of a CSR write. ``write_error_csr``
+  checks the outcome of that meeting, but its swaps do not hit the point.
 - ``flush_with_kill`` hits ``recovery_redirect_with_flush``. The point
   watches the branch unit's registered kill (``kill_valid_reg``) in the
   cycle of a commit-time flush, ahead of the gate that drops the kill under
   the flush, and the program's CSR-write flush sweep reaches it.
-
-The ``top`` set alone hits 82 of the 85 points, with one known. The other
-two (``dcache_write_error`` and ``review_r2_queued_result_killed``) are not
-reached by the ``top`` set, and other sets hit them in the run above.
 
 What was not run
 ----------------
