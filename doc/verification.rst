@@ -418,47 +418,56 @@ Not covered
 Results
 -------
 
-Each figure names the make target that measured it and the commit it was
-measured on. Limits are the specification's.
+Each figure names the make target that measured it and the commit of the tree
+it was measured on. Limits are the specification's. The RTL is the same from
+ccf8ac9 on, and later commits add ``write_error_csr_meet`` and change
+documents and lists.
 
 ==========================  ====================================================  ==========================  ========
 result                      figure                                                make target                 commit
 ==========================  ====================================================  ==========================  ========
-whole CI run, clean clone   PENDING                                               ``ci`` (``.ci/run``)        PENDING
-top-level programs          PENDING                                               ``test-top``                PENDING
-removal latency (2 cycles)  PENDING                                               ``test-top``,               PENDING
+whole CI run, clean clone   passes in 13 min 31 s on eight cores, 23,867          ``ci`` (``.ci/run``)        833d834
+                            checks and runs pass, none fail
+top-level programs          110 of 112 pass, the 2 others listed XFAIL            ``test-top``                833d834
+removal latency (2 cycles)  worst 1 cycle in every run                            ``test-top``,               833d834
                                                                                   ``test-top-params``,
                                                                                   ``test-perf``
-selective recovery          PENDING                                               same                        PENDING
-corner counters             PENDING                                               same                        PENDING
-dispatch bound (16 cycles)  PENDING                                               ``test-top``                PENDING
-parameter ends together     14 of 14 pass, group ``params`` on the all-low and    ``test-top-params``         6844048
+selective recovery          46,579 misspeculate events in 136 runs, no error      same                        833d834
+dispatch bound (16 cycles)  no wait past the bound, worst wait 2 cycles (MQ in    ``test-top``                833d834
+                            ``bound_mq_store``), capped integer queues at most 1
+parameter ends together     14 of 14 pass, group ``params`` on the all-low and    ``test-top-params``         833d834
                             the all-high build
-replayed issues (6%)        PENDING                                               ``test-perf``               PENDING
-speedup (6%)                PENDING                                               ``test-perf``               PENDING
-flop hold (90%)             PENDING                                               ``test-flop-hold``          PENDING
-unit testbenches            all pass: commit 23,317 checks, data cache 6 random   ``test-commit``,            6844048
-                            and 11 directed runs, exec 27, front 26, LSU 43,      ``test-dcache`` and the
-                            LSU ordering 32, LAP 18, CGT 20, governor 72, issue   other unit targets
-                            9, store sets 60, VIQ 15
-LAP accuracy                constant stride 98.8% and 99.2% with quiet lookups,   ``test-lap``                199717c
-                            96.3% and 95.9% with saturated lookups (two seeds)
-line and branch coverage    PENDING                                               ``coverage-report``         PENDING
-cover points                PENDING                                               ``coverage-report``         PENDING
-mutants                     PENDING                                               ``mutants``                 PENDING
-formal proofs               PENDING                                               ``formal``                  PENDING
+replayed issues (6%)        ``hash`` 0.03%, ``pointer_chase`` 0.31%               ``test-perf``               ccf8ac9
+speedup (6%), mean of       met by ``pool_list`` +20.89%, ``packed_records``      ``test-perf`` with          ccf8ac9
+three L2-model seeds        +20.19% and ``two_array`` +9.19%; missed by ``aos``   ``PERF_SEEDS="101 202"``
+                            +5.21%, ``row_table`` +0.15%, ``array_sum`` +0.06%,
+                            ``indirect`` 0.00% and ``stride`` -0.03%
+flop hold (90%)             WFI 100.0%, miss stall 99.8%                          ``test-flop-hold``          3c4a001
+unit testbenches            all pass: commit 23,317 checks, data cache 6 random   ``test-commit``,            833d834
+                            and 11 directed runs, exec 27, front 28, LSU 45,      ``test-dcache`` and the
+                            LSU ordering 32, LAP 22, CGT 20, governor 72, issue   other unit targets
+                            9, load wakeup 5 cases, store sets 60, VIQ 15
+LAP accuracy                constant stride 99.5% to 99.7%, and 85.3% to 88.9%    ``test-lap``                0ce0513
+                            in the phases with every in-flight record busy
+line and branch coverage    1,011 of 1,012 line points, 1,657 of 1,658 branch     ``coverage-report``         833d834
+                            points (Coverage)
+cover points                90 of 90 hit, none listed as known                    ``coverage-report``         833d834
+mutants                     31 of 31 run rows killed; M03 and M10 equivalent      ``mutants``                 833d834
+formal proofs               22 of 22                                              ``formal``                  833d834
 M03 equivalence             proved by ``dsec``                                    ``mutant-eqy-m03``          8a02570
 M10 equivalence             proved, 4 of 4 runs, 83 s                             ``mutant-eqy-m10``          4d9de79
-replay protocol models      6,866 and 6,964 states, no error, and each of the 13  ``model``,                  4d9de79
+replay protocol models      6,866 and 6,719 states, no error, and each of the 14  ``model``,                  01dcbe4
                             fault copies ends in an error trace                   ``model-faults``
 ISA model against Spike     97 of 97 pass, 77 compared line by line               ``dv-model-selftest``       8a02570
-long random programs        9 of 9 pass, 1,576,952 retired ops matched Spike in   ``test-long``               8a02570
-                            seven, worst removal latency 1 cycle
-small-build dispatch bound  9 of 12 pass, and the three listed ``no_reserve``     ``test-top-bound-small``    8a02570
+long random programs        8 of 9 pass on 9e41eda. ``rand_spec_long_201``        ``test-long``               9e41eda,
+                            retired a wrong value there (design review S2), and                               ccf8ac9
+                            passes on ccf8ac9, where the other eight were not
+                            run
+small-build dispatch bound  9 of 12 pass, and the three listed ``no_reserve``     ``test-top-bound-small``    fea74d3
                             programs fail only on ``+bound_expect`` (XFAIL). No
-                            wait past the bound, worst wait 2 cycles
-each end point alone        150 of 150 pass, fifteen programs at each of ten end  ``test-top-params-full``    6c3cf33
-                            points, 140 compared with Spike
+                            wait past the bound
+each end point alone        150 of 150 pass, fifteen programs at each of ten end  ``test-top-params-full``    9e41eda
+                            points
 gate-level program          ``irq_mem_burst`` passes against the ISA model        ``gate-program``            226c23e
                             (69,160 cycles, 2,237 s)
 gate-level reset            every control output known in the 16 cycles after     ``gate-reset``              c265bab
@@ -468,13 +477,13 @@ gate-level reset            every control output known in the 16 cycles after   
 Not run
 -------
 
-- ``make test-top-params-full`` has not run since 6c3cf33, whose RTL is older
-  than that of the other figures. It must pass before a release.
-- ``make test-gate`` has not run as a whole on one netlist. ``gate-reset``
-  ran on the netlist of c265bab and ``gate-program`` on that of 226c23e, both
-  linked before the register-enable and LAP-training changes, and no divide
-  has issued on gates.
-- ``make model``, ``make model-faults`` and ``make mutant-eqy-m10`` were not
-  run after 4d9de79. The models, the tag block and the job sequencer have not
-  changed since.
-- The LAP accuracy figures were not taken from a run later than 199717c.
+- ``make test-gate`` has not run as a whole on one netlist, nor on the RTL of
+  this tree. No divide has issued on gates.
+- ``make test-long`` on ccf8ac9, except ``rand_spec_long_201``.
+- ``make test-top-params-full`` on ccf8ac9. It passed on 9e41eda, whose RTL
+  differs only in the predicted load's counter start and DC1 data rule.
+- ``make test-top-bound-small``, ``make dv-model-selftest``, ``make
+  model`` and ``make model-faults`` on ccf8ac9. The Murphi pipeline model
+  does not carry the counter rule of ccf8ac9 (Replay protocol).
+- A two-core ``.ci/run``.
+
