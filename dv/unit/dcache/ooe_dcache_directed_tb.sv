@@ -1,4 +1,4 @@
-// Directed data-cache tests: store merging, victim order, reset state and loads to a refilled way.
+// Directed data-cache tests of store merging, victim order, reset state, refills and tag-write timing.
 module ooe_dcache_directed_tb
   import ooe_dcache_tb_pkg::*;
 #(
@@ -233,6 +233,14 @@ module ooe_dcache_directed_tb
   int              in_flight_loads;
   int              in_flight_hits;
 
+  // TAG WRITE WATCH
+  // The store test places a store against the tag write of one fill, taken
+  // from the tag-array write port like the install monitor.
+  int              watch_set;
+  longint unsigned watch_tag;
+  longint          watch_write_cycle;
+  longint          last_load_cycle;
+
   // RANDOM SOURCE
   longint unsigned rng_state;
 
@@ -324,7 +332,10 @@ module ooe_dcache_directed_tb
         install_tag = longint'(dut.u_tags.write_tag);
         installed_tag[install_set*Ways+install_way] = install_tag;
         if (load_dc1_hit) install_meets_hit++;
+        if (install_set == watch_set && install_tag == watch_tag && watch_write_cycle < 0)
+          watch_write_cycle = cycle;
       end
+      if (load_valid) last_load_cycle = cycle;
       if (victim_watch) watch_victim_loads();
     end
   end
@@ -993,6 +1004,218 @@ module ooe_dcache_directed_tb
     end_test();
   endtask
 
+  // A committed store is accepted a few cycles before, in or after the tag
+  // write of a fill into its own set. The store goes to the line being
+  // installed, to the line being replaced, to a line in another way or to a
+  // line of the set that is absent. Each case starts from a clean, fully
+  // valid set with a known tree, so the victim and the fill timing are fixed,
+  // and the store is placed by the fill's latency measured without a store.
+  // Offsets are counted from the tag write seen at the tag-array port, and
+  // every class must reach offsets -1, 0 and +1.
+  localparam int StoreNewLine = 0;
+  localparam int StoreOldLine = 1;
+  localparam int StoreOtherWay = 2;
+  localparam int StoreMiss = 3;
+  localparam int StoreClasses = 4;
+  localparam int OffsetLow = -4;
+  localparam int OffsetHigh = 2;
+
+  function automatic string store_class_name(int kind);
+    case (kind)
+      StoreNewLine: return "new line";
+      StoreOldLine: return "old line";
+      StoreOtherWay: return "other way";
+      default: return "miss";
+    endcase
+  endfunction
+
+  function automatic bit set_holds(int set, longint unsigned tag);
+    for (int w = 0; w < Ways; w++)
+      if (dut.u_tags.valid_reg[set*Ways+w] && installed_tag[set*Ways+w] == tag) return 1;
+    return 0;
+  endfunction
+
+  function automatic longint unsigned absent_tag(int set, longint unsigned other);
+    longint unsigned tag;
+    do tag = longint'(random_u32() & 32'h0FFF_FFFF); while (set_holds(set, tag) || tag == other);
+    return tag;
+  endfunction
+
+  function automatic void check_set_tags(int set);
+    for (int w = 0; w < Ways; w++)
+      for (int v = w + 1; v < Ways; v++)
+        if (dut.u_tags.valid_reg[set*Ways+w] && dut.u_tags.valid_reg[set*Ways+v] &&
+            installed_tag[set*Ways+w] == installed_tag[set*Ways+v])
+          fail($sformatf("ways %0d and %0d both hold tag %h", w, v, installed_tag[set*Ways+w]));
+  endfunction
+
+  task automatic wait_idle();
+    int waited = 0;
+    while (!idle && waited < WaitLimit) begin
+      step();
+      waited++;
+    end
+    if (!idle) fail("cache not idle");
+  endtask
+
+  // Every resident line is loaded once in a random order, so the tree names
+  // the next victim. Returns that way.
+  task automatic touch_set(input int set, output int victim);
+    int order[Ways];
+    logic [63:0] data;
+    int misses;
+    for (int w = 0; w < Ways; w++) order[w] = w;
+    for (int w = Ways - 1; w > 0; w--) begin
+      int other = random_range(0, w);
+      int swap = order[w];
+      order[w] = order[other];
+      order[other] = swap;
+    end
+    for (int i = 0; i < Ways; i++) begin
+      load_until_hit(line_address(installed_tag[set*Ways+order[i]], set), data, misses);
+      tree_touch(set, order[i]);
+    end
+    victim = tree_victim(set);
+  endtask
+
+  task automatic test_store_meets_tag_write(input int set);
+    longint unsigned touched[$];
+    int reached[StoreClasses][int];
+    int latency;
+    int cases;
+    int rounds_done;
+    logic [63:0] data;
+    int misses;
+
+    begin_test($sformatf("store_meets_fill_tag_write_set%0d", set));
+    read_delay_min = 8;
+    read_delay_max = 8;
+    write_delay_min = 4;
+    write_delay_max = 4;
+    watch_set = set;
+    latency = -1;
+    cases = 0;
+    rounds_done = 0;
+
+    // fill the set
+    for (int attempt = 0; attempt < 4 * Ways; attempt++) begin
+      int filled = 0;
+      for (int w = 0; w < Ways; w++) filled += int'(dut.u_tags.valid_reg[set*Ways+w]);
+      if (filled == Ways) break;
+      load_until_hit(line_address(absent_tag(set, 0), set), data, misses);
+    end
+    for (int w = 0; w < Ways; w++)
+      if (!dut.u_tags.valid_reg[set*Ways+w]) fail("the set never filled");
+
+    // one calibration fill, then every class at every offset
+    for (int round = -1; round < StoreClasses * (OffsetHigh - OffsetLow + 1) && errors == 0;
+         round++) begin
+      int kind;
+      int offset;
+      int victim;
+      int other_way;
+      longint unsigned new_tag;
+      longint unsigned old_tag;
+      longint unsigned store_line;
+      longint unsigned store_word;
+      logic [1:0] status;
+      int mshr;
+      longint accepted;
+      int measured;
+      int errors_before;
+
+      errors_before = errors;
+      measured = 0;
+      kind = (round < 0) ? -1 : round % StoreClasses;
+      offset = (round < 0) ? 0 : OffsetLow + round / StoreClasses;
+
+      // clean set with a known victim
+      clean();
+      touch_set(set, victim);
+      old_tag = installed_tag[set*Ways+victim];
+      new_tag = absent_tag(set, 0);
+      do other_way = random_range(0, Ways - 1); while (other_way == victim);
+      case (kind)
+        StoreNewLine: store_line = line_address(new_tag, set) >> 6;
+        StoreOldLine: store_line = line_address(old_tag, set) >> 6;
+        StoreOtherWay: store_line = line_address(installed_tag[set*Ways+other_way], set) >> 6;
+        default: store_line = line_address(absent_tag(set, new_tag), set) >> 6;
+      endcase
+      store_word = (store_line << 6) + longint'(random_range(0, 7) * 8);
+      touched.push_back(line_address(new_tag, set) >> 6);
+      touched.push_back(line_address(old_tag, set) >> 6);
+      if (kind >= 0) touched.push_back(store_line);
+
+      // the miss that refills the victim
+      watch_tag = new_tag;
+      watch_write_cycle = -1;
+      load(line_address(new_tag, set) + longint'(random_range(0, 7) * 8), status, data, mshr);
+      if (status != StatusMiss) fail("the new line did not miss");
+
+      if (round < 0) begin
+        wait_idle();
+        if (watch_write_cycle < 0) begin
+          fail("no tag write for the calibration fill");
+          break;
+        end
+        latency = int'(watch_write_cycle - last_load_cycle);
+      end else begin
+        longint target;
+        logic [7:0] mask;
+        target = last_load_cycle + longint'(latency + offset);
+        if (cycle > target) fail($sformatf("offset %0d is already past", offset));
+        while (cycle < target) step();
+        do mask = 8'(random_u32()); while (mask == 8'h00);
+        store(store_word, {random_u32(), random_u32()}, mask, accepted);
+        wait_idle();
+        if (watch_write_cycle < 0) begin
+          fail("no tag write for the new line");
+        end else begin
+          measured = int'(accepted - watch_write_cycle);
+          if (!reached[kind].exists(measured)) reached[kind][measured] = 0;
+          reached[kind][measured]++;
+        end
+        if (installed_tag[set*Ways+victim] != new_tag)
+          fail($sformatf("the new line did not go to way %0d, the tree victim", victim));
+        cases++;
+      end
+
+      // every word of the three lines, then the L2 after a clean
+      for (int word = 0; word < 8; word++) begin
+        check_load((line_address(new_tag, set)) + longint'(word * 8));
+        check_load((line_address(old_tag, set)) + longint'(word * 8));
+        if (kind >= 0) check_load((store_line << 6) + longint'(word * 8));
+      end
+      check_set_tags(set);
+      clean();
+      foreach (touched[i]) compare_line(touched[i]);
+      check_set_tags(set);
+      if (errors != errors_before && kind >= 0)
+        $display("  failing case: %s store, offset %0d, accepted at %0d of the tag write",
+                 store_class_name(kind), offset, measured);
+      if (errors == 0) rounds_done = round + 1;
+    end
+    if (rounds_done != StoreClasses * (OffsetHigh - OffsetLow + 1))
+      fail($sformatf("%0d of %0d cases passed before the first failure", rounds_done,
+                     StoreClasses * (OffsetHigh - OffsetLow + 1)));
+
+    for (int kind = 0; kind < StoreClasses && rounds_done == cases; kind++) begin
+      int row[int];
+      string counts;
+      row = reached[kind];
+      counts = "";
+      for (int offset = -1; offset <= 1; offset++)
+        if (!row.exists(offset))
+          fail($sformatf("no %s store accepted at offset %0d", store_class_name(kind), offset));
+      for (int offset = OffsetLow; offset <= OffsetHigh; offset++)
+        counts = {counts, $sformatf(" %0d:%0d", offset, row.exists(offset) ? row[offset] : 0)};
+      $display("  %s stores, offset:count%s", store_class_name(kind), counts);
+    end
+    $display("  %0d cases, tag write %0d cycles after the miss", cases, latency);
+    watch_set = -1;
+    end_test();
+  endtask
+
   // ---------------------------------------------------------------------------
   // MAIN
   // ---------------------------------------------------------------------------
@@ -1012,6 +1235,10 @@ module ooe_dcache_directed_tb
     store_mask = 8'd0;
     clean_req = 1'b0;
     victim_watch = 0;
+    watch_set = -1;
+    watch_tag = 0;
+    watch_write_cycle = -1;
+    last_load_cycle = 0;
     for (int s = 0; s < 64; s++) tree[s] = 7'd0;
 
     test_store_merge_into_mshr(12);
@@ -1023,6 +1250,8 @@ module ooe_dcache_directed_tb
     test_reset_leaves_nothing_dirty(20);
     test_clean_victim_during_fill(27, 12);
     test_clean_victim_during_fill(58, 12);
+    test_store_meets_tag_write(37);
+    test_store_meets_tag_write(6);
 
     $display("dcache directed NUM_MSHRS=%0d seed=%0d", NUM_MSHRS, seed);
     $display("%0d passed, %0d failed", passed, failed);
