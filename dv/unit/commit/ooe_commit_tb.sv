@@ -770,7 +770,8 @@ module ooe_commit_tb;
     younger_write();
 
     // RANDOM STREAM THROUGH THE WRAP
-    random_stream(6 * ROB_DEPTH + 37);
+    random_stream("stream", 6 * ROB_DEPTH + 37, 32'h0C0FFEE, 1'b0);
+    random_stream("kill stream", 16 * ROB_DEPTH + 37, 32'h0BADCAFE, 1'b1);
 
     // RESET IN MID-OPERATION
     pc = next_pc;
@@ -1190,8 +1191,20 @@ module ooe_commit_tb;
   // in random order, some at dispatch. Quiet phases let the buffer drain, so an
   // op is written and read at the head in one cycle, and busy phases fill it
   // past the wrap. The trace and the commit ports must give every op back in
-  // order with the fields it was written with.
+  // order with the fields it was written with, and no op may retire before it
+  // was done.
+  //
+  // With kills on, some ops are branches, which complete only on ALU0. A
+  // written branch either resolves later or is completed and kills in the same
+  // cycle, the oldest one in half of the kills so that the tail falls back
+  // next to the retiring head. As the engine does,
+  // the kill cycle allocates nothing and drops the group that was due to be
+  // written, and the ops after the kill are allocated at the branch + 1, into
+  // the killed rows.
   typedef struct {
+    int          seq;
+    logic [IDX_W-1:0] idx;
+    bit          control;
     logic [63:0] pc;
     logic [31:0] insn;
     logic [4:0]  rd;
@@ -1200,13 +1213,26 @@ module ooe_commit_tb;
     logic [7:0]  stale;
   } stream_op_t;
 
+  localparam int HeadWindow = 8;
+
   stream_op_t stream_traced[$];
   stream_op_t stream_committed[$];
+  longint stream_done_edge[int];
   bit stream_on = 1'b0;
+  longint stream_edge = 0;
+  longint stream_kill_edge = -10;
+  bit stream_kill_unretired;
+  int stream_kills_beside_retire;
+
+  always @(posedge clk) stream_edge <= stream_edge + 1;
 
   always @(negedge clk) begin
     stream_op_t op;
     if (rst_n && gclk_ran && stream_on) begin
+      if ((commit_valid != '0) && stream_kill_unretired && (stream_edge - stream_kill_edge <= 1)) begin
+        stream_kills_beside_retire++;
+        stream_kill_unretired = 1'b0;
+      end
       for (int slot = 0; slot < W; slot++) begin
         if (commit_valid[slot]) begin
           if (stream_committed.size() == 0) begin
@@ -1218,6 +1244,11 @@ module ooe_commit_tb;
             check("stream commit dst valid", 64'(commit_dst_valid[slot]), 64'(op.dst_valid));
             check("stream commit dst", 64'(commit_dst_preg[slot*8+:8]), 64'(op.dst));
             check("stream commit stale", 64'(commit_stale_preg[slot*8+:8]), 64'(op.stale));
+            if (!stream_done_edge.exists(op.seq) || (stream_done_edge[op.seq] > stream_edge)) begin
+              failed++;
+              $display("FAIL stream: op %0d at row %0d retired before it was done, cycle %0d",
+                       op.seq, op.idx, stream_edge);
+            end
           end
         end
       end
@@ -1229,7 +1260,8 @@ module ooe_commit_tb;
     entry = '0;
     entry[`OOE_ROBE_PC_MSB:`OOE_ROBE_PC_LSB] = op.pc;
     entry[`OOE_ROBE_INSN_MSB:`OOE_ROBE_INSN_LSB] = op.insn;
-    entry[`OOE_ROBE_OPC_MSB:`OOE_ROBE_OPC_LSB] = `OOE_OPC_ALU;
+    entry[`OOE_ROBE_OPC_MSB:`OOE_ROBE_OPC_LSB] =
+        !op.control ? `OOE_OPC_ALU : op.dst_valid ? `OOE_OPC_JAL : `OOE_OPC_BRANCH;
     entry[`OOE_ROBE_RD_MSB:`OOE_ROBE_RD_LSB] = op.rd;
     entry[`OOE_ROBE_DST_VALID] = op.dst_valid;
     entry[`OOE_ROBE_DST_MSB:`OOE_ROBE_DST_LSB] = op.dst;
@@ -1238,49 +1270,141 @@ module ooe_commit_tb;
     return entry;
   endfunction
 
-  task automatic random_stream(input int total);
+  function automatic int ring_distance(input logic [IDX_W-1:0] from, input logic [IDX_W-1:0] to);
+    return (int'(to) - int'(from) + ROB_DEPTH) % ROB_DEPTH;
+  endfunction
+
+  task automatic random_stream(input string name, input int total, input int seed, input bit kills);
     stream_op_t group_op[W];
-    logic [IDX_W-1:0] group_idx[W];
     logic group_done[W];
     int group_size;
-    logic [IDX_W-1:0] waiting[$];
-    logic [IDX_W-1:0] written[$];
+    stream_op_t op_of[int];
+    int waiting[$];
+    int written[$];
+    int branches[$];
     int allocated;
     int picked;
     int busy;
     int cycle;
-    void'($urandom(32'h0C0FFEE));
+    int seq;
+    logic [IDX_W-1:0] tail;
+    bit tail_checked;
+    redirect_t expected_redirects[$];
+    bit killed_row[ROB_DEPTH];
+    int kill_count;
+    int killed_ops;
+    int depth_count[4];
+    int kills_in_window;
+    int rewrites_in_window;
+    int traced_total;
+    void'($urandom(seed));
     traces.delete();
     redirects.delete();
     stream_traced.delete();
     stream_committed.delete();
+    stream_done_edge.delete();
+    stream_kill_unretired = 1'b0;
+    stream_kills_beside_retire = 0;
     stream_on = 1'b1;
     group_size = 0;
     allocated = 0;
     cycle = 0;
+    seq = 0;
     busy = 1;
-    while ((allocated < total) || (group_size != 0) || (waiting.size() != 0)) begin
+    tail = rob_tail;
+    tail_checked = 1'b0;
+    for (int row = 0; row < ROB_DEPTH; row++) killed_row[row] = 1'b0;
+    kill_count = 0;
+    killed_ops = 0;
+    for (int bucket = 0; bucket < 4; bucket++) depth_count[bucket] = 0;
+    kills_in_window = 0;
+    rewrites_in_window = 0;
+    while ((allocated < total) || (group_size != 0) || (waiting.size() != 0) ||
+           (branches.size() != 0)) begin
+      int branch;
       if (cycle % 97 == 0) busy = $urandom_range(0, 2);
+      if (!tail_checked || (rob_tail !== tail)) begin
+        check({name, " tail"}, 64'(rob_tail), 64'(tail));
+        tail_checked = 1'b1;
+      end
+
+      // PICK A BRANCH TO KILL
+      branch = -1;
+      if (kills && (branches.size() != 0) && ($urandom_range(0, 5) == 0)) begin
+        branch = ($urandom_range(0, 1) != 0) ? branches[0] :
+            branches[$urandom_range(0, branches.size() - 1)];
+      end
 
       // WRITE THE GROUP ALLOCATED LAST CYCLE
       rob_write_valid = '0;
       written.delete();
-      for (int slot = 0; slot < group_size; slot++) begin
-        rob_write_valid[slot] = 1'b1;
-        rob_write_idx[slot*IDX_W+:IDX_W] = group_idx[slot];
-        rob_write_entry[slot*`OOE_ROBE_W+:`OOE_ROBE_W] =
-            stream_entry(group_op[slot], group_done[slot]);
-        if (!group_done[slot]) written.push_back(group_idx[slot]);
+      if (branch < 0) begin
+        for (int slot = 0; slot < group_size; slot++) begin
+          rob_write_valid[slot] = 1'b1;
+          rob_write_idx[slot*IDX_W+:IDX_W] = group_op[slot].idx;
+          rob_write_entry[slot*`OOE_ROBE_W+:`OOE_ROBE_W] =
+              stream_entry(group_op[slot], group_done[slot]);
+          if (group_op[slot].control) branches.push_back(group_op[slot].seq);
+          else if (!group_done[slot]) written.push_back(group_op[slot].seq);
+          else stream_done_edge[group_op[slot].seq] = stream_edge + 1;
+          if (killed_row[group_op[slot].idx]) begin
+            if (ring_distance(rob_head, group_op[slot].idx) < HeadWindow) rewrites_in_window++;
+            killed_row[group_op[slot].idx] = 1'b0;
+          end
+        end
+      end
+
+      // KILL EVERY OP AFTER THE BRANCH
+      kill_valid = 1'b0;
+      if (branch >= 0) begin
+        int depth;
+        depth = 0;
+        while ((stream_committed.size() != 0) && (stream_committed[$].seq > branch)) begin
+          killed_row[stream_committed[$].idx] = 1'b1;
+          void'(stream_committed.pop_back());
+          void'(stream_traced.pop_back());
+          depth++;
+        end
+        for (int i = waiting.size() - 1; i >= 0; i--) begin
+          if (waiting[i] > branch) waiting.delete(i);
+        end
+        for (int i = branches.size() - 1; i >= 0; i--) begin
+          if (branches[i] >= branch) branches.delete(i);
+        end
+        kill_valid = 1'b1;
+        kill_rob = op_of[branch].idx;
+        kill_redirect_pc = {$urandom(), $urandom()};
+        kill_redirect_pc[1:0] = 2'b00;
+        expected_redirects.push_back('{pc: kill_redirect_pc, reason: `OOE_RDR_BRANCH});
+        if (ring_distance(rob_head, op_of[branch].idx) < HeadWindow - 1) kills_in_window++;
+        tail = IDX_W'((int'(op_of[branch].idx) + 1) % ROB_DEPTH);
+        stream_kill_edge = stream_edge + 1;
+        stream_kill_unretired = 1'b1;
+        kill_count++;
+        killed_ops += depth;
+        depth_count[(depth == 0) ? 0 : (depth < 5) ? 1 : (depth < 17) ? 2 : 3]++;
       end
 
       // COMPLETE OPS WRITTEN IN EARLIER CYCLES
       cmpl_valid = '0;
       cmpl_exc   = '0;
-      for (int port = 0; port < `OOE_NUM_CMPL; port++) begin
+      if (branch >= 0) begin
+        cmpl_valid[`OOE_CMPL_ALU0] = 1'b1;
+        cmpl_rob[`OOE_CMPL_ALU0*IDX_W+:IDX_W] = op_of[branch].idx;
+        stream_done_edge[branch] = stream_edge + 1;
+      end else if ((branches.size() != 0) && ($urandom_range(0, 5) == 0)) begin
+        picked = $urandom_range(0, branches.size() - 1);
+        cmpl_valid[`OOE_CMPL_ALU0] = 1'b1;
+        cmpl_rob[`OOE_CMPL_ALU0*IDX_W+:IDX_W] = op_of[branches[picked]].idx;
+        stream_done_edge[branches[picked]] = stream_edge + 1;
+        branches.delete(picked);
+      end
+      for (int port = cmpl_valid[`OOE_CMPL_ALU0] ? 1 : 0; port < `OOE_NUM_CMPL; port++) begin
         if ((waiting.size() != 0) && ($urandom_range(0, 3) < ((busy == 0) ? 1 : 3))) begin
           picked = $urandom_range(0, waiting.size() - 1);
           cmpl_valid[port] = 1'b1;
-          cmpl_rob[port*IDX_W+:IDX_W] = waiting[picked];
+          cmpl_rob[port*IDX_W+:IDX_W] = op_of[waiting[picked]].idx;
+          stream_done_edge[waiting[picked]] = stream_edge + 1;
           waiting.delete(picked);
         end
       end
@@ -1288,10 +1412,12 @@ module ooe_commit_tb;
 
       // ALLOCATE THE NEXT GROUP
       group_size = (busy == 2) ? $urandom_range(0, 1) : $urandom_range(0, 4);
+      if (branch >= 0) group_size = 0;
       if (group_size > total - allocated) group_size = total - allocated;
       if (group_size > int'(rob_free_count)) group_size = int'(rob_free_count);
       for (int slot = 0; slot < group_size; slot++) begin
-        group_idx[slot] = IDX_W'((int'(rob_tail) + slot) % ROB_DEPTH);
+        group_op[slot].seq = seq;
+        group_op[slot].idx = IDX_W'((int'(tail) + slot) % ROB_DEPTH);
         group_op[slot].pc = {$urandom(), $urandom()};
         group_op[slot].pc[1:0] = 2'b00;
         group_op[slot].insn = $urandom();
@@ -1300,9 +1426,13 @@ module ooe_commit_tb;
         group_op[slot].dst = 8'($urandom_range(1, 159));
         group_op[slot].stale = 8'($urandom_range(0, 159));
         group_done[slot] = ($urandom_range(0, 2) == 0);
+        group_op[slot].control = kills && !group_done[slot] && ($urandom_range(0, 3) == 0);
+        op_of[seq] = group_op[slot];
         stream_traced.push_back(group_op[slot]);
         stream_committed.push_back(group_op[slot]);
+        seq++;
       end
+      tail = IDX_W'((int'(tail) + group_size) % ROB_DEPTH);
       rob_alloc_count = 3'(group_size);
       allocated += group_size;
       step();
@@ -1311,26 +1441,45 @@ module ooe_commit_tb;
     rob_write_valid = '0;
     rob_alloc_count = '0;
     cmpl_valid = '0;
+    kill_valid = 1'b0;
     for (int wait_cycle = 0; wait_cycle < 20; wait_cycle++) begin
       if (stream_committed.size() == 0) break;
       step();
     end
     step(2);
     stream_on = 1'b0;
-    check("stream all committed", 64'(stream_committed.size()), 64'd0);
-    check("stream traced count", 64'(traces.size()), 64'(total));
-    for (int op = 0; (op < total) && (op < traces.size()); op++) begin
-      check("stream trace pc", traces[op].pc, stream_traced[op].pc);
-      check("stream trace insn", 64'(traces[op].insn), 64'(stream_traced[op].insn));
-      check("stream trace rd valid", 64'(traces[op].rd_valid),
+    traced_total = stream_traced.size();
+    check({name, " all committed"}, 64'(stream_committed.size()), 64'd0);
+    check({name, " traced count"}, 64'(traces.size()), 64'(traced_total));
+    for (int op = 0; (op < traced_total) && (op < traces.size()); op++) begin
+      check({name, " trace pc"}, traces[op].pc, stream_traced[op].pc);
+      check({name, " trace insn"}, 64'(traces[op].insn), 64'(stream_traced[op].insn));
+      check({name, " trace rd valid"}, 64'(traces[op].rd_valid),
             64'(stream_traced[op].dst_valid && (stream_traced[op].rd != 5'd0)));
       if (stream_traced[op].dst_valid && (stream_traced[op].rd != 5'd0)) begin
-        check("stream trace rd value", traces[op].rd_value, 64'h5A00 + 64'(stream_traced[op].dst));
+        check({name, " trace rd value"}, traces[op].rd_value,
+              64'h5A00 + 64'(stream_traced[op].dst));
       end
-      check("stream trace no trap", 64'(traces[op].trap), 64'd0);
+      check({name, " trace no trap"}, 64'(traces[op].trap), 64'd0);
     end
-    check("stream free count", 64'(rob_free_count), 64'(ROB_DEPTH));
-    expect_no_redirect("stream");
+    check({name, " free count"}, 64'(rob_free_count), 64'(ROB_DEPTH));
+    check({name, " redirect count"}, 64'(redirects.size()), 64'(expected_redirects.size()));
+    for (int i = 0; (i < redirects.size()) && (i < expected_redirects.size()); i++) begin
+      check({name, " redirect reason"}, 64'(redirects[i].reason),
+            64'(expected_redirects[i].reason));
+      check({name, " redirect pc"}, redirects[i].pc, expected_redirects[i].pc);
+    end
+    redirects.delete();
+    if (kills) begin
+      $display("%s: %0d ops retired, %0d killed by %0d kills (depth 0: %0d, 1-4: %0d, 5-16: %0d, 17+: %0d)",
+               name, traced_total, killed_ops, kill_count, depth_count[0], depth_count[1],
+               depth_count[2], depth_count[3]);
+      $display("%s: %0d kills left the tail in the head window, %0d retired beside a kill, %0d killed rows rewritten in the head window",
+               name, kills_in_window, stream_kills_beside_retire, rewrites_in_window);
+      check({name, " kills reach the head window"}, 64'(kills_in_window > 0), 64'd1);
+      check({name, " kills beside retirement"}, 64'(stream_kills_beside_retire > 0), 64'd1);
+      check({name, " killed rows rewritten in the head window"}, 64'(rewrites_in_window > 0), 64'd1);
+    end
     traces.delete();
   endtask
 
