@@ -74,6 +74,17 @@ input drive            BUFx2       every data input
 output load            2 fF        every output
 =====================  ==========  ===========================================
 
+Every port delay is taken from the clock pin of one of the unit's
+edge-triggered flops (``-reference_pin``), and from the clock port in a unit
+without flops. The engine's clock tree is balanced, so a neighbouring unit's
+flops see the edge when this unit's own flops do. Before clock tree synthesis
+the pin is ideal and the budgets are those of the clock port. Taken from the
+port, the minimum input delay would fail hold by the tree's insertion delay on
+every flop that a port feeds directly, and a payload RAM of 3,168 such flops
+(``iq_mem_payload``) stopped in the clock-tree step at the resizer's buffer
+limit. The sign-off step reads ``syn/ooe_constraints.sdc`` again on the final
+database, so every unit is signed off against the file as it stands.
+
 There is one timing exception. Before placement the synchronous reset
 ``rst_n`` is a single unbuffered net to every flop, so its delay is
 meaningless. The timing run after synthesis sets ``OOE_PRE_PLACEMENT=1``, which

@@ -17,10 +17,22 @@ set output_min 0
 set data_inputs [all_inputs -no_clocks]
 set data_outputs [all_outputs]
 
-set_input_delay  -max $input_max  -clock clk $data_inputs
-set_input_delay  -min $input_min  -clock clk $data_inputs
-set_output_delay -max $output_max -clock clk $data_outputs
-set_output_delay -min $output_min -clock clk $data_outputs
+# Every unit hangs on the engine's one balanced clock tree, so a neighbouring
+# unit's flops see the edge when this unit's own flops do. Port delays are
+# therefore taken from the clock pin of one of the unit's flops. Before clock
+# tree synthesis that pin is ideal and the budgets are those of the clock
+# port. Without the reference, every flop fed straight from a port fails hold
+# by the tree's insertion delay after CTS. A unit without flops keeps the port.
+set reference_pins [all_registers -edge_triggered -clock_pins]
+set reference {}
+if {[llength $reference_pins]} {
+  set reference [list -reference_pin [lindex $reference_pins 0]]
+}
+
+set_input_delay  -max $input_max  -clock clk {*}$reference $data_inputs
+set_input_delay  -min $input_min  -clock clk {*}$reference $data_inputs
+set_output_delay -max $output_max -clock clk {*}$reference $data_outputs
+set_output_delay -min $output_min -clock clk {*}$reference $data_outputs
 
 # DRIVE AND LOAD
 set_driving_cell -lib_cell BUFx2_ASAP7_75t_R -pin Y $data_inputs

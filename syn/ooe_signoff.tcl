@@ -2,6 +2,11 @@
 # Runs inside the layout flow's environment on the unit's final database.
 source $::env(SCRIPTS_DIR)/load.tcl
 load_design 6_final.odb 6_final.sdc
+
+# The unit is signed off against the project's constraint file as it stands,
+# with the clock propagated through the routed tree.
+read_sdc $::env(SDC_FILE)
+set_propagated_clock [all_clocks]
 set report [open $::env(OOE_SIGNOFF_REPORT) w]
 set failures 0
 
