@@ -20,7 +20,8 @@ MODEL_FAULTS := \
   pipeline-a:pipeline:FIX_A \
   pipeline-b:pipeline:FIX_B \
   pipeline-c:pipeline:FIX_C \
-  pipeline-W:pipeline:FIX_W \
+  pipeline-W:pipeline:FIX_W,FIX_S2 \
+  pipeline-S2:pipeline:FIX_S2 \
   messages-R1:messages:FIX_R1 \
   messages-R2:messages:FIX_R2 \
   messages-R5:messages:FIX_R5,FIX_C \

@@ -24,6 +24,7 @@ const
   FIX_A: true;            -- store forwards only with an empty vector
   FIX_B: true;            -- replay data of a predicted load waits for its vector
   FIX_W: true;            -- predicted load woken by counter passes only on a hit at its prediction
+  FIX_S2: true;           -- predicted load with a pending vector starts no counter and holds its DC1 data
   FIX_C: true;            -- branch unit entry keeps resolved and verified bits
 
 type
@@ -55,9 +56,11 @@ type
     issued: boolean;      -- VIQ issued bit
     no_request: boolean;  -- queue no-request bit
     memo: boolean;
-    exec: 0..3;           -- in-flight stage
+    exec: 0..3;           -- in-flight stage, 3 is the write of a counter wakeup
+    woke: boolean;        -- this execution started the latency counter
+    early: boolean;       -- read a counter-woken load whose write is still in flight
     exec_vec: vec_t;
-    exec_bad: boolean;    -- the execution read a poisoned operand
+    exec_bad: boolean;    -- the execution read a poisoned operand or a killed write
     hit: boolean;         -- check outcome, taken in the load's first stage
     pred_ok: boolean;     -- predicted address equals the true one
     pa: predicted_access_t;
@@ -154,6 +157,33 @@ begin
   return v;
 end;
 
+function empty_less(v: vec_t; c: vec_t): boolean;
+begin
+  for t: tag_t do
+    if v[t] & !c[t] then return false; end;
+  end;
+  return true;
+end;
+
+function reads_in_flight(i: op_t): boolean;
+var s: src_t;
+begin
+  s := program[i].src1;
+  if s < NUM_OPS then
+    if ops[s].woke & ops[s].exec != 0 then return true; end;
+  end;
+  s := program[i].src2;
+  if program[i].kind = STORE & s < NUM_OPS then
+    if ops[s].woke & ops[s].exec != 0 then return true; end;
+  end;
+  return false;
+end;
+
+function reads(j: op_t; i: op_t): boolean;
+begin
+  return program[j].src1 = i | (program[j].kind = STORE & program[j].src2 = i);
+end;
+
 function merge(a: vec_t; b: vec_t): vec_t;
 var v: vec_t;
 begin
@@ -248,7 +278,7 @@ end;
 -- ONE CLOCK CYCLE
 
 procedure cycle(c_check: boolean; c_pa: boolean; c_fill: boolean; c_dispatch: boolean;
-                c_hold: boolean);
+                c_hold: boolean; c_same: boolean);
 var
   mis: vec_t;
   ver: vec_t;
@@ -269,6 +299,7 @@ var
   ok: boolean;
   match: boolean;
   retired: boolean;
+  landing: array [op_t] of boolean;
 begin
   for t2: tag_t do
     mis[t2] := false;
@@ -303,6 +334,7 @@ begin
     ops[b].mispredicted := false;
     next_rename := b + 1;
     kill_pending := false;
+    undefine kill_branch;
   end;
 
   -- LATENCY COUNTERS
@@ -322,6 +354,9 @@ begin
   end;
 
   -- EXECUTION AND LSU
+  for i: op_t do
+    landing[i] := is_load(program[i].kind) & ops[i].exec = 3;
+  end;
   for i: op_t do
     alias o: ops[i] do
     switch program[i].kind
@@ -358,6 +393,13 @@ begin
           -- match a wrong prediction.
           match := (o.exec_bad ? (c_check & !o.pred_ok) : o.pred_ok);
           o.hit := match;
+          -- kept data of a reissued load with no counter
+          if !o.woke & !regs[i].avail then regs[i].count := 1; end;
+        elsif FIX_S2 & o.own != 0 & program[i].kind = LOAD_PRED & !empty(o.exec_vec) then
+          -- Its data is not used while a base tag is pending, and the check is
+          -- on the address alone. The data waits for the vector as a replay.
+          o.hit := (o.exec_bad ? (c_pa & !o.pred_ok) : o.pred_ok);
+          o.ra := RA_HELD;
         else
           o.hit := c_check;
           -- A predicted load without delivered data woke its consumers by
@@ -396,6 +438,9 @@ begin
       elsif o.exec = 2 then
         o.exec := 0;
         t := o.own;
+        -- A load that woke its consumers writes its register one cycle after
+        -- the report, so a misspeculate can still kill the write after they read it.
+        if o.woke & o.hit then o.exec := 3; end;
         if t != 0 then
           if o.hit then
             if o.ra != RA_HELD then o.ra := RA_DONE; end;
@@ -421,7 +466,8 @@ begin
       elsif o.pa = PA_FLY2 then
         if c_pa then
           o.pa := PA_DONE;
-          regs[i].value := (o.pred_ok ? V_GOOD : V_BAD);
+          -- A wrong address can hold the right value.
+          regs[i].value := ((o.pred_ok | c_same) ? V_GOOD : V_BAD);
           regs[i].avail := true;
         else
           o.pa := PA_MISS;
@@ -468,6 +514,23 @@ begin
   for i: op_t do
     alias o: ops[i] do
     if o.exec != 0 & meets(o.exec_vec, mis) & FIX_R2 then
+      -- A killed write leaves the register as it was, so an op that the
+      -- counter woke has read a wrong value.
+      if o.woke then
+        for j: op_t do
+          if ops[j].early & reads(j, i) then
+            ops[j].early := false;
+            ops[j].exec_bad := true;
+            if is_load(program[j].kind) then ops[j].ra_bad := true; end;
+            if has_dest(program[j].kind) & regs[j].value != V_NONE then
+              regs[j].value := V_BAD;
+            end;
+            if program[j].kind = STORE & ops[j].sq_valid then
+              ops[j].sq_bad := true;
+            end;
+          end;
+        end;
+      end;
       o.exec := 0;
       regs[i].count := 0;
       if is_load(program[i].kind) then cancel_load(i); end;
@@ -476,6 +539,7 @@ begin
       o.issued := false;
       o.no_request := false;
       o.memo := false;
+      o.early := false;
       o.resolved := false;
       o.wait := 0;
       if has_dest(program[i].kind) then
@@ -488,6 +552,14 @@ begin
       end;
     end;
     end;
+  end;
+
+  -- LOAD WRITE
+  for i: op_t do
+    if landing[i] & ops[i].exec = 3 then ops[i].exec := 0; end;
+  end;
+  for j: op_t do
+    if ops[j].early & !reads_in_flight(j) then ops[j].early := false; end;
   end;
 
   -- REMOVE
@@ -575,6 +647,7 @@ begin
         o.exec_vec := o.vec;
         o.exec_bad := src_bad(program[i].src1)
                       | (program[i].kind = STORE & src_bad(program[i].src2));
+        o.early := reads_in_flight(i);
         o.wait := 0;
         o.resolved := false;
         o.memo := false;
@@ -589,9 +662,12 @@ begin
             o.pa := PA_NONE;
           end;
           -- speculative wakeup of a tag-owning load, except a predicted load
-          -- whose delivered data is still available
-          if o.own != 0 & !(o.predicted & regs[i].avail) then
+          -- whose delivered data is still available or whose vector, less
+          -- this cycle's clears, still holds a tag
+          if o.own != 0 & !(o.predicted & regs[i].avail)
+             & (!FIX_S2 | !o.predicted | empty_less(o.vec, clr)) then
             regs[i].count := 1;
+            o.woke := true;
           end;
         else
         end;
@@ -747,6 +823,7 @@ begin
     if o.exec = 0 then
       for t2: tag_t do o.exec_vec[t2] := false; end;
       o.hit := false;
+      o.woke := false;
       if o.stage != S_QUEUE then o.exec_bad := false; end;
     end;
     if o.stage = S_REMOVED then
@@ -825,7 +902,7 @@ ruleset p: 0..4 do
       undefine tag_owner[t];
     end;
     kill_pending := false;
-    kill_branch := 0;
+    undefine kill_branch;
     late_avail := false;
     late_count := 0;
     next_rename := 0;
@@ -836,12 +913,12 @@ ruleset p: 0..4 do
 end;
 
 ruleset c_check: boolean; c_pa: boolean; c_fill: boolean; c_dispatch: boolean;
-        c_hold: boolean do
+        c_hold: boolean; c_same: boolean do
   rule "cycle"
     retire_ptr < NUM_OPS
   ==>
   begin
-    cycle(c_check, c_pa, c_fill, c_dispatch, c_hold);
+    cycle(c_check, c_pa, c_fill, c_dispatch, c_hold, c_same);
   end;
 end;
 
