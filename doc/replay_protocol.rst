@@ -24,7 +24,7 @@ Recovery:
 Rules added by the review cases and the models:
 
 - A store forwards only while its own vector is empty. An overlapping load meanwhile waits as a blocked forward, and a tag-owning load reports fail. Invalidating a store clears its SQ address and data valid bits.
-- A predicted load whose access has not delivered by its select runs as a hit-speculated load from then on, if its vector is empty at the select. Its counter wakes its consumers, and its report passes only when its own read hits or forwards and its computed address equals the prediction. Its consumers do not carry its base tags, so a load whose vector still holds a tag at its select starts no counter, its report passes on the address alone with the memorization bit set, and its data is used only once the vector is empty. A base tag that failed after a counter wakeup would kill the load's write with no consumer reissued. The pipeline model still lets such a load start its counter and gives data only a poisoned bit, so it does not show this case.
+- A predicted load whose access has not delivered by its select runs as a hit-speculated load from then on, if its vector is empty at the select. Its counter wakes its consumers, and its report passes only when its own read hits or forwards and its computed address equals the prediction. Its consumers do not carry its base tags, so a load whose vector still holds a tag at its select starts no counter, its report passes on the address alone with the memorization bit set, and its data is used only once the vector is empty. A base tag that failed after a counter wakeup would kill the load's write with no consumer reissued.
 - A predicted load that fails its check completes by a replay, and the replay's data wakes its consumers only once the load's own vector is empty. The test is made when the data returns, not at select.
 - A branch row is removed by the normal rule. The branch unit's per-checkpoint entry holds a resolved bit and a verified bit, set when the row is removed. The redirect fires, or the checkpoint is freed, when both are set. Invalidation of the branch clears the resolved bit.
 - An LSU report or branch resolution already produced but not yet acted on carries its execution's vector, and a misspeculate drops it with the execution.
@@ -42,16 +42,19 @@ These points are not fixed by the architecture, and the models take them as foll
 - A predicted load that is invalidated keeps completed predicted-access data, because that data does not depend on the base. Its column is still made unavailable, its reselect starts the counter, and its check is again on the address alone.
 - A predicted access that announces in the cycle of its load's select counts as delivered. The announcement makes the column available in the next cycle, the select starts no counter, and the verifying issue sees the delivered bit and checks the address alone.
 - A poisoned base can match only a wrong prediction, and a branch that read a poisoned operand may resolve either way.
+- A predicted access to a wrong address can return the right value, so a load can fail its check while its consumers hold right data.
 - A blocked forward on a store that has not yet executed waits, as if the store-set predictor had held the load. Ordering violations are not modeled.
 
 Models
 ------
 
-Both models are in ``model/``. Each review fix, and the check rule of a predicted load woken by its counter (``FIX_W``), is a constant switch at the top of the model. The committed models have every switch set, and ``make model-faults`` builds a copy with one switch cleared and requires an error trace.
+Both models are in ``model/``. Each review fix, and the check rule of a predicted load woken by its counter (``FIX_W``), is a constant switch at the top of the model. The committed models have every switch set, and ``make model-faults`` builds a copy with one switch cleared, or two where one fix covers the other, and requires an error trace.
 
 The message model (``ooe_replay_messages.m``) has four rows: a hit-speculated load (tag 1), a predicted load on it (tag 2), a branch on the predicted load and a younger ALU op. Executions, LSU reports, data announcements, the predicted access, the branch resolution, the kill and tag frees are messages that can be delivered in any order. A message that its receiver does not expect in its state is an error, as is a tag freed while any vector still holds it. Liveness requires every row to leave the queue.
 
-The pipeline model (``ooe_replay_pipeline.m``) steps the engine one cycle per rule, in the order kill, counters, execution and LSU, decision, misspeculate, remove, branch unit, select, dispatch, rename, clear mask and retire. A predicted access that completes in a cycle is therefore seen by the select of the same cycle, which is the RTL's same-cycle rule. A tag-owning load keeps the address outcome of its first stage until its report, so that a load that fails and replays carries a poisoned base into its replay data. It holds queue rows with no-request bits, VIQ rows with vectors, issued and memorization bits, the CGT and one checkpoint copy, the tag pool, scoreboard columns with latency counters and values, in-flight stages with their vectors, LQ predicted and real access state, SQ valid bits and the branch unit entry. Data carries a poisoned bit. It runs five four-op programs, and each cycle chooses the check outcome, the predicted-access hit, the arrival of a fill, the prediction or branch outcome at rename, and whether the front end withholds an op.
+The pipeline model (``ooe_replay_pipeline.m``) steps the engine one cycle per rule, in the order kill, counters, execution and LSU, decision, misspeculate, load write, remove, branch unit, select, dispatch, rename, clear mask and retire. A predicted access that completes in a cycle is therefore seen by the select of the same cycle, which is the RTL's same-cycle rule. A tag-owning load keeps the address outcome of its first stage until its report, so that a load that fails and replays carries a poisoned base into its replay data. It holds queue rows with no-request bits, VIQ rows with vectors, issued and memorization bits, the CGT and one checkpoint copy, the tag pool, scoreboard columns with latency counters and values, in-flight stages with their vectors, LQ predicted and real access state, SQ valid bits and the branch unit entry.
+
+A register holds no value, the right value or a wrong one. An op that reads a wrong operand produces a wrong value, and retirement checks every register and store value. A load that started its counter writes its register one cycle after its report. An op woken by the counter takes the load's data when it is selected, and it is marked as having read a wrong value if a misspeculate kills the write before it lands, because the register then keeps its old contents. The model runs five four-op programs, and each cycle chooses the check outcome, the predicted-access hit, whether a wrong predicted address holds the right value, the arrival of a fill, the prediction or branch outcome at rename, and whether the front end withholds an op.
 
 .. list-table:: Pipeline model programs
    :header-rows: 1
@@ -67,7 +70,7 @@ The pipeline model (``ooe_replay_pipeline.m``) steps the engine one cycle per ru
      - case (a)
    * - 2
      - predicted load on a late register, predicted load on it, two ALU ops
-     - case (b)
+     - case (b), S2
    * - 3
      - hit-speculated load, branch on it, hit-speculated load on the first, ALU
      - R3, R5, case (c)
@@ -77,7 +80,7 @@ The pipeline model (``ooe_replay_pipeline.m``) steps the engine one cycle per ru
 
 The pipeline model checks:
 
-- no op is removed having read a poisoned operand, and no op or store retires a wrong value;
+- no op is removed having read a poisoned operand or a killed write, and no op or store retires a wrong value;
 - a row is never selected while its earlier execution is in flight, so an issued op is removed once or reissued, never both;
 - every owned tag has one live owner, no holder keeps a free tag, and no op waits on its own tag;
 - each queue stays within its cap, and an issued row with an empty vector and no own tag is removed within two cycles;
@@ -87,7 +90,7 @@ The pipeline model checks:
 Sizes and results
 -----------------
 
-Measured with ``make model`` on this machine, two verifier threads.
+Measured with ``make model`` on 6826260, two verifier threads.
 
 .. list-table::
    :header-rows: 1
@@ -104,11 +107,13 @@ Measured with ``make model`` on this machine, two verifier threads.
      - under 1 s
    * - pipeline
      - 4 ops, 4 rows per queue, 2 tags, 1 checkpoint, IQ 1 port, MQ 2 ports, reserve 2
-     - 6,719
-     - 214,432
-     - 9 s
+     - 8,203
+     - 524,032
+     - 22 s
 
-Neither model needed cutting down. Compile time is about 10 s per model.
+Neither model needed cutting down. Generating and compiling the C takes about 4 s per model, and ``make model`` took 31 s.
+
+``make model-faults`` on 6826260 took 123 s, and all 15 fault copies ended in an error trace. The S2 copy stops after 7,616 states (8 s) and the W copy after 6,802 states (7 s), each in program 2.
 
 What the models leave out:
 
@@ -116,13 +121,15 @@ What the models leave out:
 - Only one checkpoint and one branch, and only the programs above. Multi-op dispatch groups, and so in-group forwarding, are not modeled.
 - Commit-time flushes, exceptions, interrupts, ordering violations, MSHR limits and the divider are left out.
 - The count lag of the cap gate is zero, and the 16-cycle dispatch bound is not checked because four ops never fill a queue.
-- Pipeline depths are shortened (ALU 1, load report 2 cycles after select, branch resolution 3), keeping the order of wakeup, check and resolution.
+- Pipeline depths are shortened (ALU 1, load report 2 cycles after select, register write of a counter wakeup 3, branch resolution 3). A consumer woken by a counter is selected in the cycle after its load, before the load's report, where the RTL selects it after the report. The model therefore also lets consumers read a load that fails.
+- A predicted load's first stage sees its vector without that cycle's clears. A load whose last base tag clears in its DC1 cycle holds its data for one more cycle in the model, where the RTL uses it in DC1.
+- Only a predicted access can return the right value from a wrong address. A poisoned base always gives a wrong value.
 - The message model has no stores, no CGT and no cap, which the pipeline model covers. It has no timing either, and wakes every tag owner at select, so the counter rules of predicted loads are checked in the pipeline model only.
 
 Counterexamples
 ---------------
 
-Each row is a trace found by the models, with the fix removed or before a rule was added. Five rows are directed tests of that name in the VIQ testbench (``viq_kill_report``, ``viq_reissue_without_tag``, ``viq_clear_same_cycle``, ``viq_branch_early_remove`` and ``viq_branch_remove_latency``), and ``spec_pred_wakeup`` is a top-level program. The other seven have no test of their name. Where their case is checked, the Design review note names the top-level program or cover point that does it.
+Each row is a trace found by the models, with the fix removed or before a rule was added. Five rows are directed tests of that name in the VIQ testbench (``viq_kill_report``, ``viq_reissue_without_tag``, ``viq_clear_same_cycle``, ``viq_branch_early_remove`` and ``viq_branch_remove_latency``), and ``spec_pred_wakeup`` is a top-level program. The other eight have no test of their name. Where their case is checked, the Design review note names the top-level program or cover point that does it.
 
 .. list-table::
    :header-rows: 1
@@ -184,6 +191,10 @@ Each row is a trace found by the models, with the fix removed or before a rule w
      - Predicted load P on predicted load A. A's access delivers wrong data, P's access is cancelled by its select, and P's read on the poisoned base hits at P's wrong prediction. In the RTL, P's vector holds A's tag at its select, so P starts no counter and its data waits for the vector.
      - P's tag waits on the memorization bit. A's failure reissues P, P's next check fails on its address, and C reissues and retires the correct value.
      - pipeline W
+   * - spec_pred_killed_write
+     - Predicted load A on a late base delivers the right value from a wrong predicted address. Predicted load P on A is selected with A's tag in its vector and its access cancelled, and its check passes. A's check fails while P's write is in flight.
+     - P starts no counter and its DC1 data waits for the vector, so its consumer C is not woken. A's failure reissues P, and C issues on P's later data and retires the correct value.
+     - pipeline S2
 
 Review cases
 ------------
@@ -224,9 +235,12 @@ Review cases
      - Switch ``FIX_C`` in the pipeline model. The branch row outlives the two-cycle removal bound. The message model has no timing, so it finds no fault here.
    * - W
      - A predicted load woken by its counter passes only on a hit at its predicted address
-     - Switch ``FIX_W`` in the pipeline model. With the check on the hit alone, the consumer is removed on poisoned data.
+     - Switches ``FIX_W`` and ``FIX_S2`` in the pipeline model. With the check on the hit alone, the consumer is removed on poisoned data. With ``FIX_S2`` set, no predicted load woken by its counter has a pending base, so clearing ``FIX_W`` alone finds nothing.
+   * - S2
+     - A predicted load starts its counter only when its vector, less that cycle's clears, is empty, and uses its DC1 data only with an empty vector
+     - Switch ``FIX_S2`` in the pipeline model. A consumer of a predicted load reads a write that the misspeculate of the load's base kills, and it is removed when the load's tag verifies.
 
 Running
 -------
 
-``make model`` builds and runs both models into ``build/model/`` and fails if rumur is missing, a model reports an error, or a run does not finish in 300 s. ``make model-messages`` and ``make model-pipeline`` run one model each, and ``make model-faults`` runs the 14 fault copies. These targets run outside CI.
+``make model`` builds and runs both models into ``build/model/`` and fails if rumur is missing, a model reports an error, or a run does not finish in 300 s. ``make model-messages`` and ``make model-pipeline`` run one model each, and ``make model-faults`` runs the 15 fault copies. These targets run outside CI.
