@@ -104,7 +104,7 @@ Measured with ``make model`` on 6826260, two verifier threads.
      - 4 rows, 2 tags, 1 branch entry
      - 6,866
      - 35,185
-     - under 1 s
+     - 1 s or less
    * - pipeline
      - 4 ops, 4 rows per queue, 2 tags, 1 checkpoint, IQ 1 port, MQ 2 ports, reserve 2
      - 8,203
