@@ -34,7 +34,12 @@ endif
 # places those units ahead of their parents, so make synth builds them first.
 syn_box_unit = $(shell awk '!/^\#/ && $$2 == "$(2)" { if (!first) first = $$1; if (index($$1, "$(1)_") == 1 && !own) own = $$1 } END { print (own ? own : first) }' syn/units.txt)
 syn_box_netlist = $(SYN_BUILD)/$(1)/results/asap7/$(1)/base/1_2_yosys.v
-syn_box_netlists = $(foreach box,$(call syn_blackboxes,$(1)),$(call syn_box_netlist,$(call syn_box_unit,$(1),$(box))))
+syn_box_netlists = $(foreach box,$(call syn_blackboxes,$(1)),$(call syn_box_tree,$(call syn_box_unit,$(1),$(box))))
+
+# A black box's own unit can have black boxes in turn (lap_train under the
+# LAP under the front end), so their netlists are read as well.
+syn_unit_boxes = $(shell awk '$$1 == "$(1)" && $$5 != "-" { gsub(",", " ", $$5); print $$5 }' syn/units.txt)
+syn_box_tree = $(call syn_box_netlist,$(1)) $(foreach box,$(call syn_unit_boxes,$(1)),$(call syn_box_tree,$(call syn_box_unit,$(1),$(box))))
 
 # The flow's database step links the netlist against LEF masters, and a black
 # box has none until it is a macro of its own, so such a unit stops at the netlist.
@@ -187,6 +192,9 @@ PNR_UTILIZATION_lq_order_check := 8
 PNR_UTILIZATION_iq_int0 := 19
 PNR_UTILIZATION_iq_int1 := 16
 PNR_UTILIZATION_iq_mem := 18
+PNR_UTILIZATION_int_cluster := 18
+PNR_UTILIZATION_commit := 7
+PNR_UTILIZATION_front := 28
 pnr_utilization = $(or $(PNR_UTILIZATION),$(PNR_UTILIZATION_$(1)))
 PNR_CONFIG_UTILIZATION := $(shell sed -n 's/^export CORE_UTILIZATION *?= *//p' syn/ooe_config.mk)
 

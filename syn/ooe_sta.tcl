@@ -36,6 +36,21 @@ foreach netlist $box_netlists {
   if {![file exists $netlist]} {
     error "black-box netlist $netlist is missing, so its unit must be synthesized first"
   }
+
+  # A black box with black boxes of its own is read from a copy without their parameter lists.
+  set channel [open $netlist r]
+  set text [read $channel]
+  close $channel
+  set inner [lsort -unique [regexp -all -inline {ooe_[A-Za-z0-9_]+(?= #\()} $text]]
+  if {[llength $inner]} {
+    foreach box $inner {
+      regsub -all "$box #\\(.*?\\)\\s+(\\S+)\\s+\\(" $text "$box \\1 (" text
+    }
+    set netlist $::env(RESULTS_DIR)/[file tail [file dirname [file dirname $netlist]]]_boxes.v
+    set channel [open $netlist w]
+    puts -nonewline $channel $text
+    close $channel
+  }
   read_verilog $netlist
 }
 link_design $::env(DESIGN_NAME)
