@@ -8,7 +8,15 @@ SYN_UNITS := $(shell awk '!/^\#/ && NF { print $$1 }' syn/units.txt)
 # The load-store unit is synthesized as a whole for its figure only, because
 # its queues are placed as units of their own.
 SYN_ONLY_UNITS := lsu
-PNR_UNITS := $(filter-out $(SYN_ONLY_UNITS),$(SYN_UNITS))
+
+# REDUCED-SIZE UNITS
+# A block that no module boundary brings under the specification's 40,000
+# cells is placed at a reduced size, in rows of its own. Its full-size rows are
+# synthesized for the engine timing and not placed, and the reduced rows are
+# placed and not linked into the engine.
+SYN_FULL_SIZE_UNITS := lq_order_check load_queue
+SYN_REDUCED_UNITS := lq_order_check_16 load_queue_16
+PNR_UNITS := $(filter-out $(SYN_ONLY_UNITS) $(SYN_FULL_SIZE_UNITS),$(SYN_UNITS))
 
 # Units run one after another, whatever -j is given, to bound memory.
 .NOTPARALLEL: synth pnr
@@ -30,9 +38,12 @@ endif
 # BLACK-BOX NETLISTS
 # The timing run reads each black box from the netlist of a unit whose top it
 # is: the one named after the parent (iq_int1_matrix for iq_int1), because
-# parameters differ between parents, or else the first one. The unit list
+# parameters differ between parents, else one with the parent's parameters
+# (lq_order_check_16 for load_queue_16), or else the first one. The unit list
 # places those units ahead of their parents, so make synth builds them first.
-syn_box_unit = $(shell awk '!/^\#/ && $$2 == "$(2)" { if (!first) first = $$1; if (index($$1, "$(1)_") == 1 && !own) own = $$1 } END { print (own ? own : first) }' syn/units.txt)
+syn_box_unit = $(shell awk 'NR == FNR { if ($$1 == "$(1)") params = $$4; next } !/^\#/ && $$2 == "$(2)" { if (!first) first = $$1; \
+  if (index($$1, "$(1)_") == 1 && !own) own = $$1; if ($$4 == params && $$4 != "-" && !same) same = $$1 } \
+  END { print (own ? own : (same ? same : first)) }' syn/units.txt syn/units.txt)
 syn_box_netlist = $(SYN_BUILD)/$(1)/results/asap7/$(1)/base/1_2_yosys.v
 syn_box_netlists = $(foreach box,$(call syn_blackboxes,$(1)),$(call syn_box_tree,$(call syn_box_unit,$(1),$(box))))
 
@@ -99,7 +110,7 @@ SYN_CORE := $(SYN_BUILD)/core
 SYN_CORE_NETLIST := $(SYN_CORE)/results/asap7/core/base/1_2_yosys.v
 SYN_CORE_LINKED := $(SYN_CORE)/ooe_core_linked.v
 SYN_CORE_MAP := $(SYN_CORE)/unit_map.txt
-SYN_CORE_BOXES := $(shell awk -v skip=" $(SYN_ONLY_UNITS) " '!/^\#/ && NF && index(skip, " " $$1 " ") == 0 { \
+SYN_CORE_BOXES := $(shell awk -v skip=" $(SYN_ONLY_UNITS) $(SYN_REDUCED_UNITS) " '!/^\#/ && NF && index(skip, " " $$1 " ") == 0 { \
   top[$$2] = 1; if ($$5 != "-") { n = split($$5, boxes, ","); for (i = 1; i <= n; i++) child[boxes[i]] = 1 } } \
   END { for (module in top) if (!(module in child)) print module }' syn/units.txt | sort)
 
@@ -131,7 +142,7 @@ synth-core:
 	  SYNTH_CANONICALIZE_TCL=$(CURDIR)/syn/ooe_core_boxes.tcl OOE_BOXES="$(SYN_CORE_BOXES)" $(SYN_CORE_NETLIST:$(SYN_CORE)/%=%) \
 	  > $(SYN_BUILD)/core.synth.log 2>&1 || { tail -n 30 $(SYN_BUILD)/core.synth.log; echo "synth-core: FAIL, no top netlist"; exit 1; }
 	python3 syn/ooe_link_units.py --units syn/units.txt --build $(SYN_BUILD) --top $(SYN_CORE_NETLIST) \
-	  --skip $(SYN_ONLY_UNITS) --out $(SYN_CORE_LINKED) --map $(SYN_CORE_MAP) \
+	  --skip $(SYN_ONLY_UNITS) $(SYN_REDUCED_UNITS) --out $(SYN_CORE_LINKED) --map $(SYN_CORE_MAP) \
 	  $(if $(filter 1,$(SYN_CORE_PARTIAL)),--allow-missing) \
 	  || { echo "synth-core: FAIL, units not linked"; exit 1; }
 	OOE_LIBS="$(SYN_CELL_LIBS) $(SYN_MACRO_LIBS)" OOE_SDC=$(CURDIR)/syn/ooe_constraints.sdc OOE_PRE_PLACEMENT=1 \
