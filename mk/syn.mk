@@ -200,6 +200,7 @@ PNR_UTILIZATION_sq_forward := 8
 PNR_UTILIZATION_sq_drain_merge := 19
 PNR_UTILIZATION_sq_window := 18
 PNR_UTILIZATION_lq_order_check := 8
+PNR_UTILIZATION_lq_order_check_16 := 25
 PNR_UTILIZATION_iq_int0 := 19
 PNR_UTILIZATION_iq_int1 := 16
 PNR_UTILIZATION_iq_mem := 18
