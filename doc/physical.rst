@@ -55,9 +55,9 @@ leaves out, because each is a unit of its own, and the flow gets them as
   of its own unit, so paths through the boundary are timed, and counts only
   the parent's own cells. The unit list places each child ahead of its
   parent.
-* A reduced-size run gives ``SYN_PARAMS``, and ``SYN_BOXES`` on the command
-  line replaces the black-box list (for example ``make synth-load_queue
-  SYN_PARAMS="DEPTH=16 IDX_W=4" SYN_BOXES=``).
+* A reduced-size run outside the unit list gives ``SYN_PARAMS``, and
+  ``SYN_BOXES`` on the command line replaces the black-box list (for example
+  ``make synth-commit SYN_PARAMS=ROB_DEPTH=192 SYN_BOXES=``).
 
 Constraints
 -----------
@@ -85,7 +85,7 @@ Units
 
 ``syn/units.txt`` lists the place-and-route units with their top module,
 file lists, parameters and black boxes. Every unit also reads
-``rtl/common/common.f``. Six blocks are cut into units along module
+``rtl/common/common.f``. Eight blocks are cut into units along module
 boundaries, and the parent keeps what is left:
 
 ================  ===================================================================
@@ -93,13 +93,23 @@ parent            units of its own
 ================  ===================================================================
 issue queue       dependence and age matrices with select (``ooe_issue_matrix``), row
                   payload (``ooe_ram_multiport``), for each of IQ0, IQ1 and MQ
-integer cluster   multiplier (``int_mul``)
+integer cluster   multiplier (``int_mul``), branch unit with its prediction table
+                  (``int_branch``)
 load queue        ordering check (``lq_order_check``)
 store queue       forwarding search (``sq_forward``), drain merge (``sq_drain_merge``),
                   trace window (``sq_window``)
 data cache        MSHR file (``dcache_mshr``)
-front end         collapsed graph table, LAP, governor and store-set predictor
+commit unit       reorder buffer with its RAM banks (``rob``)
+LAP               training pipeline with the context table (``lap_train``)
+front end         rename with its RAT checkpoints (``rename``), collapsed graph table,
+                  LAP, governor and store-set predictor
 ================  ===================================================================
+
+The timing run of a parent takes each black box from the unit named after
+the parent, else from the unit with the parent's parameters, else from the
+first unit with that top. A child can have children of its own
+(``lap_train`` under the LAP under the front end), and the run then reads
+the netlists of the whole tree below it.
 
 The register file is sixteen instances of one four-bit slice. The VIQ is
 given at both of its depths, 24 rows for IQ0 and IQ1 (``viq_int``) and 20
@@ -107,24 +117,49 @@ rows for MQ (``viq_mem``), because the engine timing needs a netlist of
 each. The load-store unit (``lsu``) contains both queues and is synthesized
 as a whole only for a figure, and ``make pnr`` leaves it out.
 
+Two blocks stay over the specification's 40,000 cells after every cut
+along a module boundary:
+
+* The load queue's own logic is mostly its 48 entries and their checks, and
+  its only children are the ordering check and two small oldest-entry picks.
+  It is placed at 16 entries (``load_queue_16`` and its ordering check
+  ``lq_order_check_16``, both at ``DEPTH=16`` and ``IDX_W=4``). The
+  full-size rows are synthesized, and ``make synth-core`` links them. ``make
+  pnr`` skips them (``SYN_FULL_SIZE_UNITS`` in ``mk/syn.mk``) and places the
+  reduced rows, which the engine timing does not link
+  (``SYN_REDUCED_UNITS``).
+* The LAP's own logic is 42,566 cells without its training pipeline. No
+  other module boundary lies inside it, and its sizes are fixed by
+  ``rtl/include/ooe_lap_defs.vh`` rather than by parameters, so it has no
+  reduced size either. It must be cut further before it is placed.
+
 The pin placer puts about ten pins on each micron of die edge. Several units
 have more port bits than a die at 45% utilization can hold, and the pin placer
 stops them (error PPL-0024). ``mk/syn.mk`` gives each such unit a core
 utilization of its own (``PNR_UTILIZATION_<unit>``), chosen so that the die
 edge holds about a fifth more places than the unit has pins. The port bits
-below are counted on the flow's first Yosys checkpoint.
+below are counted on the flow's first Yosys checkpoint of the runs in
+section Results after synthesis. A parent's own logic has a port for every
+connection of its black boxes, so its bits are counted after
+``syn/ooe_own_logic.tcl`` has run on a copy of that checkpoint, and a parent
+can be pin-limited where the whole block is not.
 
-======================  =========  ===============  ===========
-unit                    port bits  cell area (um²)  utilization
-======================  =========  ===============  ===========
-``sq_forward``          3,712      865              8%
-``sq_drain_merge``      3,611      2,050            19%
-``sq_window``           3,857      2,236            18%
-``lq_order_check``      5,013      1,805            8%
-``iq_int0``, own logic  3,388      1,838            19%
-``iq_int1``, own logic  3,770      1,973            16%
-``iq_mem``, own logic   3,252      1,553            18%
-======================  =========  ===============  ===========
+==============================  =========  ===============  ===========
+unit                            port bits  cell area (um²)  utilization
+==============================  =========  ===============  ===========
+``sq_forward``                  3,712      865              8%
+``sq_drain_merge``              3,611      2,050            19%
+``sq_window``                   3,857      2,236            18%
+``store_queue``, own logic      12,287     3,618            3%
+``lq_order_check``              5,013      1,811            8%
+``lq_order_check_16``           1,807      641              25%
+``iq_int0``, own logic          3,396      1,781            19%
+``iq_int1``, own logic          3,779      1,935            16%
+``iq_mem``, own logic           3,260      1,506            18%
+``int_cluster``, own logic      4,036      2,504            18%
+``commit``, own logic           5,893      2,012            7%
+``front``, own logic            4,105      3,930            28%
+==============================  =========  ===============  ===========
 
 A parent is laid out as its own logic alone, without its black boxes. The
 children are placed with the full power grid up to M6 and route on every
@@ -140,94 +175,71 @@ at both ends by ``make synth-core``.
 Results after synthesis
 -----------------------
 
-Each unit below was synthesized by its ``make synth-<unit>`` target and timed
-by OpenSTA at the slow corner (WC) without placement. Cells are the instance
-count of the mapped netlist, and for a parent only its own cells. Area is the
-cell area that Yosys reports, macros included. Slack is the worst setup slack
-with ``rst_n`` excluded, and for a parent it includes the paths through its
-children. The limit column compares the cells with the specification's
-40,000 cells for a block placed whole, and the RTL column names the commit
-of each row.
+Each unit below was synthesized by its ``make synth-<unit> SYN_CORES=1``
+target on commit 3c4932f, whose RTL is that of c4fb10c, one unit at a time,
+and timed by OpenSTA at the slow corner (WC) without placement. Cells are
+the instance count of the mapped netlist, and for a parent only its own
+cells. Area is the cell area that Yosys reports, macros included. Slack is
+the worst setup slack with ``rst_n`` excluded, and for a parent it includes
+the paths through its children. The limit column compares the cells with
+the specification's 40,000 cells for a block placed whole.
 
-================  ======================  ========  ======  ======  ========  ===========  ======  ===========
-unit              parameters              cells     flops   macros  area um²  slack ps     limit   RTL
-================  ======================  ========  ======  ======  ========  ===========  ======  ===========
-regfile_slice     SLICE_W=4               27,853    636     0       2,833     +1,420.0     met     a67ca85
-iq_int0_matrix    DEPTH=24, 2 ports       38,133    4,464   0       4,992     +1,341.8     met     a67ca85
-iq_int1_matrix    DEPTH=24, 3 ports       39,908    4,488   0       5,169     +1,321.8     met     a67ca85
-iq_mem_matrix     DEPTH=20, 2 ports       32,118    3,640   0       4,147     +1,342.8     met     a67ca85
-iq_int0_payload   24 x 144, 4 W, 2 R      38,209    3,744   0       4,666     +2,057.1     met     a67ca85
-iq_int1_payload   24 x 144, 4 W, 3 R      38,410    3,888   0       4,954     +2,057.8     met     a67ca85
-iq_mem_payload    20 x 144, 4 W, 2 R      26,503    3,168   0       3,626     +2,049.2     met     a67ca85
-iq_int0           DEPTH=24, 2 ports       14,152    1,097   0       1,747     +776.2       met     f43228b
-iq_int1           DEPTH=24, 3 ports       15,080    1,149   0       1,877     +769.1 ¹     met     a67ca85 ²
-iq_mem            DEPTH=20, 2 ports       12,048    933     0       1,473     +804.2 ¹     met     a67ca85 ²
-scoreboard                                3,590     477     0       511       +2,190.7     met     a67ca85
-int_mul           NUM_TAGS=16             30,768    1,038   0       3,768     +1,089.5     met     f43228b
-int_cluster                               43,329    4,412   0       5,342     +1,089.5     over    f43228b
-lq_order_check                            15,479    112     0       1,805     +1,297.7     met     a67ca85
-load_queue                                102,784   11,468  0       12,415    +78.2        over    a67ca85 ²
-load_queue        DEPTH=16, no boxes      38,712    3,956   0       4,708     +835.1       met     a67ca85 ²
-sq_forward                                7,757     0       0       865       +667.7       met     a67ca85
-sq_drain_merge                            22,411    0       0       2,050     +991.5       met     a67ca85
-sq_window                                 24,323    0       0       2,236     +1,274.2     met     a67ca85
-store_queue                               25,218    4,524   0       3,629     +667.7       met     a67ca85
-dcache_mshr       NUM_MSHRS=8             38,826    4,993   0       5,122     +1,351.3     met     a67ca85
-dcache            NUM_MSHRS=8             35,998    4,175   32      16,714    +1,136.3     met     a67ca85 ²
-commit            ROB_DEPTH=128           48,291    4,086   12      6,869     +718.3       over    f43228b
-commit            ROB_DEPTH=192           60,512    4,659   12      9,993     +586.4       over    a67ca85
-cgt               NUM_TAGS=16             35,206    6,640   0       5,017     +1,150.0     met     a67ca85
-lap                                       53,716    4,333   24      12,862    +456.1       over    0ce0513
-governor                                  29,683    2,090   0       3,234     +1,790.1     met     f43228b
-store_set                                 36,657    7,658   0       5,749     +1,073.9     met     a67ca85
-front             ROB_DEPTH=128           48,268    6,724   0       6,577     +174.1       over    415af87 ²
-viq_int           DEPTH=24, NUM_TAGS=16   15,890    912     0       1,903     +1,285.9     met     a67ca85
-viq_mem           DEPTH=20, NUM_TAGS=16   13,401    760     0       1,598     +1,302.6     met     f43228b
-tag_pool          NUM_TAGS=16             3,387     261     0       418       +1,481.0     met     f43228b
-================  ======================  ========  ======  ======  ========  ===========  ======  ===========
+=================  ======================  ========  ======  ======  ========  =========  ==========
+unit               parameters              cells     flops   macros  area um²  slack ps   limit
+=================  ======================  ========  ======  ======  ========  =========  ==========
+regfile_slice      SLICE_W=4               27,853    636     0       2,833     +1,420.0   met
+iq_int0_matrix     DEPTH=24, 2 ports       38,133    4,464   0       4,992     +1,341.8   met
+iq_int1_matrix     DEPTH=24, 3 ports       39,908    4,488   0       5,169     +1,321.8   met
+iq_mem_matrix      DEPTH=20, 2 ports       32,118    3,640   0       4,147     +1,342.8   met
+iq_int0_payload    24 x 144, 4 W, 2 R      38,209    3,744   0       4,666     +2,057.1   met
+iq_int1_payload    24 x 144, 4 W, 3 R      38,410    3,888   0       4,954     +2,057.8   met
+iq_mem_payload     20 x 144, 4 W, 2 R      26,503    3,168   0       3,626     +2,049.2   met
+iq_int0            DEPTH=24, 2 ports       14,437    1,102   0       1,781     +735.1     met
+iq_int1            DEPTH=24, 3 ports       15,820    1,154   0       1,935     +731.2     met
+iq_mem             DEPTH=20, 2 ports       12,096    938     0       1,506     +772.8     met
+scoreboard                                 4,235     477     0       548       +2,148.9   met
+int_mul            NUM_TAGS=16             31,654    1,038   0       3,846     +1,152.4   met
+int_branch                                 21,689    3,620   0       2,944     +1,134.4   met
+int_cluster                                22,680    792     0       2,504     +1,152.4   met
+lq_order_check                             15,420    112     0       1,811     +1,310.1   not placed
+load_queue                                 103,169   11,468  0       12,435    +119.5     not placed
+lq_order_check_16  DEPTH=16, IDX_W=4       5,433     80      0       641       +1,366.2   met
+load_queue_16      DEPTH=16, IDX_W=4       34,809    3,876   0       4,200     +574.8     met
+sq_forward                                 7,757     0       0       865       +667.7     met
+sq_drain_merge                             22,411    0       0       2,050     +991.5     met
+sq_window                                  24,323    0       0       2,236     +1,274.2   met
+store_queue                                25,007    4,524   0       3,618     +667.7     met
+dcache_mshr        NUM_MSHRS=8             38,826    4,993   0       5,122     +1,351.3   met
+dcache             NUM_MSHRS=8             34,445    4,175   32      16,561    +1,156.2   met
+rob                ROB_DEPTH=128           35,097    1,822   12      4,946     +690.6     met
+commit             ROB_DEPTH=128           14,126    2,280   0       2,012     +690.6     met
+cgt                NUM_TAGS=16             35,206    6,640   0       5,017     +1,150.0   met
+lap_train                                  12,359    1,383   8       3,668     +1,556.0   met
+lap                                        42,566    2,955   16      9,282     +430.5     over
+governor                                   29,683    2,090   0       3,234     +1,790.1   met
+store_set                                  36,949    7,658   0       5,799     +1,083.7   met
+rename                                     19,042    3,712   0       2,891     +1,375.1   met
+front              ROB_DEPTH=128           31,154    3,022   0       3,930     +335.5     met
+viq_int            DEPTH=24, NUM_TAGS=16   15,628    912     0       1,877     +1,310.6   met
+viq_mem            DEPTH=20, NUM_TAGS=16   12,616    760     0       1,529     +1,309.8   met
+tag_pool           NUM_TAGS=16             3,387     261     0       418       +1,481.0   met
+=================  ======================  ========  ======  ======  ========  =========  ==========
 
-¹ Synthesized by ``make synth-iq_int1`` and ``make synth-iq_mem`` and timed
-with their children's netlists by a standalone OpenSTA run with the same
-libraries and constraints, before ``syn/ooe_sta.tcl`` read black boxes.
+Every unit that ``make pnr`` places is under the 40,000 cells except the
+LAP, whose own logic is 42,566 cells (section Units). The full-size load
+queue and ordering check are not placed. At 16 entries the load queue's own
+logic is 34,809 cells, a third of its full size.
 
-² The unit's RTL changed after that commit: the load queue with the
-predicted-access pick (5409acc), the fill-error drop (75c8729) and the
-predicted access's branch mask (03e60a9), the data cache with one
-data-array address multiplexer per macro (95ec9b9), IQ1 and MQ with the
-steering on held rows (c6fd965) and the path cuts of 228dc9e, and the front
-end with the LAP's instance counts (0005495).
-
-The unit netlists that ``make synth-core`` linked on ccf8ac9 (section Engine
-timing) were not timed unit by unit. Their cell counts, from the flow's
-``synth_stat.txt``, differ from the table for these units:
-
-================  ========  ================  ========
-unit              cells     unit              cells
-================  ========  ================  ========
-iq_int0           14,439    dcache            34,446
-iq_int1           15,822    commit            48,841
-iq_mem            12,098    lap               53,398
-scoreboard        4,235     store_set         36,949
-int_mul           31,654    front             48,688
-int_cluster       42,627    viq_int           15,628
-lq_order_check    15,420    viq_mem           12,616
-load_queue        103,170   store_queue       25,010
-================  ========  ================  ========
-
-Five units are over the 40,000 cells at the default build: the load queue,
-the commit unit, the front end, the LAP and the integer cluster. Each must be
-placed at a reduced size or cut further, and the load queue is to be placed
-at a depth of 16 entries. The register enables and the LAP's trained bit came
-after every row above.
-
-The load queue has the least margin. Its worst path runs from ``kill_ckpt``
-through the kill check of every entry and the ordering check's pick of the
-oldest overlapping load to ``order_rob`` (40 stages), and could be split over
-two cycles, because the ordering result is used at commit. The front end's
-worst path runs from ``iq0_free_count`` through the queue steering and the
-dispatch prefix to ``s_dispatch_ready``. Every slack is measured with no wire
-delay, so a path with less than about a quarter of the cycle to spare is at
-risk after placement.
+The full-size load queue has the least margin. Its worst path runs from
+``kill_ckpt`` through the kill check of every entry and the ordering check's
+pick of the oldest overlapping load to ``order_rob`` (39 stages), and could
+be split over two cycles, because the ordering result is used at commit.
+The front end's worst path runs from the LAP's predict-stage key register
+(``predict_key_reg``) to ``lq_alloc_lap_addr`` (46 stages), and the LAP's
+own worst path is the same up to its ``predict_addr`` port. Every slack is
+measured with no wire delay, so a path with less than about a quarter of the
+cycle (780 ps) to spare is at risk after placement. Eleven rows are below
+that, from the full-size load queue (+119.5 ps) to MQ (+772.8 ps).
 
 Engine timing
 -------------
@@ -448,8 +460,9 @@ then runs ``syn/ooe_signoff.tcl`` on the final database. The sign-off script
 reads the extracted parasitics and fails on any unrouted signal net, on a
 router violation count other than zero (or no count in the router log), and
 on negative setup or hold slack at WC or BC. Timing has separate minimum and
-maximum delays on every port. ``make pnr`` runs every unit but ``lsu`` in
-the order of the unit list and stops at the first failure. We place one unit
+maximum delays on every port. ``make pnr`` runs every unit but ``lsu`` and
+the full-size load queue and ordering check in the order of the unit list
+and stops at the first failure. We place one unit
 at a time on two cores (``NUM_CORES=2``) to bound the memory that the
 detailed router takes.
 
@@ -545,12 +558,16 @@ Not run
 
 These were not run on the RTL of this tree:
 
-* ``make synth`` as a whole, with each unit's own timing run. The units
-  were synthesized to their netlists for ``make synth-core`` only, and the
-  unit rows of section Results after synthesis keep the commits they name.
+* ``make synth`` as a single run. Every unit but ``lsu`` was synthesized
+  and timed by its own ``make synth-<unit>`` (section Results after
+  synthesis).
 * ``make synth-lsu``.
 * ``make pnr`` as a whole, and ``make pnr-<unit>`` to its end on any unit
   but the six above.
 * A layout of any parent beyond its floorplan, and of any pin-limited unit
-  but ``sq_forward``, ``sq_drain_merge`` and ``sq_window`` at its own utilization.
+  but ``sq_forward``, ``sq_drain_merge`` and ``sq_window`` at its own
+  utilization. ``int_branch``, ``rob``, ``rename``, ``lap_train``,
+  ``lq_order_check_16`` and ``load_queue_16`` have no floorplan yet, and no
+  floorplan has been made at the utilizations of ``store_queue``,
+  ``lq_order_check_16``, ``int_cluster``, ``commit`` and ``front``.
 * A run without ``-noabc``, to measure its effect on ASAP7.

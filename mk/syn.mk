@@ -199,6 +199,7 @@ pnr_flow = $(call syn_flow,$(call syn_name,$(1)),$(call syn_top,$(1)),$(call syn
 PNR_UTILIZATION_sq_forward := 8
 PNR_UTILIZATION_sq_drain_merge := 19
 PNR_UTILIZATION_sq_window := 18
+PNR_UTILIZATION_store_queue := 3
 PNR_UTILIZATION_lq_order_check := 8
 PNR_UTILIZATION_lq_order_check_16 := 25
 PNR_UTILIZATION_iq_int0 := 19
