@@ -278,42 +278,38 @@ pass`` only when every unit is linked and no setup slack is negative.
 machine, and ``SYN_CORE_PARTIAL=1`` links a missing unit as an empty black
 box, which always fails.
 
-``make synth-core`` on commit ccf8ac9 printed ``synth-core: pass, worst
-setup slack 141.4 ps``. Every unit was synthesized for it with
-``SYN_NETLIST_ONLY=1`` and ``SYN_CORES=1``, one unit at a time, in about 40
-minutes on a shared machine, on 9e41eda, whose unit RTL is that of ccf8ac9.
-The top took 5 minutes. The same run
-on the tree before that commit (9e41eda), whose glue differs only in the
-predicted load's counter start and DC1 data rule, gave 1,379,102 cells and
-+113.8 ps.
+``make synth-core SYN_CORES=1`` on commit 72fff9d, whose RTL is that of
+c4fb10c, printed ``synth-core: pass, worst setup slack 169.7 ps``. It read
+the unit netlists of section Results after synthesis and took 4 minutes.
+Every black box of the top and of the units was linked to exactly one unit.
 
 =========================  =================
 figure                     engine
 =========================  =================
-cells                      1,379,779
-flops                      105,630
+cells                      1,384,943
+flops                      105,645
 macros                     68
-cell area                  182,388 um²
-worst setup slack          +141.4 ps
+cell area                  182,953 um²
+worst setup slack          +169.7 ps
 failing endpoints          0
 =========================  =================
 
-The report names nine pairs of owners among the 5,000 worst endpoints. The
+The report names 14 pairs of owners among the 5,000 worst endpoints. The
 five with the least slack are these:
 
 =======  ===================================  =======================================
 slack    start                                end
 =======  ===================================  =======================================
-+141.4   reorder-buffer ``rob_head``          load queue ``sq_full_flags``
-+189.4   reorder-buffer ``rob_head``          store queue ``kill_sq_mask``
-+194.6   reorder-buffer ``rob_head``          trace ``m_trace_rd_value``
-+217.8   load queue ``head_reg``              LAP record stride in the front end
++169.7   retire ``flush_valid``               load queue access pick ``pick_idx``
++214.7   retire ``flush_valid``               multiplier ``stage2_partial_reg``
 +244.1   store queue ``tail_reg``             tag pool ``tag_misspeculate``
++277.8   load queue ``head_reg``              LAP record stride in the front end
++335.5   retire ``flush_valid``               CSR ``misspeculate_count_reg``
 =======  ===================================  =======================================
 
-The worst path passes IQ0, the top's glue and the store queue on its way from
-the commit unit to the load queue. OpenSTA reports no port whose width differs
-from its net.
+The worst path passes the integer cluster and the top's glue on its way from
+the commit unit to the load queue. OpenSTA reports no port whose width
+differs from its net.
 
 Flop hold
 ---------
