@@ -278,7 +278,7 @@ pass`` only when every unit is linked and no setup slack is negative.
 machine, and ``SYN_CORE_PARTIAL=1`` links a missing unit as an empty black
 box, which always fails.
 
-``make synth-core SYN_CORES=1`` on commit 72fff9d, whose RTL is that of
+``make synth-core SYN_CORES=1`` on commit 3c4932f, whose RTL is that of
 c4fb10c, printed ``synth-core: pass, worst setup slack 169.7 ps``. It read
 the unit netlists of section Results after synthesis and took 4 minutes.
 Every black box of the top and of the units was linked to exactly one unit.
