@@ -14,6 +14,10 @@ module ooe_governor_checker #(
     input wire [           `OOE_WIDTH-1:0] lookup_valid,
     input wire [           `OOE_WIDTH-1:0] hit_predict,
     input wire [           `OOE_WIDTH-1:0] addr_allow,
+    input wire [           `OOE_WIDTH-1:0] fill_allow,
+    input wire                             addr_train_valid,
+    input wire                             addr_train_correct,
+    input wire [                      1:0] addr_train_new,
     input wire [                      1:0] level_reg,
     input wire [$clog2(WINDOW_ISSUES)+1:0] issue_total_reg,
     input wire [                      5:0] iq0_reserve_cap,
@@ -75,6 +79,17 @@ module ooe_governor_checker #(
   ) |-> addr_allow == '0)
   else $error("address prediction allowed while disabled");
 
+  // Full confidence is above every threshold, so a fill is allowed only with the prediction.
+  a_fill_needs_allow :
+  assert property (@(posedge clk) disable iff (!rst_n) (fill_allow & ~addr_allow) == '0)
+  else $error("fill allowed for a slot whose prediction is not allowed");
+
+  // ADDRESS TRAINING
+  a_wrong_clears :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      addr_train_valid && !addr_train_correct |-> addr_train_new == 2'd0)
+  else $error("a wrong prediction leaves its pc with confidence");
+
   a_hit_stopped :
   assert property (@(posedge clk) disable iff (!rst_n) $past(
       rst_n
@@ -114,6 +129,10 @@ bind ooe_governor ooe_governor_checker #(
     .lookup_valid   (lookup_valid),
     .hit_predict    (hit_predict),
     .addr_allow     (addr_allow),
+    .fill_allow     (fill_allow),
+    .addr_train_valid  (addr_train_valid),
+    .addr_train_correct(addr_train_correct),
+    .addr_train_new    (addr_train_new),
     .level_reg      (level_reg),
     .issue_total_reg(issue_total_reg),
     .iq0_reserve_cap(iq0_reserve_cap),

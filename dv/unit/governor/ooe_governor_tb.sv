@@ -22,6 +22,7 @@ module ooe_governor_tb;
   logic [SLOTS*64-1:0] lookup_pc;
   logic [   SLOTS-1:0] hit_predict;
   logic [   SLOTS-1:0] addr_allow;
+  logic [   SLOTS-1:0] fill_allow;
   logic                hit_train_valid;
   logic [        63:0] hit_train_pc;
   logic                hit_train_hit;
@@ -49,6 +50,7 @@ module ooe_governor_tb;
       .lookup_pc         (lookup_pc),
       .hit_predict       (hit_predict),
       .addr_allow        (addr_allow),
+      .fill_allow        (fill_allow),
       .hit_train_valid   (hit_train_valid),
       .hit_train_pc      (hit_train_pc),
       .hit_train_hit     (hit_train_hit),
@@ -121,6 +123,7 @@ module ooe_governor_tb;
     if (hit_predict !== expected.hit_predict)
       report("hit_predict", expected.hit_predict, hit_predict);
     if (addr_allow !== expected.addr_allow) report("addr_allow", expected.addr_allow, addr_allow);
+    if (fill_allow !== expected.fill_allow) report("fill_allow", expected.fill_allow, fill_allow);
     if (throttle_level !== expected.throttle_level)
       report("throttle_level", expected.throttle_level, throttle_level);
     if (iq0_reserve_cap !== expected.iq0_reserve_cap)
@@ -188,6 +191,10 @@ module ooe_governor_tb;
 
   task automatic lookup_all(bit [63:0] pc);
     for (int k = 0; k < SLOTS; k++) lookup(k, pc + 64'(k * 4));
+  endtask
+
+  task automatic lookup_same(bit [63:0] pc);
+    for (int k = 0; k < SLOTS; k++) lookup(k, pc);
   endtask
 
   task automatic train_hit(bit [63:0] pc, bit hit);
@@ -309,6 +316,46 @@ module ooe_governor_tb;
     tick();
     lookup(0, PC_A);
     tick();
+    ticks(2);
+    end_test();
+  endtask
+
+  // A predicted access may start a fill only at full confidence, and a wrong
+  // prediction that cost a fill takes that back at once.
+  task automatic test_fill_confidence();
+    begin_test("fill_only_at_full_confidence");
+    reset_unit(2);
+    spec_ctl_value = 8'h00;
+    lookup_same(PC_A);
+    tick();
+    expect_true(addr_allow == 4'hf && fill_allow == 4'h0, "no fill at the reset confidence");
+    train_addr(PC_A, 1'b1);
+    lookup_same(PC_A);
+    tick();
+    lookup_same(PC_A);
+    tick();
+    expect_true(fill_allow == 4'hf, "fill allowed at full confidence");
+    lookup(0, PC_A);
+    lookup(1, PC_C);
+    tick();
+    expect_true(fill_allow == 4'h1, "fill allowed only for the confident pc");
+    train_addr(PC_A, 1'b0);
+    lookup_same(PC_A);
+    tick();
+    lookup_same(PC_A);
+    tick();
+    expect_true(addr_allow == 4'h0 && fill_allow == 4'h0, "a wrong prediction clears the fill");
+    for (int n = 0; n < 3; n++) begin
+      train_addr(PC_A, 1'b1);
+      lookup_same(PC_A);
+      tick();
+    end
+    spec_ctl_value = 8'h01;
+    lookup_same(PC_A);
+    tick();
+    lookup_same(PC_A);
+    tick();
+    expect_true(fill_allow == 4'h0, "no fill with address prediction off");
     ticks(2);
     end_test();
   endtask
@@ -496,6 +543,7 @@ module ooe_governor_tb;
     stimulus.rst_n = 1'b0;
     test_hit_training();
     test_address_confidence();
+    test_fill_confidence();
     test_replay_windows();
     test_spec_ctl_changes();
     test_reserve_caps();
