@@ -381,6 +381,7 @@ module ooe_core #(
 
   wire                                     dc_load_valid;
   wire [`OOE_PADDR_W-1:0]                  dc_load_addr;
+  wire                                     dc_load_no_fill;
   wire                                     dc_load_dc1_hit;
   wire                                     dc_load_resp_valid;
   wire [`OOE_DC_STATUS_W-1:0]              dc_load_resp_status;
@@ -406,6 +407,8 @@ module ooe_core #(
   // PREDICTOR WIRING
   // ---------------------------------------------------------------------------
   wire [`OOE_WIDTH-1:0]                    lq_alloc_predicted;
+  wire [`OOE_WIDTH-1:0]                    lq_alloc_fill_allow;
+  wire [`OOE_WIDTH*`OOE_LAP_ENTRY_W-1:0]   lq_alloc_lap_entry;
   wire [`OOE_WIDTH-1:0]                    lq_alloc_lap_valid;
   wire [`OOE_WIDTH*`OOE_LAP_ADDR_W-1:0]    lq_alloc_lap_addr;
   wire [`OOE_WIDTH*`OOE_PREG_W-1:0]        lq_alloc_dst_preg;
@@ -528,6 +531,8 @@ module ooe_core #(
       .spec_ctl            (spec_ctl),
       .preg_ready          (preg_ready),
       .lq_alloc_predicted  (lq_alloc_predicted),
+      .lq_alloc_fill_allow (lq_alloc_fill_allow),
+      .lq_alloc_lap_entry  (lq_alloc_lap_entry),
       .lq_alloc_lap_valid  (lq_alloc_lap_valid),
       .lq_alloc_lap_addr   (lq_alloc_lap_addr),
       .lq_alloc_dst_preg   (lq_alloc_dst_preg),
@@ -1057,6 +1062,8 @@ module ooe_core #(
       .lq_free_count      (lq_free_count),
       .sq_free_count      (sq_free_count),
       .lq_alloc_predicted (lq_alloc_predicted),
+      .lq_alloc_fill_allow(lq_alloc_fill_allow),
+      .lq_alloc_lap_entry (lq_alloc_lap_entry),
       .lq_alloc_lap_valid (lq_alloc_lap_valid),
       .lq_alloc_lap_addr  (lq_alloc_lap_addr),
       .lq_alloc_dst_preg  (lq_alloc_dst_preg),
@@ -1124,6 +1131,7 @@ module ooe_core #(
       .sq_window_write    (sq_window_write),
       .dc_load_valid      (dc_load_valid),
       .dc_load_addr       (dc_load_addr),
+      .dc_load_no_fill    (dc_load_no_fill),
       .dc_load_dc1_hit    (dc_load_dc1_hit),
       .dc_load_resp_valid (dc_load_resp_valid),
       .dc_load_resp_status(dc_load_resp_status),
@@ -1148,6 +1156,7 @@ module ooe_core #(
       .rst_n            (rst_n),
       .load_valid       (dc_load_valid),
       .load_addr        (dc_load_addr),
+      .load_no_fill     (dc_load_no_fill),
       .load_dc1_hit     (dc_load_dc1_hit),
       .load_resp_valid  (dc_load_resp_valid),
       .load_resp_status (dc_load_resp_status),

@@ -13,6 +13,7 @@ module ooe_dcache #(
     // the whole doubleword is returned, so the byte offset is not used
     input  wire [    `OOE_PADDR_W-1:0] load_addr,
     /* verilator lint_on UNUSEDSIGNAL */
+    input  wire                        load_no_fill,      // a miss retries without an MSHR
     output wire                        load_dc1_hit,
     output wire                        load_resp_valid,
     output wire [`OOE_DC_STATUS_W-1:0] load_resp_status,
@@ -90,6 +91,7 @@ module ooe_dcache #(
   // DC1 STAGE
   reg                        dc1_valid_reg;
   reg  [   `OOE_PADDR_W-1:3] dc1_addr_reg;
+  reg                        dc1_no_fill_reg;
 
   always @(posedge clk) begin
     if (!rst_n) begin
@@ -101,7 +103,8 @@ module ooe_dcache #(
 
   always @(posedge clk) begin
     if (load_valid) begin
-      dc1_addr_reg <= load_addr[`OOE_PADDR_W-1:3];
+      dc1_addr_reg    <= load_addr[`OOE_PADDR_W-1:3];
+      dc1_no_fill_reg <= load_no_fill;
     end
   end
 
@@ -177,6 +180,8 @@ module ooe_dcache #(
     end else if (mshr_load_match) begin
       dc1_status = mshr_load_match_open ? `OOE_DC_MISS : `OOE_DC_RETRY;
       dc1_mshr   = mshr_load_match_id;
+    end else if (dc1_no_fill_reg) begin
+      dc1_status = `OOE_DC_RETRY;
     end else if (mshr_free_any) begin
       dc1_status = `OOE_DC_MISS;
       dc1_alloc  = dc1_valid_reg;

@@ -10,6 +10,9 @@ module ooe_dcache_checker #(
 
     // LOAD AND STORE PORTS
     input logic                        load_valid,
+    input logic                        dc1_valid,
+    input logic                        dc1_no_fill,
+    input logic                        dc1_alloc,
     input logic                        load_dc1_hit,
     input logic                        load_resp_valid,
     input logic [`OOE_DC_STATUS_W-1:0] load_resp_status,
@@ -216,6 +219,9 @@ module ooe_dcache_checker #(
   a_response_follows_request :
   assert property (@(posedge clk) disable iff (!rst_n) load_valid |=> ##1 load_resp_valid);
 
+  a_no_fill_takes_no_mshr :
+  assert property (@(posedge clk) disable iff (!rst_n) dc1_valid && dc1_no_fill |-> !dc1_alloc);
+
 endmodule
 
 bind ooe_dcache ooe_dcache_checker #(
@@ -224,6 +230,9 @@ bind ooe_dcache ooe_dcache_checker #(
     .clk              (clk),
     .rst_n            (rst_n),
     .load_valid       (load_valid),
+    .dc1_valid        (dc1_valid_reg),
+    .dc1_no_fill      (dc1_no_fill_reg),
+    .dc1_alloc        (dc1_alloc),
     .load_dc1_hit     (load_dc1_hit),
     .load_resp_valid  (load_resp_valid),
     .load_resp_status (load_resp_status),

@@ -92,6 +92,8 @@ module ooe_front #(
 
     // LOAD-QUEUE ALLOCATION FIELDS, rename stage, packed by load order
     output wire [                `OOE_WIDTH-1:0] lq_alloc_predicted,
+    output wire [                `OOE_WIDTH-1:0] lq_alloc_fill_allow,
+    output wire [`OOE_WIDTH*`OOE_LAP_ENTRY_W-1:0] lq_alloc_lap_entry,
     output wire [                `OOE_WIDTH-1:0] lq_alloc_lap_valid,
     output wire [`OOE_WIDTH*`OOE_LAP_ADDR_W-1:0] lq_alloc_lap_addr,
     output wire [    `OOE_WIDTH*`OOE_PREG_W-1:0] lq_alloc_dst_preg,
@@ -311,6 +313,8 @@ module ooe_front #(
       .tag_grant           (tag_grant),
       .tag_grant_tag       (tag_grant_tag),
       .lq_alloc_predicted  (lq_alloc_predicted),
+      .lq_alloc_fill_allow (lq_alloc_fill_allow),
+      .lq_alloc_lap_entry  (lq_alloc_lap_entry),
       .lq_alloc_lap_valid  (lq_alloc_lap_valid),
       .lq_alloc_lap_addr   (lq_alloc_lap_addr),
       .lq_alloc_dst_preg   (lq_alloc_dst_preg),

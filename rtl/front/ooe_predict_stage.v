@@ -32,6 +32,8 @@ module ooe_predict_stage #(
 
     // LOAD-QUEUE ALLOCATION FIELDS
     output reg [                `OOE_WIDTH-1:0] lq_alloc_predicted,
+    output reg [                `OOE_WIDTH-1:0] lq_alloc_fill_allow,
+    output reg [`OOE_WIDTH*`OOE_LAP_ENTRY_W-1:0] lq_alloc_lap_entry,
     output reg [                `OOE_WIDTH-1:0] lq_alloc_lap_valid,
     output reg [`OOE_WIDTH*`OOE_LAP_ADDR_W-1:0] lq_alloc_lap_addr,
     output reg [    `OOE_WIDTH*`OOE_PREG_W-1:0] lq_alloc_dst_preg,
@@ -182,6 +184,7 @@ module ooe_predict_stage #(
   // ---------------------------------------------------------------------------
   wire [`OOE_WIDTH-1:0] hit_predict;
   wire [`OOE_WIDTH-1:0] addr_allow;
+  wire [`OOE_WIDTH-1:0] fill_allow;
 
   ooe_governor #(
       .INT_IQ_DEPTH(INT_IQ_DEPTH),
@@ -194,6 +197,7 @@ module ooe_predict_stage #(
       .lookup_pc         (lookup_pc),
       .hit_predict       (hit_predict),
       .addr_allow        (addr_allow),
+      .fill_allow        (fill_allow),
       .hit_train_valid   (hit_train_valid),
       .hit_train_pc      (hit_train_pc),
       .hit_train_hit     (hit_train_hit),
@@ -300,6 +304,8 @@ module ooe_predict_stage #(
     integer field;
     integer slot;
     lq_alloc_predicted  = {`OOE_WIDTH{1'b0}};
+    lq_alloc_fill_allow = {`OOE_WIDTH{1'b0}};
+    lq_alloc_lap_entry  = {`OOE_WIDTH * `OOE_LAP_ENTRY_W{1'b0}};
     lq_alloc_lap_valid  = {`OOE_WIDTH{1'b0}};
     lq_alloc_lap_addr   = {`OOE_WIDTH * `OOE_LAP_ADDR_W{1'b0}};
     lq_alloc_dst_preg   = {`OOE_WIDTH * `OOE_PREG_W{1'b0}};
@@ -312,6 +318,9 @@ module ooe_predict_stage #(
       for (slot = field; slot < `OOE_WIDTH; slot = slot + 1) begin
         if (lq_load[slot] && (load_before[slot] == field[2:0])) begin
           lq_alloc_predicted[field] = predicted[slot];
+          lq_alloc_fill_allow[field] = predicted[slot] && fill_allow[slot];
+          lq_alloc_lap_entry[field*`OOE_LAP_ENTRY_W+:`OOE_LAP_ENTRY_W] =
+              slot_op[slot*`OOE_DOP_W+`OOE_DOP_PC_LSB+2+:`OOE_LAP_ENTRY_W];
           lq_alloc_lap_valid[field] = lap_predict_valid[slot];
           lq_alloc_lap_addr[field*`OOE_LAP_ADDR_W+:`OOE_LAP_ADDR_W] =
               lap_predict_addr[slot*`OOE_LAP_ADDR_W+:`OOE_LAP_ADDR_W];

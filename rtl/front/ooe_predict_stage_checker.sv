@@ -14,6 +14,7 @@ module ooe_predict_stage_checker (
     input logic [`OOE_WIDTH-1:0] predict_want,
     input logic [`OOE_WIDTH-1:0] lap_predict_valid,
     input logic [`OOE_WIDTH-1:0] lq_alloc_predicted,
+    input logic [`OOE_WIDTH-1:0] lq_alloc_fill_allow,
     input logic [`OOE_WIDTH-1:0] lq_alloc_lap_valid
 );
 
@@ -42,6 +43,11 @@ module ooe_predict_stage_checker (
     assert property (@(posedge clk) disable iff (!rst_n)
         (field < taken_loads) && lq_alloc_predicted[field] |-> lq_alloc_lap_valid[field])
     else $error("field %0d is predicted without a LAP address", field);
+
+    ap_field_fill_predicted :
+    assert property (@(posedge clk) disable iff (!rst_n)
+        (field < taken_loads) && lq_alloc_fill_allow[field] |-> lq_alloc_predicted[field])
+    else $error("field %0d may start a fill without a predicted access", field);
   end
 
 endmodule
@@ -58,5 +64,6 @@ bind ooe_predict_stage ooe_predict_stage_checker u_predict_stage_checker (
     .predict_want      (predict_want),
     .lap_predict_valid (lap_predict_valid),
     .lq_alloc_predicted(lq_alloc_predicted),
+    .lq_alloc_fill_allow(lq_alloc_fill_allow),
     .lq_alloc_lap_valid(lq_alloc_lap_valid)
 );

@@ -18,6 +18,7 @@
 `define OOE_BRMASK_W        12      // one bit per checkpoint
 `define OOE_LQ_DEPTH        48
 `define OOE_LQ_IDX_W        6
+`define OOE_LAP_ENTRY_W     10      // pc[11:2], bank and index of a LAP entry
 `define OOE_SQ_DEPTH        32
 `define OOE_SQ_IDX_W        5
 `define OOE_CSR_ADDR_W      12

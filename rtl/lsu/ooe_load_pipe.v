@@ -61,17 +61,20 @@ module ooe_load_pipe #(
     input  wire [`OOE_SQ_IDX_W-1:0] access_sq,
     input  wire                     access_sq_full,
     input  wire [`OOE_BRMASK_W-1:0] access_br_mask,
+    input  wire                     access_fill_allow,
     output wire                     access_take,
     output wire                     access_done_valid,
     output wire [`OOE_LQ_IDX_W-1:0] access_done_idx,
     output wire                     access_done_deliver,
-    output wire                     access_flush,
+    output wire                        access_flush,
+    output wire [`OOE_LAP_ENTRY_W-1:0] access_flush_entry,
 
     // VERIFYING ISSUE LOOKUP
     output wire [`OOE_LQ_IDX_W-1:0] check_idx,
     input  wire                     check_predicted,
     input  wire                     check_delivered,
     input  wire                     check_stale,
+    input  wire                     check_dropped,
     input  wire                     check_lap_valid,
     input  wire [ `OOE_PADDR_W-1:0] check_lap_addr,
 
@@ -142,6 +145,7 @@ module ooe_load_pipe #(
     // DATA CACHE LOAD PORT
     output wire                        dc_load_valid,
     output wire [    `OOE_PADDR_W-1:0] dc_load_addr,
+    output wire                        dc_load_no_fill,
     input  wire                        dc_load_dc1_hit,
     input  wire                        dc_load_resp_valid,
     input  wire [`OOE_DC_STATUS_W-1:0] dc_load_resp_status,
@@ -357,6 +361,9 @@ module ooe_load_pipe #(
   assign dc_load_valid      = ag_valid && !ag_exc && !ag_fault && !ag_sc && !ag_skip;
   assign dc_load_addr       = ag_addr[`OOE_PADDR_W-1:0];
 
+  // An access below full confidence is dropped at a miss instead of starting a fill.
+  assign dc_load_no_fill    = !ex_in_pipe && take_access && !access_fill_allow;
+
   assign ag_write_valid     = (ex_load || ex_lr) && !ex_vector_kill;
   assign ag_write_idx       = ex_lq;
   assign ag_write_atomic    = ex_lr && !ex_exc;
@@ -401,6 +408,7 @@ module ooe_load_pipe #(
   reg                      d1_stale_reg;  // predicted data met by a later store address
   reg                      d1_lap_valid_reg;
   reg                      d1_delivered_reg;  // the predicted access delivered before this issue
+  reg                      d1_dropped_reg;  // the predicted access was dropped unsent
   reg [      NUM_TAGS-1:0] d1_vector_reg;
   reg [     `OOE_XLEN-1:0] d1_pc_reg;
 
@@ -437,6 +445,7 @@ module ooe_load_pipe #(
       d1_stale_reg     <= check_stale;
       d1_lap_valid_reg <= check_lap_valid;
       d1_delivered_reg <= check_delivered;
+      d1_dropped_reg   <= check_dropped;
       d1_pc_reg        <= ex_mop[`OOE_MOP_PC_MSB:`OOE_MOP_PC_LSB];
     end
   end
@@ -516,11 +525,13 @@ module ooe_load_pipe #(
   assign access_done_idx     = d1_lq_reg;
   assign access_done_deliver = d1_done;
 
-  // A verifying issue that finds its predicted address wrong drops every
-  // access not yet sent. The younger predictions of its pc are likely wrong
-  // the same way, and an access on a wrong address would spend a load-pipe
-  // slot and possibly a line fill that the program never needs.
+  // A verifying issue that finds its predicted address wrong drops the
+  // accesses of its LAP entry not yet sent. The younger predictions of its
+  // pc are likely wrong the same way, and an access on a wrong address would
+  // spend a load-pipe slot and possibly a line fill that the program never
+  // needs.
   assign access_flush        = d1_live && d1_predicted_reg && !d1_match_reg;
+  assign access_flush_entry  = d1_pc_reg[2+:`OOE_LAP_ENTRY_W];
 
   // The data is on the load bus in time for the wakeup that the select started only
   // when DC1 hits or forwards, so everything else fails the check. A predicted
@@ -535,7 +546,9 @@ module ooe_load_pipe #(
   // A predicted load whose access delivered nothing before its own issue
   // trains the governor as wrong, although its address matched. Such a load
   // gains nothing from the prediction over hit speculation and still costs a
-  // predicted access, so the governor stops predicting its pc.
+  // predicted access, so the governor stops predicting its pc. An access
+  // dropped by another instance's wrong check is not this load's fault, so
+  // that load trains on its address alone.
   assign lap_train_valid     = d1_live && d1_queue_reg;
   assign lap_train_pc        = d1_pc_reg;
   assign lap_train_addr      = d1_addr_reg[`OOE_PADDR_W-1:0];
@@ -545,7 +558,8 @@ module ooe_load_pipe #(
   assign hit_train_hit       = d1_deliver;
   assign addr_train_valid    = d1_live && d1_queue_reg && d1_lap_valid_reg;
   assign addr_train_pc       = d1_pc_reg;
-  assign addr_train_correct  = d1_match_reg && (!d1_predicted_reg || d1_delivered_reg);
+  assign addr_train_correct  = d1_match_reg &&
+      (!d1_predicted_reg || d1_delivered_reg || d1_dropped_reg);
 
   // ---------------------------------------------------------------------------
   // DC2: cache response, merge, align

@@ -11,6 +11,8 @@ module ooe_load_queue #(
     // ALLOCATION AND CHECKPOINTS
     input  wire [                         2:0] alloc_count,
     input  wire [              `OOE_WIDTH-1:0] alloc_predicted,
+    input  wire [              `OOE_WIDTH-1:0] alloc_fill_allow,
+    input  wire [`OOE_WIDTH*`OOE_LAP_ENTRY_W-1:0] alloc_lap_entry,
     input  wire [              `OOE_WIDTH-1:0] alloc_lap_valid,
     input  wire [ `OOE_WIDTH*`OOE_PADDR_W-1:0] alloc_lap_addr,
     input  wire [  `OOE_WIDTH*`OOE_PREG_W-1:0] alloc_dst_preg,
@@ -54,6 +56,7 @@ module ooe_load_queue #(
     output wire                     check_predicted,
     output wire                     check_delivered,
     output wire                     check_stale,
+    output wire                     check_dropped,
     output wire                     check_lap_valid,
     output wire [ `OOE_PADDR_W-1:0] check_lap_addr,
 
@@ -73,11 +76,13 @@ module ooe_load_queue #(
     output wire [`OOE_SQ_IDX_W-1:0] access_sq,
     output wire                     access_sq_full,
     output wire [`OOE_BRMASK_W-1:0] access_br_mask,
+    output wire                     access_fill_allow,
     input  wire                     access_take,
     input  wire                     access_done_valid,
     input  wire [`OOE_LQ_IDX_W-1:0] access_done_idx,
     input  wire                     access_done_deliver,
-    input  wire                     access_flush,
+    input  wire                        access_flush,
+    input  wire [`OOE_LAP_ENTRY_W-1:0] access_flush_entry,
 
     // STORE-SET WAIT of the load in DC1
     input  wire [`OOE_LQ_IDX_W-1:0] dc1_idx,
@@ -229,6 +234,9 @@ module ooe_load_queue #(
   reg  [         DEPTH-1:0] pending_reg;  // predicted access not yet sent
   reg  [         DEPTH-1:0] delivered_reg;  // predicted data written and announced
   reg  [         DEPTH-1:0] stale_reg;  // an older store's address met the predicted access later
+  reg  [         DEPTH-1:0] fill_allow_reg;  // the access may start a line fill
+  reg  [         DEPTH-1:0] dropped_reg;  // a wrong check of the same LAP entry dropped the access unsent
+  reg  [`OOE_LAP_ENTRY_W-1:0] lap_entry_reg                                        [        DEPTH];
   wire [         DEPTH-1:0] stale_mark;
   reg  [  `OOE_PADDR_W-1:0] lap_addr_reg                                           [        DEPTH];
   reg  [   `OOE_PREG_W-1:0] access_dst_reg                                         [        DEPTH];
@@ -296,6 +304,7 @@ module ooe_load_queue #(
   reg     [        DEPTH-1:0] vector_empty;
   reg     [        DEPTH-1:0] vector_kill;
   reg     [        DEPTH-1:0] cancel_hit;
+  reg     [        DEPTH-1:0] flush_hit;
   reg     [        DEPTH-1:0] store_empty;
   reg     [              1:0] alloc_slot                                     [DEPTH];
   /* verilator lint_off UNUSEDSIGNAL */
@@ -341,6 +350,10 @@ module ooe_load_queue #(
       // predicted access, cancelled once the load's row is selected
       cancel_hit[e] = issue_own_valid && predicted_reg[e] && own_tag_reg[e] == issue_own_tag;
       pending_vec[e] = in_queue[e] && pending_reg[e] && !cancel_hit[e];
+
+      // A wrong check drops only the unsent accesses of its own LAP entry.
+      flush_hit[e] = access_flush && lap_entry_reg[e] == access_flush_entry;
+
       alloc_rel = idx_rel(e[IDX_W-1:0], tail_reg[IDX_W-1:0]);
       alloc_slot[e] = alloc_rel[1:0];
       store_empty[e] = sq_vector_empty[store_reg[e]];
@@ -408,6 +421,7 @@ module ooe_load_queue #(
       pending_reg   <= {DEPTH{1'b0}};
       delivered_reg <= {DEPTH{1'b0}};
       stale_reg     <= {DEPTH{1'b0}};
+      dropped_reg   <= {DEPTH{1'b0}};
     end else begin
       for (s = 0; s < DEPTH; s = s + 1) begin
         if (is_alloc[s]) begin
@@ -415,12 +429,17 @@ module ooe_load_queue #(
           pending_reg[s]   <= alloc_predicted[alloc_slot[s]];
           delivered_reg[s] <= 1'b0;
           stale_reg[s]     <= 1'b0;
+          dropped_reg[s]   <= 1'b0;
         end else if (is_killed[s]) begin
           pending_reg[s] <= 1'b0;
         end else begin
-          if (cancel_hit[s] || access_flush || (access_take && access_pick_idx == s[IDX_W-1:0]) ||
+          if (cancel_hit[s] || flush_hit[s] || (access_take && access_pick_idx == s[IDX_W-1:0]) ||
               (ag_write_valid && ag_write_idx == s[IDX_W-1:0]))
             pending_reg[s] <= 1'b0;
+          if (flush_hit[s] && pending_vec[s] &&
+              !(access_take && access_pick_idx == s[IDX_W-1:0]) &&
+              !(ag_write_valid && ag_write_idx == s[IDX_W-1:0]))
+            dropped_reg[s] <= 1'b1;
           if (access_done_valid && access_done_deliver && access_done_idx == s[IDX_W-1:0])
             delivered_reg[s] <= 1'b1;
           if (stale_mark[s]) stale_reg[s] <= 1'b1;
@@ -450,6 +469,7 @@ module ooe_load_queue #(
   wire [        TAG_W-1:0] slot_tag     [`OOE_WIDTH];
   wire [              2:0] slot_func    [`OOE_WIDTH];
   wire [`OOE_SQ_IDX_W-1:0] slot_sq      [`OOE_WIDTH];
+  wire [`OOE_LAP_ENTRY_W-1:0] slot_lap_entry[`OOE_WIDTH];
 
   genvar g;
   generate
@@ -459,6 +479,7 @@ module ooe_load_queue #(
       assign slot_tag[g]      = alloc_own_tag[g*TAG_W+:TAG_W];
       assign slot_func[g]     = alloc_func[g*3+:3];
       assign slot_sq[g]       = alloc_sq[g*`OOE_SQ_IDX_W+:`OOE_SQ_IDX_W];
+      assign slot_lap_entry[g] = alloc_lap_entry[g*`OOE_LAP_ENTRY_W+:`OOE_LAP_ENTRY_W];
     end
   endgenerate
 
@@ -470,6 +491,8 @@ module ooe_load_queue #(
         lap_addr_reg[q]   <= slot_lap_addr[alloc_slot[q]];
         access_dst_reg[q] <= slot_dst[alloc_slot[q]];
         own_tag_reg[q]    <= slot_tag[alloc_slot[q]];
+        fill_allow_reg[q] <= alloc_fill_allow[alloc_slot[q]];
+        lap_entry_reg[q]  <= slot_lap_entry[alloc_slot[q]];
       end
 
       // The access needs the size and store-queue position before the address stage.
@@ -643,11 +666,13 @@ module ooe_load_queue #(
   assign access_sq = sq_reg[access_pick_idx];
   assign access_sq_full = sq_full_reg[access_pick_idx];
   assign access_br_mask = br_mask_reg[access_pick_idx];
+  assign access_fill_allow = fill_allow_reg[access_pick_idx];
 
   // VERIFYING ISSUE LOOKUP
   assign check_predicted = predicted_reg[check_idx];
   assign check_delivered = delivered_reg[check_idx];
   assign check_stale = stale_reg[check_idx];
+  assign check_dropped = dropped_reg[check_idx];
   assign check_lap_valid = lap_valid_reg[check_idx];
   assign check_lap_addr = lap_addr_reg[check_idx];
 

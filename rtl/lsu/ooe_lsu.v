@@ -20,6 +20,8 @@ module ooe_lsu #(
 
     // PREDICTED LOADS, load-queue allocation fields by allocation order
     input wire [                 `OOE_WIDTH-1:0] lq_alloc_predicted,
+    input wire [                 `OOE_WIDTH-1:0] lq_alloc_fill_allow,
+    input wire [`OOE_WIDTH*`OOE_LAP_ENTRY_W-1:0] lq_alloc_lap_entry,
     input wire [                 `OOE_WIDTH-1:0] lq_alloc_lap_valid,
     input wire [    `OOE_WIDTH*`OOE_PADDR_W-1:0] lq_alloc_lap_addr,
     input wire [     `OOE_WIDTH*`OOE_PREG_W-1:0] lq_alloc_dst_preg,
@@ -112,6 +114,7 @@ module ooe_lsu #(
     // DATA CACHE LOAD PORT
     output wire                    dc_load_valid,
     output wire [`OOE_PADDR_W-1:0] dc_load_addr,
+    output wire                    dc_load_no_fill,
     input  wire                    dc_load_dc1_hit,
     input  wire                    dc_load_resp_valid,
     input  wire [             1:0] dc_load_resp_status,
@@ -245,6 +248,8 @@ module ooe_lsu #(
       .lq_tail            (lq_tail),
       .lq_free_count      (lq_free_count),
       .lq_alloc_predicted (lq_alloc_predicted),
+      .lq_alloc_fill_allow(lq_alloc_fill_allow),
+      .lq_alloc_lap_entry (lq_alloc_lap_entry),
       .lq_alloc_lap_valid (lq_alloc_lap_valid),
       .lq_alloc_lap_addr  (lq_alloc_lap_addr),
       .lq_alloc_dst_preg  (lq_alloc_dst_preg),
@@ -339,6 +344,7 @@ module ooe_lsu #(
       .result_old         (result_old),
       .dc_load_valid      (dc_load_valid),
       .dc_load_addr       (dc_load_addr),
+      .dc_load_no_fill    (dc_load_no_fill),
       .dc_load_dc1_hit    (dc_load_dc1_hit),
       .dc_load_resp_valid (dc_load_resp_valid),
       .dc_load_resp_status(dc_load_resp_status),

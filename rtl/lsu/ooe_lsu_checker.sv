@@ -82,7 +82,23 @@ module ooe_lsu_checker (
     input wire                     d2_access,
     input wire                     update_valid,
     input wire                     wb_vector_kill,
-    input wire                     cmpl_valid
+    input wire                     cmpl_valid,
+
+    // FILL RULE AND ACCESS DROP
+    input wire                        dc_load_no_fill,
+    input wire                        access_fill_allow,
+    input wire                        access_flush,
+    input wire [`OOE_LAP_ENTRY_W-1:0] access_flush_entry,
+    input wire [`OOE_LAP_ENTRY_W-1:0] lq_lap_entry     [`OOE_LQ_DEPTH],
+    input wire [   `OOE_LQ_DEPTH-1:0] lq_pending,
+    input wire [   `OOE_LQ_DEPTH-1:0] lq_cancel,
+    input wire                        ag_write_valid,
+    input wire [   `OOE_LQ_IDX_W-1:0] ag_write_idx,
+    input wire                        addr_train_valid,
+    input wire                        addr_train_correct,
+    input wire                        d1_predicted,
+    input wire                        d1_match,
+    input wire                        d1_dropped
 );
 
   localparam LQ_DEPTH = `OOE_LQ_DEPTH;
@@ -238,6 +254,34 @@ module ooe_lsu_checker (
   report_from_queue_issue :
   assert property (@(posedge clk) disable iff (!rst_n) report_valid |-> d1_queue && !d1_access);
 
+  // FILL RULE
+  no_fill_only_for_access :
+  assert property (@(posedge clk) disable iff (!rst_n)
+    dc_load_no_fill |-> dc_load_valid && take_access && !queue_in_pipe);
+
+  access_fill_needs_full_confidence :
+  assert property (@(posedge clk) disable iff (!rst_n)
+    take_access && !queue_in_pipe && !access_fill_allow |-> dc_load_no_fill);
+
+  // ACCESS DROP, only the wrong check's own LAP entry
+  for (genvar e = 0; e < LQ_DEPTH; e++) begin : g_access_drop
+    access_drop_keeps_other_entries :
+    assert property (@(posedge clk) disable iff (!rst_n)
+      lq_pending[e] && lq_in_queue[e] && !lq_killed[e] && !lq_cancel[e] &&
+        !(take_access && access_idx == e) && !(ag_write_valid && ag_write_idx == e) &&
+        !(access_flush && lq_lap_entry[e] == access_flush_entry) |=> lq_pending[e])
+    else $error("entry %0d lost its pending access without a cause", e);
+  end
+
+  // ADDRESS TRAINING of a verifying issue
+  wrong_prediction_trains_wrong :
+  assert property (@(posedge clk) disable iff (!rst_n)
+    addr_train_valid && d1_predicted && !d1_match |-> !addr_train_correct);
+
+  dropped_access_trains_on_address :
+  assert property (@(posedge clk) disable iff (!rst_n)
+    addr_train_valid && d1_predicted && d1_dropped |-> addr_train_correct == d1_match);
+
   // MISSPECULATED LOADS stay silent
   no_announce_when_misspeculated :
   assert property (@(posedge clk) disable iff (!rst_n)
@@ -330,5 +374,19 @@ bind ooe_lsu ooe_lsu_checker u_lsu_checker (
     .d2_access          (u_load.u_load_pipe.d2_access_reg),
     .update_valid       (u_load.u_load_pipe.update_valid),
     .wb_vector_kill     (u_load.u_load_pipe.wb_vector_kill),
-    .cmpl_valid         (cmpl_valid[0])
+    .cmpl_valid         (cmpl_valid[0]),
+    .dc_load_no_fill    (dc_load_no_fill),
+    .access_fill_allow  (u_load.u_load_queue.access_fill_allow),
+    .access_flush       (u_load.u_load_queue.access_flush),
+    .access_flush_entry (u_load.u_load_queue.access_flush_entry),
+    .lq_lap_entry       (u_load.u_load_queue.lap_entry_reg),
+    .lq_pending         (u_load.u_load_queue.pending_reg),
+    .lq_cancel          (u_load.u_load_queue.cancel_hit),
+    .ag_write_valid     (u_load.u_load_queue.ag_write_valid),
+    .ag_write_idx       (u_load.u_load_queue.ag_write_idx),
+    .addr_train_valid   (addr_train_valid),
+    .addr_train_correct (addr_train_correct),
+    .d1_predicted       (u_load.u_load_pipe.d1_predicted_reg),
+    .d1_match           (u_load.u_load_pipe.d1_match_reg),
+    .d1_dropped         (u_load.u_load_pipe.d1_dropped_reg)
 );

@@ -15,6 +15,8 @@ module ooe_lsu_load #(
     output wire [           `OOE_LQ_IDX_W-1:0] lq_tail,
     output wire [             `OOE_LQ_IDX_W:0] lq_free_count,
     input  wire [              `OOE_WIDTH-1:0] lq_alloc_predicted,
+    input  wire [              `OOE_WIDTH-1:0] lq_alloc_fill_allow,
+    input  wire [`OOE_WIDTH*`OOE_LAP_ENTRY_W-1:0] lq_alloc_lap_entry,
     input  wire [              `OOE_WIDTH-1:0] lq_alloc_lap_valid,
     input  wire [ `OOE_WIDTH*`OOE_PADDR_W-1:0] lq_alloc_lap_addr,
     input  wire [  `OOE_WIDTH*`OOE_PREG_W-1:0] lq_alloc_dst_preg,
@@ -131,6 +133,7 @@ module ooe_lsu_load #(
     // DATA CACHE LOAD PORT AND EVENTS
     output wire                    dc_load_valid,
     output wire [`OOE_PADDR_W-1:0] dc_load_addr,
+    output wire                    dc_load_no_fill,
     input  wire                    dc_load_dc1_hit,
     input  wire                    dc_load_resp_valid,
     input  wire [             1:0] dc_load_resp_status,
@@ -197,11 +200,14 @@ module ooe_lsu_load #(
   wire [`OOE_LQ_IDX_W-1:0] access_done_idx;
   wire access_done_deliver;
   wire access_flush;
+  wire [`OOE_LAP_ENTRY_W-1:0] access_flush_entry;
+  wire access_fill_allow;
   wire [`OOE_BRMASK_W-1:0] access_br_mask;
   wire [`OOE_LQ_IDX_W-1:0] check_idx;
   wire check_predicted;
   wire check_delivered;
   wire check_stale;
+  wire check_dropped;
   wire check_lap_valid;
   wire [`OOE_PADDR_W-1:0] check_lap_addr;
 
@@ -248,6 +254,8 @@ module ooe_lsu_load #(
       .rst_n              (rst_n),
       .alloc_count        (lq_alloc_count),
       .alloc_predicted    (lq_alloc_predicted),
+      .alloc_fill_allow   (lq_alloc_fill_allow),
+      .alloc_lap_entry    (lq_alloc_lap_entry),
       .alloc_lap_valid    (lq_alloc_lap_valid),
       .alloc_lap_addr     (lq_alloc_lap_addr),
       .alloc_dst_preg     (lq_alloc_dst_preg),
@@ -283,6 +291,7 @@ module ooe_lsu_load #(
       .check_predicted    (check_predicted),
       .check_delivered    (check_delivered),
       .check_stale        (check_stale),
+      .check_dropped      (check_dropped),
       .check_lap_valid    (check_lap_valid),
       .check_lap_addr     (check_lap_addr),
       .tag_clear          (tag_clear),
@@ -298,11 +307,13 @@ module ooe_lsu_load #(
       .access_sq          (access_sq),
       .access_sq_full     (access_sq_full),
       .access_br_mask     (access_br_mask),
+      .access_fill_allow  (access_fill_allow),
       .access_take        (access_take),
       .access_done_valid  (access_done_valid),
       .access_done_idx    (access_done_idx),
       .access_done_deliver(access_done_deliver),
       .access_flush       (access_flush),
+      .access_flush_entry (access_flush_entry),
       .dc1_idx            (search_lq),
       .dc1_wait           (search_wait),
       .pick_valid         (pick_valid),
@@ -376,15 +387,18 @@ module ooe_lsu_load #(
       .access_sq          (access_sq),
       .access_sq_full     (access_sq_full),
       .access_br_mask     (access_br_mask),
+      .access_fill_allow  (access_fill_allow),
       .access_take        (access_take),
       .access_done_valid  (access_done_valid),
       .access_done_idx    (access_done_idx),
       .access_done_deliver(access_done_deliver),
       .access_flush       (access_flush),
+      .access_flush_entry (access_flush_entry),
       .check_idx          (check_idx),
       .check_predicted    (check_predicted),
       .check_delivered    (check_delivered),
       .check_stale        (check_stale),
+      .check_dropped      (check_dropped),
       .check_lap_valid    (check_lap_valid),
       .check_lap_addr     (check_lap_addr),
       .report_valid       (report_valid),
@@ -466,6 +480,7 @@ module ooe_lsu_load #(
       .result_old         (result_old),
       .dc_load_valid      (dc_load_valid),
       .dc_load_addr       (dc_load_addr),
+      .dc_load_no_fill    (dc_load_no_fill),
       .dc_load_dc1_hit    (dc_load_dc1_hit),
       .dc_load_resp_valid (dc_load_resp_valid),
       .dc_load_resp_status(dc_load_resp_status),

@@ -40,6 +40,11 @@ module ooe_front_predict_tb;
   logic [               7:0] spec_ctl;
   logic [`OOE_NUM_PREGS-1:0] preg_ready;
   logic [             W-1:0] lq_alloc_predicted;
+  logic [             W-1:0] lq_alloc_fill_allow;
+  logic [W*`OOE_LAP_ENTRY_W-1:0] lq_alloc_lap_entry;
+  logic                      addr_train_valid;
+  logic [              63:0] addr_train_pc;
+  logic                      addr_train_correct;
   logic [             W-1:0] lq_alloc_lap_valid;
   logic [      W*ADDR_W-1:0] lq_alloc_lap_addr;
   logic [ W*`OOE_PREG_W-1:0] lq_alloc_dst_preg;
@@ -124,6 +129,8 @@ module ooe_front_predict_tb;
       .spec_ctl            (spec_ctl),
       .preg_ready          (preg_ready),
       .lq_alloc_predicted  (lq_alloc_predicted),
+      .lq_alloc_fill_allow (lq_alloc_fill_allow),
+      .lq_alloc_lap_entry  (lq_alloc_lap_entry),
       .lq_alloc_lap_valid  (lq_alloc_lap_valid),
       .lq_alloc_lap_addr   (lq_alloc_lap_addr),
       .lq_alloc_dst_preg   (lq_alloc_dst_preg),
@@ -137,9 +144,9 @@ module ooe_front_predict_tb;
       .hit_train_valid     (hit_train_valid),
       .hit_train_pc        (hit_train_pc),
       .hit_train_hit       (hit_train_hit),
-      .addr_train_valid    (1'b0),
-      .addr_train_pc       ('0),
-      .addr_train_correct  (1'b0),
+      .addr_train_valid    (addr_train_valid),
+      .addr_train_pc       (addr_train_pc),
+      .addr_train_correct  (addr_train_correct),
       .order_train_valid   (order_train_valid),
       .order_train_load_pc (order_train_load_pc),
       .order_train_store_pc(order_train_store_pc),
@@ -251,6 +258,9 @@ module ooe_front_predict_tb;
     hit_train_valid = 1'b0;
     hit_train_pc = '0;
     hit_train_hit = 1'b0;
+    addr_train_valid = 1'b0;
+    addr_train_pc = '0;
+    addr_train_correct = 1'b0;
     order_train_valid = 1'b0;
     order_train_load_pc = '0;
     order_train_store_pc = '0;
@@ -269,6 +279,7 @@ module ooe_front_predict_tb;
     @(negedge clk);
     rst_n = 1'b0;
     quiet();
+    fill_expected = '0;
     spec_ctl = 8'h20;  // RESERVE of 2, its reset value
     preg_ready = '1;
     free_tags = NUM_TAGS;
@@ -309,6 +320,9 @@ module ooe_front_predict_tb;
     s_dispatch_valid = '0;
   endtask
 
+  // fields whose predicted access may start a fill, set by the tests that train the confidence
+  bit [W-1:0] fill_expected;
+
   // Checks the rename cycle of the group now in the decode buffer.
   task automatic check_rename(input string name, input int count, input bit [W-1:0] want_request,
                               input int loads, input lq_expect_t fields[W]);
@@ -326,6 +340,12 @@ module ooe_front_predict_tb;
         error($sformatf("%s: field %0d predicted %b", name, k, lq_alloc_predicted[k]));
       if (lq_alloc_lap_valid[k] != fields[k].lap_valid)
         error($sformatf("%s: field %0d LAP valid %b", name, k, lq_alloc_lap_valid[k]));
+      if (lq_alloc_fill_allow[k] != (fields[k].predicted && fill_expected[k]))
+        error($sformatf("%s: field %0d fill allowed %b", name, k, lq_alloc_fill_allow[k]));
+      if (lq_alloc_lap_entry[k*`OOE_LAP_ENTRY_W+:`OOE_LAP_ENTRY_W] !=
+          ops[s][`OOE_DOP_PC_LSB+2+:`OOE_LAP_ENTRY_W])
+        error($sformatf("%s: field %0d LAP entry %h", name, k,
+                        lq_alloc_lap_entry[k*`OOE_LAP_ENTRY_W+:`OOE_LAP_ENTRY_W]));
       if (fields[k].lap_valid && lq_alloc_lap_addr[k*ADDR_W+:ADDR_W] != fields[k].lap_addr)
         error($sformatf(
               "%s: field %0d LAP address %h, expected %h",
@@ -491,6 +511,46 @@ module ooe_front_predict_tb;
     check_rename("base_ready", 1, 4'b0001, 1, fields);
     check_dispatch("base_ready", 4'b0000, 4'b0001);
     finish_test("base_ready", e);
+  endtask
+
+  // A predicted access may start a fill only when the address confidence of its pc is full.
+  task automatic test_fill_confidence();
+    int e = errors;
+    reset_all();
+    train_stride(PC_LOAD_A);
+    ops[0] = make_op(OP_LOAD, PC_LOAD_A, 5, 10);
+    ops[1] = make_op(OP_LOAD, PC_LOAD_B, 6, 12);
+    preg_ready[5] = 1'b0;
+    present(ops, 2);
+    fields[0] = field(0, 1, 1, instance_addr(1), 0, 0);
+    fields[1] = field(1, 0, 0, '0, 0, 0);
+    check_rename("fill_reset_confidence", 2, 4'b0011, 2, fields);
+    check_dispatch("fill_reset_confidence", 4'b0001, 4'b0011);
+
+    addr_train_valid = 1'b1;
+    addr_train_pc = PC_LOAD_A;
+    addr_train_correct = 1'b1;
+    tick();
+    addr_train_valid = 1'b0;
+    tick();
+    fill_expected = 4'b0001;
+    present(ops, 2);
+    fields[0] = field(0, 1, 1, instance_addr(2), 0, 0);
+    check_rename("fill_full_confidence", 2, 4'b0011, 2, fields);
+    check_dispatch("fill_full_confidence", 4'b0001, 4'b0011);
+
+    // a wrong prediction clears the confidence, and with it the prediction and the fill
+    addr_train_valid = 1'b1;
+    addr_train_correct = 1'b0;
+    tick();
+    addr_train_valid = 1'b0;
+    tick();
+    fill_expected = 4'b0000;
+    present(ops, 2);
+    fields[0] = field(0, 0, 1, instance_addr(3), 0, 0);
+    check_rename("fill_after_wrong", 2, 4'b0011, 2, fields);
+    check_dispatch("fill_after_wrong", 4'b0000, 4'b0011);
+    finish_test("fill_confidence", e);
   endtask
 
   // A base written by an earlier slot of the group is pending even with its column ready.
@@ -737,6 +797,7 @@ module ooe_front_predict_tb;
     test_hit_default();
     test_mspecctl();
     test_base_ready();
+    test_fill_confidence();
     test_in_group_producer();
     test_tag_exhaustion();
     test_packing();

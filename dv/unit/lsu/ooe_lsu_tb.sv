@@ -77,6 +77,12 @@ module ooe_lsu_tb;
     int wait_on;  // store named by the store-set wait, none when negative
     int first_ag_cycle;
     bit marked;
+    bit no_fill;  // the predicted access must not start a line fill
+    bit expect_miss;  // the load's own read must miss
+    bit shared_pc;  // takes the pc of op pc_owner
+    int pc_owner;
+    bit dropped;  // a wrong check of the same LAP entry dropped the unsent access
+    bit cancelled;  // a select with the load's tag cancelled the unsent access
   } op_t;
 
   typedef struct {
@@ -131,7 +137,9 @@ module ooe_lsu_tb;
   wire dc_store_valid, dc_store_ready;
   wire [7:0] dc_store_mask;
   wire dc_fill_valid, dc_fill_error, dc_mshr_free, dc_starve;
-  logic [3:0] lq_alloc_predicted, lq_alloc_lap_valid;
+  logic [3:0] lq_alloc_predicted, lq_alloc_lap_valid, lq_alloc_fill_allow;
+  logic [4*`OOE_LAP_ENTRY_W-1:0] lq_alloc_lap_entry;
+  wire dc_load_no_fill;
   logic [4*40-1:0] lq_alloc_lap_addr;
   logic [4*8-1:0] lq_alloc_dst_preg;
   logic [4*4-1:0] lq_alloc_own_tag;
@@ -168,6 +176,8 @@ module ooe_lsu_tb;
       .lq_free_count      (lq_free_count),
       .sq_free_count      (sq_free_count),
       .lq_alloc_predicted (lq_alloc_predicted),
+      .lq_alloc_fill_allow(lq_alloc_fill_allow),
+      .lq_alloc_lap_entry (lq_alloc_lap_entry),
       .lq_alloc_lap_valid (lq_alloc_lap_valid),
       .lq_alloc_lap_addr  (lq_alloc_lap_addr),
       .lq_alloc_dst_preg  (lq_alloc_dst_preg),
@@ -235,6 +245,7 @@ module ooe_lsu_tb;
       .sq_window_write    (sq_window_write),
       .dc_load_valid      (dc_load_valid),
       .dc_load_addr       (dc_load_addr),
+      .dc_load_no_fill    (dc_load_no_fill),
       .dc_load_dc1_hit    (dc_load_dc1_hit),
       .dc_load_resp_valid (dc_load_resp_valid),
       .dc_load_resp_status(dc_load_resp_status),
@@ -260,6 +271,7 @@ module ooe_lsu_tb;
       .rst_n           (rst_n),
       .load_valid      (dc_load_valid),
       .load_addr       (dc_load_addr),
+      .load_no_fill    (dc_load_no_fill),
       .load_dc1_hit    (dc_load_dc1_hit),
       .load_resp_valid (dc_load_resp_valid),
       .load_resp_status(dc_load_resp_status),
@@ -348,9 +360,14 @@ module ooe_lsu_tb;
   int train_lap, train_hit, train_addr, train_repeat, report_count, report_passes;
   int lq_map[48];
 
+  // drop case probe: the first ops of the shared pc and of the other pcs
+  int access_probe_b = -1;
+  int access_probe_c = -1;
+
   // per-test expectations on predicted loads
   int expect_delivered;  // 1 every predicted access delivers, 0 none does, -1 either
   int expect_requests;  // data-cache load requests of the test, -1 unchecked
+  int expect_no_fill_misses;  // misses that took no MSHR, -1 unchecked
 
   task automatic fail(input string msg);
     errors++;
@@ -545,7 +562,14 @@ module ooe_lsu_tb;
   // MICRO-OP ENCODING
   // ---------------------------------------------------------------------------
   function automatic logic [63:0] pc_of(input int index);
+    if (prog[index].shared_pc) return 64'h1000 + 64'(prog[index].pc_owner * 4);
     return 64'h1000 + 64'(index * 4);
+  endfunction
+
+  function automatic bit same_lap_entry(input int a, input int b);
+    logic [63:0] pc_a = pc_of(a);
+    logic [63:0] pc_b = pc_of(b);
+    return pc_a[11:2] == pc_b[11:2];
   endfunction
 
   function automatic logic [`OOE_MOP_W-1:0] encode(input int index);
@@ -671,6 +695,8 @@ module ooe_lsu_tb;
     commit_load_count = 0;
     commit_store_count = 0;
     lq_alloc_predicted = 0;
+    lq_alloc_fill_allow = 0;
+    lq_alloc_lap_entry = 0;
     lq_alloc_lap_valid = 0;
     lq_alloc_lap_addr = 0;
     lq_alloc_dst_preg = 0;
@@ -945,6 +971,8 @@ module ooe_lsu_tb;
         op.announce_count = 0;
         op.pre_announce = 0;
         op.access_cycle = 0;
+        op.dropped = 1'b0;
+        op.cancelled = 1'b0;
         op.clear_cycle = 0;
         op.kill_cycle = 0;
         op.wb_seen = 1'b0;
@@ -966,7 +994,10 @@ module ooe_lsu_tb;
           preg_next = preg_next == `OOE_NUM_PREGS - 1 ? 1 : preg_next + 1;
         end
         if (is_load(op.kind)) begin
+          logic [63:0] pc = pc_of(rename_ptr);
           lq_alloc_predicted[loads] = op.predicted;
+          lq_alloc_fill_allow[loads] = op.predicted && !op.no_fill;
+          lq_alloc_lap_entry[loads*`OOE_LAP_ENTRY_W+:`OOE_LAP_ENTRY_W] = pc[11:2];
           lq_alloc_lap_valid[loads] = op.lap_valid;
           lq_alloc_lap_addr[loads*40+:40] = op.pred_addr[39:0];
           lq_alloc_dst_preg[loads*8+:8] = 8'(op.preg);
@@ -998,6 +1029,10 @@ module ooe_lsu_tb;
   function automatic bit in_kill_window(input int i);
     return prog[i].kill_cycle > 0 && cycle >= prog[i].kill_cycle &&
         cycle <= prog[i].kill_cycle + 3;
+  endfunction
+
+  function automatic bit trap_of(input int i);
+    return prog[i].addr[63:40] != 0 || (prog[i].addr & ((64'd1 << size_of(prog[i])) - 1)) != 0;
   endfunction
 
   task automatic observe_cycle();
@@ -1132,6 +1167,14 @@ module ooe_lsu_tb;
       end
     end
 
+    // A select cancels every unsent access that holds its tag, also one of another load.
+    if (issue_own_valid) begin
+      for (int j = commit_ptr; j < rename_ptr; j++)
+      if (prog[j].predicted && prog[j].alloc && !prog[j].dead && prog[j].alloc_cycle != cycle &&
+          prog[j].tag == int'(issue_own_tag))
+        prog[j].cancelled = 1'b1;
+    end
+
     // predicted access is never sent once the row is selected
     if (u_dut.u_load.access_take) begin
       int i = lq_map[u_dut.u_load.access_idx];
@@ -1139,6 +1182,11 @@ module ooe_lsu_tb;
       if (prog[i].select_cycle > 0 && cycle > prog[i].select_cycle)
         fail($sformatf("predicted access of op %0d sent after its row was selected", i));
       prog[i].access_cycle = cycle;
+      if (!dc_load_valid || dc_load_no_fill !== prog[i].no_fill)
+        fail($sformatf("predicted access of op %0d: request %b, no-fill %b, expected %b", i,
+                       dc_load_valid, dc_load_no_fill, prog[i].no_fill));
+    end else if (dc_load_valid && dc_load_no_fill) begin
+      fail("no-fill request from a load that is not a predicted access");
     end
 
     // check reports, one per verifying issue, pass exactly when the address matches
@@ -1159,6 +1207,17 @@ module ooe_lsu_tb;
                          prog[i].pred_addr, prog[i].addr));
         if (report_tag !== 4'(prog[i].tag))
           fail($sformatf("op %0d: report tag %0d, expected %0d", i, report_tag, prog[i].tag));
+        // A wrong check drops the unsent, uncancelled accesses of its own LAP entry.
+        if (prog[i].pred_addr[39:0] != prog[i].addr[39:0] || trap_of(i)) begin
+          for (int j = commit_ptr; j < rename_ptr; j++) begin
+            if (j != i && prog[j].predicted && prog[j].alloc && !prog[j].dead &&
+                prog[j].alloc_cycle != cycle && same_lap_entry(i, j) &&
+                prog[j].access_cycle == 0 && !prog[j].cancelled && !prog[j].dropped) begin
+              prog[j].dropped = 1'b1;
+              count_access_dropped++;
+            end
+          end
+        end
       end
     end else if (ag_op_prev >= 0 && prog[ag_op_prev].predicted && prog[ag_op_prev].kill_cycle != cycle &&
                  !flush_valid && !kill_valid)
@@ -1177,10 +1236,9 @@ module ooe_lsu_tb;
       int i = ag_op_prev;
       bit skip = prog[i].predicted && prog[i].pred_addr == prog[i].addr && prog[i].pre_announce > 0 &&
           !stale_at_verify(i);
-      bit trap = prog[i].addr[63:40] != 0 ||
-          (prog[i].addr & ((64'd1 << size_of(prog[i])) - 1)) != 0;
+      bit trap = trap_of(i);
       bit useful = prog[i].pred_addr[39:0] == prog[i].addr[39:0] &&
-          (!prog[i].predicted || prog[i].pre_announce > 0);
+          (!prog[i].predicted || prog[i].pre_announce > 0 || prog[i].dropped);
       if (!lap_train_valid || lap_train_pc !== pc_of(i) || lap_train_addr !== prog[i].addr[39:0])
         fail($sformatf("op %0d: address training %b %h %h", i, lap_train_valid, lap_train_pc,
                        lap_train_addr));
@@ -1194,6 +1252,8 @@ module ooe_lsu_tb;
         fail($sformatf("op %0d: hit training %b, expected %b", i, hit_train_valid, !(skip || trap)));
       if (hit_train_valid && expect_hits && !hit_train_hit)
         fail($sformatf("op %0d: hit training reports a miss", i));
+      if (hit_train_valid && prog[i].expect_miss && hit_train_hit)
+        fail($sformatf("op %0d: its own read hits a line that no access may have filled", i));
       if (addr_train_valid !== prog[i].lap_valid ||
           (addr_train_valid && (addr_train_pc !== pc_of(i) || addr_train_correct !== useful)))
         fail($sformatf("op %0d: predictor training %b/%b", i, addr_train_valid,
@@ -1251,6 +1311,7 @@ module ooe_lsu_tb;
   task automatic run_test(input string name);
     int limit;
     int requests_before = u_cache.load_count;
+    int no_fill_before = u_cache.no_fill_misses;
     test_name = name;
     errors = 0;
     for (int i = 0; i < MEM_BYTES; i++) u_cache.mem[i] = init_mem[i];
@@ -1339,6 +1400,10 @@ module ooe_lsu_tb;
     if (expect_requests >= 0 && u_cache.load_count - requests_before != expect_requests)
       fail($sformatf("%0d data-cache load requests, expected %0d",
                      u_cache.load_count - requests_before, expect_requests));
+    if (expect_no_fill_misses >= 0 &&
+        u_cache.no_fill_misses - no_fill_before != expect_no_fill_misses)
+      fail($sformatf("%0d no-fill misses, expected %0d", u_cache.no_fill_misses - no_fill_before,
+                     expect_no_fill_misses));
     if (probe_store >= 0) begin
       prog_distance = prog[probe_store].first_ag_cycle - prog[probe_load].first_ag_cycle;
       order_overlap = overlaps(probe_load, probe_store);
@@ -1348,6 +1413,20 @@ module ooe_lsu_tb;
       order_marks_seen = order_marks;
       order_flushes_seen = order_flushes;
       probe_store = -1;
+    end
+
+    if (access_probe_b >= 0) begin
+      for (int k = 0; k < 3; k++) begin
+        if (prog[access_probe_b+k].access_cycle != 0 || !prog[access_probe_b+k].dropped)
+          fail($sformatf("op %0d of the wrong pc: access sent at %0d, dropped %b",
+                         access_probe_b + k, prog[access_probe_b+k].access_cycle,
+                         prog[access_probe_b+k].dropped));
+        if (prog[access_probe_c+k].pre_announce == 0)
+          fail($sformatf("op %0d of another pc: its access delivered nothing",
+                         access_probe_c + k));
+      end
+      access_probe_b = -1;
+      access_probe_c = -1;
     end
 
     if (errors == 0) begin
@@ -1375,6 +1454,7 @@ module ooe_lsu_tb;
     expect_hits = 1'b0;
     expect_delivered = -1;
     expect_requests = -1;
+    expect_no_fill_misses = -1;
     wait_percent = 0;
   endtask
 
@@ -1859,6 +1939,96 @@ module ooe_lsu_tb;
     run_test("predicted_access_branch_kill");
   endtask
 
+  // FILL RULE AND ACCESS DROP
+  task automatic test_access_rules();
+    int first_b;
+    int first_c;
+
+    // Below full confidence a missing access starts no fill, so the load's own read misses.
+    default_knobs();
+    u_cache.all_resident = 1'b0;
+    u_cache.clear_lines();
+    expect_delivered = 0;
+    expect_no_fill_misses = 4;
+    for (int i = 0; i < 4; i++) begin
+      logic [63:0] addr = BASE + 64'((20 + i) * 64);
+      push_pred(`OOE_MEM_D, addr, addr, i, 40);
+      prog[prog.size()-1].no_fill = 1'b1;
+      prog[prog.size()-1].expect_miss = 1'b1;
+    end
+    run_test("predicted_access_miss_without_fill");
+
+    // A hit needs no fill and still delivers.
+    default_knobs();
+    expect_delivered = 1;
+    for (int i = 0; i < 4; i++) begin
+      logic [63:0] addr = BASE + 64'(1536 + i * 8);
+      push_pred(`OOE_MEM_D, addr, addr, i, 40);
+      prog[prog.size()-1].no_fill = 1'b1;
+    end
+    run_test("predicted_access_hit_without_fill");
+
+    // At full confidence the access fills the line ahead of its load.
+    default_knobs();
+    u_cache.all_resident = 1'b0;
+    u_cache.clear_lines();
+    expect_hits = 1'b1;
+    for (int i = 0; i < 2; i++) begin
+      logic [63:0] addr = BASE + 64'((28 + i) * 64 + 16);
+      push_pred(`OOE_MEM_D, addr, addr, i, 60);
+    end
+    run_test("predicted_access_fill_at_full_confidence");
+
+    // A wrong check drops the unsent accesses of its own pc and keeps the
+    // others. Plain loads hold the address stage so that no access goes early.
+    default_knobs();
+    in_order_percent = 100;
+    for (int i = 0; i < 8; i++) begin
+      push_ld(`OOE_MEM_D, BASE + 64'(i * 8));
+      prog[prog.size()-1].fixed_delay = 0;
+    end
+    push_pred(`OOE_MEM_D, BASE + 64'(256), BASE + 64'(264), 0, 10);
+    first_b = prog.size();
+    for (int i = 0; i < 3; i++) begin
+      push_pred(`OOE_MEM_D, BASE + 64'(272 + i * 8), BASE + 64'(272 + i * 8), 1 + i, 200);
+      prog[prog.size()-1].shared_pc = 1'b1;
+      prog[prog.size()-1].pc_owner = first_b - 1;
+    end
+    first_c = prog.size();
+    for (int i = 0; i < 3; i++) begin
+      push_pred(`OOE_MEM_D, BASE + 64'(320 + i * 8), BASE + 64'(320 + i * 8), 4 + i, 200);
+    end
+    for (int i = 0; i < 30; i++) begin
+      push_ld(`OOE_MEM_D, BASE + 64'(512 + i * 8));
+      prog[prog.size()-1].fixed_delay = 0;
+    end
+    access_probe_b = first_b;
+    access_probe_c = first_c;
+    run_test("wrong_check_drops_own_pc_only");
+
+    // random mix of shared pcs, wrong predictions and confidence
+    default_knobs();
+    u_cache.all_resident = 1'b0;
+    u_cache.clear_lines();
+    u_cache.retry_percent = 5;
+    in_order_percent = 70;
+    load_delay_max = 3;
+    for (int i = 0; i < 160; i++) begin
+      logic [63:0] addr = rand_addr(3, 2048);
+      int owner = prog.size();
+      if (i % 4 == 0 || $urandom_range(3) == 0) push_ld(`OOE_MEM_D, rand_addr(3, 2048));
+      push_pred(`OOE_MEM_D, addr, $urandom_range(3) == 0 ? rand_addr(3, 2048) : addr, i % 16,
+                $urandom_range(2, 30));
+      prog[prog.size()-1].no_fill = $urandom_range(1);
+      if (i >= 4) begin
+        prog[prog.size()-1].shared_pc = 1'b1;
+        prog[prog.size()-1].pc_owner = 1 + (i % 3);
+      end
+      if (i % 7 == 0) push_st(`OOE_MEM_D, rand_addr(3, 2048), rand64());
+    end
+    run_test("predicted_access_shared_pcs_random");
+  endtask
+
   task automatic test_vector_kill();
     default_knobs();
     u_cache.all_resident = 1'b0;
@@ -1982,6 +2152,7 @@ module ooe_lsu_tb;
   // PREDICTED-LOAD EVENTS, each must be reached
   int count_access_deliver, count_access_empty, count_access_cancel, count_skip, count_check_fail;
   int count_kill_dc1, count_kill_dc2, count_access_branch_kill;
+  int count_access_dropped;
   always @(posedge clk) begin
     if (rst_n) begin
       if (u_dut.u_load.access_done_valid && u_dut.u_load.access_done_deliver) count_access_deliver++;
@@ -2002,7 +2173,7 @@ module ooe_lsu_tb;
   end
 
   task automatic check_predicted_events();
-    int counts[9] = '{
+    int counts[11] = '{
         count_access_deliver,
         count_access_empty,
         count_access_cancel,
@@ -2011,9 +2182,11 @@ module ooe_lsu_tb;
         count_kill_dc1,
         count_kill_dc2,
         count_access_branch_kill,
-        train_repeat
+        train_repeat,
+        count_access_dropped,
+        u_cache.no_fill_misses
     };
-    string names[9] = '{
+    string names[11] = '{
         "access delivered",
         "access empty",
         "access cancelled",
@@ -2022,7 +2195,9 @@ module ooe_lsu_tb;
         "kill in DC1",
         "kill in DC2",
         "access branch kill",
-        "repeated training"
+        "repeated training",
+        "access dropped",
+        "no-fill miss"
     };
     int missing = 0;
     foreach (counts[i]) begin
@@ -2126,6 +2301,7 @@ module ooe_lsu_tb;
     test_reset_reservation();
     test_queue_full();
     test_predicted();
+    test_access_rules();
     test_vector_kill();
     test_tagged_store();
     test_training();

@@ -11,6 +11,7 @@ module ooe_lsu_tb_dcache #(
     // LOAD PORT
     input  wire                        load_valid,
     input  wire [    `OOE_PADDR_W-1:0] load_addr,
+    input  wire                        load_no_fill,
     output reg                         load_dc1_hit,
     output reg                         load_resp_valid,
     output reg  [`OOE_DC_STATUS_W-1:0] load_resp_status,
@@ -52,6 +53,7 @@ module ooe_lsu_tb_dcache #(
   int mshr_timer[NUM_MSHRS];
   int store_count;
   int load_count;
+  int no_fill_misses;  // misses that retried instead of taking an MSHR
 
   // DC1 and DC2 of the model
   bit s1_valid;
@@ -146,6 +148,9 @@ module ooe_lsu_tb_dcache #(
         end else if (found >= 0) begin
           status = `OOE_DC_MISS;
           mshr   = 4'(found);
+        end else if (load_no_fill) begin
+          status = `OOE_DC_RETRY;
+          no_fill_misses++;
         end else begin
           status = `OOE_DC_FULL;
           for (int m = NUM_MSHRS - 1; m >= 0; m--) if (!mshr_busy[m]) found = m;
