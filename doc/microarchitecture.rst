@@ -667,7 +667,9 @@ The access searches the store queue and reads the arrays like any load. When
 DC1 hits or a forward completes, it announces the destination in DC1, drives
 the load bus two cycles later, and the entry records that its data was
 delivered. A miss, a full set of MSHRs, a retry, a partial overlap, a blocked
-forward or a store-set wait delivers nothing. Like every load, the access
+forward or a store-set wait delivers nothing. An access whose entry lacks
+the fill bit is sent with ``load_no_fill``, so its miss gets a retry and
+takes no MSHR. Like every load, the access
 ignores older stores whose address is not yet known, so it can deliver stale
 data. The verifying issue or the ordering check makes that good, as the next
 paragraphs describe. The access
@@ -827,6 +829,8 @@ or a flush.
 The cache's side signals to the load-store unit behave as follows.
 
 - ``load_dc1_hit`` is high in DC1 exactly when the DC2 status will be a hit.
+- A request with ``load_no_fill`` that would allocate an MSHR gets a retry
+  and allocates none. Its other outcomes are those of any load.
 - ``fill_valid`` for an MSHR always follows every miss answer that named it. A
   load that meets its line being installed gets a retry.
 - ``mshr_free`` is a level, high while any MSHR is idle.

@@ -226,9 +226,16 @@ Design changes behind these figures
   order, on a wrong base or a second time leaves it exact.
 - A kill that drops instances of a load holds its record, which then gives
   no stride address until an instance accepted after the kill trains.
-- A verifying issue that finds its predicted address wrong drops every
-  predicted access not yet sent (``access_flush``), because the younger
-  predictions are likely wrong the same way.
+- A verifying issue that finds its predicted address wrong drops the
+  unsent predicted accesses of its own LAP entry (``access_flush`` with
+  ``access_flush_entry``), because the younger predictions of that load are
+  likely wrong the same way. Accesses of other loads stay pending, and a
+  load whose access was dropped trains the governor on its address alone.
+- A predicted access starts a line fill only when the governor's confidence
+  for its pc was full at rename (``fill_allow``). Below that the data cache
+  answers its miss with a retry and takes no MSHR (``load_no_fill``). A wrong
+  prediction clears the confidence, so a pc whose wrong access cost a fill
+  starts no other fill until it is right three times.
 - The predicted-access pick in the load queue is registered and leaves out
   the entry sent in the same cycle, so no cycle is lost after each access.
 - A predicted load whose access delivered nothing before its verifying
@@ -239,12 +246,6 @@ Design changes behind these figures
 Not done
 --------
 
-- The governor rule for fills is not built. Under it a predicted access that
-  misses would start a fill only at the governor's full confidence for its
-  pc, and a wrong prediction that cost a fill would clear that confidence.
-  The 250 access fills of ``stride`` and 13 of ``row_table`` remain.
-- The access drop after a wrong verifying check clears the pending accesses
-  of every pc, not only those of the load's own pc.
 - The specification's 6% gain is missed on ``aos``, ``stride``,
   ``row_table``, ``array_sum`` and ``indirect``.
 - Predicted loads reach the load bus later than hit-speculated ones on

@@ -715,6 +715,7 @@ port                                  dir   width                meaning
 ``lookup_pc``                         in    4 x 64               its pc (bits 10:2 are used)
 ``hit_predict``                       out   4                    next cycle, registered: the slot may be hit-speculated
 ``addr_allow``                        out   4                    next cycle, registered: the slot may use its address prediction
+``fill_allow``                        out   4                    next cycle, registered: the slot's predicted access may start a line fill
 ``hit_train_valid``                   in    1                    a load read the data cache on its own issue
 ``hit_train_pc``                      in    64                   its pc
 ``hit_train_hit``                     in    1                    it hit (1) or missed (0)
@@ -748,9 +749,11 @@ level         ``hit_predict`` when    ``addr_allow`` when
 2             never                   confidence counter = 3
 ============  ======================  =============================================
 
-``NO_HIT_SPEC`` forces ``hit_predict`` low and ``NO_ADDR_PRED`` forces
-``addr_allow`` low. Rename uses a LAP prediction only when ``addr_allow`` is
-high, and hit-speculates only when ``hit_predict`` is high.
+``fill_allow`` is raised at every level when the confidence counter is 3,
+which is full confidence. ``NO_HIT_SPEC`` forces ``hit_predict`` low and
+``NO_ADDR_PRED`` forces ``addr_allow`` and ``fill_allow`` low. Rename uses a
+LAP prediction only when ``addr_allow`` is high, and hit-speculates only when
+``hit_predict`` is high.
 
 Training
 ~~~~~~~~
@@ -761,7 +764,9 @@ of the cycle.
 - Hit counter: +1 on a hit, saturating at 3, and 0 on a miss.
 - Confidence counter: +1 when the address was right, saturating at 3, and 0
   when it was wrong. A predicted load whose access delivered no data before
-  its verifying issue counts as wrong, although its address matched.
+  its verifying issue counts as wrong, although its address matched, unless
+  its access was dropped unsent by a wrong check of its own LAP entry. Such a
+  load counts on its address alone.
 
 The hit table must be trained with loads that own no tag as well, and the
 confidence table with loads whose LAP prediction was not used (the load-store
@@ -777,6 +782,16 @@ wrong stops the prediction for a pc whose base is ready soon after rename,
 and its later instances run hit-speculated. The pc is predicted again after two unpredicted
 instances with a right address, so while the base stays early most instances
 run hit-speculated.
+
+Fills of predicted accesses
+~~~~~~~~~~~~~~~~~~~~~~~~~~~
+
+A predicted access that misses in the data cache starts a line fill only when
+``fill_allow`` was high for its load at rename. Below full confidence the
+access is dropped at the miss, and the load runs as it would have without
+the access. A wrong prediction clears the counter like every wrong one, so a
+pc whose wrong access started a fill starts no further fill until three
+right trainings have refilled its counter.
 
 Replay-rate monitor
 ~~~~~~~~~~~~~~~~~~~
@@ -903,6 +918,8 @@ Fields past ``lq_alloc_count`` are don't-care.
 signal                                dir   width                meaning
 ====================================  ====  ===================  ===================================================
 ``lq_alloc_predicted``                f>l   4                    the load is a predicted load
+``lq_alloc_fill_allow``               f>l   4                    its predicted access may start a line fill (``fill_allow``)
+``lq_alloc_lap_entry``                f>l   4 x 10               ``pc[11:2]`` of the load, the bank and index of its LAP entry
 ``lq_alloc_lap_valid``                f>l   4                    the LAP gave an address, used or not
 ``lq_alloc_lap_addr``                 f>l   4 x 40               that address, the predicted address when predicted
 ``lq_alloc_dst_preg``                 f>l   4 x 8                destination register (for the predicted access)
@@ -991,7 +1008,7 @@ signal                                dir   width                meaning
 ``hit_train_pc``, ``hit_train_hit``   l>f   64, 1                its pc, and whether it hit with its data on time
 ``addr_train_valid``                  l>f   1                    a load with ``lq_alloc_lap_valid`` computed its address
 ``addr_train_pc``                     l>f   64                   its pc
-``addr_train_correct``                l>f   1                    the computed address equals ``lq_alloc_lap_addr`` and, for a predicted load, its access delivered
+``addr_train_correct``                l>f   1                    the computed address equals ``lq_alloc_lap_addr`` and, for a predicted load, its access delivered or was dropped
 ``order_train_valid``                 l>f   1                    an ordering violation was found
 ``order_train_load_pc``               l>f   64                   the violating load's pc
 ``order_train_store_pc``              l>f   64                   the store's pc
@@ -1007,6 +1024,28 @@ verifying issue of a stale entry does not skip: it reads the arrays like any
 load and trains the hit table with the outcome of that read
 (``hit_train_valid`` high, ``hit_train_hit`` set when it hit or forwarded).
 The hit table predicts whether a load's own read hits, and this read is one.
+
+Fills and drops of predicted accesses
+~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~
+
+The load queue keeps ``lq_alloc_fill_allow`` and ``lq_alloc_lap_entry`` in
+the load's entry from allocation. An access whose entry lacks the fill bit is
+sent to the data cache with ``load_no_fill``. The cache answers such a miss
+with a retry and allocates no MSHR. A miss on a line whose fill is already
+pending is answered as usual, because it starts no fill.
+
+A verifying issue whose address does not match its prediction raises
+``access_flush`` in its DC1 cycle, with ``pc[11:2]`` of the load in
+``access_flush_entry``. At the end of that cycle each entry with the same LAP
+entry whose access is pending, not sent in that cycle, not cancelled by a
+select in that cycle and not killed loses its access and sets its dropped
+bit. Pending accesses of other LAP entries stay. Two pcs with the same bits
+11:2 share a LAP entry and drop each other's accesses.
+
+The verifying issue of a dropped load trains the confidence on its address
+alone, because the drop says nothing about its own prediction. A load whose
+access was sent and delivered nothing, or was cancelled by its own select,
+still counts as wrong.
 
 Tag vectors in flight
 ~~~~~~~~~~~~~~~~~~~~~
