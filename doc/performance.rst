@@ -235,7 +235,8 @@ Design changes behind these figures
   for its pc was full at rename (``fill_allow``). Below that the data cache
   answers its miss with a retry and takes no MSHR (``load_no_fill``). A wrong
   prediction clears the confidence, so a pc whose wrong access cost a fill
-  starts no other fill until it is right three times.
+  starts no other fill until it is right three times, apart from instances
+  renamed in the cycle of the wrong check or the cycle after.
 - The predicted-access pick in the load queue is registered and leaves out
   the entry sent in the same cycle, so no cycle is lost after each access.
 - A predicted load whose access delivered nothing before its verifying

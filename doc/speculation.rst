@@ -791,7 +791,11 @@ A predicted access that misses in the data cache starts a line fill only when
 access is dropped at the miss, and the load runs as it would have without
 the access. A wrong prediction clears the counter like every wrong one, so a
 pc whose wrong access started a fill starts no further fill until three
-right trainings have refilled its counter.
+right trainings have refilled its counter. Note that the allowance is taken
+at rename. Instances renamed before the clear keep it, and the wrong check
+drops only the accesses of those already in the load queue and not yet
+sent, so an instance renamed in the cycle of the check or in the cycle after
+can still start a fill.
 
 Replay-rate monitor
 ~~~~~~~~~~~~~~~~~~~
