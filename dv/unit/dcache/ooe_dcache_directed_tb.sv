@@ -88,6 +88,7 @@ module ooe_dcache_directed_tb
       .clk              (clk),
       .rst_n            (rst_n),
       .load_valid       (load_valid),
+      .load_no_fill     (1'b0),
       .load_addr        (load_addr),
       .load_dc1_hit     (load_dc1_hit),
       .load_resp_valid  (load_resp_valid),
