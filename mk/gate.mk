@@ -141,7 +141,11 @@ gate-reset:
 test-gate:
 	@start=$$(date +%s); \
 	$(MAKE) --no-print-directory gate-netlist || true; \
-	$(MAKE) --no-print-directory -k gate-program gate-reset; \
+	for run in program reset; do \
+	  run_start=$$(date +%s); \
+	  $(MAKE) --no-print-directory gate-$$run; \
+	  echo "test-gate: gate-$$run $$(( $$(date +%s) - run_start )) s"; \
+	done; \
 	passed=0; failed=0; \
 	for run in program reset; do \
 	  line=$$(cat $(GATE_BUILD)/$$run.result 2>/dev/null || echo "0 passed, 1 failed"); \
