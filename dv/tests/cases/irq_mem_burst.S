@@ -1,7 +1,8 @@
 #include "ooe_test.h"
 
 // Interrupts land in the middle of a copy loop with many loads and stores
-// in flight. The sum of the copy is checked at the end.
+// in flight, behind a full-width divide. The sum of the copy is checked at
+// the end.
 #define WORDS 2048
 
   .text
@@ -30,6 +31,13 @@ ooe_main:
   slli a2, s3, 20
   add t0, t0, a2
   sd t0, 0(s2)
+
+  // An all-ones dividend takes every divider iteration, so in most passes the
+  // interrupt is taken with the divide or the remainder still in flight.
+  li a4, -1
+  divu a5, a4, s3
+  remu a6, a4, s3
+
   li t0, 0
   li a0, 0
 3:
@@ -46,6 +54,10 @@ ooe_main:
   bne t0, t1, 3b
   li TESTNUM, 1
   OOE_CHECK(a0, 2096128)
+  li TESTNUM, 4
+  mul t2, a5, s3
+  add t2, t2, a6
+  OOE_CHECK_REG(t2, a4)
   addi s3, s3, -1
   bnez s3, 2b
 
@@ -61,6 +73,17 @@ ooe_main:
   addi t0, t0, 1
   bne t0, t1, 4b
   OOE_CHECK(a0, 2096128)
+
+  // quotient and remainder of the sum
+  li TESTNUM, 5
+  divu a1, a0, t1
+  OOE_CHECK(a1, 1023)
+  remu a1, a0, t1
+  OOE_CHECK(a1, 1024)
+  neg a2, a0
+  li a3, 2047
+  div a1, a2, a3
+  OOE_CHECK(a1, -1024)
   li TESTNUM, 3
   ld t0, ooe_irq_count
   beqz t0, ooe_fail
