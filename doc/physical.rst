@@ -507,24 +507,36 @@ second run was lost in its detailed router and left no report.
 Gate-level runs
 ---------------
 
-``make test-gate`` runs the engine netlist that ``make synth-core`` writes
-(``build/syn/core/ooe_core_linked.v``), which holds the ASAP7 cells of every
-unit and of the glue. The target never builds that netlist, and it fails if
-the file is missing. The PDK has no simulation views of the fakeram macros,
-so ``dv/tb/ooe_tb_gate_macros.v`` models them under their macro and pin
-names. A one-port RAM keeps its read register through write and idle cycles,
-and a register-file macro returns the old word for a read of a word written
-in the same cycle.
+``make test-gate`` runs the engine netlist that ``make synth-core`` links
+(``build/syn/core/ooe_core_linked.v``). That one file holds the glue of
+``ooe_core`` and the ASAP7 netlist of every unit, 31 modules in all, and both
+runs read it. The target never builds it, and it fails if the file is
+missing. The PDK has no simulation views of the fakeram macros, so
+``dv/tb/ooe_tb_gate_macros.v`` models them under their macro and pin names.
+A one-port RAM keeps its read register through write and idle cycles, and a
+register-file macro returns the old word for a read of a word written in the
+same cycle.
 
-* ``gate-reset`` compiles the netlist in Icarus with the platform's
-  ``*RVT*.v`` cell models and ``empty.v``, and runs
+* ``gate-reset`` compiles the whole linked netlist in Icarus with the
+  platform's ``*RVT*.v`` cell models and ``empty.v``, and runs
   ``dv/tb/ooe_tb_gate_reset.sv`` from an all-X state with no random
   initialization.
-* ``gate-program`` builds the top-level testbench around the netlist in
-  Verilator with ``OOE_NETLIST`` defined. The cell models are built on UDPs,
-  which Verilator does not run, so ``syn/ooe_gate_cells.tcl`` writes models
-  of the cells from their slow-corner Liberty functions, and the integrated
-  clock gate is modelled in ``dv/tb/ooe_tb_gate_icg.v``.
+* ``gate-program`` builds the top-level testbench around the same netlist in
+  Verilator with ``OOE_NETLIST`` defined, and runs ``irq_mem_burst`` with
+  ``+fe_noisy=30`` and seed 1 against the ISA model. The test list does not
+  compare that program with Spike, because Spike cannot place the
+  interrupts. The cell models are built on UDPs, which Verilator does not
+  run, so ``syn/ooe_gate_cells.tcl`` writes models of the cells from their
+  slow-corner Liberty functions, and the integrated clock gate is modelled in
+  ``dv/tb/ooe_tb_gate_icg.v``.
+
+``irq_mem_burst`` fills 2,048 words and copies them eight times, with an
+interrupt due early in each copy, so loads, stores, line fills, evictions
+and interrupts all run on the cells. Each copy starts behind a divide and a
+remainder of an all-ones dividend, which take every divider iteration, and
+the sum is divided at the end. In the commit trace of the gate run, six of
+the eight interrupts are taken while one of those divides has not retired,
+so it is killed and issued again after the handler.
 
 A run that cannot build its netlist, testbench or simulator fails, and so
 does a program that does not finish within ``GATE_TIMEOUT`` (3,600 s unless
@@ -532,13 +544,36 @@ given).
 
 A flat Verilator build of the linked netlist does not fit in the memory of
 one job (10.7 GB after 13 minutes, still verilating), so ``gate-program``
-builds it unit by unit. ``dv/scripts/ooe_gate_split.py`` writes each module
-of the netlist to a file of its own with a make fragment (``units.mk``) that
-orders the units. Each unit is verilated into a library of its own
-(``--lib-create``), children first, and compiled by clang at -O0, except the
-register-file slice at -O1. The testbench is built around the glue and the
-wrapper of each unit, and a library is evaluated through DPI calls from its
-wrapper on every input change and clock edge.
+builds it unit by unit. ``dv/scripts/ooe_gate_split.py`` cuts the netlist
+into one file per module, leaving the text of each module as it is, and
+writes a make fragment (``units.mk``) that orders the units. Each of the 30
+unit modules is verilated into a library of its own (``--lib-create``),
+children first, and compiled by clang at -O0, except the register-file slice
+at -O1. The testbench is built around the glue and the wrapper of each unit,
+and a library is evaluated through DPI calls from its wrapper on every input
+change and clock edge. The sixteen register-file slices share one library,
+and so do the two integer VIQ slices.
+
+The linked netlist of these runs is the one that ``make synth-core`` wrote on
+ccf8ac9, whose RTL and synthesis scripts are those of ffc1288. Both runs
+were made with ``GATE_JOBS=2``.
+
+=================================  =========================================  ==========  ==============================  =======
+run                                result                                     wall time   make target                     commit
+=================================  =========================================  ==========  ==============================  =======
+split, unit libraries, testbench   built, 30 libraries                        1,924 s     ``gate-program`` (build steps)  ffc1288
+``irq_mem_burst`` on the netlist   passes against the ISA model, 68,944       1,285 s     ``gate-program``                ffc1288
+                                   cycles, 113,121 ops retired, 8
+                                   interrupts
+reset from X                       fails: the Icarus compile (``ivl``) was    82 s        ``gate-reset``                  ffc1288
+                                   stopped by the machine's out-of-memory
+                                   killer at 11.5 GB
+both runs                          1 passed, 1 failed                         1,367 s     ``test-gate``                   ffc1288
+=================================  =========================================  ==========  ==============================  =======
+
+The Icarus compile holds every cell instance of the engine at once, and
+about 10 GB of the machine was free beside the place-and-route runs.
+``gate-reset`` has not passed on the linked ASAP7 netlist.
 
 Not run
 -------
