@@ -573,7 +573,8 @@ both runs                          1 passed, 1 failed                         1,
 
 The Icarus compile holds every cell instance of the engine at once, and
 about 10 GB of the machine was free beside the place-and-route runs.
-``gate-reset`` has not passed on the linked ASAP7 netlist.
+``gate-reset`` last passed on the linked netlist of c265bab, whose RTL is
+older than this tree's.
 
 Not run
 -------
