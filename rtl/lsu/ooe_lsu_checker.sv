@@ -77,6 +77,9 @@ module ooe_lsu_checker (
     input wire                     d1_queue,
     input wire                     d1_cancel,
     input wire                     d1_vector_kill,
+    input wire                     d1_predicted,          // verifying issue of a predicted load
+    input wire                     d1_skip,
+    input wire                     d1_vector_empty,
     input wire                     report_valid,
     input wire                     d2_live,
     input wire                     d2_access,
@@ -238,6 +241,12 @@ module ooe_lsu_checker (
   report_from_queue_issue :
   assert property (@(posedge clk) disable iff (!rst_n) report_valid |-> d1_queue && !d1_access);
 
+  // The consumers of a predicted load carry only its own tag, so its real data
+  // may wake them only once no base tag can fail.
+  predicted_data_after_base :
+  assert property (@(posedge clk) disable iff (!rst_n)
+    d1_valid && d1_queue && d1_predicted && !d1_skip && announce_valid |-> d1_vector_empty);
+
   // MISSPECULATED LOADS stay silent
   no_announce_when_misspeculated :
   assert property (@(posedge clk) disable iff (!rst_n)
@@ -325,6 +334,9 @@ bind ooe_lsu ooe_lsu_checker u_lsu_checker (
     .d1_queue           (u_load.u_load_pipe.d1_queue_reg),
     .d1_cancel          (u_load.u_load_pipe.d1_cancel),
     .d1_vector_kill     (u_load.u_load_pipe.d1_vector_kill),
+    .d1_predicted       (u_load.u_load_pipe.d1_predicted_reg),
+    .d1_skip            (u_load.u_load_pipe.d1_skip_reg),
+    .d1_vector_empty    (u_load.u_load_pipe.d1_vector_empty),
     .report_valid       (report_valid),
     .d2_live            (u_load.u_load_pipe.d2_live),
     .d2_access          (u_load.u_load_pipe.d2_access_reg),
