@@ -35,6 +35,7 @@ ACCOUNT_FIELDS = {
                     "replayed", "lq_replays"],
     "access": ["sent", "delivered", "cancelled", "cancel_age", "wait_pick", "wait_load",
                "wait_replay", "wait_cache", "wait_atomic", "held", "missed", "wrong"],
+    "wakeup": ["select", "pending", "delivered", "dc1"],
     "lap_check": ["behind", "ahead", "uncounted", "base", "break"],
     "fills": ["access", "speculative", "plain"],
     "occupancy": ["tags", "tags_exhausted", "lq", "mq", "mq_pending", "mshrs", "mshrs_full",
@@ -143,6 +144,9 @@ ACCOUNT_ROWS = [
 ] + [
     (f"access, {name.replace('_', ' ')}", (lambda name: lambda g: g["access"][name])(name))
     for name in ACCOUNT_FIELDS["access"]
+] + [
+    (f"wakeup, {name}", (lambda name: lambda g: g["wakeup"][name])(name))
+    for name in ACCOUNT_FIELDS["wakeup"]
 ] + [
     (f"lap wrong, {name}", (lambda name: lambda g: g["lap_check"][name])(name))
     for name in ACCOUNT_FIELDS["lap_check"]

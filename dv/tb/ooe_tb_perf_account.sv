@@ -127,6 +127,10 @@ module ooe_tb_perf_account (
   longint      access_missed;  // sent, not cancelled, delivered nothing
   longint      access_wrong;  // sent on an address that the verifying issue found wrong
   longint      line_reads;  // AXI line reads
+  longint      wake_select;  // predicted-load selects
+  longint      wake_pending;  // of them with a tag in the vector, so no counter
+  longint      wake_delivered;  // of them with the access announced, so no counter either
+  longint      wake_dc1;  // DC1 announcements of a predicted load's own read
   bit          entry_sent    [LQ_DEPTH];
   longint      verify_held;  // real data of a verifying issue held for the base's tags
   longint      lap_miss      [NUM_MISS];
@@ -180,6 +184,10 @@ module ooe_tb_perf_account (
     access_missed = 0;
     access_wrong = 0;
     line_reads = 0;
+    wake_select = 0;
+    wake_pending = 0;
+    wake_delivered = 0;
+    wake_dc1 = 0;
     for (int i = 0; i < NUM_WAIT; i++) access_wait[i] = 0;
     for (int i = 0; i < NUM_MISS; i++) lap_miss[i] = 0;
     fill_access = 0;
@@ -285,6 +293,8 @@ module ooe_tb_perf_account (
         head, access_sent, access_delivered, access_cancelled, ratio(access_cancel_age, access_cancelled),
         access_wait[WAIT_PICK], access_wait[WAIT_LOAD], access_wait[WAIT_REPLAY], access_wait[WAIT_CACHE],
         access_wait[WAIT_ATOMIC], verify_held, access_missed, access_wrong);
+    $display("%s wakeup select=%0d pending=%0d delivered=%0d dc1=%0d", head, wake_select,
+             wake_pending, wake_delivered, wake_dc1);
     $display("%s lap_check behind=%0d ahead=%0d uncounted=%0d base=%0d break=%0d", head,
              lap_miss[MISS_BEHIND], lap_miss[MISS_AHEAD], lap_miss[MISS_UNCOUNTED],
              lap_miss[MISS_BASE], lap_miss[MISS_BREAK]);
@@ -554,6 +564,19 @@ module ooe_tb_perf_account (
             if (entry_rename[e] >= 0) access_cancel_age += now - entry_rename[e];
           end
         end
+
+        // wakeup of predicted loads whose access did not deliver
+        if (ooe_tb_top.u_core.load_select_predicted) wake_select++;
+        if (ooe_tb_top.u_core.load_select_pending) wake_pending++;
+        if (ooe_tb_top.u_core.load_select_predicted &&
+            ooe_tb_top.u_core.u_scoreboard.ready_reg[
+                ooe_tb_top.u_core.select_dst_preg[`OOE_PORT_LOAD*`OOE_PREG_W+:`OOE_PREG_W]])
+          wake_delivered++;
+        if (ooe_tb_top.u_core.load_announce_valid &&
+            ooe_tb_top.u_core.u_lsu.u_load.u_load_pipe.d1_queue_reg &&
+            ooe_tb_top.u_core.u_lsu.u_load.u_load_pipe.d1_predicted_reg &&
+            !ooe_tb_top.u_core.u_lsu.u_load.u_load_pipe.d1_skip_reg)
+          wake_dc1++;
 
         // predictions of the loads that rename takes
         if (!ooe_tb_top.u_core.u_front.u_dispatch.recover) begin
