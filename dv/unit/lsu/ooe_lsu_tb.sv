@@ -1011,7 +1011,7 @@ module ooe_lsu_tb;
           cycle <= prog[i].select_cycle + 2)
         fail($sformatf("predicted access of op %0d announced after its row was selected", i));
       if (prog[i].select_cycle == 0 || cycle <= prog[i].select_cycle) prog[i].pre_announce++;
-      else if (prog[i].predicted && prog[i].pred_addr != prog[i].addr &&
+      else if (prog[i].predicted && (prog[i].pred_addr != prog[i].addr || prog[i].pre_announce == 0) &&
                prog[i].vector != 0 && prog[i].clear_cycle == 0)
         fail($sformatf("real data of op %0d announced before its vector emptied", i));
       else if (prog[i].predicted && prog[i].pred_addr != prog[i].addr && prog[i].clear_cycle > 0 &&
@@ -1784,6 +1784,17 @@ module ooe_lsu_tb;
       prog[prog.size()-1].clear_delay = 6 + 2 * i;
     end
     run_test("predicted_check_mismatch");
+
+    // right predictions whose access cannot go before the select: the own read waits for the vector
+    default_knobs();
+    expect_delivered = 0;
+    for (int i = 0; i < 8; i++) begin
+      logic [63:0] addr = BASE + 64'(2304 + i * 8);
+      push_pred(`OOE_MEM_D, addr, addr, i, 0);
+      prog[prog.size()-1].vector = 16'(1 << (8 + i % 8));
+      prog[prog.size()-1].clear_delay = 4 + i % 4;
+    end
+    run_test("predicted_own_read_waits_for_vector");
 
     // a missing predicted access delivers nothing
     default_knobs();
