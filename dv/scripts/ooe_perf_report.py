@@ -35,7 +35,7 @@ ACCOUNT_FIELDS = {
                     "replayed", "lq_replays"],
     "access": ["sent", "delivered", "cancelled", "cancel_age", "wait_pick", "wait_load",
                "wait_replay", "wait_cache", "wait_atomic", "held", "missed", "wrong"],
-    "wakeup": ["select", "pending", "delivered", "dc1"],
+    "wakeup": ["select", "pending", "delivered", "counter", "dc1"],
     "lap_check": ["behind", "ahead", "uncounted", "base", "break"],
     "fills": ["access", "speculative", "plain"],
     "occupancy": ["tags", "tags_exhausted", "lq", "mq", "mq_pending", "mshrs", "mshrs_full",

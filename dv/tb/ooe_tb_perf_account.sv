@@ -130,6 +130,7 @@ module ooe_tb_perf_account (
   longint      wake_select;  // predicted-load selects
   longint      wake_pending;  // of them with a tag in the vector, so no counter
   longint      wake_delivered;  // of them with the access announced, so no counter either
+  longint      wake_counter;  // of them that start the counter
   longint      wake_dc1;  // DC1 announcements of a predicted load's own read
   bit          entry_sent    [LQ_DEPTH];
   longint      verify_held;  // real data of a verifying issue held for the base's tags
@@ -187,6 +188,7 @@ module ooe_tb_perf_account (
     wake_select = 0;
     wake_pending = 0;
     wake_delivered = 0;
+    wake_counter = 0;
     wake_dc1 = 0;
     for (int i = 0; i < NUM_WAIT; i++) access_wait[i] = 0;
     for (int i = 0; i < NUM_MISS; i++) lap_miss[i] = 0;
@@ -293,8 +295,8 @@ module ooe_tb_perf_account (
         head, access_sent, access_delivered, access_cancelled, ratio(access_cancel_age, access_cancelled),
         access_wait[WAIT_PICK], access_wait[WAIT_LOAD], access_wait[WAIT_REPLAY], access_wait[WAIT_CACHE],
         access_wait[WAIT_ATOMIC], verify_held, access_missed, access_wrong);
-    $display("%s wakeup select=%0d pending=%0d delivered=%0d dc1=%0d", head, wake_select,
-             wake_pending, wake_delivered, wake_dc1);
+    $display("%s wakeup select=%0d pending=%0d delivered=%0d counter=%0d dc1=%0d", head,
+             wake_select, wake_pending, wake_delivered, wake_counter, wake_dc1);
     $display("%s lap_check behind=%0d ahead=%0d uncounted=%0d base=%0d break=%0d", head,
              lap_miss[MISS_BEHIND], lap_miss[MISS_AHEAD], lap_miss[MISS_UNCOUNTED],
              lap_miss[MISS_BASE], lap_miss[MISS_BREAK]);
@@ -565,13 +567,16 @@ module ooe_tb_perf_account (
           end
         end
 
-        // wakeup of predicted loads whose access did not deliver
+        // wakeup of predicted loads at their select
         if (ooe_tb_top.u_core.load_select_predicted) wake_select++;
         if (ooe_tb_top.u_core.load_select_pending) wake_pending++;
         if (ooe_tb_top.u_core.load_select_predicted &&
             ooe_tb_top.u_core.u_scoreboard.ready_reg[
                 ooe_tb_top.u_core.select_dst_preg[`OOE_PORT_LOAD*`OOE_PREG_W+:`OOE_PREG_W]])
           wake_delivered++;
+        else if (ooe_tb_top.u_core.load_select_predicted &&
+                 ooe_tb_top.u_core.sb_select_own_valid[`OOE_PORT_LOAD])
+          wake_counter++;
         if (ooe_tb_top.u_core.load_announce_valid &&
             ooe_tb_top.u_core.u_lsu.u_load.u_load_pipe.d1_queue_reg &&
             ooe_tb_top.u_core.u_lsu.u_load.u_load_pipe.d1_predicted_reg &&
