@@ -52,6 +52,12 @@ access              predicted accesses sent, delivered, cancelled by the row's s
                     cause (no pick offered, a queue-issued load, a replay, a slot left to
                     the cache, an atomic); verifying issues whose real data waited for the
                     base's tags (``held``)
+wakeup              selects of a predicted load's row, those whose vector less that
+                    cycle's ``tag_clear`` still held a tag (``pending``), those whose
+                    destination was already ready because the access had announced
+                    (``delivered``), the others that started the wakeup counter
+                    (``counter``), and the DC1 announcements of a predicted load's own
+                    read
 lap_check           wrong LAP checks by the offset of the real address from the LAP's:
                     short by 1 to 48 strides (``behind``), past it by 1 to 48 strides
                     (``ahead``), an instance that no in-flight record counted
@@ -83,9 +89,9 @@ Results
 -------
 
 Every figure in this note is from ``make test-perf PERF_SEEDS="101 202"`` on
-commit ccf8ac9. Ops per cycle are of the measured call, with speculation off
-and on by ``mspecctl``, at the seed that the runner derives from the test
-name. The mean gain and its spread are over that seed and L2-model seeds 101
+commit 62da9d5, whose RTL is that of ccf8ac9. Ops per cycle are of the
+measured call, with speculation off and on by ``mspecctl``, at the seed that
+the runner derives from the test name. The mean gain and its spread are over that seed and L2-model seeds 101
 and 202.
 
 ====================  =======  =======  ========  =========  ========  ============
@@ -134,6 +140,36 @@ program               predicted loads  cycles  hit-spec. loads   cycles
 
 The replay programs predict no load. ``hash`` has 3,808 hit-speculated loads
 at 11.91 cycles and ``pointer_chase`` 194 at 316.78.
+
+The longer times of ``row_table``, ``stride`` and ``array_sum`` come from
+which loads are predicted, not from the predicted-load path. A load is
+predicted only when its base is pending at rename, so the two columns hold
+different loads. In ``row_table`` the predicted loads are column loads, about
+one in eight of which misses, while most of its hit-speculated loads are
+row-pointer loads, which hit. The 13 predicted loads of ``aos`` are wrong
+predictions that complete by a load-queue replay. The selects of the predicted rows show that in the five
+programs that miss the target a predicted load almost never waits with a tag
+in its vector and almost never finds its access delivered. It therefore starts
+the same wakeup counter as a hit-speculated load, and its access gains
+nothing.
+
+====================  =======  ===============  =================  ==============
+program               selects  pending vector   access delivered   counter started
+====================  =======  ===============  =================  ==============
+``packed_records``    5,179    3,623            4,051              338
+``pool_list``         4,776    2,369            2,585              699
+``indirect``          3,698    0                1                  3,697
+``two_array``         2,376    0                0                  2,376
+``array_sum``         3,838    0                5                  3,833
+``row_table``         4,017    6                101                3,913
+``aos``               13       0                0                  13
+``stride``            2,576    0                0                  2,576
+====================  =======  ===============  =================  ==============
+
+A select can fall in both of the first two classes. The access seldom goes
+before the select because the address stage holds a queue-issued load
+(``wait_load``), and in ``row_table`` 3,801 of its 4,005 predicted loads had
+their access cancelled by the select.
 
 Every wrong LAP check of the measured calls falls in the ``break`` class, a
 walk that wrapped or restarted or a stride change. No check was behind,
@@ -191,8 +227,7 @@ Shares are of the measured call's cycles, off then on.
   reads, retirement waiting on a miss in 13.2% and 13.9%), the ROB (full in
   15.9% and 16.9%) and the store queue of its initialization (27.4% and
   26.4%). 41 predicted accesses missed and started 13 fills, and 214 hit
-  checks failed, so its predicted loads are slower than its hit-speculated
-  ones.
+  checks failed.
 - ``array_sum`` is bound by the three ALU ports, each busy in 83% of the
   cycles in both settings. Its loads hit and are not on a loop-carried
   chain, so neither kind of speculation can shorten it.
@@ -247,5 +282,6 @@ Not done
   of every pc, not only those of the load's own pc.
 - The specification's 6% gain is missed on ``aos``, ``stride``,
   ``row_table``, ``array_sum`` and ``indirect``.
-- Predicted loads reach the load bus later than hit-speculated ones on
-  ``aos``, ``stride``, ``row_table`` and, by 0.08 cycles, ``array_sum``.
+- In the five programs that miss, a predicted load runs as a hit-speculated
+  load, because its access is seldom sent before its select. A faster
+  predicted-load path cannot give those programs the specification's gain.
