@@ -99,7 +99,6 @@ module ooe_lsu_checker (
     input wire [   `OOE_LQ_IDX_W-1:0] ag_write_idx,
     input wire                        addr_train_valid,
     input wire                        addr_train_correct,
-    input wire                        d1_predicted,
     input wire                        d1_match,
     input wire                        d1_dropped
 );
@@ -398,7 +397,6 @@ bind ooe_lsu ooe_lsu_checker u_lsu_checker (
     .ag_write_idx       (u_load.u_load_queue.ag_write_idx),
     .addr_train_valid   (addr_train_valid),
     .addr_train_correct (addr_train_correct),
-    .d1_predicted       (u_load.u_load_pipe.d1_predicted_reg),
     .d1_match           (u_load.u_load_pipe.d1_match_reg),
     .d1_dropped         (u_load.u_load_pipe.d1_dropped_reg)
 );
