@@ -38,6 +38,7 @@ DV_TB_FILES := dv/tb/ooe_tb_pkg.sv dv/tb/ooe_tb_isa_model.sv dv/tb/ooe_tb_fronte
 	dv/tb/ooe_tb_axi_l2.sv dv/tb/ooe_tb_irq.sv dv/tb/ooe_tb_checkers.sv dv/unit/viq/ooe_viq_monitors.sv \
 	dv/tb/ooe_tb_top.sv
 DV_TB_FILES += dv/tb/ooe_tb_dispatch_monitor.sv
+DV_TB_FILES += dv/tb/ooe_tb_branch_monitor.sv
 DV_TB_FILES += dv/tb/ooe_tb_perf_account.sv
 DV_MODEL_FILES := dv/tb/ooe_tb_pkg.sv dv/tb/ooe_tb_isa_model.sv dv/tb/ooe_tb_model_top.sv
 

@@ -224,6 +224,23 @@ module ooe_tb_top #(
 
   ooe_tb_isa_model u_model ();
 
+  ooe_tb_branch_monitor u_branch_monitor (
+      .clk              (clk),
+      .rst_n            (rst_n),
+      .dispatch_valid   (dispatch_valid),
+      .dispatch_ready   (dispatch_ready),
+      .dispatch_op      (dispatch_op),
+      .redirect_valid   (redirect_valid),
+      .redirect_pc      (redirect_pc),
+      .redirect_reason  (redirect_reason),
+      .branch_valid     (branch_valid),
+      .branch_pc        (branch_pc),
+      .branch_taken     (branch_taken),
+      .branch_target    (branch_target),
+      .branch_mispredict(branch_mispredict),
+      .branch_kind      (branch_kind)
+  );
+
   // ---------------------------------------------------------------------------
   // VIQ MONITORS, one pair on each slice
   // ---------------------------------------------------------------------------
@@ -587,6 +604,7 @@ module ooe_tb_top #(
     logic        taken;
     logic [63:0] target;
     logic [1:0]  kind;
+    logic        mispredict;
     longint      cycle;
   } branch_report_t;
 
@@ -731,6 +749,7 @@ module ooe_tb_top #(
     report.taken = branch_taken;
     report.target = branch_target;
     report.kind = branch_kind;
+    report.mispredict = branch_mispredict;
     report.cycle = tb_cycle;
     branch_reports[branch_pc].push_back(report);
     if (branch_reports[branch_pc].size() > BRANCH_QUEUE_LIMIT)
@@ -738,8 +757,9 @@ module ooe_tb_top #(
     branch_reports_seen++;
   endfunction
 
+  // want_mispredict is the bit the report must carry, or -1 for either
   function automatic void check_branch(logic [63:0] pc, bit taken, logic [63:0] target,
-                                       logic [1:0] kind);
+                                       logic [1:0] kind, int want_mispredict);
     int found = -1;
     if (branch_reports.exists(pc)) begin
       while (branch_reports[pc].size() != 0 &&
@@ -747,15 +767,16 @@ module ooe_tb_top #(
         void'(branch_reports[pc].pop_front());
       foreach (branch_reports[pc][i]) begin
         if (branch_reports[pc][i].taken == taken && branch_reports[pc][i].target == target &&
-            branch_reports[pc][i].kind == kind) begin
+            branch_reports[pc][i].kind == kind &&
+            (want_mispredict < 0 || int'(branch_reports[pc][i].mispredict) == want_mispredict)) begin
           found = i;
           break;
         end
       end
     end
     if (found < 0) begin
-      tb_error($sformatf("control op at pc %h retired (kind %0d taken %0d target %h) with no matching m_branch report (%0d other reports for this pc)",
-                         pc, kind, taken, target,
+      tb_error($sformatf("control op at pc %h retired (kind %0d taken %0d target %h mispredict %0d) with no matching m_branch report (%0d other reports for this pc)",
+                         pc, kind, taken, target, want_mispredict,
                          branch_reports.exists(pc) ? branch_reports[pc].size() : 0));
       return;
     end
@@ -770,6 +791,7 @@ module ooe_tb_top #(
     bit control_taken;
     logic [63:0] control_target;
     logic [1:0] control_kind;
+    int want_mispredict;
     tb_cycle++;
 
     // first cycle after reset
@@ -791,8 +813,11 @@ module ooe_tb_top #(
                      u_model.control_outcome(control_taken, control_target, control_kind);
         expected = u_model.step(1, tr);
         u_model.check_slot(tr, expected);
-        if (is_control && !expected.trap_valid)
-          check_branch(tr.pc, control_taken, control_target, control_kind);
+        if (is_control && !expected.trap_valid) begin
+          want_mispredict = u_branch_monitor.retire_control(
+              tr.pc, control_taken ? control_target : tr.pc + 64'd4);
+          check_branch(tr.pc, control_taken, control_target, control_kind, want_mispredict);
+        end else if (!tr.trap_valid) u_branch_monitor.retire_other(tr.pc);
         if (!tr.trap_valid) begin
           // A failed SC is logged without memory, as Spike does.
           if (u_model.last_is_sc && !tr.mem_write) tr.mem_valid = 0;
@@ -822,6 +847,7 @@ module ooe_tb_top #(
                branch_reports_seen, branch_checks);
       $display("tb: first cycle after reset: %0d releases, ops presented after %0d, accepted after %0d",
                reset_releases, first_cycle_presented, first_cycle_accepted);
+      tb_errors += u_branch_monitor.report();
       tb_errors += viq_monitor_report();
       tb_errors += dispatch_bound_report();
       if (tb_errors != 0) $display("TEST FAILED: %0d errors", tb_errors);
