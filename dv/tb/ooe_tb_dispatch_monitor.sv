@@ -789,3 +789,169 @@ module ooe_tb_dispatch_bound_monitor #(
   endfunction
 
 endmodule
+
+// TAG EXHAUSTION
+// A load that finds no free tag is renamed untagged and never holds dispatch.
+// The pool's grants are checked against its free count, a denied load must
+// reach dispatch without the predicted bit or an own tag, and a plain load at
+// the head of the decode buffer must be renamed within two cycles whenever
+// the resources that rename checks are free. The second cycle covers a load
+// whose predictor lookup is made again after an issue-queue stall. Physical
+// registers are taken as free only when the reorder buffer has room enough
+// that they cannot all be held.
+module ooe_tb_tag_exhaustion #(
+    parameter int ROB_DEPTH = 128
+) (
+    input logic                             clk,
+    input logic                             rst_n,
+    input logic [           `OOE_WIDTH-1:0] accept_valid,
+    input logic [`OOE_WIDTH*`OOE_DOP_W-1:0] accept_op,
+    input logic                             redirect_valid,
+    input logic                             kill_valid,
+    input logic                             flush_valid,
+    input int                               free_tags,
+    input logic [           `OOE_WIDTH-1:0] tag_request,
+    input logic [           `OOE_WIDTH-1:0] tag_grant,
+    input logic [                      2:0] rob_alloc_count,
+    input logic [                      2:0] lq_alloc_count,
+    input logic [           `OOE_WIDTH-1:0] lq_alloc_predicted,
+    input logic [           `OOE_WIDTH-1:0] rob_write_valid,
+    input logic [`OOE_WIDTH*`OOE_MOP_W-1:0] insert_mop,
+    input logic [           `OOE_WIDTH-1:0] mq_insert_valid,
+    input logic [           `OOE_WIDTH-1:0] insert_own_valid,
+    input int                               rob_free,
+    input int                               lq_free,
+    input int                               mq_free
+);
+
+  localparam int PREG_MARGIN = 16;  // renamed ops outside the ROB and frees not yet pushed
+  localparam int MAX_REPORTED = 10;
+
+  logic [`OOE_DOP_W-1:0] buffer[$];  // decode buffer, oldest first
+  logic [`OOE_WIDTH-1:0] denied_reg;  // renamed without a tag last cycle
+  int                    room_cycles;  // cycles the head load has had room
+  longint                cycle;
+  int                    errors;
+
+  longint                denied_loads;
+  longint                denied_checked;  // denied loads seen at the dispatch stage
+  longint                empty_pool_cycles;  // no free tag and a load at the head
+  longint                empty_pool_checks;  // of those, the load had room
+  longint                head_checks;
+  bit                    expected;  // +tag_exhaustion_expect
+
+  initial begin
+    cycle = 0;
+    errors = 0;
+    denied_loads = 0;
+    denied_checked = 0;
+    empty_pool_cycles = 0;
+    empty_pool_checks = 0;
+    head_checks = 0;
+    room_cycles = 0;
+    expected = $test$plusargs("tag_exhaustion_expect");
+  end
+
+  function automatic void error(string message);
+    if (errors < MAX_REPORTED) $display("ERROR tag exhaustion: cycle %0d %s", cycle, message);
+    errors++;
+  endfunction
+
+  function automatic bit plain_load(logic [`OOE_DOP_W-1:0] op);
+    return !op[`OOE_DOP_FETCH_FAULT] && op[`OOE_DOP_OPC_MSB:`OOE_DOP_OPC_LSB] == `OOE_OPC_LOAD;
+  endfunction
+
+  always @(posedge clk) begin
+    int requests;
+    int granted;
+    int predicted;
+    bit recover;
+    bit room;
+    logic [`OOE_DOP_W-1:0] head;
+    cycle++;
+    recover = redirect_valid || kill_valid || flush_valid;
+    if (!rst_n) begin
+      buffer.delete();
+      denied_reg <= '0;
+      room_cycles = 0;
+    end else begin
+
+      // grants against the free count
+      requests = 0;
+      granted = 0;
+      for (int s = 0; s < `OOE_WIDTH; s++) begin
+        if (tag_grant[s] && !tag_request[s]) error($sformatf("slot %0d granted a tag it did not ask for", s));
+        if (tag_request[s]) begin
+          if (tag_grant[s] != (requests < free_tags))
+            error($sformatf("request %0d of the cycle %s a tag with %0d free", requests,
+                            tag_grant[s] ? "granted" : "denied", free_tags));
+          requests++;
+          granted += int'(tag_grant[s]);
+        end
+      end
+      denied_loads += requests - granted;
+
+      // a predicted load owns a tag
+      predicted = 0;
+      for (int k = 0; k < `OOE_WIDTH; k++) if (k < int'(lq_alloc_count)) predicted += int'(lq_alloc_predicted[k]);
+      if (predicted > granted) error($sformatf("%0d predicted loads renamed with %0d tags granted", predicted, granted));
+
+      // denied loads at the dispatch stage
+      if (!kill_valid && !flush_valid) begin
+        for (int s = 0; s < `OOE_WIDTH; s++) begin
+          if (!denied_reg[s]) continue;
+          if (rob_write_valid[s]) begin
+            denied_checked++;
+            if (insert_mop[s*`OOE_MOP_W+`OOE_MOP_PREDICTED])
+              error($sformatf("slot %0d renamed without a tag is dispatched as a predicted load", s));
+          end
+          if (mq_insert_valid[s] && insert_own_valid[s])
+            error($sformatf("slot %0d renamed without a tag enters the memory queue owning one", s));
+        end
+      end
+      denied_reg <= (recover || requests == granted) ? '0 : tag_request & ~tag_grant;
+
+      // head of the decode buffer
+      if (int'(rob_alloc_count) > buffer.size())
+        error($sformatf("%0d ops renamed with %0d in the decode buffer", rob_alloc_count, buffer.size()));
+      if (!recover && buffer.size() != 0 && plain_load(buffer[0])) begin
+        head = buffer[0];
+        room = rob_free > 0 && lq_free > 0 && mq_free > 0 &&
+            (!head[`OOE_DOP_RD_VALID] || head[`OOE_DOP_RD_MSB:`OOE_DOP_RD_LSB] == 0 ||
+             128 - (ROB_DEPTH - rob_free) >= PREG_MARGIN);
+        if (free_tags == 0) empty_pool_cycles++;
+        if (room) begin
+          head_checks++;
+          if (free_tags == 0) empty_pool_checks++;
+        end
+        if (rob_alloc_count != 0) room_cycles = 0;
+        else if (room) begin
+          room_cycles++;
+          if (room_cycles == 2)
+            error($sformatf("load at pc %h held at rename for two cycles with its resources free (%0d free tags)",
+                            head[`OOE_DOP_PC_MSB:`OOE_DOP_PC_LSB], free_tags));
+        end else room_cycles = 0;
+      end else room_cycles = 0;
+
+      // decode buffer for the next cycle
+      if (recover) buffer.delete();
+      else begin
+        for (int s = 0; s < int'(rob_alloc_count) && buffer.size() != 0; s++) void'(buffer.pop_front());
+        for (int s = 0; s < `OOE_WIDTH; s++)
+          if (accept_valid[s]) buffer.push_back(accept_op[s*`OOE_DOP_W+:`OOE_DOP_W]);
+      end
+    end
+  end
+
+  function automatic int report();
+    $display("tb: tag exhaustion: %0d loads renamed without a tag for want of one, %0d of them seen at dispatch, %0d cycles with a load at the head and no free tag, %0d of them with its resources free, %0d head loads checked",
+             denied_loads, denied_checked, empty_pool_cycles, empty_pool_checks, head_checks);
+    if (expected && (denied_loads == 0 || empty_pool_checks == 0)) begin
+      errors++;
+      $display("ERROR tag exhaustion: no load renamed for want of a tag, or none at the head with no free tag and its resources free, which the test expects");
+    end
+    if (errors != 0) $display("ERROR tag exhaustion: %0d errors", errors);
+    return errors;
+  endfunction
+
+endmodule

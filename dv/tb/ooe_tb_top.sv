@@ -466,6 +466,31 @@ module ooe_tb_top #(
       .wait_op        (dispatch_wait_op)
   );
 
+  ooe_tb_tag_exhaustion #(
+      .ROB_DEPTH(ROB_DEPTH)
+  ) u_tag_exhaustion (
+      .clk               (clk),
+      .rst_n             (rst_n),
+      .accept_valid      (dispatch_valid & dispatch_ready),
+      .accept_op         (dispatch_op),
+      .redirect_valid    (redirect_valid),
+      .kill_valid        (u_core.u_front.kill_valid),
+      .flush_valid       (u_core.u_front.flush_valid),
+      .free_tags         (int'(u_core.u_tag_pool.free_count)),
+      .tag_request       (u_core.u_front.tag_request),
+      .tag_grant         (u_core.u_front.tag_grant),
+      .rob_alloc_count   (u_core.u_front.rob_alloc_count),
+      .lq_alloc_count    (u_core.u_front.lq_alloc_count),
+      .lq_alloc_predicted(u_core.u_front.lq_alloc_predicted),
+      .rob_write_valid   (u_core.u_front.rob_write_valid),
+      .insert_mop        (u_core.u_front.insert_mop),
+      .mq_insert_valid   (u_core.u_front.mq_insert_valid),
+      .insert_own_valid  (u_core.u_front.insert_own_valid),
+      .rob_free          (int'(u_core.u_front.rob_free_count)),
+      .lq_free           (int'(u_core.u_front.lq_free_count)),
+      .mq_free           (int'(u_core.u_front.mq_free_count) - $countones(u_core.u_front.mq_insert_valid))
+  );
+
   bind ooe_load_pipe ooe_tb_load_holds u_load_holds (
       .clk          (clk),
       .rst_n        (rst_n),
@@ -570,7 +595,7 @@ module ooe_tb_top #(
                u_core.u_iq0_viq.u_held_rows.pending_mismatches,
                u_core.u_iq1_viq.u_held_rows.pending_mismatches,
                u_core.u_mq_viq.u_held_rows.pending_mismatches);
-    return u_dispatch_wait.report() + u_dispatch_bound.report() +
+    return u_dispatch_wait.report() + u_dispatch_bound.report() + u_tag_exhaustion.report() +
         int'(u_core.u_iq0_viq.u_held_rows.pending_mismatches +
         u_core.u_iq1_viq.u_held_rows.pending_mismatches + u_core.u_mq_viq.u_held_rows.pending_mismatches != 0);
   endfunction
