@@ -530,6 +530,7 @@ module ooe_tb_dispatch_bound_monitor #(
   longint both_capped_cycles;
   bit     capped_required     [NUM_NEEDS];  // +bound_expect_capped_<need>
   bit     capped_wait_required[NUM_NEEDS];  // +bound_expect_capped_wait_<need>
+  bit     at_cap_required     [NUM_NEEDS];  // +bound_expect_at_cap_<queue>: held rows reach the cap
 
   initial begin
     length = 0;
@@ -557,6 +558,11 @@ module ooe_tb_dispatch_bound_monitor #(
     capped_wait_required[NEED_IQ1] = $test$plusargs("bound_expect_capped_wait_iq1");
     capped_wait_required[NEED_MQ] = $test$plusargs("bound_expect_capped_wait_mq");
     capped_wait_required[NEED_INT] = $test$plusargs("bound_expect_capped_wait_alu");
+    at_cap_required[NEED_NONE] = 0;
+    at_cap_required[NEED_IQ0] = $test$plusargs("bound_expect_at_cap_iq0");
+    at_cap_required[NEED_IQ1] = $test$plusargs("bound_expect_at_cap_iq1");
+    at_cap_required[NEED_MQ] = $test$plusargs("bound_expect_at_cap_mq");
+    at_cap_required[NEED_INT] = 0;
     capped_open = 0;
     capped_need = NEED_NONE;
     capped_wait = 0;
@@ -783,6 +789,14 @@ module ooe_tb_dispatch_bound_monitor #(
         errors++;
         $display("ERROR dispatch bound monitor: no capped %s episode that waited, which the test expects",
                  n == NEED_IQ0 ? "iq0" : n == NEED_IQ1 ? "iq1" : n == NEED_MQ ? "mq" : "alu");
+      end
+    end
+    for (int n = NEED_IQ0; n <= NEED_MQ; n++) begin
+      if (at_cap_required[n] && (n == NEED_IQ0 ? iq0_at_cap_cycles :
+                                 n == NEED_IQ1 ? iq1_at_cap_cycles : mq_at_cap_cycles) == 0) begin
+        errors++;
+        $display("ERROR dispatch bound monitor: no %s-at-cap episode, which the test expects",
+                 n == NEED_IQ0 ? "iq0" : n == NEED_IQ1 ? "iq1" : "mq");
       end
     end
     return errors;
