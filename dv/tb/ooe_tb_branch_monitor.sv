@@ -91,8 +91,8 @@ module ooe_tb_branch_monitor (
     if (agree == 0 && disagree == 0)
       error($sformatf("m_branch report at pc %h with no control op in flight at that pc", branch_pc));
     else if (agree == 0)
-      error($sformatf("m_branch report at pc %h next pc %h mispredict %0d, but every op in flight at that pc has %s npc",
-                      branch_pc, next_pc, branch_mispredict, branch_mispredict ? "that" : "another"));
+      error($sformatf("m_branch report at pc %h next pc %h mispredict %0d, but no op in flight at that pc has an npc that gives it",
+                      branch_pc, next_pc, branch_mispredict));
     else if (disagree == 0) reports_exact++;
     else reports_mixed++;
   endfunction
