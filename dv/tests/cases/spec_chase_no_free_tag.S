@@ -1,10 +1,11 @@
 #include "ooe_test.h"
 
-// Needs address prediction. A ring of nodes three lines apart, written and
-// then evicted by the rest of the ring, is chased four steps per iteration.
-// Each chase load is predicted and keeps its tag until the miss before it
-// returns, so the chase takes every tag, and the eight loads from a warm
-// array that follow each four steps find none. They must be renamed untagged
+// Needs address prediction and hit speculation. A ring of nodes three lines
+// apart, written and then evicted by the rest of the ring, is chased four
+// steps per iteration. Each step is predicted and the value load on it is
+// hit-speculated, and both keep their tags until the miss before them
+// returns, so the chase takes every tag and the eight loads from a warm array
+// that follow each four steps find none. They must be renamed untagged
 // without waiting, which the tag-exhaustion monitor checks.
 #define NODES 512
 #define STRIDE 192
