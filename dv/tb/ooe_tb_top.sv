@@ -600,6 +600,10 @@ module ooe_tb_top #(
         u_core.u_iq1_viq.u_held_rows.pending_mismatches + u_core.u_mq_viq.u_held_rows.pending_mismatches != 0);
   endfunction
 `else
+  initial
+    if ($test$plusargs("bound_expect") || $test$plusargs("tag_exhaustion_expect"))
+      tb_error("+bound_expect_* and +tag_exhaustion_expect need the RTL build, because their monitors reach inside the core");
+
   function automatic int dispatch_bound_report();
     $display("tb: netlist build, dispatch bound monitor left out");
     $display("tb: %0d cycles with every MSHR reading a line", mshrs_busy_cycles);
