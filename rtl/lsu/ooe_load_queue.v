@@ -634,11 +634,12 @@ module ooe_load_queue #(
   assign sq_full_flags  = sq_full_reg;
 
   // PREDICTED-ACCESS PICK, oldest pending entry
-  // The pick is registered, so the entry sent this cycle is left out of the
-  // request. Otherwise the next pick names it again and the stage goes unused.
+  // The pick is registered, so the entry sent this cycle and the entries that
+  // a wrong check drops this cycle are left out of the request. Otherwise the
+  // next pick names one of them and the stage goes unused.
   reg [DEPTH-1:0] access_request;
   always @(*) begin
-    access_request = pending_vec;
+    access_request = pending_vec & ~flush_hit;
     if (access_take) access_request[access_pick_idx] = 1'b0;
   end
 
