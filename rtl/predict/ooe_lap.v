@@ -41,7 +41,6 @@ module ooe_lap (
   localparam STRIDE_W = `OOE_LAP_STRIDE_W;
   localparam ENTRY_W = `OOE_LAPE_W;
   localparam NUM_RECORDS = `OOE_LAP_RECORDS;
-  localparam NUM_CKPT = `OOE_NUM_CKPT;
   localparam COUNT_W = `OOE_LAP_COUNT_W;
   localparam FACTOR_W = `OOE_LAP_FACTOR_W;
   localparam PRODUCT_W = STRIDE_W + FACTOR_W;
@@ -54,7 +53,6 @@ module ooe_lap (
   wire [KEY_W-1:0] lookup_key[0:NUM_SLOTS-1];
 
   genvar g;
-  genvar r;
   generate
     for (g = 0; g < NUM_SLOTS; g = g + 1) begin : g_key
       assign lookup_key[g] = lookup_pc[g*64+2+:KEY_W];
@@ -528,47 +526,30 @@ module ooe_lap (
   assign train_ordered = !t1_counted_reg || (t1_ordinal_reg == t1_previous + COUNT_ONE);
 
   // CHECKPOINT COPIES
-  // A copy holds every record's accept count after the group that took the
-  // checkpoint. A stale bit marks a record allocated since, which a kill of
-  // that checkpoint invalidates, because all of its instances are younger.
-  wire capture_valid = checkpoint_valid && !kill_valid && !flush_valid;
   wire [COUNT_W-1:0] record_accepted_next[0:NUM_RECORDS-1];
-  wire [NUM_CKPT*NUM_RECORDS*COUNT_W-1:0] checkpoint_accepted;
-  wire [NUM_CKPT*NUM_RECORDS-1:0] checkpoint_stale;
+  wire [NUM_RECORDS*COUNT_W-1:0] capture_accepted;
+  wire [NUM_RECORDS*COUNT_W-1:0] restore_accepted;
+  wire [NUM_RECORDS-1:0] restore_stale;
 
   generate
-    for (g = 0; g < NUM_CKPT; g = g + 1) begin : g_checkpoint
-      reg  [NUM_RECORDS*COUNT_W-1:0] copy_reg;  // guarded by the stale bits, not reset
-      reg  [        NUM_RECORDS-1:0] stale_reg;
-      wire                           capture = capture_valid && (checkpoint_id == g);
-
-      for (r = 0; r < NUM_RECORDS; r = r + 1) begin : g_copy
-        always @(posedge clk) begin
-          if (capture) begin
-            copy_reg[r*COUNT_W+:COUNT_W] <= record_accepted_next[r];
-          end
-        end
-      end
-
-      always @(posedge clk) begin
-        if (!rst_n || flush_valid) begin
-          stale_reg <= {NUM_RECORDS{1'b1}};
-        end else if (capture) begin
-          stale_reg <= {NUM_RECORDS{1'b0}};
-        end else if (|record_allocate) begin
-          stale_reg <= stale_reg | record_allocate;
-        end
-      end
-
-      assign checkpoint_accepted[g*NUM_RECORDS*COUNT_W+:NUM_RECORDS*COUNT_W] = copy_reg;
-      assign checkpoint_stale[g*NUM_RECORDS+:NUM_RECORDS] = stale_reg;
+    for (g = 0; g < NUM_RECORDS; g = g + 1) begin : g_capture
+      assign capture_accepted[g*COUNT_W+:COUNT_W] = record_accepted_next[g];
     end
   endgenerate
 
-  // RESTORE MUX
-  wire [NUM_RECORDS*COUNT_W-1:0] restore_accepted =
-      checkpoint_accepted[kill_checkpoint*NUM_RECORDS*COUNT_W+:NUM_RECORDS*COUNT_W];
-  wire [NUM_RECORDS-1:0] restore_stale = checkpoint_stale[kill_checkpoint*NUM_RECORDS+:NUM_RECORDS];
+  ooe_lap_checkpoints u_checkpoints (
+      .clk                 (clk),
+      .rst_n               (rst_n),
+      .checkpoint_valid    (checkpoint_valid),
+      .checkpoint_id       (checkpoint_id),
+      .record_accepted_next(capture_accepted),
+      .record_allocate     (record_allocate),
+      .kill_valid          (kill_valid),
+      .kill_checkpoint     (kill_checkpoint),
+      .flush_valid         (flush_valid),
+      .restore_accepted    (restore_accepted),
+      .restore_stale       (restore_stale)
+  );
 
   // RECORD UPDATE
   wire [STRIDE_W-1:0] count_stride = entry_write_data[`OOE_LAPE_STRIDE_MSB:`OOE_LAPE_STRIDE_LSB];

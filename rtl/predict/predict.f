@@ -1,2 +1,3 @@
 rtl/predict/ooe_lap_train.v
+rtl/predict/ooe_lap_checkpoints.v
 rtl/predict/ooe_lap.v
