@@ -50,7 +50,7 @@ module                      contents
 ``ooe_dcache``              tags, data macros, MSHRs, writeback buffer, AXI master
 ``ooe_commit``              reorder buffer, retire, CSRs, trace
 ``ooe_cgt``                 collapsed graph table and its checkpoint copies, in ``ooe_front``
-``ooe_lap``                 load-address predictor, with ``ooe_lap_train``, in ``ooe_predict_stage``
+``ooe_lap``                 load-address predictor, with ``ooe_lap_train`` and ``ooe_lap_checkpoints``, in ``ooe_predict_stage``
 ``ooe_governor``            speculation governor, in ``ooe_predict_stage``
 ``ooe_store_set``           store-set predictor, in ``ooe_predict_stage``
 ``ooe_sleep_ctrl``          WFI sleep and wake on the free-running clock

@@ -111,7 +111,9 @@ store queue       forwarding search (``sq_forward``), drain merge (``sq_drain_me
                   trace window (``sq_window``)
 data cache        MSHR file (``dcache_mshr``)
 commit unit       reorder buffer with its RAM banks (``rob``)
-LAP               training pipeline with the context table (``lap_train``)
+LAP               training pipeline with the context table (``lap_train``), checkpoint
+                  copies of the record accept counts with their restore multiplexer
+                  (``lap_checkpoints``)
 front end         rename with its RAT checkpoints (``rename``), collapsed graph table,
                   LAP, governor and store-set predictor
 ================  ===================================================================
@@ -128,21 +130,22 @@ rows for MQ (``viq_mem``), because the engine timing needs a netlist of
 each. The load-store unit (``lsu``) contains both queues and is synthesized
 as a whole only for a figure, and ``make pnr`` leaves it out.
 
-Two blocks stay over the specification's 40,000 cells after every cut
-along a module boundary:
+The LAP's sizes are fixed by ``rtl/include/ooe_lap_defs.vh`` rather than by
+parameters, so it has no reduced size. Its checkpoint copies sit in a child
+module (``ooe_lap_checkpoints``), which brings its own logic under the
+specification's 40,000 cells. The child holds a copy of every record's
+accept count and stale bit for each branch checkpoint and the restore
+multiplexer, and the LAP keeps the records themselves.
 
-* The load queue's own logic is mostly its 48 entries and their checks, and
-  its only children are the ordering check and two small oldest-entry picks.
-  It is placed at 16 entries (``load_queue_16`` and its ordering check
-  ``lq_order_check_16``, both at ``DEPTH=16`` and ``IDX_W=4``). The
-  full-size rows are synthesized, and ``make synth-core`` links them. ``make
-  pnr`` skips them (``SYN_FULL_SIZE_UNITS`` in ``mk/syn.mk``) and places the
-  reduced rows, which the engine timing does not link
-  (``SYN_REDUCED_UNITS``).
-* The LAP's own logic is 42,566 cells without its training pipeline. No
-  other module boundary lies inside it, and its sizes are fixed by
-  ``rtl/include/ooe_lap_defs.vh`` rather than by parameters, so it has no
-  reduced size either. It must be cut further before it is placed.
+One block stays over the specification's 40,000 cells after every cut along
+a module boundary. The load queue's own logic is mostly its 48 entries and
+their checks, and its only children are the ordering check and two small
+oldest-entry picks. It is placed at 16 entries (``load_queue_16`` and its
+ordering check ``lq_order_check_16``, both at ``DEPTH=16`` and ``IDX_W=4``).
+The full-size rows are synthesized, and ``make synth-core`` links them.
+``make pnr`` skips them (``SYN_FULL_SIZE_UNITS`` in ``mk/syn.mk``) and
+places the reduced rows, which the engine timing does not link
+(``SYN_REDUCED_UNITS``).
 
 The pin placer puts about ten pins on each micron of die edge. Several units
 have more port bits than a die at 45% utilization can hold, and the pin placer
@@ -193,7 +196,9 @@ the instance count of the mapped netlist, and for a parent only its own
 cells. Area is the cell area that Yosys reports, macros included. Slack is
 the worst setup slack with ``rst_n`` excluded, and for a parent it includes
 the paths through its children. The limit column compares the cells with
-the specification's 40,000 cells for a block placed whole.
+the specification's 40,000 cells for a block placed whole. The rows of
+``lap_checkpoints`` and ``lap`` were measured the same way on commit
+0a77364, whose LAP has its checkpoint copies in a child module.
 
 =================  ======================  ========  ======  ======  ========  =========  ==========
 unit               parameters              cells     flops   macros  area um²  slack ps   limit
@@ -226,7 +231,8 @@ rob                ROB_DEPTH=128           35,097    1,822   12      4,946     +
 commit             ROB_DEPTH=128           14,126    2,280   0       2,012     +690.6     met
 cgt                NUM_TAGS=16             35,206    6,640   0       5,017     +1,150.0   met
 lap_train                                  12,359    1,383   8       3,668     +1,556.0   met
-lap                                        42,566    2,955   16      9,282     +430.5     over
+lap_checkpoints                            4,160     768     0       573       +1,584.7   met
+lap                                        38,022    2,187   16      8,677     +426.0     met
 governor                                   29,683    2,090   0       3,234     +1,790.1   met
 store_set                                  36,949    7,658   0       5,799     +1,083.7   met
 rename                                     19,042    3,712   0       2,891     +1,375.1   met
@@ -236,10 +242,10 @@ viq_mem            DEPTH=20, NUM_TAGS=16   12,616    760     0       1,529     +
 tag_pool           NUM_TAGS=16             3,387     261     0       418       +1,481.0   met
 =================  ======================  ========  ======  ======  ========  =========  ==========
 
-Every unit that ``make pnr`` places is under the 40,000 cells except the
-LAP, whose own logic is 42,566 cells (section Units). The full-size load
-queue and ordering check are not placed. At 16 entries the load queue's own
-logic is 34,809 cells, a third of its full size.
+Every unit that ``make pnr`` places is under the specification's 40,000
+cells. The full-size load queue and ordering check are not placed. At 16
+entries the load queue's own logic is 34,809 cells, a third of its full
+size.
 
 The full-size load queue has the least margin. Its worst path runs from
 ``kill_ckpt`` through the kill check of every entry and the ordering check's
@@ -574,7 +580,8 @@ These were not run on the RTL of this tree:
 * A layout of any parent beyond its floorplan, and of any pin-limited unit
   but ``sq_forward``, ``sq_drain_merge`` and ``sq_window`` at its own
   utilization. ``int_branch``, ``rob``, ``rename``, ``lap_train``,
-  ``lq_order_check_16`` and ``load_queue_16`` have no floorplan yet, and no
-  floorplan has been made at the utilizations of ``store_queue``,
-  ``lq_order_check_16``, ``int_cluster``, ``commit`` and ``front``.
+  ``lap_checkpoints``, ``lq_order_check_16`` and ``load_queue_16`` have no
+  floorplan yet, and no floorplan has been made at the utilizations of
+  ``store_queue``, ``lq_order_check_16``, ``int_cluster``, ``commit`` and
+  ``front``.
 * A run without ``-noabc``, to measure its effect on ASAP7.
