@@ -33,7 +33,8 @@ file (``dv/tb``)                contents
 ``ooe_tb_irq.sv``               interrupt lines, ``mtime`` and the mailbox
 ``ooe_tb_isa_model.sv``         in-order RV64IMA reference model
 ``ooe_tb_checkers.sv``          concurrent assertions on the core's ports
-``ooe_tb_dispatch_monitor.sv``  queue-row and held-row shadows, reserve-cap checker, dispatch-bound monitor
+``ooe_tb_dispatch_monitor.sv``  queue-row and held-row shadows, reserve-cap checker, dispatch-bound and tag-exhaustion monitors
+``ooe_tb_branch_monitor.sv``    ``m_branch_mispredict`` against the front end's npcs, the redirects and the model
 ``ooe_tb_perf_account.sv``      cycle accounting of the measured kernel calls
 ``ooe_tb_model_top.sv``         the model alone, writing a Spike-format commit log
 ``ooe_tb_gate_*``               reset from X in Icarus, clock-gate and fakeram models
@@ -158,7 +159,20 @@ at the reserve cap less its ports. ``ooe_tb_held_rows`` compares its shadow of
 each slice's held rows with ``pending_rows``, and ``ooe_tb_reserve_caps``
 asserts each cap against ``RESERVE`` (a ``RESERVE`` of 0 keeps one row).
 ``+bound_expect_*`` plusargs fail a run that never saw the episode it was
-written for.
+written for, and ``+bound_expect_at_cap_<queue>`` one that never had an op
+waiting while that queue's held rows were at its cap.
+
+The tag-exhaustion monitor checks that a load refused a tag is dispatched
+unpredicted and untagged, and that a plain load at the head of the decode
+buffer is renamed within two cycles once its other resources are free, so a
+load without a tag never holds dispatch. ``+tag_exhaustion_expect`` fails a
+run that never reaches a load refused a tag.
+
+The branch port monitor keeps every op accepted at the dispatch port with
+the npc that the front end gave it. A report with ``m_branch_mispredict``
+set must agree with the npcs of the ops in flight and be paired with a
+BRANCH redirect, and at retirement the bit must be set exactly when the npc
+differs from the model's next pc.
 
 At the end of every test the testbench prints the worst removal latency,
 misspeculate events, issues and replayed issues, rows reissued by two
@@ -169,8 +183,10 @@ reset, so a program runs at another setting without a CSR write.
 
 With ``+define+OOE_NETLIST`` the testbench takes a flat netlist of
 ``ooe_core`` and leaves out everything that reaches inside the core (the VIQ
-monitors, the counters and the dispatch-bound monitor). The ISA model, the
-branch port and the port checkers stay on. ``make test-flop-hold`` uses this
+monitors, the counters, and the dispatch-bound and tag-exhaustion
+monitors), and a run that asks for ``+bound_expect_*`` or
+``+tag_exhaustion_expect`` fails in that build. The ISA model, the branch
+port monitor and the port checkers stay on. ``make test-flop-hold`` uses this
 build on a word-level netlist, and ``make test-gate`` on the ASAP7 netlist
 that ``make synth-core`` links (Physical build, section Gate-level runs).
 ``gate-reset`` runs that netlist in Icarus from all X and checks that every
@@ -208,22 +224,25 @@ make target                   what it runs and checks                           
 ``dv-model-selftest``         group ``model`` on the ISA model alone, against Spike           no
 ``test-front``                decode buffer, rename and dispatch against a model at ROB       yes
                               depths 128 and 192, and a build with the real predictors
-``test-commit``               reorder buffer, CSRs and retire at ROB depths 64, 128, 192      yes
+``test-commit``               reorder buffer, CSRs and retire at ROB depths 64, 128, 192,     yes
+                              with a random stream of branch kills next to retirement
 ``test-issue``                issue queue at seven depth and port configurations, and the     yes
                               operand path (scoreboard, register file, bypass)
 ``test-load-wakeup``          the scoreboard's counter start for predicted loads: cancelled,  yes
                               reissued and same-cycle announcements
 ``test-exec``                 integer cluster, with kills in every stage of every unit        yes
 ``test-lsu``                  load-store unit with a data-cache stand-in, predicted accesses  yes
+                              with and without a line fill, drops by LAP entry
 ``test-lsu-order``            its ordering cases at every address-stage distance              yes
 ``test-dcache``               data cache at 4, 8 and 16 MSHRs against a byte-level memory     yes
-``test-dcache-directed``      store merging, victim order and loads during a refill           yes
+``test-dcache-directed``      store merging, victim order, loads during a refill and stores   yes
+                              around a fill's tag write
 ``test-viq``                  VIQ slice and tag pool against ``ooe_viq_model`` at five        yes
                               sizes (16 to 32 rows, 8 to 32 tags), every output every cycle
 ``test-cgt``, ``test-lap``    collapsed graph table at 8, 16 and 32 tags, and the LAP with    yes
                               nested checkpoint kills, against their models
 ``test-store-set``            store-set predictor against its model, resets in traffic        yes
-``test-governor``             governor against its model, resets in traffic                   yes
+``test-governor``             governor against its model, fill allowance, resets in traffic   yes
 ``formal``                    SymbiYosys proofs at small sizes, each property also as SVA in  yes
                               Verilator (Formal verification)
 ``formal-long``               the rename proof over about three CPU-minutes                   no
@@ -247,10 +266,12 @@ or a run without that line counts as a failure.
 The programs reach these cases:
 
 - every base, Zba, Zbb and M op on corner operands, every access width,
-  forwarding, misaligned and faulting accesses, AMOs, LR/SC and FENCE.I
-  (``isa_*``, ``mem_*``, ``amo_lrsc``, ``fence_i``);
-- every trap cause, user mode, every CSR and WARL field, interrupts and WFI
-  (``exc_causes``, ``user_mode``, ``csr_*``, ``irq_*``, ``wfi_*``);
+  forwarding, misaligned and faulting accesses, AMOs, LR/SC, a WFI between
+  LR and SC, and FENCE.I (``isa_*``, ``mem_*``, ``amo_lrsc``, ``lrsc_wfi``,
+  ``fence_i``);
+- every trap cause, user mode, every CSR and WARL field, interrupts, also in
+  a speculated strided loop, and WFI (``exc_causes``, ``user_mode``,
+  ``csr_*``, ``irq_*``, ``wfi_*``);
 - faulting wrong paths, checkpoint exhaustion, flushes with fills and
   writebacks outstanding, and SLVERR (``branch_*``, ``flush_*``,
   ``bus_error``, ``write_error*``, ``l2_read_error``);
@@ -268,8 +289,36 @@ with the L2 latency fixed at 200 cycles, then a load predicted from its stride
 whose consumers issue at once and hold its tag. The ``bound_capped_int``
 programs bring both integer queues to their caps together, and
 ``bound_capped_int_wait`` then selects an untagged op on every port in one
-cycle so that an ALU op, a multiply and a divide wait. The ``_no_reserve``
-forms run with ``+spec_reserve=0``.
+cycle so that an ALU op, a multiply and a divide wait. ``bound_iq1_at_cap``
+fills IQ1 with held rows up to its cap of 22 and keeps a divide waiting
+there. The ``_no_reserve`` forms run with ``+spec_reserve=0``.
+
+The unit testbenches reach these cases of the data cache, the reorder
+buffer and the predicted accesses:
+
+- ``store_meets_fill_tag_write_set37`` and ``_set6`` (``test-dcache``)
+  accept a store at every offset from 4 cycles before to 2 cycles after a
+  fill's tag write in the store's own set, to the line being installed, the
+  line being replaced, a line in another way and an absent line (28 cases a
+  test). Every word of the three lines is checked against the reference
+  memory and the set for duplicate tags, and after a clean every touched
+  line is compared with the L2 model.
+- The kill stream of ``test-commit`` (16 x ``ROB_DEPTH`` + 37 ops) places
+  branch kills next to retirement, and half of them take the oldest branch
+  so that the tail lands in the head window. The model decides what retires
+  and checks every field, the tail each cycle, the free count and one BRANCH
+  redirect per kill.
+- ``fill_only_at_full_confidence`` (``test-governor``), ``fill_confidence``
+  (the predictor build of ``test-front``), and
+  ``predicted_access_miss_without_fill``,
+  ``predicted_access_hit_without_fill``,
+  ``predicted_access_fill_at_full_confidence``,
+  ``wrong_check_drops_own_pc_only`` and
+  ``predicted_access_shared_pcs_random`` (``test-lsu``) check the fill rule
+  and the drop by LAP entry. Each fails on a copy without the change.
+- ``predicted_own_read_waits_for_vector`` (``test-lsu``) and the LSU
+  assertion ``predicted_data_after_base`` check that a predicted load
+  announces its own read only with an empty vector (design review S2).
 
 Requirements
 ~~~~~~~~~~~~
@@ -302,6 +351,8 @@ no retire on an invalidated operand        ``ok_no_poison``, the ISA model      
 no register or tag lost or duplicated      ``ok_partition``, ``ok_rat_injective``,                 ``formal``, ``test-top``
                                            ``ok_map_owned``, ``ok_owners``
 tag freed only once its holders resolve    ``ok_free_not_held``, ``a_no_freed_tag_held``           ``formal``, ``test-top``
+load without a tag never stalls dispatch   tag-exhaustion monitor, ``spec_chase_no_free_tag``,     ``test-top``, ``test-front``
+                                           ``spec_chase_tag_exhaustion``, the rename model
 parameters at both ends and the default    all-low and all-high builds, each end alone, unit       ``test-top-params``,
                                            sizes of ``test-commit``, ``test-issue``,               ``test-top-params-full``
                                            ``test-viq``, ``test-cgt``, ``test-dcache``
@@ -329,7 +380,7 @@ load mispredicted and missing, MSHRs busy  ``spec_addr_mispredict_mshr_full``  `
 an op invalidated by two different loads   ``spec_double_invalidate``,         ``corner_row_invalidated_by_two_loads``
                                            ``spec_graph_double_invalidate``
 tag exhaustion under a pointer chase       ``spec_chase_tag_exhaustion``,      ``corner_tag_exhaustion_pointer_chase``
-                                           ``spec_tag_exhaustion``
+                                           ``spec_chase_no_free_tag``
 predicted-aligned load found misaligned    ``spec_pred_misaligned``            ``corner_predicted_load_misaligned``
 interrupt taken with reissues pending      ``spec_irq_reissue``                ``corner_interrupt_with_reissue_pending``
 =========================================  ==================================  ============================================
@@ -366,7 +417,7 @@ cover points                    what they show
 ``dcache_*``                    the data cache's errors, busy MSHRs and full writeback buffer
 ==============================  =======================================================================
 
-R9, R12 and T1 to T7 of the design review have no cover point.
+R9, R12, T1 to T7 and U1 of the design review have no cover point.
 
 Mutants
 ~~~~~~~
@@ -398,55 +449,86 @@ sequencer with each dirty bit masked by its valid bit.
 Not covered
 ~~~~~~~~~~~
 
-- No program brings IQ1 to its cap itself or fills an integer queue with held
-  rows alone, and capped integer queues have waited one cycle at a time.
 - The ISA model takes ``mooestatus`` reads from the trace. The rule that the
   hardware's set wins over a CSR write is checked only by ``write_error_csr``,
   which counts every error in exactly one of its swaps.
-- A predicted load's base tag failing after a wakeup counter woke its
-  consumers is excluded by the RTL's counter rule (Speculation units, section
-  Wakeup of a predicted load). No directed program reaches the timing of that
-  case, and the pipeline model does not show it.
+- Among the measured programs the S2 counter rule (Speculation units,
+  section Wakeup of a predicted load) applies only in ``pool_list`` and
+  ``packed_records``, and no run counts a base tag that fails after a select
+  that the rule held back.
 - The bypass cover point ``bypass_read_result_past_idle_port`` is hit in the
   first cycles after reset, on the payload registers of ports that never
   issued.
-- That a load with no free tag does not hold dispatch is checked only in
-  ``test-front``.
-- ``irq_random_stride`` takes no interrupt, a WFI between LR and SC is not
-  tested, and ``m_branch_mispredict`` is not checked.
+- ``spec_tag_exhaustion`` never runs out of tags at the default build,
+  although its comment says it does. ``spec_chase_no_free_tag`` reaches
+  exhaustion only with hit speculation on.
+- ``irq_random_stride`` takes no interrupt. Interrupts in a speculated
+  strided loop are taken by ``irq_spec_stride`` (14 of them).
+- No unit testbench runs the data cache's no-fill branch. The data-cache
+  testbenches tie ``load_no_fill`` low and ``test-lsu`` uses a behavioural
+  cache, so only engine runs reach the RTL branch.
+- The replay protocol models do not carry the fill rule or the drop by LAP
+  entry.
+- No test counts the address-stage cycles that an access pick naming a
+  dropped entry would lose (design review U1).
+- A copy of the reorder buffer that holds a bank's read register across a
+  write to its row fails 2,180 checks of ``test-commit`` at ``ROB_DEPTH``
+  64, but it also fails the tests without kills, so the kill stream is not
+  shown to find the T4 case by itself.
+- At ``INT_IQ_DEPTH`` 16 and ``NUM_TAGS`` 8 IQ1 holds at most 3 issued
+  rows, so ``bound_iq1_div_no_reserve`` never sees IQ1 full there. The cause
+  has not been analysed.
 
 Results
 -------
 
 Each figure names the make target that measured it and the commit of the tree
-it was measured on. Limits are the specification's. The RTL is the same from
-ccf8ac9 on, and later commits add ``write_error_csr_meet`` and change
-documents and lists.
+it was measured on. Limits are the specification's. Three commits after
+ccf8ac9 change the RTL. 4ab445f adds the fill rule of predicted accesses and
+the drop by LAP entry, 0a77364 moves the LAP's checkpoint copies into a child
+module, and 595d3b4 leaves the entries that a wrong check drops out of the
+access pick. Every other commit below holds the RTL of ccf8ac9 or an older
+one, and no figure is of a tree with all three changes.
 
 ==========================  ====================================================  ==========================  ========
 result                      figure                                                make target                 commit
 ==========================  ====================================================  ==========================  ========
 whole CI run, clean clone   passes in 13 min 31 s on eight cores, 23,867          ``ci`` (``.ci/run``)        833d834
                             checks and runs pass, none fail
-top-level programs          110 of 112 pass, the 2 others listed XFAIL            ``test-top``                833d834
+top-level programs          114 of 116 pass, the 2 others listed XFAIL, with      ``test-top``                eb185ee,
+                            the branch port and tag-exhaustion monitors. On                                   4ab445f
+                            4ab445f, without them, 110 of 112 pass and 2 XFAIL
 removal latency (2 cycles)  worst 1 cycle in every run                            ``test-top``,               833d834
                                                                                   ``test-top-params``,
                                                                                   ``test-perf``
 selective recovery          46,579 misspeculate events in 136 runs, no error      same                        833d834
-dispatch bound (16 cycles)  no wait past the bound, worst wait 2 cycles (MQ in    ``test-top``                833d834
-                            ``bound_mq_store``), capped integer queues at most 1
-parameter ends together     14 of 14 pass, group ``params`` on the all-low and    ``test-top-params``         833d834
-                            the all-high build
-replayed issues (6%)        ``hash`` 0.03%, ``pointer_chase`` 0.31%               ``test-perf``               ccf8ac9
-speedup (6%), mean of       met by ``pool_list`` +20.89%, ``packed_records``      ``test-perf`` with          ccf8ac9
-three L2-model seeds        +20.19% and ``two_array`` +9.19%; missed by ``aos``   ``PERF_SEEDS="101 202"``
-                            +5.21%, ``row_table`` +0.15%, ``array_sum`` +0.06%,
-                            ``indirect`` 0.00% and ``stride`` -0.03%
+dispatch bound (16 cycles)  no wait past the bound. ``bound_iq1_at_cap`` held     ``test-top``                eb185ee
+                            IQ1 at its cap of 22 for 715 cycles, and a divide
+                            waited at the cap in 16 episodes, at most 14 cycles
+tag exhaustion              8,294 loads renamed without a tag for want of one,    ``test-top``                eb185ee
+                            3,727 cycles with no free tag checked, no error
+branch port                 470,221 reports, 30,821 with the mispredict bit,      ``test-top``                eb185ee
+                            30,819 BRANCH redirects paired, 398,761 retired
+                            branches and jumps checked, no error
+parameter ends together     14 of 14 pass, group ``params`` on the all-low and    ``test-top-params``         10b7b9c,
+                            the all-high build, on both commits                                               4ab445f
+replayed issues (6%)        ``hash`` 0.03%, ``pointer_chase`` 0.31%               ``test-perf``               4ab445f
+speedup (6%), mean of       met by ``pool_list`` +20.95%, ``packed_records``      ``test-perf`` with          4ab445f
+three L2-model seeds        +20.19% and ``two_array`` +9.19%. Missed by ``aos``   ``PERF_SEEDS="101 202"``
+                            +5.21%, ``array_sum`` +0.06%, ``row_table`` +0.03%,
+                            ``indirect`` 0.00% and ``stride`` -0.47%
 flop hold (90%)             WFI 100.0%, miss stall 99.8%                          ``test-flop-hold``          3c4a001
-unit testbenches            all pass: commit 23,317 checks, data cache 6 random   ``test-commit``,            833d834
-                            and 11 directed runs, exec 27, front 28, LSU 45,      ``test-dcache`` and the
-                            LSU ordering 32, LAP 22, CGT 20, governor 72, issue   other unit targets
-                            9, load wakeup 5 cases, store sets 60, VIQ 15
+unit testbenches            all pass: exec 27, CGT 20, issue 9, load wakeup 5     the other unit targets      833d834
+                            cases, store sets 60, VIQ 15
+commit and data cache       all pass: commit 52,739 checks, data cache 6 random   ``test-commit``,            6083679,
+                            and 13 directed runs. 17 data-cache runs pass on      ``test-dcache``             4ab445f
+                            4ab445f, before the two tag-write tests
+predictor units             all pass: governor 81, front 29, LAP 22, LSU          ``test-governor``,          4ab445f
+                            ordering 32                                           ``test-front``,
+                                                                                  ``test-lap``,
+                                                                                  ``test-lsu-order``
+load-store unit             51 pass, none fail (50 on 4ab445f)                    ``test-lsu``                595d3b4,
+                                                                                                              4ab445f
 LAP accuracy                constant stride 99.5% to 99.7%, and 85.3% to 88.9%    ``test-lap``                0ce0513
                             in the phases with every in-flight record busy
 line and branch coverage    1,011 of 1,012 line points, 1,657 of 1,658 branch     ``coverage-report``         833d834
@@ -456,20 +538,19 @@ mutants                     31 of 31 run rows killed; M03 and M10 equivalent    
 formal proofs               22 of 22                                              ``formal``                  833d834
 M03 equivalence             proved by ``dsec``                                    ``mutant-eqy-m03``          8a02570
 M10 equivalence             proved, 4 of 4 runs, 83 s                             ``mutant-eqy-m10``          4d9de79
-replay protocol models      6,866 and 6,719 states, no error, and each of the 14  ``model``,                  01dcbe4
-                            fault copies ends in an error trace                   ``model-faults``
-ISA model against Spike     97 of 97 pass, 77 compared line by line               ``dv-model-selftest``       8a02570
-long random programs        8 of 9 pass on 9e41eda. ``rand_spec_long_201``        ``test-long``               9e41eda,
-                            retired a wrong value there (design review S2), and                               ccf8ac9
-                            passes on ccf8ac9, where the other eight were not
-                            run
-small-build dispatch bound  9 of 12 pass, and the three listed ``no_reserve``     ``test-top-bound-small``    fea74d3
-                            programs fail only on ``+bound_expect`` (XFAIL). No
-                            wait past the bound
+replay protocol models      messages 6,866 states (1 s), pipeline 8,203 states    ``model``,                  6826260
+                            and 524,032 rules (22 s), no error. Each of the 15    ``model-faults``
+                            fault copies ends in an error trace
+ISA model against Spike     99 of 99 pass, 79 compared line by line, 119 s        ``dv-model-selftest``       c4fb10c
+long random programs        9 of 9 pass, 7 also against Spike, 689 s              ``test-long``               6826260
+small-build dispatch bound  9 of 12 pass, and the 3 others are listed XFAIL.      ``test-top-bound-small``    f05249d
+                            No wait past the bound
 each end point alone        150 of 150 pass, fifteen programs at each of ten end  ``test-top-params-full``    9e41eda
                             points
-gate-level program          ``irq_mem_burst`` passes against the ISA model        ``gate-program``            226c23e
-                            (69,160 cycles, 2,237 s)
+gate-level program          ``irq_mem_burst`` with its divides passes against     ``gate-program``            ffc1288
+                            the ISA model (68,944 cycles, 113,121 ops, 8
+                            interrupts, 660 AXI reads and 100 writes), run
+                            1,285 s after a 1,924 s library build
 gate-level reset            every control output known in the 16 cycles after     ``gate-reset``              c265bab
                             reset
 ==========================  ====================================================  ==========================  ========
@@ -477,13 +558,22 @@ gate-level reset            every control output known in the 16 cycles after   
 Not run
 -------
 
-- ``make test-gate`` has not run as a whole on one netlist, nor on the RTL of
-  this tree. No divide has issued on gates.
-- ``make test-long`` on ccf8ac9, except ``rand_spec_long_201``.
-- ``make test-top-params-full`` on ccf8ac9. It passed on 9e41eda, whose RTL
-  differs only in the predicted load's counter start and DC1 data rule.
-- ``make test-top-bound-small``, ``make dv-model-selftest``, ``make
-  model`` and ``make model-faults`` on ccf8ac9. The Murphi pipeline model
-  does not carry the counter rule of ccf8ac9 (Replay protocol).
+- ``make test-top``, ``make test-top-params`` and ``make test-perf`` on a
+  tree with 595d3b4 and 0a77364. Their last runs with the fill rule are on
+  4ab445f, and the new monitors and programs ran only on eb185ee, whose RTL
+  is that of ccf8ac9.
+- ``make test-dcache`` with the two tag-write tests on RTL with the no-fill
+  branch.
+- ``make test-long``, ``make test-top-params-full``, ``make
+  test-top-bound-small`` and ``make dv-model-selftest`` on RTL with the fill
+  rule. ``test-top-params-full`` last ran on 9e41eda, whose RTL differs from
+  ccf8ac9 only in the predicted load's counter start and DC1 data rule.
+- ``make gate-reset`` on ffc1288 did not finish, because the out-of-memory
+  killer stopped its Icarus compile at 11.5 GB beside three place-and-route
+  runs, so ``make test-gate`` there gives 1 passed and 1 failed. It last
+  passed on c265bab. No gate-level run has the fill rule.
+- Place and route of the new units (``int_branch``, ``rob``, ``rename``,
+  ``lap_train``, ``lap_checkpoints``, ``load_queue_16`` and
+  ``lq_order_check_16``) and of the full-size load queue and ordering
+  check, which are synthesized and linked (Physical build).
 - A two-core ``.ci/run``.
-
