@@ -14,6 +14,16 @@ description alone. None of those showed a wrong result in the RTL, and each
 T finding is a case that the description left open, checked against the RTL
 named in its fix.
 
+U1 comes from the same kind of review of a later change to the address
+predictor, the fill rule of predicted accesses and the drop by LAP entry. It
+found one cost fault and five places where the notes did not match the RTL,
+which have been corrected. No fault was found in the other cases worked: a
+no-fill miss meeting a fill of its own line, a retry meeting a kill or
+flush, a drop in the cycle of a send, select, kill, allocation or queue
+issue, two pcs that share ``pc[11:2]``, a plain load on the retry path,
+full MSHRs, reset in mid-operation, the fill allowance at rename, and the
+training of a dropped load against S2, R8 and T1.
+
 The status is judged from the tests and proofs that cover a finding:
 
 - met: the fix is in the RTL, and a directed test, a proof or a model fault
@@ -135,9 +145,11 @@ removed at a time, and each such run ends in an error trace.
        ``INT_IQ_DEPTH`` 16 in ``make test-top-bound-small``.
        ``bound_capped_int_wait`` holds IQ1 at 21 of 22 rows, fills it with
        three untagged ops selected in one cycle, and a divide waits 1 cycle.
-       No program brings IQ1 to its cap itself. The three listed
-       ``no_reserve`` programs that expect a blocked integer queue never see
-       one, and a wait past the bound in any of them fails the run.
+       ``bound_iq1_at_cap`` holds IQ1 at its cap of 22 held rows for 715
+       cycles, and a divide waits at the cap in 16 episodes, at most 14
+       cycles. The three listed ``no_reserve`` programs that expect a
+       blocked integer queue never see one, and a wait past the bound in any
+       of them fails the run.
      - partly met
    * - R8
      - A row wins the load port before its predicted access. Its check fails
@@ -194,14 +206,14 @@ removed at a time, and each such run ends in an error trace.
      - medium
      - The graph table with its checkpoints, the load queue, the store
        queue and the store-set predictor are separate place-and-route units,
-       and the store queue, issue queues, data cache, integer cluster and
-       front end are split further along module boundaries.
-     - ``make synth-<unit>``: five units are over the specification's
-       40,000 cells at the default build (Physical build). ``make pnr`` has
-       placed ``sq_forward``, ``sq_drain_merge``, ``sq_window``, the
-       scoreboard, the tag pool and ``viq_int``. The graph table, the load
-       queue, the store-set predictor and the rest of the store queue have
-       not been placed.
+       and the store queue, issue queues, data cache, integer cluster, front
+       end, commit unit and LAP are split further along module boundaries.
+     - ``make synth-<unit>``: every unit that ``make pnr`` places is under
+       the specification's 40,000 cells, and the load queue (103,169 cells
+       in full) goes to it at 16 entries (Physical build). ``make pnr``
+       has placed ``sq_forward``, ``sq_drain_merge``, ``sq_window``, the
+       scoreboard, the tag pool and ``viq_int``. The other units have not
+       been placed.
      - partly met
    * - S1
      - A store holding tag T1 forwards wrong data to a younger untagged
@@ -234,12 +246,19 @@ removed at a time, and each such run ends in an error trace.
        predicted load starts a wakeup counter at its select only when its
        vector, less that cycle's ``tag_clear``, is empty, and its DC1 data is
        used only with an empty vector.
-     - ``make model-faults`` (case (b)). ``predicted_check_mismatch`` in
-       ``make test-lsu``. ``model_b`` in ``make test-top``, though whether it
-       reaches the case is not counted. ``rand_spec_long_201`` of ``make
-       test-long`` retired a wrong value on 9e41eda, whose counter also
-       started with a pending vector, and passes on ccf8ac9. The pipeline
-       model does not show the counter case.
+     - ``make model-faults`` (case (b)), and the pipeline model, which
+       carries the counter rule, ends in an error trace after 7,616 states
+       without it (``pipeline-S2``, on 6826260).
+       ``predicted_check_mismatch`` and
+       ``predicted_own_read_waits_for_vector`` in ``make test-lsu``, and the
+       LSU assertion ``predicted_data_after_base``. The last two fail on a
+       copy whose DC1 data ignores the vector. ``model_b`` in ``make
+       test-top``, though whether it reaches the case is not counted. The
+       accounting of ``make test-perf`` on 62da9d5 finds the counter held
+       back by a pending vector in ``pool_list`` (2,369 selects) and
+       ``packed_records`` (3,623). ``rand_spec_long_201`` retired a wrong
+       value on 9e41eda, whose counter also started with a pending vector,
+       and ``make test-long`` passes 9 of 9 on 6826260.
      - met
    * - S3
      - A program stores a new instruction, runs FENCE.I and jumps to it. The
@@ -303,10 +322,16 @@ removed at a time, and each such run ends in an error trace.
      - high as worded, none in the RTL
      - A tag write takes the port and clears the held set, and the sequencer
        uses the job tags only while ``job_tags_ready`` is high.
-     - Random traffic of ``make test-dcache`` at three MSHR counts. No
-       directed test of a store accepted one cycle before a fill of its own
-       set.
-     - partly met
+     - ``store_meets_fill_tag_write_set37`` and ``_set6`` in ``make
+       test-dcache`` accept a store to the line being installed, the line
+       being replaced, a line in another way and an absent line at every
+       offset from 4 cycles before to 2 cycles after a fill's tag write in
+       its own set, and check every word, the set's tags and, after a clean,
+       the L2 model (19 passed on 6083679). On a copy whose tag block keeps
+       a set's last tags ready across a tag write both tests fail, on the
+       installed and replaced lines at offsets -4 to 0, and the random
+       traffic at three MSHR counts fails 6 of 6 runs.
+     - met
    * - T3
      - A load to a clean victim between a fill's first and last data write
        could read the new line's words under the old tag.
@@ -330,9 +355,14 @@ removed at a time, and each such run ends in an error trace.
        in the cycle after a write to the row it holds, with a bypass for a
        word written as it is read. ``a_bank_read_held`` checks the hold.
      - The ``order killed`` case of ``make test-commit`` checks that two ops
-       retire but not their fields. The ISA model checks every retired op's
-       fields in ``make test-top``. The random stream of ``make
-       test-commit`` has no kills.
+       retire but not their fields. Its kill stream puts branch kills next
+       to retirement and checks every retired field against the model. At
+       ``ROB_DEPTH`` 64, 128 and 192 it left the tail in the head window 55,
+       96 and 124 times and rewrote killed rows there 359, 692 and 997 times
+       (52,739 checks passed on 6083679). A copy that holds a bank's read
+       register across a write to its row fails 2,180 checks at 64, but it
+       also fails tests without kills, so no test fails on the case alone.
+       The ISA model checks every retired op's fields in ``make test-top``.
      - partly met
    * - T5
      - The flop-hold figures give a count of gated clocks that predates the
@@ -364,5 +394,17 @@ removed at a time, and each such run ends in an error trace.
      - ``make test-store-set`` checks back-to-back trainings and clears
        against its model.
      - met
+   * - U1
+     - A wrong check drops the unsent accesses of its LAP entry at the end
+       of its DC1 cycle, while the registered access pick made in that
+       cycle names one of them. In the next cycle the pick names an entry
+       with no access, and the address stage stays idle for one cycle.
+     - low
+     - The pick's request leaves out the entries that a wrong check drops
+       in the same cycle, as it leaves out the entry sent.
+     - ``make test-lsu``, 51 passed after the fix on 595d3b4. The review's
+       worked cases found no high or medium fault. No test counts the lost
+       cycle.
+     - partly met
 
-Of the 25 findings, 18 are met and 7 are partly met.
+Of the 26 findings, 19 are met and 7 are partly met.
