@@ -88,31 +88,39 @@ window. A group that ends early at a control op is the engine's own rule
 Results
 -------
 
-Every figure in this note is from ``make test-perf PERF_SEEDS="101 202"`` on
-commit 62da9d5, whose RTL is that of ccf8ac9. Ops per cycle are of the
-measured call, with speculation off and on by ``mspecctl``, at the seed that
-the runner derives from the test name. The mean gain and its spread are over that seed and L2-model seeds 101
-and 202.
+The figures in this note are from ``make test-perf PERF_SEEDS="101 202"`` on
+commit 62da9d5, whose RTL is that of ccf8ac9, unless they name 4ab445f. They
+predate the fill rule of predicted accesses and the drop by LAP entry, which
+came with 4ab445f. The same run on 4ab445f changed the gains of ``stride``,
+``row_table`` and ``pool_list`` and the fills started by predicted accesses,
+and it left the gains of the other five programs and both replay shares as
+they were. Neither commit has the access pick of 595d3b4.
 
-====================  =======  =======  ========  =========  ========  ============
-program               off      on       gain      mean gain  spread    6% gain
-====================  =======  =======  ========  =========  ========  ============
-``pool_list``         1.094    1.323    +20.90%   +20.89%    0.03%     met
-``packed_records``    0.740    0.889    +20.19%   +20.19%    0.00%     met
-``two_array``         2.093    2.286    +9.19%    +9.19%     0.00%     met
-``aos``               1.478    1.555    +5.21%    +5.21%     0.01%     missed
-``stride``            1.209    1.229    +1.70%    -0.03%     3.37%     missed
-``row_table``         1.775    1.777    +0.10%    +0.15%     0.36%     missed
-``array_sum``         3.311    3.313    +0.06%    +0.06%     0.00%     missed
-``indirect``          2.569    2.569    +0.01%    +0.00%     0.01%     missed
-====================  =======  =======  ========  =========  ========  ============
+Ops per cycle are of the measured call, with speculation off and on by
+``mspecctl``, at the seed that the runner derives from the test name. The
+mean gain and its spread are over that seed and L2-model seeds 101 and 202.
+For the rows of 4ab445f only the gains are given.
+
+====================  =======  =======  ========  =========  ========  ========  =======
+program               off      on       gain      mean gain  spread    6% gain   commit
+====================  =======  =======  ========  =========  ========  ========  =======
+``pool_list``                                     +20.95%              met       4ab445f
+``packed_records``    0.740    0.889    +20.19%   +20.19%    0.00%     met       62da9d5
+``two_array``         2.093    2.286    +9.19%    +9.19%     0.00%     met       62da9d5
+``aos``               1.478    1.555    +5.21%    +5.21%     0.01%     missed    62da9d5
+``stride``                              +1.43%    -0.47%     3.76%     missed    4ab445f
+``row_table``                           -0.22%    +0.03%     0.46%     missed    4ab445f
+``array_sum``         3.311    3.313    +0.06%    +0.06%     0.00%     missed    62da9d5
+``indirect``          2.569    2.569    +0.01%    +0.00%     0.01%     missed    62da9d5
+====================  =======  =======  ========  =========  ========  ========  =======
 
 Three of the eight programs meet the specification's 6% gain. Only
 ``stride`` moves with the seed, because it is bound by line fills and so by
 the L2 model's latency.
 
 The two programs of the replay limit run with speculation on only. Both meet
-the specification's limit of 6% replayed issues.
+the specification's limit of 6% replayed issues, with the same shares on
+4ab445f.
 
 =======================  ========  ========  =======  ========
 program                  issues    replayed  share    6% limit
@@ -219,15 +227,16 @@ Shares are of the measured call's cycles, off then on.
   were wrong.
 - ``stride`` walks 64 KiB, twice the cache, and is bound by line fills:
   3,844 and 3,852 line reads, every MSHR busy in 18% and 19%, and the ROB
-  full in 23.5% and 24.3%. 250 fills were started by predicted accesses,
-  none of the 620 accesses sent delivered data, and a predicted load takes
-  162.25 cycles to the load bus. An access starts a fill only a few cycles
-  ahead of the load's own issue, so speculation cannot shorten the walk.
+  full in 23.5% and 24.3%. None of the 620 accesses sent delivered data,
+  and a predicted load takes 162.25 cycles to the load bus. Predicted
+  accesses started 203 fills on 4ab445f, where a fill needs full
+  confidence. An access starts a fill only a few cycles ahead of the load's
+  own issue, so speculation cannot shorten the walk.
 - ``row_table`` is bound by the column walk's misses (652 and 662 line
   reads, retirement waiting on a miss in 13.2% and 13.9%), the ROB (full in
   15.9% and 16.9%) and the store queue of its initialization (27.4% and
-  26.4%). 41 predicted accesses missed and started 13 fills, and 214 hit
-  checks failed.
+  26.4%). 41 predicted accesses missed and 214 hit checks failed.
+  Predicted accesses started 3 fills on 4ab445f.
 - ``array_sum`` is bound by the three ALU ports, each busy in 83% of the
   cycles in both settings. Its loads hit and are not on a loop-carried
   chain, so neither kind of speculation can shorten it.
@@ -239,8 +248,13 @@ Shares are of the measured call's cycles, off then on.
   ``pointer_chase`` waits on a miss at retirement in 71.5%, with the memory
   queue full in 84.9%.
 
-Design changes behind these figures
------------------------------------
+Design changes
+--------------
+
+The figures on 62da9d5 include every change below except three. The drop by
+LAP entry and the fill rule came with 4ab445f, and before it a wrong check
+dropped the unsent accesses of every load. The pick's leaving out of dropped
+entries came with 595d3b4.
 
 - ALU steering weighs each integer queue by its unissued rows, counted a
   cycle late and corrected by the dispatches of this and the last cycle
@@ -268,12 +282,16 @@ Design changes behind these figures
   load whose access was dropped trains the governor on its address alone.
 - A predicted access starts a line fill only when the governor's confidence
   for its pc was full at rename (``fill_allow``). Below that the data cache
-  answers its miss with a retry and takes no MSHR (``load_no_fill``). A wrong
-  prediction clears the confidence, so a pc whose wrong access cost a fill
-  starts no other fill until it is right three times, apart from instances
-  renamed in the cycle of the wrong check or the cycle after.
+  answers a miss on a line that no MSHR holds with a retry and takes no MSHR
+  (``load_no_fill``). A wrong prediction clears the confidence, so a pc
+  whose wrong access cost a fill starts no other fill until it is right
+  three times. The allowance is taken at rename, so two kinds of access can
+  still start a fill after the clear: those of instances renamed in the
+  cycle of the wrong check or the cycle after, and one sent in the wrong
+  check's own DC1 cycle, which the drop does not reach.
 - The predicted-access pick in the load queue is registered and leaves out
-  the entry sent in the same cycle, so no cycle is lost after each access.
+  the entry sent in the same cycle and the entries that a wrong check drops
+  in it, so no cycle is lost after an access or a drop.
 - A predicted load whose access delivered nothing before its verifying
   issue trains the governor as wrong, although its address matched. Such a
   prediction gains nothing over hit speculation, so the governor stops
