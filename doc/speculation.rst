@@ -788,14 +788,16 @@ Fills of predicted accesses
 
 A predicted access that misses in the data cache starts a line fill only when
 ``fill_allow`` was high for its load at rename. Below full confidence the
-access is dropped at the miss, and the load runs as it would have without
-the access. A wrong prediction clears the counter like every wrong one, so a
-pc whose wrong access started a fill starts no further fill until three
-right trainings have refilled its counter. Note that the allowance is taken
-at rename. Instances renamed before the clear keep it, and the wrong check
-drops only the accesses of those already in the load queue and not yet
-sent, so an instance renamed in the cycle of the check or in the cycle after
-can still start a fill.
+cache answers the miss with a retry, the access delivers nothing, and the
+load runs as it would have without the access. Such an access sets no
+dropped bit, so its load trains as wrong. A wrong prediction clears the
+counter like every wrong one, so a pc whose wrong access started a fill
+starts no further fill until three right trainings have refilled its
+counter. Note that the allowance is taken at rename. Instances renamed
+before the clear keep it, and the wrong check drops only the accesses that
+are still unsent at the end of its DC1 cycle. An instance renamed in the
+cycle of the check or in the cycle after, and an access sent in the check's
+own DC1 cycle, can therefore still start a fill.
 
 Replay-rate monitor
 ~~~~~~~~~~~~~~~~~~~
@@ -840,8 +842,9 @@ Reset
 ~~~~~
 
 Reset sets every counter of both tables to 2, clears the window counters, the
-throttle level, ``hit_predict`` and ``addr_allow``, and sets the caps as
-above. ``hit_predict`` and ``addr_allow`` are held low while ``rst_n`` is low. The governor has no flush or kill input, because none of its state
+throttle level, ``hit_predict``, ``addr_allow`` and ``fill_allow``, and
+sets the caps as above. The three outputs are also held low while ``rst_n``
+is low. The governor has no flush or kill input, because none of its state
 belongs to an op in flight.
 
 Engine wiring
@@ -1042,9 +1045,10 @@ A verifying issue whose address does not match its prediction raises
 ``access_flush`` in its DC1 cycle, with ``pc[11:2]`` of the load in
 ``access_flush_entry``. At the end of that cycle each entry with the same LAP
 entry whose access is pending, not sent in that cycle, not cancelled by a
-select in that cycle and not killed loses its access and sets its dropped
-bit. Pending accesses of other LAP entries stay. Two pcs with the same bits
-11:2 share a LAP entry and drop each other's accesses.
+select in that cycle, not issued from the queue in that cycle and not
+killed loses its access and sets its dropped bit. Pending accesses of other
+LAP entries stay. Two pcs with the same bits 11:2 share a LAP entry and
+drop each other's accesses.
 
 The verifying issue of a dropped load trains the confidence on its address
 alone, because the drop says nothing about its own prediction. A load whose
