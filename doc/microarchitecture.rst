@@ -659,17 +659,17 @@ load pipeline. The access takes the address stage only when no queue-issued
 load or replay wants it, and an atomic with a reserved slot goes first. An
 access is picked from a registered oldest-first search over pending entries,
 so it can enter the address stage two cycles after allocation at the
-earliest. The entry whose access takes the stage is left out of that
-cycle's search, so the accesses of pending entries can take the stage in
-consecutive cycles.
+earliest. The entry whose access takes the stage and the entries that a
+wrong check drops in that cycle are left out of that cycle's search, so the
+accesses of pending entries can take the stage in consecutive cycles.
 
 The access searches the store queue and reads the arrays like any load. When
 DC1 hits or a forward completes, it announces the destination in DC1, drives
 the load bus two cycles later, and the entry records that its data was
 delivered. A miss, a full set of MSHRs, a retry, a partial overlap, a blocked
 forward or a store-set wait delivers nothing. An access whose entry lacks
-the fill bit is sent with ``load_no_fill``, so its miss gets a retry and
-takes no MSHR. Like every load, the access
+the fill bit is sent with ``load_no_fill``, so a miss on a line that no MSHR
+holds gets a retry and takes no MSHR. Like every load, the access
 ignores older stores whose address is not yet known, so it can deliver stale
 data. The verifying issue or the ordering check makes that good, as the next
 paragraphs describe. The access
@@ -829,8 +829,10 @@ or a flush.
 The cache's side signals to the load-store unit behave as follows.
 
 - ``load_dc1_hit`` is high in DC1 exactly when the DC2 status will be a hit.
-- A request with ``load_no_fill`` that would allocate an MSHR gets a retry
-  and allocates none. Its other outcomes are those of any load.
+- A request with ``load_no_fill`` that misses on a line that no MSHR holds
+  gets a retry and allocates none. This includes the case where every MSHR
+  is busy, in which any other load gets full. Its other outcomes are those
+  of any load.
 - ``fill_valid`` for an MSHR always follows every miss answer that named it. A
   load that meets its line being installed gets a retry.
 - ``mshr_free`` is a level, high while any MSHR is idle.
