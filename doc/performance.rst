@@ -253,8 +253,8 @@ Design changes
 
 The figures on 62da9d5 include every change below except three. The drop by
 LAP entry and the fill rule came with 4ab445f, and before it a wrong check
-dropped the unsent accesses of every load. The pick's leaving out of dropped
-entries came with 595d3b4.
+dropped the unsent accesses of every load. The access pick leaves out
+dropped entries from 595d3b4 on.
 
 - ALU steering weighs each integer queue by its unissued rows, counted a
   cycle late and corrected by the dispatches of this and the last cycle
