@@ -361,7 +361,7 @@ module ooe_load_pipe #(
   assign dc_load_valid      = ag_valid && !ag_exc && !ag_fault && !ag_sc && !ag_skip;
   assign dc_load_addr       = ag_addr[`OOE_PADDR_W-1:0];
 
-  // An access below full confidence is dropped at a miss instead of starting a fill.
+  // Below full confidence a missing access gets a retry and starts no fill.
   assign dc_load_no_fill    = !ex_in_pipe && take_access && !access_fill_allow;
 
   assign ag_write_valid     = (ex_load || ex_lr) && !ex_vector_kill;

@@ -1,7 +1,8 @@
 #include "ooe_test.h"
 
-// Eight independent pointer chases advance together, so up to 24 loads are in
-// flight against 16 speculation tags. Loads past the free tags go untagged.
+// Eight independent pointer chases advance together against 16 speculation
+// tags. At the default build they never hold every tag at once, so the pool
+// is run dry by spec_chase_no_free_tag instead.
 // Each list is a ring of 256 nodes, one per line, with next = (i * 97 + 31)
 // mod 256 inside its own block, and node i of list k holds i + 1000 k.
 #define NODES 256
