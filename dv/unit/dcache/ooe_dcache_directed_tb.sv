@@ -1,4 +1,4 @@
-// Directed data-cache tests of store merging, victim order, reset state, refills and tag-write timing.
+// Directed data-cache tests of merging, victim order, reset, refills, tag writes and no-fill loads.
 module ooe_dcache_directed_tb
   import ooe_dcache_tb_pkg::*;
 #(
@@ -14,12 +14,14 @@ module ooe_dcache_directed_tb
   localparam logic [1:0] StatusHit = 2'd0;
   localparam logic [1:0] StatusMiss = 2'd1;
   localparam logic [1:0] StatusFull = 2'd2;
+  localparam logic [1:0] StatusRetry = 2'd3;
 
   logic clk = 1'b0;
   always #5 clk = ~clk;
 
   logic         rst_n;
   logic         load_valid;
+  logic         load_no_fill;
   logic [ 39:0] load_addr;
   logic         load_dc1_hit;
   logic         load_resp_valid;
@@ -88,7 +90,7 @@ module ooe_dcache_directed_tb
       .clk              (clk),
       .rst_n            (rst_n),
       .load_valid       (load_valid),
-      .load_no_fill     (1'b0),
+      .load_no_fill     (load_no_fill),
       .load_addr        (load_addr),
       .load_dc1_hit     (load_dc1_hit),
       .load_resp_valid  (load_resp_valid),
@@ -198,6 +200,8 @@ module ooe_dcache_directed_tb
 
   // BUS MONITOR
   int              reads_of_line     [longint unsigned];
+  int              read_id_of_line   [longint unsigned];
+  longint          read_cycle_of_line[longint unsigned];
   int              writes_of_line    [longint unsigned];
   int              read_count;
   int              write_count;
@@ -312,6 +316,8 @@ module ooe_dcache_directed_tb
         line = longint'(araddr) >> 6;
         if (!reads_of_line.exists(line)) reads_of_line[line] = 0;
         reads_of_line[line]++;
+        read_id_of_line[line] = int'(arid);
+        read_cycle_of_line[line] = cycle;
         read_count++;
       end
       if (awvalid && awready) begin
@@ -395,6 +401,8 @@ module ooe_dcache_directed_tb
 
   task automatic clear_monitors();
     reads_of_line.delete();
+    read_id_of_line.delete();
+    read_cycle_of_line.delete();
     writes_of_line.delete();
     read_count   = 0;
     write_count  = 0;
@@ -407,10 +415,11 @@ module ooe_dcache_directed_tb
 
   task automatic apply_reset();
     step();
-    rst_n       = 1'b0;
-    load_valid  = 1'b0;
-    store_valid = 1'b0;
-    clean_req   = 1'b0;
+    rst_n        = 1'b0;
+    load_valid   = 1'b0;
+    load_no_fill = 1'b0;
+    store_valid  = 1'b0;
+    clean_req    = 1'b0;
     repeat (2) step();
     rst_n = 1'b1;
     reference.delete();
@@ -1218,6 +1227,458 @@ module ooe_dcache_directed_tb
   endtask
 
   // ---------------------------------------------------------------------------
+  // NO-FILL LOADS
+  // ---------------------------------------------------------------------------
+  typedef struct {
+    longint unsigned address;
+    bit              no_fill;
+    int              gap;      // idle cycles before the request
+  } request_t;
+
+  typedef struct {
+    longint unsigned address;
+    bit              no_fill;
+    longint          issued;
+    logic [1:0]      status;
+    logic [63:0]     data;
+    int              mshr;
+    bit              dc1_hit;
+  } answer_t;
+
+  function automatic request_t request(longint unsigned address, bit no_fill, int gap);
+    request_t made;
+    made.address = address;
+    made.no_fill = no_fill;
+    made.gap     = gap;
+    return made;
+  endfunction
+
+  function automatic string status_name(logic [1:0] status);
+    case (status)
+      StatusHit: return "HIT";
+      StatusMiss: return "MISS";
+      StatusFull: return "FULL";
+      default: return "RETRY";
+    endcase
+  endfunction
+
+  function automatic string answer_name(answer_t answer);
+    if (answer.status == StatusMiss) return $sformatf("MISS on MSHR %0d", answer.mshr);
+    return status_name(answer.status);
+  endfunction
+
+  // Responses return in order, so each is matched to the oldest request
+  // without one. A request waits past its gap while starve is high.
+  task automatic run_loads(input request_t requests[$], output answer_t answers[$]);
+    answer_t pending[$];
+    bit dc1_hit_before;
+    int next;
+    int idle_cycles;
+    int waited;
+    answers.delete();
+    dc1_hit_before = 0;
+    next = 0;
+    idle_cycles = 0;
+    waited = 0;
+    while ((next < requests.size() || pending.size() > 0) && waited < WaitLimit) begin
+      if (load_resp_valid) begin
+        if (pending.size() == 0) begin
+          fail("a load response without a request");
+        end else begin
+          answer_t done;
+          done = pending.pop_front();
+          done.status = load_resp_status;
+          done.data = load_resp_data;
+          done.mshr = int'(load_resp_mshr);
+          done.dc1_hit = dc1_hit_before;
+          answers.push_back(done);
+        end
+      end
+      dc1_hit_before = load_dc1_hit;
+
+      load_valid = 1'b0;
+      load_no_fill = 1'b0;
+      if (next < requests.size()) begin
+        if (idle_cycles < requests[next].gap || starve) begin
+          idle_cycles++;
+        end else begin
+          answer_t sent;
+          sent.address = requests[next].address;
+          sent.no_fill = requests[next].no_fill;
+          sent.issued  = cycle;
+          pending.push_back(sent);
+          load_valid   = 1'b1;
+          load_no_fill = requests[next].no_fill;
+          load_addr    = 40'(requests[next].address);
+          next++;
+          idle_cycles = 0;
+        end
+      end
+      step();
+      waited++;
+    end
+    load_valid   = 1'b0;
+    load_no_fill = 1'b0;
+    if (answers.size() != requests.size())
+      fail($sformatf("%0d of %0d loads answered", answers.size(), requests.size()));
+  endtask
+
+  // Hit data comes from the reference memory. A MISS must name the MSHR
+  // given, or any MSHR when that is negative.
+  function automatic void check_answer(answer_t answer, logic [1:0] status, int mshr);
+    string name;
+    if (answer.no_fill) name = $sformatf("no-fill load %h", answer.address);
+    else name = $sformatf("ordinary load %h", answer.address);
+    if (answer.dc1_hit != (answer.status == StatusHit))
+      fail($sformatf(
+           "%s: load_dc1_hit %0d with %s", name, answer.dc1_hit, status_name(answer.status)));
+    if (answer.status == StatusHit && answer.data !== reference_word(answer.address))
+      fail($sformatf(
+           "%s returned %h, expected %h", name, answer.data, reference_word(answer.address)));
+    if (answer.status == StatusMiss && answer.mshr >= NUM_MSHRS)
+      fail($sformatf("%s names MSHR %0d", name, answer.mshr));
+    if (answer.status != status)
+      fail($sformatf("%s answered %s, expected %s", name, answer_name(answer),
+                     status_name(status)));
+    else if (status == StatusMiss && mshr >= 0 && answer.mshr != mshr)
+      fail($sformatf("%s waits on MSHR %0d, expected %0d", name, answer.mshr, mshr));
+  endfunction
+
+  function automatic int reads_of(longint unsigned line);
+    return reads_of_line.exists(line) ? reads_of_line[line] : 0;
+  endfunction
+
+  function automatic void check_one_read(longint unsigned line, int mshr);
+    if (reads_of(line) != 1)
+      fail($sformatf("line %h read %0d times, expected once", line << 6, reads_of(line)));
+    else if (read_id_of_line[line] != mshr)
+      fail($sformatf(
+           "line %h read with ID %0d, its miss named MSHR %0d",
+           line << 6,
+           read_id_of_line[line],
+           mshr
+           ));
+  endfunction
+
+  function automatic longint unsigned new_line_in(int set);
+    longint unsigned line;
+    line = line_address(longint'(random_u32() & 32'h0FFF_FFFF), set) >> 6;
+    while (reads_of_line.exists(line))
+      line = line_address(longint'(random_u32() & 32'h0FFF_FFFF), set) >> 6;
+    return line;
+  endfunction
+
+  task automatic wait_fill(input int mshr);
+    int waited = 0;
+    while (!fill_seen[mshr] && waited < WaitLimit) begin
+      step();
+      waited++;
+    end
+    if (!fill_seen[mshr]) fail($sformatf("no fill from MSHR %0d", mshr));
+    fill_seen[mshr] = 0;
+  endtask
+
+  // Stops at the first cycle that breaks the rule, to keep the log short.
+  task automatic hold_quiet(input int cycles, input string after);
+    for (int i = 0; i < cycles; i++) begin
+      if (arvalid || !mshr_free || !idle) begin
+        fail($sformatf(
+             "%s %s (arvalid %0d, mshr_free %0d, idle %0d)",
+             arvalid ? "a line read started" : "the cache is busy",
+             after,
+             arvalid,
+             mshr_free,
+             idle
+             ));
+        break;
+      end
+      step();
+    end
+  endtask
+
+  // Ordinary misses to new lines of consecutive sets, far enough apart that
+  // each sees the one before it allocated. Returns the MSHR each one named.
+  task automatic take_mshrs(input int set, input int count, output longint unsigned lines[$],
+                            output int mshrs[$]);
+    request_t requests[$];
+    answer_t answers[$];
+    bit named[NUM_MSHRS];
+    lines.delete();
+    mshrs.delete();
+    for (int i = 0; i < NUM_MSHRS; i++) named[i] = 0;
+    for (int i = 0; i < count; i++) begin
+      lines.push_back(new_line_in((set + i) % 64));
+      requests.push_back(request((lines[i] << 6) + longint'(random_range(0, 7) * 8), 1'b0, 4));
+    end
+    run_loads(requests, answers);
+    foreach (answers[i]) begin
+      check_answer(answers[i], StatusMiss, -1);
+      if (answers[i].status == StatusMiss && answers[i].mshr < NUM_MSHRS) begin
+        if (named[answers[i].mshr]) fail($sformatf("MSHR %0d named by two lines", answers[i].mshr));
+        named[answers[i].mshr] = 1;
+      end
+      mshrs.push_back(answers[i].mshr);
+    end
+  endtask
+
+  task automatic release_mshrs(input longint unsigned lines[$], input int mshrs[$]);
+    foreach (mshrs[i]) begin
+      if (mshrs[i] >= NUM_MSHRS) continue;
+      wait_fill(mshrs[i]);
+      check_one_read(lines[i], mshrs[i]);
+    end
+    wait_idle();
+  endtask
+
+  // An ordinary load of a line that only no-fill loads have touched must
+  // miss, read the line once and then hit on every word.
+  task automatic fill_normally(input longint unsigned line);
+    logic [1:0] status;
+    logic [63:0] data;
+    int mshr;
+    load((line << 6) + longint'(random_range(0, 7) * 8), status, data, mshr);
+    if (status != StatusMiss) begin
+      fail($sformatf(
+           "ordinary load of line %h answered %s, expected MISS", line << 6, status_name(status)));
+      return;
+    end
+    wait_fill(mshr);
+    check_one_read(line, mshr);
+    for (int word = 0; word < 8; word++) check_load((line << 6) + longint'(word * 8));
+    if (reads_of(line) != 1) fail($sformatf("line %h read again after its fill", line << 6));
+  endtask
+
+  // No-fill loads that hit return their word, including a stored one, and
+  // read nothing from the L2.
+  task automatic test_no_fill_hit(input int set);
+    longint unsigned line;
+    longint accepted;
+    request_t requests[$];
+    answer_t answers[$];
+    int reads_before;
+
+    begin_test($sformatf("no_fill_hit_set%0d", set));
+    line = new_line_in(set);
+    check_load(line << 6);
+    store((line << 6) + 24, {random_u32(), random_u32()}, 8'h3C, accepted);
+    wait_idle();
+    reads_before = read_count;
+
+    for (int word = 0; word < 8; word++)
+      requests.push_back(request((line << 6) + longint'(word * 8), 1'b1, random_range(0, 1)));
+    requests.push_back(request((line << 6) + 24, 1'b0, 0));
+    requests.push_back(request((line << 6) + 24, 1'b1, 0));
+    run_loads(requests, answers);
+    foreach (answers[i]) check_answer(answers[i], StatusHit, -1);
+    if (read_count != reads_before)
+      fail($sformatf("%0d line reads during no-fill hits", read_count - reads_before));
+    end_test();
+  endtask
+
+  // No-fill misses of an absent line retry and leave every MSHR free, so
+  // NUM_MSHRS ordinary misses then take an MSHR each and one more is FULL.
+  task automatic test_no_fill_miss_takes_no_mshr(input int set);
+    longint unsigned line;
+    longint unsigned lines[$];
+    int mshrs[$];
+    request_t requests[$];
+    answer_t answers[$];
+
+    begin_test($sformatf("no_fill_miss_takes_no_mshr_set%0d", set));
+    read_delay_min = FillDelay;
+    read_delay_max = FillDelay;
+    line = new_line_in(set);
+
+    for (int i = 0; i < 6; i++)
+      requests.push_back(request(
+                         (line << 6) + longint'(random_range(0, 7) * 8), 1'b1, random_range(0, 2)));
+    run_loads(requests, answers);
+    foreach (answers[i]) check_answer(answers[i], StatusRetry, -1);
+    hold_quiet(40, "after no-fill misses alone");
+
+    // every MSHR still free
+    take_mshrs(set + 1, NUM_MSHRS, lines, mshrs);
+    requests.delete();
+    requests.push_back(request(new_line_in((set + 1 + NUM_MSHRS) % 64) << 6, 1'b0, 4));
+    run_loads(requests, answers);
+    foreach (answers[i]) check_answer(answers[i], StatusFull, -1);
+    release_mshrs(lines, mshrs);
+    if (reads_of(line) != 0) fail("the no-fill line was read");
+
+    fill_normally(line);
+    end_test();
+  endtask
+
+  // While a line is being filled, no-fill loads of it wait on its MSHR as
+  // ordinary loads do, and hit once the fill is in.
+  task automatic test_no_fill_on_pending_fill(input int set);
+    longint unsigned line;
+    logic [1:0] status;
+    logic [63:0] data;
+    int mshr;
+    int waited;
+    request_t requests[$];
+    answer_t answers[$];
+
+    begin_test($sformatf("no_fill_on_pending_fill_set%0d", set));
+    read_delay_min = FillDelay;
+    read_delay_max = FillDelay;
+    line = new_line_in(set);
+    load((line << 6) + 8, status, data, mshr);
+    if (status != StatusMiss) begin
+      fail($sformatf("first load of the line answered %s", status_name(status)));
+      end_test();
+      return;
+    end
+    waited = 0;
+    while (!reads_of_line.exists(line) && waited < 100) begin
+      step();
+      waited++;
+    end
+
+    for (int word = 0; word < 8; word++)
+      requests.push_back(request((line << 6) + longint'(word * 8), word != 5, random_range(0, 2)));
+    run_loads(requests, answers);
+    foreach (answers[i]) check_answer(answers[i], StatusMiss, mshr);
+    if (fill_seen[mshr]) fail("the fill came before the no-fill loads were answered");
+
+    wait_fill(mshr);
+    requests.delete();
+    for (int word = 0; word < 8; word++)
+      requests.push_back(request((line << 6) + longint'(word * 8), 1'b1, 0));
+    run_loads(requests, answers);
+    foreach (answers[i]) check_answer(answers[i], StatusHit, -1);
+    wait_idle();
+    check_one_read(line, mshr);
+    end_test();
+  endtask
+
+  // With every MSHR busy an ordinary miss is FULL and a no-fill miss
+  // retries, while a no-fill load of a pending line still waits on its MSHR.
+  task automatic test_no_fill_with_every_mshr_busy(input int set);
+    longint unsigned line;
+    longint unsigned lines[$];
+    int mshrs[$];
+    int pick;
+    request_t requests[$];
+    answer_t answers[$];
+
+    begin_test($sformatf("no_fill_with_every_mshr_busy_set%0d", set));
+    read_delay_min = FillDelay;
+    read_delay_max = FillDelay;
+    take_mshrs(set, NUM_MSHRS, lines, mshrs);
+    repeat (2) step();
+    if (mshr_free) fail("mshr_free high with every MSHR busy");
+
+    line = new_line_in((set + NUM_MSHRS) % 64);
+    pick = random_range(0, NUM_MSHRS - 1);
+    requests.push_back(request((line << 6) + 16, 1'b0, 0));
+    requests.push_back(request((line << 6) + 16, 1'b1, 0));
+    requests.push_back(request((lines[pick] << 6) + 40, 1'b1, 0));
+    requests.push_back(request((line << 6) + 56, 1'b1, 1));
+    run_loads(requests, answers);
+    if (answers.size() == requests.size()) begin
+      check_answer(answers[0], StatusFull, -1);
+      check_answer(answers[1], StatusRetry, -1);
+      check_answer(answers[2], StatusMiss, mshrs[pick]);
+      check_answer(answers[3], StatusRetry, -1);
+    end
+    if (fill_seen[mshrs[pick]]) fail("a fill came before the loads were answered");
+
+    release_mshrs(lines, mshrs);
+    if (reads_of(line) != 0) fail("the no-fill line was read");
+    fill_normally(line);
+    end_test();
+  endtask
+
+  // Two loads of one absent line from reset, the ordinary one first for a
+  // positive offset and second for a negative one.
+  task automatic load_pair_from_reset(input longint unsigned line, input int offset,
+                                      input bit no_fill, output answer_t answers[$],
+                                      output int read_delay);
+    request_t requests[$];
+    longint unsigned ordinary_address;
+    longint unsigned other_address;
+    int miss;
+    int mshr;
+
+    apply_reset();
+    ordinary_address = (line << 6) + 8;
+    other_address = (line << 6) + 48;
+    if (offset > 0) begin
+      requests.push_back(request(ordinary_address, 1'b0, 0));
+      requests.push_back(request(other_address, no_fill, offset - 1));
+    end else begin
+      requests.push_back(request(other_address, no_fill, 0));
+      requests.push_back(request(ordinary_address, 1'b0, -offset - 1));
+    end
+    run_loads(requests, answers);
+    read_delay = -1;
+    if (answers.size() != 2) return;
+    if (answers[1].issued - answers[0].issued != longint'(offset < 0 ? -offset : offset))
+      fail($sformatf(
+           "loads went %0d cycles apart, not %0d", answers[1].issued - answers[0].issued, offset));
+
+    miss = (offset > 0) ? 0 : 1;
+    mshr = answers[miss].mshr;
+    if (answers[miss].status == StatusMiss && mshr < NUM_MSHRS) begin
+      if (read_cycle_of_line.exists(line))
+        read_delay = int'(read_cycle_of_line[line] - answers[miss].issued);
+      wait_fill(mshr);
+      wait_idle();
+      check_one_read(line, mshr);
+      check_load(ordinary_address);
+      check_load(other_address);
+    end
+  endtask
+
+  // A no-fill load follows an ordinary miss of the same line by one to four
+  // cycles, so it is in DC1 or DC2 while the MSHR is allocated and the read
+  // goes out. It must take no second MSHR or read and is answered as an
+  // ordinary load in its place, which is run first from the same reset state.
+  // A no-fill load one cycle ahead of the miss is the one that would
+  // allocate, so it retries.
+  task automatic test_no_fill_beside_allocating_miss(input int set);
+    longint unsigned line;
+    int read_delay;
+
+    begin_test($sformatf("no_fill_beside_allocating_miss_set%0d", set));
+    read_delay_min = 20;
+    read_delay_max = 20;
+    line = new_line_in(set);
+
+    for (int offset = -1; offset <= 4; offset++) begin
+      answer_t ordinary[$];
+      answer_t answers [$];
+      if (offset == 0) continue;
+
+      if (offset < 0) begin
+        load_pair_from_reset(line, offset, 1'b1, answers, read_delay);
+        if (answers.size() == 2) begin
+          check_answer(answers[0], StatusRetry, -1);
+          check_answer(answers[1], StatusMiss, -1);
+          $display("  offset %0d: no-fill %s, ordinary %s", offset, answer_name(answers[0]),
+                   answer_name(answers[1]));
+        end
+        continue;
+      end
+
+      load_pair_from_reset(line, offset, 1'b0, ordinary, read_delay);
+      load_pair_from_reset(line, offset, 1'b1, answers, read_delay);
+      if (ordinary.size() != 2 || answers.size() != 2) continue;
+      check_answer(ordinary[0], StatusMiss, -1);
+      check_answer(answers[0], StatusMiss, -1);
+      if (ordinary[1].status == StatusRetry) check_answer(ordinary[1], StatusRetry, -1);
+      else check_answer(ordinary[1], StatusMiss, ordinary[0].mshr);
+      if (ordinary[1].status == StatusMiss) check_answer(answers[1], StatusMiss, answers[0].mshr);
+      else check_answer(answers[1], ordinary[1].status, -1);
+      $display("  offset %0d: read %0d cycles after the miss, second load %s, no-fill %s", offset,
+               read_delay, answer_name(ordinary[1]), answer_name(answers[1]));
+    end
+    end_test();
+  endtask
+
+  // ---------------------------------------------------------------------------
   // MAIN
   // ---------------------------------------------------------------------------
   initial begin
@@ -1229,6 +1690,7 @@ module ooe_dcache_directed_tb
     cycle = 0;
     rst_n = 1'b0;
     load_valid = 1'b0;
+    load_no_fill = 1'b0;
     load_addr = 40'd0;
     store_valid = 1'b0;
     store_addr = 40'd0;
@@ -1253,6 +1715,12 @@ module ooe_dcache_directed_tb
     test_clean_victim_during_fill(58, 12);
     test_store_meets_tag_write(37);
     test_store_meets_tag_write(6);
+    test_no_fill_hit(14);
+    test_no_fill_miss_takes_no_mshr(23);
+    test_no_fill_on_pending_fill(41);
+    test_no_fill_with_every_mshr_busy(50);
+    test_no_fill_beside_allocating_miss(8);
+    test_no_fill_beside_allocating_miss(59);
 
     $display("dcache directed NUM_MSHRS=%0d seed=%0d", NUM_MSHRS, seed);
     $display("%0d passed, %0d failed", passed, failed);
