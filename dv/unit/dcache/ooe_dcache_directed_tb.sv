@@ -1383,8 +1383,7 @@ module ooe_dcache_directed_tb
     for (int i = 0; i < cycles; i++) begin
       if (arvalid || !mshr_free || !idle) begin
         fail($sformatf(
-             "%s %s (arvalid %0d, mshr_free %0d, idle %0d)",
-             arvalid ? "a line read started" : "the cache is busy",
+             "the cache is busy %s (arvalid %0d, mshr_free %0d, idle %0d)",
              after,
              arvalid,
              mshr_free,
