@@ -235,8 +235,8 @@ make target                   what it runs and checks                           
                               with and without a line fill, drops by LAP entry
 ``test-lsu-order``            its ordering cases at every address-stage distance              yes
 ``test-dcache``               data cache at 4, 8 and 16 MSHRs against a byte-level memory     yes
-``test-dcache-directed``      store merging, victim order, loads during a refill and stores   yes
-                              around a fill's tag write
+``test-dcache-directed``      store merging, victim order, loads during a refill, stores      yes
+                              around a fill's tag write and no-fill loads
 ``test-viq``                  VIQ slice and tag pool against ``ooe_viq_model`` at five        yes
                               sizes (16 to 32 rows, 8 to 32 tags), every output every cycle
 ``test-cgt``, ``test-lap``    collapsed graph table at 8, 16 and 32 tags, and the LAP with    yes
@@ -521,8 +521,7 @@ flop hold (90%)             WFI 100.0%, miss stall 99.8%                        
 unit testbenches            all pass: exec 27, CGT 20, issue 9, load wakeup 5     the other unit targets      833d834
                             cases, store sets 60, VIQ 15
 commit and data cache       all pass: commit 52,739 checks, data cache 6 random   ``test-commit``,            6083679,
-                            and 13 directed runs. 17 data-cache runs pass on      ``test-dcache``             4ab445f
-                            4ab445f, before the two tag-write tests
+                            and 19 directed runs, six of them no-fill loads       ``test-dcache``             005c32a
 predictor units             all pass: governor 81, front 29, LAP 22, LSU          ``test-governor``,          4ab445f
                             ordering 32                                           ``test-front``,
                                                                                   ``test-lap``,
