@@ -390,8 +390,8 @@ load's address comes from the previous load.
 Results of the flop-hold count
 ------------------------------
 
-``make test-flop-hold`` on 3c4a001, whose registers are those of this tree,
-counts 576,705 flop and memory bits, 576,704 of them on 1,049 clock gates:
+``make test-flop-hold`` on e03f9f1, whose registers are those of this tree,
+counts 577,527 flop and memory bits, 577,526 of them on 1,049 clock gates:
 the engine gate, the twelve copy gates of the CGT checkpoints, the twelve of
 the rename checkpoints and the store-set predictor's 1,024 SSIT word gates.
 Only ``sleep_reg`` in ``ooe_sleep_ctrl`` runs on the free clock.
@@ -399,8 +399,8 @@ Only ``sleep_reg`` in ``ooe_sleep_ctrl`` runs on the free clock.
 ==========  ========  ======  ==================  ============  =============  ======
 state       cycles    hold    by a stopped clock  by an enable  enables alone  result
 ==========  ========  ======  ==================  ============  =============  ======
-WFI         545       100.0%  100.0%              0.0%          97.1%          pass
-miss stall  445,898   99.8%   2.6%                97.1%         97.1%          pass
+WFI         548       100.0%  100.0%              0.0%          97.1%          pass
+miss stall  442,014   99.8%   2.6%                97.1%         97.1%          pass
 ==========  ========  ======  ==================  ============  =============  ======
 
 Both figures are above the specification's 90%, and the three runs pass
@@ -448,7 +448,7 @@ divider stage holds the mask of its own op with every resolve since its
 issue applied (``ooe_int_cluster_checker``), and every ROB bank read is held
 (``a_bank_read_held``).
 
-The probe finds 688 bits in 140 registers that load on the engine clock with
+The probe finds 740 bits in 143 registers that load on the engine clock with
 no enable, each listed with its reason in
 ``dv/scripts/ooe_flop_hold_plain.txt``. Most are stage valid bits, queue
 pointers and counts, and the issue queues' valid and issued bits, whose row
@@ -491,22 +491,41 @@ the target is the core utilization that the floorplan was sized for. Slacks
 are in ps, and the RTL column names the commit that was placed, as recorded
 with the run.
 
-==================  ===========  =============  ======  ======  ====  ========  ========  =======  =======  ===  ========  =======
-make target         parameters   die um         cells   target  util  setup WC  setup BC  hold WC  hold BC  DRC  unrouted  RTL
-==================  ===========  =============  ======  ======  ====  ========  ========  =======  =======  ===  ========  =======
-pnr-tag_pool        NUM_TAGS=16  34.5 x 34.5    3,196   45%     45%   +1,333.2  +1,656.7  +25.2    +31.1    0    0         27d22bd
-pnr-scoreboard                   38.9 x 38.9    5,396   45%     54%   +1,933.1  +2,231.6  +22.5    +32.0    0    0         77b6da3
-pnr-sq_forward                   108.0 x 108.0  11,049  8%      11%   +69.3     +915.9    +244.8   +145.0   0    0         51c7718
-pnr-sq_drain_merge               107.9 x 107.9  24,321  19%     21%   +121.4    +965.6    +251.2   +147.6   0    0         fd7de24
-pnr-sq_window                    115.5 x 115.5  26,444  18%     20%   +284.9    +1,066.2  +223.4   +130.1   0    0         27d22bd
-pnr-viq_int         DEPTH=24,    68.6 x 68.6    15,974  45%     47%   +855.8    +1,399.4  +40.6    +26.9    0    0         29c97c9
-                    NUM_TAGS=16
-==================  ===========  =============  ======  ======  ====  ========  ========  =======  =======  ===  ========  =======
+=====================  ===========  =============  ======  ======  ====  ========  ========  =======  =======  ===  ========  =========
+make target            parameters   die um         cells   target  util  setup WC  setup BC  hold WC  hold BC  DRC  unrouted  RTL
+=====================  ===========  =============  ======  ======  ====  ========  ========  =======  =======  ===  ========  =========
+pnr-tag_pool           NUM_TAGS=16  34.5 x 34.5    3,106   45%     45%   +1,203.8  +1,658.7  +104.7   +51.5    0    0         fa8bf95
+pnr-lap_checkpoints                 39.7 x 39.7    4,052   45%     47%   +1,070.8  +1,520.8  +94.3    +51.6    0    0         e03f9f1
+pnr-scoreboard                      38.9 x 38.9    4,626   45%     49%   +1,872.6  +2,196.8  +67.0    +40.2    0    0         fa8bf95
+pnr-lq_order_check_16  DEPTH=16,    54.6 x 54.6    6,875   25%     30%   +1,081.1  +1,506.7  +103.1   +50.7    0    0         fa8bf95
+                       IDX_W=4
+pnr-iq_mem             DEPTH=20,    98.1 x 98.1    12,537  18%     18%   +382.2    +1,147.1  +56.6    +51.9    0    0         c4fb10c ¹
+                       2 ports
+pnr-iq_int0            DEPTH=24,    103.2 x 103.2  14,225  19%     19%   +354.1    +1,108.0  +56.6    +51.8    0    0         26ffcef
+                       2 ports
+pnr-regfile_slice      SLICE_W=4    83.3 x 83.3    25,026  45%     43%   +873.3    +1,359.9  +119.5   +58.2    0    0         c4fb10c ¹
+pnr-sq_forward                      108.0 x 108.0  11,049  8%      11%   +69.3     +915.9    +244.8   +145.0   0    0         51c7718
+pnr-sq_drain_merge                  107.9 x 107.9  24,321  19%     21%   +121.4    +965.6    +251.2   +147.6   0    0         fd7de24
+pnr-sq_window                       115.5 x 115.5  26,444  18%     20%   +284.9    +1,066.2  +223.4   +130.1   0    0         27d22bd
+pnr-viq_int            DEPTH=24,    68.6 x 68.6    15,974  45%     47%   +855.8    +1,399.4  +40.6    +26.9    0    0         29c97c9 ²
+                       NUM_TAGS=16
+=====================  ===========  =============  ======  ======  ====  ========  ========  =======  =======  ===  ========  =========
+
+¹ Laid out with the port delays taken from the clock port, and signed off
+against the current constraint file (port delays from a flop's clock pin).
+``iq_mem`` and ``iq_int0`` are the own logic of their queues, with the
+matrix and payload turned into ports.
+
+² Laid out and signed off with the port delays taken from the clock port,
+before the constraint change, and not run again. The three store-queue
+children have no flops, so their constraints are the same under both.
 
 The RTL of every unit in the table is unchanged in this tree, apart from
 comments. Each was placed with ``SYN_CORES=2`` on a machine shared with
-other jobs: the tag pool took 45 minutes, ``sq_window`` 97, the
-scoreboard 18 and ``viq_int`` 107.
+other jobs: the tag pool took 22 minutes, the LAP checkpoint copies 12,
+the scoreboard 19, the 16-entry ordering check 16, the own logic of MQ 103
+and of IQ0 73, a register-file slice 171 (152 of them in the detailed
+router), ``sq_window`` 97 and ``viq_int`` 107.
 
 Every unit in the table passes every sign-off check. The worst setup path of
 ``sq_forward`` at WC runs from ``search_word`` through the address compare,
@@ -514,21 +533,27 @@ the pick of the youngest older store and the data multiplexer to
 ``search_data``, and 250 ps of it is a chain of three buffers on one long
 net, because its die is sized for its pins.
 
-Two runs were stopped by the machine's out-of-memory killer in the detailed
-router, while other jobs shared the machine, and have no report:
+Eleven of the 35 units of ``make pnr`` are placed. The other 24 have not
+been laid out to the end:
 
-* ``make pnr-lq_order_check`` (pin-limited, 8% target) reached the first
-  pass of the detailed router at 11.8 GB, with 1,995 violations at 60% of
-  that pass, after 33 minutes in the router.
-* ``make pnr-regfile_slice`` reached the first pass of the detailed router
-  at 7.8 GB, with 19,095 violations at 20% of that pass, after 38 minutes in
-  the router.
-
-``make pnr-viq_mem`` (13,401 cells, 920 port bits) is a miss. Its first run
-reached 46% utilization with no global-route overflow and +910.5 ps of setup
-and +26.6 ps of hold slack on the global route's estimate, and was stopped
-in the second pass of the detailed router with 6,929 violations left. A
-second run was lost in its detailed router and left no report.
+* ``iq_mem_payload`` stopped in its first run in the clock-tree step, at the
+  resizer's buffer limit with 5,168 hold buffers and -71 ps of hold slack
+  left, when port delays were taken from the clock port. Its second run,
+  under the current constraints, found no hold violation after the clock
+  tree and was stopped in the detailed router, together with a run of
+  ``rename``, to keep the machine's memory for older runs.
+* ``make pnr-viq_mem`` (13,401 cells, 920 port bits) is a miss after two
+  runs. Its first run reached 46% utilization with no global-route overflow
+  and +910.5 ps of setup and +26.6 ps of hold slack on the global route's
+  estimate, and was stopped in the second pass of the detailed router with
+  6,929 violations left. A second run was lost in its detailed router and
+  left no report.
+* The full-size load queue (103,169 cells) and its ordering check are not
+  placed, because the load queue is placed at 16 entries.
+* ``iq_int1``, the three matrices, the other two payloads, ``int_mul``,
+  ``int_branch``, ``int_cluster``, ``load_queue_16``, ``store_queue``,
+  ``dcache_mshr``, ``dcache``, ``rob``, ``commit``, ``cgt``, ``lap_train``,
+  ``lap``, ``governor``, ``store_set`` and ``front`` have not been run.
 
 Gate-level runs
 ---------------
@@ -591,16 +616,17 @@ split, unit libraries, testbench   built, 30 libraries                        1,
 ``irq_mem_burst`` on the netlist   passes against the ISA model, 68,944       1,285 s     ``gate-program``                ffc1288
                                    cycles, 113,121 ops retired, 8
                                    interrupts
-reset from X                       fails: the Icarus compile (``ivl``) was    82 s        ``gate-reset``                  ffc1288
-                                   stopped by the machine's out-of-memory
-                                   killer at 11.5 GB
-both runs                          1 passed, 1 failed                         1,367 s     ``test-gate``                   ffc1288
+reset from X                       passes: every control output known in the  201 s       ``gate-reset``                  ffc1288
+                                   16 cycles after reset, at 13.2 GB peak
 =================================  =========================================  ==========  ==============================  =======
 
-The Icarus compile holds every cell instance of the engine at once, and
-about 10 GB of the machine was free beside the place-and-route runs.
-``gate-reset`` last passed on the linked netlist of c265bab, whose RTL is
-older than this tree's.
+The Icarus compile holds every cell instance of the engine at once. A first
+``gate-reset`` run on ffc1288 was stopped by the machine's out-of-memory
+killer at 11.5 GB while place-and-route runs shared the machine, and the run
+above was made with one layout running. The two runs were made one after the
+other, not as one ``make test-gate``. The linked netlist predates the fill
+rule, the access drop by LAP entry and the LAP checkpoint unit, and no
+gate-level run has been made on the RTL of this tree.
 
 Not run
 -------
@@ -612,12 +638,9 @@ These were not run on the RTL of this tree:
   synthesis).
 * ``make synth-lsu``.
 * ``make pnr`` as a whole, and ``make pnr-<unit>`` to its end on any unit
-  but the six above.
-* A layout of any parent beyond its floorplan, and of any pin-limited unit
-  but ``sq_forward``, ``sq_drain_merge`` and ``sq_window`` at its own
-  utilization. ``int_branch``, ``rob``, ``rename``, ``lap_train``,
-  ``lap_checkpoints``, ``lq_order_check_16`` and ``load_queue_16`` have no
-  floorplan yet, and no floorplan has been made at the utilizations of
-  ``store_queue``, ``lq_order_check_16``, ``int_cluster``, ``commit`` and
-  ``front``.
+  but the eleven of section Place and route.
+* A layout of any parent but the own logic of MQ and IQ0 beyond its
+  floorplan. ``int_branch``, ``rob``, ``lap_train`` and ``load_queue_16``
+  have no floorplan yet, and no floorplan has been made at the utilizations
+  of ``store_queue``, ``int_cluster``, ``commit`` and ``front``.
 * A run without ``-noabc``, to measure its effect on ASAP7.

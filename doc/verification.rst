@@ -517,7 +517,7 @@ speedup (6%), mean of       met by ``pool_list`` +20.95%, ``packed_records``    
 three L2-model seeds        +20.19% and ``two_array`` +9.19%. Missed by ``aos``   ``PERF_SEEDS="101 202"``
                             +5.21%, ``array_sum`` +0.06%, ``row_table`` +0.03%,
                             ``indirect`` 0.00% and ``stride`` -0.47%
-flop hold (90%)             WFI 100.0%, miss stall 99.8%                          ``test-flop-hold``          3c4a001
+flop hold (90%)             WFI 100.0%, miss stall 99.8%                          ``test-flop-hold``          e03f9f1
 unit testbenches            all pass: exec 27, CGT 20, issue 9, load wakeup 5     the other unit targets      833d834
                             cases, store sets 60, VIQ 15
 commit and data cache       all pass: commit 52,739 checks, data cache 6 random   ``test-commit``,            6083679,
