@@ -215,31 +215,29 @@ Results
 -------
 
 The figures are from the coverage step of one clean-clone ``.ci/run`` on
-eight cores on 38f2f36, in which every set's test target passed and every
-run wrote its data, with the ``top`` set run again on 469e6cc, which adds
-``write_error_csr_meet`` and changes no RTL. The figure of a set counts the
-points of its own builds.
+eight cores on e03f9f1, in which every set's test target passed and every
+run wrote its data. The figure of a set counts the points of its own builds.
 
 ===========  ===============  =======  ================  =======
 set          lines            %        branches          %
 ===========  ===============  =======  ================  =======
-top          1009 of 1012     99.7     1651 of 1658      99.6
-top-params   955 of 1012      94.4     1514 of 1658      91.3
-perf         927 of 1012      91.6     1464 of 1658      88.3
+top          1010 of 1013     99.7     1653 of 1661      99.5
+top-params   953 of 1013      94.1     1515 of 1661      91.2
+perf         928 of 1013      91.6     1467 of 1661      88.3
 commit       142 of 147       96.6     195 of 209        93.3
-dcache       129 of 130       99.2     290 of 291        99.7
+dcache       130 of 131       99.2     291 of 292        99.7
 exec         105 of 107       98.1     252 of 255        98.8
-front        250 of 266       94.0     369 of 417        88.5
+front        250 of 266       94.0     373 of 417        89.4
 issue        99 of 100        99.0     72 of 73          98.6
 load-wakeup  86 of 87         98.9     55 of 57          96.5
-lsu          209 of 210       99.5     368 of 371        99.2
-lsu-order    205 of 210       97.6     353 of 371        95.1
+lsu          207 of 210       98.6     367 of 373        98.4
+lsu-order    205 of 210       97.6     354 of 373        94.9
 cgt          13 of 13         100.0    23 of 23          100.0
 lap          81 of 81         100.0    169 of 169        100.0
 store-set    40 of 40         100.0    54 of 54          100.0
 governor     19 of 19         100.0    34 of 34          100.0
 viq          36 of 36         100.0    39 of 39          100.0
-all          1011 of 1012     99.9     1657 of 1658      99.9
+all          1012 of 1013     99.9     1660 of 1661      99.9
 ===========  ===============  =======  ================  =======
 
 Line and branch coverage meet the 90% goal over all sets. The point not

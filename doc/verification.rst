@@ -487,24 +487,24 @@ it was measured on. Limits are the specification's. Three commits after
 ccf8ac9 change the RTL. 4ab445f adds the fill rule of predicted accesses and
 the drop by LAP entry, 0a77364 moves the LAP's checkpoint copies into a child
 module, and 595d3b4 leaves the entries that a wrong check drops out of the
-access pick. Every other commit below holds the RTL of ccf8ac9 or an older
-one, and no figure is of a tree with all three changes.
+access pick. The CI run on e03f9f1 and the flop-hold count hold all three,
+and every other commit below holds the RTL of ccf8ac9 or an older one.
 
 ==========================  ====================================================  ==========================  ========
 result                      figure                                                make target                 commit
 ==========================  ====================================================  ==========================  ========
-whole CI run, clean clone   passes in 13 min 31 s on eight cores, 23,867          ``ci`` (``.ci/run``)        833d834
-                            checks and runs pass, none fail
-top-level programs          114 of 116 pass, the 2 others listed XFAIL, with      ``test-top``                eb185ee,
-                            the branch port and tag-exhaustion monitors. On                                   4ab445f
-                            4ab445f, without them, 110 of 112 pass and 2 XFAIL
-removal latency (2 cycles)  worst 1 cycle in every run                            ``test-top``,               833d834
+whole CI run, clean clone   passes in 17 min 13 s and 127 CPU-minutes on eight    ``ci`` (``.ci/run``)        e03f9f1
+                            cores, 53,325 checks and runs pass, none fail
+top-level programs          114 of 116 pass, the 2 others listed XFAIL, with      ``test-top``                e03f9f1
+                            the branch port and tag-exhaustion monitors
+removal latency (2 cycles)  worst 1 cycle in every one of 140 runs                ``test-top``,               e03f9f1
                                                                                   ``test-top-params``,
                                                                                   ``test-perf``
-selective recovery          46,579 misspeculate events in 136 runs, no error      same                        833d834
-dispatch bound (16 cycles)  no wait past the bound. ``bound_iq1_at_cap`` held     ``test-top``                eb185ee
-                            IQ1 at its cap of 22 for 715 cycles, and a divide
-                            waited at the cap in 16 episodes, at most 14 cycles
+selective recovery          45,313 misspeculate events in 140 runs, no error      same                        e03f9f1
+dispatch bound (16 cycles)  no wait past the bound, worst 2 cycles (MQ) and 1     ``test-top``                e03f9f1,
+                            cycle (IQ0, IQ1). ``bound_iq1_at_cap`` held IQ1 at                                eb185ee
+                            its cap of 22 for 715 cycles, with a divide at
+                            dispatch in 16 episodes
 tag exhaustion              8,294 loads renamed without a tag for want of one,    ``test-top``                eb185ee
                             3,727 cycles with no free tag checked, no error
 branch port                 470,221 reports, 30,821 with the mispredict bit,      ``test-top``                eb185ee
@@ -518,7 +518,7 @@ three L2-model seeds        +20.19% and ``two_array`` +9.19%. Missed by ``aos`` 
                             +5.21%, ``array_sum`` +0.06%, ``row_table`` +0.03%,
                             ``indirect`` 0.00% and ``stride`` -0.47%
 flop hold (90%)             WFI 100.0%, miss stall 99.8%                          ``test-flop-hold``          e03f9f1
-unit testbenches            all pass: exec 27, CGT 20, issue 9, load wakeup 5     the other unit targets      833d834
+unit testbenches            all pass: exec 27, CGT 20, issue 9, load wakeup 5     the other unit targets      e03f9f1
                             cases, store sets 60, VIQ 15
 commit and data cache       all pass: commit 52,739 checks, data cache 6 random   ``test-commit``,            6083679,
                             and 19 directed runs, six of them no-fill loads       ``test-dcache``             005c32a
@@ -530,11 +530,11 @@ load-store unit             51 pass, none fail (50 on 4ab445f)                  
                                                                                                               4ab445f
 LAP accuracy                constant stride 99.5% to 99.7%, and 85.3% to 88.9%    ``test-lap``                0ce0513
                             in the phases with every in-flight record busy
-line and branch coverage    1,011 of 1,012 line points, 1,657 of 1,658 branch     ``coverage-report``         833d834
+line and branch coverage    1,012 of 1,013 line points, 1,660 of 1,661 branch     ``coverage-report``         e03f9f1
                             points (Coverage)
-cover points                90 of 90 hit, none listed as known                    ``coverage-report``         833d834
-mutants                     31 of 31 run rows killed; M03 and M10 equivalent      ``mutants``                 833d834
-formal proofs               22 of 22                                              ``formal``                  833d834
+cover points                90 of 90 hit, none listed as known                    ``coverage-report``         e03f9f1
+mutants                     31 of 31 run rows killed; M03 and M10 equivalent      ``mutants``                 e03f9f1
+formal proofs               22 of 22                                              ``formal``                  e03f9f1
 M03 equivalence             proved by ``dsec``                                    ``mutant-eqy-m03``          8a02570
 M10 equivalence             proved, 4 of 4 runs, 83 s                             ``mutant-eqy-m10``          4d9de79
 replay protocol models      messages 6,866 states (1 s), pipeline 8,203 states    ``model``,                  6826260
@@ -550,29 +550,19 @@ gate-level program          ``irq_mem_burst`` with its divides passes against   
                             the ISA model (68,944 cycles, 113,121 ops, 8
                             interrupts, 660 AXI reads and 100 writes), run
                             1,285 s after a 1,924 s library build
-gate-level reset            every control output known in the 16 cycles after     ``gate-reset``              c265bab
-                            reset
+gate-level reset            every control output known in the 16 cycles after     ``gate-reset``              ffc1288
+                            reset, 201 s, 13.2 GB
 ==========================  ====================================================  ==========================  ========
 
 Not run
 -------
 
-- ``make test-top``, ``make test-top-params`` and ``make test-perf`` on a
-  tree with 595d3b4 and 0a77364. Their last runs with the fill rule are on
-  4ab445f, and the new monitors and programs ran only on eb185ee, whose RTL
-  is that of ccf8ac9.
-- ``make test-dcache`` with the two tag-write tests on RTL with the no-fill
-  branch.
-- ``make test-long``, ``make test-top-params-full``, ``make
-  test-top-bound-small`` and ``make dv-model-selftest`` on RTL with the fill
-  rule. ``test-top-params-full`` last ran on 9e41eda, whose RTL differs from
-  ccf8ac9 only in the predicted load's counter start and DC1 data rule.
-- ``make gate-reset`` on ffc1288 did not finish, because the out-of-memory
-  killer stopped its Icarus compile at 11.5 GB beside three place-and-route
-  runs, so ``make test-gate`` there gives 1 passed and 1 failed. It last
-  passed on c265bab. No gate-level run has the fill rule.
-- Place and route of the new units (``int_branch``, ``rob``, ``rename``,
-  ``lap_train``, ``lap_checkpoints``, ``load_queue_16`` and
-  ``lq_order_check_16``) and of the full-size load queue and ordering
-  check, which are synthesized and linked (Physical build).
+- ``make test-perf``, ``make test-long``, ``make test-top-params-full``,
+  ``make test-top-bound-small`` and ``make dv-model-selftest`` on a tree
+  with all three RTL changes. ``test-perf`` last ran with the fill rule on
+  4ab445f, and ``test-top-params-full`` on 9e41eda.
+- Gate-level runs on a netlist with any of the three RTL changes. Both runs
+  used the netlist of ccf8ac9, one after the other, not as one ``make
+  test-gate``.
+- Place and route of 24 of the 35 units (Physical build).
 - A two-core ``.ci/run``.

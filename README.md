@@ -62,9 +62,11 @@ issues).
 - Load-address predictor (1,024 entries, stride and context components with
   confidence counters and a chooser) with eight in-flight records that number
   every renamed instance by its load-queue entry, and predicted accesses sent
-  from the load queue.
+  from the load queue. A wrong check drops the unsent accesses of its own
+  LAP entry.
 - Speculation governor: per-pc hit and address confidence, a replay-rate
-  monitor with throttle levels, and the row-reserve caps.
+  monitor with throttle levels, the row-reserve caps, and line fills for
+  predicted accesses only at full address confidence.
 - Register enables on every register group but the ones listed with their
   reasons in `dv/scripts/ooe_flop_hold_plain.txt`.
 - Machine and user mode CSRs, `mspecctl` (address prediction and hit
@@ -109,7 +111,11 @@ run unit by unit for ASAP7 at 3,125 ps from the one configuration
 The engine is far past the 40,000 cells that the specification places whole,
 so each unit of `syn/units.txt` is placed on its own, and a parent is laid out
 as its own logic with its children's instances turned into ports
-(`doc/physical.rst`).
+(`doc/physical.rst`). Every such unit is under 40,000 cells. The load queue
+and its ordering check are placed at 16 entries (`load_queue_16`,
+`lq_order_check_16`), and their full-size rows are synthesized for the engine
+timing only. Port delays are taken from the clock pin of one of the unit's
+flops, because the engine's clock tree is balanced.
 
 ## Measured results
 
@@ -119,67 +125,66 @@ every other figure are in `doc/verification.rst`.
 
 | result | figure | make target | commit |
 |---|---|---|---|
-| whole CI run, clean clone, empty HOME | passes in 13 min 31 s on eight cores (`make ci` 808 s: test with coverage 805 s, mutants 369 s, formal 371 s, elab 112 s, lint 90 s, side by side); 23,867 checks and runs pass, none fail | `.ci/run` (`make ci`) | 833d834 |
-| top-level programs, default build | 110 of the 112 programs of group `top` pass, each checked against the ISA model and, where listed, Spike; `bound_int_alu_no_reserve` and `bound_int_mul_no_reserve` are listed XFAIL (Known issues) | `make test-top` | 833d834 |
-| removal latency (limit 2 cycles) | worst 1 cycle over every run of the three targets | `make test-top`, `make test-top-params`, `make test-perf` | 833d834 |
-| selective recovery, checked on every misspeculate | 46,579 misspeculate events over 136 runs, no monitor error | same | 833d834 |
-| dispatch bound (limit 16 cycles) | no wait past the bound; worst wait 2 cycles (MQ in `bound_mq_store`), capped integer queues at most 1 cycle | `make test-top` | 833d834 |
-| replayed share of issues (limit 6%) | `hash` 0.03%, `pointer_chase` 0.31% | `make test-perf` | ccf8ac9 |
-| speedup with speculation on (limit +6%), mean of three L2-model seeds | met on 3 of 8: `pool_list` +20.89%, `packed_records` +20.19%, `two_array` +9.19%; missed on `aos` +5.21%, `row_table` +0.15%, `array_sum` +0.06%, `indirect` 0.00%, `stride` -0.03% (spread 3.37%) | `make test-perf PERF_SEEDS="101 202"` | ccf8ac9 |
-| flops holding with their enable low (limit 90%) | WFI 100.0%, miss stall 99.8%; 688 of 576,705 bits load without an enable, each register listed with its reason | `make test-flop-hold` | 3c4a001 |
+| whole CI run, clean clone, empty HOME | passes in 17 min 13 s on eight cores (`make ci`: test with coverage 1,024 s, mutants 509 s, formal 502 s, elab 158 s, lint 121 s, side by side), 127 CPU-minutes; 53,325 checks and runs pass, none fail | `.ci/run` (`make ci`) | e03f9f1 |
+| top-level programs, default build | 114 of the 116 programs of group `top` pass, each checked against the ISA model and, where listed, Spike; `bound_int_alu_no_reserve` and `bound_int_mul_no_reserve` are listed XFAIL (Known issues) | `make test-top` | e03f9f1 |
+| removal latency (limit 2 cycles) | worst 1 cycle in every one of the 140 runs of the three targets | `make test-top`, `make test-top-params`, `make test-perf` | e03f9f1 |
+| selective recovery, checked on every misspeculate | 45,313 misspeculate events over 140 runs, no monitor error | same | e03f9f1 |
+| dispatch bound (limit 16 cycles) | no wait past the bound; worst wait 2 cycles (MQ in `bound_mq_store`), integer queues at most 1 cycle | `make test-top` | e03f9f1 |
+| replayed share of issues (limit 6%) | `hash` 0.03%, `pointer_chase` 0.31% | `make test-perf` | 4ab445f |
+| speedup with speculation on (limit +6%), mean of three L2-model seeds | met on 3 of 8: `pool_list` +20.95%, `packed_records` +20.19%, `two_array` +9.19%; missed on `aos` +5.21%, `row_table` +0.03%, `array_sum` +0.06%, `indirect` 0.00%, `stride` -0.47% (spread 3.76%) | `make test-perf PERF_SEEDS="101 202"` | 4ab445f |
+| flops holding with their enable low (limit 90%) | WFI 100.0%, miss stall 99.8%; 740 of 577,527 bits load without an enable, each register listed with its reason | `make test-flop-hold` | e03f9f1 |
 | parameter end points, each alone | 150 of 150 pass, fifteen programs at each of the ten end points | `make test-top-params-full` | 9e41eda |
-| line and branch coverage (goal 90%), cover points | 1,011 of 1,012 line points and 1,657 of 1,658 branch points; 90 of 90 cover points hit | `make coverage-report` in `make ci` | 833d834 |
-| mutants (deliberate test bugs, each on a copy) | 31 of 31 run rows killed, each on the narrowest test that kills it after that test passed unmutated; M03 and M10 proved equivalent (`make mutant-eqy-m03`, `make mutant-eqy-m10`) | `make mutants` | 833d834 |
-| formal proofs | 22 of 22: issue queue, MSHRs, a VIQ slice of 4 rows with 4 tags, the load-queue ordering check and rename, each property also run as SVA | `make formal` | 833d834 |
-| replay protocol models | messages 6,866 states, pipeline 6,719 states, no error; 14 of 14 fault copies end in an error trace | `make model`, `make model-faults` | 01dcbe4 |
-| engine timing at 3,125 ps, slow corner, every unit's netlist linked | pass: 1,379,779 cells, 105,630 flops, 68 macros, worst setup slack +141.4 ps, no failing endpoint | `make synth-core` | ccf8ac9 |
-| place and route, one config and SDC, WC and BC | 6 of 31 units pass every sign-off check (every net routed, no router DRC violation, no negative setup or hold slack): tag pool, scoreboard, `viq_int`, `sq_forward`, `sq_drain_merge`, `sq_window`; worst setup slack +69.3 ps (`sq_forward`, WC) | `make pnr-<unit>`, `make pnr-summary` | per unit in `doc/physical.rst` |
-| gate-level program | `irq_mem_burst` passes against the ISA model on the linked netlist | `make gate-program` | 226c23e |
-| gate-level reset from X | every control output known in the 16 cycles after reset | `make gate-reset` | c265bab |
+| line and branch coverage (goal 90%), cover points | 1,012 of 1,013 line points and 1,660 of 1,661 branch points; 90 of 90 cover points hit | `make coverage-report` in `make ci` | e03f9f1 |
+| mutants (deliberate test bugs, each on a copy) | 31 of 31 run rows killed, each on the narrowest test that kills it after that test passed unmutated; M03 and M10 proved equivalent (`make mutant-eqy-m03`, `make mutant-eqy-m10`) | `make mutants` | e03f9f1 |
+| formal proofs | 22 of 22: issue queue, MSHRs, a VIQ slice of 4 rows with 4 tags, the load-queue ordering check and rename, each property also run as SVA | `make formal` | e03f9f1 |
+| replay protocol models | messages 6,866 states, pipeline 8,203 states, no error; 15 of 15 fault copies end in an error trace | `make model`, `make model-faults` | 6826260 |
+| engine timing at 3,125 ps, slow corner, every unit's netlist linked | pass: 1,384,943 cells, 68 macros, worst setup slack +169.7 ps, no failing endpoint | `make synth-core` | 3c4932f |
+| place and route, one config and SDC, WC and BC | 11 of 35 units pass every sign-off check (every net routed, no router DRC violation, no negative setup or hold slack): tag pool, LAP checkpoint copies, scoreboard, 16-entry ordering check, own logic of MQ and IQ0, register-file slice, `sq_forward`, `sq_drain_merge`, `sq_window`, `viq_int`; worst setup slack +69.3 ps (`sq_forward`, WC) | `make pnr-<unit>`, `make pnr-summary` | per unit in `doc/physical.rst` |
+| gate-level program | `irq_mem_burst` (loads, stores, line fills, 8 interrupts, full-width divides) passes against the ISA model on the linked ASAP7 netlist of ccf8ac9, 68,944 cycles | `make gate-program` | ffc1288 |
+| gate-level reset from X | every control output known in the 16 cycles after reset, on the same netlist | `make gate-reset` | ffc1288 |
 
 ## Known issues
 
 - The speedup target is met on three of the eight strided programs and
-  missed on five (`aos` +5.21%, `row_table` +0.15%, `array_sum` +0.06%,
-  `indirect` 0.00%, `stride` -0.03%, means of three L2-model seeds). With ALU
-  ops steered on the queues' load, `array_sum` runs at 3.31 ops per cycle in
-  both settings, bound by the three ALUs. The cycle accounting of `make
-  test-perf` gives the limit of each in `doc/performance.rst`.
-- `stride` is 0.03% slower with speculation on, on the mean of three seeds
-  (spread 3.37%). A predicted access that misses still starts a line fill
-  at any confidence, and a wrong prediction that cost a fill does not clear
-  the pc's confidence.
-- Predicted loads take longer from rename to their data than hit-speculated
-  loads in `aos`, `array_sum`, `row_table` and `stride` (`make test-perf`),
-  because they wait for their base, and a predicted load whose vector holds a
-  tag at its select starts no wakeup counter.
-- A verifying issue whose predicted address is wrong drops every predicted
-  access not yet sent, of every pc, and each dropped load trains its pc's
-  address confidence as wrong.
+  missed on five (`aos` +5.21%, `row_table` +0.03%, `array_sum` +0.06%,
+  `indirect` 0.00%, `stride` -0.47%, means of three L2-model seeds). In the
+  five a predicted load starts the same wakeup counter as a hit-speculated
+  load, and its access seldom goes before its own select, so the limits are
+  the store drain (`aos`), the three ALUs (`array_sum`), group ends at
+  branches (`indirect`), line fills (`stride`) and the column walk's misses
+  (`row_table`), the same in both settings (`doc/performance.rst`).
+- `stride` is 0.47% slower with speculation on, on the mean of three seeds
+  (spread 3.76%). Its predicted accesses start fills only at full
+  confidence, 203 in a run, each a few cycles before the load's own issue.
 - The LAP has eight in-flight records. With all eight busy a new load pc is
   not counted (85% to 89% right in that phase of `make test-lap`). A kill
   that drops instances of a load holds its record until a newer instance
-  trains.
+  trains. Two pcs that share a LAP entry drop each other's unsent accesses.
+- A predicted access sent in the cycle of a wrong check of its own pc, with
+  its fill allowance taken at rename, can still start a fill.
 - Hit-speculation tags are held while loads wait behind a pointer chain, so
   no tag is free in part of `pool_list`, and later loads run untagged.
+  `spec_tag_exhaustion` never runs out of tags at the default build, and
+  `spec_chase_no_free_tag` does so only with hit speculation on.
 - `bound_int_alu_no_reserve` and `bound_int_mul_no_reserve` expect a queue
-  full of issued rows, which a `RESERVE` of 0 taken as 1 prevents; they are
-  listed in `dv/known_issues.txt` with no wait past the bound. No program
-  brings IQ1 to its cap itself, and capped integer queues have waited at most
-  1 cycle.
+  full of issued rows, which a `RESERVE` of 0 taken as 1 prevents, and
+  `bound_iq1_div_no_reserve` expects IQ1 full of issued rows, which the
+  small-queue build never reaches. They are listed in `dv/known_issues.txt`
+  with no wait past the bound. `bound_iq1_at_cap` brings IQ1 to its cap.
 - The registered predictor lookups cost a cycle for a memory op after an
   issue-queue stall. Its cost has no figure.
-- Place and route: 25 of the 31 units are not placed. `lq_order_check` and
-  `regfile_slice` were stopped by the machine's memory limit in the detailed
-  router, `viq_mem` is a miss after two runs (best: the global route's
-  estimate of +910.5 ps), and no parent has been laid out past its
-  floorplan. Five units are over the 40,000 cells that the specification
-  places whole (load queue 103,170, LAP 53,398, commit 48,841, front end
-  48,688, integer cluster 42,627) and must be placed at reduced sizes or cut
-  further.
-- `make test-gate` has not run on one netlist as a whole, nor on the current
-  RTL, and no divide has issued on gates.
-- 688 flop bits in 140 registers load without an enable, each listed with its
+- Place and route: 24 of the 35 units are not placed (`doc/physical.rst`).
+  `viq_mem` is a miss after two runs (best: +910.5 ps of setup slack on the
+  global route's estimate), `iq_mem_payload` and `rename` were stopped in the
+  router to keep memory for older runs, and 21 units have not been run.
+  `viq_int`, the memory queue's own logic and the register-file slice were
+  laid out with port delays taken from the clock port, and `viq_int` was
+  not signed off again under the current constraints.
+- The gate-level runs used the linked netlist of ccf8ac9, which predates the
+  fill rule, the access drop by LAP entry and the LAP checkpoint unit. The
+  engine timing of `make synth-core` predates the last two. `gate-reset`
+  peaks at 13.2 GB.
+- 740 flop bits in 143 registers load without an enable, each listed with its
   reason in `dv/scripts/ooe_flop_hold_plain.txt`.
 - A word-level netlist read by Yosys's slang front end fails store programs
   in Verilator 5.052 (a part-select with a negative start), so the flop-hold
@@ -192,15 +197,17 @@ every other figure are in `doc/verification.rst`.
   one sequencer, and a full 64-bit divide takes about 70 cycles.
 - Predicted accesses are sent to the L2 for any address the LAP gives, with
   no check that the address is memory.
-- `irq_random_stride` masks interrupts, so it takes none.
+- `irq_random_stride` masks interrupts, so it takes none (`irq_spec_stride`
+  takes interrupts in a strided loop).
 - The rename proofs are unbounded only at reduced sizes, and at the formal
   size every property is proved for one cycle only.
 - The ISA model takes `mooestatus` reads from the trace, so the rule that the
   hardware's set wins is checked only by `write_error_csr`.
-- The pipeline Murphi model still lets a predicted load with a pending vector
-  start its counter, and gives data only a poisoned bit, so it does not show
-  a base tag that fails after such a wakeup; the RTL excludes that case.
-- `make ci` took 13 min 31 s on eight cores. Its two-core time was not measured
-  on this tree. The last two-core figure, 100 min 51 s with every other core
-  busy, was of an earlier tree, close to the 120-minute limit of a two-core
-  CI machine.
+- The pipeline Murphi model does not see tag clears in the DC1 cycle, so the
+  RTL case in which a predicted load's last base tag clears in DC1 and its
+  data is used there is not modelled.
+- `make ci` took 17 min 13 s and 127 CPU-minutes on eight cores. Its
+  two-core time was not measured on this tree. Half the CPU time, 64
+  minutes, is its lower bound on two cores, and the last two-core figure,
+  100 min 51 s with every other core busy, was of an earlier tree, close to
+  the 120-minute limit of a two-core CI machine.
