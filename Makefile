@@ -9,6 +9,8 @@ RTL_FILES   := $(wildcard rtl/*/*.v rtl/*/*.sv rtl/include/*.vh rtl/*.f rtl/*/*.
 VERILATOR   ?= verilator
 SLANG       ?= slang
 YOSYS       ?= yosys
+VERIBLE_FORMAT       ?= verible-verilog-format
+VERIBLE_FORMAT_FLAGS := --column_limit=100
 
 UNIT_TEST_TARGETS :=
 LINT_TARGETS      :=
@@ -27,7 +29,7 @@ export OBJCACHE := ccache
 export CCACHE_DIR ?= $(abspath $(BUILD_DIR))/ccache
 endif
 
-.PHONY: all ci lint lint-verilator lint-slang lint-units elab test unit-tests clean help
+.PHONY: all ci lint lint-verilator lint-slang lint-format lint-units elab test unit-tests clean help
 
 all: lint elab test
 
@@ -82,7 +84,7 @@ ci-%:
 	echo "ci-$*: exit $$code after $$(( $$(date +%s) - start )) s"
 
 help:
-	@echo "make lint    Verilator -Wall and slang on the default build"
+	@echo "make lint    Verilator -Wall and slang on the default build, Verible format of the RTL"
 	@echo "make elab    Yosys elaboration: no latch, loop, undriven or multiply driven net"
 	@echo "make ci      lint, elab, test with coverage, formal and mutants in parallel, then the coverage report (JOBS=$(JOBS))"
 	@echo "make test    unit and top-level tests, and the parameter end points (use make -j)"
@@ -93,7 +95,7 @@ help:
 # ---------------------------------------------------------------------------
 # LINT
 # ---------------------------------------------------------------------------
-lint: lint-verilator lint-slang
+lint: lint-verilator lint-slang lint-format
 
 # Every test build compiles the bound checkers with Verilator, so lint reads
 # them with slang only.
@@ -103,6 +105,17 @@ lint-verilator:
 lint-slang:
 	$(SLANG) -f $(RTL_F) --top $(TOP) -Werror
 	$(SLANG) -f $(RTL_F) $(addprefix -f ,$(CHECKERS_F)) --top $(TOP) > /dev/null
+
+# Every RTL file must come out of Verible unchanged. The bound checkers are
+# left out, because Verible splits the arguments of $$past across lines.
+lint-format:
+	@status=0; count=0; \
+	for file in $(wildcard rtl/*/*.v); do \
+	  count=$$((count + 1)); \
+	  $(VERIBLE_FORMAT) --verify $(VERIBLE_FORMAT_FLAGS) $$file > /dev/null 2>&1 \
+	    || { echo "not formatted: $$file"; status=1; }; \
+	done; \
+	echo "lint-format: $$count files checked"; exit $$status
 
 # ---------------------------------------------------------------------------
 # ELABORATION

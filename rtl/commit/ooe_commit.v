@@ -18,11 +18,11 @@ module ooe_commit #(
     input wire [   `OOE_WIDTH*`OOE_ROBE_W-1:0] rob_write_entry,
 
     // COMPLETION
-    input wire [               `OOE_NUM_CMPL-1:0] cmpl_valid,
-    input wire [`OOE_NUM_CMPL*`OOE_ROB_IDX_W-1:0] cmpl_rob,
-    input wire [               `OOE_NUM_CMPL-1:0] cmpl_exc,
-    input wire [  `OOE_NUM_CMPL*`OOE_CAUSE_W-1:0] cmpl_cause,
-    input wire [     `OOE_NUM_CMPL*`OOE_XLEN-1:0] cmpl_tval,
+    input wire [                `OOE_NUM_CMPL-1:0] cmpl_valid,
+    input wire [ `OOE_NUM_CMPL*`OOE_ROB_IDX_W-1:0] cmpl_rob,
+    input wire [                `OOE_NUM_CMPL-1:0] cmpl_exc,
+    input wire [   `OOE_NUM_CMPL*`OOE_CAUSE_W-1:0] cmpl_cause,
+    input wire [      `OOE_NUM_CMPL*`OOE_XLEN-1:0] cmpl_tval,
     input wire [               `OOE_NUM_PORTS-1:0] issue_valid,
     input wire [`OOE_NUM_PORTS*`OOE_ROB_IDX_W-1:0] issue_rob,
 

@@ -39,7 +39,7 @@ module ooe_divider #(
 
     // RESULT STAGE, qualified by this cycle's kill and flush
     output wire                      out_valid,
-    output wire                      out_present,  // result slot, before this cycle's abandon
+    output wire                      out_present,    // result slot, before this cycle's abandon
     output wire                      out_dst_valid,
     output wire [   `OOE_PREG_W-1:0] out_dst_preg,
     output wire [`OOE_ROB_IDX_W-1:0] out_rob,

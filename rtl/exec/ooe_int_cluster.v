@@ -9,7 +9,7 @@ module ooe_int_cluster #(
 
     // EXECUTE STAGE, ports P0 to P4
     input wire [                4:0] ex_valid,
-    input wire [                4:0] ex_issued,  // before this cycle's kill, loads data only
+    input wire [                4:0] ex_issued,   // before this cycle's kill, loads data only
     input wire [   5*`OOE_MOP_W-1:0] ex_mop,
     input wire [5*`OOE_BRMASK_W-1:0] ex_br_mask,
     input wire [    5*`OOE_XLEN-1:0] ex_src1,

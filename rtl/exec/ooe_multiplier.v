@@ -9,7 +9,7 @@ module ooe_multiplier #(
 
     // EXECUTE STAGE
     input wire                     ex_valid,
-    input wire                     ex_issued,  // before this cycle's kill, loads data only
+    input wire                     ex_issued,   // before this cycle's kill, loads data only
     /* verilator lint_off UNUSEDSIGNAL */
     // Only the function, word and destination fields are read here.
     input wire [   `OOE_MOP_W-1:0] ex_mop,
@@ -31,7 +31,7 @@ module ooe_multiplier #(
 
     // RESULT STAGE, qualified by this cycle's kill and flush
     output wire                      out_valid,
-    output wire                      out_present,  // held result, before this cycle's kill
+    output wire                      out_present,    // held result, before this cycle's kill
     output wire                      out_dst_valid,
     output wire [   `OOE_PREG_W-1:0] out_dst_preg,
     output wire [`OOE_ROB_IDX_W-1:0] out_rob,

@@ -31,17 +31,17 @@ module ooe_predict_stage #(
     input  wire [      `OOE_WIDTH*TAG_W-1:0] tag_grant_tag,
 
     // LOAD-QUEUE ALLOCATION FIELDS
-    output reg [                `OOE_WIDTH-1:0] lq_alloc_predicted,
-    output reg [                `OOE_WIDTH-1:0] lq_alloc_fill_allow,
+    output reg [                 `OOE_WIDTH-1:0] lq_alloc_predicted,
+    output reg [                 `OOE_WIDTH-1:0] lq_alloc_fill_allow,
     output reg [`OOE_WIDTH*`OOE_LAP_ENTRY_W-1:0] lq_alloc_lap_entry,
-    output reg [                `OOE_WIDTH-1:0] lq_alloc_lap_valid,
-    output reg [`OOE_WIDTH*`OOE_LAP_ADDR_W-1:0] lq_alloc_lap_addr,
-    output reg [    `OOE_WIDTH*`OOE_PREG_W-1:0] lq_alloc_dst_preg,
-    output reg [          `OOE_WIDTH*TAG_W-1:0] lq_alloc_own_tag,
-    output reg [                `OOE_WIDTH-1:0] lq_alloc_wait_valid,
-    output reg [  `OOE_WIDTH*`OOE_SQ_IDX_W-1:0] lq_alloc_wait_sq,
-    output reg [                `OOE_WIDTH*3-1:0] lq_alloc_func,
-    output reg [  `OOE_WIDTH*`OOE_SQ_IDX_W-1:0] lq_alloc_sq,
+    output reg [                 `OOE_WIDTH-1:0] lq_alloc_lap_valid,
+    output reg [ `OOE_WIDTH*`OOE_LAP_ADDR_W-1:0] lq_alloc_lap_addr,
+    output reg [     `OOE_WIDTH*`OOE_PREG_W-1:0] lq_alloc_dst_preg,
+    output reg [           `OOE_WIDTH*TAG_W-1:0] lq_alloc_own_tag,
+    output reg [                 `OOE_WIDTH-1:0] lq_alloc_wait_valid,
+    output reg [   `OOE_WIDTH*`OOE_SQ_IDX_W-1:0] lq_alloc_wait_sq,
+    output reg [               `OOE_WIDTH*3-1:0] lq_alloc_func,
+    output reg [   `OOE_WIDTH*`OOE_SQ_IDX_W-1:0] lq_alloc_sq,
 
     // TRAINING AND EVENTS
     input wire                       lap_train_valid,
@@ -141,8 +141,8 @@ module ooe_predict_stage #(
   // ---------------------------------------------------------------------------
   // LOAD-ADDRESS PREDICTOR
   // ---------------------------------------------------------------------------
-  reg  [`OOE_WIDTH*`OOE_LQ_IDX_W-1:0] rename_lq_index;
-  reg  [             `OOE_LQ_IDX_W:0] lq_sum;
+  reg [`OOE_WIDTH*`OOE_LQ_IDX_W-1:0] rename_lq_index;
+  reg [             `OOE_LQ_IDX_W:0] lq_sum;
 
   always @* begin : lq_index_logic
     integer slot;

@@ -11,17 +11,17 @@ module ooe_issue_queue #(
     input wire rst_n,
 
     // INSERT, dispatch stage
-    input  wire [               `OOE_WIDTH-1:0] insert_valid,
-    input  wire [    `OOE_WIDTH*`OOE_MOP_W-1:0] insert_mop,
-    input  wire [ `OOE_WIDTH*`OOE_BRMASK_W-1:0] insert_br_mask,
-    input  wire [`OOE_WIDTH*`OOE_IQ_PORT_W-1:0] insert_port,
-    input  wire [               `OOE_WIDTH-1:0] insert_own_valid,
-    input  wire [         `OOE_WIDTH*TAG_W-1:0] insert_own_tag,
-    output wire [                          5:0] free_count,
-    output wire [                          5:0] held_count,     // issued rows waiting for their tags
-    output wire [                          5:0] unissued_count, // valid rows not issued, a cycle late
-    output wire [               `OOE_WIDTH-1:0] insert_accept,
-    output wire [         `OOE_WIDTH*DEPTH-1:0] insert_row_select,
+    input wire [`OOE_WIDTH-1:0] insert_valid,
+    input wire [`OOE_WIDTH*`OOE_MOP_W-1:0] insert_mop,
+    input wire [`OOE_WIDTH*`OOE_BRMASK_W-1:0] insert_br_mask,
+    input wire [`OOE_WIDTH*`OOE_IQ_PORT_W-1:0] insert_port,
+    input wire [`OOE_WIDTH-1:0] insert_own_valid,
+    input wire [`OOE_WIDTH*TAG_W-1:0] insert_own_tag,
+    output wire [5:0] free_count,
+    output wire [5:0] held_count,  // issued rows waiting for their tags
+    output wire [5:0] unissued_count,  // valid rows not issued, a cycle late
+    output wire [`OOE_WIDTH-1:0] insert_accept,
+    output wire [`OOE_WIDTH*DEPTH-1:0] insert_row_select,
 
     // WAKEUP AND SELECT CONTROL
     input wire [`OOE_NUM_PREGS-1:0] preg_ready,

@@ -13,8 +13,8 @@ module ooe_scoreboard (
     // SELECT per issue port, select cycle
     input wire [            `OOE_NUM_PORTS-1:0] select_valid,
     input wire [`OOE_NUM_PORTS*`OOE_PREG_W-1:0] select_preg,
-    input wire [            `OOE_NUM_PORTS-1:0] select_own_valid, // tag-owning load
-    input wire [            `OOE_NUM_PORTS-1:0] select_predicted, // predicted load
+    input wire [            `OOE_NUM_PORTS-1:0] select_own_valid,  // tag-owning load
+    input wire [            `OOE_NUM_PORTS-1:0] select_predicted,  // predicted load
 
     // DATA ANNOUNCEMENTS, load-store unit and divider
     input wire                   load_announce_valid,

@@ -52,20 +52,20 @@ module ooe_load_pipe #(
     input  wire [ `OOE_LQ_DEPTH-1:0] sq_full_flags,
 
     // PREDICTED ACCESS from the load queue
-    input  wire                     access_valid,
-    input  wire [`OOE_LQ_IDX_W-1:0] access_idx,
-    input  wire [ `OOE_PADDR_W-1:0] access_addr,
-    input  wire [              2:0] access_func,
-    input  wire [  `OOE_PREG_W-1:0] access_dst,
-    input  wire [        TAG_W-1:0] access_tag,
-    input  wire [`OOE_SQ_IDX_W-1:0] access_sq,
-    input  wire                     access_sq_full,
-    input  wire [`OOE_BRMASK_W-1:0] access_br_mask,
-    input  wire                     access_fill_allow,
-    output wire                     access_take,
-    output wire                     access_done_valid,
-    output wire [`OOE_LQ_IDX_W-1:0] access_done_idx,
-    output wire                     access_done_deliver,
+    input  wire                        access_valid,
+    input  wire [   `OOE_LQ_IDX_W-1:0] access_idx,
+    input  wire [    `OOE_PADDR_W-1:0] access_addr,
+    input  wire [                 2:0] access_func,
+    input  wire [     `OOE_PREG_W-1:0] access_dst,
+    input  wire [           TAG_W-1:0] access_tag,
+    input  wire [   `OOE_SQ_IDX_W-1:0] access_sq,
+    input  wire                        access_sq_full,
+    input  wire [   `OOE_BRMASK_W-1:0] access_br_mask,
+    input  wire                        access_fill_allow,
+    output wire                        access_take,
+    output wire                        access_done_valid,
+    output wire [   `OOE_LQ_IDX_W-1:0] access_done_idx,
+    output wire                        access_done_deliver,
     output wire                        access_flush,
     output wire [`OOE_LAP_ENTRY_W-1:0] access_flush_entry,
 
@@ -171,16 +171,16 @@ module ooe_load_pipe #(
     output wire [     `OOE_XLEN-1:0] cmpl_tval,
 
     // PREDICTOR TRAINING, DC1
-    output wire                    lap_train_valid,
-    output wire [   `OOE_XLEN-1:0] lap_train_pc,
-    output wire [`OOE_PADDR_W-1:0] lap_train_addr,
+    output wire                     lap_train_valid,
+    output wire [    `OOE_XLEN-1:0] lap_train_pc,
+    output wire [ `OOE_PADDR_W-1:0] lap_train_addr,
     output wire [`OOE_LQ_IDX_W-1:0] lap_train_lq_index,
-    output wire                    hit_train_valid,
-    output wire [   `OOE_XLEN-1:0] hit_train_pc,
-    output wire                    hit_train_hit,
-    output wire                    addr_train_valid,
-    output wire [   `OOE_XLEN-1:0] addr_train_pc,
-    output wire                    addr_train_correct
+    output wire                     hit_train_valid,
+    output wire [    `OOE_XLEN-1:0] hit_train_pc,
+    output wire                     hit_train_hit,
+    output wire                     addr_train_valid,
+    output wire [    `OOE_XLEN-1:0] addr_train_pc,
+    output wire                     addr_train_correct
 );
 
   localparam BRMASK_ZERO = {`OOE_BRMASK_W{1'b0}};
@@ -512,17 +512,17 @@ module ooe_load_pipe #(
   wire d1_vector_empty = (d1_vector_reg & ~tag_clear) == VECTOR_ZERO;
   wire d1_check_pass = d1_match_reg && !d1_stale_reg && !d1_skip_conflict;
   wire d1_real_ok = !d1_predicted_reg || (d1_check_pass && d1_vector_empty);
-  reg  d1_done;
+  reg d1_done;
   always @(*) begin
     if (d1_access_reg) d1_done = d1_deliver && !d1_cancel;
     else d1_done = (d1_skip_reg && !d1_skip_conflict) || (d1_deliver && d1_real_ok);
   end
 
-  assign announce_valid      = d1_live && d1_done && d1_dst_valid_reg;
-  assign announce_preg       = d1_dst_reg;
+  assign announce_valid = d1_live && d1_done && d1_dst_valid_reg;
+  assign announce_preg = d1_dst_reg;
 
-  assign access_done_valid   = d1_live && d1_access_reg;
-  assign access_done_idx     = d1_lq_reg;
+  assign access_done_valid = d1_live && d1_access_reg;
+  assign access_done_idx = d1_lq_reg;
   assign access_done_deliver = d1_done;
 
   // A verifying issue that finds its predicted address wrong drops the
@@ -530,17 +530,17 @@ module ooe_load_pipe #(
   // pc are likely wrong the same way, and an access on a wrong address would
   // spend a load-pipe slot and possibly a line fill that the program never
   // needs.
-  assign access_flush        = d1_live && d1_predicted_reg && !d1_match_reg;
-  assign access_flush_entry  = d1_pc_reg[2+:`OOE_LAP_ENTRY_W];
+  assign access_flush = d1_live && d1_predicted_reg && !d1_match_reg;
+  assign access_flush_entry = d1_pc_reg[2+:`OOE_LAP_ENTRY_W];
 
   // The data is on the load bus in time for the wakeup that the select started only
   // when DC1 hits or forwards, so everything else fails the check. A predicted
   // load with delivered data was woken by its access, and one with a pending
   // vector started no counter, so both are checked on their address alone.
-  assign report_valid        = d1_live && d1_own_valid_reg;
+  assign report_valid = d1_live && d1_own_valid_reg;
   assign report_pass         = d1_predicted_reg ?
       d1_check_pass && (d1_delivered_reg || d1_deliver || !d1_vector_empty) : d1_deliver;
-  assign report_tag          = d1_own_tag_reg;
+  assign report_tag = d1_own_tag_reg;
 
   // TRAINING
   // A predicted load whose access delivered nothing before its own issue
@@ -549,15 +549,15 @@ module ooe_load_pipe #(
   // predicted access, so the governor stops predicting its pc. An access
   // dropped by another instance's wrong check is not this load's fault, so
   // that load trains on its address alone.
-  assign lap_train_valid     = d1_live && d1_queue_reg;
-  assign lap_train_pc        = d1_pc_reg;
-  assign lap_train_addr      = d1_addr_reg[`OOE_PADDR_W-1:0];
-  assign lap_train_lq_index  = d1_lq_reg;
-  assign hit_train_valid     = d1_live && d1_queue_reg && d1_lookup && !d1_skip_reg;
-  assign hit_train_pc        = d1_pc_reg;
-  assign hit_train_hit       = d1_deliver;
-  assign addr_train_valid    = d1_live && d1_queue_reg && d1_lap_valid_reg;
-  assign addr_train_pc       = d1_pc_reg;
+  assign lap_train_valid = d1_live && d1_queue_reg;
+  assign lap_train_pc = d1_pc_reg;
+  assign lap_train_addr = d1_addr_reg[`OOE_PADDR_W-1:0];
+  assign lap_train_lq_index = d1_lq_reg;
+  assign hit_train_valid = d1_live && d1_queue_reg && d1_lookup && !d1_skip_reg;
+  assign hit_train_pc = d1_pc_reg;
+  assign hit_train_hit = d1_deliver;
+  assign addr_train_valid = d1_live && d1_queue_reg && d1_lap_valid_reg;
+  assign addr_train_pc = d1_pc_reg;
   assign addr_train_correct  = d1_match_reg &&
       (!d1_predicted_reg || d1_delivered_reg || d1_dropped_reg);
 
@@ -599,7 +599,7 @@ module ooe_load_pipe #(
       fill_prev_reg <= 1'b0;
       free_prev_reg <= 1'b0;
     end else begin
-      d2_valid_reg  <= d1_live && !(d1_access_reg && !d1_done);
+      d2_valid_reg <= d1_live && !(d1_access_reg && !d1_done);
       if ((|d1_vector_reg) || (|d2_vector_reg)) d2_vector_reg <= d1_vector_reg & ~tag_clear;
       fill_prev_reg <= dc_fill_valid;
       free_prev_reg <= dc_mshr_free;
@@ -698,8 +698,8 @@ module ooe_load_pipe #(
       wb_write_reg  <= 1'b0;
       wb_vector_reg <= VECTOR_ZERO;
     end else begin
-      wb_valid_reg  <= d2_live && d2_complete && !d2_access_reg;
-      wb_write_reg  <= d2_live && d2_deliver_reg && d2_dst_valid_reg && !d2_skip_reg;
+      wb_valid_reg <= d2_live && d2_complete && !d2_access_reg;
+      wb_write_reg <= d2_live && d2_deliver_reg && d2_dst_valid_reg && !d2_skip_reg;
       if ((|d2_vector_reg) || (|wb_vector_reg)) wb_vector_reg <= d2_vector_reg & ~tag_clear;
     end
   end

@@ -9,21 +9,21 @@ module ooe_load_queue #(
     input wire rst_n,
 
     // ALLOCATION AND CHECKPOINTS
-    input  wire [                         2:0] alloc_count,
-    input  wire [              `OOE_WIDTH-1:0] alloc_predicted,
-    input  wire [              `OOE_WIDTH-1:0] alloc_fill_allow,
+    input  wire [                            2:0] alloc_count,
+    input  wire [                 `OOE_WIDTH-1:0] alloc_predicted,
+    input  wire [                 `OOE_WIDTH-1:0] alloc_fill_allow,
     input  wire [`OOE_WIDTH*`OOE_LAP_ENTRY_W-1:0] alloc_lap_entry,
-    input  wire [              `OOE_WIDTH-1:0] alloc_lap_valid,
-    input  wire [ `OOE_WIDTH*`OOE_PADDR_W-1:0] alloc_lap_addr,
-    input  wire [  `OOE_WIDTH*`OOE_PREG_W-1:0] alloc_dst_preg,
-    input  wire [        `OOE_WIDTH*TAG_W-1:0] alloc_own_tag,
-    input  wire [            `OOE_WIDTH*3-1:0] alloc_func,
-    input  wire [`OOE_WIDTH*`OOE_SQ_IDX_W-1:0] alloc_sq,
-    input  wire [           `OOE_BRMASK_W-1:0] alloc_br_mask,  // one mask for the group
-    input  wire                     ckpt_take_valid,
-    input  wire [  `OOE_CKPT_W-1:0] ckpt_take_id,
-    output wire [`OOE_LQ_IDX_W-1:0] tail,
-    output wire [  `OOE_LQ_IDX_W:0] free_count,
+    input  wire [                 `OOE_WIDTH-1:0] alloc_lap_valid,
+    input  wire [    `OOE_WIDTH*`OOE_PADDR_W-1:0] alloc_lap_addr,
+    input  wire [     `OOE_WIDTH*`OOE_PREG_W-1:0] alloc_dst_preg,
+    input  wire [           `OOE_WIDTH*TAG_W-1:0] alloc_own_tag,
+    input  wire [               `OOE_WIDTH*3-1:0] alloc_func,
+    input  wire [   `OOE_WIDTH*`OOE_SQ_IDX_W-1:0] alloc_sq,
+    input  wire [              `OOE_BRMASK_W-1:0] alloc_br_mask,     // one mask for the group
+    input  wire                                   ckpt_take_valid,
+    input  wire [                `OOE_CKPT_W-1:0] ckpt_take_id,
+    output wire [              `OOE_LQ_IDX_W-1:0] tail,
+    output wire [                `OOE_LQ_IDX_W:0] free_count,
 
     // STORE-SET WAIT of each allocated load
     input wire [              `OOE_WIDTH-1:0] alloc_wait_valid,
@@ -67,20 +67,20 @@ module ooe_load_queue #(
     input wire [   TAG_W-1:0] issue_own_tag,
 
     // PREDICTED ACCESS PICK AND RESULT
-    output wire                     access_valid,
-    output wire [`OOE_LQ_IDX_W-1:0] access_idx,
-    output wire [ `OOE_PADDR_W-1:0] access_addr,
-    output wire [              2:0] access_func,
-    output wire [  `OOE_PREG_W-1:0] access_dst,
-    output wire [        TAG_W-1:0] access_tag,
-    output wire [`OOE_SQ_IDX_W-1:0] access_sq,
-    output wire                     access_sq_full,
-    output wire [`OOE_BRMASK_W-1:0] access_br_mask,
-    output wire                     access_fill_allow,
-    input  wire                     access_take,
-    input  wire                     access_done_valid,
-    input  wire [`OOE_LQ_IDX_W-1:0] access_done_idx,
-    input  wire                     access_done_deliver,
+    output wire                        access_valid,
+    output wire [   `OOE_LQ_IDX_W-1:0] access_idx,
+    output wire [    `OOE_PADDR_W-1:0] access_addr,
+    output wire [                 2:0] access_func,
+    output wire [     `OOE_PREG_W-1:0] access_dst,
+    output wire [           TAG_W-1:0] access_tag,
+    output wire [   `OOE_SQ_IDX_W-1:0] access_sq,
+    output wire                        access_sq_full,
+    output wire [   `OOE_BRMASK_W-1:0] access_br_mask,
+    output wire                        access_fill_allow,
+    input  wire                        access_take,
+    input  wire                        access_done_valid,
+    input  wire [   `OOE_LQ_IDX_W-1:0] access_done_idx,
+    input  wire                        access_done_deliver,
     input  wire                        access_flush,
     input  wire [`OOE_LAP_ENTRY_W-1:0] access_flush_entry,
 
@@ -202,64 +202,64 @@ module ooe_load_queue #(
   endfunction
 
   // STATE
-  reg  [         PTR_W-1:0] head_reg;
-  reg  [         PTR_W-1:0] tail_reg;
-  reg  [         PTR_W-1:0] snap_reg                                               [`OOE_NUM_CKPT];
+  reg [PTR_W-1:0] head_reg;
+  reg [PTR_W-1:0] tail_reg;
+  reg [PTR_W-1:0] snap_reg[`OOE_NUM_CKPT];
 
-  reg  [               3:0] state_reg                                              [        DEPTH];
-  reg  [         DEPTH-1:0] sq_full_reg;
-  reg  [         DEPTH-1:0] fault_reg;
+  reg [3:0] state_reg[DEPTH];
+  reg [DEPTH-1:0] sq_full_reg;
+  reg [DEPTH-1:0] fault_reg;
 
   // payload, written at the address stage
-  reg  [`OOE_ROB_IDX_W-1:0] rob_reg                                                [        DEPTH];
-  reg  [   `OOE_PREG_W-1:0] dst_reg                                                [        DEPTH];
-  reg  [         DEPTH-1:0] dst_valid_reg;
-  reg  [               2:0] func_reg                                      [        DEPTH];
-  reg  [ `OOE_SQ_IDX_W-1:0] sq_reg                                        [        DEPTH];
-  reg  [  `OOE_PADDR_W-1:0] addr_reg                                      [        DEPTH];
-  reg  [ `OOE_BRMASK_W-1:0] br_mask_reg                                   [        DEPTH];
-  reg  [               3:0] mshr_reg                                      [        DEPTH];
-  reg  [ `OOE_SQ_IDX_W-1:0] store_reg                                     [        DEPTH];
-  reg  [         DEPTH-1:0] forward_reg;
-  reg  [     `OOE_XLEN-1:0] pc_reg                                        [        DEPTH];
+  reg [`OOE_ROB_IDX_W-1:0] rob_reg[DEPTH];
+  reg [`OOE_PREG_W-1:0] dst_reg[DEPTH];
+  reg [DEPTH-1:0] dst_valid_reg;
+  reg [2:0] func_reg[DEPTH];
+  reg [`OOE_SQ_IDX_W-1:0] sq_reg[DEPTH];
+  reg [`OOE_PADDR_W-1:0] addr_reg[DEPTH];
+  reg [`OOE_BRMASK_W-1:0] br_mask_reg[DEPTH];
+  reg [3:0] mshr_reg[DEPTH];
+  reg [`OOE_SQ_IDX_W-1:0] store_reg[DEPTH];
+  reg [DEPTH-1:0] forward_reg;
+  reg [`OOE_XLEN-1:0] pc_reg[DEPTH];
 
   // store-set wait, written at allocation
-  reg  [         DEPTH-1:0] wait_valid_reg;
-  reg  [ `OOE_SQ_IDX_W-1:0] wait_sq_reg                                   [        DEPTH];
+  reg [DEPTH-1:0] wait_valid_reg;
+  reg [`OOE_SQ_IDX_W-1:0] wait_sq_reg[DEPTH];
 
 
   // predicted-access fields, written at allocation
-  reg  [         DEPTH-1:0] predicted_reg;
-  reg  [         DEPTH-1:0] lap_valid_reg;
-  reg  [         DEPTH-1:0] pending_reg;  // predicted access not yet sent
-  reg  [         DEPTH-1:0] delivered_reg;  // predicted data written and announced
-  reg  [         DEPTH-1:0] stale_reg;  // an older store's address met the predicted access later
-  reg  [         DEPTH-1:0] fill_allow_reg;  // the access may start a line fill
-  reg  [         DEPTH-1:0] dropped_reg;  // a wrong check of the same LAP entry dropped the access unsent
-  reg  [`OOE_LAP_ENTRY_W-1:0] lap_entry_reg                                        [        DEPTH];
-  wire [         DEPTH-1:0] stale_mark;
-  reg  [  `OOE_PADDR_W-1:0] lap_addr_reg                                           [        DEPTH];
-  reg  [   `OOE_PREG_W-1:0] access_dst_reg                                         [        DEPTH];
-  reg  [         TAG_W-1:0] own_tag_reg                                            [        DEPTH];
+  reg [DEPTH-1:0] predicted_reg;
+  reg [DEPTH-1:0] lap_valid_reg;
+  reg [DEPTH-1:0] pending_reg;  // predicted access not yet sent
+  reg [DEPTH-1:0] delivered_reg;  // predicted data written and announced
+  reg [DEPTH-1:0] stale_reg;  // an older store's address met the predicted access later
+  reg [DEPTH-1:0] fill_allow_reg;  // the access may start a line fill
+  reg [DEPTH-1:0] dropped_reg;  // a wrong check of the same LAP entry dropped the access unsent
+  reg [`OOE_LAP_ENTRY_W-1:0] lap_entry_reg[DEPTH];
+  wire [DEPTH-1:0] stale_mark;
+  reg [`OOE_PADDR_W-1:0] lap_addr_reg[DEPTH];
+  reg [`OOE_PREG_W-1:0] access_dst_reg[DEPTH];
+  reg [TAG_W-1:0] own_tag_reg[DEPTH];
 
   // tags the load's address depends on, from its queue issue
-  reg  [      NUM_TAGS-1:0] vector_reg                                             [        DEPTH];
+  reg [NUM_TAGS-1:0] vector_reg[DEPTH];
 
   // registered picks
-  wire                      replay_picked;
-  wire [         IDX_W-1:0] replay_idx;
-  wire                      access_picked;
-  wire [         IDX_W-1:0] access_pick_idx;
+  wire replay_picked;
+  wire [IDX_W-1:0] replay_idx;
+  wire access_picked;
+  wire [IDX_W-1:0] access_pick_idx;
 
   // POINTERS
-  wire [           IDX_W:0] count_now = ptr_dist(tail_reg, head_reg);
-  wire [         PTR_W-1:0] tail_alloc = ptr_add(tail_reg, alloc_count);
-  wire [         PTR_W-1:0] head_commit = ptr_add(head_reg, commit_count);
-  wire [         PTR_W-1:0] kill_tail = snap_reg[kill_ckpt];
-  wire [           IDX_W:0] kill_keep = ptr_dist(kill_tail, head_reg);
-  wire                      alloc_live = !flush_valid && !kill_valid;
+  wire [IDX_W:0] count_now = ptr_dist(tail_reg, head_reg);
+  wire [PTR_W-1:0] tail_alloc = ptr_add(tail_reg, alloc_count);
+  wire [PTR_W-1:0] head_commit = ptr_add(head_reg, commit_count);
+  wire [PTR_W-1:0] kill_tail = snap_reg[kill_ckpt];
+  wire [IDX_W:0] kill_keep = ptr_dist(kill_tail, head_reg);
+  wire alloc_live = !flush_valid && !kill_valid;
 
-  reg  [         PTR_W-1:0] tail_next;
+  reg [PTR_W-1:0] tail_next;
   always @(*) begin
     if (flush_valid) tail_next = head_commit;
     else if (kill_valid) tail_next = kill_tail;
@@ -464,21 +464,21 @@ module ooe_load_queue #(
   end
 
   // ALLOCATION FIELDS BY SLOT
-  wire [ `OOE_PADDR_W-1:0] slot_lap_addr[`OOE_WIDTH];
-  wire [  `OOE_PREG_W-1:0] slot_dst     [`OOE_WIDTH];
-  wire [        TAG_W-1:0] slot_tag     [`OOE_WIDTH];
-  wire [              2:0] slot_func    [`OOE_WIDTH];
-  wire [`OOE_SQ_IDX_W-1:0] slot_sq      [`OOE_WIDTH];
+  wire [    `OOE_PADDR_W-1:0] slot_lap_addr [`OOE_WIDTH];
+  wire [     `OOE_PREG_W-1:0] slot_dst      [`OOE_WIDTH];
+  wire [           TAG_W-1:0] slot_tag      [`OOE_WIDTH];
+  wire [                 2:0] slot_func     [`OOE_WIDTH];
+  wire [   `OOE_SQ_IDX_W-1:0] slot_sq       [`OOE_WIDTH];
   wire [`OOE_LAP_ENTRY_W-1:0] slot_lap_entry[`OOE_WIDTH];
 
   genvar g;
   generate
     for (g = 0; g < `OOE_WIDTH; g = g + 1) begin : g_alloc_slot
-      assign slot_lap_addr[g] = alloc_lap_addr[g*`OOE_PADDR_W+:`OOE_PADDR_W];
-      assign slot_dst[g]      = alloc_dst_preg[g*`OOE_PREG_W+:`OOE_PREG_W];
-      assign slot_tag[g]      = alloc_own_tag[g*TAG_W+:TAG_W];
-      assign slot_func[g]     = alloc_func[g*3+:3];
-      assign slot_sq[g]       = alloc_sq[g*`OOE_SQ_IDX_W+:`OOE_SQ_IDX_W];
+      assign slot_lap_addr[g]  = alloc_lap_addr[g*`OOE_PADDR_W+:`OOE_PADDR_W];
+      assign slot_dst[g]       = alloc_dst_preg[g*`OOE_PREG_W+:`OOE_PREG_W];
+      assign slot_tag[g]       = alloc_own_tag[g*TAG_W+:TAG_W];
+      assign slot_func[g]      = alloc_func[g*3+:3];
+      assign slot_sq[g]        = alloc_sq[g*`OOE_SQ_IDX_W+:`OOE_SQ_IDX_W];
       assign slot_lap_entry[g] = alloc_lap_entry[g*`OOE_LAP_ENTRY_W+:`OOE_LAP_ENTRY_W];
     end
   endgenerate
@@ -539,8 +539,7 @@ module ooe_load_queue #(
 
   always @(posedge clk) begin
     for (a = 0; a < DEPTH; a = a + 1) begin
-      if (is_alloc[a])
-        wait_sq_reg[a] <= alloc_wait_sq[alloc_slot[a]*`OOE_SQ_IDX_W+:`OOE_SQ_IDX_W];
+      if (is_alloc[a]) wait_sq_reg[a] <= alloc_wait_sq[alloc_slot[a]*`OOE_SQ_IDX_W+:`OOE_SQ_IDX_W];
     end
   end
 

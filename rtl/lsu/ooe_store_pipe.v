@@ -134,16 +134,16 @@ module ooe_store_pipe #(
   assign sq_write_data_wait = atomic_early;
   assign sq_write_vector    = ex_vector;
 
-  assign atomic_valid     = ex_valid && is_atomic && !exc;
-  assign atomic_func      = func;
-  assign atomic_word      = word;
-  assign atomic_rob       = ex_mop[`OOE_MOP_ROB_MSB:`OOE_MOP_ROB_LSB];
-  assign atomic_dst       = ex_mop[`OOE_MOP_DST_MSB:`OOE_MOP_DST_LSB];
-  assign atomic_dst_valid = ex_mop[`OOE_MOP_DST_VALID];
-  assign atomic_addr      = addr[`OOE_PADDR_W-1:0];
-  assign atomic_data      = ex_src2;
-  assign atomic_sq        = ex_mop[`OOE_MOP_SQ_MSB:`OOE_MOP_SQ_LSB];
-  assign atomic_br_mask   = ex_br_mask;
+  assign atomic_valid       = ex_valid && is_atomic && !exc;
+  assign atomic_func        = func;
+  assign atomic_word        = word;
+  assign atomic_rob         = ex_mop[`OOE_MOP_ROB_MSB:`OOE_MOP_ROB_LSB];
+  assign atomic_dst         = ex_mop[`OOE_MOP_DST_MSB:`OOE_MOP_DST_LSB];
+  assign atomic_dst_valid   = ex_mop[`OOE_MOP_DST_VALID];
+  assign atomic_addr        = addr[`OOE_PADDR_W-1:0];
+  assign atomic_data        = ex_src2;
+  assign atomic_sq          = ex_mop[`OOE_MOP_SQ_MSB:`OOE_MOP_SQ_LSB];
+  assign atomic_br_mask     = ex_br_mask;
 
   // CHECK STAGE
   reg check_valid_reg;
@@ -177,14 +177,14 @@ module ooe_store_pipe #(
 
   always @(posedge clk) begin
     if (addr_write) begin
-      done_rob_reg   <= ex_mop[`OOE_MOP_ROB_MSB:`OOE_MOP_ROB_LSB];
-      done_exc_reg   <= exc;
+      done_rob_reg <= ex_mop[`OOE_MOP_ROB_MSB:`OOE_MOP_ROB_LSB];
+      done_exc_reg <= exc;
       done_cause_reg <= cause;
-      done_tval_reg  <= addr;
-      check_sq_reg   <= ex_mop[`OOE_MOP_SQ_MSB:`OOE_MOP_SQ_LSB];
+      done_tval_reg <= addr;
+      check_sq_reg <= ex_mop[`OOE_MOP_SQ_MSB:`OOE_MOP_SQ_LSB];
       check_word_reg <= addr[`OOE_PADDR_W-1:3];
       check_mask_reg <= size_mask << addr[2:0];
-      check_pc_reg   <= ex_mop[`OOE_MOP_PC_MSB:`OOE_MOP_PC_LSB];
+      check_pc_reg <= ex_mop[`OOE_MOP_PC_MSB:`OOE_MOP_PC_LSB];
       done_vector_reg <= ex_vector;
     end
     if (addr_write || (|resolve_mask)) begin

@@ -34,7 +34,7 @@ module ooe_store_queue #(
     // TAG BROADCAST
     input wire [NUM_TAGS-1:0] tag_clear,
     input wire [NUM_TAGS-1:0] tag_misspeculate,
-    input wire [                1:0] write_data_wait,
+    input wire [         1:0] write_data_wait,
 
     // LOAD SEARCH, DC1
     input  wire [ `OOE_PADDR_W-4:0] search_word,
