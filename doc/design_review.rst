@@ -24,6 +24,9 @@ issue, two pcs that share ``pc[11:2]``, a plain load on the retry path,
 full MSHRs, reset in mid-operation, the fill allowance at rename, and the
 training of a dropped load against S2, R8 and T1.
 
+Of the 26 findings, 20 are met, 6 are partly met (R7, R11, R12, T4, T6 and
+U1) and none is not met.
+
 The status is judged from the tests and proofs that cover a finding:
 
 - met: the fix is in the RTL, and a directed test, a proof or a model fault
@@ -31,6 +34,16 @@ The status is judged from the tests and proofs that cover a finding:
 - partly met: the fix is in, but the case is reached only by random traffic,
   only in part or not observably, or a figure it depends on is missing;
 - not met: the case is not covered, or the fix is not done.
+
+Two kinds of finding have no failing run of their own, and we judge them as
+follows:
+
+- a finding on cell count or placement is met when every unit that its fix
+  names passes every sign-off check of ``make pnr-<unit>``, and partly met
+  when only some of them do;
+- a finding on the notes alone is met when the note is corrected and a
+  directed test or a run checks what it now states, and partly met when that
+  is checked only by random traffic or in part.
 
 ``make model-faults`` runs the replay protocol models with one review fix
 removed at a time, and each such run ends in an error trace.
@@ -149,7 +162,9 @@ removed at a time, and each such run ends in an error trace.
        cycles, and a divide waits at the cap in 16 episodes, at most 14
        cycles. The three listed ``no_reserve`` programs that expect a
        blocked integer queue never see one, and a wait past the bound in any
-       of them fails the run.
+       of them fails the run. In the RTL, three tagged grants in one cycle
+       at the cap are reached only by the random traffic of ``make
+       test-issue``.
      - partly met
    * - R8
      - A row wins the load port before its predicted access. Its check fails
@@ -171,11 +186,13 @@ removed at a time, and each such run ends in an error trace.
      - The register file is sixteen four-bit slices, each with its own
        decoders and each a place-and-route unit.
      - ``make synth-regfile_slice``: 27,853 cells a slice, below the
-       specification's 40,000 cells for a block placed whole. No slice has
-       been placed. A one-bit slice on older RTL was stopped in the detailed
-       router with violations left, and the full slice was stopped there by
-       the machine's memory limit.
-     - partly met
+       specification's 40,000 cells for a block placed whole. ``make
+       pnr-regfile_slice`` on c4fb10c passes every sign-off check at WC and
+       BC (25,026 cells, worst setup slack +873.3 ps), laid out with the
+       port delays taken from the clock port and signed off under the
+       current constraints (Physical build). The slice's RTL is unchanged
+       since.
+     - met
    * - R10
      - The context component of the address predictor needs a second table
        read after rename, and a one-port bank looked up every cycle never
@@ -197,8 +214,8 @@ removed at a time, and each such run ends in an error trace.
      - ``predicted_access_hit_and_verify`` and ``store_drain_merging`` in
        ``make test-lsu``, the ``base_ready`` case of ``make test-front``,
        and ``spec_governor_throttle`` in ``make test-top``. ``make
-       test-perf`` meets the 6% speedup limit on three of the eight strided
-       programs (Performance).
+       test-perf`` on 4ab445f meets the 6% speedup limit on three of the
+       eight strided programs (Performance).
      - partly met
    * - R12
      - Rename with graph checkpoints and the load-store unit are near the
@@ -210,10 +227,13 @@ removed at a time, and each such run ends in an error trace.
        end, commit unit and LAP are split further along module boundaries.
      - ``make synth-<unit>``: every unit that ``make pnr`` places is under
        the specification's 40,000 cells, and the load queue (103,169 cells
-       in full) goes to it at 16 entries (Physical build). ``make pnr``
-       has placed ``sq_forward``, ``sq_drain_merge``, ``sq_window``, the
-       scoreboard, the tag pool and ``viq_int``. The other units have not
-       been placed.
+       in full) goes to it at 16 entries (Physical build). ``make
+       pnr-<unit>`` has placed 11 of the 35 units, among them the three
+       store-queue children, the LAP checkpoint copies, the 16-entry
+       ordering check and the own logic of IQ0 and MQ. ``rename`` and
+       ``iq_mem_payload`` were stopped in the router, ``viq_mem`` is a
+       miss, and the CGT, ``load_queue_16``, ``store_queue``, ``store_set``
+       and 17 other units have not been run.
      - partly met
    * - S1
      - A store holding tag T1 forwards wrong data to a younger untagged
@@ -369,9 +389,10 @@ removed at a time, and each such run ends in an error trace.
        twelve rename-checkpoint gates.
      - low
      - The figures are stated with the RTL they were measured on.
-     - ``make test-flop-hold`` on 3c4a001, whose registers are those of the
-       current RTL, gives 1,049 clock gates and the figures of Physical
-       build, section Flop hold.
+     - ``make test-flop-hold`` on e03f9f1, whose registers are those of the
+       current RTL, counts 1,049 clock gates, the twelve of the rename
+       checkpoints among them (Physical build, section Results of the
+       flop-hold count).
      - met
    * - T6
      - The rename proof clocks the checkpoint copies with the gate's
@@ -406,5 +427,3 @@ removed at a time, and each such run ends in an error trace.
        worked cases found no high or medium fault. No test counts the lost
        cycle.
      - partly met
-
-Of the 26 findings, 19 are met and 7 are partly met.
