@@ -3,26 +3,23 @@ Verification
 
 The engine is checked at its top level in a module-based SystemVerilog
 testbench that runs in Verilator. Bus-functional models stand in for the front
-end, the L2 and the interrupt controller, and an in-order ISA model checks
-every slot of the retire trace. Spike runs each program on its own, and its
-commit log must match the engine's trace for every program that the test list
-marks. The hardest units also have a testbench of their own with a
-transaction-level model. The testbenches and models are written from the
+end, the L2 and the interrupt controller, an in-order ISA model checks every
+slot of the retire trace, and Spike runs each listed program on its own for a
+commit-log comparison. The hardest units also have a testbench of their own
+with a transaction-level model. Testbenches and models are written from the
 interface specification, the speculation units note, the replay protocol note
-and the RISC-V specifications, without reference to the RTL.
-
-Proofs are described in Formal verification, line and branch coverage in
-Coverage, and the flop-hold measurement in Physical build, section Flop hold.
+and the RISC-V specifications, without reference to the RTL. Proofs are in
+Formal verification, coverage in Coverage, and the flop-hold count in Physical
+build.
 
 Testbench
 ---------
 
-``ooe_tb_top`` instantiates ``ooe_core`` with its five parameters, which a
-build overrides with ``-G``, drives a 100 MHz clock and an active-low reset,
-and binds the port checkers and the RTL's own checkers into the core. Every
-run starts from a random initial state (``--x-initial unique`` with
-``+verilator+rand+reset+2`` and a seed derived from the test name), with
-assertions on.
+``ooe_tb_top`` instantiates ``ooe_core`` with its five parameters (overridden
+with ``-G``), drives a 100 MHz clock and an active-low reset, and binds the
+port checkers and the RTL's own checkers into the core. Every run starts from
+a random initial state (``--x-initial unique``, ``+verilator+rand+reset+2``
+and a seed derived from the test name) with assertions on.
 
 ==============================  ====================================================
 file (``dv/tb``)                contents
@@ -33,38 +30,38 @@ file (``dv/tb``)                contents
 ``ooe_tb_irq.sv``               interrupt lines, ``mtime`` and the mailbox
 ``ooe_tb_isa_model.sv``         in-order RV64IMA reference model
 ``ooe_tb_checkers.sv``          concurrent assertions on the core's ports
-``ooe_tb_dispatch_monitor.sv``  queue-row and held-row shadows, reserve-cap checker, dispatch-bound and tag-exhaustion monitors
-``ooe_tb_branch_monitor.sv``    ``m_branch_mispredict`` against the front end's npcs, the redirects and the model
+``ooe_tb_dispatch_monitor.sv``  queue-row and held-row shadows, reserve-cap checker,
+                                dispatch-bound and tag-exhaustion monitors
+``ooe_tb_branch_monitor.sv``    ``m_branch_mispredict`` against the front end's
+                                npcs, the redirects and the model
 ``ooe_tb_perf_account.sv``      cycle accounting of the measured kernel calls
 ``ooe_tb_model_top.sv``         the model alone, writing a Spike-format commit log
 ``ooe_tb_gate_*``               reset from X in Icarus, clock-gate and fakeram models
 ==============================  ====================================================
 
-A test ends when a store to ``tohost`` retires. It passes when the stored
+A test ends when a store to ``tohost`` retires, and passes when the stored
 value is 1 and no check has failed. It fails on a wrong value, a model
-mismatch, an assertion, 20,000 cycles without a trace slot (the watchdog), or
+mismatch, an assertion, 20,000 cycles without a trace slot (the watchdog) or
 3,000,000 cycles.
 
 Bus-functional models
 ~~~~~~~~~~~~~~~~~~~~~
 
-The front end fetches from the memory array that the L2 model serves, decodes
-every instruction of the subset into a queue of 16 ops and presents up to four
-a cycle as a prefix. Its predictor (256 two-bit counters and a 64-entry JALR
-target buffer) trains from the branch port. ``+fe_noisy`` gives a set share of
-control ops a wrong next pc, and the programs place illegal, faulting and
-privileged ops on paths that only a misprediction reaches. ``+fe_stall``
-presents fewer ops, or none, on a set share of cycles. The front end always
-presents ops in the first cycle after a reset, and a test fails if it
-presented none.
+The front end fetches from the memory that the L2 model serves, decodes
+into a queue of 16 ops and presents up to four a cycle as a prefix. Its
+predictor (256 two-bit counters, a 64-entry JALR target buffer) trains from
+the branch port. ``+fe_noisy`` gives a share of control ops a wrong next pc,
+and the programs place illegal, faulting and privileged ops on paths that
+only a misprediction reaches. ``+fe_stall`` presents fewer ops, or none, on a
+share of cycles. Ops are always presented in the first cycle after a reset,
+and a test fails if none were.
 
 The L2 model holds a 16 MiB image at 0x8000_0000 and gives every ready a
 random probability (``+l2_ready``) and every burst a random latency
 (``+l2_lat_min``, ``+l2_lat_max``). Reads return out of order across IDs with
 beats interleaved, and write data may come before, with or after its address.
 An access outside the image gets DECERR, and ``+l2_error_line``,
-``+l2_write_error_line`` and a random rate give SLVERR. The model checks the
-master side:
+``+l2_write_error_line`` and a random rate give SLVERR. The model checks:
 
 - burst length, size and type, WRAP start, write line alignment, full
   strobes and ``wlast`` on the fourth beat;
@@ -77,11 +74,10 @@ master side:
 The engine has no uncached access, so programs reach the interrupt source by
 8-byte stores that the testbench sees retire. A store to the mailbox
 (0x8000_1080) sets MSIP, MTIP and MEIP from bits 0 to 2 after V[31:16]
-cycles, and the timer line is high while ``mtime`` is at or above the value
-stored to ``mtimecmp`` (0x8000_1088). With ``+irq_random=N`` a line is raised
-with probability 1/N each cycle. The start-up code's handler clears the
-source and ``mooestatus``, so any program that enables interrupts can run
-with random ones.
+cycles, and the timer line is high while ``mtime`` is at or above
+``mtimecmp`` (0x8000_1088). ``+irq_random=N`` raises a line with probability
+1/N each cycle, and the start-up handler clears the source and
+``mooestatus``.
 
 ISA reference model
 ~~~~~~~~~~~~~~~~~~~
@@ -92,13 +88,13 @@ compares pc, instruction word, privilege, destination and value, memory
 address, size, store data, and trap cause and value. Reads of ``cycle``,
 ``mcycle``, ``time``, ``mip``, ``mooestatus`` and ``mhpmcounter3`` to
 ``mhpmcounter11`` are taken from the trace. An interrupt is accepted only when
-its line is high, it is enabled, the privilege and ``mstatus.MIE`` allow it,
-and no higher-priority line has been pending for more than 8 cycles.
-Interrupt 16 and a load access fault inside the image are accepted only after
-the L2 model returned an error for that line.
+its line is high and enabled, privilege and ``mstatus.MIE`` allow it, and no
+higher-priority line has been pending for more than 8 cycles. Interrupt 16
+and a load access fault inside the image are accepted only after the L2
+model returned an error for that line.
 
-Where the interface specification and the ISA leave a choice, the model makes
-these:
+Where the interface specification and the ISA leave a choice, the model
+takes these:
 
 - The LR reservation is cleared on every trap, MRET, FENCE.I, WFI and CSR
   write, since each flushes the engine at commit.
@@ -112,100 +108,90 @@ Spike comparison
 ~~~~~~~~~~~~~~~~
 
 Spike runs with ``--isa=rv64ima_zicsr_zicntr_zifencei_zba_zbb --priv=MU
---pmpregions=0 -m0x80000000:0x1000000 --log-commits``, and the linker script
-places ``tohost`` and ``fromhost`` at 0x8000_1000 and 0x8000_1040 so that its
+--pmpregions=0 -m0x80000000:0x1000000 --log-commits``. The linker script
+places ``tohost`` and ``fromhost`` at 0x8000_1000 and 0x8000_1040 so that
 HTIF stops. ``ooe_compare_spike.py`` compares every commit line up to the
-store to ``tohost`` with the testbench's log, which is written in Spike's
-format without traps. CSR writes and reads of the counters, ``mip`` and
-``marchid`` are not compared. A missing Spike, a line that does not parse or a
-non-zero Spike exit fails the test.
-
-The compared programs avoid the places where Spike differs from the engine:
-``misa`` writes, WFI in user mode, a timer interrupt pending from reset, the
-LR reservation across a CSR write and FENCE.I, ``mspecctl``, ``mooestatus``
-and stores outside memory.
+store to ``tohost`` with the testbench's log, written in Spike's format
+without traps. CSR writes and reads of the counters, ``mip`` and ``marchid``
+are not compared. A missing Spike, a line that does not parse or a non-zero
+Spike exit fails the test. The compared programs avoid ``misa`` writes, WFI
+in user mode, a timer interrupt pending from reset, the LR reservation across
+a CSR write and FENCE.I, ``mspecctl``, ``mooestatus`` and stores outside
+memory, where Spike differs from the engine.
 
 Checkers and monitors
 ~~~~~~~~~~~~~~~~~~~~~
 
-``ooe_tb_checkers`` is bound into ``ooe_core``. Dispatch valid and ready must
-be prefixes, trace valid a prefix with a trap as its last valid slot, and AXI
-valids must hold with stable payload until ready. While ``rst_n`` is low every
-ready and valid output must be low from the first cycle, and ``sleep`` from
-the second. The trace monitor also matches every retired jump and branch with
-an ``m_branch`` report of the kind, direction and target that the model
-computes.
-
-The VIQ unit testbench's monitors (``dv/unit/viq/ooe_viq_monitors.sv``) are
-bound into every ``ooe_viq`` slice of every top-level test:
-
-- ``ooe_viq_removal_monitor`` fails a row that is removed more than 2 cycles
-  after the later of its select and the last ``tag_clear`` of a tag it held,
-  or while not ready;
-- ``ooe_viq_recovery_monitor`` fails a cycle in which ``reissue_rows``
-  differs from the issued, surviving rows whose vector holds a
-  ``tag_misspeculate`` column.
-
-The dispatch-bound monitor checks the specification's 16-cycle bound from the
-ports. ``ooe_tb_queue_rows`` shadows each issue queue's rows, and a queue is
-blocked when every row is valid and issued at the start of a cycle.
-``ooe_tb_dispatch_wait`` follows every op from its acceptance at the dispatch
-port through its reorder-buffer write to its queue insert, and clears it on a
-kill, flush or redirect. The oldest op that has not entered its queue needs
-IQ0 (branch, jump, CSR, MUL), IQ1 (DIV), the MQ (memory ops) or either
-integer queue (ALU), and its wait ends at its queue insert. A wait on a blocked queue that reaches 17
-cycles fails the test, and so does one that starts with the queue's held rows
-at the reserve cap less its ports. ``ooe_tb_held_rows`` compares its shadow of
-each slice's held rows with ``pending_rows``, and ``ooe_tb_reserve_caps``
-asserts each cap against ``RESERVE`` (a ``RESERVE`` of 0 keeps one row).
-``+bound_expect_*`` plusargs fail a run that never saw the episode it was
-written for, and ``+bound_expect_at_cap_<queue>`` one that never had an op
-waiting while that queue's held rows were at its cap.
-
-The tag-exhaustion monitor checks that a load refused a tag is dispatched
-unpredicted and untagged, and that a plain load at the head of the decode
-buffer is renamed within two cycles once its other resources are free, so a
-load without a tag never holds dispatch. ``+tag_exhaustion_expect`` fails a
-run that never reaches a load refused a tag.
-
-The branch port monitor keeps every op accepted at the dispatch port with
-the npc that the front end gave it. A report with ``m_branch_mispredict``
-set must agree with the npcs of the ops in flight and be paired with a
-BRANCH redirect, and at retirement the bit must be set exactly when the npc
-differs from the model's next pc.
+- ``ooe_tb_checkers`` (bound into ``ooe_core``): dispatch valid and ready are
+  prefixes, trace valid is a prefix with a trap only as its last valid slot,
+  and AXI valids hold with stable payload until ready. While ``rst_n`` is low
+  every ready and valid output is low from the first cycle, and ``sleep``
+  from the second.
+- The trace monitor matches every retired jump and branch with an
+  ``m_branch`` report of the kind, direction and target that the model
+  computes.
+- ``ooe_viq_removal_monitor`` and ``ooe_viq_recovery_monitor``
+  (``dv/unit/viq/ooe_viq_monitors.sv``) are bound into every ``ooe_viq``
+  slice. The first fails a row removed more than 2 cycles after the later of
+  its select and the last ``tag_clear`` of a tag it held, or removed while
+  not ready. The second fails a cycle in which ``reissue_rows`` differs from
+  the issued, surviving rows whose vector holds a ``tag_misspeculate``
+  column.
+- The dispatch-bound monitor checks the 16-cycle bound from the ports.
+  ``ooe_tb_queue_rows`` shadows each queue's rows, and a queue is blocked
+  when every row is valid and issued at the start of a cycle.
+  ``ooe_tb_dispatch_wait`` follows each op from the dispatch port to its
+  queue insert and drops it on a kill, flush or redirect. The oldest op not
+  yet in its queue needs IQ0 (branch, jump, CSR, MUL), IQ1 (DIV), the MQ
+  (memory ops) or either integer queue (ALU). A wait on a blocked queue that
+  reaches 17 cycles fails the test, as does one that starts with the
+  queue's held rows at the reserve cap less its ports.
+  ``ooe_tb_held_rows`` compares its shadow of each slice's held rows with
+  ``pending_rows``, and ``ooe_tb_reserve_caps`` asserts each cap against
+  ``RESERVE`` (a ``RESERVE`` of 0 keeps one row). ``+bound_expect_*`` fails
+  a run that never saw its episode, and ``+bound_expect_at_cap_<queue>`` one
+  that never had an op waiting with that queue's held rows at its cap.
+- The tag-exhaustion monitor checks that a load refused a tag is dispatched
+  unpredicted and untagged, and that a plain load at the head of the decode
+  buffer is renamed within two cycles once its other resources are free.
+  ``+tag_exhaustion_expect`` fails a run that never refuses a load a tag.
+- The branch port monitor keeps every accepted op with the npc that the
+  front end gave it. A report with ``m_branch_mispredict`` set must agree
+  with the npcs in flight and be paired with a BRANCH redirect, and at
+  retirement the bit must be set exactly when the npc differs from the
+  model's next pc.
 
 At the end of every test the testbench prints the worst removal latency,
 misspeculate events, issues and replayed issues, rows reissued by two
 different tags, redirects in a misspeculate cycle, denied tag requests,
 interrupts taken with a reissued row waiting and cycles with every MSHR busy.
 ``+no_hit_spec`` and ``+spec_reserve=<n>`` set ``mspecctl`` after every
-reset, so a program runs at another setting without a CSR write.
+reset.
 
 With ``+define+OOE_NETLIST`` the testbench takes a flat netlist of
-``ooe_core`` and leaves out everything that reaches inside the core (the VIQ
-monitors, the counters, and the dispatch-bound and tag-exhaustion
-monitors), and a run that asks for ``+bound_expect_*`` or
-``+tag_exhaustion_expect`` fails in that build. The ISA model, the branch
-port monitor and the port checkers stay on. ``make test-flop-hold`` uses this
-build on a word-level netlist, and ``make test-gate`` on the ASAP7 netlist
-that ``make synth-core`` links (Physical build, section Gate-level runs).
+``ooe_core`` and leaves out what reaches inside the core (the VIQ monitors,
+the counters, the dispatch-bound and tag-exhaustion monitors). A run that
+asks for ``+bound_expect_*`` or ``+tag_exhaustion_expect`` fails in that
+build. The ISA model, the branch port monitor and the port checkers stay on.
+``make test-flop-hold`` uses this build on a word-level netlist and ``make
+test-gate`` on the ASAP7 netlist that ``make synth-core`` links.
 ``gate-reset`` runs that netlist in Icarus from all X and checks that every
 control output is 0 or 1 in each of the 16 cycles after a one-cycle reset.
 ``gate-program`` runs ``irq_mem_burst`` with ``+fe_noisy=30`` against the ISA
-model, and against Spike where the test list says so.
+model.
 
 Test plan
 ---------
 
 Programs are assembly files in ``dv/tests/cases``, linked with ``ooe_crt0.S``
 and ``ooe_link.ld`` from ``dv/tests/common``. Each returns from ``ooe_main``
-to pass or jumps to ``ooe_fail`` with the case number in ``gp``, and most also
-check their own results. ``dv/tests/ooe_tests.txt`` names each test, its
-program, whether Spike is compared, its groups and its plusargs. A test
-listed in ``dv/known_issues.txt`` counts as XFAIL only when it fails in the
-way the list gives (a missed measured limit, or an expected dispatch-bound
-episode that never came) with no other error. An assertion, a monitor error,
-a wait past the bound, a time-out, a crash or a Spike mismatch always fails.
+to pass or jumps to ``ooe_fail`` with the case number in ``gp``.
+``dv/tests/ooe_tests.txt`` gives each test's program, Spike comparison,
+groups and plusargs. A test listed in ``dv/known_issues.txt`` counts as XFAIL
+only when it fails in the way the list gives (a missed measured limit, or an
+expected dispatch-bound episode that never came) with no other error. An
+assertion, a monitor error, a wait past the bound, a time-out, a crash or a
+Spike mismatch always fails.
 
 ============================  ==============================================================  =====
 make target                   what it runs and checks                                         CI
@@ -260,8 +246,8 @@ make target                   what it runs and checks                           
 
 ``make test`` runs ``test-top``, ``test-top-params``, ``test-perf`` and every
 unit target, and ``make ci`` runs it with coverage. Every unit testbench runs
-with assertions on and closes with ``N passed, N failed``, and a failed build
-or a run without that line counts as a failure.
+with assertions on and closes with ``N passed, N failed``. A failed build or
+a run without that line counts as a failure.
 
 The programs reach these cases:
 
@@ -269,8 +255,8 @@ The programs reach these cases:
   forwarding, misaligned and faulting accesses, AMOs, LR/SC, a WFI between
   LR and SC, and FENCE.I (``isa_*``, ``mem_*``, ``amo_lrsc``, ``lrsc_wfi``,
   ``fence_i``);
-- every trap cause, user mode, every CSR and WARL field, interrupts, also in
-  a speculated strided loop, and WFI (``exc_causes``, ``user_mode``,
+- every trap cause, user mode, every CSR and WARL field, interrupts (also in
+  a speculated strided loop) and WFI (``exc_causes``, ``user_mode``,
   ``csr_*``, ``irq_*``, ``wfi_*``);
 - faulting wrong paths, checkpoint exhaustion, flushes with fills and
   writebacks outstanding, and SLVERR (``branch_*``, ``flush_*``,
@@ -281,35 +267,32 @@ The programs reach these cases:
 - wrong paths, dispatch stalls, slow and fast L2 and resets in traffic
   (``noisy_*``, ``slow_l2_*``, ``fast_l2_*``, ``reset_*``);
 - self-checking random programs that ``ooe_gen_random.py`` writes for fixed
-  seeds and runs on its own interpreter (``rand_*``).
+  seeds and checks on its own interpreter (``rand_*``).
 
 The ``bound_*`` programs fill one queue with issued, unverified rows while an
 op that needs it waits at dispatch. Each step loads a pointer from a cold line
 with the L2 latency fixed at 200 cycles, then a load predicted from its stride
-whose consumers issue at once and hold its tag. The ``bound_capped_int``
-programs bring both integer queues to their caps together, and
-``bound_capped_int_wait`` then selects an untagged op on every port in one
-cycle so that an ALU op, a multiply and a divide wait. ``bound_iq1_at_cap``
-fills IQ1 with held rows up to its cap of 22 and keeps a divide waiting
-there. The ``_no_reserve`` forms run with ``+spec_reserve=0``.
+whose consumers issue at once and hold its tag. ``bound_capped_int`` brings
+both integer queues to their caps together, and ``bound_capped_int_wait``
+then selects an untagged op on every port in one cycle so that an ALU op, a
+multiply and a divide wait. ``bound_iq1_at_cap`` fills IQ1 with held rows up
+to its cap of 22 and keeps a divide waiting there. The ``_no_reserve`` forms
+run with ``+spec_reserve=0``.
 
-The unit testbenches reach these cases of the data cache, the reorder
-buffer and the predicted accesses:
+Among the unit cases:
 
 - ``store_meets_fill_tag_write_set37`` and ``_set6`` (``test-dcache``)
   accept a store at every offset from 4 cycles before to 2 cycles after a
-  fill's tag write in the store's own set, to the line being installed, the
-  line being replaced, a line in another way and an absent line (28 cases a
-  test). Every word of the three lines is checked against the reference
-  memory and the set for duplicate tags, and after a clean every touched
-  line is compared with the L2 model.
+  fill's tag write in its own set, to the line installed, the line replaced,
+  a line in another way and an absent line (28 cases a test), and check every
+  word, the set's tags and, after a clean, the L2 model.
 - The kill stream of ``test-commit`` (16 x ``ROB_DEPTH`` + 37 ops) places
-  branch kills next to retirement, and half of them take the oldest branch
-  so that the tail lands in the head window. The model decides what retires
-  and checks every field, the tail each cycle, the free count and one BRANCH
+  branch kills next to retirement, half of them on the oldest branch so that
+  the tail lands in the head window. The model decides what retires and
+  checks every field, the tail each cycle, the free count and one BRANCH
   redirect per kill.
 - ``fill_only_at_full_confidence`` (``test-governor``), ``fill_confidence``
-  (the predictor build of ``test-front``), and
+  (the predictor build of ``test-front``),
   ``predicted_access_miss_without_fill``,
   ``predicted_access_hit_without_fill``,
   ``predicted_access_fill_at_full_confidence``,
@@ -371,7 +354,8 @@ Directed corner cases
 
 The ports do not show whether a program reaches its corner, so each case of
 the specification has a cover point. A point bound into a unit also counts
-that unit's testbench runs.
+that unit's testbench runs. ``test-viq`` adds ``viq_double_invalidate`` and
+``viq_tag_exhaustion``.
 
 =========================================  ==================================  ============================================
 corner case                                programs                            cover point
@@ -385,7 +369,6 @@ predicted-aligned load found misaligned    ``spec_pred_misaligned``            `
 interrupt taken with reissues pending      ``spec_irq_reissue``                ``corner_interrupt_with_reissue_pending``
 =========================================  ==================================  ============================================
 
-``test-viq`` adds ``viq_double_invalidate`` and ``viq_tag_exhaustion``.
 
 Cover points
 ~~~~~~~~~~~~
@@ -427,7 +410,7 @@ and new text and the make target, with variables, that must catch it.
 ``ooe_draw_mutants.py`` draws lines with ``shuf`` from a fixed random source,
 half in control logic, and gives each line the first operator of a fixed list
 that applies. A draw is committed before any of its rows is run and only adds
-rows. A row leaves only if it does not build or its line is gone.
+rows, and a row leaves only if it does not build or its line is gone.
 
 ``make mutants`` applies each mutant of the units in
 ``dv/mutants/ci_units.txt`` to its own copy of the tree and runs its test
@@ -438,12 +421,12 @@ wall-clock time-out or a run without a closing line is no kill. A survivor
 fails the target unless ``dv/mutants/known_survivors.tsv`` gives its reason,
 and ``dv/mutants/waivers.tsv`` is empty.
 
-Two mutants are proved equivalent, listed in ``dv/mutants/equivalent.tsv``
+M03 and M10 are proved equivalent, listed in ``dv/mutants/equivalent.tsv``
 and not run. M03 (reorder buffer) is proved by ``yosys-abc`` ``dsec`` at
 ``ROB_DEPTH`` 64 with the payload RAMs cut out. M10 (data cache) changes the
 reset value of dirty bits that are read only with their line's valid bit. It
-is proved at the default geometry and at 4 sets by SymbiYosys k-induction on a
-miter of the tag block, and by a Yosys ``equiv_induct`` check of the job
+is proved at the default geometry and at 4 sets by SymbiYosys k-induction on
+a miter of the tag block, and by a Yosys ``equiv_induct`` check of the job
 sequencer with each dirty bit masked by its valid bit.
 
 Not covered
@@ -459,14 +442,14 @@ Not covered
 - The bypass cover point ``bypass_read_result_past_idle_port`` is hit in the
   first cycles after reset, on the payload registers of ports that never
   issued.
-- ``spec_tag_exhaustion`` never runs out of tags at the default build,
-  although its comment says it does. ``spec_chase_no_free_tag`` reaches
-  exhaustion only with hit speculation on.
+- ``spec_tag_exhaustion`` never runs out of tags at the default build.
+  ``spec_chase_no_free_tag`` reaches exhaustion only with hit speculation on.
 - ``irq_random_stride`` takes no interrupt. Interrupts in a speculated
   strided loop are taken by ``irq_spec_stride`` (14 of them).
-- No unit testbench runs the data cache's no-fill branch. The data-cache
-  testbenches tie ``load_no_fill`` low and ``test-lsu`` uses a behavioural
-  cache, so only engine runs reach the RTL branch.
+- The random data-cache testbench ties ``load_no_fill`` low and
+  ``test-lsu`` uses a behavioural cache, so the RTL's no-fill branch is
+  reached only by the no-fill cases of ``test-dcache-directed`` and by
+  engine runs.
 - The replay protocol models do not carry the fill rule or the drop by LAP
   entry.
 - No test counts the address-stage cycles that an access pick naming a
@@ -482,87 +465,224 @@ Not covered
 Results
 -------
 
-Each figure names the make target that measured it and the commit of the tree
-it was measured on. Limits are the specification's. Three commits after
-ccf8ac9 change the RTL. 4ab445f adds the fill rule of predicted accesses and
-the drop by LAP entry, 0a77364 moves the LAP's checkpoint copies into a child
-module, and 595d3b4 leaves the entries that a wrong check drops out of the
-access pick. The CI run on e03f9f1 and the flop-hold count hold all three,
-and every other commit below holds the RTL of ccf8ac9 or an older one.
+Each figure names the make target that measured it and the commit of the
+tree it was measured on. Limits are the specification's. Timing, placement
+and gate-level figures of the build are in Physical build.
 
-==========================  ====================================================  ==========================  ========
-result                      figure                                                make target                 commit
-==========================  ====================================================  ==========================  ========
-whole CI run, clean clone   passes in 17 min 13 s and 127 CPU-minutes on eight    ``ci`` (``.ci/run``)        e03f9f1
-                            cores, 53,325 checks and runs pass, none fail
-top-level programs          114 of 116 pass, the 2 others listed XFAIL, with      ``test-top``                e03f9f1
-                            the branch port and tag-exhaustion monitors
-removal latency (2 cycles)  worst 1 cycle in every one of 140 runs                ``test-top``,               e03f9f1
-                                                                                  ``test-top-params``,
-                                                                                  ``test-perf``
-selective recovery          45,313 misspeculate events in 140 runs, no error      same                        e03f9f1
-dispatch bound (16 cycles)  no wait past the bound, worst 2 cycles (MQ) and 1     ``test-top``                e03f9f1,
-                            cycle (IQ0, IQ1). ``bound_iq1_at_cap`` held IQ1 at                                eb185ee
-                            its cap of 22 for 715 cycles, with a divide at
-                            dispatch in 16 episodes
-tag exhaustion              8,294 loads renamed without a tag for want of one,    ``test-top``                eb185ee
-                            3,727 cycles with no free tag checked, no error
-branch port                 470,221 reports, 30,821 with the mispredict bit,      ``test-top``                eb185ee
-                            30,819 BRANCH redirects paired, 398,761 retired
-                            branches and jumps checked, no error
-parameter ends together     14 of 14 pass, group ``params`` on the all-low and    ``test-top-params``         10b7b9c,
-                            the all-high build, on both commits                                               4ab445f
-replayed issues (6%)        ``hash`` 0.03%, ``pointer_chase`` 0.31%               ``test-perf``               4ab445f
-speedup (6%), mean of       met by ``pool_list`` +20.95%, ``packed_records``      ``test-perf`` with          4ab445f
-three L2-model seeds        +20.19% and ``two_array`` +9.19%. Missed by ``aos``   ``PERF_SEEDS="101 202"``
-                            +5.21%, ``array_sum`` +0.06%, ``row_table`` +0.03%,
-                            ``indirect`` 0.00% and ``stride`` -0.47%
-flop hold (90%)             WFI 100.0%, miss stall 99.8%                          ``test-flop-hold``          e03f9f1
-unit testbenches            all pass: exec 27, CGT 20, issue 9, load wakeup 5     the other unit targets      e03f9f1
-                            cases, store sets 60, VIQ 15
-commit and data cache       all pass: commit 52,739 checks, data cache 6 random   ``test-commit``,            6083679,
-                            and 19 directed runs, six of them no-fill loads       ``test-dcache``             005c32a
-predictor units             all pass: governor 81, front 29, LAP 22, LSU          ``test-governor``,          4ab445f
-                            ordering 32                                           ``test-front``,
-                                                                                  ``test-lap``,
-                                                                                  ``test-lsu-order``
-load-store unit             51 pass, none fail (50 on 4ab445f)                    ``test-lsu``                595d3b4,
-                                                                                                              4ab445f
-LAP accuracy                constant stride 99.5% to 99.7%, and 85.3% to 88.9%    ``test-lap``                0ce0513
-                            in the phases with every in-flight record busy
-line and branch coverage    1,012 of 1,013 line points, 1,660 of 1,661 branch     ``coverage-report``         e03f9f1
-                            points (Coverage)
-cover points                90 of 90 hit, none listed as known                    ``coverage-report``         e03f9f1
-mutants                     31 of 31 run rows killed; M03 and M10 equivalent      ``mutants``                 e03f9f1
-formal proofs               22 of 22                                              ``formal``                  e03f9f1
-M03 equivalence             proved by ``dsec``                                    ``mutant-eqy-m03``          8a02570
-M10 equivalence             proved, 4 of 4 runs, 83 s                             ``mutant-eqy-m10``          4d9de79
-replay protocol models      messages 6,866 states (1 s), pipeline 8,203 states    ``model``,                  6826260
-                            and 524,032 rules (22 s), no error. Each of the 15    ``model-faults``
-                            fault copies ends in an error trace
-ISA model against Spike     99 of 99 pass, 79 compared line by line, 119 s        ``dv-model-selftest``       c4fb10c
-long random programs        9 of 9 pass, 7 also against Spike, 689 s              ``test-long``               6826260
-small-build dispatch bound  9 of 12 pass, and the 3 others are listed XFAIL.      ``test-top-bound-small``    f05249d
-                            No wait past the bound
-each end point alone        150 of 150 pass, fifteen programs at each of ten end  ``test-top-params-full``    9e41eda
-                            points
-gate-level program          ``irq_mem_burst`` with its divides passes against     ``gate-program``            ffc1288
-                            the ISA model (68,944 cycles, 113,121 ops, 8
-                            interrupts, 660 AXI reads and 100 writes), run
-                            1,285 s after a 1,924 s library build
-gate-level reset            every control output known in the 16 cycles after     ``gate-reset``              ffc1288
-                            reset, 201 s, 13.2 GB
-==========================  ====================================================  ==========================  ========
+Three commits after ccf8ac9 change the RTL: 4ab445f adds the fill rule of
+predicted accesses and the drop by LAP entry, 0a77364 moves the LAP's
+checkpoint copies into a child module, and 595d3b4 leaves the entries that a
+wrong check drops out of the access pick. 7800b27 only reformats the RTL.
+Figures on e03f9f1 and 005c32a hold all three changes. 595d3b4 lacks the
+change of 0a77364, and 4ab445f lacks that of 0a77364 and 595d3b4. Every other
+commit below holds the RTL of ccf8ac9 or an older one.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 22 50 18 10
+
+   * - result
+     - figure
+     - make target
+     - commit
+   * - whole CI run, clean clone
+     - passes in 17 min 13 s and 127 CPU-minutes on eight cores, 53,325
+       checks and runs pass, none fail
+     - ``ci`` (``.ci/run``)
+     - e03f9f1
+   * - top-level programs
+     - 114 of 116 pass, the 2 others listed XFAIL, with the branch port and
+       tag-exhaustion monitors
+     - ``test-top``
+     - e03f9f1
+   * - removal latency (limit 2 cycles)
+     - worst 1 cycle in every one of 140 runs
+     - ``test-top``, ``test-top-params``, ``test-perf``
+     - e03f9f1
+   * - selective recovery
+     - 45,313 misspeculate events in 140 runs, no error
+     - ``test-top``, ``test-top-params``, ``test-perf``
+     - e03f9f1
+   * - dispatch bound (limit 16 cycles)
+     - no wait past the bound, worst 2 cycles (MQ) and 1 cycle (IQ0, IQ1)
+     - ``test-top``
+     - e03f9f1
+   * - IQ1 at its cap
+     - ``bound_iq1_at_cap`` held IQ1 at its cap of 22 for 715 cycles, with a
+       divide at dispatch in 16 episodes
+     - ``test-top``
+     - eb185ee
+   * - tag exhaustion
+     - 8,294 loads renamed without a tag for want of one, 3,727 cycles with
+       no free tag checked, no error
+     - ``test-top``
+     - eb185ee
+   * - branch port
+     - 470,221 reports, 30,821 with the mispredict bit, 30,819 BRANCH
+       redirects paired, 398,761 retired branches and jumps checked, no error
+     - ``test-top``
+     - eb185ee
+   * - parameter ends together
+     - 14 of 14 pass, group ``params`` on the all-low and the all-high build
+     - ``test-top-params``
+     - 4ab445f
+   * - replayed issues (limit 6%)
+     - ``hash`` 0.03%, ``pointer_chase`` 0.31%
+     - ``test-perf``
+     - 4ab445f
+   * - speedup (limit 6%), mean of three L2-model seeds
+     - met by ``pool_list`` +20.95%, ``packed_records`` +20.19% and
+       ``two_array`` +9.19%. Missed by ``aos`` +5.21%, ``array_sum``
+       +0.06%, ``row_table`` +0.03%, ``indirect`` 0.00% and ``stride``
+       -0.47%
+     - ``test-perf`` with ``PERF_SEEDS="101 202"``
+     - 4ab445f
+   * - flop hold (limit 90%)
+     - WFI 100.0%, miss stall 99.8%. 740 of 577,527 bits load without an
+       enable, each listed with its reason
+     - ``test-flop-hold``
+     - e03f9f1
+   * - integer cluster
+     - 27 pass, none fail
+     - ``test-exec``
+     - e03f9f1
+   * - collapsed graph table
+     - 20 pass, none fail
+     - ``test-cgt``
+     - e03f9f1
+   * - issue queue and operand path
+     - 9 pass, none fail
+     - ``test-issue``
+     - e03f9f1
+   * - predicted-load wakeup
+     - 5 cases pass, none fail
+     - ``test-load-wakeup``
+     - e03f9f1
+   * - store-set predictor
+     - 60 pass, none fail
+     - ``test-store-set``
+     - e03f9f1
+   * - VIQ and tag pool
+     - 15 pass, none fail
+     - ``test-viq``
+     - e03f9f1
+   * - data cache
+     - 6 random and 19 directed runs pass, six of them no-fill loads
+     - ``test-dcache``
+     - 005c32a
+   * - load-store unit
+     - 51 pass, none fail
+     - ``test-lsu``
+     - 595d3b4
+   * - reorder buffer and retire
+     - 52,739 checks pass
+     - ``test-commit``
+     - 6083679
+   * - governor
+     - 81 pass, none fail
+     - ``test-governor``
+     - 4ab445f
+   * - front end
+     - 29 pass, none fail
+     - ``test-front``
+     - 4ab445f
+   * - LAP
+     - 22 pass, none fail
+     - ``test-lap``
+     - 4ab445f
+   * - load-store ordering
+     - 32 pass, none fail
+     - ``test-lsu-order``
+     - 4ab445f
+   * - LAP accuracy
+     - constant stride 99.5% to 99.7%, and 85.3% to 88.9% in the phases with
+       every in-flight record busy
+     - ``test-lap``
+     - 0ce0513
+   * - line and branch coverage (goal 90%)
+     - 1,012 of 1,013 line points, 1,660 of 1,661 branch points (Coverage)
+     - ``coverage-report``
+     - e03f9f1
+   * - cover points
+     - 90 of 90 hit, none listed as known
+     - ``coverage-report``
+     - e03f9f1
+   * - mutants
+     - 31 of 31 run rows killed, M03 and M10 equivalent
+     - ``mutants``
+     - e03f9f1
+   * - formal proofs
+     - 22 of 22
+     - ``formal``
+     - e03f9f1
+   * - M03 equivalence
+     - proved by ``dsec``
+     - ``mutant-eqy-m03``
+     - 8a02570
+   * - M10 equivalence
+     - proved, 4 of 4 runs, 83 s
+     - ``mutant-eqy-m10``
+     - 4d9de79
+   * - replay protocol models
+     - messages 6,866 states (1 s), pipeline 8,203 states and 524,032 rules
+       (22 s), no error
+     - ``model``
+     - 6826260
+   * - model fault copies
+     - each of the 15 fault copies ends in an error trace
+     - ``model-faults``
+     - 6826260
+   * - ISA model against Spike
+     - 99 of 99 pass, 79 compared line by line, 119 s
+     - ``dv-model-selftest``
+     - c4fb10c
+   * - long random programs
+     - 9 of 9 pass, 7 also against Spike, 689 s
+     - ``test-long``
+     - 6826260
+   * - small-build dispatch bound
+     - 9 of 12 pass, the 3 others listed XFAIL, no wait past the bound
+     - ``test-top-bound-small``
+     - f05249d
+   * - each end point alone
+     - 150 of 150 pass, fifteen programs at each of ten end points
+     - ``test-top-params-full``
+     - 9e41eda
+   * - gate-level program
+     - ``irq_mem_burst`` with its divides passes against the ISA model
+       (68,944 cycles, 113,121 ops, 8 interrupts, 660 AXI reads and 100
+       writes), run 1,285 s after a 1,924 s library build
+     - ``gate-program``
+     - ffc1288
+   * - gate-level reset
+     - every control output known in the 16 cycles after reset, 201 s,
+       13.2 GB
+     - ``gate-reset``
+     - ffc1288
 
 Not run
 -------
 
-- ``make test-perf``, ``make test-long``, ``make test-top-params-full``,
-  ``make test-top-bound-small`` and ``make dv-model-selftest`` on a tree
-  with all three RTL changes. ``test-perf`` last ran with the fill rule on
-  4ab445f, and ``test-top-params-full`` on 9e41eda.
-- Gate-level runs on a netlist with any of the three RTL changes. Both runs
-  used the netlist of ccf8ac9, one after the other, not as one ``make
-  test-gate``.
+These targets have not run on the current RTL:
+
+- ``make test-top-params-full`` (last on 9e41eda), ``make
+  test-top-bound-small`` (f05249d) and ``make test-long`` (6826260).
+- ``make test-perf PERF_SEEDS="101 202"``, whose speedup figures are of
+  4ab445f. The one-seed ``test-perf`` runs in ``make ci`` on e03f9f1, and its
+  replay and speedup figures are not recorded here.
+- ``make mutant-eqy-m03`` (8a02570) and ``make mutant-eqy-m10`` (4d9de79).
+- ``make formal-long``, whose one run is given in Formal verification without
+  its commit.
+- ``make test-gate``. ``gate-reset`` and ``gate-program`` ran on ffc1288,
+  one after the other rather than as one ``make test-gate``, on the netlist
+  of ccf8ac9, which has none of the three RTL changes.
 - Place and route of 24 of the 35 units (Physical build).
 - A two-core ``.ci/run``.
+
+``make dv-model-selftest`` (c4fb10c), ``make model`` and ``make
+model-faults`` (6826260) read no RTL. Every unit target, ``test-top`` and
+``test-top-params`` passed in ``make ci`` on e03f9f1, but the counts above
+for ``test-top`` (tag exhaustion, branch port, IQ1 at its cap),
+``test-top-params``, ``test-commit``, ``test-lsu``, ``test-governor``,
+``test-front``, ``test-lap`` and ``test-lsu-order`` were taken on the older
+commits named in the table.
