@@ -196,6 +196,10 @@ Spike mismatch always fails.
 ============================  ==============================================================  =====
 make target                   what it runs and checks                                         CI
 ============================  ==============================================================  =====
+``lint``                      Verilator ``-Wall`` and slang on the default build, and the     yes
+                              Verible format of the RTL
+``elab``                      Yosys reads the whole design and finds no latch, loop,          yes
+                              undriven or multiply driven net
 ``test-top``                  group ``top`` at the default build, with the ISA model, the     yes
                               checkers and monitors above, and Spike where listed
 ``test-top-params``           group ``params`` on the all-low build (``ROB_DEPTH`` 64,        yes
@@ -236,12 +240,16 @@ make target                   what it runs and checks                           
 ``mutant-eqy-m03``            equivalence proof of M03                                        no
 ``mutant-eqy-m10``            equivalence proof of M10                                        no
 ``coverage-report``           line, branch and cover-point coverage (Coverage)                yes
+``ci``                        lint, elab, ``test`` with coverage, formal and mutants side by
+                              side, then ``coverage-report``
 ``model``, ``model-faults``   the replay protocol's Murphi models, and one copy per review    no
                               fix with the fix removed, which must end in an error trace
 ``test-flop-hold``            flop bits held by a low enable in WFI and in a miss stall, and  no
                               a probe that fails on a register without an enable that
                               ``dv/scripts/ooe_flop_hold_plain.txt`` does not list
 ``test-gate``                 ``gate-reset`` and ``gate-program`` on the ASAP7 netlist        no
+``synth``, ``pnr``            synthesis, engine timing and place and route unit by unit       no
+                              (Physical build)
 ============================  ==============================================================  =====
 
 ``make test`` runs ``test-top``, ``test-top-params``, ``test-perf`` and every
@@ -309,6 +317,8 @@ Requirements
 =========================================  ======================================================  ==========================
 requirement                                checked by                                              make target
 =========================================  ======================================================  ==========================
+every retired op checked by a model        ``ooe_tb_isa_model`` on every trace slot                ``test-top``
+Spike commit log matches the trace         ``ooe_compare_spike.py`` on every program marked yes    ``test-top``, ``test-long``
 removal within 2 cycles                    removal monitor on every slice, ``ok_remove_progress``  ``test-top``, ``test-viq``,
                                                                                                    ``formal``
 selective recovery, exact on every event   recovery monitor on every slice, ``ok_reissue_exact``   same
@@ -344,6 +354,12 @@ reset alone, in traffic and in sleep       ``reset_only``, ``reset_mid_traffic``
 no transfer in reset, access just after    port checkers, ops presented in the first cycle after   ``test-top``
                                            every reset (``reset_dispatch_first_cycle``)
 control outputs known from X               ``gate-reset``                                          ``test-gate``
+netlist passes a top-level test            ``irq_mem_burst`` on the linked ASAP7 netlist           ``test-gate``
+replay protocol model-checked              Murphi models, and one fault copy per review fix        ``model``, ``model-faults``
+90% of lines and branches, cover points    merged line, branch and cover-point counts              ``coverage-report``
+one-line RTL faults caught                 ``dv/mutants/mutants.tsv``, each row on a copy          ``mutants``
+lint and elaboration clean                 Verilator, slang and Yosys on the whole design          ``lint``, ``elab``
+place and route unit by unit               one config and SDC, WC and BC sign-off                  ``pnr-<unit>``
 =========================================  ======================================================  ==========================
 
 The VIQ proof runs on one slice of 4 rows with a pool of 4 tags, and Formal
