@@ -11,80 +11,63 @@ hit. ``make coverage`` fails when any of these is not met.
 Flow
 ----
 
-Each test target runs unchanged in its own build folder,
-``build/coverage/<set>``, so the coverage builds use the same sources, flags
-and plusargs as ``make test``. For the length of the run a wrapper,
-``dv/coverage/ooe_coverage_verilator.sh``, is placed first on ``PATH`` under
+Each test target of ``make test`` is one set, and it runs unchanged in its own
+build folder (``build/coverage/<set>``) with the same sources, flags and
+plusargs as in ``make test``. For the length of the run
+``dv/coverage/ooe_coverage_verilator.sh`` is placed first on ``PATH`` under
 the name ``verilator``. On a ``--binary`` build it adds:
 
 - ``--coverage-line`` and ``--coverage-user``;
 - ``dv/coverage/ooe_coverage.vlt``, which turns the counters off in ``dv/``
-  so that testbench code neither costs run time nor enters the figures. Cover
-  points in ``dv/`` are still recorded;
+  (cover points in ``dv/`` are still recorded);
 - ``-f dv/coverage/cover.f``, the bound cover checkers, unless the build
-  already lists that file;
-- ``-O0`` for the C++ compiler in the issue-queue testbench builds (see
-  below).
+  already lists it;
+- ``-O0`` for the C++ compiler in the issue-queue testbench builds.
 
 The wrapper then renames the simulator to ``<name>.cov`` and puts a short
-script of the old name in its place. The script gives each run its own data
-file under ``build/coverage/data/<set>`` with
-``+verilator+coverage+file+``, named after the test where the run has a
-``+commit_log`` plusarg. Lint calls and other Verilator calls pass through.
+script in its place that gives each run its own data file under
+``build/coverage/data/<set>`` (``+verilator+coverage+file+``). Other Verilator calls pass through. The sets
+run one after another, so no more jobs run at once than a test target uses on
+its own. ``COVERAGE_SETS`` in ``mk/coverage.mk`` names the sets.
 
-The sets run one after another, so no more jobs run at once than each test
-target uses on its own.
+===========  ==========================================================================
+set          test target and builds
+===========  ==========================================================================
+top          ``test-top``: default build, group ``top``
+top-params   ``test-top-params``: group ``params`` on the all-low and all-high builds
+perf         ``test-perf``: default build, group ``perf``
+front        ``test-front``: ROB depth 128 and 192
+commit       ``test-commit``: ROB depth 64, 128 and 192
+issue        ``test-issue``: seven queue configurations, operand path
+load-wakeup  ``test-load-wakeup``: counter start of predicted loads
+exec         ``test-exec``: seeds 1 to 3
+lsu          ``test-lsu``: default build
+lsu-order    ``test-lsu-order``: ordering cases of the load-store unit
+dcache       ``test-dcache``: 4, 8 and 16 MSHRs, two seeds each
+viq          ``test-viq``: five depth and tag configurations, three seeds
+cgt          ``test-cgt``: 8, 16 and 32 tags
+lap          ``test-lap``: two seeds
+store-set    ``test-store-set``: two clear intervals, three seeds
+governor     ``test-governor``: three queue-depth configurations, three seeds
+===========  ==========================================================================
 
-==========  ==========================================================================
-set         test target and builds
-==========  ==========================================================================
-top         ``test-top``: default build, group ``top``
-top-params  ``test-top-params``: group ``params`` on the all-low and all-high builds
-perf        ``test-perf``: default build, group ``perf``
-front       ``test-front``: ROB depth 128 and 192
-commit      ``test-commit``: ROB depth 64, 128 and 192
-issue       ``test-issue``: seven queue configurations, operand path
-exec        ``test-exec``: seeds 1 to 3
-lsu         ``test-lsu``: default build
-lsu-order   ``test-lsu-order``: ordering cases of the load-store unit
-dcache      ``test-dcache``: 4, 8 and 16 MSHRs, two seeds each
-viq         ``test-viq``: five depth and tag configurations, three seeds
-cgt         ``test-cgt``: 8, 16 and 32 tags
-lap         ``test-lap``: two seeds
-store-set   ``test-store-set``: two clear intervals, three seeds
-governor    ``test-governor``: three queue-depth configurations, three seeds
-==========  ==========================================================================
-
-``COVERAGE_SETS`` in ``mk/coverage.mk`` names the sets that ``make coverage``
-runs.
-
-``dv/coverage/ooe_coverage_report.py`` then merges the data files, applies
-the exclusions and writes to ``build/coverage``:
-
-- ``coverage.dat``, the merged and filtered data;
-- ``annotated/``, every RTL file annotated by ``verilator_coverage`` with a
-  minimum count of 1 (uncovered points are marked ``%000000``);
-- ``uncovered.txt``, one line per uncovered point;
-- ``cover_points.txt``, the cover-point table.
-
-It prints the figures of each set, the table by unit and the total, and the
-hit count of every cover point. It fails on any of these:
+``dv/coverage/ooe_coverage_report.py`` merges the data files, applies the
+exclusions and writes ``coverage.dat``, ``annotated/`` (every RTL file
+annotated by ``verilator_coverage``, uncovered points marked ``%000000``),
+``uncovered.txt`` and ``cover_points.txt`` to ``build/coverage``. It prints
+the figures of each set, by unit and in total, and the hit count of every
+cover point. It fails on any of these:
 
 - a set whose test target did not pass or wrote no data, or a run that
   stopped without writing its data (an assertion stop or a crash);
-- an RTL file that changed after a build read it, found from the file list
-  that Verilator keeps in each build folder, because its line numbers no
-  longer match the data;
-- a line of a data file that cannot be parsed, or an exclusion without a
-  reason or that matches no point;
+- an RTL file that changed after a build read it, because its line numbers
+  no longer match the data;
+- a data line that cannot be parsed, or an exclusion without a reason or
+  that matches no point;
 - line or branch coverage below 90%;
-- a cover point declared in the files of ``cover.f`` that is in no data
-  file (its checker was not compiled into any build), a point in the data that
-  ``cover.f`` does not declare, a point never hit that is not in the known
-  list, and a known point that was hit or that names no point.
-
-Running it
-----------
+- a cover point of ``cover.f`` that is in no data file, a point in the data
+  that ``cover.f`` does not declare, a point never hit that is not in the
+  known list, and a known point that was hit or names no point.
 
 .. code-block:: sh
 
@@ -98,104 +81,48 @@ report of some sets fails on the cover points that only other sets reach.
 Counting
 --------
 
-Verilator 5.052 writes two kinds of point for ``--coverage-line``:
+Verilator 5.052 writes line points (``v_line``), one per statement block,
+case item and else-if arm, and branch points (``v_branch``), one per arm of
+an ``if``/``else`` and of a ``?:``. A line is one line point. A branch is
+every branch point and every line point that stands for a case item or an
+``if``, ``else`` or else-if arm, so a case item counts once as a line and
+once as a branch. A point is covered when it was reached at least once.
 
-- line points (``v_line``), one per statement block, case item and else-if
-  arm;
-- branch points (``v_branch``), one per arm of an ``if``/``else`` and of a
-  ``?:``.
+Points are merged by file, line, column and kind, and the instance path is
+dropped. The three ALUs, both integer queues, every parameter build and the
+unit and top benches therefore add to one point, and a point reached in only
+one parameter build is covered. The figure of a set counts the points of its
+own builds only.
 
-A line is one line point. A branch is one arm of a decision: every branch
-point, and also every line point that stands for a case item or an ``if``,
-``else`` or else-if arm. A case item therefore counts once as a line and once
-as a branch. A point is covered when it was reached at least once.
-
-Points are merged by source position (file, line, column and kind). The
-instance path is dropped, so the three ALUs, both integer queues, every
-parameter build and the unit and top benches all add to one point. A point
-reached in only one parameter build is therefore covered. The figure of a set
-counts the points of its own builds only.
-
-Note that this is a coarse measure, and the line figure overstates how much of
-the RTL was exercised. A line point stands for a whole block, so a statement
-inside a block that was entered is covered even when its values never changed.
-Continuous assignments carry no line point, only the branch points of their
-``?:`` operators. Code inside ```ifdef OOE_ASAP7`` is not compiled in
-simulation and has no points. ``ooe_core.v`` holds only instances and
+Note that the line figure overstates how much of the RTL was exercised. A
+line point stands for a whole block, continuous assignments carry only the
+branch points of their ``?:`` operators, and code inside ```ifdef
+OOE_ASAP7`` has no points. ``ooe_core.v`` holds only instances and
 assignments and does not appear in the table.
 
 Cover points
 ------------
 
-The test plan's cover points are SVA ``cover property`` statements in checkers
-bound into the RTL, one file per checker in ``dv/coverage`` (listed in
-``dv/coverage/cover.f`` and grouped in Verification, section Cover points). With ``--coverage-user``, Verilator 5.052 writes each
-``cover property`` as a ``v_user`` point whose count is the number of clock
-edges at which the property matched. Without ``--coverage-user`` the cover
-statements compile to nothing. The report sums a point over its instances and
-runs, keyed by checker module and label.
-
-A point that no test reaches is listed in ``dv/coverage/cover_known.txt``
-with its reason, one point a line, and the report then prints it as known
-instead of failing.
-
-Builds
-~~~~~~
-
-A bind into a module that a build does not contain is ignored, so every
-simulator build can read ``cover.f``, and each checker records only where its
-unit is present. ``cover.f`` sets ``+incdir+rtl/include`` itself and names its
-files from the repository root, so a build must run there. Builds that list
-``-f dv/coverage/cover.f`` themselves are left alone by the wrapper.
-
-Run time
-~~~~~~~~
-
-The counters slow the simulations down. We built the engine as ``make
-test`` does with ``cover.f`` added (``make dv-tb`` with ``-f
-dv/coverage/cover.f`` in ``DV_RTL_CHECKERS``) and ran three programs of group
-``top`` on it and on the coverage build of the ``top`` set side by side, one
-job each, timing the runner with ``/usr/bin/time``.
-
-=================  ==================  ======================  ========
-program            test build, CPU s   coverage build, CPU s   ratio
-=================  ==================  ======================  ========
-``rand_spec_1``    10.8                25.5                    2.4
-``mem_loadstore``  3.3                 8.5                     2.6
-``isa_muldiv``     2.0                 7.1                     3.6
-=================  ==================  ======================  ========
-
-The ratio is highest on the shortest program, so part of the cost may be
-fixed per run, but that was not measured, and neither was the split between
-the line and branch counters and the cover checkers. In a build without
-``--coverage-user`` Verilator drops the cover statements and the checkers'
-own logic, and the generated model of the test build above holds none of
-``ooe_cover_core``, so ``cover.f`` costs ``make test`` nothing at run time.
-
-Issue-queue set
-~~~~~~~~~~~~~~~
-
-The issue-queue testbench is compiled at ``-O0`` (``UNIT_OPT_FLAGS``), like
-every other short unit bench in ``make test``, and the wrapper gives its
-coverage builds ``-O0`` as well. Verilator unrolls the row loops of the queue
-and the matrix, and with ``--coverage-line`` every unrolled row increments its
-own counter in the middle of the generated functions. The generated C++ is
-only 5% larger (5.9 MB against 5.6 MB for depth 24), but when the bench was
-built at ``-O2``, gcc took 338 s to compile one build with coverage against
-171 s without, on one job of the shared machine. At ``-O0`` the coverage build
-compiled in 120 s. The testbench runs 20,000 cycles per configuration, so the
-faster compile outweighs the slower run.
+The cover points (Verification, section Cover points) are SVA ``cover
+property`` statements in checkers of ``dv/coverage``, listed in
+``dv/coverage/cover.f``. With ``--coverage-user`` Verilator writes each as a
+``v_user`` point that counts the clock edges at which it matched, and without
+it the statements and the checkers' own logic compile to nothing, so
+``cover.f`` costs ``make test`` nothing at run time. The report sums a point
+over instances and runs, keyed by checker module and label. A bind into a
+module that a build does not contain is ignored, so every build can read
+``cover.f``, which sets ``+incdir+rtl/include`` and names its files from the
+repository root. A point that no test reaches is listed in
+``dv/coverage/cover_known.txt`` with its reason.
 
 Exclusions
 ----------
 
-Two files exclude code. ``dv/coverage/ooe_coverage.vlt`` builds the checkers
-and the register-file slices without counters (``coverage_off``), with the
-reason in a comment above each line. ``dv/coverage/exclusions.txt`` holds the
-exclusions that the report applies, one a line: a file pattern, optionally
-followed by ``:first-last`` line numbers, then the reason. A line without a
-reason stops the report, and so does an exclusion that no longer matches a
-point.
+``dv/coverage/ooe_coverage.vlt`` builds the checkers and the register-file
+slices without counters (``coverage_off``), with the reason above each line.
+``dv/coverage/exclusions.txt`` holds the exclusions that the report applies,
+one a line: a file pattern, optionally ``:first-last`` line numbers, then the
+reason.
 
 =====================================  ========================  ========================================
 excluded                               file                      reason
@@ -214,9 +141,10 @@ excluded                               file                      reason
 Results
 -------
 
-The figures are from the coverage step of one clean-clone ``.ci/run`` on
-eight cores on e03f9f1, in which every set's test target passed and every
-run wrote its data. The figure of a set counts the points of its own builds.
+The figures are from ``make coverage-report`` in one clean-clone
+``.ci/run`` (``make ci``) on eight cores on e03f9f1, in which every set's test
+target passed and every run wrote its data. e03f9f1 holds the logic of the
+current RTL, which 7800b27 only reformats.
 
 ===========  ===============  =======  ================  =======
 set          lines            %        branches          %
@@ -242,25 +170,53 @@ all          1012 of 1013     99.9     1660 of 1661      99.9
 
 Line and branch coverage meet the 90% goal over all sets. The point not
 reached is one line and branch point in ``ooe_csr.v``. All 90 cover points
-were hit, and ``dv/coverage/cover_known.txt`` lists none. The hit counts are
-in ``build/coverage/cover_points.txt`` after a report.
+were hit, and ``dv/coverage/cover_known.txt`` lists none.
 
-Two directed programs exist for points that other programs did not reach:
+Two directed programs reach points that other programs did not:
 
-- ``write_error_csr_meet`` hits ``error_mooestatus_set_and_write``. It
-  writes ``mooestatus`` back to back while an AXI write error is due, so the
-  error response lands in the cycle of a CSR write. ``write_error_csr``
-  checks the outcome of that meeting, but its swaps do not hit the point.
+- ``write_error_csr_meet`` hits ``error_mooestatus_set_and_write`` by
+  writing ``mooestatus`` back to back while an AXI write error is due.
+  ``write_error_csr`` checks the outcome of that meeting, but its swaps do
+  not hit the point.
 - ``flush_with_kill`` hits ``recovery_redirect_with_flush``. The point
-  watches the branch unit's registered kill (``kill_valid_reg``) in the
-  cycle of a commit-time flush, ahead of the gate that drops the kill under
-  the flush, and the program's CSR-write flush sweep reaches it.
+  watches the branch unit's registered kill (``kill_valid_reg``) in the cycle
+  of a commit-time flush, ahead of the gate that drops the kill under the
+  flush.
 
-What was not run
-----------------
+Cost of the counters
+--------------------
 
+We ran three programs of group ``top`` on an engine built as ``make dv-tb``
+builds it with ``-f dv/coverage/cover.f`` in ``DV_RTL_CHECKERS``, and on the
+coverage build of the ``top`` set, one job each, timed with
+``/usr/bin/time``. The commit of these runs was not recorded, and they
+predate the removal of the counters from the checkers and register-file
+slices.
+
+=================  ==================  ======================  ========
+program            test build, CPU s   coverage build, CPU s   ratio
+=================  ==================  ======================  ========
+``rand_spec_1``    10.8                25.5                    2.4
+``mem_loadstore``  3.3                 8.5                     2.6
+``isa_muldiv``     2.0                 7.1                     3.6
+=================  ==================  ======================  ========
+
+The issue-queue testbench is compiled at ``-O0`` (``UNIT_OPT_FLAGS``) in both
+``make test`` and its coverage build. Verilator unrolls the row loops, and
+with ``--coverage-line`` every unrolled row increments its own counter inside
+the generated functions. The C++ is only 5% larger (5.9 MB against 5.6 MB
+at depth 24), but at ``-O2`` gcc took 338 s to compile one coverage build
+against 171 s without coverage, on one job of the shared machine, and at
+``-O0`` 120 s. The testbench runs 20,000 cycles per configuration, so the
+faster compile outweighs the slower run. The commit of that build was not
+recorded either.
+
+Not run
+-------
+
+- ``make coverage`` has not run on the reformatted RTL of 7800b27, whose
+  line numbers differ from those of e03f9f1.
 - The ``long`` group (``make test-long``) and the one-at-a-time end points of
   ``make test-top-params-full`` are not part of the measurement.
-- The instrumentation's cost was measured on a few programs before the
-  checkers and register-file slices lost their counters (2.4 to 3.6 times the
-  CPU time of a plain run). It was not measured again afterwards.
+- The split of the counters' cost between line, branch and cover counters,
+  and the cost on the current build, were not measured.
