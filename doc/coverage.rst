@@ -215,7 +215,7 @@ Not run
 -------
 
 - ``make coverage`` has not run on the reformatted RTL of 7800b27, whose
-  line numbers differ from those of e03f9f1.
+  line numbers differ from those of e03f9f1 in 15 files.
 - The ``long`` group (``make test-long``) and the one-at-a-time end points of
   ``make test-top-params-full`` are not part of the measurement.
 - The split of the counters' cost between line, branch and cover counters,
