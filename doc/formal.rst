@@ -5,11 +5,10 @@ We prove at small sizes the invariants of five units that random simulation
 reaches least often: the rename tables with their free list and checkpoints,
 the issue queue with its release pipeline, the data-cache MSHRs, a
 verification issue queue slice with its tag pool, and the load-queue ordering
-check. Every
-proof runs a wrapper of our own (``formal/ooe_<unit>_formal.sv``) that
+check. Every proof runs a wrapper (``formal/ooe_<unit>_formal.sv``) that
 instantiates the unmodified RTL, builds legal inputs from free ones, keeps a
 small reference model where the property needs one, and checks the
-invariants. ``make formal`` runs every proof with SymbiYosys and then runs the
+invariants. ``make formal`` runs every proof with SymbiYosys and then the
 same wrappers in Verilator with random stimulus, where each invariant is a
 concurrent assertion.
 
@@ -275,6 +274,12 @@ Properties
      - A valid, issued row with an empty vector and no own tag that is not
        killed is removed in that cycle, which is one cycle after the later of
        its select and its last clear and within the two-cycle bound.
+   * - VIQ
+     - ``ok_resolve_progress``
+     - A row whose check was taken, whose vector is empty and whose own tag
+       is unresolved does not stay so for two cycles. ``tag_clear`` carries the
+       tag at most one cycle after the later of the report and the cycle its
+       vector empties.
    * - ordering check
      - ``ok_found``
      - In the check cycle the candidates are exactly the loads in the queue,
@@ -300,12 +305,6 @@ Properties
        every load in the queue, and a forward link names a store in the queue
        that is older than its load. Without them k-induction finds
        unreachable counterexamples.
-   * - VIQ
-     - ``ok_resolve_progress``
-     - A row whose check was taken, whose vector is empty and whose own tag
-       is unresolved does not stay so for two cycles: ``tag_clear`` carries the
-       tag at most one cycle after the later of the report and the cycle its
-       vector empties.
 
 Sizes and engines
 -----------------
@@ -453,26 +452,30 @@ two, like the 48-entry queue, and the Verilator run takes 6 loads. The
 k-induction has depth 2, because with the one-step offset above a depth of 1
 would assume nothing about the first state.
 
-Run times
----------
+Results
+-------
 
-The figures below come from one ``make formal FORMAL_JOBS=2`` run with an
-empty ``build/formal``, timed with ``/usr/bin/time``. The compiler cache of
-earlier runs was in place, so most Verilator builds were cache hits. It took
-384 s of CPU time (375 s user, 10 s system) and 289 s of wall-clock time on
-a shared machine with a load average of about 16 on 8 cores. CI must finish
-on a two-core machine, so we keep the whole target within about ten
-CPU-minutes, and a proof over about three CPU-minutes runs in
-``make formal-long`` instead. The seconds column is wall-clock time as
-``make formal`` prints it, and the CPU column is the process time that
-SymbiYosys reports for a proof. A simulation time includes its Verilator
-build and three seeds of 50,000 cycles. A proof is limited to
-``FORMAL_TIMEOUT`` (1,800 s), and a time out, an error or an undecided result
-counts as a failure. The VIQ proof ran past 600 s in a full ``make ci`` on a
-loaded machine, so the limit was raised to 1,800 s. ``make formal`` prints
-one line per run and closes with ``N passed, N failed``. It exits non-zero
-when a run fails that is not listed in ``formal/known_failures.txt``, or when
-a listed run passes. The list is empty today.
+``make formal`` prints one line per run and closes with ``N passed, N
+failed``. A proof is limited to ``FORMAL_TIMEOUT`` (1,800 s), and a time-out,
+an error or an undecided result counts as a failure. The target exits
+non-zero when a run fails that ``formal/known_failures.txt`` does not list,
+or when a listed run passes. The list is empty.
+
+In the clean-clone ``make ci`` on e03f9f1, which holds the logic of the
+current RTL, ``make formal`` passed 22 of 22 runs (the 14 proofs and the 8
+Verilator runs below).
+
+The run times below come from one ``make formal FORMAL_JOBS=2`` run with an
+empty ``build/formal`` and a warm compiler cache, timed with
+``/usr/bin/time``, on a machine with a load average of about 16 on 8 cores.
+It took 384 s of CPU time (375 s user, 10 s system) and 289 s of wall-clock
+time. The commit of the run was not recorded. The figures were written down
+with ca6300f and predate later RTL changes. We keep the target within about
+ten CPU-minutes so that CI finishes on two cores, and a proof over about
+three CPU-minutes runs in ``make formal-long`` instead. Seconds are
+wall-clock time as ``make formal`` prints it, and CPU seconds the process
+time that SymbiYosys reports. A Verilator time includes its build and three
+seeds of 50,000 cycles.
 
 .. list-table::
    :header-rows: 1
@@ -572,13 +575,15 @@ a listed run passes. The list is empty today.
      - not split out
 
 ``make formal-long`` runs ``rename.reg1_rob8_kind`` alone. It passed in
-366 s of wall-clock time and 327 s of CPU time.
+366 s of wall-clock time and 327 s of CPU time. Its commit was not recorded
+either, and the figure was written down with ca6300f.
 
 Checks of the checks
 --------------------
 
 Each proof was run once against a copy of the RTL with a one-line fault, to
-show that the properties are not vacuous:
+show that its properties are not vacuous. These runs are not a make target,
+and their commits were not recorded.
 
 - halving ``CAP_SLACK`` in the issue queue fails ``ok_reserve_cap`` at step 5;
 - dropping the same-cycle insert order from the age matrix fails
@@ -595,11 +600,11 @@ show that the properties are not vacuous:
 
 The same two faults, and a kill that leaves the free-list head at its pop
 position instead of the checkpoint's head, each fail the induction step of
-``rename.reg1_kind`` and of ``rename.ckpt2_kind``. A bounded run of depth 10 at the one-register size
-gives a trace from reset for each: ``ok_ckpt_valid`` fails at step 5 for the
-kill that frees only its own checkpoint, ``ok_list_heads`` at step 5 for the
-head, and ``ok_flight_order`` and ``ok_map_owned`` at step 3 for the
-forwarding.
+``rename.reg1_kind`` and of ``rename.ckpt2_kind``. A bounded run of depth 10
+at the one-register size gives a trace from reset for each: ``ok_ckpt_valid``
+fails at step 5 for the kill that frees only its own checkpoint,
+``ok_list_heads`` at step 5 for the head, and ``ok_flight_order`` and
+``ok_map_owned`` at step 3 for the forwarding.
 
 The ordering check was run the same way, as a bounded proof of depth 12 at 3
 loads, against a copy of ``ooe_lq_order_check`` with each of these faults:
@@ -617,28 +622,24 @@ loads, against a copy of ``ooe_lq_order_check`` with each of these faults:
   older counts none, fails ``ok_found`` at step 8 (depth 14).
 
 The VIQ wrapper in Verilator also carries the bound checkers of both units,
-and one-line faults in a copy of the RTL were caught there as follows:
-removal before the own tag resolves by ``a_remove_resolved``, an insert
-vector without the clear by ``a_shadow``, picks not reloaded after a grant by
-``a_owners``, a memorization bit kept across a reissue by ``a_verify_sound``,
-killed owners kept in ``tag_clear`` by the pool checker's
-``a_killed_quiet``, and a failing load's destination left out of
-``unavailable_pregs`` by ``a_side_outputs``. Two faults were not caught, and both are unobservable in
-a legal environment: taking a report for a row that is not issued (the
-load-store unit reports only issued rows) and taking a request for a tag that
-is resolving (a row requests its own tag once).
+and one-line faults in a copy of the RTL were caught there as follows: removal
+before the own tag resolves by ``a_remove_resolved``, an insert vector without
+the clear by ``a_shadow``, picks not reloaded after a grant by ``a_owners``, a
+memorization bit kept across a reissue by ``a_verify_sound``, killed owners
+kept in ``tag_clear`` by the pool checker's ``a_killed_quiet``, and a failing
+load's destination left out of ``unavailable_pregs`` by ``a_side_outputs``.
+Two faults were not caught, and both are unobservable in a legal environment:
+taking a report for a row that is not issued (the load-store unit reports only
+issued rows) and taking a request for a tag that is resolving (a row requests
+its own tag once).
 
 The fault of the nested kill passes ``rename.bmc4``, which does not reach a
 kill with two checkpoints held, and the Verilator run fails it on
 ``a_ckpt_valid`` within about 100 cycles.
 
-The rename wrapper found no fault in the RTL. Its early failures in simulation
-were all in the shadow model (a kill did not release the killed branch's hold
-on its checkpoint, and 32-bit pointer differences wrapped), and were fixed in
-the wrapper. The ordering check wrapper found no fault in the RTL either. Its
-early counterexamples were a forwarding store that drains in the cycle of the
-load's outcome, which the reference now treats as gone, and unreachable
-states, which the lemmas now exclude.
+Neither the rename nor the ordering-check wrapper found a fault in the RTL.
+The ordering check's reference treats a forwarding store that drains in the
+cycle of the load's outcome as gone.
 
 What is not proved
 ------------------
@@ -665,10 +666,10 @@ What is not proved
 - Payload values (MOP fields, fill data) are free and are not checked.
 - The VIQ proof gives destinations and checkpoints two bits each, so the
   other bits of ``unavailable_pregs``, ``branch_verified`` and
-  ``branch_reissued`` are proved only to stay low. A vector can hold only tags owned at
-  the start of the cycle, so a consumer in the same dispatch group as its
-  load is not covered, and the wrapper grants and inserts in one cycle where
-  the engine has a rename stage between them.
+  ``branch_reissued`` are proved only to stay low. A vector can hold only
+  tags owned at the start of the cycle, so a consumer in the same dispatch
+  group as its load is not covered, and the wrapper grants and inserts in one
+  cycle where the engine has a rename stage between them.
 - The slice is proved alone with its pool. Three slices sharing one pool, and
   the wiring into ``ooe_core``, are not proved.
 - The ordering check is proved alone. The wrapper keeps the load-queue fields
