@@ -25,7 +25,7 @@ full MSHRs, reset in mid-operation, the fill allowance at rename, and the
 training of a dropped load against S2, R8 and T1.
 
 Of the 26 findings, 20 are met, 6 are partly met (R7, R11, R12, T4, T6 and
-U1) and none is not met.
+U1) and 0 are not met.
 
 The status is judged from the tests and proofs that cover a finding:
 
