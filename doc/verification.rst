@@ -482,14 +482,14 @@ Results
 -------
 
 Each figure names the make target that measured it and the commit of the
-tree it was measured on. Limits are the specification's. Timing, placement
-and gate-level figures of the build are in Physical build.
+tree it was measured on. Limits are the specification's. Timing and placement
+figures are in Physical build.
 
 Three commits after ccf8ac9 change the RTL: 4ab445f adds the fill rule of
 predicted accesses and the drop by LAP entry, 0a77364 moves the LAP's
 checkpoint copies into a child module, and 595d3b4 leaves the entries that a
 wrong check drops out of the access pick. 7800b27 only reformats the RTL.
-Figures on e03f9f1 and 005c32a hold all three changes. 595d3b4 lacks the
+e03f9f1 and 005c32a hold all three changes. 595d3b4 lacks the
 change of 0a77364, and 4ab445f lacks that of 0a77364 and 595d3b4. Every other
 commit below holds the RTL of ccf8ac9 or an older one.
 
