@@ -457,7 +457,9 @@ Results
 
 ``make formal`` prints one line per run and closes with ``N passed, N
 failed``. A proof is limited to ``FORMAL_TIMEOUT`` (1,800 s), and a time-out,
-an error or an undecided result counts as a failure. The target exits
+an error or an undecided result counts as a failure. The limit is that long
+because the VIQ proof ran past 600 s in a full ``make ci`` on a loaded
+machine. The target exits
 non-zero when a run fails that ``formal/known_failures.txt`` does not list,
 or when a listed run passes. The list is empty.
 
