@@ -11,6 +11,7 @@ SLANG       ?= slang
 YOSYS       ?= yosys
 VERIBLE_FORMAT       ?= verible-verilog-format
 VERIBLE_FORMAT_FLAGS := --column_limit=100
+RULES_WAIVERS        := dv/scripts/ooe_rule_waivers.txt
 
 UNIT_TEST_TARGETS :=
 LINT_TARGETS      :=
@@ -85,7 +86,7 @@ ci-%:
 
 help:
 	@echo "make lint    Verilator -Wall and slang on the default build, Verible format of the RTL"
-	@echo "make elab    Yosys elaboration: no latch, loop, undriven or multiply driven net"
+	@echo "make elab    Yosys elaboration: no latch, loop, undriven or multiply driven net, and the rule queries"
 	@echo "make ci      lint, elab, test with coverage, formal and mutants in parallel, then the coverage report (JOBS=$(JOBS))"
 	@echo "make test    unit and top-level tests, and the parameter end points (use make -j)"
 	@echo "make coverage  make test with coverage in its own build folder, and the report"
@@ -120,10 +121,15 @@ lint-format:
 # ---------------------------------------------------------------------------
 # ELABORATION
 # ---------------------------------------------------------------------------
+# The rule queries run on the same elaborated design and list their findings
+# in $(BUILD_DIR)/elab/rules for ooe_rules_elab.py.
 elab:
-	@mkdir -p $(BUILD_DIR)/elab
-	TMPDIR=/tmp $(YOSYS) -q -l $(BUILD_DIR)/elab/elab.log -c syn/ooe_elab.tcl
+	@rm -rf $(BUILD_DIR)/elab/rules && mkdir -p $(BUILD_DIR)/elab/rules
+	TMPDIR=/tmp OOE_RULES_DIR=$(BUILD_DIR)/elab/rules $(YOSYS) -q -l $(BUILD_DIR)/elab/elab.log \
+	  -p 'tcl syn/ooe_elab.tcl; tcl dv/scripts/ooe_rules_elab.tcl'
 	@echo "elab: no latch, combinational loop, undriven or multiply driven net in $(TOP)"
+	@python3 dv/scripts/ooe_rules_elab.py $(BUILD_DIR)/elab/rules $(RULES_WAIVERS) > $(BUILD_DIR)/elab/rules.log 2>&1; \
+	  python3 dv/scripts/ooe_unit_known.py $(BUILD_DIR)/elab/rules.log dv/known_issues.txt
 
 # ---------------------------------------------------------------------------
 # TESTS
