@@ -30,7 +30,7 @@ export OBJCACHE := ccache
 export CCACHE_DIR ?= $(abspath $(BUILD_DIR))/ccache
 endif
 
-.PHONY: all ci lint lint-verilator lint-slang lint-format lint-units elab test unit-tests clean help
+.PHONY: all ci lint lint-verilator lint-slang lint-format lint-rules lint-units elab test unit-tests clean help
 
 all: lint elab test
 
@@ -85,7 +85,7 @@ ci-%:
 	echo "ci-$*: exit $$code after $$(( $$(date +%s) - start )) s"
 
 help:
-	@echo "make lint    Verilator -Wall and slang on the default build, Verible format of the RTL"
+	@echo "make lint    Verilator -Wall and slang on the default build, Verible format, static rules"
 	@echo "make elab    Yosys elaboration: no latch, loop, undriven or multiply driven net, and the rule queries"
 	@echo "make ci      lint, elab, test with coverage, formal and mutants in parallel, then the coverage report (JOBS=$(JOBS))"
 	@echo "make test    unit and top-level tests, and the parameter end points (use make -j)"
@@ -96,7 +96,7 @@ help:
 # ---------------------------------------------------------------------------
 # LINT
 # ---------------------------------------------------------------------------
-lint: lint-verilator lint-slang lint-format
+lint: lint-verilator lint-slang lint-format lint-rules
 
 # Every test build compiles the bound checkers with Verilator, so lint reads
 # them with slang only.
@@ -117,6 +117,13 @@ lint-format:
 	    || { echo "not formatted: $$file"; status=1; }; \
 	done; \
 	echo "lint-format: $$count files checked"; exit $$status
+
+# Rules of the specification that Verible, Icarus, slang and git decide on the
+# tracked files. A rule listed in dv/known_issues.txt is shown as XFAIL.
+lint-rules:
+	@mkdir -p $(BUILD_DIR)/rules
+	@python3 dv/scripts/ooe_rules_lint.py $(BUILD_DIR)/rules $(RULES_WAIVERS) > $(BUILD_DIR)/rules/lint.log 2>&1; \
+	  python3 dv/scripts/ooe_unit_known.py $(BUILD_DIR)/rules/lint.log dv/known_issues.txt
 
 # ---------------------------------------------------------------------------
 # ELABORATION
