@@ -45,9 +45,9 @@ class ToolError(Exception):
     pass
 
 
-def run(command, ok_codes=(0,)):
+def run(command, ok_codes=(0,), env=None):
     try:
-        result = subprocess.run(command, capture_output=True, text=True)
+        result = subprocess.run(command, capture_output=True, text=True, env=env)
     except OSError as error:
         raise ToolError("%s: %s" % (command[0], error))
     if result.returncode not in ok_codes:
@@ -304,8 +304,10 @@ def check_checkers(rules, tokens, checker_lists):
 
 # GENERATED RTL
 def check_generated(rules):
-    # Make's database must hold no rule that writes a file in rtl/.
-    database = run(["make", "--no-print-directory", "-p", "-n", "help"]).stdout.splitlines()
+    # Make's database must hold no rule that writes a file in rtl/. The flags
+    # of the calling make are dropped, so that its job server is not joined.
+    env = {key: value for key, value in os.environ.items() if key not in ("MAKEFLAGS", "MFLAGS", "MAKELEVEL")}
+    database = run(["make", "--no-print-directory", "-p", "-n", "help"], env=env).stdout.splitlines()
     if not any(line.startswith("# Make data base") for line in database):
         raise ToolError("make printed no data base")
     targets = []
