@@ -11,6 +11,7 @@ SLANG       ?= slang
 YOSYS       ?= yosys
 VERIBLE_FORMAT       ?= verible-verilog-format
 VERIBLE_FORMAT_FLAGS := --column_limit=100
+RULES_WAIVERS        := dv/scripts/ooe_rule_waivers.txt
 
 UNIT_TEST_TARGETS :=
 LINT_TARGETS      :=
@@ -29,7 +30,7 @@ export OBJCACHE := ccache
 export CCACHE_DIR ?= $(abspath $(BUILD_DIR))/ccache
 endif
 
-.PHONY: all ci lint lint-verilator lint-slang lint-format lint-units elab test unit-tests clean help
+.PHONY: all ci lint lint-verilator lint-slang lint-format lint-rules lint-units elab test unit-tests clean help
 
 all: lint elab test
 
@@ -84,8 +85,8 @@ ci-%:
 	echo "ci-$*: exit $$code after $$(( $$(date +%s) - start )) s"
 
 help:
-	@echo "make lint    Verilator -Wall and slang on the default build, Verible format of the RTL"
-	@echo "make elab    Yosys elaboration: no latch, loop, undriven or multiply driven net"
+	@echo "make lint    Verilator -Wall and slang on the default build, Verible format, static rules"
+	@echo "make elab    Yosys elaboration: no latch, loop, undriven or multiply driven net, and the rule queries"
 	@echo "make ci      lint, elab, test with coverage, formal and mutants in parallel, then the coverage report (JOBS=$(JOBS))"
 	@echo "make test    unit and top-level tests, and the parameter end points (use make -j)"
 	@echo "make coverage  make test with coverage in its own build folder, and the report"
@@ -95,7 +96,7 @@ help:
 # ---------------------------------------------------------------------------
 # LINT
 # ---------------------------------------------------------------------------
-lint: lint-verilator lint-slang lint-format
+lint: lint-verilator lint-slang lint-format lint-rules
 
 # Every test build compiles the bound checkers with Verilator, so lint reads
 # them with slang only.
@@ -117,13 +118,25 @@ lint-format:
 	done; \
 	echo "lint-format: $$count files checked"; exit $$status
 
+# Rules of the specification that Verible, Icarus, slang and git decide on the
+# tracked files. A rule listed in dv/known_issues.txt is shown as XFAIL.
+lint-rules:
+	@mkdir -p $(BUILD_DIR)/rules
+	@python3 dv/scripts/ooe_rules_lint.py $(BUILD_DIR)/rules $(RULES_WAIVERS) > $(BUILD_DIR)/rules/lint.log 2>&1; \
+	  python3 dv/scripts/ooe_unit_known.py $(BUILD_DIR)/rules/lint.log dv/known_issues.txt
+
 # ---------------------------------------------------------------------------
 # ELABORATION
 # ---------------------------------------------------------------------------
+# The rule queries run on the same elaborated design and list their findings
+# in $(BUILD_DIR)/elab/rules for ooe_rules_elab.py.
 elab:
-	@mkdir -p $(BUILD_DIR)/elab
-	TMPDIR=/tmp $(YOSYS) -q -l $(BUILD_DIR)/elab/elab.log -c syn/ooe_elab.tcl
+	@rm -rf $(BUILD_DIR)/elab/rules && mkdir -p $(BUILD_DIR)/elab/rules
+	TMPDIR=/tmp OOE_RULES_DIR=$(BUILD_DIR)/elab/rules $(YOSYS) -q -l $(BUILD_DIR)/elab/elab.log \
+	  -p 'tcl syn/ooe_elab.tcl; tcl dv/scripts/ooe_rules_elab.tcl'
 	@echo "elab: no latch, combinational loop, undriven or multiply driven net in $(TOP)"
+	@python3 dv/scripts/ooe_rules_elab.py $(BUILD_DIR)/elab/rules $(RULES_WAIVERS) > $(BUILD_DIR)/elab/rules.log 2>&1; \
+	  python3 dv/scripts/ooe_unit_known.py $(BUILD_DIR)/elab/rules.log dv/known_issues.txt
 
 # ---------------------------------------------------------------------------
 # TESTS
