@@ -184,7 +184,7 @@ Test plan
 ---------
 
 Programs are assembly files in ``dv/tests/cases``, linked with ``ooe_crt0.S``
-and ``ooe_link.ld`` from ``dv/tests/common``. Each returns from ``ooe_main``
+and ``ooe_link.ld`` from ``dv/tests/cases/common``. Each returns from ``ooe_main``
 to pass or jumps to ``ooe_fail`` with the case number in ``gp``.
 ``dv/tests/ooe_tests.txt`` gives each test's program, Spike comparison,
 groups and plusargs. A test listed in ``dv/known_issues.txt`` counts as XFAIL

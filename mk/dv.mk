@@ -15,8 +15,8 @@ RISCV_PREFIX ?= riscv64-unknown-elf-
 DV_CC := $(RISCV_PREFIX)gcc
 DV_OBJCOPY := $(RISCV_PREFIX)objcopy
 DV_ARCH_FLAGS := -march=rv64ima_zicsr_zifencei_zba_zbb -mabi=lp64 -nostdlib -ffreestanding
-DV_LINK_FLAGS := -T dv/tests/common/ooe_link.ld -Wl,--no-warn-rwx-segments
-DV_COMMON := dv/tests/common/ooe_crt0.S dv/tests/common/ooe_test.h dv/tests/common/ooe_link.ld
+DV_LINK_FLAGS := -T dv/tests/cases/common/ooe_link.ld -Wl,--no-warn-rwx-segments
+DV_COMMON := dv/tests/cases/common/ooe_crt0.S dv/tests/cases/common/ooe_test.h dv/tests/cases/common/ooe_link.ld
 
 DV_CASES := $(patsubst dv/tests/cases/%.S,%,$(wildcard dv/tests/cases/*.S))
 DV_IRQ_SEEDS := 3
@@ -79,7 +79,7 @@ dv-programs: $(DV_HEX)
 
 $(DV_BUILD)/progs/%.elf: dv/tests/cases/%.S $(DV_COMMON)
 	@mkdir -p $(dir $@)
-	$(DV_CC) $(DV_ARCH_FLAGS) -Idv/tests/common $(DV_LINK_FLAGS) dv/tests/common/ooe_crt0.S $< -o $@
+	$(DV_CC) $(DV_ARCH_FLAGS) -Idv/tests/cases/common $(DV_LINK_FLAGS) dv/tests/cases/common/ooe_crt0.S $< -o $@
 
 $(DV_BUILD)/progs/rand_long_irq_%.S: dv/scripts/ooe_gen_random.py mk/dv.mk
 	@mkdir -p $(dir $@)
@@ -98,7 +98,7 @@ $(DV_BUILD)/progs/rand_%.S: dv/scripts/ooe_gen_random.py
 	python3 $< --seed $* -o $@
 
 $(DV_BUILD)/progs/rand_%.elf: $(DV_BUILD)/progs/rand_%.S $(DV_COMMON)
-	$(DV_CC) $(DV_ARCH_FLAGS) -Idv/tests/common $(DV_LINK_FLAGS) dv/tests/common/ooe_crt0.S $< -o $@
+	$(DV_CC) $(DV_ARCH_FLAGS) -Idv/tests/cases/common $(DV_LINK_FLAGS) dv/tests/cases/common/ooe_crt0.S $< -o $@
 
 $(DV_BUILD)/progs/%.hex: $(DV_BUILD)/progs/%.elf
 	$(DV_OBJCOPY) -O verilog --change-addresses -0x80000000 $< $@

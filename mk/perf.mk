@@ -26,4 +26,4 @@ PERF_KERNELS := $(patsubst dv/tests/cases/perf_replay_%.S,%,$(wildcard dv/tests/
 $(foreach kernel,$(PERF_KERNELS),$(eval $(DV_BUILD)/progs/perf_replay_$(kernel).elf \
 	$(DV_BUILD)/progs/perf_speedup_$(kernel).elf: dv/tests/cases/kernel_$(kernel).S))
 $(patsubst dv/tests/cases/%.S,$(DV_BUILD)/progs/%.elf,$(wildcard dv/tests/cases/perf_*.S)) \
-	$(DV_BUILD)/progs/csr_counters.elf: dv/tests/common/ooe_perf.h
+	$(DV_BUILD)/progs/csr_counters.elf: dv/tests/cases/common/ooe_perf.h

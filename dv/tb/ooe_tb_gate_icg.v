@@ -12,6 +12,7 @@ module ICGx1_ASAP7_75t_R (
 
   reg enable_latch;
 
+  // the cell model is a latch by design
   /* verilator lint_off LATCH */
   always @(*) begin
     if (!CLK) begin

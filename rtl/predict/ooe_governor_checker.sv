@@ -8,6 +8,7 @@ module ooe_governor_checker #(
 ) (
     input wire                             clk,
     input wire                             rst_n,
+    // the checker reads the disable bits and the reserve field only
     /* verilator lint_off UNUSEDSIGNAL */
     input wire [                      7:0] spec_ctl,
     /* verilator lint_on UNUSEDSIGNAL */

@@ -31,6 +31,7 @@ module ooe_store_set #(
 
     // TRAINING
     input  wire        train_valid,
+    // only the index bits of the training pcs are used
     /* verilator lint_off UNUSEDSIGNAL */
     input  wire [63:0] train_load_pc,
     input  wire [63:0] train_store_pc,
