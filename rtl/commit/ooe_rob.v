@@ -508,7 +508,7 @@ module ooe_rob #(
   wire [             ROW_W-1:0] tail_row;
   wire [                   1:0] tail_bank;
 
-  // the index is sized for 192 entries, so its top bit is unused at smaller depths
+  // the index is sized for 192 entries, so its top bits are unused at smaller depths
   /* verilator lint_off UNUSEDSIGNAL */
   wire [             IDX_W-1:0] tail_idx_bits = tail_reg;
   /* verilator lint_on UNUSEDSIGNAL */
