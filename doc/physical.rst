@@ -295,38 +295,44 @@ pass`` only when every unit is linked and no setup slack is negative.
 machine, and ``SYN_CORE_PARTIAL=1`` links a missing unit as an empty black
 box, which always fails.
 
-``make synth-core SYN_CORES=1`` on commit 3c4932f, whose RTL is that of
-c4fb10c, printed ``synth-core: pass, worst setup slack 169.7 ps``. It read
-the unit netlists of section Results after synthesis and took 4 minutes.
-Every black box of the top and of the units was linked to exactly one unit.
+``make synth-core SYN_CORES=1`` on commit 7800b27 printed ``synth-core:
+pass, worst setup slack 142.6 ps`` and took 259 s. Its unit netlists were
+all synthesized again on the same commit, by ``make synth-<unit> SYN_CORES=1
+SYN_NETLIST_ONLY=1`` for the 35 units that the engine links, two units at a
+time (24 minutes). They are not the netlists of section Results after
+synthesis. Every black box of the top and of the units was linked to
+exactly one unit.
 
 =========================  =================
 figure                     engine
 =========================  =================
-cells                      1,384,943
-flops                      105,645
+cells                      1,389,780
+flops                      106,227
 macros                     68
-cell area                  182,953 um²
-worst setup slack          +169.7 ps
+cell area                  183,492 um²
+worst setup slack          +142.6 ps
 failing endpoints          0
 =========================  =================
 
-The report names 14 pairs of owners among the 5,000 worst endpoints. The
+The report names 9 pairs of owners among the 5,000 worst endpoints. The
 five with the least slack are these:
 
-=======  ===================================  =======================================
+=======  ===================================  ============================================
 slack    start                                end
-=======  ===================================  =======================================
-+169.7   retire ``flush_valid``               load queue access pick ``pick_idx``
-+214.7   retire ``flush_valid``               multiplier ``stage2_partial_reg``
+=======  ===================================  ============================================
++142.6   load queue ``head_reg``              LAP ``record_stride_reg`` in the front end
++194.2   retire ``flush_valid``               load queue access pick ``pick_idx``
 +244.1   store queue ``tail_reg``             tag pool ``tag_misspeculate``
-+277.8   load queue ``head_reg``              LAP record stride in the front end
-+335.5   retire ``flush_valid``               CSR ``misspeculate_count_reg``
-=======  ===================================  =======================================
++295.2   load queue ``head_reg``              tag pool ``pick_reg``
++305.4   retire ``flush_valid``               multiplier ``stage2_partial_reg``
+=======  ===================================  ============================================
 
-The worst path passes the integer cluster and the top's glue on its way from
-the commit unit to the load queue. OpenSTA reports no port whose width
-differs from its net.
+The worst path (59 stages) starts at the load queue's head pointer, which
+reaches ``lq_free_count`` through a buffer tree of 12 stages. In the front
+end the free count decides which ops of the group are accepted, and the LAP
+allocates a record to the first accepted load of a new key and writes the
+record's stride. Every slack here is measured with no wire delay. OpenSTA
+reports no port whose width differs from its net.
 
 Flop hold
 ---------
@@ -560,7 +566,7 @@ Gate-level runs
 
 ``make test-gate`` runs the engine netlist that ``make synth-core`` links
 (``build/syn/core/ooe_core_linked.v``). That one file holds the glue of
-``ooe_core`` and the ASAP7 netlist of every unit, 31 modules in all, and both
+``ooe_core`` and the ASAP7 netlist of every unit, 36 modules in all, and both
 runs read it. The target never builds it, and it fails if the file is
 missing. The PDK has no simulation views of the fakeram macros, so
 ``dv/tb/ooe_tb_gate_macros.v`` models them under their macro and pin names.
@@ -597,7 +603,7 @@ A flat Verilator build of the linked netlist does not fit in the memory of
 one job (10.7 GB after 13 minutes, still verilating), so ``gate-program``
 builds it unit by unit. ``dv/scripts/ooe_gate_split.py`` cuts the netlist
 into one file per module, leaving the text of each module as it is, and
-writes a make fragment (``units.mk``) that orders the units. Each of the 30
+writes a make fragment (``units.mk``) that orders the units. Each of the 35
 unit modules is verilated into a library of its own (``--lib-create``),
 children first, and compiled by clang at -O0, except the register-file slice
 at -O1. The testbench is built around the glue and the wrapper of each unit,
@@ -605,28 +611,25 @@ and a library is evaluated through DPI calls from its wrapper on every input
 change and clock edge. The sixteen register-file slices share one library,
 and so do the two integer VIQ slices.
 
-The linked netlist of these runs is the one that ``make synth-core`` wrote on
-ccf8ac9, whose RTL and synthesis scripts are those of ffc1288. Both runs
-were made with ``GATE_JOBS=2``.
+The runs below read the netlist that ``make synth-core`` linked on 7800b27
+(section Engine timing). ``gate-program`` was made with ``GATE_JOBS=2``
+while three layouts shared the machine.
 
 =================================  =========================================  ==========  ==============================  =======
 run                                result                                     wall time   make target                     commit
 =================================  =========================================  ==========  ==============================  =======
-split, unit libraries, testbench   built, 30 libraries                        1,924 s     ``gate-program`` (build steps)  ffc1288
-``irq_mem_burst`` on the netlist   passes against the ISA model, 68,944       1,285 s     ``gate-program``                ffc1288
+split, unit libraries, testbench   built, 35 libraries                        1,747 s     ``gate-program`` (build steps)  7800b27
+``irq_mem_burst`` on the netlist   passes against the ISA model, 69,034       1,373 s     ``gate-program``                7800b27
                                    cycles, 113,121 ops retired, 8
                                    interrupts
-reset from X                       passes: every control output known in the  201 s       ``gate-reset``                  ffc1288
-                                   16 cycles after reset, at 13.2 GB peak
+reset from X                       not run on this netlist                    \-          ``gate-reset``                  \-
 =================================  =========================================  ==========  ==============================  =======
 
-The Icarus compile holds every cell instance of the engine at once. A first
-``gate-reset`` run on ffc1288 was stopped by the machine's out-of-memory
-killer at 11.5 GB while place-and-route runs shared the machine, and the run
-above was made with one layout running. The two runs were made one after the
-other, not as one ``make test-gate``. The linked netlist predates the fill
-rule, the access drop by LAP entry and the LAP checkpoint unit, and no
-gate-level run has been made on the RTL of this tree.
+The Icarus compile of ``gate-reset`` holds every cell instance of the engine
+at once. We started ``make build/gate/reset.vvp`` on 7800b27 under a 4 GB
+memory limit, and it ran out of that memory after 26 s, so the compile was
+left to ``make gate-reset`` on a machine without layouts. The netlist split
+and the unit libraries of ``gate-program`` are in ``build/gate``.
 
 Not run
 -------
