@@ -401,25 +401,68 @@ module ooe_tb_top #(
       .s_dispatch_valid  (s_dispatch_valid),
       .s_dispatch_ready  (s_dispatch_ready),
       .m_redirect_valid  (m_redirect_valid),
+      .m_redirect_reason (m_redirect_reason),
       .m_branch_valid    (m_branch_valid),
+      .m_branch_taken    (m_branch_taken),
+      .m_branch_kind     (m_branch_kind),
       .m_axi_arvalid     (m_axi_arvalid),
       .m_axi_arready     (m_axi_arready),
       .m_axi_arid        (m_axi_arid),
       .m_axi_araddr      (m_axi_araddr),
+      .m_axi_arlen       (m_axi_arlen),
+      .m_axi_arsize      (m_axi_arsize),
+      .m_axi_arburst     (m_axi_arburst),
       .m_axi_rvalid      (m_axi_rvalid),
       .m_axi_rready      (m_axi_rready),
+      .m_axi_rid         (m_axi_rid),
+      .m_axi_rdata       (m_axi_rdata),
+      .m_axi_rresp       (m_axi_rresp),
+      .m_axi_rlast       (m_axi_rlast),
       .m_axi_awvalid     (m_axi_awvalid),
       .m_axi_awready     (m_axi_awready),
       .m_axi_awid        (m_axi_awid),
       .m_axi_awaddr      (m_axi_awaddr),
+      .m_axi_awlen       (m_axi_awlen),
+      .m_axi_awsize      (m_axi_awsize),
+      .m_axi_awburst     (m_axi_awburst),
       .m_axi_wvalid      (m_axi_wvalid),
       .m_axi_wready      (m_axi_wready),
       .m_axi_wdata       (m_axi_wdata),
+      .m_axi_wstrb       (m_axi_wstrb),
       .m_axi_wlast       (m_axi_wlast),
       .m_axi_bvalid      (m_axi_bvalid),
       .m_axi_bready      (m_axi_bready),
+      .m_axi_bid         (m_axi_bid),
+      .m_axi_bresp       (m_axi_bresp),
+      .irq_external      (irq_external),
+      .irq_timer         (irq_timer),
+      .irq_software      (irq_software),
+      .mtime             (mtime),
       .m_trace_valid     (m_trace_valid),
       .m_trace_trap_valid(m_trace_trap_valid),
+      .m_trace_mem_valid (m_trace_mem_valid),
+      .m_trace_mem_write (m_trace_mem_write),
+      .m_trace_mem_addr  (m_trace_mem_addr),
+      .m_trace_mem_size  (m_trace_mem_size),
+      .sleep             (sleep)
+  );
+
+  bind ooe_core ooe_tb_flush_checker u_flush_checker (
+      .clk               (clk),
+      .rst_n             (rst_n),
+      .m_redirect_valid  (m_redirect_valid),
+      .m_redirect_reason (m_redirect_reason),
+      .m_trace_valid     (m_trace_valid),
+      .m_trace_insn      (m_trace_insn),
+      .m_trace_priv      (m_trace_priv),
+      .m_trace_rd_valid  (m_trace_rd_valid),
+      .m_trace_rd        (m_trace_rd),
+      .m_trace_rd_value  (m_trace_rd_value),
+      .m_trace_trap_valid(m_trace_trap_valid),
+      .irq_external      (irq_external),
+      .irq_timer         (irq_timer),
+      .irq_software      (irq_software),
+      .mtime             (mtime),
       .sleep             (sleep)
   );
 
@@ -489,6 +532,22 @@ module ooe_tb_top #(
       .rob_free          (int'(u_core.u_front.rob_free_count)),
       .lq_free           (int'(u_core.u_front.lq_free_count)),
       .mq_free           (int'(u_core.u_front.mq_free_count) - $countones(u_core.u_front.mq_insert_valid))
+  );
+
+  bind ooe_load_pipe ooe_tb_load_corners u_load_corners (
+      .clk             (clk),
+      .rst_n           (rst_n),
+      .ex_predicted    (ex_predicted),
+      .ex_misaligned   (ex_misaligned),
+      .d1_live         (d1_live),
+      .d1_predicted    (d1_predicted_reg),
+      .d1_lap_valid    (d1_lap_valid_reg),
+      .d1_match        (d1_match_reg),
+      .d1_lookup       (d1_lookup),
+      .search_known    (search_older_known),
+      .search_hit      (search_hit),
+      .dc1_hit         (dc_load_dc1_hit),
+      .dc_mshr_free    (dc_mshr_free)
   );
 
   bind ooe_load_pipe ooe_tb_load_holds u_load_holds (
@@ -573,6 +632,9 @@ module ooe_tb_top #(
              predicted_load_issues, kill_with_verify, order_redirects);
     $display("tb: %0d cycles with every MSHR reading a line, %0d of them with a misspeculate",
              mshrs_busy_cycles, misspeculate_mshrs_busy);
+    $display("tb: %0d predicted loads found misaligned, %0d wrong predicted addresses that missed with every MSHR busy",
+             u_core.u_lsu.u_load.u_load_pipe.u_load_corners.predicted_misaligned,
+             u_core.u_lsu.u_load.u_load_pipe.u_load_corners.mispredict_miss_mshrs_busy);
     $display("tb: iq0 rows: most %0d valid, most %0d issued, %0d cycles full and issued, %0d free-count mismatches",
              u_core.u_iq0.u_rows.most_valid, u_core.u_iq0.u_rows.most_issued,
              u_core.u_iq0.u_rows.blocked_cycles, u_core.u_iq0.u_rows.free_count_mismatches);
@@ -607,6 +669,239 @@ module ooe_tb_top #(
   function automatic int dispatch_bound_report();
     $display("tb: netlist build, dispatch bound monitor left out");
     $display("tb: %0d cycles with every MSHR reading a line", mshrs_busy_cycles);
+    return 0;
+  endfunction
+`endif
+
+  // OUTPUTS FROM FLOPS
+  // With +output_probe every input but rst_n is driven to other values half a
+  // cycle before an edge, every output must hold, and the inputs are put back
+  // before the edge. The probe values stay legal (dispatch valid a prefix,
+  // response IDs in range) so that no bound checker sees a port rule broken.
+  localparam int PROBE_PERIOD = 4;  // cycles between probes
+
+  bit     output_probe;
+  longint output_probes;
+  longint output_probe_failures;
+
+  logic [`OOE_WIDTH-1:0]            probe_dispatch_valid;
+  logic [`OOE_WIDTH*`OOE_DOP_W-1:0] probe_dispatch_op;
+  logic                             probe_arready;
+  logic                             probe_rvalid;
+  logic [`OOE_AXI_ID_W-1:0]         probe_rid;
+  logic [`OOE_AXI_DATA_W-1:0]       probe_rdata;
+  logic [1:0]                       probe_rresp;
+  logic                             probe_rlast;
+  logic                             probe_awready;
+  logic                             probe_wready;
+  logic                             probe_bvalid;
+  logic [`OOE_AXI_ID_W-1:0]         probe_bid;
+  logic [1:0]                       probe_bresp;
+  logic [2:0]                       probe_lines;
+  logic [63:0]                      probe_mtime;
+
+  wire [`OOE_WIDTH+1+64+`OOE_RDR_W+1+64+1+64+1+2+1+`OOE_AXI_ID_W+`OOE_AXI_ADDR_W+8+3+2+1+1+
+        `OOE_AXI_ID_W+`OOE_AXI_ADDR_W+8+3+2+1+`OOE_AXI_DATA_W+`OOE_AXI_STRB_W+1+1-1:0] port_outputs = {
+    dispatch_ready, redirect_valid, redirect_pc, redirect_reason, branch_valid, branch_pc,
+    branch_taken, branch_target, branch_mispredict, branch_kind, axi_arvalid, axi_arid, axi_araddr,
+    axi_arlen, axi_arsize, axi_arburst, axi_rready, axi_awvalid, axi_awid, axi_awaddr, axi_awlen,
+    axi_awsize, axi_awburst, axi_wvalid, axi_wdata, axi_wstrb, axi_wlast, axi_bready
+  };
+  wire [`OOE_WIDTH*(1+64+32+2+1+5+64+1+1+64+2+64+1+1+5+64)+1-1:0] trace_outputs = {
+    trace_valid, trace_pc, trace_insn, trace_priv, trace_rd_valid, trace_rd, trace_rd_value,
+    trace_mem_valid, trace_mem_write, trace_mem_addr, trace_mem_size, trace_mem_wdata,
+    trace_trap_valid, trace_trap_interrupt, trace_trap_cause, trace_trap_tval, sleep
+  };
+
+  initial begin
+    output_probe = $test$plusargs("output_probe");
+    output_probes = 0;
+    output_probe_failures = 0;
+  end
+
+  function automatic void draw_probe_inputs();
+    int count = $urandom % (`OOE_WIDTH + 1);
+    probe_dispatch_valid = `OOE_WIDTH'((1 << count) - 1);
+    for (int i = 0; i < `OOE_WIDTH * `OOE_DOP_W; i += 32)
+      probe_dispatch_op[i+:32] = $urandom;
+    probe_arready = ~axi_arready;
+    probe_rvalid = ~axi_rvalid;
+    probe_rid = `OOE_AXI_ID_W'($urandom % NUM_MSHRS);
+    for (int i = 0; i < `OOE_AXI_DATA_W; i += 32) probe_rdata[i+:32] = $urandom;
+    probe_rresp = 2'($urandom);
+    probe_rlast = ~axi_rlast;
+    probe_awready = ~axi_awready;
+    probe_wready = ~axi_wready;
+    probe_bvalid = ~axi_bvalid;
+    probe_bid = `OOE_AXI_ID_W'($urandom % 4);
+    probe_bresp = 2'($urandom);
+    probe_lines = ~{irq_external, irq_timer, irq_software};
+    probe_mtime = {$urandom, $urandom};
+  endfunction
+
+  // The inputs as the models drive them, which the second force puts back
+  // before the release, so that a variable keeps its own value afterwards.
+  logic [`OOE_WIDTH+`OOE_WIDTH*`OOE_DOP_W+1+1+`OOE_AXI_ID_W+`OOE_AXI_DATA_W+2+1+1+1+1+
+         `OOE_AXI_ID_W+2+3+64-1:0] held_inputs;
+
+  function automatic void hold_inputs();
+    held_inputs = {dispatch_valid, dispatch_op, axi_arready, axi_rvalid, axi_rid, axi_rdata,
+                   axi_rresp, axi_rlast, axi_awready, axi_wready, axi_bvalid, axi_bid, axi_bresp,
+                   irq_external, irq_timer, irq_software, mtime};
+  endfunction
+
+  function automatic void restore_probe_inputs();
+    {probe_dispatch_valid, probe_dispatch_op, probe_arready, probe_rvalid, probe_rid, probe_rdata,
+     probe_rresp, probe_rlast, probe_awready, probe_wready, probe_bvalid, probe_bid, probe_bresp,
+     probe_lines, probe_mtime} = held_inputs;
+  endfunction
+
+  task automatic force_probe_inputs();
+    force dispatch_valid = probe_dispatch_valid;
+    force dispatch_op = probe_dispatch_op;
+    force axi_arready = probe_arready;
+    force axi_rvalid = probe_rvalid;
+    force axi_rid = probe_rid;
+    force axi_rdata = probe_rdata;
+    force axi_rresp = probe_rresp;
+    force axi_rlast = probe_rlast;
+    force axi_awready = probe_awready;
+    force axi_wready = probe_wready;
+    force axi_bvalid = probe_bvalid;
+    force axi_bid = probe_bid;
+    force axi_bresp = probe_bresp;
+    force irq_external = probe_lines[2];
+    force irq_timer = probe_lines[1];
+    force irq_software = probe_lines[0];
+    force mtime = probe_mtime;
+  endtask
+
+  task automatic release_probe_inputs();
+    release dispatch_valid;
+    release dispatch_op;
+    release axi_arready;
+    release axi_rvalid;
+    release axi_rid;
+    release axi_rdata;
+    release axi_rresp;
+    release axi_rlast;
+    release axi_awready;
+    release axi_wready;
+    release axi_bvalid;
+    release axi_bid;
+    release axi_bresp;
+    release irq_external;
+    release irq_timer;
+    release irq_software;
+    release mtime;
+  endtask
+
+  always @(negedge clk) begin
+    if (output_probe && rst_n && tb_cycle % PROBE_PERIOD == 0) begin
+      logic [$bits(port_outputs)-1:0] ports_before;
+      logic [$bits(trace_outputs)-1:0] trace_before;
+      ports_before = port_outputs;
+      trace_before = trace_outputs;
+      hold_inputs();
+      draw_probe_inputs();
+      force_probe_inputs();
+      #1;
+      if (port_outputs !== ports_before || trace_outputs !== trace_before) begin
+        output_probe_failures++;
+        if (output_probe_failures <= 4)
+          tb_error($sformatf("an output moved with the inputs between edges: ports %h to %h, trace and sleep %0s",
+                             ports_before ^ port_outputs, ports_before, trace_outputs === trace_before ?
+                             "held" : "moved"));
+      end
+      restore_probe_inputs();
+      force_probe_inputs();
+      #1;
+      if (port_outputs !== ports_before || trace_outputs !== trace_before)
+        tb_error("an output did not return with the inputs put back");
+      release_probe_inputs();
+      output_probes++;
+    end
+  end
+
+  // MEMORY IMAGE AT FENCE.I
+  // FENCE.I retires only after every dirty line has been written back, so at
+  // its trace slot the L2 image must equal the model's memory on every line
+  // that a retired store or a writeback touched. A run with an L2 error is
+  // not compared, because the L2 model drops the data of a failed write.
+  bit     touched_lines[logic [63:0]];
+  longint image_checks;
+  longint image_checks_skipped;
+  longint image_lines_checked;
+
+  initial begin
+    image_checks = 0;
+    image_checks_skipped = 0;
+    image_lines_checked = 0;
+  end
+
+  function automatic void touch_line(logic [63:0] addr);
+    if (in_ram(addr, 1)) touched_lines[{addr[63:6], 6'b0}] = 1;
+  endfunction
+
+  function automatic void check_memory_image(logic [63:0] pc);
+    int mismatches = 0;
+    if (l2_read_errors + l2_write_errors != 0) begin
+      image_checks_skipped++;
+      return;
+    end
+    foreach (touched_lines[line]) begin
+      for (int i = 0; i < 64; i++) begin
+        logic [7:0] model_byte = u_model.mem[24'(line - RAM_BASE + 64'(i))];
+        logic [7:0] l2_byte = l2_read_byte(line + 64'(i));
+        if (model_byte !== l2_byte) begin
+          if (mismatches < 4)
+            tb_error($sformatf("FENCE.I at pc %h: L2 byte %h is %h, the model holds %h", pc,
+                               line + 64'(i), l2_byte, model_byte));
+          mismatches++;
+        end
+      end
+      image_lines_checked++;
+    end
+    image_checks++;
+  endfunction
+
+  always @(posedge clk) if (rst_n && axi_awvalid && axi_awready) touch_line({24'b0, axi_awaddr});
+
+  // CORNER EXPECTATIONS
+  // +corner_expect_<case> fails a run that never reached that corner of the
+  // directed programs, which the ports alone do not show.
+`ifndef OOE_NETLIST
+  function automatic int corner_report();
+    int errors = 0;
+    longint double_invalidated = u_core.u_iq0_viq.u_counters.double_invalidations +
+        u_core.u_iq1_viq.u_counters.double_invalidations +
+        u_core.u_mq_viq.u_counters.double_invalidations;
+    if ($test$plusargs("corner_expect_irq_reissue") && irq_with_reissue_pending == 0) begin
+      $display("ERROR corner: no interrupt taken with a reissued row waiting, which the test expects");
+      errors++;
+    end
+    if ($test$plusargs("corner_expect_double_invalidate") && double_invalidated == 0) begin
+      $display("ERROR corner: no row reissued by two different tags, which the test expects");
+      errors++;
+    end
+    if ($test$plusargs("corner_expect_mispredict_miss_mshrs_busy") &&
+        u_core.u_lsu.u_load.u_load_pipe.u_load_corners.mispredict_miss_mshrs_busy == 0) begin
+      $display("ERROR corner: no load with a wrong predicted address that missed with every MSHR busy, which the test expects");
+      errors++;
+    end
+    if ($test$plusargs("corner_expect_predicted_misaligned") &&
+        u_core.u_lsu.u_load.u_load_pipe.u_load_corners.predicted_misaligned == 0) begin
+      $display("ERROR corner: no predicted load found misaligned, which the test expects");
+      errors++;
+    end
+    return errors;
+  endfunction
+`else
+  initial
+    if ($test$plusargs("corner_expect"))
+      tb_error("+corner_expect_* needs the RTL build, because its counters reach inside the core");
+
+  function automatic int corner_report();
     return 0;
   endfunction
 `endif
@@ -666,6 +961,7 @@ module ooe_tb_top #(
     u_model.standalone = 0;
     u_model.reset_state(RAM_BASE);
     branch_reports.delete();
+    if (reload) touched_lines.delete();
     open_log();
     last_retire_cycle = tb_cycle;
   endfunction
@@ -847,6 +1143,9 @@ module ooe_tb_top #(
               tr.pc, control_taken ? control_target : tr.pc + 64'd4);
           check_branch(tr.pc, control_taken, control_target, control_kind, want_mispredict);
         end else if (!tr.trap_valid) u_branch_monitor.retire_other(tr.pc);
+        if (!tr.trap_valid && tr.mem_valid && tr.mem_write) touch_line(tr.mem_addr);
+        if (!tr.trap_valid && tr.insn[6:0] == 7'h0F && tr.insn[14:12] == 3'd1)
+          check_memory_image(tr.pc);
         if (!tr.trap_valid) begin
           // A failed SC is logged without memory, as Spike does.
           if (u_model.last_is_sc && !tr.mem_write) tr.mem_valid = 0;
@@ -876,9 +1175,18 @@ module ooe_tb_top #(
                branch_reports_seen, branch_checks);
       $display("tb: first cycle after reset: %0d releases, ops presented after %0d, accepted after %0d",
                reset_releases, first_cycle_presented, first_cycle_accepted);
+      $display("tb: memory image checked at %0d FENCE.I (%0d lines), %0d not checked after an L2 error",
+               image_checks, image_lines_checked, image_checks_skipped);
+      u_core.u_flush_checker.report();
+      if (output_probe) begin
+        $display("tb: %0d probes of the outputs between edges, %0d with an output moved", output_probes,
+                 output_probe_failures);
+        if (output_probes == 0) tb_error("+output_probe given, but no probe ran");
+      end
       tb_errors += u_branch_monitor.report();
       tb_errors += viq_monitor_report();
       tb_errors += dispatch_bound_report();
+      tb_errors += corner_report();
       if (tb_errors != 0) $display("TEST FAILED: %0d errors", tb_errors);
       else if (first_cycle_presented != reset_releases)
         $display("TEST FAILED: the front end presented nothing in a first cycle after reset");
@@ -1007,6 +1315,40 @@ module ooe_tb_viq_counters #(
         end
       end
     end
+  end
+
+endmodule
+
+// Counts the load-pipe cases of the directed corner programs.
+module ooe_tb_load_corners (
+    input logic clk,
+    input logic rst_n,
+    input logic ex_predicted,
+    input logic ex_misaligned,
+    input logic d1_live,
+    input logic d1_predicted,
+    input logic d1_lap_valid,
+    input logic d1_match,
+    input logic d1_lookup,
+    input logic search_known,
+    input logic search_hit,
+    input logic dc1_hit,
+    input logic dc_mshr_free
+);
+
+  longint predicted_misaligned;
+  longint mispredict_miss_mshrs_busy;
+
+  initial begin
+    predicted_misaligned = 0;
+    mispredict_miss_mshrs_busy = 0;
+  end
+
+  always @(posedge clk) begin
+    if (rst_n && ex_predicted && ex_misaligned) predicted_misaligned++;
+    if (rst_n && d1_live && d1_predicted && d1_lap_valid && !d1_match && d1_lookup && search_known &&
+        !search_hit && !dc1_hit && !dc_mshr_free)
+      mispredict_miss_mshrs_busy++;
   end
 
 endmodule
