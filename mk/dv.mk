@@ -72,7 +72,8 @@ DV_COVER := $(addprefix -f ,$(DV_COVER_F))
 DV_COVER_FILES := $(DV_COVER_F) $(filter %.sv %.v %.svh %.vh,$(if $(DV_COVER_F),$(shell cat $(DV_COVER_F))))
 
 .PHONY: dv-programs dv-model dv-tb dv-params dv-ends dv-model-selftest test-top test-top-params \
-	test-top-params-full test-long dv-tb-try dv-ends-try dv-params-try dv-bound-try test-top-bound-small
+	test-top-params-full test-long dv-tb-try dv-ends-try dv-params-try dv-bound-try test-top-bound-small \
+	test-top-corners
 
 # PROGRAMS
 dv-programs: $(DV_HEX)
@@ -167,6 +168,10 @@ test-top-params-full: dv-params-try dv-programs
 
 test-long: dv-tb-try dv-programs
 	$(DV_RUN) --mode top --group long
+
+# Directed programs run again with their corner case required, outside make test
+test-top-corners: dv-tb-try dv-programs
+	$(DV_RUN) --mode top --group corners
 
 # DISPATCH BOUND ON SMALL QUEUES
 # The programs of group bound-small on a build with INT_IQ_DEPTH 16 and
