@@ -216,7 +216,7 @@ module ooe_tb_checkers (
 
 endmodule
 
-// Commit-time redirects, WFI sleep, and the mip and time reads that the ISA model takes from the trace.
+// Commit-time redirects, WFI sleep, and the mip, time and mcycle reads that the ISA model takes from the trace.
 module ooe_tb_flush_checker (
     input logic                     clk,
     input logic                     rst_n,
@@ -240,6 +240,7 @@ module ooe_tb_flush_checker (
   localparam int NONE = -1;
   localparam int HISTORY = 4096;  // cycles of interrupt lines and mtime kept
   localparam longint READ_SLACK = 4;  // cycles before the previous retirement
+  localparam longint COUNT_SLACK = 4;  // cycles of mcycle around reset and sleep edges
 
   // STATE
   longint      cycle;
@@ -251,8 +252,11 @@ module ooe_tb_flush_checker (
   int          early_reason;  // redirect seen before the op that owes it was traced
   longint      early_cycle;
   bit          sleep_last;
+  longint      running;  // cycles with the engine clock running since the last reset
+  bit          count_known;  // no write of mcycle or mcountinhibit since the last reset
   logic [2:0]  line_history[HISTORY];
   logic [63:0] mtime_history[HISTORY];
+  longint      running_history[HISTORY];
 
   // COUNTS
   longint      flush_slots;
@@ -260,6 +264,7 @@ module ooe_tb_flush_checker (
   longint      sleeps;
   longint      mip_reads;
   longint      time_reads;
+  longint      cycle_reads;
 
   initial begin
     cycle = 0;
@@ -268,6 +273,7 @@ module ooe_tb_flush_checker (
     sleeps = 0;
     mip_reads = 0;
     time_reads = 0;
+    cycle_reads = 0;
     clear();
   end
 
@@ -278,6 +284,8 @@ module ooe_tb_flush_checker (
     pending_reason = NONE;
     early_reason = NONE;
     sleep_last = 0;
+    running = 0;
+    count_known = 1;
   endfunction
 
   function automatic string reason_name(int reason);
@@ -336,10 +344,23 @@ module ooe_tb_flush_checker (
     time_reads++;
   endfunction
 
+  // mcycle counts the cycles in which the engine clock runs, so it stands
+  // still while sleep is high.
+  function automatic void check_cycle(logic [63:0] value, logic [31:0] insn);
+    longint low = running_history[read_window_start()%HISTORY] - COUNT_SLACK;
+    longint high = running_history[cycle%HISTORY] + COUNT_SLACK;
+    if (longint'(value) < low || longint'(value) > high)
+      tb_error($sformatf("mcycle read %0d (insn %h) outside %0d to %0d, the cycles awake since reset",
+                         value, insn, low, high));
+    cycle_reads++;
+  endfunction
+
   always @(posedge clk) begin
     cycle++;
     line_history[cycle%HISTORY] = {irq_external, irq_timer, irq_software};
     mtime_history[cycle%HISTORY] = mtime;
+    running_history[cycle%HISTORY] = running;
+    if (rst_n && !sleep) running++;
     if (!rst_n) clear();
     else begin
       // RETIRED OPS
@@ -357,7 +378,11 @@ module ooe_tb_flush_checker (
             m_trace_rd_valid[i] && m_trace_rd[5*i+:5] != 5'd0) begin
           if (insn[31:20] == 12'h344) check_mip(m_trace_rd_value[64*i+:64], insn);
           if (insn[31:20] == 12'hC01) check_time(m_trace_rd_value[64*i+:64], insn);
+          if ((insn[31:20] == 12'hC00 || insn[31:20] == 12'hB00) && count_known)
+            check_cycle(m_trace_rd_value[64*i+:64], insn);
         end
+        if (reason == `OOE_RDR_SERIAL && (insn[31:20] == 12'hB00 || insn[31:20] == 12'h320))
+          count_known = 0;
         if (reason != NONE) begin
           flush_slots++;
           if (i + 1 < `OOE_WIDTH && m_trace_valid[i+1])
@@ -407,8 +432,8 @@ module ooe_tb_flush_checker (
   end
 
   function automatic void report();
-    $display("tb: %0d ops owing a commit-time redirect, %0d such redirects, %0d sleeps, %0d mip and %0d time reads checked",
-             flush_slots, flush_redirects, sleeps, mip_reads, time_reads);
+    $display("tb: %0d ops owing a commit-time redirect, %0d such redirects, %0d sleeps, %0d mip, %0d time and %0d mcycle reads checked",
+             flush_slots, flush_redirects, sleeps, mip_reads, time_reads, cycle_reads);
   endfunction
 
 endmodule

@@ -13,10 +13,12 @@ module ooe_tb_irq (
   // MODES
   int unsigned random_interval;  // mean cycles between random interrupts, 0 for none
   int unsigned time_divider;
+  logic [2:0]  reset_levels;  // lines held through reset, in the mailbox bit order
 
   initial begin
     if (!$value$plusargs("irq_random=%d", random_interval)) random_interval = 0;
     if (!$value$plusargs("mtime_div=%d", time_divider)) time_divider = 4;
+    if (!$value$plusargs("irq_at_reset=%d", reset_levels)) reset_levels = '0;
   end
 
   // STATE
@@ -56,7 +58,7 @@ module ooe_tb_irq (
   always @(posedge clk) begin
     logic [2:0] lines;
     if (!rst_n) begin
-      levels = '0;
+      levels = reset_levels;
       random_levels = '0;
       pending_delay = -1;
       mtimecmp = '1;
@@ -86,7 +88,9 @@ module ooe_tb_irq (
         random_levels[$urandom % 3] = 1;
     end
 
-    lines = rst_n ? (levels | random_levels | {1'b0, mtime >= mtimecmp, 1'b0}) : 3'b0;
+    // +irq_at_reset holds its lines high through reset, so that they are
+    // pending in the first cycle after it.
+    lines = rst_n ? (levels | random_levels | {1'b0, mtime >= mtimecmp, 1'b0}) : levels;
     for (int i = 0; i < 3; i++) if (lines[i] && !lines_reg[i]) irq_rise_cycle[i] = tb_cycle;
     lines_reg <= lines;
     irq_lines = lines_reg;
