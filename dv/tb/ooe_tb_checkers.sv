@@ -151,9 +151,6 @@ module ooe_tb_checkers (
   // A line is a level that the source holds until software clears it there,
   // so it may only fall after a retired store to the mailbox or to mtimecmp,
   // or in reset. mtime never runs backwards outside reset.
-  localparam logic [63:0] MAILBOX_ADDR = 64'h8000_1080;
-  localparam logic [63:0] MTIMECMP_ADDR = 64'h8000_1088;
-
   logic [2:0] lines;
   logic [2:0] lines_last_reg = 3'b0;
   logic [2:0] cleared_reg = 3'b0;  // a clearing store retired since the line rose
@@ -166,7 +163,8 @@ module ooe_tb_checkers (
     for (int i = 0; i < `OOE_WIDTH; i++) begin
       if (m_trace_valid[i] && !m_trace_trap_valid[i] && m_trace_mem_valid[i] &&
           m_trace_mem_write[i] && m_trace_mem_size[2*i+:2] == 2'd3 &&
-          (m_trace_mem_addr[64*i+:64] == MAILBOX_ADDR || m_trace_mem_addr[64*i+:64] == MTIMECMP_ADDR))
+          (m_trace_mem_addr[64*i+:64] == ooe_tb_pkg::MAILBOX_ADDR ||
+           m_trace_mem_addr[64*i+:64] == ooe_tb_pkg::MTIMECMP_ADDR))
         return 1;
     end
     return 0;
@@ -179,9 +177,11 @@ module ooe_tb_checkers (
     end
     if (rst_n && rst_n_last_reg && mtime < mtime_last_reg)
       ooe_tb_pkg::tb_error($sformatf("mtime ran back from %0d to %0d", mtime_last_reg, mtime));
+    // A line held high through reset counts as risen in reset.
     for (int i = 0; i < 3; i++) begin
-      if (!rst_n || clearing_store()) cleared_reg[i] <= 1'b1;
-      else if (lines[i] && !lines_last_reg[i]) cleared_reg[i] <= 1'b0;
+      if (clearing_store()) cleared_reg[i] <= 1'b1;
+      else if (lines[i] && (!lines_last_reg[i] || !rst_n)) cleared_reg[i] <= 1'b0;
+      else if (!rst_n) cleared_reg[i] <= 1'b1;
     end
     lines_last_reg <= lines;
     rst_n_last_reg <= rst_n;

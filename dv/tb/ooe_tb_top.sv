@@ -713,6 +713,40 @@ module ooe_tb_top #(
     trace_trap_valid, trace_trap_interrupt, trace_trap_cause, trace_trap_tval, sleep
   };
 
+  localparam int PORT_FIELDS = 28;
+
+  function automatic int port_width(int field);
+    int widths[PORT_FIELDS] = '{`OOE_WIDTH, 1, 64, `OOE_RDR_W, 1, 64, 1, 64, 1, 2, 1,
+                                `OOE_AXI_ID_W, `OOE_AXI_ADDR_W, 8, 3, 2, 1, 1, `OOE_AXI_ID_W,
+                                `OOE_AXI_ADDR_W, 8, 3, 2, 1, `OOE_AXI_DATA_W, `OOE_AXI_STRB_W, 1, 1};
+    return widths[field];
+  endfunction
+
+  function automatic string port_name(int field);
+    string names[PORT_FIELDS] = '{"s_dispatch_ready", "m_redirect_valid", "m_redirect_pc",
+                                  "m_redirect_reason", "m_branch_valid", "m_branch_pc",
+                                  "m_branch_taken", "m_branch_target", "m_branch_mispredict",
+                                  "m_branch_kind", "m_axi_arvalid", "m_axi_arid", "m_axi_araddr",
+                                  "m_axi_arlen", "m_axi_arsize", "m_axi_arburst", "m_axi_rready",
+                                  "m_axi_awvalid", "m_axi_awid", "m_axi_awaddr", "m_axi_awlen",
+                                  "m_axi_awsize", "m_axi_awburst", "m_axi_wvalid", "m_axi_wdata",
+                                  "m_axi_wstrb", "m_axi_wlast", "m_axi_bready"};
+    return names[field];
+  endfunction
+
+  // Names the port outputs that differ, from the first field of the concatenation.
+  function automatic string moved_ports(logic [$bits(port_outputs)-1:0] changed);
+    string moved = "";
+    int top = $bits(port_outputs);
+    for (int field = 0; field < PORT_FIELDS; field++) begin
+      int width = port_width(field);
+      logic [$bits(port_outputs)-1:0] mask = ('1 >> ($bits(port_outputs) - width)) << (top - width);
+      if ((changed & mask) != 0) moved = {moved, " ", port_name(field)};
+      top -= width;
+    end
+    return moved;
+  endfunction
+
   initial begin
     output_probe = $test$plusargs("output_probe");
     output_probes = 0;
@@ -809,9 +843,9 @@ module ooe_tb_top #(
       if (port_outputs !== ports_before || trace_outputs !== trace_before) begin
         output_probe_failures++;
         if (output_probe_failures <= 4)
-          tb_error($sformatf("an output moved with the inputs between edges: ports %h to %h, trace and sleep %0s",
-                             ports_before ^ port_outputs, ports_before, trace_outputs === trace_before ?
-                             "held" : "moved"));
+          tb_error($sformatf("outputs moved with the inputs between edges:%0s%0s",
+                             moved_ports(ports_before ^ port_outputs),
+                             trace_outputs === trace_before ? "" : " m_trace_* or sleep"));
       end
       restore_probe_inputs();
       force_probe_inputs();
