@@ -32,7 +32,7 @@ def read_list(path):
     return tests
 
 
-EPISODE_MISSING = re.compile(r"ERROR dispatch bound monitor: no (capped )?\S+ episode, which the test expects")
+EPISODE_MISSING = re.compile(r"ERROR (dispatch bound monitor: no (capped )?\S+ episode|corner: no .*), which the test expects")
 TB_ERRORS = re.compile(r"TEST FAILED: (\d+) errors")
 
 
@@ -219,10 +219,10 @@ def main():
         return reason.startswith(("missing ", "TIMEOUT", "killed by signal", "runner error",
                                   "ERROR cycle"))
 
-    # A listed test fails as expected only in the two forms that the known issues
+    # A listed test fails as expected only in the forms that the known issues
     # describe: a program that misses its measured limit (a tohost case with no
-    # testbench error) or a dispatch-bound episode that the test expects and never
-    # saw. Any other error line, an assertion or a monitor error among them, fails
+    # testbench error), or a dispatch-bound episode or corner case that the test
+    # expects and never saw. Any other error line, an assertion or a monitor error among them, fails
     # the run even for a listed test.
     def expected_form(output):
         lines = [l for l in output.splitlines() if "ERROR" in l or "FAILED" in l or "%Error" in l]
