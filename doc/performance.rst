@@ -66,6 +66,11 @@ lap_check           wrong LAP checks by the offset of the real address from the 
                     restarted, or a stride change)
 fills               MSHRs allocated by a predicted access, by a load whose address waits
                     for tags, and by any other load
+stores              committed store-queue entries, words that the data cache took from the
+                    drain register, cycles with the store queue full, the mean number of
+                    committed entries not yet released, cycles in which the drain register
+                    waited for the cache, cycles in which the cache's store write waited
+                    behind a load's array read, and the cache's starve pulses
 occupancy           mean owned tags, cycles with no free tag, mean load-queue and memory-queue
                     entries, mean issued memory-queue rows with pending tags, mean busy
                     MSHRs, cycles with every MSHR busy, and line reads on the AXI port

@@ -38,6 +38,7 @@ ACCOUNT_FIELDS = {
     "wakeup": ["select", "pending", "delivered", "counter", "dc1"],
     "lap_check": ["behind", "ahead", "uncounted", "base", "break"],
     "fills": ["access", "speculative", "plain"],
+    "stores": ["commits", "writes", "full", "committed", "drain_wait", "array_wait", "starve"],
     "occupancy": ["tags", "tags_exhausted", "lq", "mq", "mq_pending", "mshrs", "mshrs_full",
                   "line_reads"],
 }
@@ -117,6 +118,9 @@ def share(groups, group, name):
     return f"{100.0 * value / cycles:.1f}" if cycles else "-"
 
 
+# store counts given as shares of the window's cycles
+STORE_SHARES = ("full", "drain_wait", "array_wait")
+
 # ROWS of the accounting table: label and a function of one window's groups
 ACCOUNT_ROWS = [
     ("cycles", lambda g: g["window"]["cycles"]),
@@ -153,6 +157,11 @@ ACCOUNT_ROWS = [
 ] + [
     (f"fills, {name}", (lambda name: lambda g: g["fills"][name])(name))
     for name in ACCOUNT_FIELDS["fills"]
+] + [
+    (f"stores, {name.replace('_', ' ')}" + (" %" if name in STORE_SHARES else ""),
+     (lambda name: lambda g: share(g, "stores", name) if name in STORE_SHARES
+      else g["stores"][name])(name))
+    for name in ACCOUNT_FIELDS["stores"]
 ] + [
     (f"occupancy, {name}", (lambda name: lambda g: g["occupancy"][name])(name))
     for name in ACCOUNT_FIELDS["occupancy"]

@@ -138,6 +138,13 @@ module ooe_tb_perf_account (
   longint      fill_access;  // MSHRs taken by a predicted access
   longint      fill_speculative;  // by a load whose address waits for tags
   longint      fill_plain;  // by any other load
+  longint      store_commits;  // store-queue entries committed
+  longint      store_writes;  // words the cache took from the drain register
+  longint      store_full;  // store queue full
+  longint      store_committed;  // committed entries not yet released, summed per cycle
+  longint      store_drain_wait;  // drain register valid and the cache not ready
+  longint      store_array_wait;  // cache store buffer held behind a load's array read
+  longint      store_starve;  // starve pulses of the cache
   bit          entry_counted [LQ_DEPTH];  // an in-flight record counted the instance
   logic [15:0] entry_stride  [LQ_DEPTH];  // entry stride at the lookup
   int          entry_miss    [LQ_DEPTH];  // class of the instance's wrong checks, or -1
@@ -195,6 +202,13 @@ module ooe_tb_perf_account (
     fill_access = 0;
     fill_speculative = 0;
     fill_plain = 0;
+    store_commits = 0;
+    store_writes = 0;
+    store_full = 0;
+    store_committed = 0;
+    store_drain_wait = 0;
+    store_array_wait = 0;
+    store_starve = 0;
     for (int i = 0; i < NUM_HEAD; i++) head_wait[i] = 0;
     for (int i = 0; i < NUM_STALL; i++) stall[i] = 0;
     for (int i = 0; i < `OOE_NUM_PORTS; i++) port_busy[i] = 0;
@@ -302,6 +316,9 @@ module ooe_tb_perf_account (
              lap_miss[MISS_BASE], lap_miss[MISS_BREAK]);
     $display("%s fills access=%0d speculative=%0d plain=%0d", head, fill_access, fill_speculative,
              fill_plain);
+    $display("%s stores commits=%0d writes=%0d full=%0d committed=%s drain_wait=%0d array_wait=%0d starve=%0d",
+             head, store_commits, store_writes, store_full, ratio(store_committed, cycles),
+             store_drain_wait, store_array_wait, store_starve);
     $display("%s occupancy tags=%s tags_exhausted=%0d lq=%s mq=%s mq_pending=%s mshrs=%s mshrs_full=%0d line_reads=%0d",
              head, ratio(tags_owned, cycles), tags_exhausted, ratio(lq_used, cycles),
              ratio(mq_used, cycles), ratio(mq_pending, cycles), ratio(mshrs_busy, cycles), mshrs_full,
@@ -451,6 +468,7 @@ module ooe_tb_perf_account (
   always @(posedge clk) begin
     int load_field;
     int entry;
+    logic [`OOE_SQ_IDX_W:0] store_left;
     int path;
     now++;
     if (!rst_n) begin
@@ -641,6 +659,20 @@ module ooe_tb_perf_account (
         mshrs_busy += $countones(ooe_tb_top.u_core.u_dcache.u_mshr.busy);
         if (&ooe_tb_top.u_core.u_dcache.u_mshr.busy) mshrs_full++;
         if (ooe_tb_top.axi_arvalid && ooe_tb_top.axi_arready) line_reads++;
+        // store drain
+        store_commits += int'(ooe_tb_top.u_core.u_lsu.u_store_queue.commit_count);
+        if (ooe_tb_top.u_core.dc_store_valid && ooe_tb_top.u_core.dc_store_ready) store_writes++;
+        if (ooe_tb_top.u_core.dc_store_valid && !ooe_tb_top.u_core.dc_store_ready)
+          store_drain_wait++;
+        if (ooe_tb_top.u_core.u_lsu.u_store_queue.free_count == 0) store_full++;
+        store_left = ooe_tb_top.u_core.u_lsu.u_store_queue.commit_reg -
+            ooe_tb_top.u_core.u_lsu.u_store_queue.head_reg;
+        store_committed += int'(store_left);
+        if (ooe_tb_top.u_core.u_dcache.u_ctrl.idle_store &&
+            ooe_tb_top.u_core.u_dcache.u_ctrl.load_blocked)
+          store_array_wait++;
+        if (ooe_tb_top.u_core.u_dcache.starve) store_starve++;
+
         if (ooe_tb_top.u_core.u_dcache.dc1_alloc) begin
           if (ooe_tb_top.u_core.u_lsu.u_load.u_load_pipe.d1_access_reg) fill_access++;
           else if ((ooe_tb_top.u_core.u_lsu.u_load.u_load_pipe.d1_vector_reg &
