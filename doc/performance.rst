@@ -310,3 +310,97 @@ Not done
 - In the five programs that miss, a predicted load runs as a hit-speculated
   load, because its access is seldom sent before its select. A faster
   predicted-load path cannot give those programs the specification's gain.
+
+Store drain of aos, indirect and array_sum
+------------------------------------------
+
+Committed stores leave the store queue in order through one drain register,
+which holds one word merged from the consecutive committed stores to it. The
+data cache takes the word into a one-entry store buffer. The buffer's ready is
+registered from its next state, so it takes a word at most every second
+cycle, and its array write waits for a cycle in which no load reads the data
+array, in either bank. After eight cycles of waiting the cache raises a starve
+pulse and the load pipe leaves a later slot free. A queue entry is released
+when the cache takes its word.
+
+The ``stores`` group of the accounting shows where ``aos``, ``indirect`` and
+``array_sum`` lose their cycles. The figures are from ``make test-perf
+PERF_SEEDS="101 202"`` on commit b6b16c9 at the runner's own seed. The RTL
+of b6b16c9 is that of the Results table, and the run gave the same gains and
+spreads.
+
+================  =======  ========  ==========  ============  ============  ==========  ======
+program           setting  cycles    queue full  committed     drain wait    array wait  starve
+================  =======  ========  ==========  ============  ============  ==========  ======
+``aos``           off      20,503    69.6%       28.65         70.0%         39.9%       1,020
+``aos``           on       19,488    68.1%       28.85         68.4%         36.9%       510
+``indirect``      off      28,742    28.2%       12.36         29.9%         1.5%        38
+``indirect``      on       28,740    28.2%       12.37         29.9%         1.5%        39
+``array_sum``     off      12,401    16.4%       9.32          17.9%         1.4%        15
+``array_sum``     on       12,393    16.4%       9.36          18.1%         1.6%        17
+================  =======  ========  ==========  ============  ============  ==========  ======
+
+The committed column is the mean number of committed entries not yet
+released, out of 32.
+
+- In ``aos`` the queue is almost entirely committed stores that wait for the
+  cache. The on setting saves 1,001 cycles of array wait and 1,015 cycles in
+  all, so the gain of ``aos`` comes from how its loads and the store writes
+  share the data array, not from a shorter load latency.
+- ``array_sum`` dispatches four ops in every cycle except the 2,037 cycles in
+  which the stores of its fill loop fill the queue. Its summing loop is one
+  group of four ops per iteration and already runs one iteration a cycle in
+  both settings.
+- ``indirect`` ends a group at its branch in 35.7% of the cycles in both
+  settings, because its six-op loop needs two groups. Its stores are those of
+  the initialization and do not meet its loads.
+
+Candidates
+~~~~~~~~~~
+
+We measured two changes on a copy of the tree of b6b16c9 with the perf
+group of ``make test-perf``, at the runner's seed only. Neither is in the
+tree.
+
+- A cache store path that takes a word every cycle (the buffer's ready is
+  given in the cycle its write completes) and lets a store write one bank
+  while a load reads the other (the data array's write enable and the
+  array-free assertion taken per bank).
+- Address prediction held off in the on setting, so that only hit
+  speculation acts. This is the effect of not predicting the first loads of
+  each ``aos`` call.
+
+==================  ======================  ======================  ======================
+program             b6b16c9                 store path on copy      no prediction on copy
+==================  ======================  ======================  ======================
+``aos``             1.478, 1.555, +5.21%    2.934, 2.930, -0.13%    1.478, 1.479, +0.04%
+``array_sum``       3.311, 3.313, +0.06%    3.968, 3.959, -0.23%    3.311, 3.246, -1.95%
+``indirect``        2.569, 2.569, +0.01%    2.996, 2.996, 0.00%     not run
+``two_array``       2.093, 2.286, +9.19%    3.518, 3.520, +0.04%    not run
+``packed_records``  0.740, 0.889, +20.19%   0.862, 1.073, +24.36%   not run
+``pool_list``       1.094, 1.323, +20.95%   1.248, 1.557, +24.77%   not run
+==================  ======================  ======================  ======================
+
+Each cell gives ops per cycle off, on and the gain.
+
+- The faster store path doubles the ops per cycle of ``aos`` and brings
+  ``array_sum`` to 3.97, but it speeds both settings alike. The gains of
+  ``aos`` and ``two_array`` go to zero, which shows that they came from the
+  arbitration of the data array and not from speculation.
+- With hit speculation alone ``aos`` gains 0.04%, and its store writes wait
+  8,194 cycles for the array, as many as with speculation off. Its 13 wrong
+  predictions at the start of each call replay through the load queue, and
+  with them the writes wait 1,001 cycles less. A fix of those predictions is
+  therefore likely to take the gain of ``aos`` with it.
+- ALU steering cannot raise ``array_sum``, because dispatch is at four ops a
+  cycle wherever the store queue is not full.
+- A group that runs past its first control op would need a second checkpoint
+  per group in rename, the graph table, the LAP checkpoints and the load-store
+  unit's tail copies. It was not built. It would speed both settings of
+  ``indirect`` alike, since no load of its loop is on a loop-carried chain.
+
+None of the three kernels has a load on a loop-carried dependence chain.
+Speculation lets a load's consumers issue a cycle earlier, which pays only
+when the load is on the critical path. We found no change to the store
+drain, the steering or the group rule that gives these programs the
+specification's 6% gain, and we left the RTL as it is.
