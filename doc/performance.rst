@@ -386,7 +386,10 @@ Each cell gives ops per cycle off, on and the gain.
 - The faster store path doubles the ops per cycle of ``aos`` and brings
   ``array_sum`` to 3.97, but it speeds both settings alike. The gains of
   ``aos`` and ``two_array`` go to zero, which shows that they came from the
-  arbitration of the data array and not from speculation.
+  arbitration of the data array and not from speculation. With the ready
+  change alone, and the array shared as before, the two settings run
+  ``aos`` at 2.106 and 2.107 ops per cycle, ``array_sum`` at 3.960 and 3.959
+  and ``two_array`` at 2.706 in both.
 - With hit speculation alone ``aos`` gains 0.04%, and its store writes wait
   8,194 cycles for the array, as many as with speculation off. Its 13 wrong
   predictions at the start of each call replay through the load queue, and
