@@ -189,17 +189,18 @@ to pass or jumps to ``ooe_fail`` with the case number in ``gp``.
 ``dv/tests/ooe_tests.txt`` gives each test's program, Spike comparison,
 groups and plusargs. A test listed in ``dv/known_issues.txt`` counts as XFAIL
 only when it fails in the way the list gives (a missed measured limit, or an
-expected dispatch-bound episode that never came) with no other error. An
+expected dispatch-bound episode or corner case that never came) with no other
+error. A static rule listed there counts as XFAIL when it fails. An
 assertion, a monitor error, a wait past the bound, a time-out, a crash or a
 Spike mismatch always fails.
 
 ============================  ==============================================================  =====
 make target                   what it runs and checks                                         CI
 ============================  ==============================================================  =====
-``lint``                      Verilator ``-Wall`` and slang on the default build, and the     yes
-                              Verible format of the RTL
+``lint``                      Verilator ``-Wall`` and slang on the default build, the         yes
+                              Verible format of the RTL, and the static rules
 ``elab``                      Yosys reads the whole design and finds no latch, loop,          yes
-                              undriven or multiply driven net
+                              undriven or multiply driven net, then the rule queries
 ``test-top``                  group ``top`` at the default build, with the ISA model, the     yes
                               checkers and monitors above, and Spike where listed
 ``test-top-params``           group ``params`` on the all-low build (``ROB_DEPTH`` 64,        yes
@@ -359,6 +360,24 @@ replay protocol model-checked              Murphi models, and one fault copy per
 90% of lines and branches, cover points    merged line, branch and cover-point counts              ``coverage-report``
 one-line RTL faults caught                 ``dv/mutants/mutants.tsv``, each row on a copy          ``mutants``
 lint and elaboration clean                 Verilator, slang and Yosys on the whole design          ``lint``, ``elab``
+static rules of the RTL and the tree       ``ooe_rules_lint.py``: Verible rules (file and module   ``lint-rules`` in ``lint``
+                                           names, ports and parameters by name, no defparam),
+                                           Icarus ``-g2005``, slang ``--Mall`` against the file
+                                           lists, waiver and SDC exception reasons, tracked files
+synchronous reset, one clock, no divide    Yosys queries on the elaborated design                  ``elab``
+                                           (``ooe_rules_elab.tcl``): no asynchronous reset,
+                                           every clock from ``clk`` or ``ooe_clock_gate``, no
+                                           ``$div`` or ``$mod`` cell, ``_reg`` flop names, and
+                                           ``s_`` and ``m_`` port prefixes
+handshakes held until ready                AXI channel stability, dispatch and trace prefixes,     ``test-top``
+                                           a trap alone in slot 0 (``ooe_tb_checkers``)
+one redirect per flush, WFI and mip        ``ooe_tb_flush_checker``: one redirect of its reason    ``test-top``
+                                           per trap, MRET, FENCE.I and CSR write, sleep only
+                                           after a WFI, mip, time and mcycle reads
+outputs from flops                         ``+output_probe``: inputs forced between clock edges    ``test-top``
+                                           while every output must hold (``output_probe_irq``)
+memory image after FENCE.I                 the L2 image against the ISA model on every line a      ``test-top``
+                                           store or writeback touched (``mem_fence_i_image``)
 place and route unit by unit               one config and SDC, WC and BC sign-off                  ``pnr-<unit>``
 =========================================  ======================================================  ==========================
 
@@ -369,7 +388,11 @@ Directed corner cases
 ~~~~~~~~~~~~~~~~~~~~~
 
 The ports do not show whether a program reaches its corner, so each case of
-the specification has a cover point. A point bound into a unit also counts
+the specification has a cover point, and a ``+corner_expect_*`` plusarg fails
+a run that never reached its corner. ``spec_double_invalidate`` and
+``spec_graph_double_invalidate`` were written for the double invalidate but
+never reissue a row twice, and they fail in ``make test-top-corners``
+(Known issues). A point bound into a unit also counts
 that unit's testbench runs. ``test-viq`` adds ``viq_double_invalidate`` and
 ``viq_tag_exhaustion``.
 
@@ -377,8 +400,7 @@ that unit's testbench runs. ``test-viq`` adds ``viq_double_invalidate`` and
 corner case                                programs                            cover point
 =========================================  ==================================  ============================================
 load mispredicted and missing, MSHRs busy  ``spec_addr_mispredict_mshr_full``  ``corner_address_mispredict_miss_mshrs_busy``
-an op invalidated by two different loads   ``spec_double_invalidate``,         ``corner_row_invalidated_by_two_loads``
-                                           ``spec_graph_double_invalidate``
+an op invalidated by two different loads   ``spec_chase_tag_exhaustion``       ``corner_row_invalidated_by_two_loads``
 tag exhaustion under a pointer chase       ``spec_chase_tag_exhaustion``,      ``corner_tag_exhaustion_pointer_chase``
                                            ``spec_chase_no_free_tag``
 predicted-aligned load found misaligned    ``spec_pred_misaligned``            ``corner_predicted_load_misaligned``
