@@ -20,8 +20,8 @@ module ooe_sq_drain_merge (
 
   // DRAIN GROUP, consecutive committed stores to the word at the pick pointer
   reg [`OOE_SQ_MERGE-1:0] in_group;
-  reg [`OOE_SQ_IDX_W-1:0] member[`OOE_SQ_MERGE];
-  reg [`OOE_SQ_WORD_W-1:0] member_word[`OOE_SQ_MERGE];
+  reg [`OOE_SQ_IDX_W-1:0] member[0:`OOE_SQ_MERGE-1];
+  reg [`OOE_SQ_WORD_W-1:0] member_word[0:`OOE_SQ_MERGE-1];
   integer k, b;
   always @(*) begin
     group_size = 3'd0;

@@ -83,18 +83,18 @@ module ooe_store_queue #(
   reg [PTR_W-1:0] pick_reg;
   reg [PTR_W-1:0] commit_reg;
   reg [PTR_W-1:0] tail_reg;
-  reg [PTR_W-1:0] snap_reg[`OOE_NUM_CKPT];
+  reg [PTR_W-1:0] snap_reg[0:`OOE_NUM_CKPT-1];
 
   // ENTRIES
   reg [DEPTH-1:0] addr_valid_reg;
   reg [DEPTH-1:0] data_wait_reg;  // address known, data still to come from the atomic unit
   reg [DEPTH-1:0] write_reg;
-  reg [WORD_W-1:0] word_reg[DEPTH];
-  reg [2:0] offset_reg[DEPTH];
-  reg [`OOE_XLEN-1:0] data_reg[DEPTH];  // byte lanes of the 64-bit word
-  reg [7:0] mask_reg[DEPTH];
-  reg [1:0] size_reg[DEPTH];
-  reg [NUM_TAGS-1:0] vector_reg[DEPTH];  // tags the store depends on
+  reg [WORD_W-1:0] word_reg[0:DEPTH-1];
+  reg [2:0] offset_reg[0:DEPTH-1];
+  reg [`OOE_XLEN-1:0] data_reg[0:DEPTH-1];  // byte lanes of the 64-bit word
+  reg [7:0] mask_reg[0:DEPTH-1];
+  reg [1:0] size_reg[0:DEPTH-1];
+  reg [NUM_TAGS-1:0] vector_reg[0:DEPTH-1];  // tags the store depends on
 
   // ENTRY FIELDS AS BUSES
   wire [DEPTH*WORD_W-1:0] entry_word;
@@ -250,7 +250,7 @@ module ooe_store_queue #(
   end
 
   // ENTRY VECTORS, loaded on allocation and write, and when a held column clears
-  reg [NUM_TAGS-1:0] vector_next[DEPTH];
+  reg [NUM_TAGS-1:0] vector_next[0:DEPTH-1];
   reg [DEPTH-1:0] vector_enable;
   always @(*) begin
     for (e = 0; e < DEPTH; e = e + 1) begin
