@@ -510,7 +510,8 @@ figures are in Physical build.
 Three commits after ccf8ac9 change the RTL: 4ab445f adds the fill rule of
 predicted accesses and the drop by LAP entry, 0a77364 moves the LAP's
 checkpoint copies into a child module, and 595d3b4 leaves the entries that a
-wrong check drops out of the access pick. 7800b27 only reformats the RTL.
+wrong check drops out of the access pick. 7800b27 holds all three and only
+reformats the RTL.
 e03f9f1 and 005c32a hold all three changes. 595d3b4 lacks the
 change of 0a77364, and 4ab445f lacks that of 0a77364 and 595d3b4. Every other
 commit below holds the RTL of ccf8ac9 or an older one.
@@ -565,16 +566,17 @@ commit below holds the RTL of ccf8ac9 or an older one.
      - ``test-top-params``
      - 4ab445f
    * - replayed issues (limit 6%)
-     - ``hash`` 0.03%, ``pointer_chase`` 0.31%
-     - ``test-perf``
-     - 4ab445f
+     - ``hash`` 0.03% (14 of 46,875 issues), ``pointer_chase`` 0.31% (103 of
+       32,732), the same at all three seeds
+     - ``test-perf`` with ``PERF_SEEDS="101 202"``
+     - 7800b27
    * - speedup (limit 6%), mean of three L2-model seeds
      - met by ``pool_list`` +20.95%, ``packed_records`` +20.19% and
        ``two_array`` +9.19%. Missed by ``aos`` +5.21%, ``array_sum``
        +0.06%, ``row_table`` +0.03%, ``indirect`` 0.00% and ``stride``
-       -0.47%
+       -0.47% (spread 3.76%). Every figure is the same as on 4ab445f
      - ``test-perf`` with ``PERF_SEEDS="101 202"``
-     - 4ab445f
+     - 7800b27
    * - flop hold (limit 90%)
      - WFI 100.0%, miss stall 99.8%. 740 of 577,527 bits load without an
        enable, each listed with its reason
@@ -671,27 +673,35 @@ commit below holds the RTL of ccf8ac9 or an older one.
      - ``model-faults``
      - 6826260
    * - ISA model against Spike
-     - 99 of 99 pass, 79 compared line by line, 119 s
+     - 103 of 103 pass, 81 compared line by line, 118 s
      - ``dv-model-selftest``
-     - c4fb10c
+     - 7800b27
    * - long random programs
-     - 9 of 9 pass, 7 also against Spike, 689 s
+     - 9 of 9 pass, 7 also against Spike, 428 s
      - ``test-long``
-     - 6826260
+     - 7800b27
    * - small-build dispatch bound
-     - 9 of 12 pass, the 3 others listed XFAIL, no wait past the bound
+     - 9 of 12 pass, the 3 others listed XFAIL, no wait past the bound,
+       worst wait 2 cycles (MQ)
      - ``test-top-bound-small``
-     - f05249d
+     - 7800b27
    * - each end point alone
-     - 150 of 150 pass, fifteen programs at each of ten end points
+     - 150 of 150 pass, fifteen programs at each of ten end points, 140 of
+       them also against Spike
      - ``test-top-params-full``
-     - 9e41eda
+     - 7800b27
+   * - removal latency and recovery outside CI
+     - worst removal 1 cycle, 125,246 misspeculate events and no monitor
+       error in the 201 engine runs of the four targets above and
+       ``test-perf``
+     - as above
+     - 7800b27
    * - gate-level program
-     - ``irq_mem_burst`` with its divides passes against the ISA model
-       (68,944 cycles, 113,121 ops, 8 interrupts, 660 AXI reads and 100
-       writes), run 1,285 s after a 1,924 s library build
+     - ``irq_mem_burst`` with its divides passes against the ISA model on
+       the linked netlist of this commit (69,034 cycles, 113,121 ops, 8
+       interrupts), run 1,373 s after a 1,747 s library build
      - ``gate-program``
-     - ffc1288
+     - 7800b27
    * - gate-level reset
      - every control output known in the 16 cycles after reset, 201 s,
        13.2 GB
@@ -703,22 +713,15 @@ Not run
 
 These targets have not run on the current RTL:
 
-- ``make test-top-params-full`` (last on 9e41eda), ``make
-  test-top-bound-small`` (f05249d) and ``make test-long`` (6826260).
-- ``make test-perf PERF_SEEDS="101 202"``, whose speedup figures are of
-  4ab445f. The one-seed ``test-perf`` runs in ``make ci`` on e03f9f1, and its
-  replay and speedup figures are not recorded here.
 - ``make mutant-eqy-m03`` (8a02570) and ``make mutant-eqy-m10`` (4d9de79).
 - ``make formal-long``, whose one run is given in Formal verification without
   its commit.
-- ``make test-gate``. ``gate-reset`` and ``gate-program`` ran on ffc1288,
-  one after the other rather than as one ``make test-gate``, on the netlist
-  of ccf8ac9, which has none of the three RTL changes.
+- ``make test-gate`` as one run. ``gate-program`` ran on the netlist of
+  7800b27, and ``gate-reset`` on that of ccf8ac9 (ffc1288).
 - Place and route of 24 of the 35 units (Physical build).
 - A two-core ``.ci/run``.
 
-``make dv-model-selftest`` (c4fb10c), ``make model`` and ``make
-model-faults`` (6826260) read no RTL. Every unit target, ``test-top`` and
+``make model`` and ``make model-faults`` (6826260) read no RTL. Every unit target, ``test-top`` and
 ``test-top-params`` passed in ``make ci`` on e03f9f1, but the counts above
 for ``test-top`` (tag exhaustion, branch port, IQ1 at its cap),
 ``test-top-params``, ``test-commit``, ``test-lsu``, ``test-governor``,
