@@ -1,101 +1,98 @@
 #include "ooe_test.h"
 
-// Needs address prediction to reach its corner through the graph. The first
-// load takes its address from a table with one entry per cold line, so it is
-// predicted, its base arrives only after a miss, and its check fails late when
-// the stride of the table's addresses breaks, every eighth entry. The second
-// load has a ready base from a multiply and walks two cache sizes, so it is
-// hit-speculated and fails early when it misses. The add of the two and the
-// ops after it hold both tags and can be reissued by each failure in turn.
-#define STEPS 1024
-#define FAR_STRIDE 4160
-#define SECOND_LINES 1024
+// Needs address prediction to reach its corner through the graph. Two loads
+// take their bases from one chain of multiplies, the first after 3 and the
+// second after 12, so both are predicted and their accesses deliver from warm
+// tables long before they verify. Both walk with a stride of one word and skip
+// a word every 16 steps, so the predictions of both go wrong on the same
+// steps. The add two ops below the loads holds their two tags and no other,
+// because each predicted load writes only its own tag into the graph. The
+// first check fails, the first load replays and the add issues again while
+// the second load still waits for its base, and the second check then
+// reissues it by the other tag. Hit speculation plays no part.
+#define STEPS 512
+#define WORDS (STEPS + STEPS / 16 + 16)
 
 // expected sum
-#define SUM_VALUES 0x6c7200
+#define SUM_VALUES 0x176500
 
   .text
   .globl ooe_main
 ooe_main:
-  // first load: table of addresses, 3i + 1 near and 7i + 5 far
+  // tables, 3k + 1 near and 5k + 7 far
   li TESTNUM, 1
   la s0, near
   la s1, far
-  la s2, table
   li t0, 0
-  li t1, STEPS
-  li t6, FAR_STRIDE
+  li t1, WORDS
 1:
-  andi t2, t0, 7
-  li t3, 7
-  beq t2, t3, 2f
-  slli t4, t0, 6
-  add t4, t4, s0
+  slli t2, t0, 3
+  add t3, t2, s0
+  add t4, t2, s1
   slli t5, t0, 1
   add t5, t5, t0
   addi t5, t5, 1
-  j 3f
-2:
-  srli t4, t0, 3
-  mul t4, t4, t6
-  add t4, t4, s1
-  slli t5, t0, 3
-  sub t5, t5, t0
-  addi t5, t5, 5
-3:
+  sd t5, 0(t3)
+  slli t5, t0, 2
+  add t5, t5, t0
+  addi t5, t5, 7
   sd t5, 0(t4)
-  slli t2, t0, 6
-  add t2, t2, s2
-  sd t4, 0(t2)
   addi t0, t0, 1
   bne t0, t1, 1b
-
-  // second load: one word per line, j + 11
-  la s1, second
-  li t0, 0
-  li t1, SECOND_LINES
-4:
-  slli t2, t0, 6
-  add t2, t2, s1
-  addi t3, t0, 11
-  sd t3, 0(t2)
-  addi t0, t0, 1
-  bne t0, t1, 4b
   fence
 
   li TESTNUM, 2
+  la s2, out
   li s4, 0
   li s5, STEPS
-  li s6, 0
-  li s7, 5
-5:
-  ld a0, 0(s2)
-  ld t0, 0(a0)
-  mul t2, s4, s7
-  andi t2, t2, SECOND_LINES - 1
-  slli t2, t2, 6
-  add t2, t2, s1
-  ld t1, 0(t2)
-  add t3, t0, t1
-  xor t4, t3, s4
-  slli t5, t4, 1
-  add t5, t5, t4
-  add s6, s6, t5
-  addi s2, s2, 64
-  addi s4, s4, 1
-  bne s4, s5, 5b
+  li s7, 1
+2:
+  srli t0, s4, 4
+  add t0, t0, s4
+  slli t0, t0, 3
 
+  // late bases
+  mul t1, t0, s7
+  mul t1, t1, s7
+  mul t1, t1, s7
+  add a0, t1, s0
+  mul t2, t1, s7
+  .rept 8
+  mul t2, t2, s7
+  .endr
+  add a1, t2, s1
+
+  ld t3, 0(a0)
+  ld t4, 0(a1)
+  slli t5, t3, 1
+  xor t6, t4, s4
+  add a2, t5, t6
+  sd a2, 0(s2)
+  addi s2, s2, 8
+  addi s4, s4, 1
+  bne s4, s5, 2b
+  fence
+
+  // sum over i of 2 near[j] + (far[j] ^ i), j = i + i / 16
   li TESTNUM, 3
+  la s2, out
+  li s4, 0
+  li s6, 0
+3:
+  ld t0, 0(s2)
+  add s6, s6, t0
+  addi s2, s2, 8
+  addi s4, s4, 1
+  bne s4, s5, 3b
   OOE_CHECK(s6, SUM_VALUES)
   ret
 
   .bss
   .align 12
-table:
-  .fill STEPS * 8, 8, 0
 near:
-  .fill STEPS * 8, 8, 0
+  .fill WORDS, 8, 0
 far:
-  .fill STEPS / 8 * FAR_STRIDE / 8 + 8, 8, 0
-second:
-  .fill SECOND_LINES * 8, 8, 0
+  .fill WORDS, 8, 0
+  .align 12
+out:
+  .fill STEPS, 8, 0
