@@ -389,10 +389,8 @@ Directed corner cases
 
 The ports do not show whether a program reaches its corner, so each case of
 the specification has a cover point, and a ``+corner_expect_*`` plusarg fails
-a run that never reached its corner. ``spec_double_invalidate`` and
-``spec_graph_double_invalidate`` were written for the double invalidate but
-never reissue a row twice, and they fail in ``make test-top-corners``
-(Known issues). A point bound into a unit also counts
+a run that never reached its corner (``make test-top-corners`` runs the
+two double-invalidate programs at two more seeds). A point bound into a unit also counts
 that unit's testbench runs. ``test-viq`` adds ``viq_double_invalidate`` and
 ``viq_tag_exhaustion``.
 
@@ -400,7 +398,9 @@ that unit's testbench runs. ``test-viq`` adds ``viq_double_invalidate`` and
 corner case                                programs                            cover point
 =========================================  ==================================  ============================================
 load mispredicted and missing, MSHRs busy  ``spec_addr_mispredict_mshr_full``  ``corner_address_mispredict_miss_mshrs_busy``
-an op invalidated by two different loads   ``spec_chase_tag_exhaustion``       ``corner_row_invalidated_by_two_loads``
+an op invalidated by two different loads   ``spec_double_invalidate``,         ``corner_row_invalidated_by_two_loads``
+                                           ``spec_graph_double_invalidate``,
+                                           ``spec_chase_tag_exhaustion``
 tag exhaustion under a pointer chase       ``spec_chase_tag_exhaustion``,      ``corner_tag_exhaustion_pointer_chase``
                                            ``spec_chase_no_free_tag``
 predicted-aligned load found misaligned    ``spec_pred_misaligned``            ``corner_predicted_load_misaligned``
