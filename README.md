@@ -130,18 +130,19 @@ every other figure are in `doc/verification.rst`.
 | removal latency (limit 2 cycles) | worst 1 cycle in every one of the 140 runs of the three targets | `make test-top`, `make test-top-params`, `make test-perf` | e03f9f1 |
 | selective recovery, checked on every misspeculate | 45,313 misspeculate events over 140 runs, no monitor error | same | e03f9f1 |
 | dispatch bound (limit 16 cycles) | no wait past the bound; worst wait 2 cycles (MQ in `bound_mq_store`), integer queues at most 1 cycle | `make test-top` | e03f9f1 |
-| replayed share of issues (limit 6%) | `hash` 0.03%, `pointer_chase` 0.31% | `make test-perf` | 4ab445f |
-| speedup with speculation on (limit +6%), mean of three L2-model seeds | met on 3 of 8: `pool_list` +20.95%, `packed_records` +20.19%, `two_array` +9.19%; missed on `aos` +5.21%, `row_table` +0.03%, `array_sum` +0.06%, `indirect` 0.00%, `stride` -0.47% (spread 3.76%) | `make test-perf PERF_SEEDS="101 202"` | 4ab445f |
+| replayed share of issues (limit 6%) | `hash` 0.03%, `pointer_chase` 0.31%, the same at three L2-model seeds | `make test-perf PERF_SEEDS="101 202"` | 7800b27 |
+| speedup with speculation on (limit +6%), mean of three L2-model seeds | met on 3 of 8: `pool_list` +20.95%, `packed_records` +20.19%, `two_array` +9.19%; missed on `aos` +5.21%, `row_table` +0.03%, `array_sum` +0.06%, `indirect` 0.00%, `stride` -0.47% (spread 3.76%) | `make test-perf PERF_SEEDS="101 202"` | 7800b27 |
 | flops holding with their enable low (limit 90%) | WFI 100.0%, miss stall 99.8%; 740 of 577,527 bits load without an enable, each register listed with its reason | `make test-flop-hold` | e03f9f1 |
-| parameter end points, each alone | 150 of 150 pass, fifteen programs at each of the ten end points | `make test-top-params-full` | 9e41eda |
+| parameter end points, each alone | 150 of 150 pass, fifteen programs at each of the ten end points | `make test-top-params-full` | 7800b27 |
+| long random programs, small-queue dispatch bound, ISA model | `test-long` 9 of 9; `test-top-bound-small` 9 pass, 3 listed XFAIL, no wait past the bound; `dv-model-selftest` 103 of 103 against Spike | `make test-long`, `make test-top-bound-small`, `make dv-model-selftest` | 7800b27 |
 | line and branch coverage (goal 90%), cover points | 1,012 of 1,013 line points and 1,660 of 1,661 branch points; 90 of 90 cover points hit | `make coverage-report` in `make ci` | e03f9f1 |
 | mutants (deliberate test bugs, each on a copy) | 31 of 31 run rows killed, each on the narrowest test that kills it after that test passed unmutated; M03 and M10 proved equivalent (`make mutant-eqy-m03`, `make mutant-eqy-m10`) | `make mutants` | e03f9f1 |
 | formal proofs | 22 of 22: issue queue, MSHRs, a VIQ slice of 4 rows with 4 tags, the load-queue ordering check and rename, each property also run as SVA | `make formal` | e03f9f1 |
 | replay protocol models | messages 6,866 states, pipeline 8,203 states, no error; 15 of 15 fault copies end in an error trace | `make model`, `make model-faults` | 6826260 |
-| engine timing at 3,125 ps, slow corner, every unit's netlist linked | pass: 1,384,943 cells, 68 macros, worst setup slack +169.7 ps, no failing endpoint | `make synth-core` | 3c4932f |
+| engine timing at 3,125 ps, slow corner, every unit's netlist linked | pass: 1,389,780 cells, 68 macros, worst setup slack +142.6 ps, no failing endpoint | `make synth-core` | 7800b27 |
 | place and route, one config and SDC, WC and BC | 11 of 35 units pass every sign-off check (every net routed, no router DRC violation, no negative setup or hold slack): tag pool, LAP checkpoint copies, scoreboard, 16-entry ordering check, own logic of MQ and IQ0, register-file slice, `sq_forward`, `sq_drain_merge`, `sq_window`, `viq_int`; worst setup slack +69.3 ps (`sq_forward`, WC) | `make pnr-<unit>`, `make pnr-summary` | per unit in `doc/physical.rst` |
-| gate-level program | `irq_mem_burst` (loads, stores, line fills, 8 interrupts, full-width divides) passes against the ISA model on the linked ASAP7 netlist of ccf8ac9, 68,944 cycles | `make gate-program` | ffc1288 |
-| gate-level reset from X | every control output known in the 16 cycles after reset, on the same netlist | `make gate-reset` | ffc1288 |
+| gate-level program | `irq_mem_burst` (loads, stores, line fills, 8 interrupts, full-width divides) passes against the ISA model on the linked ASAP7 netlist, 69,034 cycles | `make gate-program` | 7800b27 |
+| gate-level reset from X | every control output known in the 16 cycles after reset, on the linked netlist of ccf8ac9 | `make gate-reset` | ffc1288 |
 
 ## Known issues
 
