@@ -417,6 +417,8 @@ module ooe_core #(
   wire [     `OOE_WIDTH*`OOE_SQ_IDX_W-1:0] lq_alloc_sq;
   wire [                   `OOE_WIDTH-1:0] lq_alloc_wait_valid;
   wire [     `OOE_WIDTH*`OOE_SQ_IDX_W-1:0] lq_alloc_wait_sq;
+  wire                                     lead_valid;
+  wire [  `OOE_PADDR_W-1:`OOE_DC_OFFSET_W] lead_line;
   wire [                              1:0] throttle_level;
   wire                                     load_select_predicted;
   wire [               `OOE_NUM_PORTS-1:0] sb_select_predicted;
@@ -541,6 +543,8 @@ module ooe_core #(
       .lq_alloc_wait_sq    (lq_alloc_wait_sq),
       .lq_alloc_func       (lq_alloc_func),
       .lq_alloc_sq         (lq_alloc_sq),
+      .lead_valid          (lead_valid),
+      .lead_line           (lead_line),
       .lap_train_valid     (lap_train_valid),
       .lap_train_pc        (lap_train_pc),
       .lap_train_addr      (lap_train_addr),
@@ -1158,6 +1162,8 @@ module ooe_core #(
       .load_valid       (dc_load_valid),
       .load_addr        (dc_load_addr),
       .load_no_fill     (dc_load_no_fill),
+      .lead_valid       (lead_valid),
+      .lead_line        (lead_line),
       .load_dc1_hit     (dc_load_dc1_hit),
       .load_resp_valid  (dc_load_resp_valid),
       .load_resp_status (dc_load_resp_status),

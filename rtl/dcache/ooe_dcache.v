@@ -2,7 +2,8 @@
 `include "ooe_defs.vh"
 
 module ooe_dcache #(
-    parameter NUM_MSHRS = 8
+    parameter NUM_MSHRS    = 8,
+    parameter LEAD_RESERVE = 1   // MSHRs a lead fill leaves free for loads
 ) (
     input wire clk,
     input wire rst_n,
@@ -19,6 +20,10 @@ module ooe_dcache #(
     output wire [`OOE_DC_STATUS_W-1:0] load_resp_status,
     output wire [       `OOE_XLEN-1:0] load_resp_data,
     output wire [                 3:0] load_resp_mshr,
+
+    // LEAD FILL, a line fill with no data returned
+    input wire                                   lead_valid,
+    input wire [`OOE_PADDR_W-1:`OOE_DC_OFFSET_W] lead_line,
 
     // STORE PORT, committed stores, one 64-bit word with byte mask
     input  wire                    store_valid,
@@ -88,16 +93,44 @@ module ooe_dcache #(
   wire                       load_bank = load_addr[3];
   wire [`OOE_DC_INDEX_W-1:0] load_set = load_addr[`OOE_DC_OFFSET_W+:`OOE_DC_INDEX_W];
 
+  // LEAD FILL REQUEST
+  // The newest request replaces an unsent one. It reads the load copy of the
+  // tags in a cycle with no load and no tag write, and uses no data array cycle.
+  wire                       tag_ram_write;
+  reg                        lead_pending_reg;
+  reg  [         LINE_W-1:0] lead_line_reg;
+  wire                       lead_go = lead_pending_reg && !load_valid && !tag_ram_write;
+
+  always @(posedge clk) begin
+    if (!rst_n) begin
+      lead_pending_reg <= 1'b0;
+    end else if (lead_valid || lead_go) begin
+      lead_pending_reg <= lead_valid;
+    end
+  end
+
+  always @(posedge clk) begin
+    if (lead_valid) begin
+      lead_line_reg <= lead_line;
+    end
+  end
+
+  wire [`OOE_DC_INDEX_W-1:0] lead_set = lead_line_reg[`OOE_DC_INDEX_W-1:0];
+  wire [`OOE_DC_INDEX_W-1:0] tag_read_set = load_valid ? load_set : lead_set;
+
   // DC1 STAGE
   reg                        dc1_valid_reg;
+  reg                        dc1_lead_reg;
   reg  [   `OOE_PADDR_W-1:3] dc1_addr_reg;
   reg                        dc1_no_fill_reg;
 
   always @(posedge clk) begin
     if (!rst_n) begin
       dc1_valid_reg <= 1'b0;
+      dc1_lead_reg  <= 1'b0;
     end else begin
       dc1_valid_reg <= load_valid;
+      dc1_lead_reg  <= lead_go;
     end
   end
 
@@ -105,6 +138,9 @@ module ooe_dcache #(
     if (load_valid) begin
       dc1_addr_reg    <= load_addr[`OOE_PADDR_W-1:3];
       dc1_no_fill_reg <= load_no_fill;
+    end else if (lead_go) begin
+      dc1_addr_reg    <= {lead_line_reg, {(`OOE_DC_OFFSET_W - 3) {1'b0}}};
+      dc1_no_fill_reg <= 1'b1;
     end
   end
 
@@ -219,6 +255,25 @@ module ooe_dcache #(
   assign load_resp_data   = dc2_data_reg;
   assign load_resp_mshr   = dc2_mshr_reg;
 
+  // A lead allocates only on a line that is nowhere in the cache and only
+  // while more than LEAD_RESERVE MSHRs are idle.
+  wire    [NUM_MSHRS-1:0] mshr_busy;
+  wire                    lead_room;
+  wire                    lead_alloc;
+  reg     [          4:0] mshr_idle_count;
+  integer                 mshr_index;
+
+  always @(*) begin
+    mshr_idle_count = 5'd0;
+    for (mshr_index = 0; mshr_index < NUM_MSHRS; mshr_index = mshr_index + 1) begin
+      mshr_idle_count = mshr_idle_count + {4'd0, !mshr_busy[mshr_index]};
+    end
+  end
+
+  assign lead_room = mshr_idle_count > LEAD_RESERVE;
+  assign lead_alloc = dc1_lead_reg && !dc1_hit && !dc1_store_conflict && !dc1_wbb_match &&
+      !mshr_load_match && lead_room;
+
   // TAGS
   wire [           `OOE_DC_INDEX_W-1:0] job_set;
   wire [           `OOE_DC_INDEX_W-1:0] job_read_set;
@@ -234,11 +289,13 @@ module ooe_dcache #(
   wire                                  tag_write_valid;
   wire                                  tag_write_dirty;
 
+  assign tag_ram_write = tag_write_enable && tag_write_tag_enable;
+
   ooe_dcache_tags u_tags (
       .clk             (clk),
       .rst_n           (rst_n),
-      .load_read       (load_valid),
-      .load_read_set   (load_set),
+      .load_read       (load_valid || lead_go),
+      .load_read_set   (tag_read_set),
       .load_set        (dc1_set),
       .load_tags       (load_tags),
       .load_valid      (load_tag_valid),
@@ -319,7 +376,6 @@ module ooe_dcache #(
   wire                            mshr_install_dirty;
   wire                            mshr_install_error;
   wire                            mshr_release_valid;
-  wire [           NUM_MSHRS-1:0] mshr_busy;
   /* verilator lint_off UNUSEDSIGNAL */
   // read only by the bound checker
   wire [    NUM_MSHRS*LINE_W-1:0] mshr_lines;
@@ -327,7 +383,7 @@ module ooe_dcache #(
 
   // The store job allocates only in a cycle without a load in DC1, so the
   // two requests never meet.
-  wire                            mshr_alloc_valid = dc1_alloc || mshr_store_alloc;
+  wire                            mshr_alloc_valid = dc1_alloc || lead_alloc || mshr_store_alloc;
 
   ooe_dcache_mshr #(
       .NUM_MSHRS(NUM_MSHRS),
@@ -446,7 +502,7 @@ module ooe_dcache #(
       .clk                  (clk),
       .rst_n                (rst_n),
       .array_busy           (load_valid),
-      .dc1_busy             (dc1_valid_reg),
+      .dc1_busy             (dc1_valid_reg || dc1_lead_reg),
       .store_valid          (store_valid),
       .store_ready          (store_ready),
       .store_addr           (store_addr[`OOE_PADDR_W-1:3]),

@@ -3,6 +3,7 @@
 
 module ooe_dcache_checker #(
     parameter int NUM_MSHRS = 8,
+    parameter int LEAD_RESERVE = 1,
     parameter int LINE_W    = `OOE_PADDR_W - `OOE_DC_OFFSET_W
 ) (
     input logic clk,
@@ -13,6 +14,10 @@ module ooe_dcache_checker #(
     input logic                        dc1_valid,
     input logic                        dc1_no_fill,
     input logic                        dc1_alloc,
+    input logic                        lead_go,
+    input logic                        dc1_lead,
+    input logic                        lead_alloc,
+    input logic [          LINE_W-1:0] dc1_line,
     input logic                        load_dc1_hit,
     input logic                        load_resp_valid,
     input logic [`OOE_DC_STATUS_W-1:0] load_resp_status,
@@ -186,6 +191,13 @@ module ooe_dcache_checker #(
     end
   endgenerate
 
+  function automatic logic line_in_mshr(logic [LINE_W-1:0] line);
+    for (int i = 0; i < NUM_MSHRS; i++) begin
+      if (mshr_busy[i] && mshr_lines[i*LINE_W+:LINE_W] == line) return 1'b1;
+    end
+    return 1'b0;
+  endfunction
+
   function automatic logic writeback_pending(logic [LINE_W-1:0] line);
     for (int i = 0; i < `OOE_DC_WBB_DEPTH; i++) begin
       if (wbb_busy[i] && wbb_lines[i*LINE_W+:LINE_W] == line) return 1'b1;
@@ -222,10 +234,32 @@ module ooe_dcache_checker #(
   a_no_fill_takes_no_mshr :
   assert property (@(posedge clk) disable iff (!rst_n) dc1_valid && dc1_no_fill |-> !dc1_alloc);
 
+  // LEAD FILLS
+  a_lead_read_free :
+  assert property (@(posedge clk) disable iff (!rst_n) lead_go |-> !load_valid && !tag_value_write);
+
+  a_lead_alone_in_dc1 :
+  assert property (@(posedge clk) disable iff (!rst_n) !(dc1_lead && dc1_valid));
+
+  a_lead_no_response :
+  assert property (@(posedge clk) disable iff (!rst_n) dc1_lead |=> !load_resp_valid);
+
+  a_lead_keeps_reserve :
+  assert property (@(posedge clk) disable iff (!rst_n) lead_alloc |-> NUM_MSHRS - $countones(
+      mshr_busy
+  ) > LEAD_RESERVE);
+
+  a_lead_new_line :
+  assert property (@(posedge clk) disable iff (!rst_n) lead_alloc |-> !line_in_mshr(dc1_line));
+
+  a_lead_one_alloc :
+  assert property (@(posedge clk) disable iff (!rst_n) !(lead_alloc && dc1_alloc));
+
 endmodule
 
 bind ooe_dcache ooe_dcache_checker #(
-    .NUM_MSHRS(NUM_MSHRS)
+    .NUM_MSHRS   (NUM_MSHRS),
+    .LEAD_RESERVE(LEAD_RESERVE)
 ) u_checker (
     .clk              (clk),
     .rst_n            (rst_n),
@@ -233,6 +267,10 @@ bind ooe_dcache ooe_dcache_checker #(
     .dc1_valid        (dc1_valid_reg),
     .dc1_no_fill      (dc1_no_fill_reg),
     .dc1_alloc        (dc1_alloc),
+    .lead_go          (lead_go),
+    .dc1_lead         (dc1_lead_reg),
+    .lead_alloc       (lead_alloc),
+    .dc1_line         (dc1_line),
     .load_dc1_hit     (load_dc1_hit),
     .load_resp_valid  (load_resp_valid),
     .load_resp_status (load_resp_status),

@@ -103,6 +103,10 @@ module ooe_front #(
     output wire [               `OOE_WIDTH*3-1:0] lq_alloc_func,
     output wire [   `OOE_WIDTH*`OOE_SQ_IDX_W-1:0] lq_alloc_sq,
 
+    // LEAD FILL to the data cache
+    output wire                                   lead_valid,
+    output wire [`OOE_PADDR_W-1:`OOE_DC_OFFSET_W] lead_line,
+
     // TRAINING AND EVENTS FROM THE LOAD-STORE UNIT
     input wire                       lap_train_valid,
     input wire [               63:0] lap_train_pc,
@@ -323,6 +327,8 @@ module ooe_front #(
       .lq_alloc_wait_sq    (lq_alloc_wait_sq),
       .lq_alloc_func       (lq_alloc_func),
       .lq_alloc_sq         (lq_alloc_sq),
+      .lead_valid          (lead_valid),
+      .lead_line           (lead_line),
       .lap_train_valid     (lap_train_valid),
       .lap_train_pc        (lap_train_pc),
       .lap_train_addr      (lap_train_addr),

@@ -43,6 +43,10 @@ module ooe_predict_stage #(
     output reg [               `OOE_WIDTH*3-1:0] lq_alloc_func,
     output reg [   `OOE_WIDTH*`OOE_SQ_IDX_W-1:0] lq_alloc_sq,
 
+    // LEAD FILL to the data cache
+    output reg                                   lead_valid,
+    output reg [`OOE_PADDR_W-1:`OOE_DC_OFFSET_W] lead_line,
+
     // TRAINING AND EVENTS
     input wire                       lap_train_valid,
     input wire [               63:0] lap_train_pc,
@@ -155,8 +159,10 @@ module ooe_predict_stage #(
     end
   end
 
-  wire [                `OOE_WIDTH-1:0] lap_predict_valid;
-  wire [`OOE_WIDTH*`OOE_LAP_ADDR_W-1:0] lap_predict_addr;
+  wire [                  `OOE_WIDTH-1:0] lap_predict_valid;
+  wire [  `OOE_WIDTH*`OOE_LAP_ADDR_W-1:0] lap_predict_addr;
+  wire [                  `OOE_WIDTH-1:0] lap_predict_lead;
+  wire [`OOE_WIDTH*`OOE_LAP_STRIDE_W-1:0] lap_predict_stride;
 
   // Every renamed load counts as an instance, whether or not rename used its prediction.
   ooe_lap u_lap (
@@ -166,6 +172,8 @@ module ooe_predict_stage #(
       .lookup_pc       (lookup_pc),
       .predict_valid   (lap_predict_valid),
       .predict_addr    (lap_predict_addr),
+      .predict_lead    (lap_predict_lead),
+      .predict_stride  (lap_predict_stride),
       .lookup_accept   (take & plain_load),
       .accept_lq_index (rename_lq_index),
       .train_valid     (lap_train_valid),
@@ -185,6 +193,7 @@ module ooe_predict_stage #(
   wire [`OOE_WIDTH-1:0] hit_predict;
   wire [`OOE_WIDTH-1:0] addr_allow;
   wire [`OOE_WIDTH-1:0] fill_allow;
+  wire [`OOE_WIDTH-1:0] lead_allow;
 
   ooe_governor #(
       .INT_IQ_DEPTH(INT_IQ_DEPTH),
@@ -198,6 +207,7 @@ module ooe_predict_stage #(
       .hit_predict       (hit_predict),
       .addr_allow        (addr_allow),
       .fill_allow        (fill_allow),
+      .lead_allow        (lead_allow),
       .hit_train_valid   (hit_train_valid),
       .hit_train_pc      (hit_train_pc),
       .hit_train_hit     (hit_train_hit),
@@ -296,6 +306,102 @@ module ooe_predict_stage #(
   end
 
   assign predicted = predict_want & tag_grant;
+
+  // ---------------------------------------------------------------------------
+  // LEAD FILL
+  // ---------------------------------------------------------------------------
+  // The youngest renamed load with a full-confidence stride address asks the
+  // data cache for the line LEAD_MIN_SHIFT or more strides ahead, and at
+  // least 2^LEAD_LOG bytes ahead.
+  localparam LEAD_LOG = 10;
+  localparam LEAD_MIN_SHIFT = 1;
+  localparam LINE_W = `OOE_PADDR_W - `OOE_DC_OFFSET_W;
+
+  reg [       `OOE_WIDTH-1:0] lead_candidate;
+  reg                         lead_pick_valid;
+  reg [  `OOE_LAP_ADDR_W-1:0] lead_pick_addr;
+  reg [`OOE_LAP_STRIDE_W-1:0] lead_pick_stride;
+
+  always @* begin : lead_pick_logic
+    integer slot;
+    lead_pick_valid  = 1'b0;
+    lead_pick_addr   = lap_predict_addr[0+:`OOE_LAP_ADDR_W];
+    lead_pick_stride = lap_predict_stride[0+:`OOE_LAP_STRIDE_W];
+    for (slot = 0; slot < `OOE_WIDTH; slot = slot + 1) begin
+      lead_candidate[slot] = take[slot] && plain_load[slot] && lead_allow[slot] &&
+          lap_predict_lead[slot] &&
+          (lap_predict_stride[slot*`OOE_LAP_STRIDE_W+:`OOE_LAP_STRIDE_W] != {`OOE_LAP_STRIDE_W{1'b0}});
+      if (lead_candidate[slot]) begin
+        lead_pick_valid  = 1'b1;
+        lead_pick_addr   = lap_predict_addr[slot*`OOE_LAP_ADDR_W+:`OOE_LAP_ADDR_W];
+        lead_pick_stride = lap_predict_stride[slot*`OOE_LAP_STRIDE_W+:`OOE_LAP_STRIDE_W];
+      end
+    end
+  end
+
+  reg                         lead_base_valid_reg;
+  reg [  `OOE_LAP_ADDR_W-1:0] lead_base_addr_reg;
+  reg [`OOE_LAP_STRIDE_W-1:0] lead_stride_reg;
+
+  always @(posedge clk) begin
+    if (!rst_n) begin
+      lead_base_valid_reg <= 1'b0;
+    end else begin
+      lead_base_valid_reg <= lead_pick_valid && !flush_valid && !kill_valid;
+    end
+  end
+
+  always @(posedge clk) begin
+    if (lead_pick_valid) begin
+      lead_base_addr_reg <= lead_pick_addr;
+      lead_stride_reg    <= lead_pick_stride;
+    end
+  end
+
+  // lead distance
+  reg [`OOE_LAP_STRIDE_W-1:0] lead_magnitude;
+  reg [                  3:0] lead_msb;
+  reg [                  3:0] lead_shift;
+  reg [  `OOE_LAP_ADDR_W-1:0] lead_offset;
+  /* verilator lint_off UNUSEDSIGNAL */
+  // only the line of the lead address is sent
+  reg [  `OOE_LAP_ADDR_W-1:0] lead_addr;
+  /* verilator lint_on UNUSEDSIGNAL */
+
+  always @* begin : lead_distance_logic
+    integer bit_index;
+    lead_magnitude = lead_stride_reg[`OOE_LAP_STRIDE_W-1] ? ~lead_stride_reg : lead_stride_reg;
+    lead_msb = 4'd0;
+    for (bit_index = 1; bit_index < `OOE_LAP_STRIDE_W; bit_index = bit_index + 1) begin
+      if (lead_magnitude[bit_index]) lead_msb = bit_index[3:0];
+    end
+    if ({1'b0, lead_msb} + LEAD_MIN_SHIFT >= LEAD_LOG) lead_shift = LEAD_MIN_SHIFT;
+    else lead_shift = LEAD_LOG - lead_msb;
+    lead_offset = {{(`OOE_LAP_ADDR_W - `OOE_LAP_STRIDE_W) {lead_stride_reg[`OOE_LAP_STRIDE_W-1]}},
+                   lead_stride_reg} << lead_shift;
+    lead_addr = lead_base_addr_reg + lead_offset;
+  end
+
+  // A lead to the line of the previous lead is dropped.
+  wire [LINE_W-1:0] lead_next_line = lead_addr[`OOE_PADDR_W-1:`OOE_DC_OFFSET_W];
+  wire lead_send = lead_base_valid_reg && !flush_valid && !kill_valid &&
+      lead_next_line != lead_line;
+
+  always @(posedge clk) begin
+    if (!rst_n) begin
+      lead_valid <= 1'b0;
+    end else begin
+      lead_valid <= lead_send;
+    end
+  end
+
+  always @(posedge clk) begin
+    if (!rst_n) begin
+      lead_line <= {LINE_W{1'b0}};
+    end else if (lead_send) begin
+      lead_line <= lead_next_line;
+    end
+  end
 
   // ---------------------------------------------------------------------------
   // LOAD-QUEUE ALLOCATION, packed by load order

@@ -25,6 +25,7 @@ module ooe_governor #(
     output wire [   `OOE_WIDTH-1:0] hit_predict,
     output wire [   `OOE_WIDTH-1:0] addr_allow,
     output wire [   `OOE_WIDTH-1:0] fill_allow,
+    output wire [   `OOE_WIDTH-1:0] lead_allow,
 
     // TRAINING
     input wire        hit_train_valid,
@@ -146,6 +147,7 @@ module ooe_governor #(
   reg [NUM_SLOTS-1:0] hit_predict_next;
   reg [NUM_SLOTS-1:0] addr_allow_next;
   reg [NUM_SLOTS-1:0] fill_allow_next;
+  reg [NUM_SLOTS-1:0] lead_allow_next;
 
   always @* begin : lookup_logic
     integer slot;
@@ -158,22 +160,29 @@ module ooe_governor #(
           (addr_counter_reg[index] >= addr_threshold);
       fill_allow_next[slot] = lookup_valid[slot] && !no_addr_pred &&
           (addr_counter_reg[index] == COUNTER_MAX);
+
+      // A load that hit in each of its last three reads needs no lead fill.
+      lead_allow_next[slot] = lookup_valid[slot] && !no_addr_pred &&
+          (hit_counter_reg[index] != COUNTER_MAX);
     end
   end
 
   reg [NUM_SLOTS-1:0] hit_predict_reg;
   reg [NUM_SLOTS-1:0] addr_allow_reg;
   reg [NUM_SLOTS-1:0] fill_allow_reg;
+  reg [NUM_SLOTS-1:0] lead_allow_reg;
 
   always @(posedge clk) begin
     if (!rst_n) begin
       hit_predict_reg <= {NUM_SLOTS{1'b0}};
       addr_allow_reg  <= {NUM_SLOTS{1'b0}};
       fill_allow_reg  <= {NUM_SLOTS{1'b0}};
+      lead_allow_reg  <= {NUM_SLOTS{1'b0}};
     end else begin
       hit_predict_reg <= hit_predict_next;
       addr_allow_reg  <= addr_allow_next;
       fill_allow_reg  <= fill_allow_next;
+      lead_allow_reg  <= lead_allow_next;
     end
   end
 
@@ -181,6 +190,7 @@ module ooe_governor #(
   assign hit_predict = hit_predict_reg & {NUM_SLOTS{rst_n}};
   assign addr_allow  = addr_allow_reg & {NUM_SLOTS{rst_n}};
   assign fill_allow  = fill_allow_reg & {NUM_SLOTS{rst_n}};
+  assign lead_allow  = lead_allow_reg & {NUM_SLOTS{rst_n}};
 
   // REPLAY MONITOR
   reg [WINDOW_W-1:0] issue_total_reg;

@@ -14,6 +14,8 @@ module ooe_lap (
     /* verilator lint_on UNUSEDSIGNAL */
     output reg [3:0] predict_valid,
     output reg [159:0] predict_addr,
+    output reg [3:0] predict_lead,  // stride address at full stride confidence
+    output reg [63:0] predict_stride,
     input wire [3:0] lookup_accept,
     input wire [4*`OOE_LQ_IDX_W-1:0] accept_lq_index,
 
@@ -329,6 +331,9 @@ module ooe_lap (
       use_ctx = ctx_ready && (entry[`OOE_LAPE_CHOOSER_MSB] || !stride_ready);
 
       predict_valid[slot] = slot_hit[slot] && (stride_ready || ctx_ready);
+      predict_lead[slot] = slot_hit[slot] && stride_ready && !use_ctx &&
+          entry[`OOE_LAPE_STRIDE_CONF_LSB];
+      predict_stride[slot*STRIDE_W+:STRIDE_W] = matched ? record_stride : entry_stride;
       predict_addr[slot*ADDR_W+:ADDR_W] = use_ctx ?
           entry[`OOE_LAPE_CTX_ADDR_MSB:`OOE_LAPE_CTX_ADDR_LSB] : slot_stride_addr[slot];
     end
