@@ -9,6 +9,7 @@ module ooe_dcache_directed_tb
   localparam int Ways = 8;
   localparam int WaitLimit = 2000;
   localparam int FillDelay = 200;
+  localparam int LeadReserve = 1;
 
   // LOAD STATUS
   localparam logic [1:0] StatusHit = 2'd0;
@@ -28,6 +29,8 @@ module ooe_dcache_directed_tb
   logic [  1:0] load_resp_status;
   logic [ 63:0] load_resp_data;
   logic [  3:0] load_resp_mshr;
+  logic         lead_valid;
+  logic [ 39:6] lead_line;
   logic         store_valid;
   logic         store_ready;
   logic [ 39:0] store_addr;
@@ -85,7 +88,8 @@ module ooe_dcache_directed_tb
 
   // DUT AND L2
   ooe_dcache #(
-      .NUM_MSHRS(NUM_MSHRS)
+      .NUM_MSHRS   (NUM_MSHRS),
+      .LEAD_RESERVE(LeadReserve)
   ) dut (
       .clk              (clk),
       .rst_n            (rst_n),
@@ -97,6 +101,8 @@ module ooe_dcache_directed_tb
       .load_resp_status (load_resp_status),
       .load_resp_data   (load_resp_data),
       .load_resp_mshr   (load_resp_mshr),
+      .lead_valid       (lead_valid),
+      .lead_line        (lead_line),
       .store_valid      (store_valid),
       .store_ready      (store_ready),
       .store_addr       (store_addr),
@@ -418,6 +424,7 @@ module ooe_dcache_directed_tb
     rst_n        = 1'b0;
     load_valid   = 1'b0;
     load_no_fill = 1'b0;
+    lead_valid   = 1'b0;
     store_valid  = 1'b0;
     clean_req    = 1'b0;
     repeat (2) step();
@@ -1677,6 +1684,168 @@ module ooe_dcache_directed_tb
     end_test();
   endtask
 
+
+  // ---------------------------------------------------------------------------
+  // LEAD FILLS
+  // ---------------------------------------------------------------------------
+  task automatic lead(input longint unsigned line);
+    lead_valid = 1'b1;
+    lead_line  = 34'(line);
+    step();
+    lead_valid = 1'b0;
+  endtask
+
+  // Waits for the line's read, with no load response meanwhile.
+  task automatic wait_lead_read(input longint unsigned line);
+    int waited = 0;
+    while (reads_of(line) == 0 && waited < WaitLimit) begin
+      if (load_resp_valid) fail("a load response to a lead fill");
+      step();
+      waited++;
+    end
+    if (reads_of(line) == 0) fail($sformatf("lead of line %h read nothing", line << 6));
+  endtask
+
+  task automatic check_line_hits(input longint unsigned line);
+    request_t requests[$];
+    answer_t answers[$];
+    for (int word = 0; word < 8; word++)
+      requests.push_back(request((line << 6) + longint'(word * 8), 1'b0, random_range(0, 1)));
+    run_loads(requests, answers);
+    foreach (answers[i]) check_answer(answers[i], StatusHit, -1);
+  endtask
+
+  // A lead of an absent line reads it once and installs it, and a lead of a
+  // resident line reads nothing.
+  task automatic test_lead_fills_line(input int set);
+    longint unsigned line;
+    int reads_before;
+
+    begin_test($sformatf("lead_fills_line_set%0d", set));
+    line = new_line_in(set);
+    lead(line);
+    wait_lead_read(line);
+    wait_idle();
+    check_line_hits(line);
+    if (reads_of(line) != 1) fail($sformatf("line %h read %0d times", line << 6, reads_of(line)));
+
+    reads_before = read_count;
+    lead(line);
+    hold_quiet(30, "after a lead of a resident line");
+    if (read_count != reads_before) fail("a lead of a resident line read the L2");
+    end_test();
+  endtask
+
+  // A lead takes an MSHR only while more than LeadReserve are idle. With
+  // exactly LeadReserve idle it is dropped, and the line is read later only
+  // by an ordinary load.
+  task automatic test_lead_keeps_reserve(input int set);
+    longint unsigned lines[$];
+    longint unsigned dropped;
+    longint unsigned taken;
+    int mshrs[$];
+
+    begin_test($sformatf("lead_keeps_reserve_set%0d", set));
+    read_delay_min = FillDelay;
+    read_delay_max = FillDelay;
+    take_mshrs(set, NUM_MSHRS - LeadReserve, lines, mshrs);
+    repeat (2) step();
+    dropped = new_line_in((set + NUM_MSHRS) % 64);
+    lead(dropped);
+    repeat (30) begin
+      if (load_resp_valid) fail("a load response to a lead fill");
+      step();
+    end
+    if (reads_of(dropped) != 0) fail("a lead took one of the last LeadReserve MSHRs");
+    release_mshrs(lines, mshrs);
+    if (reads_of(dropped) != 0) fail("a dropped lead read its line later");
+
+    take_mshrs(set, NUM_MSHRS - LeadReserve - 1, lines, mshrs);
+    repeat (2) step();
+    taken = new_line_in((set + NUM_MSHRS + 1) % 64);
+    lead(taken);
+    wait_lead_read(taken);
+    release_mshrs(lines, mshrs);
+    wait_idle();
+    check_line_hits(taken);
+    fill_normally(dropped);
+    end_test();
+  endtask
+
+  // A lead waits while loads hold the address stage, and a newer lead
+  // replaces one that has not gone. The loads are answered as without it.
+  task automatic test_lead_waits_for_loads(input int set);
+    longint unsigned resident;
+    longint unsigned replaced;
+    longint unsigned kept;
+    longint last_issue;
+    request_t requests[$];
+    answer_t answers[$];
+
+    begin_test($sformatf("lead_waits_for_loads_set%0d", set));
+    resident = new_line_in(set);
+    check_load(resident << 6);
+    wait_idle();
+    replaced = new_line_in((set + 1) % 64);
+    kept = new_line_in((set + 2) % 64);
+
+    fork
+      begin
+        for (int i = 0; i < 12; i++)
+          requests.push_back(request((resident << 6) + longint'((i % 8) * 8), 1'b0, 0));
+        run_loads(requests, answers);
+      end
+      begin
+        step();
+        lead(replaced);
+        step();
+        lead(kept);
+      end
+    join
+    last_issue = answers.size() > 0 ? answers[answers.size()-1].issued : cycle;
+    foreach (answers[i]) check_answer(answers[i], StatusHit, -1);
+    wait_lead_read(kept);
+    if (read_cycle_of_line.exists(kept) && read_cycle_of_line[kept] <= last_issue)
+      fail("a lead read its line while loads held the address stage");
+    wait_idle();
+    if (reads_of(replaced) != 0) fail("a replaced lead read its line");
+    check_line_hits(kept);
+    end_test();
+  endtask
+
+  // An ordinary load of a line meets a lead of it in the cycle before or
+  // after. The line is read once and the load gets its data.
+  task automatic test_lead_beside_load(input int set);
+    begin_test($sformatf("lead_beside_load_set%0d", set));
+    read_delay_min = 20;
+    read_delay_max = 20;
+    for (int order = 0; order < 2; order++) begin
+      longint unsigned line;
+      logic [1:0] status;
+      logic [63:0] data;
+      int mshr;
+      line = new_line_in((set + order) % 64);
+      if (order == 0) begin
+        lead(line);
+        load((line << 6) + 16, status, data, mshr);
+      end else begin
+        load_valid = 1'b1;
+        load_addr  = 40'((line << 6) + 16);
+        lead_valid = 1'b1;
+        lead_line  = 34'(line);
+        step();
+        load_valid = 1'b0;
+        lead_valid = 1'b0;
+        repeat (2) step();
+      end
+      wait_idle();
+      check_load((line << 6) + 16);
+      if (reads_of(line) != 1)
+        fail($sformatf("line %h read %0d times, order %0d", line << 6, reads_of(line), order));
+    end
+    end_test();
+  endtask
+
   // ---------------------------------------------------------------------------
   // MAIN
   // ---------------------------------------------------------------------------
@@ -1691,6 +1860,8 @@ module ooe_dcache_directed_tb
     load_valid = 1'b0;
     load_no_fill = 1'b0;
     load_addr = 40'd0;
+    lead_valid = 1'b0;
+    lead_line = 34'd0;
     store_valid = 1'b0;
     store_addr = 40'd0;
     store_data = 64'd0;
@@ -1720,6 +1891,10 @@ module ooe_dcache_directed_tb
     test_no_fill_with_every_mshr_busy(50);
     test_no_fill_beside_allocating_miss(8);
     test_no_fill_beside_allocating_miss(59);
+    test_lead_fills_line(17);
+    test_lead_keeps_reserve(29);
+    test_lead_waits_for_loads(39);
+    test_lead_beside_load(47);
 
     $display("dcache directed NUM_MSHRS=%0d seed=%0d", NUM_MSHRS, seed);
     $display("%0d passed, %0d failed", passed, failed);

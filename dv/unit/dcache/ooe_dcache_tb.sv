@@ -30,6 +30,8 @@ module ooe_dcache_tb
   logic [  1:0] load_resp_status;
   logic [ 63:0] load_resp_data;
   logic [  3:0] load_resp_mshr;
+  logic         lead_valid;
+  logic [ 39:6] lead_line;
   logic         store_valid;
   logic         store_ready;
   logic [ 39:0] store_addr;
@@ -85,6 +87,7 @@ module ooe_dcache_tb
   int           read_error_pct;
   int           write_error_pct;
   int           load_pct;
+  int           lead_pct;
   int           new_load_pct;
   int           store_pct;
   int           hot_pct;
@@ -98,6 +101,8 @@ module ooe_dcache_tb
       .load_valid       (load_valid),
       .load_no_fill     (1'b0),
       .load_addr        (load_addr),
+      .lead_valid       (lead_valid),
+      .lead_line        (lead_line),
       .load_dc1_hit     (load_dc1_hit),
       .load_resp_valid  (load_resp_valid),
       .load_resp_status (load_resp_status),
@@ -269,6 +274,7 @@ module ooe_dcache_tb
   int     write_error_event_count;
   int     write_error_base;
   int     first_access_count;
+  int     lead_alloc_count;
 
   function automatic void fail(string message);
     errors++;
@@ -312,6 +318,7 @@ module ooe_dcache_tb
     read_error_pct  = 2;
     write_error_pct = 3;
     load_pct        = 60;
+    lead_pct        = 10;
     new_load_pct    = 50;
     store_pct       = 30;
     hot_pct         = 60;
@@ -400,6 +407,8 @@ module ooe_dcache_tb
       reset_model();
       load_valid  <= 1'b0;
       store_valid <= 1'b0;
+      lead_valid  <= chance(lead_pct);
+      lead_line   <= 34'(random_address() >> 6);
       // a load in the first cycle after reset
       if (reset_cycles >= reset_length) begin
         rst_n <= 1'b1;
@@ -554,6 +563,13 @@ module ooe_dcache_tb
     load_valid <= stage_ag.valid;
     load_addr  <= stage_ag.valid ? 40'(stage_ag.addr) : 40'd0;
 
+    // lead fills, which must change no load answer, half of them to lines
+    // that no load uses
+    lead_valid <= loads_enabled && chance(lead_pct);
+    if (chance(50)) lead_line <= 34'(random_address() >> 6);
+    else lead_line <= 34'({random_u32() & 32'h0FFF_FFFF, 6'(random_range(0, 63))});
+    if (dut.lead_alloc) lead_alloc_count++;
+
     // next store, held until accepted
     if (!store_valid || store_ready) begin
       if (stores_enabled && clean_state == 0 && chance(store_pct)) begin
@@ -648,6 +664,8 @@ module ooe_dcache_tb
     rst_n = 1'b0;
     load_valid = 1'b0;
     load_addr = 40'd0;
+    lead_valid = 1'b0;
+    lead_line = 34'd0;
     store_valid = 1'b0;
     store_addr = 40'd0;
     store_data = 64'd0;
@@ -705,13 +723,14 @@ module ooe_dcache_tb
     if (clean_count < 2) fail("too few cleans");
     if (reset_count == 0 || first_access_count == 0) fail("no reset in mid-traffic");
     if (starve_count == 0) fail("no starve request");
+    if (lead_alloc_count == 0) fail("no lead fill took an MSHR");
 
     errors += u_l2.errors;
     $display(
-        "dcache NUM_MSHRS=%0d seed=%0d: %0d cycles, %0d hits, %0d misses, %0d secondary, %0d full, %0d retry, %0d faults, %0d stores, %0d writebacks, %0d read-after-writeback, %0d fill error events, %0d write errors, %0d cleans, %0d resets, %0d starves",
+        "dcache NUM_MSHRS=%0d seed=%0d: %0d cycles, %0d hits, %0d misses, %0d secondary, %0d full, %0d retry, %0d faults, %0d stores, %0d writebacks, %0d read-after-writeback, %0d fill error events, %0d write errors, %0d cleans, %0d resets, %0d starves, %0d lead fills",
         NUM_MSHRS, seed, cycle, hit_count, miss_count, secondary_count, full_count, retry_count,
         fault_count, store_count, u_l2.aw_count, u_l2.raw_count, fill_error_event_count,
-        u_l2.write_error_count, clean_count, reset_count, starve_count);
+        u_l2.write_error_count, clean_count, reset_count, starve_count, lead_alloc_count);
     if (errors == 0) $display("RESULT PASS");
     else $display("RESULT FAIL (%0d errors)", errors);
     $finish;

@@ -24,6 +24,7 @@ package ooe_governor_model_pkg;
     bit [SLOTS-1:0] hit_predict;
     bit [SLOTS-1:0] addr_allow;
     bit [SLOTS-1:0] fill_allow;
+    bit [SLOTS-1:0] lead_allow;
     bit [1:0]       throttle_level;
     bit [5:0]       iq0_reserve_cap;
     bit [5:0]       iq1_reserve_cap;
@@ -50,6 +51,7 @@ package ooe_governor_model_pkg;
     bit [SLOTS-1:0] hit_predict_reg;
     bit [SLOTS-1:0] addr_allow_reg;
     bit [SLOTS-1:0] fill_allow_reg;
+    bit [SLOTS-1:0] lead_allow_reg;
     bit [      5:0] iq0_cap_reg;
     bit [      5:0] iq1_cap_reg;
     bit [      5:0] mq_cap_reg;
@@ -84,6 +86,7 @@ package ooe_governor_model_pkg;
       hit_predict_reg = '0;
       addr_allow_reg = '0;
       fill_allow_reg = '0;
+      lead_allow_reg = '0;
       iq0_cap_reg = 6'(int_iq_depth - 2);
       iq1_cap_reg = 6'(int_iq_depth - 2);
       mq_cap_reg = 6'(mem_iq_depth - 2);
@@ -94,6 +97,7 @@ package ooe_governor_model_pkg;
       out.hit_predict = in.rst_n ? hit_predict_reg : '0;
       out.addr_allow = in.rst_n ? addr_allow_reg : '0;
       out.fill_allow = in.rst_n ? fill_allow_reg : '0;
+      out.lead_allow = in.rst_n ? lead_allow_reg : '0;
       out.throttle_level = level_reg;
       out.iq0_reserve_cap = iq0_cap_reg;
       out.iq1_reserve_cap = iq1_cap_reg;
@@ -134,6 +138,7 @@ package ooe_governor_model_pkg;
             addr_allowed(confidence_counter[index]);
         fill_allow_reg[k] = in.lookup_valid[k] && !in.spec_ctl[0] &&
             confidence_counter[index] == 2'd3;
+        lead_allow_reg[k] = in.lookup_valid[k] && !in.spec_ctl[0] && hit_counter[index] != 2'd3;
       end
 
       // training

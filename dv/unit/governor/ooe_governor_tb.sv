@@ -23,6 +23,7 @@ module ooe_governor_tb;
   logic [   SLOTS-1:0] hit_predict;
   logic [   SLOTS-1:0] addr_allow;
   logic [   SLOTS-1:0] fill_allow;
+  logic [   SLOTS-1:0] lead_allow;
   logic                hit_train_valid;
   logic [        63:0] hit_train_pc;
   logic                hit_train_hit;
@@ -51,6 +52,7 @@ module ooe_governor_tb;
       .hit_predict       (hit_predict),
       .addr_allow        (addr_allow),
       .fill_allow        (fill_allow),
+      .lead_allow        (lead_allow),
       .hit_train_valid   (hit_train_valid),
       .hit_train_pc      (hit_train_pc),
       .hit_train_hit     (hit_train_hit),
@@ -124,6 +126,7 @@ module ooe_governor_tb;
       report("hit_predict", expected.hit_predict, hit_predict);
     if (addr_allow !== expected.addr_allow) report("addr_allow", expected.addr_allow, addr_allow);
     if (fill_allow !== expected.fill_allow) report("fill_allow", expected.fill_allow, fill_allow);
+    if (lead_allow !== expected.lead_allow) report("lead_allow", expected.lead_allow, lead_allow);
     if (throttle_level !== expected.throttle_level)
       report("throttle_level", expected.throttle_level, throttle_level);
     if (iq0_reserve_cap !== expected.iq0_reserve_cap)
@@ -360,6 +363,48 @@ module ooe_governor_tb;
     end_test();
   endtask
 
+  // A lead fill is allowed for a load that missed in one of its last three
+  // reads, at any address confidence, and never with address prediction off.
+  task automatic test_lead_allow();
+    begin_test("lead_allow_after_a_miss");
+    reset_unit(2);
+    spec_ctl_value = 8'h00;
+    lookup_same(PC_A);
+    tick();
+    expect_true(lead_allow == 4'hf, "lead allowed at the reset hit counter");
+    train_hit(PC_A, 1'b1);
+    lookup_same(PC_A);
+    tick();
+    lookup_same(PC_A);
+    tick();
+    expect_true(lead_allow == 4'h0, "no lead for a load that hits");
+    lookup(0, PC_A);
+    lookup(1, PC_C);
+    tick();
+    expect_true(lead_allow == 4'h2, "lead only for the pc that has not hit");
+    train_hit(PC_A, 1'b0);
+    train_addr(PC_A, 1'b0);
+    lookup_same(PC_A);
+    tick();
+    lookup_same(PC_A);
+    tick();
+    expect_true(lead_allow == 4'hf && fill_allow == 4'h0, "a miss allows the lead again");
+    spec_ctl_value = 8'h02;
+    lookup_same(PC_A);
+    tick();
+    lookup_same(PC_A);
+    tick();
+    expect_true(lead_allow == 4'hf, "hit speculation off leaves the lead");
+    spec_ctl_value = 8'h01;
+    lookup_same(PC_A);
+    tick();
+    lookup_same(PC_A);
+    tick();
+    expect_true(lead_allow == 4'h0, "no lead with address prediction off");
+    ticks(2);
+    end_test();
+  endtask
+
   task automatic test_replay_windows();
     begin_test("replay_rate_windows");
     reset_unit(2);
@@ -544,6 +589,7 @@ module ooe_governor_tb;
     test_hit_training();
     test_address_confidence();
     test_fill_confidence();
+    test_lead_allow();
     test_replay_windows();
     test_spec_ctl_changes();
     test_reserve_caps();

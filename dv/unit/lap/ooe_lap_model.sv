@@ -78,6 +78,8 @@ package ooe_lap_model_pkg;
     bit    from_record;
     bit    granted_hit;
     bit    allocated;  // accepted and took a record
+    bit    lead;  // stride address at full stride confidence
+    stride_t stride;
   } lap_prediction_t;
 
   function automatic addr_t sext(stride_t stride);
@@ -288,7 +290,9 @@ package ooe_lap_model_pkg;
           int multiple = int'(count_t'(match.pending + 1 + lookup.same_before));
           stride_addr[slot] = lookup.entry.last + stride_times(match.stride, multiple);
           usable = match.stride_known && !match.hold;
+          prediction[slot].stride = match.stride;
         end else begin
+          prediction[slot].stride = lookup.entry.stride;
           stride_addr[slot] = lookup.entry.last +
               stride_times(lookup.entry.stride, 1 + lookup.same_before);
           usable = 1'b1;
@@ -308,6 +312,7 @@ package ooe_lap_model_pkg;
           prediction[slot].from_context = 1'b1;
         end else begin
           prediction[slot].addr = stride_addr[slot];
+          prediction[slot].lead = stride_ready && lookup.entry.stride_conf == 2'd3;
         end
         prediction[slot].valid = stride_ready || context_ready;
         prediction[slot].granted_hit = 1'b1;

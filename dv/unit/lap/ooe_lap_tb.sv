@@ -29,6 +29,8 @@ module ooe_lap_tb;
   logic [  SLOTS*PC_W-1:0] lookup_pc;
   wire  [       SLOTS-1:0] predict_valid;
   wire  [SLOTS*ADDR_W-1:0] predict_addr;
+  wire  [       SLOTS-1:0] predict_lead;
+  wire  [     SLOTS*16-1:0] predict_stride;
   logic [       SLOTS-1:0] lookup_accept;
   logic [     SLOTS*6-1:0] accept_lq_index;
   logic                    train_valid;
@@ -50,6 +52,8 @@ module ooe_lap_tb;
       .lookup_pc       (lookup_pc),
       .predict_valid   (predict_valid),
       .predict_addr    (predict_addr),
+      .predict_lead    (predict_lead),
+      .predict_stride  (predict_stride),
       .lookup_accept   (lookup_accept),
       .accept_lq_index (accept_lq_index),
       .train_valid     (train_valid),
@@ -454,6 +458,14 @@ module ooe_lap_tb;
                      expected[slot].from_context,
                      expected[slot].from_record
                      ));
+      end else if (predict_lead[slot] !== expected[slot].lead) begin
+        report_error($sformatf(
+                     "slot %0d predict_lead %b, model %b", slot, predict_lead[slot],
+                     expected[slot].lead));
+      end else if (expected[slot].lead && predict_stride[slot*16+:16] !== expected[slot].stride) begin
+        report_error($sformatf(
+                     "slot %0d predict_stride %h, model %h", slot, predict_stride[slot*16+:16],
+                     expected[slot].stride));
       end
     end
     @(posedge clk);
