@@ -231,12 +231,25 @@ Shares are of the measured call's cycles, off then on.
   and a predicted load takes 162.25 cycles to the load bus. Predicted
   accesses started 203 fills on 4ab445f, where a fill needs full
   confidence. An access starts a fill only a few cycles ahead of the load's
-  own issue, so speculation cannot shorten the walk.
+  own issue, so a predicted access alone cannot shorten the walk. Lead
+  fills (b90ac96) start the fills 1 KiB ahead instead. ``make test-perf
+  PERF_SEEDS="101 202"`` on b90ac96 gives a mean gain of +5.11% with a
+  spread of 1.84%, and +6.25% (66,228 against 70,365 cycles) at the
+  runner's own seed, against -0.47% and +1.43% before. The loads of the
+  measured call with speculation on allocate 2,211 MSHRs against 2,819
+  with it off, for 3,861 and 3,844 line reads, so about 600 lines come in
+  by lead fills, and a predicted load takes 99.79 cycles to the load bus.
+  The walk is still bound by fills, with every MSHR busy in 22.6% of the
+  cycles and retirement waiting on a miss in 31.8%.
 - ``row_table`` is bound by the column walk's misses (652 and 662 line
   reads, retirement waiting on a miss in 13.2% and 13.9%), the ROB (full in
   15.9% and 16.9%) and the store queue of its initialization (27.4% and
   26.4%). 41 predicted accesses missed and 214 hit checks failed.
-  Predicted accesses started 3 fills on 4ab445f.
+  Predicted accesses started 3 fills on 4ab445f. Only one column load in
+  eight misses, and the row-pointer loads hit, so lead fills are allowed
+  for few of its loads. ``make test-perf PERF_SEEDS="101 202"`` on b90ac96
+  gives a mean gain of -0.39% with a spread of 0.16% (+0.03% and 0.46%
+  before), with 668 line reads against 652 at the runner's seed.
 - ``array_sum`` is bound by the three ALU ports, each busy in 83% of the
   cycles in both settings. Its loads hit and are not on a loop-carried
   chain, so neither kind of speculation can shorten it.
@@ -296,6 +309,15 @@ dropped entries from 595d3b4 on.
   issue trains the governor as wrong, although its address matched. Such a
   prediction gains nothing over hit speculation, so the governor stops
   predicting its pc.
+- A renamed load with a stride address at full LAP stride confidence asks
+  the data cache for a lead fill of the line 1 KiB to 2 KiB ahead, or two
+  strides ahead for strides of 512 bytes and more (b90ac96). The lead
+  returns no data, reads the tags only in a cycle the load pipe leaves free
+  and takes an MSHR only while two or more are idle. The governor allows it
+  only for a pc that missed in one of its last three reads, so a walk that
+  hits asks for nothing. The governor's address confidence is not used,
+  because a predicted access that delivers nothing clears it and it seldom
+  reaches 3 on a walk that misses. ``NO_ADDR_PRED`` turns leads off.
 
 Not done
 --------

@@ -256,6 +256,8 @@ port                                  dir   width                meaning
 ``lookup_pc``                         in    4 x 64               its pc
 ``predict_valid``                     out   4                    next cycle: a confident prediction
 ``predict_addr``                      out   4 x 40               next cycle: the predicted address
+``predict_lead``                      out   4                    next cycle: the stride address was chosen at stride confidence 3
+``predict_stride``                    out   4 x 16               next cycle: the stride behind that address
 ``lookup_accept``                     in    4                    next cycle: rename took the prediction for that slot
 ``accept_lq_index``                   in    4 x 6                with ``lookup_accept``: the load-queue entry of the slot's load
 ``train_valid``                       in    1                    a load completed with its computed address
@@ -330,7 +332,10 @@ and whose ``pc[19:2]`` equals the slot's own.
 
 ``predict_valid`` is raised when the slot was granted, hits, and one component
 is ready. ``predict_addr`` is the chosen address. It is meaningful only with
-``predict_valid``.
+``predict_valid``. ``predict_lead`` is raised with ``predict_valid`` when the
+stride address is chosen and *E*.stride_conf is 3. ``predict_stride`` is
+*R*.stride when a record matches and *E*.stride otherwise, and it is
+meaningful only with ``predict_lead``.
 
 Bank grants in the lookup cycle:
 
@@ -716,6 +721,7 @@ port                                  dir   width                meaning
 ``hit_predict``                       out   4                    next cycle, registered: the slot may be hit-speculated
 ``addr_allow``                        out   4                    next cycle, registered: the slot may use its address prediction
 ``fill_allow``                        out   4                    next cycle, registered: the slot's predicted access may start a line fill
+``lead_allow``                        out   4                    next cycle, registered: the slot's load may ask for a lead fill
 ``hit_train_valid``                   in    1                    a load read the data cache on its own issue
 ``hit_train_pc``                      in    64                   its pc
 ``hit_train_hit``                     in    1                    it hit (1) or missed (0)
@@ -750,8 +756,10 @@ level         ``hit_predict`` when    ``addr_allow`` when
 ============  ======================  =============================================
 
 ``fill_allow`` is raised at every level when the confidence counter is 3,
-which is full confidence. ``NO_HIT_SPEC`` forces ``hit_predict`` low and
-``NO_ADDR_PRED`` forces ``addr_allow`` and ``fill_allow`` low. Rename uses a
+which is full confidence. ``lead_allow`` is raised at every level when the
+hit counter is below 3, that is when the load missed in one of its last
+three reads. ``NO_HIT_SPEC`` forces ``hit_predict`` low and ``NO_ADDR_PRED``
+forces ``addr_allow``, ``fill_allow`` and ``lead_allow`` low. Rename uses a
 LAP prediction only when ``addr_allow`` is high, and hit-speculates only when
 ``hit_predict`` is high.
 
@@ -798,6 +806,73 @@ before the clear keep it, and the wrong check drops only the accesses that
 are still unsent at the end of its DC1 cycle. An instance renamed in the
 cycle of the check or in the cycle after, and an access sent in the check's
 own DC1 cycle, can therefore still start a fill.
+
+Lead fills
+~~~~~~~~~~
+
+A predicted access goes only a few cycles before its own load's issue, so
+on a walk that misses on every line it cannot hide the fill. A lead fill
+asks the data cache for a line well ahead of a strided load and returns no
+data. It is made in the predict stage and goes straight to the data cache.
+With lead fills, ``make test-perf PERF_SEEDS="101 202"`` on b90ac96 gives
+``stride`` a mean gain of +5.11% (spread 1.84%) against -0.47% on 4ab445f,
+and leaves the other programs within their spread.
+
+In the rename cycle the youngest slot that rename takes with
+``predict_lead``, ``lead_allow`` and a non-zero ``predict_stride`` is the
+lead's base. Whether rename uses the prediction does not matter. The lead
+address is formed a cycle later:
+
+- the stride is shifted left by *k* = max(1, 10 - *m*), where *m* is the
+  index of the highest set bit of the stride's magnitude (of its complement
+  when negative);
+- the lead address is ``predict_addr`` plus the shifted stride, modulo
+  2^40.
+
+A lead whose line equals that of the last lead sent is dropped, and the
+others leave on ``lead_valid`` with ``lead_line`` from flops, at most one a
+cycle. A kill or flush in the rename cycle or in the cycle after drops the
+lead. ``NO_ADDR_PRED`` stops every lead through ``lead_allow``. The data
+cache takes the lead on two ports:
+
+================  ====  ========  ==================================================
+port              dir   width     meaning
+================  ====  ========  ==================================================
+``lead_valid``    in    1         a lead fill is asked for this cycle
+``lead_line``     in    34        its line address, bits 39:6
+================  ====  ========  ==================================================
+
+The data cache keeps one lead in a register, and a new one replaces it
+whether or not it has gone. The lead reads the load copy of the tags in a
+cycle with no load request and no tag write, and takes no data-array
+cycle, so it never delays a load or a sequencer step. In DC1 it allocates
+an MSHR only when the line is not in the cache, not in an MSHR, not in the
+writeback buffer and not under a pending store write, and only while more
+than ``LEAD_RESERVE`` MSHRs (parameter of ``ooe_dcache``, default 1) are
+idle. Otherwise it is dropped. It makes no load response, touches no PLRU
+bit on a hit and is never retried. Its fill is installed as any other fill,
+and a load that misses on its line waits on its MSHR as on any other.
+
+A lead cannot change an architectural result, because a fill brings in the
+line as the L2 holds it and a store to a line in fill merges into its MSHR
+as for any miss. The cases that need care:
+
+- A wrong stride or a walk that ends costs fills of lines that are never
+  used, at most one a cycle and never the last ``LEAD_RESERVE`` MSHRs. The
+  LAP asks for stride confidence 3, and a load that keeps hitting gets no
+  lead.
+- A lead is sent to any address that the LAP stride gives, as a predicted
+  access is, with no check that the address is memory. It lies 1 KiB to
+  2 KiB past the predicted address for a stride below 512 bytes, and two
+  strides (at most 64 KiB) past it otherwise. A fill that the L2 answers
+  with an error is dropped without an install, and a load that waits on
+  that MSHR gets the fault that its own miss of the line would get.
+- Kills and flushes do not reach the data cache, so a lead of a killed
+  load can still start a fill. MSHRs are never touched by a kill.
+- Reset clears the lead register and the predict-stage lead stages, and no
+  lead is taken in reset.
+- ``idle`` does not wait for a held lead, so a lead can be held across a
+  WFI or a clean and leave after it.
 
 Replay-rate monitor
 ~~~~~~~~~~~~~~~~~~~
