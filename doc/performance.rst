@@ -225,11 +225,13 @@ Shares are of the measured call's cycles, off then on.
   that the load pipe leaves to the store drain fall from 4.5% to 1.2%. Only 3
   predicted accesses went, and a predicted load reaches the load bus as soon
   as a hit-speculated one.
-- ``aos`` is bound by the store queue, full in 64.7% and 68.0%. Its gain is
-  from hit speculation (8,183 loads), with retirement waiting on execution in
-  22.5% and 18.4%. Its 13 predicted loads are the first loads of a call,
-  predicted on the previous walk's stride past the end of the array, and all
-  were wrong.
+- ``aos`` is bound by the store queue, full in 64.7% and 68.0%, because the
+  data cache takes a store word at most every second cycle and gives loads
+  the data array first. Its gain comes from 1,001 fewer cycles of store
+  writes waiting behind loads, not from a shorter load latency (hit
+  speculation alone gives +0.04%). Its 13 predicted loads are the first
+  loads of a call, predicted on the previous walk's stride past the end of
+  the array, and all were wrong.
 - ``stride`` walks 64 KiB, twice the cache, and is bound by line fills:
   3,844 and 3,852 line reads, every MSHR busy in 18% and 19%, and the ROB
   full in 23.5% and 24.3%. None of the 620 accesses sent delivered data,
@@ -255,9 +257,11 @@ Shares are of the measured call's cycles, off then on.
   for few of its loads. ``make test-perf PERF_SEEDS="101 202"`` on b90ac96
   gives a mean gain of -0.39% with a spread of 0.16% (+0.03% and 0.46%
   before), with 668 line reads against 652 at the runner's seed.
-- ``array_sum`` is bound by the three ALU ports, each busy in 83% of the
-  cycles in both settings. Its loads hit and are not on a loop-carried
-  chain, so neither kind of speculation can shorten it.
+- ``array_sum`` dispatches four ops in every cycle but the 2,037 in which
+  the stores of its fill loop fill the store queue, and its three ALU ports
+  are each busy in 83% of the cycles in both settings. Its loads hit and are
+  not on a loop-carried chain, so neither kind of speculation can shorten
+  it.
 - ``indirect`` is bound by groups that end at a branch (35.7% in both) and
   by the store queue (21.2%), both the same in the two settings.
   Speculation lowers the cycles in which retirement is blocked from 14.5% to
