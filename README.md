@@ -67,6 +67,10 @@ issues).
 - Speculation governor: per-pc hit and address confidence, a replay-rate
   monitor with throttle levels, the row-reserve caps, and line fills for
   predicted accesses only at full address confidence.
+- Lead fills: a strided load with a full-confidence LAP address whose pc
+  missed lately asks the data cache for the line 1 to 2 KiB (or two
+  strides) ahead, which takes an MSHR only while two are idle and returns no
+  data.
 - Register enables on every register group but the ones listed with their
   reasons in `dv/scripts/ooe_flop_hold_plain.txt`.
 - Machine and user mode CSRs, `mspecctl` (address prediction and hit
@@ -130,8 +134,8 @@ every other figure are in `doc/verification.rst`.
 | removal latency (limit 2 cycles) | worst 1 cycle in every one of the 140 runs of the three targets | `make test-top`, `make test-top-params`, `make test-perf` | e03f9f1 |
 | selective recovery, checked on every misspeculate | 45,313 misspeculate events over 140 runs, no monitor error | same | e03f9f1 |
 | dispatch bound (limit 16 cycles) | no wait past the bound; worst wait 2 cycles (MQ in `bound_mq_store`), integer queues at most 1 cycle | `make test-top` | e03f9f1 |
-| replayed share of issues (limit 6%) | `hash` 0.03%, `pointer_chase` 0.31%, the same at three L2-model seeds | `make test-perf PERF_SEEDS="101 202"` | 7800b27 |
-| speedup with speculation on (limit +6%), mean of three L2-model seeds | met on 3 of 8: `pool_list` +20.95%, `packed_records` +20.19%, `two_array` +9.19%; missed on `aos` +5.21%, `row_table` +0.03%, `array_sum` +0.06%, `indirect` 0.00%, `stride` -0.47% (spread 3.76%) | `make test-perf PERF_SEEDS="101 202"` | 7800b27 |
+| replayed share of issues (limit 6%) | `hash` 0.03%, `pointer_chase` 0.31%, the same at three L2-model seeds | `make test-perf PERF_SEEDS="101 202"` | b90ac96 |
+| speedup with speculation on (limit +6%), mean of three L2-model seeds | met on 3 of 8: `pool_list` +20.95%, `packed_records` +20.19%, `two_array` +9.19%; missed on `aos` +5.21%, `stride` +5.11% (spread 1.84%, +6.25% at the test's own seed), `array_sum` +0.06%, `indirect` 0.00%, `row_table` -0.39% | `make test-perf PERF_SEEDS="101 202"` | b90ac96 |
 | flops holding with their enable low (limit 90%) | WFI 100.0%, miss stall 99.8%; 740 of 577,527 bits load without an enable, each register listed with its reason | `make test-flop-hold` | e03f9f1 |
 | parameter end points, each alone | 150 of 150 pass, fifteen programs at each of the ten end points | `make test-top-params-full` | 7800b27 |
 | long random programs, small-queue dispatch bound, ISA model | `test-long` 9 of 9; `test-top-bound-small` 9 pass, 3 listed XFAIL, no wait past the bound; `dv-model-selftest` 103 of 103 against Spike | `make test-long`, `make test-top-bound-small`, `make dv-model-selftest` | 7800b27 |
@@ -147,16 +151,17 @@ every other figure are in `doc/verification.rst`.
 ## Known issues
 
 - The speedup target is met on three of the eight strided programs and
-  missed on five (`aos` +5.21%, `row_table` +0.03%, `array_sum` +0.06%,
-  `indirect` 0.00%, `stride` -0.47%, means of three L2-model seeds). In the
-  five a predicted load starts the same wakeup counter as a hit-speculated
-  load, and its access seldom goes before its own select, so the limits are
-  the store drain (`aos`), the three ALUs (`array_sum`), group ends at
-  branches (`indirect`), line fills (`stride`) and the column walk's misses
-  (`row_table`), the same in both settings (`doc/performance.rst`).
-- `stride` is 0.47% slower with speculation on, on the mean of three seeds
-  (spread 3.76%). Its predicted accesses start fills only at full
-  confidence, 203 in a run, each a few cycles before the load's own issue.
+  missed on five (`aos` +5.21%, `stride` +5.11%, `array_sum` +0.06%,
+  `indirect` 0.00%, `row_table` -0.39%, means of three L2-model seeds). The
+  limits are the same in both settings: the data cache's store path, which
+  takes a word at most every second cycle behind load reads (`aos` and the
+  fill loop of `array_sum`), group ends at branches (`indirect`), and line
+  fills (`stride`, `row_table`). `stride` passes at its own seed (+6.25%),
+  with lead fills started ahead of its loads, and misses on the mean
+  (`doc/performance.rst`).
+- Lead fills of killed loads can still start fills, only the youngest
+  renamed load can start one a cycle, and the data cache reports idle with
+  a lead still held in its request register.
 - The LAP has eight in-flight records. With all eight busy a new load pc is
   not counted (85% to 89% right in that phase of `make test-lap`). A kill
   that drops instances of a load holds its record until a newer instance
@@ -196,8 +201,8 @@ every other figure are in `doc/verification.rst`.
   in WFI, after the cache is idle.
 - The data cache serializes fills, store writes, evictions and clean steps in
   one sequencer, and a full 64-bit divide takes about 70 cycles.
-- Predicted accesses are sent to the L2 for any address the LAP gives, with
-  no check that the address is memory.
+- Predicted accesses and lead fills are sent to the L2 for any address the
+  LAP gives or a lead adds, with no check that the address is memory.
 - `irq_random_stride` masks interrupts, so it takes none (`irq_spec_stride`
   takes interrupts in a strided loop).
 - The rename proofs are unbounded only at reduced sizes, and at the formal
