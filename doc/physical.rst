@@ -510,6 +510,8 @@ pnr-iq_mem             DEPTH=20,    98.1 x 98.1    12,537  18%     18%   +382.2 
 pnr-iq_int0            DEPTH=24,    103.2 x 103.2  14,225  19%     19%   +354.1    +1,108.0  +56.6    +51.8    0    0         26ffcef
                        2 ports
 pnr-regfile_slice      SLICE_W=4    83.3 x 83.3    25,026  45%     43%   +873.3    +1,359.9  +119.5   +58.2    0    0         c4fb10c ¹
+pnr-lap_train                       94.8 x 94.8    14,480  45%     48%   +1,074.7  +1,835.8  +104.3   +24.1    0    0         56d4ea4
+pnr-int_branch                      84.9 x 84.9    20,997  45%     47%   +734.5    +1,339.4  +77.3    +51.5    0    0         56d4ea4
 pnr-sq_forward                      108.0 x 108.0  11,049  8%      11%   +69.3     +915.9    +244.8   +145.0   0    0         51c7718
 pnr-sq_drain_merge                  107.9 x 107.9  24,321  19%     21%   +121.4    +965.6    +251.2   +147.6   0    0         fd7de24
 pnr-sq_window                       115.5 x 115.5  26,444  18%     20%   +284.9    +1,066.2  +223.4   +130.1   0    0         27d22bd

@@ -204,28 +204,28 @@ module ooe_load_queue #(
   // STATE
   reg [PTR_W-1:0] head_reg;
   reg [PTR_W-1:0] tail_reg;
-  reg [PTR_W-1:0] snap_reg[`OOE_NUM_CKPT];
+  reg [PTR_W-1:0] snap_reg[0:`OOE_NUM_CKPT-1];
 
-  reg [3:0] state_reg[DEPTH];
+  reg [3:0] state_reg[0:DEPTH-1];
   reg [DEPTH-1:0] sq_full_reg;
   reg [DEPTH-1:0] fault_reg;
 
   // payload, written at the address stage
-  reg [`OOE_ROB_IDX_W-1:0] rob_reg[DEPTH];
-  reg [`OOE_PREG_W-1:0] dst_reg[DEPTH];
+  reg [`OOE_ROB_IDX_W-1:0] rob_reg[0:DEPTH-1];
+  reg [`OOE_PREG_W-1:0] dst_reg[0:DEPTH-1];
   reg [DEPTH-1:0] dst_valid_reg;
-  reg [2:0] func_reg[DEPTH];
-  reg [`OOE_SQ_IDX_W-1:0] sq_reg[DEPTH];
-  reg [`OOE_PADDR_W-1:0] addr_reg[DEPTH];
-  reg [`OOE_BRMASK_W-1:0] br_mask_reg[DEPTH];
-  reg [3:0] mshr_reg[DEPTH];
-  reg [`OOE_SQ_IDX_W-1:0] store_reg[DEPTH];
+  reg [2:0] func_reg[0:DEPTH-1];
+  reg [`OOE_SQ_IDX_W-1:0] sq_reg[0:DEPTH-1];
+  reg [`OOE_PADDR_W-1:0] addr_reg[0:DEPTH-1];
+  reg [`OOE_BRMASK_W-1:0] br_mask_reg[0:DEPTH-1];
+  reg [3:0] mshr_reg[0:DEPTH-1];
+  reg [`OOE_SQ_IDX_W-1:0] store_reg[0:DEPTH-1];
   reg [DEPTH-1:0] forward_reg;
-  reg [`OOE_XLEN-1:0] pc_reg[DEPTH];
+  reg [`OOE_XLEN-1:0] pc_reg[0:DEPTH-1];
 
   // store-set wait, written at allocation
   reg [DEPTH-1:0] wait_valid_reg;
-  reg [`OOE_SQ_IDX_W-1:0] wait_sq_reg[DEPTH];
+  reg [`OOE_SQ_IDX_W-1:0] wait_sq_reg[0:DEPTH-1];
 
 
   // predicted-access fields, written at allocation
@@ -236,14 +236,14 @@ module ooe_load_queue #(
   reg [DEPTH-1:0] stale_reg;  // an older store's address met the predicted access later
   reg [DEPTH-1:0] fill_allow_reg;  // the access may start a line fill
   reg [DEPTH-1:0] dropped_reg;  // a wrong check of the same LAP entry dropped the access unsent
-  reg [`OOE_LAP_ENTRY_W-1:0] lap_entry_reg[DEPTH];
+  reg [`OOE_LAP_ENTRY_W-1:0] lap_entry_reg[0:DEPTH-1];
   wire [DEPTH-1:0] stale_mark;
-  reg [`OOE_PADDR_W-1:0] lap_addr_reg[DEPTH];
-  reg [`OOE_PREG_W-1:0] access_dst_reg[DEPTH];
-  reg [TAG_W-1:0] own_tag_reg[DEPTH];
+  reg [`OOE_PADDR_W-1:0] lap_addr_reg[0:DEPTH-1];
+  reg [`OOE_PREG_W-1:0] access_dst_reg[0:DEPTH-1];
+  reg [TAG_W-1:0] own_tag_reg[0:DEPTH-1];
 
   // tags the load's address depends on, from its queue issue
-  reg [NUM_TAGS-1:0] vector_reg[DEPTH];
+  reg [NUM_TAGS-1:0] vector_reg[0:DEPTH-1];
 
   // registered picks
   wire replay_picked;
@@ -290,7 +290,7 @@ module ooe_load_queue #(
   assign free_count = DEPTH[IDX_W:0] - count_now;
 
   // PER-ENTRY POSITION
-  reg     [        IDX_W-1:0] rel                                            [DEPTH];
+  reg     [        IDX_W-1:0] rel                                            [0:DEPTH-1];
   reg     [        DEPTH-1:0] in_queue;
   reg     [        DEPTH-1:0] is_alloc;
   reg     [        DEPTH-1:0] is_commit;
@@ -306,7 +306,7 @@ module ooe_load_queue #(
   reg     [        DEPTH-1:0] cancel_hit;
   reg     [        DEPTH-1:0] flush_hit;
   reg     [        DEPTH-1:0] store_empty;
-  reg     [              1:0] alloc_slot                                     [DEPTH];
+  reg     [              1:0] alloc_slot                                     [0:DEPTH-1];
   /* verilator lint_off UNUSEDSIGNAL */
   reg     [        IDX_W-1:0] alloc_rel;  // a group holds at most four loads
   /* verilator lint_on UNUSEDSIGNAL */
@@ -464,12 +464,12 @@ module ooe_load_queue #(
   end
 
   // ALLOCATION FIELDS BY SLOT
-  wire [    `OOE_PADDR_W-1:0] slot_lap_addr [`OOE_WIDTH];
-  wire [     `OOE_PREG_W-1:0] slot_dst      [`OOE_WIDTH];
-  wire [           TAG_W-1:0] slot_tag      [`OOE_WIDTH];
-  wire [                 2:0] slot_func     [`OOE_WIDTH];
-  wire [   `OOE_SQ_IDX_W-1:0] slot_sq       [`OOE_WIDTH];
-  wire [`OOE_LAP_ENTRY_W-1:0] slot_lap_entry[`OOE_WIDTH];
+  wire [    `OOE_PADDR_W-1:0] slot_lap_addr [0:`OOE_WIDTH-1];
+  wire [     `OOE_PREG_W-1:0] slot_dst      [0:`OOE_WIDTH-1];
+  wire [           TAG_W-1:0] slot_tag      [0:`OOE_WIDTH-1];
+  wire [                 2:0] slot_func     [0:`OOE_WIDTH-1];
+  wire [   `OOE_SQ_IDX_W-1:0] slot_sq       [0:`OOE_WIDTH-1];
+  wire [`OOE_LAP_ENTRY_W-1:0] slot_lap_entry[0:`OOE_WIDTH-1];
 
   genvar g;
   generate

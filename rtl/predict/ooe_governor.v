@@ -29,11 +29,13 @@ module ooe_governor #(
 
     // TRAINING
     input wire        hit_train_valid,
+    // only the table index bits of the training pcs are used
     /* verilator lint_off UNUSEDSIGNAL */
     input wire [63:0] hit_train_pc,
     /* verilator lint_on UNUSEDSIGNAL */
     input wire        hit_train_hit,
     input wire        addr_train_valid,
+    // as above
     /* verilator lint_off UNUSEDSIGNAL */
     input wire [63:0] addr_train_pc,
     /* verilator lint_on UNUSEDSIGNAL */
@@ -45,9 +47,9 @@ module ooe_governor #(
     output wire [ 1:0] throttle_level,
 
     // ROW RESERVE
-    output reg [5:0] iq0_reserve_cap,
-    output reg [5:0] iq1_reserve_cap,
-    output reg [5:0] mq_reserve_cap
+    output wire [5:0] iq0_reserve_cap,
+    output wire [5:0] iq1_reserve_cap,
+    output wire [5:0] mq_reserve_cap
 );
 
   localparam NUM_SLOTS = `OOE_WIDTH;
@@ -244,16 +246,24 @@ module ooe_governor #(
   assign throttle_level = level_reg;
 
   // ROW RESERVE CAPS
+  reg [5:0] iq0_reserve_cap_reg;
+  reg [5:0] iq1_reserve_cap_reg;
+  reg [5:0] mq_reserve_cap_reg;
+
   always @(posedge clk) begin
     if (!rst_n) begin
-      iq0_reserve_cap <= INT_DEPTH - 6'd2;
-      iq1_reserve_cap <= INT_DEPTH - 6'd2;
-      mq_reserve_cap  <= MEM_DEPTH - 6'd2;
+      iq0_reserve_cap_reg <= INT_DEPTH - 6'd2;
+      iq1_reserve_cap_reg <= INT_DEPTH - 6'd2;
+      mq_reserve_cap_reg  <= MEM_DEPTH - 6'd2;
     end else begin
-      iq0_reserve_cap <= INT_DEPTH - {2'b00, reserve};
-      iq1_reserve_cap <= INT_DEPTH - {2'b00, reserve};
-      mq_reserve_cap  <= MEM_DEPTH - {2'b00, reserve};
+      iq0_reserve_cap_reg <= INT_DEPTH - {2'b00, reserve};
+      iq1_reserve_cap_reg <= INT_DEPTH - {2'b00, reserve};
+      mq_reserve_cap_reg  <= MEM_DEPTH - {2'b00, reserve};
     end
   end
+
+  assign iq0_reserve_cap = iq0_reserve_cap_reg;
+  assign iq1_reserve_cap = iq1_reserve_cap_reg;
+  assign mq_reserve_cap  = mq_reserve_cap_reg;
 
 endmodule

@@ -21,6 +21,7 @@ module ooe_lap (
 
     // TRAINING
     input wire                     train_valid,
+    // training uses the same pc bits as the lookup
     /* verilator lint_off UNUSEDSIGNAL */
     input wire [             63:0] train_pc,
     /* verilator lint_on UNUSEDSIGNAL */
