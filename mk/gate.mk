@@ -67,9 +67,11 @@ $(GATE_UNITS)/split.stamp: $(GATE_NETLIST) dv/scripts/ooe_gate_split.py
 		--deps $(GATE_UNITS)/units.mk
 	@touch $@
 
+# A library is rebuilt in an empty folder, because the dependency files of a
+# previous build name the cell models by a path relative to the top folder.
 $(GATE_LIBS)/%.stamp: $(GATE_UNITS)/%.v $(GATE_MODELS)
+	@rm -rf $(GATE_LIBS)/$* $@
 	@mkdir -p $(GATE_LIBS)/$*
-	@rm -f $@
 	$(VERILATOR) $(GATE_LIB_VFLAGS) --lib-create $* --prefix V$* --top-module $* -Mdir $(GATE_LIBS)/$* $< \
 		$(foreach child,$(GATE_CHILDREN_$*),$(GATE_LIBS)/$(child)/$(child).sv) $(GATE_MODELS) \
 		> $(GATE_LIBS)/$*.log 2>&1 || { tail -n 20 $(GATE_LIBS)/$*.log; exit 1; }
