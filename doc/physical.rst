@@ -295,42 +295,44 @@ pass`` only when every unit is linked and no setup slack is negative.
 machine, and ``SYN_CORE_PARTIAL=1`` links a missing unit as an empty black
 box, which always fails.
 
-``make synth-core SYN_CORES=1`` on commit 7800b27 printed ``synth-core:
-pass, worst setup slack 142.6 ps`` and took 259 s. Its unit netlists were
-all synthesized again on the same commit, by ``make synth-<unit> SYN_CORES=1
-SYN_NETLIST_ONLY=1`` for the 35 units that the engine links, two units at a
-time (24 minutes). They are not the netlists of section Results after
-synthesis. Every black box of the top and of the units was linked to
-exactly one unit.
+``make synth-core SYN_CORES=2`` on commit b8e8a74 printed ``synth-core:
+pass, worst setup slack 145.9 ps`` and took 285 s. Its unit netlists were
+synthesized on the same commit by ``make synth-<unit> SYN_CORES=1
+SYN_NETLIST_ONLY=1`` for the 35 units that the engine links, three units at
+a time (579 s, on top of the netlists of 7800b27, so that only the units
+whose files changed were run again). They are not the netlists of section
+Results after synthesis. Every black box of the top and of the units was
+linked to exactly one unit. Later commits change only the form of array
+declarations, register names of the governor's reserve caps and comments.
 
 =========================  =================
 figure                     engine
 =========================  =================
-cells                      1,389,780
-flops                      106,227
+cells                      1,388,132
+flops                      106,359
 macros                     68
-cell area                  183,492 um²
-worst setup slack          +142.6 ps
+cell area                  183,487 um²
+worst setup slack          +145.9 ps
 failing endpoints          0
 =========================  =================
 
-The report names 9 pairs of owners among the 5,000 worst endpoints. The
+The report names 11 pairs of owners among the 5,000 worst endpoints. The
 five with the least slack are these:
 
 =======  ===================================  ============================================
 slack    start                                end
 =======  ===================================  ============================================
-+142.6   load queue ``head_reg``              LAP ``record_stride_reg`` in the front end
-+194.2   retire ``flush_valid``               load queue access pick ``pick_idx``
++145.9   load queue ``head_reg``              LAP ``record_stride_reg`` in the front end
++198.4   retire ``flush_valid``               load queue access pick ``pick_idx``
 +244.1   store queue ``tail_reg``             tag pool ``tag_misspeculate``
-+295.2   load queue ``head_reg``              tag pool ``pick_reg``
-+305.4   retire ``flush_valid``               multiplier ``stage2_partial_reg``
++309.6   retire ``flush_valid``               multiplier ``stage2_partial_reg``
++333.7   retire ``flush_valid``               CSR ``misspeculate_count_reg``
 =======  ===================================  ============================================
 
-The worst path (59 stages) starts at the load queue's head pointer, which
-reaches ``lq_free_count`` through a buffer tree of 12 stages. In the front
-end the free count decides which ops of the group are accepted, and the LAP
-allocates a record to the first accepted load of a new key and writes the
+The worst path (65 stages, arrival 2,960.1 ps) starts at the load queue's
+head pointer, which reaches ``lq_free_count`` through a buffer tree. In the
+front end the free count decides which ops of the group are accepted, and the
+LAP allocates a record to the first accepted load of a new key and writes the
 record's stride. Every slack here is measured with no wire delay. OpenSTA
 reports no port whose width differs from its net.
 
