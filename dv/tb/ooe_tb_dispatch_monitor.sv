@@ -15,7 +15,8 @@ module ooe_tb_queue_rows #(
     input logic [  DEPTH-1:0] reissue_rows,
     input logic [  DEPTH-1:0] row_kill,
     input logic [        5:0] free_count,
-    input logic [        5:0] reserve_cap
+    input logic [        5:0] reserve_cap,
+    input logic [  DEPTH-1:0] row_pending_tags
 );
 
   logic   [DEPTH-1:0] valid_reg;
@@ -26,6 +27,9 @@ module ooe_tb_queue_rows #(
   int                 cap;  // reserve cap as the queue takes it
   int                 fewest_reserved;
   int                 most_reserved;
+  int                 capped_count;  // issued rows with pending tags, which the cap bounds
+  int                 most_capped;
+  longint             cap_overruns;  // cycles with capped_count past the cap
   longint             blocked_cycles;
   longint             free_count_mismatches;  // shadow count against free_count
   int                 most_valid;
@@ -41,6 +45,7 @@ module ooe_tb_queue_rows #(
   assign all_issued = (valid_reg & ~issued_reg) == '0;
   assign blocked    = full && all_issued;
   assign cap        = int'(reserve_cap);
+  assign capped_count = $countones(valid_reg & issued_reg & row_pending_tags);
 
   initial begin
     blocked_cycles = 0;
@@ -55,6 +60,8 @@ module ooe_tb_queue_rows #(
     cycle = 0;
     fewest_reserved = DEPTH;
     most_reserved = 0;
+    most_capped = 0;
+    cap_overruns = 0;
   end
 
   always @(posedge clk) begin
@@ -72,6 +79,13 @@ module ooe_tb_queue_rows #(
       if (blocked) blocked_cycles++;
       if (DEPTH - cap < fewest_reserved) fewest_reserved = DEPTH - cap;
       if (DEPTH - cap > most_reserved) most_reserved = DEPTH - cap;
+      if (capped_count > most_capped) most_capped = capped_count;
+      if (capped_count > cap) begin
+        if (cap_overruns == 0)
+          $display("ERROR reserve cap %m: cycle %0d %0d issued rows with pending tags, cap %0d, rows %h",
+                   cycle, capped_count, cap, valid_reg & issued_reg & row_pending_tags);
+        cap_overruns++;
+      end
       if (int'(free_count) != DEPTH - $countones(valid_reg)) free_count_mismatches++;
       if ($countones(valid_reg) > most_valid) most_valid = $countones(valid_reg);
       if ($countones(issued_reg) > most_issued) most_issued = $countones(issued_reg);
@@ -104,8 +118,10 @@ endmodule
 
 // HELD ROWS
 // Shadow of one VIQ slice from its ports. A row is held while it is issued
-// and waits on a tag, its own tag included. pending_rows is checked against
-// the shadow, so a count that drifts from the slice is reported.
+// and waits on a tag, its own tag included. The reserve cap bounds only the
+// held rows with a pending vector, so a load that waits on its own tag alone
+// is counted apart. pending_rows is checked against the shadow, so a count
+// that drifts from the slice is reported.
 module ooe_tb_held_rows #(
     parameter int DEPTH    = 24,
     parameter int NUM_TAGS = 16
@@ -136,6 +152,10 @@ module ooe_tb_held_rows #(
   logic   [   DEPTH-1:0] held;
   int                    held_count;
   int                    most_held;
+  int                    tagged_count;  // issued with a pending vector
+  int                    most_tagged;
+  int                    own_only_count;  // issued, empty vector, own tag unresolved
+  int                    most_own_only;
   longint                pending_mismatches;  // cycles with pending_rows off the shadow
   longint                cycle;
 
@@ -143,10 +163,14 @@ module ooe_tb_held_rows #(
     for (int r = 0; r < DEPTH; r++) pending[r] = valid_reg[r] && vector_reg[r] != '0;
     held = valid_reg & issued_reg & (pending | own_valid_reg);
     held_count = $countones(held);
+    tagged_count = $countones(valid_reg & issued_reg & pending);
+    own_only_count = held_count - tagged_count;
   end
 
   initial begin
     most_held = 0;
+    most_tagged = 0;
+    most_own_only = 0;
     pending_mismatches = 0;
     cycle = 0;
   end
@@ -159,6 +183,8 @@ module ooe_tb_held_rows #(
       own_valid_reg <= '0;
     end else begin
       if (held_count > most_held) most_held = held_count;
+      if (tagged_count > most_tagged) most_tagged = tagged_count;
+      if (own_only_count > most_own_only) most_own_only = own_only_count;
       if (pending_rows != pending) begin
         if (pending_mismatches == 0)
           $display("ERROR held rows %m: cycle %0d pending_rows %h, shadow %h", cycle, pending_rows,
@@ -476,7 +502,7 @@ module ooe_tb_dispatch_bound_monitor #(
     input logic                  iq0_capped,
     input logic                  iq1_capped,
     input logic                  mq_capped,
-    input logic                  iq0_at_cap,  // held rows reach the cap itself
+    input logic                  iq0_at_cap,  // issued rows with pending tags reach the cap
     input logic                  iq1_at_cap,
     input logic                  mq_at_cap
 );
@@ -530,7 +556,7 @@ module ooe_tb_dispatch_bound_monitor #(
   longint both_capped_cycles;
   bit     capped_required     [NUM_NEEDS];  // +bound_expect_capped_<need>
   bit     capped_wait_required[NUM_NEEDS];  // +bound_expect_capped_wait_<need>
-  bit     at_cap_required     [NUM_NEEDS];  // +bound_expect_at_cap_<queue>: held rows reach the cap
+  bit     at_cap_required     [NUM_NEEDS];  // +bound_expect_at_cap_<queue>: capped rows reach the cap
 
   initial begin
     length = 0;

@@ -482,7 +482,8 @@ module ooe_tb_top #(
       .reissue_rows     (reissue_rows),
       .row_kill         (row_kill),
       .free_count       (free_count),
-      .reserve_cap      (reserve_cap)
+      .reserve_cap      (reserve_cap),
+      .row_pending_tags (row_pending_tags)
   );
 
   logic                  dispatch_wait_present;
@@ -569,12 +570,12 @@ module ooe_tb_top #(
       .iq0_blocked(u_core.u_iq0.u_rows.blocked),
       .iq1_blocked(u_core.u_iq1.u_rows.blocked),
       .mq_blocked (u_core.u_mq.u_rows.blocked),
-      .iq0_capped (u_core.u_iq0_viq.u_held_rows.held_count + 2 >= u_core.u_iq0.u_rows.cap),
-      .iq1_capped (u_core.u_iq1_viq.u_held_rows.held_count + 3 >= u_core.u_iq1.u_rows.cap),
-      .mq_capped  (u_core.u_mq_viq.u_held_rows.held_count + 2 >= u_core.u_mq.u_rows.cap),
-      .iq0_at_cap (u_core.u_iq0_viq.u_held_rows.held_count >= u_core.u_iq0.u_rows.cap),
-      .iq1_at_cap (u_core.u_iq1_viq.u_held_rows.held_count >= u_core.u_iq1.u_rows.cap),
-      .mq_at_cap  (u_core.u_mq_viq.u_held_rows.held_count >= u_core.u_mq.u_rows.cap)
+      .iq0_capped (u_core.u_iq0_viq.u_held_rows.tagged_count + 2 >= u_core.u_iq0.u_rows.cap),
+      .iq1_capped (u_core.u_iq1_viq.u_held_rows.tagged_count + 3 >= u_core.u_iq1.u_rows.cap),
+      .mq_capped  (u_core.u_mq_viq.u_held_rows.tagged_count + 2 >= u_core.u_mq.u_rows.cap),
+      .iq0_at_cap (u_core.u_iq0_viq.u_held_rows.tagged_count >= u_core.u_iq0.u_rows.cap),
+      .iq1_at_cap (u_core.u_iq1_viq.u_held_rows.tagged_count >= u_core.u_iq1.u_rows.cap),
+      .mq_at_cap  (u_core.u_mq_viq.u_held_rows.tagged_count >= u_core.u_mq.u_rows.cap)
   );
 
   ooe_tb_perf_account u_perf_account (
@@ -644,13 +645,21 @@ module ooe_tb_top #(
     $display("tb: mq rows: most %0d valid, most %0d issued, %0d cycles full and issued, %0d free-count mismatches",
              u_core.u_mq.u_rows.most_valid, u_core.u_mq.u_rows.most_issued,
              u_core.u_mq.u_rows.blocked_cycles, u_core.u_mq.u_rows.free_count_mismatches);
-    $display("tb: held rows: iq0 most %0d (cap %0d, %0d to %0d rows reserved), iq1 most %0d (cap %0d, %0d to %0d reserved), mq most %0d (cap %0d, %0d to %0d reserved)",
-             u_core.u_iq0_viq.u_held_rows.most_held, u_core.u_iq0.u_rows.cap,
+    $display("tb: issued rows with pending tags: iq0 most %0d (cap %0d, %0d to %0d rows reserved), iq1 most %0d (cap %0d, %0d to %0d reserved), mq most %0d (cap %0d, %0d to %0d reserved)",
+             u_core.u_iq0_viq.u_held_rows.most_tagged, u_core.u_iq0.u_rows.cap,
              u_core.u_iq0.u_rows.fewest_reserved, u_core.u_iq0.u_rows.most_reserved,
-             u_core.u_iq1_viq.u_held_rows.most_held, u_core.u_iq1.u_rows.cap,
+             u_core.u_iq1_viq.u_held_rows.most_tagged, u_core.u_iq1.u_rows.cap,
              u_core.u_iq1.u_rows.fewest_reserved, u_core.u_iq1.u_rows.most_reserved,
-             u_core.u_mq_viq.u_held_rows.most_held, u_core.u_mq.u_rows.cap,
+             u_core.u_mq_viq.u_held_rows.most_tagged, u_core.u_mq.u_rows.cap,
              u_core.u_mq.u_rows.fewest_reserved, u_core.u_mq.u_rows.most_reserved);
+    $display("tb: held rows, own tags included and not capped: iq0 most %0d, iq1 most %0d, mq most %0d, of which at most %0d, %0d and %0d wait on their own tag alone",
+             u_core.u_iq0_viq.u_held_rows.most_held, u_core.u_iq1_viq.u_held_rows.most_held,
+             u_core.u_mq_viq.u_held_rows.most_held, u_core.u_iq0_viq.u_held_rows.most_own_only,
+             u_core.u_iq1_viq.u_held_rows.most_own_only, u_core.u_mq_viq.u_held_rows.most_own_only);
+    if (u_core.u_iq0.u_rows.cap_overruns + u_core.u_iq1.u_rows.cap_overruns + u_core.u_mq.u_rows.cap_overruns != 0)
+      $display("ERROR reserve cap: issued rows with pending tags past the cap in %0d iq0, %0d iq1 and %0d mq cycles",
+               u_core.u_iq0.u_rows.cap_overruns, u_core.u_iq1.u_rows.cap_overruns,
+               u_core.u_mq.u_rows.cap_overruns);
     if (u_core.u_iq0_viq.u_held_rows.pending_mismatches + u_core.u_iq1_viq.u_held_rows.pending_mismatches +
         u_core.u_mq_viq.u_held_rows.pending_mismatches != 0)
       $display("ERROR held rows: pending_rows differs from the shadow in %0d iq0, %0d iq1 and %0d mq cycles",
@@ -659,7 +668,8 @@ module ooe_tb_top #(
                u_core.u_mq_viq.u_held_rows.pending_mismatches);
     return u_dispatch_wait.report() + u_dispatch_bound.report() + u_tag_exhaustion.report() +
         int'(u_core.u_iq0_viq.u_held_rows.pending_mismatches +
-        u_core.u_iq1_viq.u_held_rows.pending_mismatches + u_core.u_mq_viq.u_held_rows.pending_mismatches != 0);
+        u_core.u_iq1_viq.u_held_rows.pending_mismatches + u_core.u_mq_viq.u_held_rows.pending_mismatches != 0) +
+        int'(u_core.u_iq0.u_rows.cap_overruns + u_core.u_iq1.u_rows.cap_overruns + u_core.u_mq.u_rows.cap_overruns != 0);
   endfunction
 `else
   initial
