@@ -144,13 +144,16 @@ Checkers and monitors
   queue insert and drops it on a kill, flush or redirect. The oldest op not
   yet in its queue needs IQ0 (branch, jump, CSR, MUL), IQ1 (DIV), the MQ
   (memory ops) or either integer queue (ALU). A wait on a blocked queue that
-  reaches 17 cycles fails the test, as does one that starts with the
-  queue's held rows at the reserve cap less its ports.
-  ``ooe_tb_held_rows`` compares its shadow of each slice's held rows with
-  ``pending_rows``, and ``ooe_tb_reserve_caps`` asserts each cap against
-  ``RESERVE`` (a ``RESERVE`` of 0 keeps one row). ``+bound_expect_*`` fails
-  a run that never saw its episode, and ``+bound_expect_at_cap_<queue>`` one
-  that never had an op waiting with that queue's held rows at its cap.
+  reaches 17 cycles fails the test, also when the queue was capped as it
+  began. The reserve cap bounds the issued rows whose vector is not empty,
+  and a tag-owning load that waits only on its own tag is not counted
+  (Speculation units, section Row reserve). ``ooe_tb_queue_rows`` fails a
+  cycle in which these rows pass ``reserve_cap``. ``ooe_tb_held_rows``
+  compares its shadow of each slice's pending rows with ``pending_rows``,
+  and ``ooe_tb_reserve_caps`` asserts each cap against ``RESERVE`` (a
+  ``RESERVE`` of 0 keeps one row). ``+bound_expect_*`` fails a run that
+  never saw its episode, and ``+bound_expect_at_cap_<queue>`` one that never
+  had an op waiting with that queue's rows with pending tags at its cap.
 - The tag-exhaustion monitor checks that a load refused a tag is dispatched
   unpredicted and untagged, and that a plain load at the head of the decode
   buffer is renamed within two cycles once its other resources are free.
@@ -165,6 +168,9 @@ At the end of every test the testbench prints the worst removal latency,
 misspeculate events, issues and replayed issues, rows reissued by two
 different tags, redirects in a misspeculate cycle, denied tag requests,
 interrupts taken with a reissued row waiting and cycles with every MSHR busy.
+The line ``issued rows with pending tags`` gives the most such rows of each
+queue against its cap, and the line ``held rows`` adds the loads that wait
+on their own tag alone.
 ``+no_hit_spec`` and ``+spec_reserve=<n>`` set ``mspecctl`` after every
 reset.
 
@@ -496,9 +502,10 @@ Not covered
   write to its row fails 2,180 checks of ``test-commit`` at ``ROB_DEPTH``
   64, but it also fails the tests without kills, so the kill stream is not
   shown to find the T4 case by itself.
-- At ``INT_IQ_DEPTH`` 16 and ``NUM_TAGS`` 8 IQ1 holds at most 3 issued
-  rows, so ``bound_iq1_div_no_reserve`` never sees IQ1 full there. The cause
-  has not been analysed.
+- At ``INT_IQ_DEPTH`` 16 ``bound_iq1_div_no_reserve`` never sees IQ1 full.
+  Its 24 multiplies a step overflow IQ0, so dispatch waits on a multiply
+  until the pointer returns, and the ALU ops reach IQ1 only after their tag
+  has verified. The program is sized for 24 rows.
 
 Results
 -------
@@ -546,6 +553,11 @@ commit below holds the RTL of ccf8ac9 or an older one.
      - no wait past the bound, worst 2 cycles (MQ) and 1 cycle (IQ0, IQ1)
      - ``test-top``
      - e03f9f1
+   * - reserve cap on issued rows with pending tags
+     - no cycle past the cap in 122 runs; most rows with pending tags IQ0 22
+       (cap 23), IQ1 22 (cap 22), MQ 16 (cap 18)
+     - ``test-top``
+     - f3f3df1
    * - IQ1 at its cap
      - ``bound_iq1_at_cap`` held IQ1 at its cap of 22 for 715 cycles, with a
        divide at dispatch in 16 episodes

@@ -175,7 +175,9 @@ every other figure are in `doc/verification.rst`.
 - `bound_int_alu_no_reserve` and `bound_int_mul_no_reserve` expect a queue
   full of issued rows, which a `RESERVE` of 0 taken as 1 prevents, and
   `bound_iq1_div_no_reserve` expects IQ1 full of issued rows, which the
-  small-queue build never reaches. They are listed in `dv/known_issues.txt`
+  small-queue build never reaches, because its 24 multiplies a step
+  overflow IQ0 at 16 rows and the ALU ops reach IQ1 only after their tag
+  has verified. They are listed in `dv/known_issues.txt`
   with no wait past the bound. `bound_iq1_at_cap` brings IQ1 to its cap.
 - The registered predictor lookups cost a cycle for a memory op after an
   issue-queue stall. Its cost has no figure.
