@@ -67,8 +67,11 @@ rising edge. During reset the engine drives ``s_dispatch_ready``,
 so no transfer happens on any port while the logic behind it is in reset.
 These outputs are gated by ``rst_n`` itself, so they are low from the first
 cycle in which ``rst_n`` is low, before any clock edge has cleared the flops
-behind them. Every other output is defined from the first rising edge with
-``rst_n`` low.
+behind them. Every other control output (``sleep`` and the ready and valid
+signals not named here) is defined from the first rising edge with ``rst_n``
+low. Payload outputs (addresses, data, ids, trace fields, redirect and branch
+fields) are defined only while their valid is high, so their flops carry no
+reset.
 ``sleep`` is low during reset, and reset restarts the engine clock even if WFI
 had stopped it, because the clock-gate enable is forced on by ``rst_n`` low
 directly. One cycle of reset is enough.

@@ -476,6 +476,16 @@ sequencer with each dirty bit masked by its valid bit.
 Not covered
 ~~~~~~~~~~~
 
+- No tool decides which registers are control state. On the elaborated
+  design of f37edf6, after ``opt_dff``, each of the 245 register groups
+  without a reset in the RTL was read and judged: every one is payload read
+  only under a valid bit, or a flop rewritten in every cycle. A one-cycle
+  reset of the idle engine in Yosys ``sim`` with the inputs at 0 left 20 of
+  the 46 output ports unknown, all of them payload outputs (trace fields,
+  ``m_redirect_pc`` and the branch fields), which the Interface
+  specification leaves undefined while their valid is low. Neither run is a
+  make target.
+
 - The ISA model takes ``mooestatus`` reads from the trace. The rule that the
   hardware's set wins over a CSR write is checked only by ``write_error_csr``,
   which counts every error in exactly one of its swaps.

@@ -44,8 +44,8 @@ module ooe_predict_stage #(
     output reg [   `OOE_WIDTH*`OOE_SQ_IDX_W-1:0] lq_alloc_sq,
 
     // LEAD FILL to the data cache
-    output reg                                   lead_valid,
-    output reg [`OOE_PADDR_W-1:`OOE_DC_OFFSET_W] lead_line,
+    output wire                                   lead_valid,
+    output wire [`OOE_PADDR_W-1:`OOE_DC_OFFSET_W] lead_line,
 
     // TRAINING AND EVENTS
     input wire                       lap_train_valid,
@@ -383,25 +383,31 @@ module ooe_predict_stage #(
   end
 
   // A lead to the line of the previous lead is dropped.
+  reg lead_valid_reg;
+  reg [LINE_W-1:0] lead_line_reg;
+
   wire [LINE_W-1:0] lead_next_line = lead_addr[`OOE_PADDR_W-1:`OOE_DC_OFFSET_W];
   wire lead_send = lead_base_valid_reg && !flush_valid && !kill_valid &&
-      lead_next_line != lead_line;
+      lead_next_line != lead_line_reg;
 
   always @(posedge clk) begin
     if (!rst_n) begin
-      lead_valid <= 1'b0;
+      lead_valid_reg <= 1'b0;
     end else begin
-      lead_valid <= lead_send;
+      lead_valid_reg <= lead_send;
     end
   end
 
   always @(posedge clk) begin
     if (!rst_n) begin
-      lead_line <= {LINE_W{1'b0}};
+      lead_line_reg <= {LINE_W{1'b0}};
     end else if (lead_send) begin
-      lead_line <= lead_next_line;
+      lead_line_reg <= lead_next_line;
     end
   end
+
+  assign lead_valid = lead_valid_reg;
+  assign lead_line  = lead_line_reg;
 
   // ---------------------------------------------------------------------------
   // LOAD-QUEUE ALLOCATION, packed by load order
