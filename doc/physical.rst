@@ -514,6 +514,8 @@ pnr-iq_int0            DEPTH=24,    103.2 x 103.2  14,225  19%     19%   +354.1 
 pnr-regfile_slice      SLICE_W=4    83.3 x 83.3    25,026  45%     43%   +873.3    +1,359.9  +119.5   +58.2    0    0         c4fb10c ¹
 pnr-lap_train                       94.8 x 94.8    14,480  45%     48%   +1,074.7  +1,835.8  +104.3   +24.1    0    0         56d4ea4
 pnr-int_branch                      84.9 x 84.9    20,997  45%     47%   +734.5    +1,339.4  +77.3    +51.5    0    0         56d4ea4
+pnr-iq_int1            DEPTH=24,    116.7 x 116.7  15,731  16%     16%   +289.9    +1,152.5  +56.6    +51.8    0    0         56d4ea4
+                       3 ports
 pnr-sq_forward                      108.0 x 108.0  11,049  8%      11%   +69.3     +915.9    +244.8   +145.0   0    0         51c7718
 pnr-sq_drain_merge                  107.9 x 107.9  24,321  19%     21%   +121.4    +965.6    +251.2   +147.6   0    0         fd7de24
 pnr-sq_window                       115.5 x 115.5  26,444  18%     20%   +284.9    +1,066.2  +223.4   +130.1   0    0         27d22bd
@@ -615,17 +617,17 @@ and a library is evaluated through DPI calls from its wrapper on every input
 change and clock edge. The sixteen register-file slices share one library,
 and so do the two integer VIQ slices.
 
-The runs below read the netlist that ``make synth-core`` linked on 7800b27
-(section Engine timing). ``gate-program`` was made with ``GATE_JOBS=2``
-while three layouts shared the machine.
+The runs below read the netlist that ``make synth-core`` linked on b8e8a74
+(section Engine timing). ``gate-program`` was made with ``GATE_JOBS=3``
+while layouts shared the machine.
 
 =================================  =========================================  ==========  ==============================  =======
 run                                result                                     wall time   make target                     commit
 =================================  =========================================  ==========  ==============================  =======
-split, unit libraries, testbench   built, 35 libraries                        1,747 s     ``gate-program`` (build steps)  7800b27
-``irq_mem_burst`` on the netlist   passes against the ISA model, 69,034       1,373 s     ``gate-program``                7800b27
-                                   cycles, 113,121 ops retired, 8
-                                   interrupts
+split, unit libraries, testbench   built, 35 libraries                        1,000 s     ``gate-program`` (build steps)  b8e8a74
+``irq_mem_burst`` on the netlist   passes against the ISA model, 69,164       1,119 s     ``gate-program``                b8e8a74
+                                   cycles, 113,129 ops retired, 8
+                                   interrupts, 657 AXI reads, 99 writes
 reset from X                       not run on this netlist                    \-          ``gate-reset``                  \-
 =================================  =========================================  ==========  ==============================  =======
 

@@ -143,9 +143,9 @@ every other figure are in `doc/verification.rst`.
 | mutants (deliberate test bugs, each on a copy) | 31 of 31 run rows killed, each on the narrowest test that kills it after that test passed unmutated; M03 and M10 proved equivalent (`make mutant-eqy-m03`, `make mutant-eqy-m10`) | `make mutants` | e03f9f1 |
 | formal proofs | 22 of 22: issue queue, MSHRs, a VIQ slice of 4 rows with 4 tags, the load-queue ordering check and rename, each property also run as SVA | `make formal` | e03f9f1 |
 | replay protocol models | messages 6,866 states, pipeline 8,203 states, no error; 15 of 15 fault copies end in an error trace | `make model`, `make model-faults` | 6826260 |
-| engine timing at 3,125 ps, slow corner, every unit's netlist linked | pass: 1,389,780 cells, 68 macros, worst setup slack +142.6 ps, no failing endpoint | `make synth-core` | 7800b27 |
+| engine timing at 3,125 ps, slow corner, every unit's netlist linked | pass: 1,388,132 cells, 68 macros, worst setup slack +145.9 ps, no failing endpoint | `make synth-core` | b8e8a74 |
 | place and route, one config and SDC, WC and BC | 11 of 35 units pass every sign-off check (every net routed, no router DRC violation, no negative setup or hold slack): tag pool, LAP checkpoint copies, scoreboard, 16-entry ordering check, own logic of MQ and IQ0, register-file slice, `sq_forward`, `sq_drain_merge`, `sq_window`, `viq_int`; worst setup slack +69.3 ps (`sq_forward`, WC) | `make pnr-<unit>`, `make pnr-summary` | per unit in `doc/physical.rst` |
-| gate-level program | `irq_mem_burst` (loads, stores, line fills, 8 interrupts, full-width divides) passes against the ISA model on the linked ASAP7 netlist, 69,034 cycles | `make gate-program` | 7800b27 |
+| gate-level program | `irq_mem_burst` (loads, stores, line fills, 8 interrupts, full-width divides) passes against the ISA model on the linked ASAP7 netlist, 69,164 cycles | `make gate-program` | b8e8a74 |
 | gate-level reset from X | every control output known in the 16 cycles after reset, on the linked netlist of ccf8ac9 | `make gate-reset` | ffc1288 |
 
 ## Known issues
@@ -192,8 +192,10 @@ every other figure are in `doc/verification.rst`.
   fill rule, the access drop by LAP entry and the LAP checkpoint unit. The
   engine timing of `make synth-core` predates the last two. `gate-reset`
   peaks at 13.2 GB.
-- 740 flop bits in 143 registers load without an enable, each listed with its
-  reason in `dv/scripts/ooe_flop_hold_plain.txt`.
+- 740 flop bits in 143 registers load without an enable on e03f9f1, each
+  listed with its reason in `dv/scripts/ooe_flop_hold_plain.txt`. The four
+  plain registers of the lead fills (7 bits) were added to that list, and
+  `make test-flop-hold` has not run since.
 - A word-level netlist read by Yosys's slang front end fails store programs
   in Verilator 5.052 (a part-select with a negative start), so the flop-hold
   flow reads the RTL with `read_verilog`.
