@@ -516,6 +516,7 @@ pnr-lap_train                       94.8 x 94.8    14,480  45%     48%   +1,074.
 pnr-int_branch                      84.9 x 84.9    20,997  45%     47%   +734.5    +1,339.4  +77.3    +51.5    0    0         56d4ea4
 pnr-iq_int1            DEPTH=24,    116.7 x 116.7  15,731  16%     16%   +289.9    +1,152.5  +56.6    +51.8    0    0         56d4ea4
                        3 ports
+pnr-rename                          84.2 x 84.2    18,739  45%     48%   +1,038.9  +1,473.3  +52.5    +52.2    0    0         56d4ea4
 pnr-sq_forward                      108.0 x 108.0  11,049  8%      11%   +69.3     +915.9    +244.8   +145.0   0    0         51c7718
 pnr-sq_drain_merge                  107.9 x 107.9  24,321  19%     21%   +121.4    +965.6    +251.2   +147.6   0    0         fd7de24
 pnr-sq_window                       115.5 x 115.5  26,444  18%     20%   +284.9    +1,066.2  +223.4   +130.1   0    0         27d22bd
@@ -525,19 +526,21 @@ pnr-viq_int            DEPTH=24,    68.6 x 68.6    15,974  45%     47%   +855.8 
 
 ¹ Laid out with the port delays taken from the clock port, and signed off
 against the current constraint file (port delays from a flop's clock pin).
-``iq_mem`` and ``iq_int0`` are the own logic of their queues, with the
-matrix and payload turned into ports.
+``iq_mem``, ``iq_int0`` and ``iq_int1`` are the own logic of their queues,
+with the matrix and payload turned into ports.
 
 ² Laid out and signed off with the port delays taken from the clock port,
 before the constraint change, and not run again. The three store-queue
 children have no flops, so their constraints are the same under both.
 
 The RTL of every unit in the table is unchanged in this tree, apart from
-comments. Each was placed with ``SYN_CORES=2`` on a machine shared with
-other jobs: the tag pool took 22 minutes, the LAP checkpoint copies 12,
-the scoreboard 19, the 16-entry ordering check 16, the own logic of MQ 103
-and of IQ0 73, a register-file slice 171 (152 of them in the detailed
-router), ``sq_window`` 97 and ``viq_int`` 107.
+comments, Verible formatting and the form of array declarations. Each was
+placed with ``SYN_CORES=2`` on a machine shared with other jobs: the tag pool
+took 22 minutes, the LAP checkpoint copies 12, the scoreboard 19, the
+16-entry ordering check 16, the own logic of MQ 103, of IQ0 73 and of IQ1
+77, a register-file slice 171 (152 of them in the detailed router),
+``sq_window`` 97, ``viq_int`` 107, ``lap_train`` 98, ``int_branch`` 111 and
+``rename`` 154.
 
 Every unit in the table passes every sign-off check. The worst setup path of
 ``sq_forward`` at WC runs from ``search_word`` through the address compare,
@@ -545,27 +548,31 @@ the pick of the youngest older store and the data multiplexer to
 ``search_data``, and 250 ps of it is a chain of three buffers on one long
 net, because its die is sized for its pins.
 
-Eleven of the 35 units of ``make pnr`` are placed. The other 24 have not
+Fifteen of the 35 units of ``make pnr`` are placed. The other 20 have not
 been laid out to the end:
 
-* ``iq_mem_payload`` stopped in its first run in the clock-tree step, at the
-  resizer's buffer limit with 5,168 hold buffers and -71 ps of hold slack
-  left, when port delays were taken from the clock port. Its second run,
-  under the current constraints, found no hold violation after the clock
-  tree and was stopped in the detailed router, together with a run of
-  ``rename``, to keep the machine's memory for older runs.
+* ``iq_mem_payload`` is a miss after two runs. Its first run stopped in the
+  clock-tree step, at the resizer's buffer limit with 5,168 hold buffers and
+  -71 ps of hold slack left, when port delays were taken from the clock
+  port. Its second run, under the current constraints, found no hold
+  violation after the clock tree and was stopped in the detailed router to
+  keep the machine's memory for older runs.
 * ``make pnr-viq_mem`` (13,401 cells, 920 port bits) is a miss after two
   runs. Its first run reached 46% utilization with no global-route overflow
   and +910.5 ps of setup and +26.6 ps of hold slack on the global route's
   estimate, and was stopped in the second pass of the detailed router with
   6,929 violations left. A second run was lost in its detailed router and
   left no report.
+* ``commit`` (own logic) reached the detailed router in its first run and
+  was stopped there, and ``int_cluster`` (own logic) was stopped in
+  placement, both to keep the machine's memory for older runs. Neither has
+  a failed run.
 * The full-size load queue (103,169 cells) and its ordering check are not
   placed, because the load queue is placed at 16 entries.
-* ``iq_int1``, the three matrices, the other two payloads, ``int_mul``,
-  ``int_branch``, ``int_cluster``, ``load_queue_16``, ``store_queue``,
-  ``dcache_mshr``, ``dcache``, ``rob``, ``commit``, ``cgt``, ``lap_train``,
-  ``lap``, ``governor``, ``store_set`` and ``front`` have not been run.
+* The three matrices, the other two payloads, ``int_mul``,
+  ``load_queue_16``, ``store_queue``, ``dcache_mshr``, ``dcache``, ``rob``,
+  ``cgt``, ``lap``, ``governor``, ``store_set`` and ``front`` have not been
+  run.
 
 Gate-level runs
 ---------------
@@ -642,14 +649,16 @@ Not run
 
 These were not run on the RTL of this tree:
 
-* ``make synth`` as a single run. Every unit but ``lsu`` was synthesized
-  and timed by its own ``make synth-<unit>`` (section Results after
-  synthesis).
+* ``make synth`` as a single run, and the per-unit timing runs of ``make
+  synth-<unit>`` (the figures of section Results after synthesis are of
+  3c4932f and older). The engine's unit netlists were made netlist-only
+  (section Engine timing).
 * ``make synth-lsu``.
 * ``make pnr`` as a whole, and ``make pnr-<unit>`` to its end on any unit
-  but the eleven of section Place and route.
-* A layout of any parent but the own logic of MQ and IQ0 beyond its
-  floorplan. ``int_branch``, ``rob``, ``lap_train`` and ``load_queue_16``
-  have no floorplan yet, and no floorplan has been made at the utilizations
-  of ``store_queue``, ``int_cluster``, ``commit`` and ``front``.
+  but the fifteen of section Place and route.
+* A layout of any parent but the own logic of MQ, IQ0 and IQ1 beyond its
+  placement, except ``commit``, whose run was stopped in the detailed
+  router. ``rob`` and ``load_queue_16`` have no floorplan yet, and no
+  floorplan has been made at the utilizations of ``store_queue`` and
+  ``front``.
 * A run without ``-noabc``, to measure its effect on ASAP7.

@@ -144,7 +144,7 @@ every other figure are in `doc/verification.rst`.
 | formal proofs | 22 of 22: issue queue, MSHRs, a VIQ slice of 4 rows with 4 tags, the load-queue ordering check and rename, each property also run as SVA | `make formal` | e03f9f1 |
 | replay protocol models | messages 6,866 states, pipeline 8,203 states, no error; 15 of 15 fault copies end in an error trace | `make model`, `make model-faults` | 6826260 |
 | engine timing at 3,125 ps, slow corner, every unit's netlist linked | pass: 1,388,132 cells, 68 macros, worst setup slack +145.9 ps, no failing endpoint | `make synth-core` | b8e8a74 |
-| place and route, one config and SDC, WC and BC | 11 of 35 units pass every sign-off check (every net routed, no router DRC violation, no negative setup or hold slack): tag pool, LAP checkpoint copies, scoreboard, 16-entry ordering check, own logic of MQ and IQ0, register-file slice, `sq_forward`, `sq_drain_merge`, `sq_window`, `viq_int`; worst setup slack +69.3 ps (`sq_forward`, WC) | `make pnr-<unit>`, `make pnr-summary` | per unit in `doc/physical.rst` |
+| place and route, one config and SDC, WC and BC | 15 of 35 units pass every sign-off check (every net routed, no router DRC violation, no negative setup or hold slack): tag pool, LAP checkpoint copies, LAP training, scoreboard, 16-entry ordering check, own logic of MQ, IQ0 and IQ1, register-file slice, branch unit, rename, `sq_forward`, `sq_drain_merge`, `sq_window`, `viq_int`; worst setup slack +69.3 ps (`sq_forward`, WC) | `make pnr-<unit>`, `make pnr-summary` | per unit in `doc/physical.rst` |
 | gate-level program | `irq_mem_burst` (loads, stores, line fills, 8 interrupts, full-width divides) passes against the ISA model on the linked ASAP7 netlist, 69,164 cycles | `make gate-program` | b8e8a74 |
 | gate-level reset from X | every control output known in the 16 cycles after reset, on the linked netlist of ccf8ac9 | `make gate-reset` | ffc1288 |
 
@@ -181,13 +181,15 @@ every other figure are in `doc/verification.rst`.
   with no wait past the bound. `bound_iq1_at_cap` brings IQ1 to its cap.
 - The registered predictor lookups cost a cycle for a memory op after an
   issue-queue stall. Its cost has no figure.
-- Place and route: 24 of the 35 units are not placed (`doc/physical.rst`).
-  `viq_mem` is a miss after two runs (best: +910.5 ps of setup slack on the
-  global route's estimate), `iq_mem_payload` and `rename` were stopped in the
-  router to keep memory for older runs, and 21 units have not been run.
-  `viq_int`, the memory queue's own logic and the register-file slice were
-  laid out with port delays taken from the clock port, and `viq_int` was
-  not signed off again under the current constraints.
+- Place and route: 20 of the 35 units are not placed (`doc/physical.rst`).
+  `viq_mem` (best: +910.5 ps of setup slack on the global route's estimate)
+  and `iq_mem_payload` (hold met after the clock tree, stopped in the
+  router) are misses after two runs, `commit` and `int_cluster` were
+  stopped in their first runs to keep memory for older runs, and 16 units
+  have not been run. `viq_int`, the memory queue's own logic and the
+  register-file slice were laid out with port delays taken from the clock
+  port, and `viq_int` was not signed off again under the current
+  constraints.
 - The gate-level runs used the linked netlist of ccf8ac9, which predates the
   fill rule, the access drop by LAP entry and the LAP checkpoint unit. The
   engine timing of `make synth-core` predates the last two. `gate-reset`
