@@ -635,14 +635,16 @@ split, unit libraries, testbench   built, 35 libraries                        1,
 ``irq_mem_burst`` on the netlist   passes against the ISA model, 69,164       1,119 s     ``gate-program``                b8e8a74
                                    cycles, 113,129 ops retired, 8
                                    interrupts, 657 AXI reads, 99 writes
-reset from X                       not run on this netlist                    \-          ``gate-reset``                  \-
+reset from X                       every control output known in the 16       177 s       ``gate-reset``                  b8e8a74
+                                   cycles after reset, 13.3 GB peak
 =================================  =========================================  ==========  ==============================  =======
 
-The Icarus compile of ``gate-reset`` holds every cell instance of the engine
-at once. We started ``make build/gate/reset.vvp`` on 7800b27 under a 4 GB
-memory limit, and it ran out of that memory after 26 s, so the compile was
-left to ``make gate-reset`` on a machine without layouts. The netlist split
-and the unit libraries of ``gate-program`` are in ``build/gate``.
+The Icarus run of ``gate-reset`` holds every cell instance of the engine at
+once and peaks at 13.3 GB, so it was run after the layouts had ended. The 20
+payload outputs (trace fields, ``m_redirect_pc`` and the branch fields) stay
+unknown until their valid is first high, which the Interface specification
+allows, and the run lists them. The netlist split and the unit libraries of
+``gate-program`` are in ``build/gate``.
 
 Not run
 -------

@@ -524,14 +524,16 @@ Each figure names the make target that measured it and the commit of the
 tree it was measured on. Limits are the specification's. Timing and placement
 figures are in Physical build.
 
-Three commits after ccf8ac9 change the RTL: 4ab445f adds the fill rule of
-predicted accesses and the drop by LAP entry, 0a77364 moves the LAP's
-checkpoint copies into a child module, and 595d3b4 leaves the entries that a
-wrong check drops out of the access pick. 7800b27 holds all three and only
-reformats the RTL.
-e03f9f1 and 005c32a hold all three changes. 595d3b4 lacks the
-change of 0a77364, and 4ab445f lacks that of 0a77364 and 595d3b4. Every other
-commit below holds the RTL of ccf8ac9 or an older one.
+Four commits after ccf8ac9 change the logic of the RTL: 4ab445f adds the
+fill rule of predicted accesses and the drop by LAP entry, 0a77364 moves the
+LAP's checkpoint copies into a child module, 595d3b4 leaves the entries that
+a wrong check drops out of the access pick, and b90ac96 adds the lead fills.
+7800b27 holds the first three and only reformats the RTL, and e03f9f1 and
+005c32a hold them too. b8e8a74 and every later commit hold all four, and
+the commits after b8e8a74 change only the form of array declarations,
+register names and comments. 595d3b4 lacks the change of 0a77364, and
+4ab445f lacks that of 0a77364 and 595d3b4. Every other commit below holds
+the RTL of ccf8ac9 or an older one.
 
 .. list-table::
    :header-rows: 1
@@ -588,17 +590,19 @@ commit below holds the RTL of ccf8ac9 or an older one.
      - ``test-top-params``
      - 4ab445f
    * - replayed issues (limit 6%)
-     - ``hash`` 0.03% (14 of 46,875 issues), ``pointer_chase`` 0.31% (103 of
-       32,732), the same at all three seeds
+     - ``hash`` 0.03%, ``pointer_chase`` 0.31%, the same at all three seeds
+       and the same as on 7800b27
      - ``test-perf`` with ``PERF_SEEDS="101 202"``
-     - 7800b27
+     - b90ac96
    * - speedup (limit 6%), mean of three L2-model seeds
      - met by ``pool_list`` +20.95%, ``packed_records`` +20.19% and
        ``two_array`` +9.19%. Missed by ``aos`` +5.21%, ``array_sum``
-       +0.06%, ``row_table`` +0.03%, ``indirect`` 0.00% and ``stride``
-       -0.47% (spread 3.76%). Every figure is the same as on 4ab445f
+       +0.06%, ``indirect`` 0.00%, ``stride`` +5.11% (spread 1.84%, +6.25%
+       at the test's own seed) and ``row_table`` -0.39% (spread 0.16%). On
+       7800b27, before the lead fills, ``stride`` gave -0.47% and
+       ``row_table`` +0.03%, and the others the same
      - ``test-perf`` with ``PERF_SEEDS="101 202"``
-     - 7800b27
+     - b90ac96
    * - flop hold (limit 90%)
      - WFI 100.0%, miss stall 99.8%. 740 of 577,527 bits load without an
        enable, each listed with its reason
@@ -720,15 +724,15 @@ commit below holds the RTL of ccf8ac9 or an older one.
      - 7800b27
    * - gate-level program
      - ``irq_mem_burst`` with its divides passes against the ISA model on
-       the linked netlist of this commit (69,034 cycles, 113,121 ops, 8
-       interrupts), run 1,373 s after a 1,747 s library build
+       the linked netlist of this commit (69,164 cycles, 113,129 ops, 8
+       interrupts), run 1,119 s after a 1,000 s library build
      - ``gate-program``
-     - 7800b27
+     - b8e8a74
    * - gate-level reset
-     - every control output known in the 16 cycles after reset, 201 s,
-       13.2 GB
+     - every control output known in the 16 cycles after reset, 177 s,
+       13.3 GB
      - ``gate-reset``
-     - ffc1288
+     - b8e8a74
 
 Not run
 -------
@@ -738,8 +742,8 @@ These targets have not run on the current RTL:
 - ``make mutant-eqy-m03`` (8a02570) and ``make mutant-eqy-m10`` (4d9de79).
 - ``make formal-long``, whose one run is given in Formal verification without
   its commit.
-- ``make test-gate`` as one run. ``gate-program`` ran on the netlist of
-  7800b27, and ``gate-reset`` on that of ccf8ac9 (ffc1288).
+- ``make test-gate`` as one run. ``gate-program`` and ``gate-reset`` ran
+  one after the other on the netlist of b8e8a74.
 - Place and route of 24 of the 35 units (Physical build).
 - A two-core ``.ci/run``.
 

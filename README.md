@@ -146,7 +146,7 @@ every other figure are in `doc/verification.rst`.
 | engine timing at 3,125 ps, slow corner, every unit's netlist linked | pass: 1,388,132 cells, 68 macros, worst setup slack +145.9 ps, no failing endpoint | `make synth-core` | b8e8a74 |
 | place and route, one config and SDC, WC and BC | 15 of 35 units pass every sign-off check (every net routed, no router DRC violation, no negative setup or hold slack): tag pool, LAP checkpoint copies, LAP training, scoreboard, 16-entry ordering check, own logic of MQ, IQ0 and IQ1, register-file slice, branch unit, rename, `sq_forward`, `sq_drain_merge`, `sq_window`, `viq_int`; worst setup slack +69.3 ps (`sq_forward`, WC) | `make pnr-<unit>`, `make pnr-summary` | per unit in `doc/physical.rst` |
 | gate-level program | `irq_mem_burst` (loads, stores, line fills, 8 interrupts, full-width divides) passes against the ISA model on the linked ASAP7 netlist, 69,164 cycles | `make gate-program` | b8e8a74 |
-| gate-level reset from X | every control output known in the 16 cycles after reset, on the linked netlist of ccf8ac9 | `make gate-reset` | ffc1288 |
+| gate-level reset from X | every control output known in the 16 cycles after reset, on the same netlist (177 s, 13.3 GB) | `make gate-reset` | b8e8a74 |
 
 ## Known issues
 
@@ -190,10 +190,10 @@ every other figure are in `doc/verification.rst`.
   register-file slice were laid out with port delays taken from the clock
   port, and `viq_int` was not signed off again under the current
   constraints.
-- The gate-level runs used the linked netlist of ccf8ac9, which predates the
-  fill rule, the access drop by LAP entry and the LAP checkpoint unit. The
-  engine timing of `make synth-core` predates the last two. `gate-reset`
-  peaks at 13.2 GB.
+- `gate-reset` peaks at 13.3 GB, so it cannot run beside layouts. The
+  payload outputs (20 of them, such as `m_trace_pc` and `m_redirect_pc`)
+  are unknown after reset until their valid is first high, as the
+  interface specification allows.
 - 740 flop bits in 143 registers load without an enable on e03f9f1, each
   listed with its reason in `dv/scripts/ooe_flop_hold_plain.txt`. The four
   plain registers of the lead fills (7 bits) were added to that list, and
