@@ -104,10 +104,14 @@ make ci
 
 `make ci` runs lint, elab, the tests with coverage, formal and mutants side by
 side under one job limit (`JOBS`, the number of cores by default), then the
-coverage report, and ends with one line that adds up their counts. Every make
-target, in CI or not, is described in `doc/verification.rst` (section Test
-plan). The mutant table lists deliberate test bugs, each applied to a copy of
-the tree and never to the product.
+coverage report, and ends with one line that adds up their counts. Lint also
+checks the Verible format of every RTL file and the rules of the
+specification that Verible, Icarus, slang and git can decide (one module per
+file, ports by name, Verilog-2005, waiver reasons), and elab adds Yosys
+queries on the elaborated design (synchronous reset, one clock, no divide,
+register names). Every make target, in CI or not, is described in
+`doc/verification.rst` (section Test plan). The mutant table lists deliberate
+test bugs, each applied to a copy of the tree and never to the product.
 
 Synthesis (`make synth`, `make synth-core`) and place and route (`make pnr`)
 run unit by unit for ASAP7 at 3,125 ps from the one configuration
