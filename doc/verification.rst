@@ -544,27 +544,27 @@ the RTL of ccf8ac9 or an older one.
      - make target
      - commit
    * - whole CI run, clean clone
-     - passes in 17 min 13 s and 127 CPU-minutes on eight cores, 53,325
+     - passes in 15 min 42 s and 118 CPU-minutes on eight cores, 53,374
        checks and runs pass, none fail
      - ``ci`` (``.ci/run``)
-     - e03f9f1
+     - be6ae6d
    * - top-level programs
-     - 114 of 116 pass, the 2 others listed XFAIL, with the branch port and
-       tag-exhaustion monitors
+     - 120 of 122 pass, the 2 others listed XFAIL, with the branch port,
+       tag-exhaustion, port, flush and reserve-cap checkers
      - ``test-top``
-     - e03f9f1
+     - be6ae6d
    * - removal latency (limit 2 cycles)
-     - worst 1 cycle in every one of 140 runs
+     - worst 1 cycle in every one of 146 runs
      - ``test-top``, ``test-top-params``, ``test-perf``
-     - e03f9f1
+     - be6ae6d
    * - selective recovery
-     - 45,313 misspeculate events in 140 runs, no error
+     - 40,652 misspeculate events in 146 runs, no error
      - ``test-top``, ``test-top-params``, ``test-perf``
-     - e03f9f1
+     - be6ae6d
    * - dispatch bound (limit 16 cycles)
      - no wait past the bound, worst 2 cycles (MQ) and 1 cycle (IQ0, IQ1)
      - ``test-top``
-     - e03f9f1
+     - be6ae6d
    * - reserve cap on issued rows with pending tags
      - no cycle past the cap in 122 runs; most rows with pending tags IQ0 22
        (cap 23), IQ1 22 (cap 22), MQ 16 (cap 18)
@@ -666,21 +666,21 @@ the RTL of ccf8ac9 or an older one.
      - ``test-lap``
      - 0ce0513
    * - line and branch coverage (goal 90%)
-     - 1,012 of 1,013 line points, 1,660 of 1,661 branch points (Coverage)
+     - 1,027 of 1,028 line points, 1,687 of 1,688 branch points (Coverage)
      - ``coverage-report``
-     - e03f9f1
+     - be6ae6d
    * - cover points
      - 90 of 90 hit, none listed as known
      - ``coverage-report``
-     - e03f9f1
+     - be6ae6d
    * - mutants
      - 31 of 31 run rows killed, M03 and M10 equivalent
      - ``mutants``
-     - e03f9f1
+     - be6ae6d
    * - formal proofs
      - 22 of 22
      - ``formal``
-     - e03f9f1
+     - be6ae6d
    * - M03 equivalence
      - proved by ``dsec``
      - ``mutant-eqy-m03``
@@ -744,11 +744,16 @@ These targets have not run on the current RTL:
   its commit.
 - ``make test-gate`` as one run. ``gate-program`` and ``gate-reset`` ran
   one after the other on the netlist of b8e8a74.
-- Place and route of 24 of the 35 units (Physical build).
+- Place and route of 20 of the 35 units (Physical build).
+- ``make test-flop-hold`` since e03f9f1. The plain registers of the lead
+  fills were added to its list without a run.
+- ``make test-long``, ``make test-top-params-full``, ``make
+  test-top-bound-small`` and ``make dv-model-selftest`` after the lead fills
+  (they ran on 7800b27).
 - A two-core ``.ci/run``.
 
-``make model`` and ``make model-faults`` (6826260) read no RTL. Every unit target, ``test-top`` and
-``test-top-params`` passed in ``make ci`` on e03f9f1, but the counts above
+``make model`` and ``make model-faults`` (6826260) read no RTL. Every unit
+target, ``test-top`` and ``test-top-params`` passed in ``make ci`` on be6ae6d, but the counts above
 for ``test-top`` (tag exhaustion, branch port, IQ1 at its cap),
 ``test-top-params``, ``test-commit``, ``test-lsu``, ``test-governor``,
 ``test-front``, ``test-lap`` and ``test-lsu-order`` were taken on the older

@@ -133,19 +133,19 @@ every other figure are in `doc/verification.rst`.
 
 | result | figure | make target | commit |
 |---|---|---|---|
-| whole CI run, clean clone, empty HOME | passes in 17 min 13 s on eight cores (`make ci`: test with coverage 1,024 s, mutants 509 s, formal 502 s, elab 158 s, lint 121 s, side by side), 127 CPU-minutes; 53,325 checks and runs pass, none fail | `.ci/run` (`make ci`) | e03f9f1 |
-| top-level programs, default build | 114 of the 116 programs of group `top` pass, each checked against the ISA model and, where listed, Spike; `bound_int_alu_no_reserve` and `bound_int_mul_no_reserve` are listed XFAIL (Known issues) | `make test-top` | e03f9f1 |
-| removal latency (limit 2 cycles) | worst 1 cycle in every one of the 140 runs of the three targets | `make test-top`, `make test-top-params`, `make test-perf` | e03f9f1 |
-| selective recovery, checked on every misspeculate | 45,313 misspeculate events over 140 runs, no monitor error | same | e03f9f1 |
-| dispatch bound (limit 16 cycles) | no wait past the bound; worst wait 2 cycles (MQ in `bound_mq_store`), integer queues at most 1 cycle | `make test-top` | e03f9f1 |
+| whole CI run, clean clone, empty HOME | passes in 15 min 42 s on eight cores (`make ci`: test with coverage 935 s, mutants 417 s, formal 371 s, elab 125 s, lint 81 s, side by side), 118 CPU-minutes; 53,374 checks and runs pass, none fail | `.ci/run` (`make ci`) | be6ae6d |
+| top-level programs, default build | 120 of the 122 programs of group `top` pass, each checked against the ISA model and, where listed, Spike, with the port, flush and reserve-cap checkers; `bound_int_alu_no_reserve` and `bound_int_mul_no_reserve` are listed XFAIL (Known issues) | `make test-top` | be6ae6d |
+| removal latency (limit 2 cycles) | worst 1 cycle in every one of the 146 runs of the three targets | `make test-top`, `make test-top-params`, `make test-perf` | be6ae6d |
+| selective recovery, checked on every misspeculate | 40,652 misspeculate events over 146 runs, no monitor error | same | be6ae6d |
+| dispatch bound (limit 16 cycles) | no wait past the bound; worst wait 2 cycles (MQ in `bound_mq_store`), integer queues at most 1 cycle; no cycle with issued rows with pending tags past a reserve cap | `make test-top` | be6ae6d |
 | replayed share of issues (limit 6%) | `hash` 0.03%, `pointer_chase` 0.31%, the same at three L2-model seeds | `make test-perf PERF_SEEDS="101 202"` | b90ac96 |
 | speedup with speculation on (limit +6%), mean of three L2-model seeds | met on 3 of 8: `pool_list` +20.95%, `packed_records` +20.19%, `two_array` +9.19%; missed on `aos` +5.21%, `stride` +5.11% (spread 1.84%, +6.25% at the test's own seed), `array_sum` +0.06%, `indirect` 0.00%, `row_table` -0.39% | `make test-perf PERF_SEEDS="101 202"` | b90ac96 |
 | flops holding with their enable low (limit 90%) | WFI 100.0%, miss stall 99.8%; 740 of 577,527 bits load without an enable, each register listed with its reason | `make test-flop-hold` | e03f9f1 |
 | parameter end points, each alone | 150 of 150 pass, fifteen programs at each of the ten end points | `make test-top-params-full` | 7800b27 |
 | long random programs, small-queue dispatch bound, ISA model | `test-long` 9 of 9; `test-top-bound-small` 9 pass, 3 listed XFAIL, no wait past the bound; `dv-model-selftest` 103 of 103 against Spike | `make test-long`, `make test-top-bound-small`, `make dv-model-selftest` | 7800b27 |
-| line and branch coverage (goal 90%), cover points | 1,012 of 1,013 line points and 1,660 of 1,661 branch points; 90 of 90 cover points hit | `make coverage-report` in `make ci` | e03f9f1 |
-| mutants (deliberate test bugs, each on a copy) | 31 of 31 run rows killed, each on the narrowest test that kills it after that test passed unmutated; M03 and M10 proved equivalent (`make mutant-eqy-m03`, `make mutant-eqy-m10`) | `make mutants` | e03f9f1 |
-| formal proofs | 22 of 22: issue queue, MSHRs, a VIQ slice of 4 rows with 4 tags, the load-queue ordering check and rename, each property also run as SVA | `make formal` | e03f9f1 |
+| line and branch coverage (goal 90%), cover points | 1,027 of 1,028 line points and 1,687 of 1,688 branch points; 90 of 90 cover points hit | `make coverage-report` in `make ci` | be6ae6d |
+| mutants (deliberate test bugs, each on a copy) | 31 of 31 run rows killed, each on the narrowest test that kills it after that test passed unmutated; M03 and M10 proved equivalent (`make mutant-eqy-m03`, `make mutant-eqy-m10`) | `make mutants` | be6ae6d |
+| formal proofs | 22 of 22: issue queue, MSHRs, a VIQ slice of 4 rows with 4 tags, the load-queue ordering check and rename, each property also run as SVA | `make formal` | be6ae6d |
 | replay protocol models | messages 6,866 states, pipeline 8,203 states, no error; 15 of 15 fault copies end in an error trace | `make model`, `make model-faults` | 6826260 |
 | engine timing at 3,125 ps, slow corner, every unit's netlist linked | pass: 1,388,132 cells, 68 macros, worst setup slack +145.9 ps, no failing endpoint | `make synth-core` | b8e8a74 |
 | place and route, one config and SDC, WC and BC | 15 of 35 units pass every sign-off check (every net routed, no router DRC violation, no negative setup or hold slack): tag pool, LAP checkpoint copies, LAP training, scoreboard, 16-entry ordering check, own logic of MQ, IQ0 and IQ1, register-file slice, branch unit, rename, `sq_forward`, `sq_drain_merge`, `sq_window`, `viq_int`; worst setup slack +69.3 ps (`sq_forward`, WC) | `make pnr-<unit>`, `make pnr-summary` | per unit in `doc/physical.rst` |
@@ -222,8 +222,8 @@ every other figure are in `doc/verification.rst`.
 - The pipeline Murphi model does not see tag clears in the DC1 cycle, so the
   RTL case in which a predicted load's last base tag clears in DC1 and its
   data is used there is not modelled.
-- `make ci` took 17 min 13 s and 127 CPU-minutes on eight cores. Its
-  two-core time was not measured on this tree. Half the CPU time, 64
+- `make ci` took 15 min 42 s and 118 CPU-minutes on eight cores. Its
+  two-core time was not measured on this tree. Half the CPU time, 59
   minutes, is its lower bound on two cores, and the last two-core figure,
   100 min 51 s with every other core busy, was of an earlier tree, close to
   the 120-minute limit of a two-core CI machine.
