@@ -9,10 +9,11 @@ create_clock -name clk -period $clock_period $clock_port
 set input_max  [expr {0.2 * $clock_period}]
 set output_max [expr {0.2 * $clock_period}]
 
-# The earliest input change is the clock-to-output of a fast-corner flop, and
-# a receiving flop needs its data held past the edge.
-set input_min  50
-set output_min 0
+# Hold budget of a boundary. The driving unit holds each output for 25 ps past
+# the edge (a fast-corner DFFHQNx1 gives 32.2 ps from clock to output at its
+# smallest slew and load), and the receiving unit counts on no more.
+set input_min  25
+set output_min -25
 
 set data_inputs [all_inputs -no_clocks]
 set data_outputs [all_outputs]
