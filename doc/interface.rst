@@ -98,16 +98,17 @@ depend on ``s_dispatch_valid``. Slot *i* is accepted when
 first op that was not accepted in slot 0 of the next cycle, followed by the
 rest of the program in order.
 
-The decoded-op fields are:
+The decoded-op fields are packed from bit 0 in the order of the table, so
+``opc`` is in bits 3:0 and ``fetch_fault`` in bit 224.
 
 ==================  ======  ==========================================================
-field               bits    meaning
+field               width   meaning
 ==================  ======  ==========================================================
 ``opc``             4       op class, ``OOE_OPC_*``
-``func``            6       function within the class, ``OOE_ALU_*``, ``OOE_BR_*`` and so on
+``func``            6       function within the class
 ``word``            1       32-bit form (ADDW, SLLW, MULW, DIVW, CLZW, ROLW, AMO*.W ...)
-``src1_sel``        2       ALU first operand: register, pc or zero
-``src2_sel``        1       ALU second operand: register or immediate
+``src1_sel``        2       ALU first operand: 0 register, 1 pc, 2 zero
+``src2_sel``        1       ALU second operand: 0 register, 1 immediate
 ``rs1``             5       first source register
 ``rs1_valid``       1       first source is read
 ``rs2``             5       second source register
@@ -129,23 +130,44 @@ carried in ``rs1`` with ``rs1_valid`` clear. Shift amounts are in ``imm[5:0]``.
 For RORI and the other immediate Zbb forms the front end sets ``src2_sel`` to
 the immediate.
 
-==================  ===================  =============================================
-class               sources              notes
-==================  ===================  =============================================
-``ALU``             rs1/pc/0, rs2/imm    LUI is ADD with zero and immediate, AUIPC is ADD with pc and immediate
-``BRANCH``          rs1, rs2             target pc + imm
-``JAL``             none                 rd gets pc + 4, target pc + imm
-``JALR``            rs1                  rd gets pc + 4, target (rs1 + imm) with bit 0 cleared
-``MUL``, ``DIV``    rs1, rs2
-``LOAD``            rs1                  address rs1 + imm, ``func`` is funct3
-``STORE``           rs1, rs2             address rs1 + imm, data rs2
-``AMO``             rs1, rs2             address rs1 (LR has no rs2), ``func[4:0]`` is funct5
-``CSR``             rs1 or zimm          ``func`` is funct3, CSR address in ``imm[11:0]``
-``FENCE``           none
-``FENCE_I``         none
-``SYSTEM``          none                 ECALL, EBREAK, MRET, WFI
-``ILLEGAL``         none                 raises illegal instruction with ``mtval`` = ``insn``
-==================  ===================  =============================================
+====  ==================  ===================  =============================================
+opc   class               sources              notes
+====  ==================  ===================  =============================================
+0     ``ALU``             rs1/pc/0, rs2/imm    ``func`` from the ALU table below, LUI is ADD with zero and immediate, AUIPC is ADD with pc and immediate
+1     ``BRANCH``          rs1, rs2             ``func`` is funct3, target pc + imm
+2     ``JAL``             none                 rd gets pc + 4, target pc + imm
+3     ``JALR``            rs1                  rd gets pc + 4, target (rs1 + imm) with bit 0 cleared
+4     ``MUL``             rs1, rs2             ``func`` is funct3: 0 MUL, 1 MULH, 2 MULHSU, 3 MULHU
+5     ``DIV``             rs1, rs2             ``func`` is funct3 less 4: 0 DIV, 1 DIVU, 2 REM, 3 REMU
+6     ``LOAD``            rs1                  address rs1 + imm, ``func`` is funct3
+7     ``STORE``           rs1, rs2             address rs1 + imm, data rs2, ``func`` is funct3
+8     ``AMO``             rs1, rs2             address rs1 (LR has no rs2), ``func[4:0]`` is funct5
+9     ``CSR``             rs1 or zimm          ``func`` is funct3, CSR address in ``imm[11:0]``
+10    ``FENCE``           none
+11    ``FENCE_I``         none
+12    ``SYSTEM``          none                 ``func`` 0 ECALL, 1 EBREAK, 2 MRET, 3 WFI, any other raises illegal instruction
+13    ``ILLEGAL``         none                 raises illegal instruction with ``mtval`` = ``insn``
+====  ==================  ===================  =============================================
+
+Class codes 14 and 15 are taken as ``ILLEGAL``. The ALU functions are listed
+below, and codes 35 to 63 are not to be sent.
+
+====  =========  ====  ============  ====  =========
+func  function   func  function      func  function
+====  =========  ====  ============  ====  =========
+0     ADD        12    SH3ADD        24    MAX
+1     SUB        13    ADD.UW        25    MAXU
+2     SLL        14    SH1ADD.UW     26    MIN
+3     SLT        15    SH2ADD.UW     27    MINU
+4     SLTU       16    SH3ADD.UW     28    SEXT.B
+5     XOR        17    SLLI.UW       29    SEXT.H
+6     SRL        18    ANDN          30    ZEXT.H
+7     SRA        19    ORN           31    ROL
+8     OR         20    XNOR          32    ROR
+9     AND        21    CLZ           33    ORC.B
+10    SH1ADD     22    CTZ           34    REV8
+11    SH2ADD     23    CPOP
+====  =========  ====  ============  ====  =========
 
 An op with ``fetch_fault`` set raises an instruction access fault with
 ``mtval`` equal to its pc, whatever its other fields hold. An op the front end
@@ -165,17 +187,17 @@ are discarded by the engine. The front end may present ops of the new path from
 the next cycle. There is no handshake, and the front end must take every
 redirect.
 
-=============  ==========================================================
-reason         cause
-=============  ==========================================================
-``BRANCH``     a control op resolved with a next pc other than ``npc``
-``TRAP``       an exception or interrupt was taken, pc is the trap vector
-``MRET``       mret retired, pc is ``mepc``
-``FENCE_I``    fence.i retired after the data cache was cleaned, pc is pc + 4
-``SERIAL``     a CSR op that writes a CSR retired, pc is pc + 4
-``ORDER``      a load that violated memory order is refetched, pc is its pc
-``WAKE``       the engine woke from WFI, pc is the pc of the WFI + 4
-=============  ==========================================================
+====  =============  ==========================================================
+code  reason         cause
+====  =============  ==========================================================
+0     ``BRANCH``     a control op resolved with a next pc other than ``npc``
+1     ``TRAP``       an exception or interrupt was taken, pc is the trap vector
+2     ``MRET``       mret retired, pc is ``mepc``
+3     ``FENCE_I``    fence.i retired after the data cache was cleaned, pc is pc + 4
+4     ``SERIAL``     a CSR op that writes a CSR retired, pc is pc + 4
+5     ``ORDER``      a load that violated memory order is refetched, pc is its pc
+6     ``WAKE``       the engine woke from WFI, pc is the pc of the WFI + 4
+====  =============  ==========================================================
 
 An ``ORDER`` redirect follows a load that read its data before an older store
 to an overlapping address had its address. The older ops have retired, the
@@ -253,6 +275,10 @@ Errors:
   address. A committed store waiting for that line is dropped, bit
   ``FILL_ERROR`` of ``mooestatus`` is set, and local interrupt 16 becomes
   pending.
+- An LR or AMO whose line fill fails takes an access fault at the head of
+  the reorder buffer (load access fault for LR, store/AMO access fault for an
+  AMO), with ``mtval`` equal to its address. An SC reads no line, so the
+  write of a successful SC fails as a committed store does.
 - A write response other than OKAY sets bit ``WRITE_ERROR`` of ``mooestatus``,
   and local interrupt 16 becomes pending. The line is treated as written.
 
@@ -261,8 +287,8 @@ Interrupt inputs and time
 
 ``irq_external``, ``irq_timer`` and ``irq_software`` are level-sensitive and
 appear as MEIP, MTIP and MSIP in ``mip``. Bit 16 of ``mip`` is set while
-either sticky bit of ``mooestatus`` is set. The source must hold a level until
-software clears it at the source. ``mtime`` is read by the ``time`` CSR. It is
+either sticky bit of ``mooestatus`` is set. A source may drop its level at any
+time, and ``mip`` follows it. ``mtime`` is read by the ``time`` CSR. It is
 sampled when the CSR op executes, so software sees a value between the values
 at its issue and its retirement.
 
@@ -298,7 +324,8 @@ field (per slot)             bits    meaning
 
 A load reports its address and no write. A store reports address, size and
 data. An AMO reports its address, the value written to memory and the old value
-in rd. An SC reports a write only if it succeeded. LR reports a read.
+in rd. An SC that succeeded reports a write, and a failed SC reports no
+memory access. LR reports a read.
 
 Execution rules
 ---------------
@@ -330,13 +357,42 @@ to the implementation, or that verification needs.
   is taken in user mode always, and in machine mode when ``mstatus.MIE`` is
   set. Priority is MEI, then MSI, then MTI, then local interrupt 16. An
   interrupt is taken at the head of the reorder buffer before the op there
-  executes, and the trace reports it at that op's pc.
+  executes, and the trace reports it at that op's pc. The engine decides
+  from ``mip``, ``mie``, ``mstatus`` and the privilege of the cycle before,
+  so the trap takes the highest-priority interrupt pending in that cycle,
+  and an interrupt can be taken in the first cycle in which its input is low
+  again.
+- Take cycle 0 as the first cycle in which an interrupt is pending in ``mip``
+  and ``mie`` and may be taken. The engine takes it in cycle 2, and the trace
+  and the ``TRAP`` redirect show it in cycle 3, unless the head of the
+  reorder buffer is held. Each cycle from cycle 2 on in which the head is
+  held adds one cycle. The head is held in these cases:
+
+  - The reorder buffer is empty, as it is after every commit-time flush and
+    after a wake from WFI. An op accepted at the dispatch port in cycle *a*
+    into an empty reorder buffer reaches the head in cycle *a* + 3, so the
+    trap is on the trace by cycle *a* + 4, unless that op is a store that
+    waits for a full store queue.
+  - A CSR op, LR, SC or AMO that reached the head before cycle 2 has not
+    retired. This includes its wait for the store queue to drain and its line
+    fill. If the op does not flush and a younger op is in the reorder buffer,
+    the trap is on the trace in the cycle after the op's own trace slot.
+  - FENCE.I is cleaning the data cache.
+
+  No other op holds the head. A divide, a load that misses, and a FENCE or
+  WFI that waits for the store queue are abandoned, and the interrupt is
+  taken at their pc. In WFI sleep, ``sleep`` falls in cycle 1 and the
+  ``WAKE`` redirect is in cycle 2, after which the reorder buffer is empty. A
+  trap later than these bounds is a lost interrupt.
 - WFI in machine mode waits for the store queue to drain and the data cache to
   go idle, retires, discards every younger op, and then raises ``sleep`` and
   stops the engine clock until an interrupt is pending in ``mip`` and ``mie``,
   whatever ``mstatus.MIE`` holds. The engine accepts no op while it waits or
   sleeps. On wake it lowers ``sleep`` and redirects with reason ``WAKE`` to
   the op after the WFI, and the interrupt is taken there if it is enabled.
+  If an interrupt is already pending in ``mip`` and ``mie`` in the cycle of the
+  WFI's trace slot, the engine does not raise ``sleep`` and redirects with
+  ``WAKE`` to pc + 4 in the next cycle.
   WFI in user mode is illegal.
 - Loads and stores to one address retire in program order with program-order
   values. A store and a younger load that overlap by at least one byte are
@@ -359,6 +415,9 @@ to the implementation, or that verification needs.
 - A younger load that overlaps an SC or AMO waits until the atomic has been
   written to the data cache or has failed.
 - FENCE retires once every older store has been written to the data cache.
+  A committed store counts as written once the data cache has taken it, also
+  while it waits in a miss register for its fill, so its ``FILL_ERROR`` can
+  appear after a younger FENCE has retired.
 - FENCE.I retires once every older store has been written to the data cache and
   every dirty line has been written back with an OKAY or error response, and
   then redirects with reason ``FENCE_I``. The front end must fetch the new
@@ -379,7 +438,8 @@ to the implementation, or that verification needs.
 - ``minstret`` counts retired ops. A trap is not a retired op. ``mcycle``
   counts cycles in which the engine clock runs. A CSR read of ``minstret``
   returns the count before the reading op retires, and a write of ``mcycle``
-  or ``minstret`` sets the value seen by the next op.
+  or ``minstret`` sets the value seen by the next op. The op that writes
+  ``mcountinhibit.IR`` is counted in ``minstret`` by the value it writes.
 
 CSR map
 -------
@@ -395,10 +455,10 @@ CSR                address  access      reset         contents
 ``mie``            0x304    M rw        0             MSIE, MTIE, MEIE, bit 16
 ``mtvec``          0x305    M rw        0             BASE in bits 63:2, MODE 0 or 1 in bit 0
 ``mcounteren``     0x306    M rw        0             CY, TM, IR
-``mcountinhibit``  0x320    M rw        0             CY (bit 0), IR (bit 2) and bits 3 to 11 stop the counters
+``mcountinhibit``  0x320    M rw        0             CY (bit 0), IR (bit 2) and bits 3 to 11 stop the counters, bit 1 and bits 63:12 read 0
 ``mscratch``       0x340    M rw        0
 ``mepc``           0x341    M rw        0             bits 1:0 read 0
-``mcause``         0x342    M rw        0             bit 63 interrupt, bits 4:0 code
+``mcause``         0x342    M rw        0             bit 63 interrupt, bits 4:0 code, bits 62:5 read 0
 ``mtval``          0x343    M rw        0
 ``mip``            0x344    M read      --            MSIP, MTIP, MEIP, bit 16; writes ignored
 ``mcycle``         0xB00    M rw        0

@@ -39,7 +39,7 @@ module                      contents
 ``ooe_predict_stage``       predictor lookups and the speculation decision, in ``ooe_front``
 ``ooe_issue_queue``         one module, three instances (IQ0, IQ1, MQ)
 ``ooe_issue_matrix``        dependence and age matrices and the select, in ``ooe_issue_queue``
-``ooe_issue_release``       two-cycle release of issued rows, used only by the queue's unit testbench and proof
+``ooe_issue_release``       two-cycle release of issued rows, used only by the queue's unit testbench and proof. A flush cancels the rows selected in its cycle and in the cycle before
 ``ooe_tag_pool``            speculation tags, grants and the resolve broadcast
 ``ooe_viq``                 verification issue queue slice, one per issue queue
 ``ooe_scoreboard``          readiness and latency counters per physical register

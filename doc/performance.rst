@@ -94,7 +94,8 @@ Results
 -------
 
 The figures in this note are from ``make test-perf PERF_SEEDS="101 202"`` on
-commit 62da9d5, whose RTL is that of ccf8ac9, unless they name 4ab445f. They
+commit 62da9d5, whose RTL is that of ccf8ac9, unless they name another
+commit. Every figure of ``two_array`` is from the same run on 04ca114. They
 predate the fill rule of predicted accesses and the drop by LAP entry, which
 came with 4ab445f. The same run on 4ab445f changed the gains of ``stride``,
 ``row_table`` and ``pool_list`` and the fills started by predicted accesses,
@@ -111,7 +112,7 @@ program               off      on       gain      mean gain  spread    6% gain  
 ====================  =======  =======  ========  =========  ========  ========  =======
 ``pool_list``                                     +20.95%              met       4ab445f
 ``packed_records``    0.740    0.889    +20.19%   +20.19%    0.00%     met       62da9d5
-``two_array``         2.093    2.286    +9.19%    +9.19%     0.00%     met       62da9d5
+``two_array``         2.093    2.286    +9.19%    +9.19%     0.00%     met       04ca114
 ``aos``               1.478    1.555    +5.21%    +5.21%     0.01%     missed    62da9d5
 ``stride``                              +1.43%    -0.47%     3.76%     missed    4ab445f
 ``row_table``                           -0.22%    +0.03%     0.46%     missed    4ab445f
@@ -224,7 +225,15 @@ Shares are of the measured call's cycles, off then on.
   Retirement waits on load data after a hit in 4.5% and 1.3%, and the slots
   that the load pipe leaves to the store drain fall from 4.5% to 1.2%. Only 3
   predicted accesses went, and a predicted load reaches the load bus as soon
-  as a hit-speculated one.
+  as a hit-speculated one. Its calls hit in the cache, so the figure does not
+  depend on the L2 model. It does depend on the front-end model, which
+  presents four ops in every cycle (short in no cycle of either setting),
+  starts each group at the first op that the engine did not take and runs
+  it across the taken loop branch, and sends no wrong-path op in the
+  measured call beyond its own few mispredictions (dispatch waits on a
+  recovery for 8 cycles in each setting). The eight-op loop body therefore
+  falls into groups wherever the store-queue stalls leave it, and a group
+  ends early at the loop branch in 13.7% and 22.1% of the cycles.
 - ``aos`` is bound by the store queue, full in 64.7% and 68.0%, because the
   data cache takes a store word at most every second cycle and gives loads
   the data array first. Its gain comes from 1,001 fewer cycles of store

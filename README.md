@@ -139,7 +139,7 @@ every other figure are in `doc/verification.rst`.
 | selective recovery, checked on every misspeculate | 40,652 misspeculate events over 146 runs, no monitor error | same | be6ae6d |
 | dispatch bound (limit 16 cycles) | no wait past the bound; worst wait 2 cycles (MQ in `bound_mq_store`), integer queues at most 1 cycle; no cycle with issued rows with pending tags past a reserve cap | `make test-top` | be6ae6d |
 | replayed share of issues (limit 6%) | `hash` 0.03%, `pointer_chase` 0.31%, the same at three L2-model seeds | `make test-perf PERF_SEEDS="101 202"` | b90ac96 |
-| speedup with speculation on (limit +6%), mean of three L2-model seeds | met on 3 of 8: `pool_list` +20.95%, `packed_records` +20.19%, `two_array` +9.19%; missed on `aos` +5.21%, `stride` +5.11% (spread 1.84%, +6.25% at the test's own seed), `array_sum` +0.06%, `indirect` 0.00%, `row_table` -0.39% | `make test-perf PERF_SEEDS="101 202"` | b90ac96 |
+| speedup with speculation on (limit +6%), mean of three L2-model seeds | met on 3 of 8: `pool_list` +20.95%, `packed_records` +20.19%, `two_array` +9.19% (spread 0.00%, on 04ca114); missed on `aos` +5.21%, `stride` +5.11% (spread 1.84%, +6.25% at the test's own seed), `array_sum` +0.06%, `indirect` 0.00%, `row_table` -0.39% | `make test-perf PERF_SEEDS="101 202"` | b90ac96, `two_array` 04ca114 |
 | flops holding with their enable low (limit 90%) | WFI 100.0%, miss stall 99.8%; 740 of 577,527 bits load without an enable, each register listed with its reason | `make test-flop-hold` | e03f9f1 |
 | parameter end points, each alone | 150 of 150 pass, fifteen programs at each of the ten end points | `make test-top-params-full` | 7800b27 |
 | long random programs, small-queue dispatch bound, ISA model | `test-long` 9 of 9; `test-top-bound-small` 9 pass, 3 listed XFAIL, no wait past the bound; `dv-model-selftest` 103 of 103 against Spike | `make test-long`, `make test-top-bound-small`, `make dv-model-selftest` | 7800b27 |
