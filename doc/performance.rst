@@ -95,12 +95,12 @@ Results
 
 The figures in this note are from ``make test-perf PERF_SEEDS="101 202"`` on
 commit 62da9d5, whose RTL is that of ccf8ac9, unless they name another
-commit. Every figure of ``two_array`` is from the same run on 04ca114. They
-predate the fill rule of predicted accesses and the drop by LAP entry, which
-came with 4ab445f. The same run on 4ab445f changed the gains of ``stride``,
-``row_table`` and ``pool_list`` and the fills started by predicted accesses,
-and it left the gains of the other five programs and both replay shares as
-they were. Neither commit has the access pick of 595d3b4.
+commit. Those of 62da9d5 predate the fill rule of predicted accesses and the
+drop by LAP entry, which came with 4ab445f. The same run on 4ab445f changed
+the gains of ``stride``, ``row_table`` and ``pool_list`` and the fills started
+by predicted accesses, and it left the gains of the other five programs and
+both replay shares as they were. Neither commit has the access pick of
+595d3b4. Every figure of ``two_array`` is from the same run on 04ca114.
 
 Ops per cycle are of the measured call, with speculation off and on by
 ``mspecctl``, at the seed that the runner derives from the test name. The
