@@ -100,7 +100,6 @@ takes these:
   write, since each flushes the engine at commit.
 - A store outside the image but below 2^40 retires and sets ``FILL_ERROR``
   later. An AMO, LR or SC outside the image faults at once.
-- A failed SC may report no memory access or a read, never a write.
 - ``mspecctl`` keeps bits 0, 1 and 7:4, ``mcause`` bits 63 and 4:0, and writes
   of ``misa`` and ``mip`` are ignored. MRET to user mode clears ``MPRV``.
 

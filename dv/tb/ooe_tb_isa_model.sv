@@ -975,8 +975,8 @@ module ooe_tb_isa_model;
       tb_error($sformatf("%s: trace rd %0d x%0d = %h, model rd %0d x%0d = %h", where,
                          tr.rd_valid, tr.rd, tr.rd_value, exp.rd_valid, exp.rd, exp.rd_value));
     if (last_is_sc && !exp.mem_valid) begin
-      if (tr.mem_valid && tr.mem_write)
-        tb_error($sformatf("%s: failed SC reports a write", where));
+      if (tr.mem_valid)
+        tb_error($sformatf("%s: failed SC reports a memory access", where));
       return;
     end
     if (tr.mem_valid != exp.mem_valid || (exp.mem_valid && (tr.mem_write != exp.mem_write ||
