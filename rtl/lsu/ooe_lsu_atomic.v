@@ -91,13 +91,21 @@ module ooe_lsu_atomic (
 
   wire is_lr = func_reg == `OOE_AMO_LR;
   wire is_sc = func_reg == `OOE_AMO_SC;
-  wire killed = flush_valid || (kill_valid && ((br_mask_reg & kill_mask) != {`OOE_BRMASK_W{1'b0}}));
+
+  // KILL
+  // The mask register is read only while an atomic is held. In ST_IDLE it
+  // holds an older atomic's mask or its power-on value, so a capture is
+  // checked against the mask that it brings.
+  wire held_killed = state_reg != ST_IDLE && kill_valid &&
+      ((br_mask_reg & kill_mask) != {`OOE_BRMASK_W{1'b0}});
+  wire capture_killed = kill_valid && ((capture_br_mask & kill_mask) != {`OOE_BRMASK_W{1'b0}});
+  wire killed = flush_valid || held_killed;
 
   // SEQUENCE
   always @(*) begin
     state_next = state_reg;
     case (state_reg)
-      ST_IDLE:  if (capture_valid) state_next = ST_DRAIN;
+      ST_IDLE:  if (capture_valid && !capture_killed) state_next = ST_DRAIN;
       ST_DRAIN: if (sq_drained) state_next = ST_REQ;
       ST_REQ:   if (request_take) state_next = ST_PIPE;
       ST_PIPE: begin

@@ -100,13 +100,19 @@ module ooe_lsu_checker (
     input wire                        addr_train_valid,
     input wire                        addr_train_correct,
     input wire                        d1_match,
-    input wire                        d1_dropped
+    input wire                        d1_dropped,
+
+    // ATOMIC SEQUENCER
+    input wire [              2:0] atomic_state,
+    input wire                     atomic_capture,
+    input wire [`OOE_BRMASK_W-1:0] atomic_capture_br_mask
 );
 
   localparam LQ_DEPTH = `OOE_LQ_DEPTH;
   localparam SQ_DEPTH = `OOE_SQ_DEPTH;
   localparam SQ_IDX_W = `OOE_SQ_IDX_W;
   localparam [3:0] LQ_ST_DRAIN = 4'd6;  // load-queue state encoding
+  localparam [2:0] ATOMIC_ST_IDLE = 3'd0;  // atomic sequencer state encoding
 
   // LOAD QUEUE POINTERS
   function automatic int lq_distance(input logic [`OOE_LQ_IDX_W:0] newer,
@@ -301,6 +307,15 @@ module ooe_lsu_checker (
   starve_slot_left_free :
   assert property (@(posedge clk) disable iff (!rst_n) starve_slot |-> !dc_load_valid);
 
+  // ATOMIC CAPTURE
+  // Only flush or a kill of the capture's own mask may drop it, whatever the
+  // sequencer holds from before.
+  atomic_capture_leaves_idle :
+  assert property (@(posedge clk) disable iff (!rst_n)
+    atomic_state == ATOMIC_ST_IDLE && atomic_capture && !flush_valid &&
+      !(kill_valid && (atomic_capture_br_mask & kill_mask) != 0) |=>
+      atomic_state != ATOMIC_ST_IDLE);
+
   // NEIGHBOUR BEHAVIOUR relied on here
   inhibit_honoured :
   assert property (@(posedge clk) disable iff (!rst_n) load_select_inhibit |-> ##2 !load_issue);
@@ -398,5 +413,8 @@ bind ooe_lsu ooe_lsu_checker u_lsu_checker (
     .addr_train_valid   (addr_train_valid),
     .addr_train_correct (addr_train_correct),
     .d1_match           (u_load.u_load_pipe.d1_match_reg),
-    .d1_dropped         (u_load.u_load_pipe.d1_dropped_reg)
+    .d1_dropped         (u_load.u_load_pipe.d1_dropped_reg),
+    .atomic_state       (u_atomic.state_reg),
+    .atomic_capture     (capture_valid),
+    .atomic_capture_br_mask(capture_br_mask)
 );

@@ -1805,6 +1805,38 @@ module ooe_lsu_tb;
     run_test("sc_after_reset_fails");
   endtask
 
+  // An LR is captured in the cycle that a younger branch's kill is broadcast,
+  // with the sequencer's mask register at a power-on value that holds the
+  // branch's checkpoint (checkpoint 0 in a fresh run). The kill must not drop
+  // the LR. The branch delays span the capture cycle.
+  int count_capture_kill;
+  always @(posedge clk) begin
+    if (rst_n && u_dut.u_atomic.state_reg == 3'd0 && u_dut.capture_valid && kill_valid)
+      count_capture_kill++;
+  end
+
+  task automatic test_atomic_capture_kill();
+    count_capture_kill = 0;
+    for (int delay = 2; delay <= 8; delay++) begin
+      default_knobs();
+      u_dut.u_atomic.br_mask_reg = 12'($urandom()) | 12'h001;
+      push_atomic(K_LR, `OOE_AMO_LR, 1'b1, BASE + 336, 0);
+      push_br(1'b1, delay);
+      push_ld(`OOE_MEM_D, BASE + 344);
+      push_ld(`OOE_MEM_D, BASE + 352);
+      mark_wrong(2);
+      push_ld(`OOE_MEM_W, BASE + 336);
+      run_test($sformatf("atomic_capture_kill_%0d", delay));
+    end
+    if (count_capture_kill != 0) begin
+      passed++;
+      $display("PASS atomic_capture_kill_reached (%0d cycles)", count_capture_kill);
+    end else begin
+      failed++;
+      $display("FAIL atomic_capture_kill_reached (no kill in a capture cycle)");
+    end
+  endtask
+
   task automatic test_queue_full();
     default_knobs();
     u_cache.ready_percent = 4;
@@ -2317,6 +2349,7 @@ module ooe_lsu_tb;
     test_tagged_store();
     test_training();
     for (int s = 0; s < randoms; s++) test_random(s);
+    test_atomic_capture_kill();
     check_events();
     check_predicted_events();
 
