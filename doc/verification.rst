@@ -476,15 +476,35 @@ sequencer with each dirty bit masked by its valid bit.
 Not covered
 ~~~~~~~~~~~
 
-- No tool decides which registers are control state. On the elaborated
-  design of f37edf6, after ``opt_dff``, each of the 245 register groups
-  without a reset in the RTL was read and judged: every one is payload read
-  only under a valid bit, or a flop rewritten in every cycle. A one-cycle
-  reset of the idle engine in Yosys ``sim`` with the inputs at 0 left 20 of
-  the 46 output ports unknown, all of them payload outputs (trace fields,
-  ``m_redirect_pc`` and the branch fields), which the Interface
-  specification leaves undefined while their valid is low. Neither run is a
-  make target.
+- No tool decides which registers are control state. We list the flops
+  without a reset with a Yosys query for ``$dff`` and ``$dffe`` cells after
+  ``proc`` and ``opt_dff`` on the elaborated design, which finds 241 register
+  groups. Three of them (``rready_reg``, ``bready_reg`` and
+  ``trap_valid_reg``) are reset flops whose reset Yosys folds into the data
+  input. Register arrays that Yosys keeps as memories are read in the source
+  instead, because the query does not see a reset written in a loop. Every
+  read of each remaining register was judged, and each meets one of these
+  rules:
+
+  - It is payload of an entry, a pipeline stage or a held op, and it is read
+    only while a reset valid, state or busy bit of that entry, stage or op is
+    set. The write that sets the bit also loads the payload. The atomic
+    sequencer's ``br_mask_reg`` belongs here, because it is read only outside
+    ``ST_IDLE``.
+  - It is a checkpoint copy, read only by the kill or restore of a checkpoint
+    taken since reset, and taking the checkpoint writes it.
+  - It is RAM contents or a read or bypass register of a RAM wrapper (register
+    file, data-cache arrays, LAP and SSIT tables, ROB payload), and the data
+    is used only under a valid bit held in reset flops.
+  - It has no enable and is rewritten in every cycle, and it is read only
+    under a reset valid bit (``fill_prev_mshr_reg``, ``dc2_forward_reg``) or
+    together with ``rst_n`` itself (``after_reset_reg``).
+
+- A one-cycle reset of the idle engine in Yosys ``sim`` at f37edf6, with the
+  inputs at 0, left 20 of the 46 output ports unknown, all of them payload
+  outputs (trace fields, ``m_redirect_pc`` and the branch fields), which the
+  Interface specification leaves undefined while their valid is low. Neither
+  this run nor the register query is a make target.
 
 - The ISA model takes ``mooestatus`` reads from the trace. The rule that the
   hardware's set wins over a CSR write is checked only by ``write_error_csr``,
