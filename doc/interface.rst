@@ -332,12 +332,17 @@ to the implementation, or that verification needs.
   interrupt is taken at the head of the reorder buffer before the op there
   executes, and the trace reports it at that op's pc.
 - WFI in machine mode waits for the store queue to drain and the data cache to
-  go idle, retires, discards every younger op, and then raises ``sleep`` and
-  stops the engine clock until an interrupt is pending in ``mip`` and ``mie``,
-  whatever ``mstatus.MIE`` holds. The engine accepts no op while it waits or
-  sleeps. On wake it lowers ``sleep`` and redirects with reason ``WAKE`` to
-  the op after the WFI, and the interrupt is taken there if it is enabled.
-  WFI in user mode is illegal.
+  go idle, retires and discards every younger op. From the next cycle
+  ``s_dispatch_ready`` is low until the wake redirect. Younger loads that were
+  already on their way to the data cache can still start line fills, so the
+  engine raises ``sleep`` and stops its clock only in a later cycle in which
+  the cache is idle again. While ``sleep`` is high no AXI valid is high and no
+  AXI transaction is outstanding. The engine sleeps until an interrupt is
+  pending in ``mip`` and ``mie``, whatever ``mstatus.MIE`` holds, and such an
+  interrupt before ``sleep`` rises ends the wait in the same way. On wake the
+  engine lowers ``sleep`` and redirects with reason ``WAKE`` to the op after
+  the WFI, and the interrupt is taken there if it is enabled. WFI in user mode
+  is illegal.
 - Loads and stores to one address retire in program order with program-order
   values. A store and a younger load that overlap by at least one byte are
   ordered as follows, whatever order their addresses are computed in:

@@ -509,13 +509,20 @@ CSR ops execute on ALU0 while at the head. The CSR is read and written in ALU0's
 EX cycle, and the old value returns on the ALU0 bus. A CSR op that writes a CSR
 retires and then flushes with a redirect to pc + 4. FENCE waits for the store
 queue to drain. FENCE.I also asks the data cache to write back every dirty line
-and waits for the last write response before it retires and redirects. WFI
-waits for the store queue and the data cache to go idle, retires, flushes, and
-asks ``ooe_sleep_ctrl`` to stop the engine clock. The sleep controller runs on
-the free-running clock and restarts the clock when an interrupt is pending in
-``mip`` and ``mie``, or when ``rst_n`` is low. On wake the engine redirects to
-pc + 4 with the reason ``WAKE``. The data cache is idle before the clock stops,
-so no AXI transfer can be in flight while the engine sleeps.
+and waits for the last write response before it retires and redirects. WFI waits
+for the store queue to drain and the data cache to go idle, retires, flushes,
+and raises ``sleep_request``, which holds dispatch at the port and into the
+decode buffer until the wake flush. The flush does not reach the data cache, so
+a load in the address stage when the WFI retires and a lead fill sent up to the
+flush cycle can still take an MSHR. ``ooe_sleep_ctrl`` stops the engine clock at
+the end of a cycle in which ``sleep_request`` is high, ``flush_valid`` is low
+and the data cache's ``idle`` is high. The flush cycle is excluded because the
+lead fill register can still load in it. From the cycle after the flush no load,
+lead fill or store reaches the cache, so the state left by the last engine edge
+is idle too, and no AXI transfer is presented or outstanding while the engine
+sleeps. The sleep controller runs on the free-running clock and restarts the
+clock when an interrupt is pending in ``mip`` and ``mie``, or when ``rst_n`` is
+low. On wake the engine redirects to pc + 4 with the reason ``WAKE``.
 
 The trace is registered one cycle after retirement. The rd value is read from
 the register file through four trace read ports that are enabled only for
@@ -842,6 +849,13 @@ The cache's side signals to the load-store unit behave as follows.
   the store buffer and for every MSHR that holds store bytes.
 - ``store_ready`` is registered. One store is buffered, a full-word store hit
   takes one free array cycle and a partial one takes a read and a write.
+- ``busy`` is high while an MSHR, a writeback entry, the store buffer, a
+  sequencer job or a clean is active. ``idle`` is high when ``busy`` is low,
+  DC1 holds no load or lead fill and no lead fill waits in its register. A
+  request in DC1 can allocate an MSHR at the next edge and a waiting lead fill
+  two edges later, which is why both count. Both levels come from flops only.
+  An idle cache has no AXI transfer presented or outstanding, and presents
+  none in the next cycle.
 
 Tag pool
 --------

@@ -233,7 +233,8 @@ make target                   what it runs and checks                           
 ``test-lsu-order``            its ordering cases at every address-stage distance              yes
 ``test-dcache``               data cache at 4, 8 and 16 MSHRs against a byte-level memory     yes
 ``test-dcache-directed``      store merging, victim order, loads during a refill, stores      yes
-                              around a fill's tag write and no-fill loads
+                              around a fill's tag write, no-fill loads, lead fills, and
+                              requests in DC1 or the lead register that hold off ``idle``
 ``test-viq``                  VIQ slice and tag pool against ``ooe_viq_model`` at five        yes
                               sizes (16 to 32 rows, 8 to 32 tags), every output every cycle
 ``test-cgt``, ``test-lap``    collapsed graph table at 8, 16 and 32 tags, and the LAP with    yes

@@ -5,6 +5,8 @@ module ooe_sleep_ctrl (
     input  wire        clk,
     input  wire        rst_n,
     input  wire        sleep_request,
+    input  wire        flush_valid,
+    input  wire        dcache_idle,
     input  wire [16:0] wake_mask,
     input  wire        irq_external,
     input  wire        irq_timer,
@@ -32,8 +34,12 @@ module ooe_sleep_ctrl (
   reg sleep_reg;
   reg sleep_next;
 
+  // Sleep is taken only in a cycle in which the data cache is idle, and never
+  // in the cycle of the WFI flush, because a lead fill sent before the flush
+  // can still enter the cache then. Once asleep, the engine flops hold both
+  // conditions.
   always @(*) begin
-    sleep_next = sleep_request & ~wake_pending;
+    sleep_next = sleep_request & ~flush_valid & dcache_idle & ~wake_pending;
   end
 
   always @(posedge clk) begin

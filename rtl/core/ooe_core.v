@@ -105,10 +105,14 @@ module ooe_core #(
   wire                  unit_m_axi_rready;
   wire                  unit_m_axi_bready;
   wire                  unit_sleep;
+  wire                  sleep_request;
+  wire [`OOE_WIDTH-1:0] dispatch_valid;
 
-  // Ready is also held low while the engine clock is stopped, because the frozen
-  // decode buffer would otherwise appear to accept ops.
-  assign s_dispatch_ready = unit_s_dispatch_ready & {`OOE_WIDTH{rst_n & ~unit_sleep}};
+  // Dispatch is held at the port and into the decode buffer from the cycle
+  // after a WFI retires until its wake flush. Ops taken while the engine waits
+  // for the data cache would issue loads that keep it busy.
+  assign s_dispatch_ready = unit_s_dispatch_ready & {`OOE_WIDTH{rst_n & ~sleep_request}};
+  assign dispatch_valid = s_dispatch_valid & {`OOE_WIDTH{~sleep_request}};
   assign m_redirect_valid = unit_m_redirect_valid & rst_n;
   assign m_branch_valid = unit_m_branch_valid & rst_n;
   assign m_trace_valid = unit_m_trace_valid & {`OOE_WIDTH{rst_n}};
@@ -124,22 +128,8 @@ module ooe_core #(
   // ---------------------------------------------------------------------------
   wire        engine_clock_enable;
   wire        gclk;
-  wire        sleep_request;
   wire [16:0] wake_mask;
   wire        bus_error_pending;
-
-  ooe_sleep_ctrl u_sleep_ctrl (
-      .clk                (clk),
-      .rst_n              (rst_n),
-      .sleep_request      (sleep_request),
-      .wake_mask          (wake_mask),
-      .irq_external       (irq_external),
-      .irq_timer          (irq_timer),
-      .irq_software       (irq_software),
-      .bus_error_pending  (bus_error_pending),
-      .engine_clock_enable(engine_clock_enable),
-      .sleep              (unit_sleep)
-  );
 
   ooe_clock_gate u_engine_clock_gate (
       .clk        (clk),
@@ -399,6 +389,7 @@ module ooe_core #(
   wire                                     dc_starve;
   wire                                     dcache_clean_req;
   wire                                     dcache_clean_done;
+  wire                                     dcache_busy;
   wire                                     dcache_idle;
   wire                                     write_error_event;
   wire                                     fill_error_event;
@@ -478,7 +469,7 @@ module ooe_core #(
   ) u_front (
       .clk                 (gclk),
       .rst_n               (rst_n),
-      .s_dispatch_valid    (s_dispatch_valid),
+      .s_dispatch_valid    (dispatch_valid),
       .s_dispatch_op       (s_dispatch_op),
       .s_dispatch_ready    (unit_s_dispatch_ready),
       .flush_valid         (flush_valid),
@@ -1181,6 +1172,7 @@ module ooe_core #(
       .starve           (dc_starve),
       .clean_req        (dcache_clean_req),
       .clean_done       (dcache_clean_done),
+      .busy             (dcache_busy),
       .idle             (dcache_idle),
       .write_error_event(write_error_event),
       .fill_error_event (fill_error_event),
@@ -1296,7 +1288,7 @@ module ooe_core #(
   // nothing retires while the data cache is busy
   wire [31:0] event_rob_free = {{(32 - `OOE_ROB_IDX_W) {1'b0}}, rob_free_count};
   wire                                     event_miss_stall = (commit_valid == {`OOE_WIDTH{1'b0}}) &
-      (event_rob_free != ROB_DEPTH) & ~dcache_idle;
+      (event_rob_free != ROB_DEPTH) & dcache_busy;
 
   // ---------------------------------------------------------------------------
   // REORDER BUFFER, RETIRE AND CSRS
@@ -1394,6 +1386,24 @@ module ooe_core #(
       .m_trace_trap_interrupt(m_trace_trap_interrupt),
       .m_trace_trap_cause(m_trace_trap_cause),
       .m_trace_trap_tval(m_trace_trap_tval)
+  );
+
+  // ---------------------------------------------------------------------------
+  // SLEEP CONTROL
+  // ---------------------------------------------------------------------------
+  ooe_sleep_ctrl u_sleep_ctrl (
+      .clk                (clk),
+      .rst_n              (rst_n),
+      .sleep_request      (sleep_request),
+      .flush_valid        (flush_valid),
+      .dcache_idle        (dcache_idle),
+      .wake_mask          (wake_mask),
+      .irq_external       (irq_external),
+      .irq_timer          (irq_timer),
+      .irq_software       (irq_software),
+      .bus_error_pending  (bus_error_pending),
+      .engine_clock_enable(engine_clock_enable),
+      .sleep              (unit_sleep)
   );
 
 endmodule

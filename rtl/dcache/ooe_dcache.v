@@ -45,7 +45,8 @@ module ooe_dcache #(
     // MAINTENANCE AND STATUS
     input  wire clean_req,
     output wire clean_done,
-    output wire idle,
+    output wire busy,               // an MSHR, writeback, buffered store, job or clean
+    output wire idle,               // not busy, and no request in DC1 or the lead register
     output wire write_error_event,
     output wire fill_error_event,
 
@@ -575,6 +576,10 @@ module ooe_dcache #(
   );
 
   // STATUS
-  assign idle = !(|mshr_busy) && !(|wbb_busy) && !pending_store_valid && job_idle && !clean_active;
+  // A request in DC1 can allocate an MSHR at the coming edge, and a held lead
+  // fill can do so two edges later, so neither leaves the cache idle. Both
+  // terms come from flops to keep the sleep and WFI decisions short.
+  assign busy = (|mshr_busy) || (|wbb_busy) || pending_store_valid || !job_idle || clean_active;
+  assign idle = !busy && !dc1_valid_reg && !dc1_lead_reg && !lead_pending_reg;
 
 endmodule

@@ -48,7 +48,11 @@ module ooe_dcache_checker #(
     input logic                       m_axi_wready,
     input logic [`OOE_AXI_DATA_W-1:0] m_axi_wdata,
     input logic                       m_axi_wlast,
+    input logic                       m_axi_bvalid,
     input logic                       m_axi_bready,
+
+    // STATUS
+    input logic idle,
 
     // INTERNAL STATE
     input logic [               NUM_MSHRS-1:0] mshr_busy,
@@ -175,6 +179,34 @@ module ooe_dcache_checker #(
   assert property (@(posedge clk) disable iff (!rst_n)
       m_axi_wvalid |-> m_axi_wlast == (w_count == 2'd3));
 
+  // WRITES OUTSTANDING, from the address handshake to the response
+  logic [2:0] write_outstanding;
+
+  always_ff @(posedge clk) begin
+    if (!rst_n) write_outstanding <= 3'd0;
+    else
+      write_outstanding <= write_outstanding + 3'(m_axi_awvalid && m_axi_awready) -
+          3'(m_axi_bvalid && m_axi_bready);
+  end
+
+  // IDLE
+  // The engine clock may stop at the edge after a cycle in which the cache is
+  // idle, so an idle cache has no AXI transfer presented or outstanding, and
+  // none is presented after that edge. A request in DC1 that takes an MSHR is
+  // never idle.
+  a_idle_quiet :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      idle |-> !m_axi_arvalid && !m_axi_awvalid && !m_axi_wvalid && read_outstanding == '0 &&
+      write_outstanding == 3'd0 && w_count == 2'd0);
+
+  a_idle_stays_quiet :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      idle |=> !m_axi_arvalid && !m_axi_awvalid && !m_axi_wvalid && mshr_busy == '0 &&
+      wbb_busy == '0);
+
+  a_alloc_not_idle :
+  assert property (@(posedge clk) disable iff (!rst_n) dc1_alloc || lead_alloc |-> !idle);
+
   // LINE ORDERING
   // Two outstanding reads never name one line, and no read names a line
   // whose writeback still waits for its response.
@@ -299,7 +331,9 @@ bind ooe_dcache ooe_dcache_checker #(
     .m_axi_wready     (m_axi_wready),
     .m_axi_wdata      (m_axi_wdata),
     .m_axi_wlast      (m_axi_wlast),
+    .m_axi_bvalid     (m_axi_bvalid),
     .m_axi_bready     (m_axi_bready),
+    .idle             (idle),
     .mshr_busy        (mshr_busy),
     .mshr_lines       (mshr_lines),
     .wbb_busy         (wbb_busy),

@@ -105,6 +105,8 @@ module ooe_commit_tb;
       .clk                (clk),
       .rst_n              (rst_n),
       .sleep_request      (sleep_request),
+      .flush_valid        (flush_valid),
+      .dcache_idle        (dcache_idle),
       .wake_mask          (wake_mask),
       .irq_external       (irq_external),
       .irq_timer          (irq_timer),
@@ -752,6 +754,33 @@ module ooe_commit_tb;
     expect_no_redirect("wfi wake");
     irq_timer = 1'b0;
     check("slept some cycles", 64'(cycles_asleep > 3), 64'd1);
+
+    // A data cache that turns busy after the WFI retires holds sleep off
+    traces.delete();
+    fork
+      done_op(`OOE_OPC_SYSTEM, `OOE_SYS_WFI, 1'b0, 5'd0, pc, insn);
+      begin
+        @(posedge sleep_request);
+        #1 dcache_idle = 1'b0;
+      end
+    join
+    check("wfi retired before a busy cache", 64'(traces.size()), 64'd1);
+    for (int cycle = 0; cycle < 10; cycle++) begin
+      check("no sleep while the cache is busy", 64'(sleep), 64'd0);
+      check("clock runs while the cache is busy", 64'(engine_clock_enable), 64'd1);
+      step();
+    end
+    expect_no_redirect("wfi waiting for the cache");
+    dcache_idle = 1'b1;
+    step(3);
+    check("sleep once the cache is idle", 64'(sleep), 64'd1);
+    traces.delete();
+    irq_timer = 1'b1;
+    step(6);
+    check("awake after the busy cache", 64'(sleep), 64'd0);
+    expect_redirect("wake after the busy cache", `OOE_RDR_WAKE, pc + 4);
+    expect_no_redirect("wake after the busy cache");
+    irq_timer = 1'b0;
 
     // FOUR RETIRE IN ONE CYCLE
     four_wide();

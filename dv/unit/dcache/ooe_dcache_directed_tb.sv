@@ -1729,8 +1729,10 @@ module ooe_dcache_directed_tb
     check_line_hits(line);
     if (reads_of(line) != 1) fail($sformatf("line %h read %0d times", line << 6, reads_of(line)));
 
+    // The lead is not idle while in its register and in DC1.
     reads_before = read_count;
     lead(line);
+    repeat (2) step();
     hold_quiet(30, "after a lead of a resident line");
     if (read_count != reads_before) fail("a lead of a resident line read the L2");
     end_test();
@@ -1847,6 +1849,65 @@ module ooe_dcache_directed_tb
   endtask
 
   // ---------------------------------------------------------------------------
+  // IDLE
+  // ---------------------------------------------------------------------------
+  // A missing load in DC1, a lead fill in DC1 and a lead fill held in its
+  // register behind loads each keep the cache from idle, because each can
+  // still take an MSHR and read its line.
+  task automatic test_idle_counts_requests(input int set);
+    longint unsigned resident;
+    longint unsigned missed;
+    longint unsigned led;
+    longint unsigned held;
+
+    begin_test($sformatf("idle_counts_requests_set%0d", set));
+    read_delay_min = 20;
+    read_delay_max = 20;
+    resident = new_line_in(set);
+    check_load(resident << 6);
+    wait_idle();
+
+    missed = new_line_in((set + 1) % 64);
+    load_valid = 1'b1;
+    load_addr  = 40'(missed << 6);
+    step();
+    load_valid = 1'b0;
+    if (idle) fail("idle with a missing load in DC1");
+    repeat (2) step();
+    wait_idle();
+    if (reads_of(missed) != 1)
+      fail($sformatf("line %h read %0d times", missed << 6, reads_of(missed)));
+
+    led = new_line_in((set + 2) % 64);
+    lead(led);
+    if (idle) fail("idle with a lead fill about to enter DC1");
+    step();
+    if (idle) fail("idle with a lead fill in DC1");
+    wait_lead_read(led);
+    wait_idle();
+
+    held = new_line_in((set + 3) % 64);
+    load_valid = 1'b1;
+    load_addr  = 40'(resident << 6);
+    lead_valid = 1'b1;
+    lead_line  = 34'(held);
+    step();
+    lead_valid = 1'b0;
+    for (int i = 0; i < 4; i++) begin
+      if (idle) fail("idle with a lead fill held behind loads");
+      step();
+    end
+    load_valid = 1'b0;
+    repeat (2) step();
+    wait_lead_read(held);
+    wait_idle();
+    check_line_hits(missed);
+    check_line_hits(led);
+    check_line_hits(held);
+    end_test();
+  endtask
+
+  // ---------------------------------------------------------------------------
   // MAIN
   // ---------------------------------------------------------------------------
   initial begin
@@ -1895,6 +1956,7 @@ module ooe_dcache_directed_tb
     test_lead_keeps_reserve(29);
     test_lead_waits_for_loads(39);
     test_lead_beside_load(47);
+    test_idle_counts_requests(53);
 
     $display("dcache directed NUM_MSHRS=%0d seed=%0d", NUM_MSHRS, seed);
     $display("%0d passed, %0d failed", passed, failed);
