@@ -782,6 +782,26 @@ module ooe_commit_tb;
     expect_no_redirect("wake after the busy cache");
     irq_timer = 1'b0;
 
+    // Sleep is not taken at the edge that ends the WFI flush
+    traces.delete();
+    fork
+      done_op(`OOE_OPC_SYSTEM, `OOE_SYS_WFI, 1'b0, 5'd0, pc, insn);
+      begin
+        @(posedge sleep_request);
+        #1 check("wfi flush beside the request", 64'(flush_valid), 64'd1);
+        @(posedge clk);
+        #1 check("no sleep at the end of the flush", 64'(sleep), 64'd0);
+      end
+    join
+    check("sleep after the flush", 64'(sleep), 64'd1);
+    traces.delete();
+    irq_timer = 1'b1;
+    step(6);
+    check("awake after the flush case", 64'(sleep), 64'd0);
+    expect_redirect("wake after the flush case", `OOE_RDR_WAKE, pc + 4);
+    expect_no_redirect("wake after the flush case");
+    irq_timer = 1'b0;
+
     // FOUR RETIRE IN ONE CYCLE
     four_wide();
 
