@@ -385,15 +385,19 @@ to the implementation, or that verification needs.
   ``WAKE`` redirect is in cycle 2, after which the reorder buffer is empty. A
   trap later than these bounds is a lost interrupt.
 - WFI in machine mode waits for the store queue to drain and the data cache to
-  go idle, retires, discards every younger op, and then raises ``sleep`` and
-  stops the engine clock until an interrupt is pending in ``mip`` and ``mie``,
-  whatever ``mstatus.MIE`` holds. The engine accepts no op while it waits or
-  sleeps. On wake it lowers ``sleep`` and redirects with reason ``WAKE`` to
-  the op after the WFI, and the interrupt is taken there if it is enabled.
-  If an interrupt is already pending in ``mip`` and ``mie`` in the cycle of the
-  WFI's trace slot, the engine does not raise ``sleep`` and redirects with
-  ``WAKE`` to pc + 4 in the next cycle.
-  WFI in user mode is illegal.
+  go idle, retires and discards every younger op. From the next cycle
+  ``s_dispatch_ready`` is low until the wake redirect. Younger loads that were
+  already on their way to the data cache can still start line fills, so the
+  engine raises ``sleep`` and stops its clock only in a later cycle in which
+  the cache is idle again. While ``sleep`` is high no AXI valid is high and no
+  AXI transaction is outstanding. The engine sleeps until an interrupt is
+  pending in ``mip`` and ``mie``, whatever ``mstatus.MIE`` holds, and such an
+  interrupt before ``sleep`` rises ends the wait in the same way. On wake the
+  engine lowers ``sleep`` and redirects with reason ``WAKE`` to the op after
+  the WFI, and the interrupt is taken there if it is enabled. If an interrupt
+  is already pending in ``mip`` and ``mie`` in the cycle of the WFI's trace
+  slot, the engine does not raise ``sleep`` and redirects with ``WAKE`` to
+  pc + 4 in the next cycle. WFI in user mode is illegal.
 - Loads and stores to one address retire in program order with program-order
   values. A store and a younger load that overlap by at least one byte are
   ordered as follows, whatever order their addresses are computed in:
