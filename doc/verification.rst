@@ -53,7 +53,8 @@ predictor (256 two-bit counters, a 64-entry JALR target buffer) trains from
 the branch port. ``+fe_noisy`` gives a share of control ops a wrong next pc,
 and the programs place illegal, faulting and privileged ops on paths that
 only a misprediction reaches. ``+fe_stall`` presents fewer ops, or none, on a
-share of cycles. Ops are always presented in the first cycle after a reset,
+share of cycles, and ``+fe_jalr_miss`` predicts a share of JALRs to fall
+through, which mispredicts every call and return whose target is elsewhere. Ops are always presented in the first cycle after a reset,
 and a test fails if none were.
 
 The L2 model holds a 16 MiB image at 0x8000_0000 and gives every ready a
@@ -66,7 +67,8 @@ An access outside the image gets DECERR, and ``+l2_error_line``,
 - burst length, size and type, WRAP start, write line alignment, full
   strobes and ``wlast`` on the fourth beat;
 - read IDs below ``NUM_MSHRS`` and unique among outstanding reads, write IDs
-  below 4;
+  below 4 and unique among outstanding writes (a response frees its ID for an
+  address accepted at the same edge);
 - no second read of an outstanding line, no read of a line between its write
   address and its write response, and no write of a line with a read
   outstanding.
@@ -77,7 +79,9 @@ The engine has no uncached access, so programs reach the interrupt source by
 cycles, and the timer line is high while ``mtime`` is at or above
 ``mtimecmp`` (0x8000_1088). ``+irq_random=N`` raises a line with probability
 1/N each cycle, and the start-up handler clears the source and
-``mooestatus``.
+``mooestatus``. ``+irq_on_sleep`` raises the lines it names (mailbox bit
+order) a random 2 to 12 cycles after each rise of ``sleep``, and
+``+irq_on_sleep_min`` and ``+irq_on_sleep_max`` change that range.
 
 ISA reference model
 ~~~~~~~~~~~~~~~~~~~
@@ -124,7 +128,10 @@ Checkers and monitors
 
 - ``ooe_tb_checkers`` (bound into ``ooe_core``): dispatch valid and ready are
   prefixes, trace valid is a prefix with a trap only as its last valid slot,
-  and AXI valids hold with stable payload until ready. While ``rst_n`` is low
+  and AXI valids hold with stable payload until ready. Read and write IDs are
+  unique among outstanding transactions. While ``sleep`` is high no AXI valid
+  is high and no transaction is outstanding, a write counting from its
+  address or its last data beat, whichever is first. While ``rst_n`` is low
   every ready and valid output is low from the first cycle, and ``sleep``
   from the second.
 - The trace monitor matches every retired jump and branch with an
@@ -271,8 +278,8 @@ The programs reach these cases:
   LR and SC, and FENCE.I (``isa_*``, ``mem_*``, ``amo_lrsc``, ``lrsc_wfi``,
   ``fence_i``);
 - every trap cause, user mode, every CSR and WARL field, interrupts (also in
-  a speculated strided loop) and WFI (``exc_causes``, ``user_mode``,
-  ``csr_*``, ``irq_*``, ``wfi_*``);
+  a speculated strided loop) and WFI, also with predicted loads behind it
+  (``exc_causes``, ``user_mode``, ``csr_*``, ``irq_*``, ``wfi_*``);
 - faulting wrong paths, checkpoint exhaustion, flushes with fills and
   writebacks outstanding, and SLVERR (``branch_*``, ``flush_*``,
   ``bus_error``, ``write_error*``, ``l2_read_error``);

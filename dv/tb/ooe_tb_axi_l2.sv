@@ -215,6 +215,13 @@ module ooe_tb_axi_l2 #(
           tb_error($sformatf("AXI write %h: len %0d size %0d burst %0d", s_axi_awaddr,
                              s_axi_awlen, s_axi_awsize, s_axi_awburst));
         if (s_axi_awid >= WRITE_IDS) tb_error($sformatf("AXI awid %0d out of range", s_axi_awid));
+        // a response at this edge frees its ID, as a last read beat does
+        foreach (writes_waiting_data[i])
+          if (writes_waiting_data[i].id == s_axi_awid)
+            tb_error($sformatf("AXI awid %0d reused while outstanding", s_axi_awid));
+        foreach (writes_done[i])
+          if (writes_done[i].id == s_axi_awid && !(s_axi_bvalid && s_axi_bready && i == current_write))
+            tb_error($sformatf("AXI awid %0d reused while outstanding", s_axi_awid));
         if (line_read_outstanding(line))
           tb_error($sformatf("AXI write of line %h with a read outstanding", line));
         write.id = s_axi_awid;

@@ -147,6 +147,62 @@ module ooe_tb_checkers (
     else $error("AXI request while asleep: ar %b aw %b w %b", m_axi_arvalid, m_axi_awvalid,
                 m_axi_wvalid);
 
+  // OUTSTANDING TRANSACTIONS
+  // A write is outstanding from its address or its last data beat, whichever
+  // comes first, to its response. A burst that ends at an edge frees its ID
+  // for an address accepted at the same edge, as the L2 model does.
+  localparam int IDS = 1 << `OOE_AXI_ID_W;
+
+  logic [IDS-1:0] read_busy_reg;
+  logic [IDS-1:0] write_busy_reg;
+  logic [IDS-1:0] read_done;
+  logic [IDS-1:0] write_done;
+  logic [IDS-1:0] read_held;  // still outstanding after this edge's responses
+  logic [IDS-1:0] write_held;
+  int             reads_outstanding_reg;
+  int             write_addresses_reg;  // accepted addresses without a response
+  int             write_bursts_reg;  // complete data bursts without a response
+
+  assign read_done  = (m_axi_rvalid && m_axi_rready && m_axi_rlast) ? IDS'(1) << m_axi_rid : '0;
+  assign write_done = (m_axi_bvalid && m_axi_bready) ? IDS'(1) << m_axi_bid : '0;
+  assign read_held  = read_busy_reg & ~read_done;
+  assign write_held = write_busy_reg & ~write_done;
+
+  always @(posedge clk) begin
+    if (!rst_n) begin
+      read_busy_reg <= '0;
+      write_busy_reg <= '0;
+      reads_outstanding_reg <= 0;
+      write_addresses_reg <= 0;
+      write_bursts_reg <= 0;
+    end else begin
+      read_busy_reg <= read_held |
+          ((m_axi_arvalid && m_axi_arready) ? IDS'(1) << m_axi_arid : '0);
+      write_busy_reg <= write_held |
+          ((m_axi_awvalid && m_axi_awready) ? IDS'(1) << m_axi_awid : '0);
+      reads_outstanding_reg <= reads_outstanding_reg + int'(m_axi_arvalid && m_axi_arready) -
+          int'(m_axi_rvalid && m_axi_rready && m_axi_rlast);
+      write_addresses_reg <= write_addresses_reg + int'(m_axi_awvalid && m_axi_awready) -
+          int'(m_axi_bvalid && m_axi_bready);
+      write_bursts_reg <= write_bursts_reg + int'(m_axi_wvalid && m_axi_wready && m_axi_wlast) -
+          int'(m_axi_bvalid && m_axi_bready);
+    end
+  end
+
+  read_id_unique: assert property (@(posedge clk) disable iff (!rst_n)
+      m_axi_arvalid && m_axi_arready |-> !read_held[m_axi_arid])
+    else $error("read ID %0d accepted while a read with that ID is outstanding", m_axi_arid);
+  write_id_unique: assert property (@(posedge clk) disable iff (!rst_n)
+      m_axi_awvalid && m_axi_awready |-> !write_held[m_axi_awid])
+    else $error("write ID %0d accepted while a write with that ID is outstanding", m_axi_awid);
+
+  // The data cache is idle before the clock stops, so nothing may be in flight
+  // in any cycle with sleep high.
+  sleep_no_axi_outstanding: assert property (@(posedge clk) disable iff (!rst_n)
+      sleep |-> reads_outstanding_reg == 0 && write_addresses_reg == 0 && write_bursts_reg == 0)
+    else $error("AXI transaction outstanding while asleep: %0d reads, %0d write addresses and %0d write bursts without a response",
+                reads_outstanding_reg, write_addresses_reg, write_bursts_reg);
+
   // INTERRUPT INPUTS
   // A line is a level that the source holds until software clears it there,
   // so it may only fall after a retired store to the mailbox or to mtimecmp,

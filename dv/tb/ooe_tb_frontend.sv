@@ -24,11 +24,13 @@ module ooe_tb_frontend (
   // MODES
   int unsigned stall_percent;  // cycles with nothing presented
   int unsigned noisy_percent;  // control ops given a wrong prediction
+  int unsigned jalr_miss_percent;  // JALRs predicted to fall through, missing the BTB
   logic [63:0] reset_pc;
 
   initial begin
     if (!$value$plusargs("fe_stall=%d", stall_percent)) stall_percent = 0;
     if (!$value$plusargs("fe_noisy=%d", noisy_percent)) noisy_percent = 0;
+    if (!$value$plusargs("fe_jalr_miss=%d", jalr_miss_percent)) jalr_miss_percent = 0;
     reset_pc = RAM_BASE;
   end
 
@@ -297,6 +299,7 @@ module ooe_tb_frontend (
         return noisy ? pc + 4 : target;
       end
       3: begin
+        if (jalr_miss_percent != 0 && ($urandom % 100) < jalr_miss_percent) return pc + 4;
         if (noisy) return pc + 64'(($urandom % 64) * 4) - 128;
         if (btb_valid[btb_index] && btb_pc[btb_index] == pc) return btb_target[btb_index];
         return pc + 4;

@@ -3,6 +3,7 @@
 module ooe_tb_irq (
     input  logic        clk,
     input  logic        rst_n,
+    input  logic        sleep,
     output logic        irq_external,
     output logic        irq_timer,
     output logic        irq_software,
@@ -14,11 +15,20 @@ module ooe_tb_irq (
   int unsigned random_interval;  // mean cycles between random interrupts, 0 for none
   int unsigned time_divider;
   logic [2:0]  reset_levels;  // lines held through reset, in the mailbox bit order
+  logic [2:0]  sleep_levels;  // lines raised after each rise of sleep
+  int unsigned sleep_delay_min;
+  int unsigned sleep_delay_max;
 
   initial begin
     if (!$value$plusargs("irq_random=%d", random_interval)) random_interval = 0;
     if (!$value$plusargs("mtime_div=%d", time_divider)) time_divider = 4;
     if (!$value$plusargs("irq_at_reset=%d", reset_levels)) reset_levels = '0;
+    if (!$value$plusargs("irq_on_sleep=%d", sleep_levels)) sleep_levels = '0;
+    if (!$value$plusargs("irq_on_sleep_min=%d", sleep_delay_min)) sleep_delay_min = 2;
+    if (!$value$plusargs("irq_on_sleep_max=%d", sleep_delay_max)) sleep_delay_max = 12;
+    if (sleep_delay_min < 1 || sleep_delay_max < sleep_delay_min)
+      tb_error($sformatf("+irq_on_sleep delays %0d to %0d: the least is 1 and the range may not be empty",
+                         sleep_delay_min, sleep_delay_max));
   end
 
   // STATE
@@ -30,6 +40,8 @@ module ooe_tb_irq (
   int unsigned divider_count;
   logic [2:0]  lines_reg;
   longint      quiet_cycles;  // since the last mailbox store
+  bit          sleep_last;
+  longint      sleep_wait;  // cycles until sleep_levels rise, -1 for none
 
   localparam longint RANDOM_HOLDOFF = 200;
 
@@ -63,6 +75,8 @@ module ooe_tb_irq (
       pending_delay = -1;
       mtimecmp = '1;
       quiet_cycles = 0;
+      sleep_last = 0;
+      sleep_wait = -1;
       mtime <= '0;
       divider_count = 0;
     end else begin
@@ -78,6 +92,23 @@ module ooe_tb_irq (
       end else if (pending_delay > 0) begin
         pending_delay--;
       end
+
+      // The wait starts at the edge after the one that drove sleep high and
+      // ends at the edge before the engine sees the line, so it is d less 2.
+      if (sleep_wait == 0) begin
+        levels = levels | sleep_levels;
+        sleep_wait = -1;
+      end else if (sleep_wait > 0) begin
+        sleep_wait--;
+      end
+      if (sleep_levels != 0 && sleep && !sleep_last) begin
+        sleep_wait = longint'(sleep_delay_min + ($urandom % (sleep_delay_max - sleep_delay_min + 1))) - 2;
+        if (sleep_wait < 0) begin
+          levels = levels | sleep_levels;
+          sleep_wait = -1;
+        end
+      end
+      sleep_last = sleep;
 
       // Raise a random line only while none is pending and the handler has had
       // time to see its mailbox store take effect. A line raised inside the

@@ -216,6 +216,7 @@ module ooe_tb_top #(
   ooe_tb_irq u_irq (
       .clk          (clk),
       .rst_n        (rst_n),
+      .sleep        (sleep),
       .irq_external (irq_external),
       .irq_timer    (irq_timer),
       .irq_software (irq_software),
