@@ -280,6 +280,9 @@ The programs reach these cases:
 - every trap cause, user mode, every CSR and WARL field, interrupts (also in
   a speculated strided loop) and WFI, also with predicted loads behind it
   (``exc_causes``, ``user_mode``, ``csr_*``, ``irq_*``, ``wfi_*``);
+- the first LR after power-on with mispredicted calls and returns behind it,
+  from ten random initial states and reset lengths of 2 to 20 cycles
+  (``lr_first_after_reset_*``);
 - faulting wrong paths, checkpoint exhaustion, flushes with fills and
   writebacks outstanding, and SLVERR (``branch_*``, ``flush_*``,
   ``bus_error``, ``write_error*``, ``l2_read_error``);
