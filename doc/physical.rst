@@ -85,6 +85,18 @@ every flop that a port feeds directly, and a payload RAM of 3,168 such flops
 limit. The sign-off step reads ``syn/ooe_constraints.sdc`` again on the final
 database, so every unit is signed off against the file as it stands.
 
+The engine clock gate is an integrated clock-gate cell
+(``ICGx1_ASAP7_75t_R``) in ``core``, and no generated clock is defined. The
+clock ``clk`` propagates through the gate, so every flop behind ``gclk`` is
+timed against ``clk`` with the gate in its clock path (87.6 ps at WC with
+the clock propagated and no wire), and the tree builder must balance both
+sides of the gate. The gate's enable comes from ``sleep_reg`` and ``rst_n``,
+and the library's clock-gating setup and hold checks time it at ``ENA``
+against ``clk``. ``sleep_reg`` in ``ooe_sleep_ctrl`` is the only flop on the
+free clock. The ``gclk`` port of ``core`` is part of the clock tree, so the
+constraint file gives it no output delay. We checked these paths with
+OpenSTA on the synthesized own logic of ``core``.
+
 There is one timing exception. Before placement the synchronous reset
 ``rst_n`` is a single unbuffered net to every flop, so its delay is
 meaningless. The timing run after synthesis sets ``OOE_PRE_PLACEMENT=1``, which
@@ -96,7 +108,7 @@ Units
 
 ``syn/units.txt`` lists the place-and-route units with their top module,
 file lists, parameters and black boxes. Every unit also reads
-``rtl/common/common.f``. Eight blocks are cut into units along module
+``rtl/common/common.f``. Ten blocks are cut into units along module
 boundaries, and the parent keeps what is left:
 
 ================  ===================================================================
@@ -116,6 +128,10 @@ LAP               training pipeline with the context table (``lap_train``), chec
                   (``lap_checkpoints``)
 front end         rename with its RAT checkpoints (``rename``), collapsed graph table,
                   LAP, governor and store-set predictor
+load-store unit   load queue, store queue
+engine            front end, issue queues, VIQ slices, tag pool, scoreboard,
+                  register-file slices, bypass network (``bypass``), integer cluster,
+                  load-store unit (``lsu``), data cache, commit unit
 ================  ===================================================================
 
 The timing run of a parent takes each black box from the unit named after
@@ -127,8 +143,35 @@ the netlists of the whole tree below it.
 The register file is sixteen instances of one four-bit slice. The VIQ is
 given at both of its depths, 24 rows for IQ0 and IQ1 (``viq_int``) and 20
 rows for MQ (``viq_mem``), because the engine timing needs a netlist of
-each. The load-store unit (``lsu``) contains both queues and is synthesized
-as a whole only for a figure, and ``make pnr`` leaves it out.
+each.
+
+The engine's own logic is the row ``core``. It contains the top level, the
+register-file wrapper, the sleep control and the engine clock gate, and every
+other module is a black box of it or sits inside one. Its netlist in the
+variant ``base`` is the top that ``make synth-core`` synthesizes and links
+(section Engine timing), so the row has no ``synth-<unit>`` target, and
+``make pnr-core`` lays out its own logic. The load and store pipes and the
+atomic sequencer are the own logic of the load-store unit (``lsu``), whose
+queues are black boxes, and the bypass network is a unit of its own
+(``bypass``). Both were cut out of ``core``. With them inside, the engine's
+own logic came to 45,851 cells after ``syn/ooe_own_logic.tcl``, because every
+connection between two units passes through the top and takes a buffer
+there. 15,078 of those cells were buffers from an input port straight to an
+output port.
+
+=====================  ========  ======  =========  ===================
+unit                   cells     flops   port bits  feedthrough buffers
+=====================  ========  ======  =========  ===================
+``core``, own logic    22,872    37      36,270     20,763
+``lsu``, own logic     11,489    1,105   5,085      1,579
+``bypass``             16,641    2,169   4,958      104
+=====================  ========  ======  =========  ===================
+
+These figures are of the own-logic netlists that the layout reads, on the RTL
+of 04ca114, each synthesized with ``SYN_CORES=1`` or ``2``. Before the
+own-logic step, ``lsu`` is 9,713 cells. The flops of ``core`` are
+``sleep_reg`` and 36 top-level registers (``mq_predicted_rows_reg`` and
+``tag_predicted_reg``) on the gated clock.
 
 The LAP's sizes are fixed by ``rtl/include/ooe_lap_defs.vh`` rather than by
 parameters, so it has no reduced size. Its checkpoint copies sit in a child
@@ -173,7 +216,15 @@ unit                            port bits  cell area (um²)  utilization
 ``int_cluster``, own logic      4,036      2,504            18%
 ``commit``, own logic           5,893      2,012            7%
 ``front``, own logic            4,105      3,930            28%
+``bypass``                      4,958      2,429            12%
+``lsu``, own logic              5,085      1,372            6%
+``core``, own logic             36,270     1,755            0.15%
 ==============================  =========  ===============  ===========
+
+The area of ``lsu`` and ``core`` is that of the own-logic netlist, which the
+floorplan is sized from, because their feedthrough buffers are a large share
+of it. The die of ``core`` is 1,085.6 um on a side for 1,755 um² of cells,
+and almost all of its pins belong to connections that only pass through it.
 
 A parent is laid out as its own logic alone, without its black boxes. The
 children are placed with the full power grid up to M6 and route on every
@@ -181,10 +232,15 @@ layer up to M7, so an abstract of a child would block the parent's grid and
 routing above it. ``make pnr-<parent>`` runs the flow in its variant ``own``,
 and after the first Yosys step ``syn/ooe_own_logic.tcl`` removes every
 black-box instance with ``expose -evert`` and makes each of its connections a
-port of the parent (``u_matrix_grant_rows``). Note that the clock connection
-of each instance is dropped instead, so that no output port is driven by the
-clock tree. Paths between a parent and its children are timed on real cells
-at both ends by ``make synth-core``.
+port of the parent (``u_matrix_grant_rows``). A black box below a submodule
+of the parent (a register-file slice in ``ooe_regfile``, the load queue in
+``ooe_lsu_load``) is brought up by flattening first, so its ports carry the
+flattened instance name (``u_regfile.g_slice[0].u_slice_read_data``). Note
+that the clock connection of each instance is dropped instead, so that no
+output port is driven by the clock tree. The exception is ``core``, whose
+children run on the gated clock that its clock gate makes. That net leaves
+``core`` as one output port, ``gclk``. Paths between a parent and its
+children are timed on real cells at both ends by ``make synth-core``.
 
 Results after synthesis
 -----------------------
@@ -198,12 +254,14 @@ the worst setup slack with ``rst_n`` excluded, and for a parent it includes
 the paths through its children. The limit column compares the cells with
 the specification's 40,000 cells for a block placed whole. The rows of
 ``lap_checkpoints`` and ``lap`` were measured the same way on commit
-0a77364, whose LAP has its checkpoint copies in a child module.
+0a77364, whose LAP has its checkpoint copies in a child module, and the row
+of ``bypass`` on the RTL of 04ca114.
 
 =================  ======================  ========  ======  ======  ========  =========  ==========
 unit               parameters              cells     flops   macros  area um²  slack ps   limit
 =================  ======================  ========  ======  ======  ========  =========  ==========
 regfile_slice      SLICE_W=4               27,853    636     0       2,833     +1,420.0   met
+bypass             NUM_TAGS=16             16,641    2,169   0       2,429     +1,436.8   met
 iq_int0_matrix     DEPTH=24, 2 ports       38,133    4,464   0       4,992     +1,341.8   met
 iq_int1_matrix     DEPTH=24, 3 ports       39,908    4,488   0       5,169     +1,321.8   met
 iq_mem_matrix      DEPTH=20, 2 ports       32,118    3,640   0       4,147     +1,342.8   met
@@ -264,11 +322,8 @@ Engine timing
 A flat synthesis of the engine did not finish in Yosys, so ``make
 synth-core`` times the engine from the units' own netlists:
 
-* The flow synthesizes ``ooe_core`` with every unit under it, or under its
-  glue, black-boxed. The top's netlist keeps the glue: the top's own logic,
-  the load and store pipes and the atomics of the load-store unit, the
-  bypass network, the register-file wrapper, the sleep control and the
-  engine clock gate.
+* The flow synthesizes ``ooe_core`` with the black boxes of the row
+  ``core``, so the top's netlist keeps the engine's own logic (the glue).
 * The top is read by Yosys's own front end, because slang imports a black
   box at its module's default parameters. ``syn/ooe_core_boxes.tcl`` runs in
   the flow's first Yosys step (``SYNTH_CANONICALIZE_TCL``) and turns every
@@ -303,7 +358,12 @@ a time (579 s, on top of the netlists of 7800b27, so that only the units
 whose files changed were run again). They are not the netlists of section
 Results after synthesis. Every black box of the top and of the units was
 linked to exactly one unit. Later commits change only the form of array
-declarations, register names of the governor's reserve caps and comments.
+declarations, register names of the governor's reserve caps and comments,
+and make the bypass network and the load-store unit units of their own. That
+moves logic between netlists without changing it. In the report of a new
+run, the load-store unit with its queues is one owner and the bypass network
+another, where each queue was an owner and the pipes and the bypass network
+were glue.
 
 =========================  =================
 figure                     engine
@@ -481,10 +541,9 @@ then runs ``syn/ooe_signoff.tcl`` on the final database. The sign-off script
 reads the extracted parasitics and fails on any unrouted signal net, on a
 router violation count other than zero (or no count in the router log), and
 on negative setup or hold slack at WC or BC. Timing has separate minimum and
-maximum delays on every port. ``make pnr`` runs every unit but ``lsu`` and
-the full-size load queue and ordering check in the order of the unit list
-and stops at the first failure. We place one unit
-at a time on two cores (``NUM_CORES=2``) to bound the memory that the
+maximum delays on every port. ``make pnr`` runs every unit but the
+full-size load queue and ordering check in the order of the unit list, with
+``core`` last, and stops at the first failure. We place one unit at a time on two cores (``NUM_CORES=2``) to bound the memory that the
 detailed router takes.
 
 ``make pnr-summary`` runs ``syn/ooe_pnr_summary.py``, which reads the unit
@@ -548,7 +607,7 @@ the pick of the youngest older store and the data multiplexer to
 ``search_data``, and 250 ps of it is a chain of three buffers on one long
 net, because its die is sized for its pins.
 
-Fifteen of the 35 units of ``make pnr`` are placed. The other 20 have not
+Fifteen of the 38 units of ``make pnr`` are placed. The other 23 have not
 been laid out to the end:
 
 * ``iq_mem_payload`` is a miss after two runs. Its first run stopped in the
@@ -571,8 +630,8 @@ been laid out to the end:
   placed, because the load queue is placed at 16 entries.
 * The three matrices, the other two payloads, ``int_mul``,
   ``load_queue_16``, ``store_queue``, ``dcache_mshr``, ``dcache``, ``rob``,
-  ``cgt``, ``lap``, ``governor``, ``store_set`` and ``front`` have not been
-  run.
+  ``cgt``, ``lap``, ``governor``, ``store_set``, ``front``, ``bypass`` and
+  ``lsu`` have not been run.
 
 Gate-level runs
 ---------------
@@ -653,9 +712,14 @@ These were not run on the RTL of this tree:
 
 * ``make synth`` as a single run, and the per-unit timing runs of ``make
   synth-<unit>`` (the figures of section Results after synthesis are of
-  3c4932f and older). The engine's unit netlists were made netlist-only
-  (section Engine timing).
-* ``make synth-lsu``.
+  3c4932f and older, except ``bypass``). The engine's unit netlists were
+  made netlist-only (section Engine timing).
+* The timing run of ``make synth-lsu``, which reads the netlists of the
+  full-size queues. Its netlist was made with ``SYN_NETLIST_ONLY=1``.
+* ``make synth-core`` with ``bypass`` and ``lsu`` as units of their own,
+  except one run with ``SYN_CORE_PARTIAL=1``. It linked ``u_bypass`` and
+  ``u_lsu`` in the top, and the load queue (``u_load.u_load_queue``) and
+  store queue inside ``u_lsu``, to their units.
 * ``make pnr`` as a whole, and ``make pnr-<unit>`` to its end on any unit
   but the fifteen of section Place and route.
 * A layout of any parent but the own logic of MQ, IQ0 and IQ1 beyond its

@@ -5,9 +5,10 @@ SYN_CORES ?= 2
 SYN_CONFIG := $(CURDIR)/syn/ooe_config.mk
 SYN_UNITS := $(shell awk '!/^\#/ && NF { print $$1 }' syn/units.txt)
 
-# The load-store unit is synthesized as a whole for its figure only, because
-# its queues are placed as units of their own.
-SYN_ONLY_UNITS := lsu
+# The engine's own logic is the row core. Its netlist is the top that make
+# synth-core synthesizes and links, so it has no synth-<unit> target.
+SYN_ENGINE_UNIT := core
+SYN_UNIT_TARGETS := $(filter-out $(SYN_ENGINE_UNIT),$(SYN_UNITS))
 
 # REDUCED-SIZE UNITS
 # A block that no module boundary brings under the specification's 40,000
@@ -16,12 +17,12 @@ SYN_ONLY_UNITS := lsu
 # placed and not linked into the engine.
 SYN_FULL_SIZE_UNITS := lq_order_check load_queue
 SYN_REDUCED_UNITS := lq_order_check_16 load_queue_16
-PNR_UNITS := $(filter-out $(SYN_ONLY_UNITS) $(SYN_FULL_SIZE_UNITS),$(SYN_UNITS))
+PNR_UNITS := $(filter-out $(SYN_FULL_SIZE_UNITS),$(SYN_UNITS))
 
 # Units run one after another, whatever -j is given, to bound memory.
 .NOTPARALLEL: synth pnr
 
-.PHONY: synth pnr synth-core $(addprefix synth-,$(SYN_UNITS)) $(addprefix pnr-,$(SYN_UNITS))
+.PHONY: synth pnr synth-core $(addprefix synth-,$(SYN_UNIT_TARGETS)) $(addprefix pnr-,$(SYN_UNITS))
 
 # UNIT FIELDS
 syn_top = $(shell awk '$$1 == "$(1)" { print $$2 }' syn/units.txt)
@@ -67,6 +68,11 @@ endif
 empty :=
 space := $(empty) $(empty)
 
+# The engine top is read by Yosys's own front end (section ENGINE), so its row
+# gives its black boxes to syn/ooe_core_boxes.tcl rather than to the flow.
+syn_front = $(if $(filter $(SYN_ENGINE_UNIT),$(1)),SYNTH_HDL_FRONTEND= SYNTH_BLACKBOXES= \
+  SYNTH_CANONICALIZE_TCL=$(CURDIR)/syn/ooe_core_boxes.tcl OOE_BOXES="$(call syn_unit_boxes,$(1))")
+
 # The flow runs in the unit's build folder. MAKEFLAGS is cleared so that a -j
 # given to this make does not reach the flow's own make.
 syn_flow = mkdir -p $(SYN_BUILD)/$(1) && cd $(SYN_BUILD)/$(1) && \
@@ -81,14 +87,14 @@ syn_flow = mkdir -p $(SYN_BUILD)/$(1) && cd $(SYN_BUILD)/$(1) && \
 # ---------------------------------------------------------------------------
 # Each unit is synthesized by the flow's own synthesis step and then timed at
 # the slow corner by OpenSTA, which writes sta.rpt beside the flow folders.
-synth: $(addprefix synth-,$(SYN_UNITS)) synth-core
-	@syn/ooe_summary.sh $(SYN_BUILD) $(SYN_UNITS) core
+synth: $(addprefix synth-,$(SYN_UNIT_TARGETS)) synth-core
+	@syn/ooe_summary.sh $(SYN_BUILD) $(SYN_UNIT_TARGETS) core
 
 # SYN_NETLIST_ONLY=1 stops each unit at its netlist, with no database and no
 # timing run, which is all that synth-core reads.
 SYN_NETLIST_ONLY ?= 0
 
-$(addprefix synth-,$(SYN_UNITS)): synth-%:
+$(addprefix synth-,$(SYN_UNIT_TARGETS)): synth-%:
 	$(call syn_flow,$(call syn_name,$*),$(call syn_top,$*),$(call syn_lists,$*),$(call syn_params,$*),$(call syn_blackboxes,$*)) \
 	  $(if $(filter 1,$(SYN_NETLIST_ONLY)),results/asap7/$(call syn_name,$*)/base/1_2_yosys.v,$(call syn_target,$*)) \
 	  > $(SYN_BUILD)/$(call syn_name,$*).synth.log 2>&1 || { tail -n 30 $(SYN_BUILD)/$(call syn_name,$*).synth.log; exit 1; }
@@ -102,17 +108,14 @@ $(addprefix synth-,$(SYN_UNITS)): synth-%:
 
 # ENGINE
 # A flat run of the engine did not finish in Yosys. The top is synthesized with
-# every unit that sits directly under it or its glue black-boxed, and the
-# timing run reads the units' own netlists under it, so paths between units
-# are timed on the real cells at both ends. The units must have been
-# synthesized first.
+# the black boxes of the row core, every unit that sits directly under it or
+# its glue, and the timing run reads the units' own netlists under it, so
+# paths between units are timed on the real cells at both ends. The units must
+# have been synthesized first.
 SYN_CORE := $(SYN_BUILD)/core
 SYN_CORE_NETLIST := $(SYN_CORE)/results/asap7/core/base/1_2_yosys.v
 SYN_CORE_LINKED := $(SYN_CORE)/ooe_core_linked.v
 SYN_CORE_MAP := $(SYN_CORE)/unit_map.txt
-SYN_CORE_BOXES := $(shell awk -v skip=" $(SYN_ONLY_UNITS) $(SYN_REDUCED_UNITS) " '!/^\#/ && NF && index(skip, " " $$1 " ") == 0 { \
-  top[$$2] = 1; if ($$5 != "-") { n = split($$5, boxes, ","); for (i = 1; i <= n; i++) child[boxes[i]] = 1 } } \
-  END { for (module in top) if (!(module in child)) print module }' syn/units.txt | sort)
 
 # The slow-corner views that the flow times the units with.
 SYN_NLDM := $(FLOW_HOME)/platforms/asap7/lib/NLDM
@@ -138,11 +141,11 @@ SYN_CORE_CHECKPOINT := $(SYN_CORE)/results/asap7/core/base/1_1_yosys_canonicaliz
 synth-core:
 	@mkdir -p $(SYN_CORE)
 	@rm -f $(SYN_CORE_LINKED) $(SYN_CORE_MAP) $(SYN_CORE)/sta.rpt $(SYN_CORE_CHECKPOINT)
-	$(call syn_flow,core,ooe_core,rtl/ooe_core.f,,) SYNTH_HDL_FRONTEND= \
-	  SYNTH_CANONICALIZE_TCL=$(CURDIR)/syn/ooe_core_boxes.tcl OOE_BOXES="$(SYN_CORE_BOXES)" $(SYN_CORE_NETLIST:$(SYN_CORE)/%=%) \
+	$(call syn_flow,core,ooe_core,$(call syn_lists,core),,$(call syn_blackboxes,core)) $(call syn_front,core) \
+	  $(SYN_CORE_NETLIST:$(SYN_CORE)/%=%) \
 	  > $(SYN_BUILD)/core.synth.log 2>&1 || { tail -n 30 $(SYN_BUILD)/core.synth.log; echo "synth-core: FAIL, no top netlist"; exit 1; }
 	python3 syn/ooe_link_units.py --units syn/units.txt --build $(SYN_BUILD) --top $(SYN_CORE_NETLIST) \
-	  --skip $(SYN_ONLY_UNITS) $(SYN_REDUCED_UNITS) --out $(SYN_CORE_LINKED) --map $(SYN_CORE_MAP) \
+	  --skip $(SYN_ENGINE_UNIT) $(SYN_REDUCED_UNITS) --out $(SYN_CORE_LINKED) --map $(SYN_CORE_MAP) \
 	  $(if $(filter 1,$(SYN_CORE_PARTIAL)),--allow-missing) \
 	  || { echo "synth-core: FAIL, units not linked"; exit 1; }
 	OOE_LIBS="$(SYN_CELL_LIBS) $(SYN_MACRO_LIBS)" OOE_SDC=$(CURDIR)/syn/ooe_constraints.sdc OOE_PRE_PLACEMENT=1 \
@@ -187,7 +190,7 @@ pnr-summary:
 pnr_variant = $(if $(call syn_blackboxes,$(1)),own,base)
 pnr_results = results/asap7/$(call syn_name,$(1))/$(call pnr_variant,$(1))
 pnr_flow = $(call syn_flow,$(call syn_name,$(1)),$(call syn_top,$(1)),$(call syn_lists,$(1)),$(call syn_params,$(1)),$(call syn_blackboxes,$(1))) \
-  FLOW_VARIANT=$(call pnr_variant,$(1)) $(if $(call pnr_utilization,$(1)),CORE_UTILIZATION=$(call pnr_utilization,$(1)))
+  $(call syn_front,$(1)) FLOW_VARIANT=$(call pnr_variant,$(1)) $(if $(call pnr_utilization,$(1)),CORE_UTILIZATION=$(call pnr_utilization,$(1)))
 
 # PIN-LIMITED UNITS
 # The pin placer puts about ten pins on each micron of die edge (two tracks
@@ -208,6 +211,9 @@ PNR_UTILIZATION_iq_mem := 18
 PNR_UTILIZATION_int_cluster := 18
 PNR_UTILIZATION_commit := 7
 PNR_UTILIZATION_front := 28
+PNR_UTILIZATION_bypass := 12
+PNR_UTILIZATION_lsu := 6
+PNR_UTILIZATION_core := 0.15
 pnr_utilization = $(or $(PNR_UTILIZATION),$(PNR_UTILIZATION_$(1)))
 PNR_CONFIG_UTILIZATION := $(shell sed -n 's/^export CORE_UTILIZATION *?= *//p' syn/ooe_config.mk)
 

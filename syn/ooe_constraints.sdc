@@ -16,7 +16,16 @@ set input_min  25
 set output_min -25
 
 set data_inputs [all_inputs -no_clocks]
-set data_outputs [all_outputs]
+
+# The engine's own logic sends the gated clock (gclk) from its clock gate to
+# every unit. That port is part of the clock tree, not data, so it takes no
+# port budget. The clock reaches it and the gated flops through the gate.
+set data_outputs {}
+foreach port [all_outputs] {
+  if {[get_name $port] ne "gclk"} {
+    lappend data_outputs $port
+  }
+}
 
 # Every unit hangs on the engine's one balanced clock tree, so a neighbouring
 # unit's flops see the edge when this unit's own flops do. Port delays are
