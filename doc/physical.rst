@@ -626,6 +626,15 @@ been laid out to the end:
   was stopped there, and ``int_cluster`` (own logic) was stopped in
   placement, both to keep the machine's memory for older runs. Neither has
   a failed run.
+* ``core`` (own logic) was taken into placement once on 04ca114, with
+  ``NUM_CORES=2``, to check its floorplan. The floorplan passed (22,872
+  cells, 0.15%, a die of 1,085.6 um on a side, 86,150 tap cells, and a
+  timing repair that found no setup violation) and took 59 minutes, the tap
+  cells 4 and the power grid 2. The run was stopped in its first global
+  placement, before pin placement, when the machine's available memory fell
+  under 4 GB (the run held 1.3 GB). Most of its time goes to timing updates.
+  On the synthesized netlist the first update took OpenSTA 3 s with only the
+  clock defined and 192 s once the input delays were set.
 * The full-size load queue (103,169 cells) and its ordering check are not
   placed, because the load queue is placed at 16 entries.
 * The three matrices, the other two payloads, ``int_mul``,
@@ -725,6 +734,9 @@ These were not run on the RTL of this tree:
 * A layout of any parent but the own logic of MQ, IQ0 and IQ1 beyond its
   placement, except ``commit``, whose run was stopped in the detailed
   router. ``rob`` and ``load_queue_16`` have no floorplan yet, and no
-  floorplan has been made at the utilizations of ``store_queue`` and
-  ``front``.
+  floorplan has been made at the utilizations of ``store_queue``, ``front``
+  and ``lsu``.
+* Pin placement, placement, clock tree synthesis, routing and sign-off of
+  ``core``. The tree builder's handling of ``gclk``, an output port on the
+  gated side of the clock gate, has not been seen.
 * A run without ``-noabc``, to measure its effect on ASAP7.
