@@ -90,10 +90,10 @@ The engine clock gate is an integrated clock-gate cell
 clock ``clk`` propagates through the gate, so every flop behind ``gclk`` is
 timed against ``clk`` with the gate in its clock path (87.6 ps at WC with
 the clock propagated and no wire), and the tree builder must balance both
-sides of the gate. The gate's enable comes from ``sleep_reg`` and ``rst_n``,
-and the library's clock-gating setup and hold checks time it at ``ENA``
-against ``clk``. ``sleep_reg`` in ``ooe_sleep_ctrl`` is the only flop on the
-free clock. The ``gclk`` port of ``core`` is part of the clock tree, so the
+sides of the gate. The gate's enable comes from ``sleep_reg`` in
+``ooe_sleep_ctrl``, on the free clock, and from ``rst_n``, and the library's
+clock-gating setup and hold checks time it at ``ENA`` against ``clk``. The
+``gclk`` port of ``core`` is part of the clock tree, so the
 constraint file gives it no output delay. We checked these paths with
 OpenSTA on the synthesized own logic of ``core``.
 
@@ -543,7 +543,8 @@ router violation count other than zero (or no count in the router log), and
 on negative setup or hold slack at WC or BC. Timing has separate minimum and
 maximum delays on every port. ``make pnr`` runs every unit but the
 full-size load queue and ordering check in the order of the unit list, with
-``core`` last, and stops at the first failure. We place one unit at a time on two cores (``NUM_CORES=2``) to bound the memory that the
+``core`` last, and stops at the first failure. We place one unit at a time
+on two cores (``NUM_CORES=2``) to bound the memory that the
 detailed router takes.
 
 ``make pnr-summary`` runs ``syn/ooe_pnr_summary.py``, which reads the unit
