@@ -146,7 +146,7 @@ synth-core:
 	  $(if $(filter 1,$(SYN_CORE_PARTIAL)),--allow-missing) \
 	  || { echo "synth-core: FAIL, units not linked"; exit 1; }
 	OOE_LIBS="$(SYN_CELL_LIBS) $(SYN_MACRO_LIBS)" OOE_SDC=$(CURDIR)/syn/ooe_constraints.sdc OOE_PRE_PLACEMENT=1 \
-	  OOE_LINKED_NETLIST=$(SYN_CORE_LINKED) OOE_UNIT_MAP=$(SYN_CORE_MAP) OOE_STA_REPORT=$(SYN_CORE)/sta.rpt \
+	  OOE_ROOT=$(CURDIR) OOE_UNIT=core OOE_LINKED_NETLIST=$(SYN_CORE_LINKED) OOE_UNIT_MAP=$(SYN_CORE_MAP) OOE_STA_REPORT=$(SYN_CORE)/sta.rpt \
 	  OOE_PARTIAL=$(SYN_CORE_PARTIAL) $(STA) -no_init -no_splash -exit syn/ooe_core_sta.tcl \
 	  > $(SYN_BUILD)/core.sta.log 2>&1 || { tail -n 30 $(SYN_BUILD)/core.sta.log; echo "synth-core: FAIL, timing run"; exit 1; }
 	@syn/ooe_summary.sh $(SYN_BUILD) core
@@ -157,6 +157,27 @@ synth-core:
 	if [ "$$missing" -ne 0 ]; then echo "synth-core: FAIL, $$missing units not linked, worst setup slack $$slack ps"; exit 1; fi; \
 	if awk -v slack=$$slack 'BEGIN { exit !(slack >= 0) }'; then echo "synth-core: pass, worst setup slack $$slack ps"; \
 	else echo "synth-core: FAIL, worst setup slack $$slack ps"; exit 1; fi
+
+# PORT BUDGETS
+# The table of unit port budgets is made from the engine netlist that
+# synth-core linked, and is committed. The target never links the engine
+# itself, and it fails if the netlist is missing or a boundary's two budgets
+# add up to more than the cycle.
+SYN_BUDGETS := syn/ooe_port_budgets.tcl
+SYN_BUDGET_REPORT := $(SYN_CORE)/budgets.rpt
+
+.PHONY: synth-budgets
+synth-budgets:
+	@test -f $(SYN_CORE_LINKED) -a -f $(SYN_CORE_MAP) || { echo "synth-budgets: FAIL, no linked netlist, run make synth-core first"; exit 1; }
+	@rm -f $(SYN_BUDGET_REPORT)
+	OOE_LIBS="$(SYN_CELL_LIBS) $(SYN_MACRO_LIBS)" OOE_SDC=$(CURDIR)/syn/ooe_constraints.sdc OOE_ROOT=$(CURDIR) \
+	  OOE_LINKED_NETLIST=$(SYN_CORE_LINKED) OOE_UNIT_MAP=$(SYN_CORE_MAP) OOE_BUDGET_REPORT=$(SYN_BUDGET_REPORT) \
+	  OOE_PORT_BUDGETS_OUT=$(CURDIR)/$(SYN_BUDGETS).new OOE_COMMIT=$$(git rev-parse --short HEAD) \
+	  OOE_REDUCED_PAIRS="$(join $(addsuffix :,$(SYN_REDUCED_UNITS)),$(SYN_FULL_SIZE_UNITS))" \
+	  $(STA) -no_init -no_splash -exit syn/ooe_port_budgets.tcl > $(SYN_BUILD)/budgets.log 2>&1 \
+	  || { tail -n 30 $(SYN_BUILD)/budgets.log; rm -f $(SYN_BUDGETS).new; echo "synth-budgets: FAIL"; exit 1; }
+	@mv $(SYN_BUDGETS).new $(SYN_BUDGETS)
+	@echo "synth-budgets: pass, $$(awk '$$1 == "boundaries_checked" { print $$2 }' $(SYN_BUDGET_REPORT)) boundaries within the cycle"
 
 # ---------------------------------------------------------------------------
 # PLACE AND ROUTE

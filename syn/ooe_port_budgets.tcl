@@ -1,0 +1,398 @@
+# SETUP
+# Runs in OpenSTA on the netlist that make synth-core links. The project's
+# constraint file is read as for the engine, with an empty budget table, so
+# that only the engine's own ports are constrained.
+foreach library $::env(OOE_LIBS) {
+  read_liberty $library
+}
+if {![file exists $::env(OOE_LINKED_NETLIST)]} {
+  error "linked netlist $::env(OOE_LINKED_NETLIST) is missing, so make synth-core must run first"
+}
+read_verilog $::env(OOE_LINKED_NETLIST)
+link_design -no_black_boxes ooe_core
+
+set empty_table $::env(OOE_BUDGET_REPORT).empty
+set channel [open $empty_table w]
+puts $channel "set port_budgets {}"
+close $channel
+set ::env(OOE_UNIT) core
+set ::env(OOE_PORT_BUDGETS) $empty_table
+set ::env(OOE_PRE_PLACEMENT) 0
+read_sdc $::env(OOE_SDC)
+set cycle [get_property [get_clocks clk] period]
+
+# Reset arrival at a unit's rst_n pin. The engine port gets the input delay
+# of every engine input, and each level of own logic above a unit has a fixed
+# share of the cycle to buffer the reset down to it.
+set reset_port_delay 625.0
+set reset_level_delay 375.0
+proc reset_arrival {depth} {
+  return [expr {$::reset_port_delay + $depth * $::reset_level_delay}]
+}
+
+# A port without a timed path keeps a fifth of the cycle on its own side
+# (input delay 625 ps, output delay 625 ps), moved only as far as a known
+# arrival or required time.
+set default_input_split [expr {0.2 * $cycle}]
+set default_output_split [expr {0.8 * $cycle}]
+
+# Pairs of a placed reduced-size unit and its full-size row (load_queue_16:load_queue).
+set reduced_pairs {}
+foreach pair $::env(OOE_REDUCED_PAIRS) {
+  lappend reduced_pairs {*}[split $pair :]
+}
+
+# UNIT INSTANCES
+# The map of the link step names each unit instance in the netlist of its
+# parent (top or a unit), so the full path of an instance is built from its
+# parent's paths.
+set map_rows {}
+set channel [open $::env(OOE_UNIT_MAP) r]
+foreach line [split [read $channel] "\n"] {
+  if {[llength $line] == 3} {
+    lappend map_rows [list [lindex $line 0] [string map {\\ {}} [lindex $line 1]] [lindex $line 2]]
+  } elseif {[lindex $line 0] eq "missing"} {
+    error "unit [lindex $line 1] is not linked"
+  }
+}
+close $channel
+
+set paths_of [dict create top [list {}]]
+set pending $map_rows
+while {[llength $pending]} {
+  set left {}
+  foreach row $pending {
+    lassign $row parent instance unit
+    if {![dict exists $paths_of $parent]} {
+      lappend left $row
+      continue
+    }
+    foreach prefix [dict get $paths_of $parent] {
+      set path [expr {$prefix eq "" ? $instance : "$prefix/$instance"}]
+      dict lappend paths_of $unit $path
+      dict set unit_at $path $unit
+      dict set depth_at $path [llength [split $path /]]
+    }
+  }
+  if {[llength $left] == [llength $pending]} {
+    error "unit map rows without a parent: $left"
+  }
+  set pending $left
+}
+
+# The hierarchical names of OpenSTA escape brackets of generate blocks.
+proc sta_name {path} {
+  return [string map {[ \\[ ] \\]} $path]
+}
+proc plain_name {name} {
+  return [string map {\\ {}} $name]
+}
+
+# The unit instance that holds a leaf pin, the innermost one.
+proc holder {pin_name} {
+  set parts [split [plain_name $pin_name] /]
+  for {set count [expr {[llength $parts] - 1}]} {$count > 0} {incr count -1} {
+    set path [join [lrange $parts 0 [expr {$count - 1}]] /]
+    if {[dict exists $::unit_at $path]} {
+      return $path
+    }
+  }
+  return {}
+}
+
+# RESET MODEL
+# The reset is timed from each unit's rst_n pin at its budgeted arrival, with
+# the slew of a buffered net, rather than through the one unbuffered net of the
+# netlist.
+set_false_path -from [get_ports rst_n]
+set reset_loads [sta::net_load_pins [get_nets rst_n]]
+foreach load $reset_loads {
+  set path [holder [get_full_name $load]]
+  set depth [expr {$path eq "" ? 0 : [dict get $depth_at $path]}]
+  set_input_delay [reset_arrival $depth] -clock clk $load
+}
+set_assigned_transition 20 $reset_loads
+
+# BOUNDARY PINS
+# A hierarchical pin has no timing vertex, so its arrival is that of the
+# net's driver and its required time is the earliest of the loads on the far
+# side of the pin. There is no wire delay before placement.
+proc worst_arrival {pins} {
+  set worst {}
+  foreach pin $pins {
+    foreach property {arrival_max_rise arrival_max_fall} {
+      set value [get_property $pin $property]
+      if {[string is double -strict $value] && $value > -1e20 && ($worst eq "" || $value > $worst)} {
+        set worst $value
+      }
+    }
+  }
+  return $worst
+}
+
+set load_slacks [dict create]
+proc net_loads {net} {
+  set key [get_full_name $net]
+  foreach driver [sta::net_driver_pins $net] {
+    set key [get_full_name $driver]
+    break
+  }
+  if {![dict exists $::load_slacks $key]} {
+    set rows {}
+    foreach load [sta::net_load_pins $net] {
+      set slack [get_property $load slack_max]
+      if {![string is double -strict $slack] || $slack > 1e20} {
+        set slack {}
+      }
+      lappend rows [plain_name [get_full_name $load]] $slack
+    }
+    dict set ::load_slacks $key $rows
+  }
+  return [dict get $::load_slacks $key]
+}
+
+# Each row of a unit port: earliest required time and latest arrival over
+# every instance and bit, and the split of each bit.
+set windows [dict create]
+set boundary_pins 0
+dict for {path unit} $unit_at {
+  set instance [get_cells [sta_name $path]]
+  foreach pin [get_pins -of_objects $instance] {
+    set name [plain_name [get_full_name $pin]]
+    set bit [string range $name [string length $path/] end]
+    set port [regsub {\[[0-9]+\]$} $bit {}]
+    if {$port eq "clk"} {
+      continue
+    }
+    set direction [expr {[get_property $pin direction] eq "input" ? "in" : "out"}]
+    incr boundary_pins
+    if {$port eq "rst_n"} {
+      dict set windows $unit $port [list $direction reset {} {} {} {}]
+      continue
+    }
+    set net [get_nets -quiet -of_objects $pin]
+    set arrival {}
+    set required {}
+    if {[llength $net]} {
+      set arrival [worst_arrival [sta::net_driver_pins $net]]
+      set slack {}
+      foreach {load load_slack} [net_loads $net] {
+        set inside [string match "$path/*" $load]
+        if {$load_slack ne "" && $inside == ($direction eq "in") && ($slack eq "" || $load_slack < $slack)} {
+          set slack $load_slack
+        }
+      }
+      if {$arrival ne "" && $slack ne ""} {
+        set required [expr {$arrival + $slack}]
+      }
+    }
+    if {![dict exists $windows $unit $port]} {
+      dict set windows $unit $port [list $direction timed {} {} {} {}]
+    }
+    lassign [dict get $windows $unit $port] direction kind late early low high
+    if {$arrival ne "" && ($late eq "" || $arrival > $late)} {
+      set late $arrival
+    }
+    if {$required ne "" && ($early eq "" || $required < $early)} {
+      set early $required
+    }
+    if {$arrival ne "" && $required ne ""} {
+      set split [expr {($arrival + $required) / 2.0}]
+      if {$low eq "" || $split < $low} {
+        set low $split
+      }
+      if {$high eq "" || $split > $high} {
+        set high $split
+      }
+    }
+    dict set windows $unit $port [list $direction $kind $late $early $low $high]
+  }
+}
+
+# SPLITS
+# The split of a port is the middle of its window, the latest arrival to the
+# earliest required time, which leaves each side half of the slack. Where the
+# bits or instances of one port have no common window, the port takes the
+# tightest split for its own side (latest for an input, earliest for an output).
+set splits [dict create]
+set conflicts {}
+set untimed 0
+dict for {unit ports} $windows {
+  set depth 0
+  foreach path [dict get $paths_of $unit] {
+    set depth [expr {max($depth, [dict get $depth_at $path])}]
+  }
+  dict for {port window} $ports {
+    lassign $window direction kind late early low high
+    if {$kind eq "reset"} {
+      set split [reset_arrival $depth]
+    } elseif {$late ne "" && $early ne ""} {
+      if {$late <= $early} {
+        set split [expr {($late + $early) / 2.0}]
+      } else {
+        set split [expr {$direction eq "in" ? $high : $low}]
+        lappend conflicts [list $unit $port $direction $late $early]
+      }
+    } else {
+      incr untimed
+      set split [expr {$direction eq "in" ? $default_input_split : $default_output_split}]
+      if {$late ne ""} {
+        set split [expr {max($split, $late)}]
+      }
+      if {$early ne ""} {
+        set split [expr {min($split, $early)}]
+      }
+    }
+    dict set splits $unit $port [list $direction [format %.1f $split]]
+  }
+}
+
+# The reduced-size units that are placed take the budgets of their full-size
+# rows, whose ports have the same names.
+foreach {reduced full} $reduced_pairs {
+  if {[dict exists $splits $full]} {
+    dict set splits $reduced [dict get $splits $full]
+  }
+}
+
+# TABLE
+# A unit port with split T gets input delay T or output delay (cycle - T).
+# A parent laid out as its own logic has a port for each pin of its black
+# boxes (instance name, "_", pin), which takes the mirror of the child's.
+foreach row $map_rows {
+  lassign $row parent instance unit
+  dict lappend children_of [expr {$parent eq "top" ? "core" : $parent}] [list $instance $unit]
+}
+foreach {reduced full} $reduced_pairs {
+  if {[dict exists $children_of $full]} {
+    set rows {}
+    foreach child [dict get $children_of $full] {
+      lassign $child instance unit
+      foreach {small large} $reduced_pairs {
+        if {$unit eq $large} {
+          set unit $small
+        }
+      }
+      lappend rows [list $instance $unit]
+    }
+    dict set children_of $reduced $rows
+  }
+}
+
+proc delay_of {direction split} {
+  return [expr {$direction eq "in" ? $split : $::cycle - $split}]
+}
+
+set table [dict create]
+dict for {unit ports} $splits {
+  dict for {port entry} $ports {
+    lassign $entry direction split
+    dict lappend table $unit [list $direction $port [format %.1f [delay_of $direction $split]]]
+  }
+}
+dict for {parent children} $children_of {
+  foreach child [lsort -unique $children] {
+    lassign $child instance unit
+    dict for {port entry} [dict get $splits $unit] {
+      lassign $entry direction split
+      set mirror [expr {$direction eq "in" ? "out" : "in"}]
+      dict lappend table $parent [list $mirror ${instance}_$port [format %.1f [delay_of $mirror $split]]]
+    }
+  }
+}
+
+set channel [open $::env(OOE_PORT_BUDGETS_OUT) w]
+puts $channel "# Generated by syn/ooe_port_budgets.tcl (make synth-budgets) on commit $::env(OOE_COMMIT)."
+puts $channel "# Unit, then direction, port and maximum delay in ps for each port."
+puts $channel "set port_budgets {"
+foreach unit [lsort [dict keys $table]] {
+  puts $channel "  $unit {"
+  foreach row [lsort -index 1 [dict get $table $unit]] {
+    puts $channel "    {$row}"
+  }
+  puts $channel "  }"
+}
+puts $channel "}"
+close $channel
+
+# SUM RULE
+# The written table is read back, and at every boundary pin of the linked
+# engine the driving side's output delay and the receiving side's input delay
+# must add up to no more than the cycle. A missing row fails as well.
+unset -nocomplain port_budgets
+source $::env(OOE_PORT_BUDGETS_OUT)
+set written_table $port_budgets
+set written [dict create]
+dict for {unit rows} $written_table {
+  foreach row $rows {
+    lassign $row direction port delay
+    dict set written $unit $port [list $direction $delay]
+  }
+}
+set checked 0
+set broken {}
+set worst_sum {}
+set outside 0
+foreach row $map_rows {
+  lassign $row parent instance unit
+  set parent [expr {$parent eq "top" ? "core" : $parent}]
+  dict for {port entry} [dict get $splits $unit] {
+    lassign $entry direction
+    set child_row [expr {[dict exists $written $unit $port] ? [dict get $written $unit $port] : {}}]
+    set parent_row [expr {[dict exists $written $parent ${instance}_$port] ? [dict get $written $parent ${instance}_$port] : {}}]
+    if {$child_row eq "" || $parent_row eq "" || [lindex $child_row 0] eq [lindex $parent_row 0]} {
+      lappend broken [list $unit $port $parent ${instance}_$port missing]
+      continue
+    }
+    set sum [expr {[lindex $child_row 1] + [lindex $parent_row 1]}]
+    incr checked
+    if {$worst_sum eq "" || $sum > $worst_sum} {
+      set worst_sum $sum
+    }
+    if {$sum > $cycle + 0.05} {
+      lappend broken [list $unit $port $parent ${instance}_$port $sum]
+    }
+  }
+}
+foreach {reduced full} $reduced_pairs {
+  if {[lsort [dict get $written_table $reduced]] ne [lsort [dict get $written_table $full]]} {
+    lappend broken [list $reduced * $full * differs]
+  }
+}
+
+# Splits outside the linked window of a bit, counted per port.
+dict for {unit ports} $windows {
+  dict for {port window} $ports {
+    lassign $window direction kind late early low high
+    if {$kind eq "timed" && $late ne "" && $early ne ""} {
+      set split [lindex [dict get $splits $unit $port] 1]
+      if {$split < $late - 0.05 || $split > $early + 0.05} {
+        incr outside
+      }
+    }
+  }
+}
+
+# REPORT
+set channel [open $::env(OOE_BUDGET_REPORT) w]
+puts $channel "boundary_pins $boundary_pins"
+puts $channel "table_rows [llength [concat {*}[dict values $written_table]]]"
+puts $channel "untimed_ports $untimed"
+puts $channel "conflict_ports [llength $conflicts]"
+puts $channel "ports_outside_window $outside"
+puts $channel "boundaries_checked $checked"
+puts $channel "worst_boundary_sum_ps [format %.1f $worst_sum]"
+puts $channel "sum_rule_failures [llength $broken]"
+foreach row $broken {
+  puts $channel "broken $row"
+}
+foreach row [lsort -real -index 3 $conflicts] {
+  lassign $row unit port direction late early
+  puts $channel [format "conflict %-18s %-40s %-3s arrival %8.1f required %8.1f" $unit $port $direction $late $early]
+}
+close $channel
+file delete $empty_table
+puts [exec cat $::env(OOE_BUDGET_REPORT) | head -8]
+if {[llength $broken] || $checked == 0} {
+  exit 1
+}
