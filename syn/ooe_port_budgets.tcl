@@ -36,6 +36,11 @@ proc reset_arrival {depth} {
 set default_input_split [expr {0.2 * $cycle}]
 set default_output_split [expr {0.8 * $cycle}]
 
+# Bits of one port are given one budget when their splits differ by no more
+# than this, which keeps the table small. A unit can then miss its budgets
+# before placement by up to the tolerance on a path through it.
+set group_tolerance 20.0
+
 # Pairs of a placed reduced-size unit and its full-size row (load_queue_16:load_queue).
 set reduced_pairs {}
 foreach pair $::env(OOE_REDUCED_PAIRS) {
@@ -151,23 +156,34 @@ proc net_loads {net} {
   return [dict get $::load_slacks $key]
 }
 
-# Each row of a unit port: earliest required time and latest arrival over
-# every instance and bit, and the split of each bit.
+proc split_time {arrival required} {
+  set arrival [expr {max($arrival, 0.0)}]
+  return [expr {$::cycle * $arrival / ($::cycle - $required + $arrival)}]
+}
+
+# The window of each bit of a unit port: its latest arrival and earliest
+# required time over every instance, and the tightest split of one instance.
 set windows [dict create]
 set boundary_pins 0
 dict for {path unit} $unit_at {
-  set instance [get_cells [sta_name $path]]
+  set instance [get_cells -quiet $path]
+  if {![llength $instance]} {
+    set instance [get_cells [sta_name $path]]
+  }
+  set prefix $path/
+  set prefix_length [string length $prefix]
   foreach pin [get_pins -of_objects $instance] {
-    set name [plain_name [get_full_name $pin]]
-    set bit [string range $name [string length $path/] end]
-    set port [regsub {\[[0-9]+\]$} $bit {}]
+    set name [string range [plain_name [get_full_name $pin]] $prefix_length end]
+    if {![regexp {^(.*?)(?:\[([0-9]+)\])?$} $name -> port bit]} {
+      error "pin name $name not parsed"
+    }
     if {$port eq "clk"} {
       continue
     }
     set direction [expr {[get_property $pin direction] eq "input" ? "in" : "out"}]
     incr boundary_pins
+    dict set directions $unit $port $direction
     if {$port eq "rst_n"} {
-      dict set windows $unit $port [list $direction reset {} {} {} {}]
       continue
     }
     set net [get_nets -quiet -of_objects $pin]
@@ -177,7 +193,7 @@ dict for {path unit} $unit_at {
       set arrival [worst_arrival [sta::net_driver_pins $net]]
       set slack {}
       foreach {load load_slack} [net_loads $net] {
-        set inside [string match "$path/*" $load]
+        set inside [string equal -length $prefix_length $prefix $load]
         if {$load_slack ne "" && $inside == ($direction eq "in") && ($slack eq "" || $load_slack < $slack)} {
           set slack $load_slack
         }
@@ -186,10 +202,12 @@ dict for {path unit} $unit_at {
         set required [expr {$arrival + $slack}]
       }
     }
-    if {![dict exists $windows $unit $port]} {
-      dict set windows $unit $port [list $direction timed {} {} {} {}]
+    set late {}
+    set early {}
+    set tight {}
+    if {[dict exists $windows $unit $port $bit]} {
+      lassign [dict get $windows $unit $port $bit] late early tight
     }
-    lassign [dict get $windows $unit $port] direction kind late early low high
     if {$arrival ne "" && ($late eq "" || $arrival > $late)} {
       set late $arrival
     }
@@ -197,53 +215,79 @@ dict for {path unit} $unit_at {
       set early $required
     }
     if {$arrival ne "" && $required ne ""} {
-      set split [expr {($arrival + $required) / 2.0}]
-      if {$low eq "" || $split < $low} {
-        set low $split
-      }
-      if {$high eq "" || $split > $high} {
-        set high $split
+      set split [split_time $arrival $required]
+      if {$tight eq "" || ($direction eq "in" ? $split > $tight : $split < $tight)} {
+        set tight $split
       }
     }
-    dict set windows $unit $port [list $direction $kind $late $early $low $high]
+    dict set windows $unit $port $bit [list $late $early $tight]
   }
 }
 
 # SPLITS
-# The split of a port is the middle of its window, the latest arrival to the
-# earliest required time, which leaves each side half of the slack. Where the
-# bits or instances of one port have no common window, the port takes the
-# tightest split for its own side (latest for an input, earliest for an output).
+# The slack of a bit's window is shared between the two sides in proportion to
+# their delays, the arrival and the cycle less the required time. Along a path
+# through a unit the split then grows by at least the path's delay, so a unit
+# with paths between its ports keeps its share as well. Where the instances of
+# a unit have no common window, the bit takes the tightest split for its own
+# side (latest for an input, earliest for an output).
 set splits [dict create]
 set conflicts {}
 set untimed 0
-dict for {unit ports} $windows {
+dict for {unit ports} $directions {
   set depth 0
   foreach path [dict get $paths_of $unit] {
     set depth [expr {max($depth, [dict get $depth_at $path])}]
   }
-  dict for {port window} $ports {
-    lassign $window direction kind late early low high
-    if {$kind eq "reset"} {
-      set split [reset_arrival $depth]
-    } elseif {$late ne "" && $early ne ""} {
-      if {$late <= $early} {
-        set split [expr {($late + $early) / 2.0}]
-      } else {
-        set split [expr {$direction eq "in" ? $high : $low}]
-        lappend conflicts [list $unit $port $direction $late $early]
-      }
-    } else {
-      incr untimed
-      set split [expr {$direction eq "in" ? $default_input_split : $default_output_split}]
-      if {$late ne ""} {
-        set split [expr {max($split, $late)}]
-      }
-      if {$early ne ""} {
-        set split [expr {min($split, $early)}]
-      }
+  dict for {port direction} $ports {
+    if {$port eq "rst_n"} {
+      dict set splits $unit $port [list $direction [list [list [format %.1f [reset_arrival $depth]] {}]]]
+      continue
     }
-    dict set splits $unit $port [list $direction [format %.1f $split]]
+    set bit_splits {}
+    dict for {bit window} [dict get $windows $unit $port] {
+      lassign $window late early tight
+      if {$late ne "" && $early ne ""} {
+        if {$late <= $early} {
+          set split [split_time $late $early]
+        } else {
+          set split $tight
+          lappend conflicts [list $unit $port$bit $direction $late $early]
+        }
+      } else {
+        incr untimed
+        set split [expr {$direction eq "in" ? $default_input_split : $default_output_split}]
+        if {$late ne ""} {
+          set split [expr {max($split, $late)}]
+        }
+        if {$early ne ""} {
+          set split [expr {min($split, $early)}]
+        }
+      }
+      lappend bit_splits [list $bit $split]
+    }
+
+    # Bits whose splits lie within the group tolerance share one row at the
+    # middle of their range, and a port of one group names no bits.
+    set groups {}
+    set members {}
+    foreach entry [lsort -real -index 1 $bit_splits] {
+      lassign $entry bit split
+      if {[llength $members] && $split - $first > $group_tolerance} {
+        lappend groups [list [format %.1f [expr {($first + $last) / 2.0}]] [lsort -integer $members]]
+        set members {}
+      }
+      if {![llength $members]} {
+        set first $split
+      }
+      lappend members $bit
+      set last $split
+    }
+    lappend groups [list [format %.1f [expr {($first + $last) / 2.0}]] [lsort -integer $members]]
+    if {[llength $groups] == 1 || [lindex $bit_splits 0 0] eq ""} {
+      set groups [list [list [lindex $groups 0 0] {}]]
+    }
+    dict set splits $unit $port [list $direction $groups]
   }
 }
 
@@ -280,30 +324,36 @@ foreach {reduced full} $reduced_pairs {
 }
 
 proc delay_of {direction split} {
-  return [expr {$direction eq "in" ? $split : $::cycle - $split}]
+  return [format %.1f [expr {$direction eq "in" ? $split : $::cycle - $split}]]
 }
 
 set table [dict create]
 dict for {unit ports} $splits {
   dict for {port entry} $ports {
-    lassign $entry direction split
-    dict lappend table $unit [list $direction $port [format %.1f [delay_of $direction $split]]]
+    lassign $entry direction groups
+    foreach group $groups {
+      lassign $group split bits
+      dict lappend table $unit [list $direction $port [delay_of $direction $split] $bits]
+    }
   }
 }
 dict for {parent children} $children_of {
   foreach child [lsort -unique $children] {
     lassign $child instance unit
     dict for {port entry} [dict get $splits $unit] {
-      lassign $entry direction split
+      lassign $entry direction groups
       set mirror [expr {$direction eq "in" ? "out" : "in"}]
-      dict lappend table $parent [list $mirror ${instance}_$port [format %.1f [delay_of $mirror $split]]]
+      foreach group $groups {
+        lassign $group split bits
+        dict lappend table $parent [list $mirror ${instance}_$port [delay_of $mirror $split] $bits]
+      }
     }
   }
 }
 
 set channel [open $::env(OOE_PORT_BUDGETS_OUT) w]
 puts $channel "# Generated by syn/ooe_port_budgets.tcl (make synth-budgets) on commit $::env(OOE_COMMIT)."
-puts $channel "# Unit, then direction, port and maximum delay in ps for each port."
+puts $channel "# Unit, then direction, port, maximum delay in ps and the bits that it covers (none for every bit)."
 puts $channel "set port_budgets {"
 foreach unit [lsort [dict keys $table]] {
   puts $channel "  $unit {"
@@ -316,7 +366,7 @@ puts $channel "}"
 close $channel
 
 # SUM RULE
-# The written table is read back, and at every boundary pin of the linked
+# The written table is read back, and at every boundary bit of the linked
 # engine the driving side's output delay and the receiving side's input delay
 # must add up to no more than the cycle. A missing row fails as well.
 unset -nocomplain port_budgets
@@ -325,32 +375,66 @@ set written_table $port_budgets
 set written [dict create]
 dict for {unit rows} $written_table {
   foreach row $rows {
-    lassign $row direction port delay
-    dict set written $unit $port [list $direction $delay]
+    lassign $row direction port delay bits
+    if {![llength $bits]} {
+      set bits *
+    }
+    foreach bit $bits {
+      dict set written $unit $port $bit [list $direction $delay]
+    }
   }
 }
+proc written_budget {unit port bit} {
+  foreach key [list $bit *] {
+    if {[dict exists $::written $unit $port $key]} {
+      return [dict get $::written $unit $port $key]
+    }
+  }
+  return {}
+}
+
 set checked 0
 set broken {}
 set worst_sum {}
 set outside 0
+set worst_outside 0.0
 foreach row $map_rows {
   lassign $row parent instance unit
   set parent [expr {$parent eq "top" ? "core" : $parent}]
-  dict for {port entry} [dict get $splits $unit] {
-    lassign $entry direction
-    set child_row [expr {[dict exists $written $unit $port] ? [dict get $written $unit $port] : {}}]
-    set parent_row [expr {[dict exists $written $parent ${instance}_$port] ? [dict get $written $parent ${instance}_$port] : {}}]
-    if {$child_row eq "" || $parent_row eq "" || [lindex $child_row 0] eq [lindex $parent_row 0]} {
-      lappend broken [list $unit $port $parent ${instance}_$port missing]
-      continue
-    }
-    set sum [expr {[lindex $child_row 1] + [lindex $parent_row 1]}]
-    incr checked
-    if {$worst_sum eq "" || $sum > $worst_sum} {
-      set worst_sum $sum
-    }
-    if {$sum > $cycle + 0.05} {
-      lappend broken [list $unit $port $parent ${instance}_$port $sum]
+  dict for {port direction} [dict get $directions $unit] {
+    set bits [expr {$port eq "rst_n" ? [list {}] : [dict keys [dict get $windows $unit $port]]}]
+    foreach bit $bits {
+      set child_row [written_budget $unit $port $bit]
+      set parent_row [written_budget $parent ${instance}_$port $bit]
+      if {$child_row eq "" || $parent_row eq "" || [lindex $child_row 0] eq [lindex $parent_row 0]} {
+        lappend broken [list $unit $port$bit $parent ${instance}_$port$bit missing]
+        continue
+      }
+      set sum [expr {[lindex $child_row 1] + [lindex $parent_row 1]}]
+      incr checked
+      if {$worst_sum eq "" || $sum > $worst_sum} {
+        set worst_sum $sum
+      }
+      if {$sum > $cycle + 0.05} {
+        lappend broken [list $unit $port$bit $parent ${instance}_$port$bit $sum]
+      }
+
+      # A split outside the bit's linked window leaves one side short.
+      if {$port ne "rst_n"} {
+        lassign [dict get $windows $unit $port $bit] late early
+        set split [expr {$direction eq "in" ? [lindex $child_row 1] : $cycle - [lindex $child_row 1]}]
+        set excess 0.0
+        if {$late ne "" && $split < $late} {
+          set excess [expr {$late - $split}]
+        }
+        if {$early ne "" && $split > $early} {
+          set excess [expr {max($excess, $split - $early)}]
+        }
+        if {$excess > 0.05} {
+          incr outside
+          set worst_outside [expr {max($worst_outside, $excess)}]
+        }
+      }
     }
   }
 }
@@ -360,26 +444,14 @@ foreach {reduced full} $reduced_pairs {
   }
 }
 
-# Splits outside the linked window of a bit, counted per port.
-dict for {unit ports} $windows {
-  dict for {port window} $ports {
-    lassign $window direction kind late early low high
-    if {$kind eq "timed" && $late ne "" && $early ne ""} {
-      set split [lindex [dict get $splits $unit $port] 1]
-      if {$split < $late - 0.05 || $split > $early + 0.05} {
-        incr outside
-      }
-    }
-  }
-}
-
 # REPORT
 set channel [open $::env(OOE_BUDGET_REPORT) w]
 puts $channel "boundary_pins $boundary_pins"
 puts $channel "table_rows [llength [concat {*}[dict values $written_table]]]"
-puts $channel "untimed_ports $untimed"
-puts $channel "conflict_ports [llength $conflicts]"
-puts $channel "ports_outside_window $outside"
+puts $channel "untimed_bits $untimed"
+puts $channel "conflict_bits [llength $conflicts]"
+puts $channel "boundary_bits_outside_window $outside"
+puts $channel "worst_excess_outside_window_ps [format %.1f $worst_outside]"
 puts $channel "boundaries_checked $checked"
 puts $channel "worst_boundary_sum_ps [format %.1f $worst_sum]"
 puts $channel "sum_rule_failures [llength $broken]"
