@@ -163,7 +163,7 @@ synth-core:
 # synth-core linked, and is committed. The target never links the engine
 # itself, and it fails if the netlist is missing or a boundary's two budgets
 # add up to more than the cycle.
-SYN_BUDGETS := syn/ooe_port_budgets.tcl
+SYN_BUDGETS := syn/ooe_port_budget_table.tcl
 SYN_BUDGET_REPORT := $(SYN_CORE)/budgets.rpt
 
 .PHONY: synth-budgets
