@@ -172,7 +172,7 @@ synth-budgets:
 	@rm -f $(SYN_BUDGET_REPORT)
 	OOE_LIBS="$(SYN_CELL_LIBS) $(SYN_MACRO_LIBS)" OOE_SDC=$(CURDIR)/syn/ooe_constraints.sdc OOE_ROOT=$(CURDIR) \
 	  OOE_LINKED_NETLIST=$(SYN_CORE_LINKED) OOE_UNIT_MAP=$(SYN_CORE_MAP) OOE_BUDGET_REPORT=$(SYN_BUDGET_REPORT) \
-	  OOE_PORT_BUDGETS_OUT=$(CURDIR)/$(SYN_BUDGETS).new OOE_COMMIT=$$(git rev-parse --short HEAD) \
+	  OOE_PORT_BUDGETS_OUT=$(CURDIR)/$(SYN_BUDGETS).new OOE_COMMIT=$$(git rev-parse --short HEAD)$$(git diff --quiet HEAD || echo -dirty) \
 	  OOE_REDUCED_PAIRS="$(join $(addsuffix :,$(SYN_REDUCED_UNITS)),$(SYN_FULL_SIZE_UNITS))" \
 	  $(STA) -no_init -no_splash -exit syn/ooe_port_budgets.tcl > $(SYN_BUILD)/budgets.log 2>&1 \
 	  || { tail -n 30 $(SYN_BUILD)/budgets.log; rm -f $(SYN_BUDGETS).new; echo "synth-budgets: FAIL"; exit 1; }

@@ -111,10 +111,13 @@ proc holder {pin_name} {
 # netlist.
 set_false_path -from [get_ports rst_n]
 set reset_loads [sta::net_load_pins [get_nets rst_n]]
+set loads_at_depth [dict create]
 foreach load $reset_loads {
   set path [holder [get_full_name $load]]
-  set depth [expr {$path eq "" ? 0 : [dict get $depth_at $path]}]
-  set_input_delay [reset_arrival $depth] -clock clk $load
+  dict lappend loads_at_depth [expr {$path eq "" ? 0 : [dict get $depth_at $path]}] $load
+}
+dict for {depth loads} $loads_at_depth {
+  set_input_delay [reset_arrival $depth] -clock clk $loads
 }
 set_assigned_transition 20 $reset_loads
 
