@@ -5,6 +5,7 @@ import sys
 
 MODULE_RE = re.compile(r"^module\s+(\\\S+|[A-Za-z_][\w$]*)", re.M)
 INSTANCE_RE = re.compile(r"^([ \t]*)(?:([A-Za-z_][\w$]*)\s+#\(|\\\$paramod\\(\S+))", re.M)
+PLAIN_RE = re.compile(r"^[ \t]*(ooe_\w+)\s+(\\\S+|[A-Za-z_][\w$]*)\s*\(", re.M)
 NUMBER_RE = re.compile(r"^(\d+)?'(s?)([bdhBDH])([0-9a-fA-F_]+)$")
 BASES = {"b": 2, "d": 10, "h": 16}
 
@@ -99,6 +100,17 @@ def rewrite(text, units, shared, where, instances):
         out.append(f"{match.group(1)}{name}")
         position = end
     out.append(text[position:])
+
+    # A black box without parameters keeps its module name, and is mapped to
+    # the one unit with that top.
+    for match in PLAIN_RE.finditer(text):
+        candidates = [unit for unit in units if unit["top"] == match.group(1)]
+        if not candidates:
+            continue
+        if len(candidates) != 1:
+            fail(f"{where}: {match.group(1)} without parameters matches units "
+                 f"{[unit['name'] for unit in candidates]}")
+        instances.append((where, match.group(2), candidates[0]["name"]))
     return "".join(out)
 
 
