@@ -4,8 +4,12 @@ set clock_port [get_ports clk]
 create_clock -name clk -period $clock_period $clock_port
 
 # PORT BUDGETS
-# A unit port faces a register in the neighbouring unit, so each side of the
-# boundary gets a fifth of the cycle for its logic and wiring.
+# A boundary between two units gets one split time T from the linked engine
+# timing (syn/ooe_port_budgets.tcl). The receiving side's input delay is T and
+# the driving side's output delay is the cycle less T, so the two add up to the
+# cycle. The table names each unit's ports, and the ports of a parent's own
+# logic for the pins of its black boxes. Every other port (the engine's own,
+# and a unit outside the table) keeps a fifth of the cycle on each side.
 set input_max  [expr {0.2 * $clock_period}]
 set output_max [expr {0.2 * $clock_period}]
 
@@ -35,6 +39,47 @@ set_input_delay  -min $input_min  -clock clk {*}$reference $data_inputs
 set_output_delay -max $output_max -clock clk {*}$reference $data_outputs
 set_output_delay -min $output_min -clock clk {*}$reference $data_outputs
 
+# The flow copies this file into its results folder, so the table is found
+# through OOE_ROOT, and every run that reads the file must name its unit. A row
+# names the bits that it covers, or none for the whole port.
+if {[info exists ::env(OOE_PORT_BUDGETS)]} {
+  set budget_table $::env(OOE_PORT_BUDGETS)
+} else {
+  set budget_table $::env(OOE_ROOT)/syn/ooe_port_budget_table.tcl
+}
+source $budget_table
+
+# Port names made from a generate-block instance keep its brackets escaped.
+proc budget_ports {name} {
+  set ports [get_ports -quiet $name]
+  if {![llength $ports] && [regexp {^(.*?)(\[[0-9]+\])?$} $name -> base bit]} {
+    set ports [get_ports -quiet [string map {[ \\[ ] \\]} $base]$bit]
+  }
+  return $ports
+}
+
+if {[dict exists $port_budgets $::env(OOE_UNIT)]} {
+  foreach row [dict get $port_budgets $::env(OOE_UNIT)] {
+    lassign $row direction port delay bits
+    if {[llength $bits]} {
+      set ports {}
+      foreach bit $bits {
+        lappend ports {*}[budget_ports $port\[$bit\]]
+      }
+    } else {
+      set ports [budget_ports $port]
+    }
+    if {![llength $ports]} {
+      continue
+    }
+    if {$direction eq "in"} {
+      set_input_delay -max $delay -clock clk {*}$reference $ports
+    } else {
+      set_output_delay -max $delay -clock clk {*}$reference $ports
+    }
+  }
+}
+
 # DRIVE AND LOAD
 set_driving_cell -lib_cell BUFx2_ASAP7_75t_R -pin Y $data_inputs
 set_load 2.0 $data_outputs
@@ -43,6 +88,12 @@ set_load 2.0 $data_outputs
 # Before placement the synchronous reset is one unbuffered net to every flop,
 # so its delay means nothing and only the data pins are timed. The layout
 # flow leaves OOE_PRE_PLACEMENT unset and times the reset once it is buffered.
+# After placement rst_n is a budgeted input like any other. It reaches the
+# engine port at 625 ps, as every engine input does, and each level of own
+# logic buffers it down to its units within 375 ps, so a unit's rst_n arrives
+# at 1,000 ps under the engine, 1,375 ps under a parent and 1,750 ps two
+# parents down (lap_train and lap_checkpoints). The table carries these
+# arrivals and their mirrors on the parents' ports.
 set reset_port [get_ports -quiet rst_n]
 if {[info exists ::env(OOE_PRE_PLACEMENT)] && $::env(OOE_PRE_PLACEMENT) && [llength $reset_port]} {
   set_false_path -from $reset_port
