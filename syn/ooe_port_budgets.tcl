@@ -272,6 +272,11 @@ dict for {unit ports} $directions {
 
     # Bits whose splits lie within the group tolerance share one row at the
     # middle of their range, and a port of one group names no bits.
+    if {[llength $bit_splits] == 1 && [lindex $bit_splits 0 0] eq ""} {
+      set split [lindex $bit_splits 0 1]
+      dict set splits $unit $port [list $direction [list [list [format %.1f $split] {}]]]
+      continue
+    }
     set groups {}
     set members {}
     foreach entry [lsort -real -index 1 $bit_splits] {
@@ -287,7 +292,7 @@ dict for {unit ports} $directions {
       set last $split
     }
     lappend groups [list [format %.1f [expr {($first + $last) / 2.0}]] [lsort -integer $members]]
-    if {[llength $groups] == 1 || [lindex $bit_splits 0 0] eq ""} {
+    if {[llength $groups] == 1} {
       set groups [list [list [lindex $groups 0 0] {}]]
     }
     dict set splits $unit $port [list $direction $groups]
