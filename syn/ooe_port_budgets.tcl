@@ -30,11 +30,11 @@ proc reset_arrival {depth} {
   return [expr {$::reset_port_delay + $depth * $::reset_level_delay}]
 }
 
-# A port without a timed path keeps a fifth of the cycle on its own side
-# (input delay 625 ps, output delay 625 ps), moved only as far as a known
-# arrival or required time.
-set default_input_split [expr {0.2 * $cycle}]
-set default_output_split [expr {0.8 * $cycle}]
+# A bit that nothing launches in the engine (a constant) is settled at the
+# edge, so its split is 0. A bit that nothing captures is split at the end of
+# the cycle on an output (output delay 0) and halfway from its arrival to the
+# end of the cycle on an input, so that a path through the unit to an unused
+# output still fits.
 
 # Bits of one port are given one budget when their splits differ by no more
 # than this, which keeps the table small. A unit can then miss its budgets
@@ -257,15 +257,12 @@ dict for {unit ports} $directions {
           set split $tight
           lappend conflicts [list $unit $port$bit $direction $late $early]
         }
+      } elseif {$late eq ""} {
+        incr untimed
+        set split 0.0
       } else {
         incr untimed
-        set split [expr {$direction eq "in" ? $default_input_split : $default_output_split}]
-        if {$late ne ""} {
-          set split [expr {max($split, $late)}]
-        }
-        if {$early ne ""} {
-          set split [expr {min($split, $early)}]
-        }
+        set split [expr {$direction eq "in" ? ($late + $cycle) / 2.0 : $cycle}]
       }
       lappend bit_splits [list $bit $split]
     }
