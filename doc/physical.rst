@@ -14,7 +14,9 @@ Flow
 
 ``make synth`` runs the flow's synthesis step for each unit, times the
 netlist at the slow corner with OpenSTA, and ends with ``make synth-core``,
-which times the whole engine from the units' netlists. ``make pnr`` takes
+which times the whole engine from the units' netlists. ``make
+synth-budgets`` makes the table of port budgets from the netlist that
+``make synth-core`` linked (section Constraints). ``make pnr`` takes
 each unit to a routed layout, one unit at a time, and ``make pnr-<unit>``
 runs one unit. All runs happen in ``build/syn/<unit>``, and every log stays
 there. ``syn/ooe_summary.sh`` prints each unit's cells, flops, macros, area,
@@ -62,17 +64,76 @@ leaves out, because each is a unit of its own, and the flow gets them as
 Constraints
 -----------
 
-=====================  ==========  ===========================================
-constraint             value       reason
-=====================  ==========  ===========================================
-clock ``clk``          3,125 ps    320 MHz
-input delay, max       625 ps      a fifth of the cycle for the driving unit
-input delay, min       50 ps       clock-to-output of a fast-corner flop
-output delay, max      625 ps      a fifth of the cycle for the receiving unit
-output delay, min      0 ps        hold at the receiving flop
-input drive            BUFx2       every data input
-output load            2 fF        every output
-=====================  ==========  ===========================================
+===========================  ====================  ==============================================
+constraint                   value                 reason
+===========================  ====================  ==============================================
+clock ``clk``                3,125 ps              320 MHz
+unit port, input delay max   split *T*             from the linked engine timing, per bit
+unit port, output delay max  3,125 ps less *T*     the two sides of a boundary add up to the cycle
+engine port, input max       625 ps                a fifth of the cycle for the integrator's logic
+engine port, output max      625 ps                a fifth of the cycle for the integrator's logic
+unit ``rst_n``, input max    1,000 ps to 1,750 ps  625 ps at the engine port and 375 ps for each
+                                                   level of own logic above the unit
+input delay, min             25 ps                 hold time that the driving unit promises
+output delay, min            -25 ps                the same promise, seen from the driving unit
+input drive                  BUFx2                 every data input
+output load                  2 fF                  every output
+===========================  ====================  ==============================================
+
+Every boundary between two units is a pin of a black box in its parent, and
+the parent is laid out as its own logic with a port for that pin. The pin
+gets one split time *T* for each bit. The receiving side's input delay is *T*
+and the driving side's output delay is the cycle less *T*, so the two
+budgets of a boundary add up to exactly the cycle. A path that crosses the
+boundary is signed off on each side with only its own share.
+
+``make synth-budgets`` computes the splits (``syn/ooe_port_budgets.tcl``)
+on the engine netlist that ``make synth-core`` linked, and writes them to
+``syn/ooe_port_budget_table.tcl``, which is committed. The constraint file
+reads the rows of the unit named by ``OOE_UNIT``. Every run that reads the
+file passes it: the flow's steps and the sign-off script take it from
+``mk/syn.mk``, and ``make synth-core`` gives ``core``. The split of a bit
+is chosen as follows:
+
+* The window of a pin runs from its latest arrival *A*, counted from the
+  launching edge through the driving side, to its required time *A* + *S*,
+  where *S* is the worst slack of the paths through it. A hierarchical pin
+  has no timing vertex, so *A* is taken at the net's driver and *S* from the
+  loads on the receiving side. There is no wire delay before placement.
+* The slack is shared in proportion to the two sides' delays, *T* = 3,125 ×
+  *A* / (3,125 - *S*). Along a path through a unit the split then grows by
+  at least the path's delay, so a unit with paths between its ports keeps a
+  share of the slack as well.
+* A unit that is placed once and instanced several times (the sixteen
+  register-file slices and the two integer VIQ slices) takes the latest
+  arrival and the earliest required time of its instances. Where the instances have no common window, a bit
+  takes the tightest split for the unit's own side.
+* Bits of one port whose splits lie within 20 ps of each other share one
+  row at the middle of their range, which keeps the table to about 10,500
+  rows. A unit can therefore miss its budgets before placement by up to
+  10 ps at each end of a path between two of its ports.
+* A parent's port for a black-box pin (instance name, ``_``, pin name, as
+  ``syn/ooe_own_logic.tcl`` makes it) takes the mirror of the child's row.
+  A reduced-size unit takes the rows of its full-size unit.
+* A bit that nothing launches in the engine (a constant) is split at 0. A
+  bit that nothing captures is split at the end of the cycle on an output
+  (output delay 0) and halfway from its arrival to the end of the cycle on
+  an input.
+
+The engine's own ports keep 625 ps of input and output delay, because the
+Interface specification gives no budget of its own. A run outside the table
+(``lsu``, or a reduced-size run with ``SYN_PARAMS``) gets the same on every
+port.
+
+The generator reads the table back and checks, at every boundary bit of the
+linked engine, that both rows exist and that the driving side's output
+delay and the receiving side's input delay add up to no more than the
+cycle. It fails on any bit that breaks the rule. ``make synth-budgets`` on
+3fff686, on the netlist of section Engine timing, checked 57,170 boundary
+bits in 315 s and found none (every pair adds up to exactly 3,125 ps). No
+two instances of a unit lacked a common window, no linked slack was
+negative, and 3,636 bits had no timed path. The table in the tree
+(10,511 rows) is that run's.
 
 Every port delay is taken from the clock pin of one of the unit's
 edge-triggered flops (``-reference_pin``), and from the clock port in a unit
@@ -85,11 +146,43 @@ every flop that a port feeds directly, and a payload RAM of 3,168 such flops
 limit. The sign-off step reads ``syn/ooe_constraints.sdc`` again on the final
 database, so every unit is signed off against the file as it stands.
 
-There is one timing exception. Before placement the synchronous reset
-``rst_n`` is a single unbuffered net to every flop, so its delay is
-meaningless. The timing run after synthesis sets ``OOE_PRE_PLACEMENT=1``, which
-makes ``rst_n`` a false path there. The layout flow leaves the variable unset,
-so the reset is timed as a data input once it has been buffered.
+The hold budget is the same at every boundary. The driving unit holds each
+output for 25 ps past the edge, which a fast-corner DFFHQNx1 meets (32.2 ps
+from clock to output at its smallest slew and load), and the receiving unit
+counts on no more.
+
+Reset
+~~~~~
+
+The synchronous reset ``rst_n`` comes from a flop of the integrator and is
+an engine input like any other, so it arrives at the engine port 625 ps
+after the edge. Each level of own logic buffers it down to the ``rst_n``
+pins of its units within 375 ps:
+
+================================================  ================  ===============
+where                                             rst_n arrival     left for the unit
+================================================  ================  ===============
+engine port (``core``)                            625 ps            2,500 ps
+unit under the engine (``front``, ``commit``)     1,000 ps          2,125 ps
+unit under a parent (``lap``, ``rob``)            1,375 ps          1,750 ps
+unit two parents down (``lap_train``)             1,750 ps          1,375 ps
+================================================  ================  ===============
+
+The table gives each unit's ``rst_n`` its arrival as the input delay and the
+parent's port for it the cycle less that arrival as the output delay, so
+the sum rule holds at every step from the engine port to every flop. A unit
+that gates an output with ``rst_n`` (the governor's allow masks, for
+example) passes the reset on as data, and the generator times those paths
+from the same arrivals, with a 20 ps slew at every load of the reset net. The reset is not registered on its way, so one
+cycle of reset is still enough and dispatch may come in the first cycle
+after it, as the Interface specification promises.
+
+Before placement the reset is one unbuffered net to every flop, so its delay
+means nothing. The timing runs after synthesis (``make synth-<unit>`` and
+``make synth-core``) set ``OOE_PRE_PLACEMENT=1``, which makes ``rst_n`` a
+false path there. This is the only timing exception. The layout flow and
+the sign-off script leave the variable unset, so the reset is timed against
+its budget once it has been buffered.
 
 Units
 -----
@@ -195,7 +288,9 @@ and timed by OpenSTA at the slow corner (WC) without placement. Cells are
 the instance count of the mapped netlist, and for a parent only its own
 cells. Area is the cell area that Yosys reports, macros included. Slack is
 the worst setup slack with ``rst_n`` excluded, and for a parent it includes
-the paths through its children. The limit column compares the cells with
+the paths through its children. Every port then had a flat 625 ps of input and
+output delay, and section Budgeted unit timing gives the units with the least
+slack under the port budget table. The limit column compares the cells with
 the specification's 40,000 cells for a block placed whole. The rows of
 ``lap_checkpoints`` and ``lap`` were measured the same way on commit
 0a77364, whose LAP has its checkpoint copies in a child module.
@@ -295,24 +390,26 @@ pass`` only when every unit is linked and no setup slack is negative.
 machine, and ``SYN_CORE_PARTIAL=1`` links a missing unit as an empty black
 box, which always fails.
 
-``make synth-core SYN_CORES=2`` on commit b8e8a74 printed ``synth-core:
-pass, worst setup slack 145.9 ps`` and took 285 s. Its unit netlists were
-synthesized on the same commit by ``make synth-<unit> SYN_CORES=1
-SYN_NETLIST_ONLY=1`` for the 35 units that the engine links, three units at
-a time (579 s, on top of the netlists of 7800b27, so that only the units
-whose files changed were run again). They are not the netlists of section
-Results after synthesis. Every black box of the top and of the units was
-linked to exactly one unit. Later commits change only the form of array
-declarations, register names of the governor's reserve caps and comments.
+``make synth-core SYN_CORES=2`` on commit b7b3cb9 printed ``synth-core:
+pass, worst setup slack 194.9 ps`` and took 456 s on a machine shared with
+layouts and test builds. Its unit netlists were synthesized from an empty
+build folder on 04ca114, whose RTL is that of b7b3cb9, by ``make
+synth-<unit> SYN_CORES=1
+SYN_NETLIST_ONLY=1`` for the 35 units that the engine links, two units at a
+time (about 60 minutes). They are not the netlists of section Results after
+synthesis. Every black box of the top and of the units was linked to exactly
+one unit. The unit map that the link step writes was made again on 5bbc13e,
+which adds the store queue's three children (black boxes without parameters)
+to it, and the linked netlist of that commit is identical.
 
 =========================  =================
 figure                     engine
 =========================  =================
-cells                      1,388,132
+cells                      1,388,710
 flops                      106,359
 macros                     68
-cell area                  183,487 um²
-worst setup slack          +145.9 ps
+cell area                  183,522 um²
+worst setup slack          +194.9 ps
 failing endpoints          0
 =========================  =================
 
@@ -322,19 +419,78 @@ five with the least slack are these:
 =======  ===================================  ============================================
 slack    start                                end
 =======  ===================================  ============================================
-+145.9   load queue ``head_reg``              LAP ``record_stride_reg`` in the front end
-+198.4   retire ``flush_valid``               load queue access pick ``pick_idx``
++194.9   retire ``flush_valid``               load queue access pick ``pick_idx``
++239.8   load queue ``head_reg``              LAP ``record_stride_reg`` in the front end
 +244.1   store queue ``tail_reg``             tag pool ``tag_misspeculate``
-+309.6   retire ``flush_valid``               multiplier ``stage2_partial_reg``
-+333.7   retire ``flush_valid``               CSR ``misspeculate_count_reg``
++306.1   retire ``flush_valid``               multiplier ``stage2_partial_reg``
++330.3   retire ``flush_valid``               CSR ``misspeculate_count_reg``
 =======  ===================================  ============================================
 
-The worst path (65 stages, arrival 2,960.1 ps) starts at the load queue's
-head pointer, which reaches ``lq_free_count`` through a buffer tree. In the
-front end the free count decides which ops of the group are accepted, and the
-LAP allocates a record to the first accepted load of a new key and writes the
-record's stride. Every slack here is measured with no wire delay. OpenSTA
-reports no port whose width differs from its net.
+The worst path (57 stages, arrival 2,922.2 ps) starts at the retire stage's
+``flush_valid``, passes the branch unit's kill logic in the integer cluster
+and the top's glue, and ends at the load queue's access pick. Every slack
+here is measured with no wire delay. OpenSTA reports no port whose width
+differs from its net.
+
+Budgeted unit timing
+--------------------
+
+The budgets move slack from the units with room to spare to the units that
+a boundary path leans on, so a unit's own slack before placement is much
+smaller than in section Results after synthesis. A path that crosses
+several units keeps only its own share on each side, and that share is
+small where the path arrives late in the cycle.
+
+We timed every unit that the engine links against the table made on 3fff686
+(commit 97e9225) with the timing step of ``make synth-<unit>``
+(``syn/ooe_sta.tcl`` on the unit's netlist, ``rst_n`` excluded), run on the
+netlists of section Engine timing. Seven units have negative setup slack
+before placement, and the next seven have less than 40 ps:
+
+================  ==========  ================================================================
+unit              slack ps    worst path
+================  ==========  ================================================================
+``viq_int``       -1,476.9    ``row_kill[19]`` to ``misspeculate_request[1]``, which is
+                              constant in the engine and was given 3,125 ps of output delay
+``tag_pool``      -51.3       ``verify_request[1]`` (input delay 2,833.8 ps) to
+                              ``tag_misspeculate_reg``
+``scoreboard``    -26.8       ``unavailable_pregs[152]`` (3,004.5 ps) to ``count_reg``
+``rename``        -17.6       ``head_after_pop[0]`` (3,091.4 ps) to a checkpoint ``head_reg``
+``commit``        -15.1       ``event_predict_pass_count[0]`` (2,814.1 ps) to a performance
+                              counter increment in the CSR file
+``int_cluster``   -10.8       ``ex_valid[4]`` (1,009.6 ps) to ``div_inhibit``
+``viq_mem``       -9.8        ``row_kill[19]`` (1,079.5 ps) to ``select_inhibit_rows[19]``
+``int_mul``       +5.5
+``governor``      +16.6
+``iq_int0``       +20.5
+``dcache``        +26.3
+``lap_checkpoints``  +29.5
+``int_branch``    +35.5
+``load_queue``    +39.6
+================  ==========  ================================================================
+
+The other 21 units have +41.6 ps or more, from ``store_set`` to
+``sq_window`` (+1,385.8 ps). The register-file slice has +304.3 ps.
+
+Three causes account for the misses:
+
+* The first row comes from the rule for a constant bit. An output that is
+  constant in the engine only because of the unit's other inputs is still
+  driven by logic in the unit's own run, and a split at 0 gives it an output
+  delay of the whole cycle. Such an output bit needs the usual 625 ps.
+* The four misses with a late input (``tag_pool``, ``scoreboard``,
+  ``rename``, ``commit``) are paths that arrive in the last 300 ps of the
+  cycle, so the receiving side's share is a few picoseconds. The unit's own
+  run drives the input from a BUFx2 with its full load, where the linked
+  run has the real driver, and the difference is larger than the share.
+* The other two are paths between two ports of the unit, which can miss by
+  half of the 20 ps group tolerance at each end.
+
+Every slack here is measured with no wire delay, so none is a promise of the
+figures after placement. ``make synth-<unit>`` as a whole, which
+synthesizes the unit again because the constraint file is newer than its
+netlist, was not run for any unit, because layouts held the machine's
+memory.
 
 Flop hold
 ---------
@@ -525,7 +681,7 @@ pnr-viq_int            DEPTH=24,    68.6 x 68.6    15,974  45%     47%   +855.8 
 =====================  ===========  =============  ======  ======  ====  ========  ========  =======  =======  ===  ========  =========
 
 ¹ Laid out with the port delays taken from the clock port, and signed off
-against the current constraint file (port delays from a flop's clock pin).
+with them taken from a flop's clock pin.
 ``iq_mem``, ``iq_int0`` and ``iq_int1`` are the own logic of their queues,
 with the matrix and payload turned into ports.
 
@@ -542,6 +698,11 @@ took 22 minutes, the LAP checkpoint copies 12, the scoreboard 19, the
 ``sq_window`` 97, ``viq_int`` 107, ``lap_train`` 98, ``int_branch`` 111 and
 ``rename`` 154.
 
+Every layout in the table was made and signed off with a flat 625 ps of
+input and output delay on every port, before the port budget table (section
+Constraints), so each must be signed off again against the table. None has
+been.
+
 Every unit in the table passes every sign-off check. The worst setup path of
 ``sq_forward`` at WC runs from ``search_word`` through the address compare,
 the pick of the youngest older store and the data multiplexer to
@@ -554,7 +715,7 @@ been laid out to the end:
 * ``iq_mem_payload`` is a miss after two runs. Its first run stopped in the
   clock-tree step, at the resizer's buffer limit with 5,168 hold buffers and
   -71 ps of hold slack left, when port delays were taken from the clock
-  port. Its second run, under the current constraints, found no hold
+  port. Its second run, with them taken from a flop's clock pin, found no hold
   violation after the clock tree and was stopped in the detailed router to
   keep the machine's memory for older runs.
 * ``make pnr-viq_mem`` (13,401 cells, 920 port bits) is a miss after two
@@ -651,10 +812,12 @@ Not run
 
 These were not run on the RTL of this tree:
 
-* ``make synth`` as a single run, and the per-unit timing runs of ``make
-  synth-<unit>`` (the figures of section Results after synthesis are of
-  3c4932f and older). The engine's unit netlists were made netlist-only
-  (section Engine timing).
+* ``make synth`` as a single run, and ``make synth-<unit>`` with its timing
+  run (the figures of section Results after synthesis are of 3c4932f and
+  older). The engine's unit netlists were made netlist-only (section Engine
+  timing), and section Budgeted unit timing ran only the timing step on
+  them.
+* A layout or sign-off of any unit against the port budget table.
 * ``make synth-lsu``.
 * ``make pnr`` as a whole, and ``make pnr-<unit>`` to its end on any unit
   but the fifteen of section Place and route.
