@@ -31,7 +31,10 @@ proc reset_arrival {depth} {
 }
 
 # A bit that nothing launches in the engine (a constant) is settled at the
-# edge, so its split is 0. A bit that nothing captures is split at the end of
+# edge, so an input of that kind is split at 0. A unit still drives such an
+# output through its own logic, which its own run times, so the output keeps
+# the default four fifths of the cycle (or less where the far side needs it
+# earlier). A bit that nothing captures is split at the end of
 # the cycle on an output (output delay 0) and halfway from its arrival to the
 # end of the cycle on an input, so that a path through the unit to an unused
 # output still fits.
@@ -40,6 +43,7 @@ proc reset_arrival {depth} {
 # than this, which keeps the table small. A unit can then miss its budgets
 # before placement by up to the tolerance on a path through it.
 set group_tolerance 20.0
+set constant_output_split [expr {0.8 * $cycle}]
 
 # Pairs of a placed reduced-size unit and its full-size row (load_queue_16:load_queue).
 set reduced_pairs {}
@@ -259,7 +263,11 @@ dict for {unit ports} $directions {
         }
       } elseif {$late eq ""} {
         incr untimed
-        set split 0.0
+        if {$direction eq "out"} {
+          set split [expr {$early ne "" ? min($early, $constant_output_split) : $constant_output_split}]
+        } else {
+          set split 0.0
+        }
       } else {
         incr untimed
         set split [expr {$direction eq "in" ? ($late + $cycle) / 2.0 : $cycle}]
