@@ -306,8 +306,8 @@ dropped entries from 595d3b4 on.
   for its pc was full at rename (``fill_allow``). Below that the data cache
   answers a miss on a line that no MSHR holds with a retry and takes no MSHR
   (``load_no_fill``). A wrong prediction clears the confidence, so a pc
-  whose wrong access cost a fill starts no other fill until it is right
-  three times. The allowance is taken at rename, so two kinds of access can
+  whose wrong access cost a fill starts no other fill until a used
+  prediction of it is right again. The allowance is taken at rename, so two kinds of access can
   still start a fill after the clear: those of instances renamed in the
   cycle of the wrong check or the cycle after, and one sent in the wrong
   check's own DC1 cycle, which the drop does not reach.
@@ -318,6 +318,19 @@ dropped entries from 595d3b4 on.
   issue trains the governor as wrong, although its address matched. Such a
   prediction gains nothing over hit speculation, so the governor stops
   predicting its pc.
+- A governor counter reaches full confidence only through a speculation of
+  its own kind that paid, and the hit of a predicted load does not train the
+  hit table, because its read can hit on the line that its own access
+  brought in. Before this rule a walk over a list in address order (600
+  nodes 4,160 bytes apart, a hash loop before each walk so that every node
+  misses, L2 latency 16 to 32 cycles) replayed 4.80% to 6.45% of its issues
+  at the default build and 5.76% to 7.03% with every parameter at its high
+  end, over L2-model seeds 1 to 5. Its two load pcs came back to full
+  confidence after three unspeculated loads and were speculated again at
+  every throttle level, in bursts as long as the instances in flight. With
+  the rule the same walk replays 2.73% to 4.55% at the default build. These
+  figures are from a scratch copy of the walk run on the engine testbench,
+  and no perf program of that walk is in the tree.
 - A renamed load with a stride address at full LAP stride confidence asks
   the data cache for a lead fill of the line 1 KiB to 2 KiB ahead, or two
   strides ahead for strides of 512 bytes and more (b90ac96). The lead

@@ -725,6 +725,8 @@ port                                  dir   width                meaning
 ``hit_train_valid``                   in    1                    a load read the data cache on its own issue
 ``hit_train_pc``                      in    64                   its pc
 ``hit_train_hit``                     in    1                    it hit (1) or missed (0)
+``train_speculated``                  in    1                    the training load owned a tag (both training ports)
+``train_predicted``                   in    1                    the training load was predicted (both training ports)
 ``addr_train_valid``                  in    1                    a load with an address prediction computed its address
 ``addr_train_pc``                     in    64                   its pc
 ``addr_train_correct``                in    1                    the predicted address was right and, if used, paid (1), or not (0)
@@ -769,12 +771,28 @@ Training
 Each training port takes one load a cycle and updates its counter at the end
 of the cycle.
 
-- Hit counter: +1 on a hit, saturating at 3, and 0 on a miss.
+- Hit counter: +1 on a hit, saturating at 3, and 0 on a miss. The hit of a
+  predicted load is not taken, because its read can hit on the line that its
+  own access brought in. Its miss is taken.
 - Confidence counter: +1 when the address was right, saturating at 3, and 0
   when it was wrong. A predicted load whose access delivered no data before
   its verifying issue counts as wrong, although its address matched, unless
   its access was dropped unsent by a wrong check of its own LAP entry. Such a
   load counts on its address alone.
+- Full confidence. A counter at 2 moves to 3 only on a load that was
+  speculated that way: a hit-speculated load (``train_speculated`` without
+  ``train_predicted``) for the hit counter and a predicted load
+  (``train_predicted``) for the confidence counter. Any other right training
+  keeps the counter at 2.
+
+The full-confidence rule keeps a pc whose speculation failed off throttle
+levels 1 and 2, and off the fill allowance, until one of its speculations has
+paid again, which can only happen at level 0. Without it, a pc whose loads
+keep the right address but whose predicted accesses deliver nothing, or whose
+hit-speculated loads miss every other time, is back at full confidence after
+three unspeculated loads, and every level speculates it again. The answers of
+a lookup are taken at rename for every instance in flight, so each return to
+full confidence costs a burst of failed checks.
 
 The hit table must be trained with loads that own no tag as well, and the
 confidence table with loads whose LAP prediction was not used (the load-store
@@ -787,9 +805,9 @@ A predicted load whose access was cancelled or missed runs as a
 hit-speculated load from its select, and it also fails its check on a wrong
 address, so it gains nothing over hit speculation. Training such a load as
 wrong stops the prediction for a pc whose base is ready soon after rename,
-and its later instances run hit-speculated. The pc is predicted again after two unpredicted
-instances with a right address, so while the base stays early most instances
-run hit-speculated.
+and its later instances run hit-speculated. The pc is predicted again at level 0 after two
+unpredicted instances with a right address, so while the base stays early most
+instances run hit-speculated.
 
 Fills of predicted accesses
 ~~~~~~~~~~~~~~~~~~~~~~~~~~~
@@ -800,8 +818,8 @@ cache answers the miss with a retry, the access delivers nothing, and the
 load runs as it would have without the access. Such an access sets no
 dropped bit, so its load trains as wrong. A wrong prediction clears the
 counter like every wrong one, so a pc whose wrong access started a fill
-starts no further fill until three right trainings have refilled its
-counter. Note that the allowance is taken at rename. Instances renamed
+starts no further fill until its counter is full again, which takes a used
+prediction that paid. Note that the allowance is taken at rename. Instances renamed
 before the clear keep it, and the wrong check drops only the accesses that
 are still unsent at the end of its DC1 cycle. An instance renamed in the
 cycle of the check or in the cycle after, and an access sent in the check's
@@ -1091,6 +1109,8 @@ signal                                dir   width                meaning
 ``addr_train_valid``                  l>f   1                    a load with ``lq_alloc_lap_valid`` computed its address
 ``addr_train_pc``                     l>f   64                   its pc
 ``addr_train_correct``                l>f   1                    the computed address equals ``lq_alloc_lap_addr`` and, for a predicted load, its access delivered or was dropped
+``train_speculated``                  l>f   1                    with the hit and address trainings: the load owned a tag
+``train_predicted``                   l>f   1                    with the hit and address trainings: the load was predicted
 ``order_train_valid``                 l>f   1                    an ordering violation was found
 ``order_train_load_pc``               l>f   64                   the violating load's pc
 ``order_train_store_pc``              l>f   64                   the store's pc

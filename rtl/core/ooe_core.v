@@ -431,6 +431,8 @@ module ooe_core #(
   wire                                     hit_train_valid;
   wire [                    `OOE_XLEN-1:0] hit_train_pc;
   wire                                     hit_train_hit;
+  wire                                     train_speculated;
+  wire                                     train_predicted;
   wire                                     addr_train_valid;
   wire [                    `OOE_XLEN-1:0] addr_train_pc;
   wire                                     addr_train_correct;
@@ -552,6 +554,8 @@ module ooe_core #(
       .hit_train_valid     (hit_train_valid),
       .hit_train_pc        (hit_train_pc),
       .hit_train_hit       (hit_train_hit),
+      .train_speculated    (train_speculated),
+      .train_predicted     (train_predicted),
       .addr_train_valid    (addr_train_valid),
       .addr_train_pc       (addr_train_pc),
       .addr_train_correct  (addr_train_correct),
@@ -1085,6 +1089,8 @@ module ooe_core #(
       .hit_train_valid     (hit_train_valid),
       .hit_train_pc        (hit_train_pc),
       .hit_train_hit       (hit_train_hit),
+      .train_speculated    (train_speculated),
+      .train_predicted     (train_predicted),
       .addr_train_valid    (addr_train_valid),
       .addr_train_pc       (addr_train_pc),
       .addr_train_correct  (addr_train_correct),

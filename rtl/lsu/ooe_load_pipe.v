@@ -178,6 +178,8 @@ module ooe_load_pipe #(
     output wire                     hit_train_valid,
     output wire [    `OOE_XLEN-1:0] hit_train_pc,
     output wire                     hit_train_hit,
+    output wire                     train_speculated,
+    output wire                     train_predicted,
     output wire                     addr_train_valid,
     output wire [    `OOE_XLEN-1:0] addr_train_pc,
     output wire                     addr_train_correct
@@ -556,6 +558,8 @@ module ooe_load_pipe #(
   assign hit_train_valid = d1_live && d1_queue_reg && d1_lookup && !d1_skip_reg;
   assign hit_train_pc = d1_pc_reg;
   assign hit_train_hit = d1_deliver;
+  assign train_speculated = d1_own_valid_reg;
+  assign train_predicted = d1_predicted_reg;
   assign addr_train_valid = d1_live && d1_queue_reg && d1_lap_valid_reg;
   assign addr_train_pc = d1_pc_reg;
   assign addr_train_correct  = d1_match_reg &&

@@ -74,6 +74,8 @@ module ooe_lsu_load #(
     output wire                     hit_train_valid,
     output wire [    `OOE_XLEN-1:0] hit_train_pc,
     output wire                     hit_train_hit,
+    output wire                     train_speculated,
+    output wire                     train_predicted,
     output wire                     addr_train_valid,
     output wire [    `OOE_XLEN-1:0] addr_train_pc,
     output wire                     addr_train_correct,
@@ -506,6 +508,8 @@ module ooe_lsu_load #(
       .hit_train_valid    (hit_train_valid),
       .hit_train_pc       (hit_train_pc),
       .hit_train_hit      (hit_train_hit),
+      .train_speculated   (train_speculated),
+      .train_predicted    (train_predicted),
       .addr_train_valid   (addr_train_valid),
       .addr_train_pc      (addr_train_pc),
       .addr_train_correct (addr_train_correct)

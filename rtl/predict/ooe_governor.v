@@ -34,6 +34,8 @@ module ooe_governor #(
     input wire [63:0] hit_train_pc,
     /* verilator lint_on UNUSEDSIGNAL */
     input wire        hit_train_hit,
+    input wire        train_speculated,   // the training load owned a tag
+    input wire        train_predicted,
     input wire        addr_train_valid,
     // as above
     /* verilator lint_off UNUSEDSIGNAL */
@@ -63,6 +65,7 @@ module ooe_governor #(
   localparam REPLAY_W = 12;
   localparam CAP_W = 6;
   localparam [COUNTER_W-1:0] COUNTER_RESET = 2'd2;
+  localparam [COUNTER_W-1:0] COUNTER_HOLD = 2'd2;  // highest value without a paid speculation
   localparam [COUNTER_W-1:0] COUNTER_MAX = 2'd3;
   localparam integer WINDOW_END_COUNT = WINDOW_ISSUES;
   localparam integer HIGH_MARK_COUNT = HIGH_WATER;
@@ -100,10 +103,22 @@ module ooe_governor #(
   wire [COUNTER_W-1:0] hit_train_new;
   wire [COUNTER_W-1:0] addr_train_new;
 
+  // A predicted load can hit on the line that its own access brought in, so
+  // its hits are not taken. Its misses still clear the hit counter.
+  wire hit_train_take = hit_train_valid && !(train_predicted && hit_train_hit);
+
+  // Only a speculation that paid raises a counter to full confidence, so a pc
+  // whose speculation failed keeps off the strict levels even while its
+  // unspeculated loads stay right.
+  wire hit_train_full = train_speculated && !train_predicted;
+  wire addr_train_full = train_predicted;
+
   assign hit_train_new = !hit_train_hit ? {COUNTER_W{1'b0}} :
-      (hit_train_old == COUNTER_MAX) ? COUNTER_MAX : hit_train_old + 1'b1;
+      (hit_train_old == COUNTER_MAX) ? COUNTER_MAX :
+      (hit_train_old == COUNTER_HOLD && !hit_train_full) ? COUNTER_HOLD : hit_train_old + 1'b1;
   assign addr_train_new = !addr_train_correct ? {COUNTER_W{1'b0}} :
-      (addr_train_old == COUNTER_MAX) ? COUNTER_MAX : addr_train_old + 1'b1;
+      (addr_train_old == COUNTER_MAX) ? COUNTER_MAX :
+      (addr_train_old == COUNTER_HOLD && !addr_train_full) ? COUNTER_HOLD : addr_train_old + 1'b1;
 
   always @(posedge clk) begin : table_update
     integer entry;
@@ -113,7 +128,7 @@ module ooe_governor #(
         addr_counter_reg[entry] <= COUNTER_RESET;
       end
     end else begin
-      if (hit_train_valid) begin
+      if (hit_train_take) begin
         hit_counter_reg[hit_train_index] <= hit_train_new;
       end
       if (addr_train_valid) begin

@@ -57,6 +57,8 @@ module ooe_front_predict_tb;
   logic                      hit_train_valid;
   logic [              63:0] hit_train_pc;
   logic                      hit_train_hit;
+  logic                      train_speculated;
+  logic                      train_predicted;
   logic                      order_train_valid;
   logic [              63:0] order_train_load_pc;
   logic [              63:0] order_train_store_pc;
@@ -144,6 +146,8 @@ module ooe_front_predict_tb;
       .hit_train_valid     (hit_train_valid),
       .hit_train_pc        (hit_train_pc),
       .hit_train_hit       (hit_train_hit),
+      .train_speculated    (train_speculated),
+      .train_predicted     (train_predicted),
       .addr_train_valid    (addr_train_valid),
       .addr_train_pc       (addr_train_pc),
       .addr_train_correct  (addr_train_correct),
@@ -258,6 +262,8 @@ module ooe_front_predict_tb;
     hit_train_valid = 1'b0;
     hit_train_pc = '0;
     hit_train_hit = 1'b0;
+    train_speculated = 1'b0;
+    train_predicted = 1'b0;
     addr_train_valid = 1'b0;
     addr_train_pc = '0;
     addr_train_correct = 1'b0;
@@ -527,11 +533,16 @@ module ooe_front_predict_tb;
     check_rename("fill_reset_confidence", 2, 4'b0011, 2, fields);
     check_dispatch("fill_reset_confidence", 4'b0001, 4'b0011);
 
+    // the predicted load that was right gives full confidence
     addr_train_valid = 1'b1;
     addr_train_pc = PC_LOAD_A;
     addr_train_correct = 1'b1;
+    train_speculated = 1'b1;
+    train_predicted = 1'b1;
     tick();
     addr_train_valid = 1'b0;
+    train_speculated = 1'b0;
+    train_predicted = 1'b0;
     tick();
     fill_expected = 4'b0001;
     present(ops, 2);

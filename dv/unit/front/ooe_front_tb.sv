@@ -132,6 +132,8 @@ module ooe_front_tb;
       .hit_train_valid     (1'b0),
       .hit_train_pc        ('0),
       .hit_train_hit       (1'b0),
+      .train_speculated    (1'b0),
+      .train_predicted     (1'b0),
       .addr_train_valid    (1'b0),
       .addr_train_pc       ('0),
       .addr_train_correct  (1'b0),

@@ -13,6 +13,8 @@ package ooe_governor_model_pkg;
     bit                   hit_train_valid;
     bit [63:0]            hit_train_pc;
     bit                   hit_train_hit;
+    bit                   train_speculated;
+    bit                   train_predicted;
     bit                   addr_train_valid;
     bit [63:0]            addr_train_pc;
     bit                   addr_train_correct;
@@ -64,6 +66,8 @@ package ooe_governor_model_pkg;
     int             covered_level_two;
     int             covered_overshoot;
     int             covered_reissue_saturated;
+    int             covered_hit_held;
+    int             covered_addr_held;
 
     function new(int int_iq_depth, int mem_iq_depth, int window_issues, int high_water,
                  int low_water);
@@ -141,17 +145,21 @@ package ooe_governor_model_pkg;
         lead_allow_reg[k] = in.lookup_valid[k] && !in.spec_ctl[0] && hit_counter[index] != 2'd3;
       end
 
-      // training
-      if (in.hit_train_valid) begin
+      // training: a predicted load's hit is not taken, and only a speculation
+      // that paid takes a counter from 2 to 3
+      if (in.hit_train_valid && !(in.train_predicted && in.hit_train_hit)) begin
         int index;
         index = table_index(in.hit_train_pc);
         if (!in.hit_train_hit) hit_counter[index] = 2'd0;
+        else if (hit_counter[index] == 2'd2 && !(in.train_speculated && !in.train_predicted))
+          covered_hit_held++;
         else if (hit_counter[index] != 2'd3) hit_counter[index]++;
       end
       if (in.addr_train_valid) begin
         int index;
         index = table_index(in.addr_train_pc);
         if (!in.addr_train_correct) confidence_counter[index] = 2'd0;
+        else if (confidence_counter[index] == 2'd2 && !in.train_predicted) covered_addr_held++;
         else if (confidence_counter[index] != 2'd3) confidence_counter[index]++;
       end
 

@@ -27,6 +27,8 @@ module ooe_governor_tb;
   logic                hit_train_valid;
   logic [        63:0] hit_train_pc;
   logic                hit_train_hit;
+  logic                train_speculated;
+  logic                train_predicted;
   logic                addr_train_valid;
   logic [        63:0] addr_train_pc;
   logic                addr_train_correct;
@@ -56,6 +58,8 @@ module ooe_governor_tb;
       .hit_train_valid   (hit_train_valid),
       .hit_train_pc      (hit_train_pc),
       .hit_train_hit     (hit_train_hit),
+      .train_speculated  (train_speculated),
+      .train_predicted   (train_predicted),
       .addr_train_valid  (addr_train_valid),
       .addr_train_pc     (addr_train_pc),
       .addr_train_correct(addr_train_correct),
@@ -89,6 +93,8 @@ module ooe_governor_tb;
     stimulus.hit_train_valid = 1'b0;
     stimulus.hit_train_pc = '0;
     stimulus.hit_train_hit = 1'b0;
+    stimulus.train_speculated = 1'b0;
+    stimulus.train_predicted = 1'b0;
     stimulus.addr_train_valid = 1'b0;
     stimulus.addr_train_pc = '0;
     stimulus.addr_train_correct = 1'b0;
@@ -105,6 +111,8 @@ module ooe_governor_tb;
     hit_train_valid = stimulus.hit_train_valid;
     hit_train_pc = stimulus.hit_train_pc;
     hit_train_hit = stimulus.hit_train_hit;
+    train_speculated = stimulus.train_speculated;
+    train_predicted = stimulus.train_predicted;
     addr_train_valid = stimulus.addr_train_valid;
     addr_train_pc = stimulus.addr_train_pc;
     addr_train_correct = stimulus.addr_train_correct;
@@ -200,16 +208,26 @@ module ooe_governor_tb;
     for (int k = 0; k < SLOTS; k++) lookup(k, pc);
   endtask
 
+  // The kind of the training load, shared by both training ports of a cycle
+  task automatic train_kind(bit speculated, bit predicted);
+    stimulus.train_speculated = speculated;
+    stimulus.train_predicted  = predicted;
+  endtask
+
+  // a hit-speculated load
   task automatic train_hit(bit [63:0] pc, bit hit);
     stimulus.hit_train_valid = 1'b1;
     stimulus.hit_train_pc = pc;
     stimulus.hit_train_hit = hit;
+    train_kind(1'b1, 1'b0);
   endtask
 
+  // a predicted load
   task automatic train_addr(bit [63:0] pc, bit correct);
     stimulus.addr_train_valid = 1'b1;
     stimulus.addr_train_pc = pc;
     stimulus.addr_train_correct = correct;
+    train_kind(1'b1, 1'b1);
   endtask
 
   task automatic drive_issues(int iq0, int iq1, int mq, int reissue0, int reissue1, int reissue2);
@@ -363,6 +381,66 @@ module ooe_governor_tb;
     end_test();
   endtask
 
+  // Unspeculated loads that stay right lift a counter only to 2, and a
+  // predicted load's hit is not taken, so a pc reaches full confidence only
+  // through a speculation that paid.
+  task automatic test_paid_confidence();
+    begin_test("full_confidence_needs_a_paid_speculation");
+    reset_unit(2);
+    spec_ctl_value = 8'h00;
+    for (int n = 0; n < 4; n++) begin
+      train_addr(PC_A, 1'b1);
+      train_kind(1'b0, 1'b0);
+      lookup_same(PC_A);
+      tick();
+    end
+    lookup_same(PC_A);
+    tick();
+    expect_true(model.confidence_counter[table_index(PC_A)] == 2, "unused predictions hold at 2");
+    expect_true(addr_allow == 4'hf && fill_allow == 4'h0, "allowed at level 0, no fill");
+    train_addr(PC_A, 1'b1);
+    lookup_same(PC_A);
+    tick();
+    lookup_same(PC_A);
+    tick();
+    expect_true(fill_allow == 4'hf, "a used prediction that paid gives full confidence");
+    train_addr(PC_A, 1'b0);
+    tick();
+    for (int n = 0; n < 3; n++) begin
+      train_addr(PC_A, 1'b1);
+      train_kind(1'b0, 1'b0);
+      tick();
+    end
+    expect_true(model.confidence_counter[table_index(PC_A)] == 2, "held at 2 after a failure");
+
+    for (int n = 0; n < 4; n++) begin
+      train_hit(PC_C, 1'b1);
+      train_kind(1'b0, 1'b0);
+      lookup_same(PC_C);
+      tick();
+    end
+    expect_true(model.hit_counter[table_index(PC_C)] == 2, "untagged hits hold at 2");
+    train_hit(PC_C, 1'b1);
+    train_kind(1'b1, 1'b1);
+    lookup_same(PC_C);
+    tick();
+    expect_true(model.hit_counter[table_index(PC_C)] == 2, "a predicted load's hit is not taken");
+    train_hit(PC_C, 1'b1);
+    lookup_same(PC_C);
+    tick();
+    lookup_same(PC_C);
+    tick();
+    expect_true(model.hit_counter[table_index(PC_C)] == 3 && lead_allow == 4'h0,
+                "a hit-speculated hit gives full confidence");
+    train_hit(PC_C, 1'b0);
+    train_kind(1'b1, 1'b1);
+    lookup_same(PC_C);
+    tick();
+    expect_true(model.hit_counter[table_index(PC_C)] == 0, "a predicted load's miss is taken");
+    ticks(2);
+    end_test();
+  endtask
+
   // A lead fill is allowed for a load that missed in one of its last three
   // reads, at any address confidence, and never with address prediction off.
   task automatic test_lead_allow();
@@ -412,6 +490,7 @@ module ooe_governor_tb;
     // counters at 3 for PC_A and 2 for PC_C, so each level shows at the ports
     for (int n = 0; n < 2; n++) begin
       train_hit(PC_A, 1'b1);
+      tick();
       train_addr(PC_A, 1'b1);
       tick();
     end
@@ -512,6 +591,7 @@ module ooe_governor_tb;
       train_hit(64'h8000_0000 + 64'($urandom_range(0, 63) * 4), $urandom_range(0, 4) != 0);
     if ($urandom_range(0, 1) != 0)
       train_addr(64'h8000_0000 + 64'($urandom_range(0, 63) * 4), $urandom_range(0, 6) != 0);
+    if ($urandom_range(0, 2) == 0) train_kind(1'($urandom), 1'($urandom));
     if ($urandom_range(0, 299) == 0) replay_permille = replay_rates[$urandom_range(0, 5)];
     drive_issues($urandom_range(0, 2), $urandom_range(0, 3), $urandom_range(0, 2), ($urandom_range(
                  0, 2999) < replay_permille * 4) ? $urandom_range(1, 2) : 0, ($urandom_range(0, 2999
@@ -559,15 +639,18 @@ module ooe_governor_tb;
   task automatic test_coverage();
     begin_test("cover_points");
     $display(
-        "cover windows %0d raises %0d lowers %0d holds %0d level_two %0d overshoot %0d saturated %0d",
+        "cover windows %0d raises %0d lowers %0d holds %0d level_two %0d overshoot %0d saturated %0d held %0d %0d",
         model.covered_windows, model.covered_raises, model.covered_lowers, model.covered_holds,
-        model.covered_level_two, model.covered_overshoot, model.covered_reissue_saturated);
+        model.covered_level_two, model.covered_overshoot, model.covered_reissue_saturated,
+        model.covered_hit_held, model.covered_addr_held);
     expect_true(model.covered_raises > 0, "level raised");
     expect_true(model.covered_lowers > 0, "level lowered");
     expect_true(model.covered_holds > 0, "level kept");
     expect_true(model.covered_level_two > 0, "level 2");
     expect_true(model.covered_overshoot > 0, "window closed past its end");
     expect_true(model.covered_reissue_saturated > 0, "reissue counter saturated");
+    expect_true(model.covered_hit_held > 0, "hit counter held at 2");
+    expect_true(model.covered_addr_held > 0, "confidence held at 2");
     end_test();
   endtask
 
@@ -589,6 +672,7 @@ module ooe_governor_tb;
     test_hit_training();
     test_address_confidence();
     test_fill_confidence();
+    test_paid_confidence();
     test_lead_allow();
     test_replay_windows();
     test_spec_ctl_changes();

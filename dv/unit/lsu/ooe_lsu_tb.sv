@@ -153,6 +153,7 @@ module ooe_lsu_tb;
   wire report_valid, report_pass;
   wire [3:0] report_tag;
   wire lap_train_valid, hit_train_valid, hit_train_hit, addr_train_valid, addr_train_correct;
+  wire train_speculated, train_predicted;
   wire [63:0] lap_train_pc, hit_train_pc, addr_train_pc;
   wire [39:0] lap_train_addr;
   wire [5:0] lap_train_lq_index;
@@ -194,6 +195,8 @@ module ooe_lsu_tb;
       .hit_train_valid    (hit_train_valid),
       .hit_train_pc       (hit_train_pc),
       .hit_train_hit      (hit_train_hit),
+      .train_speculated   (train_speculated),
+      .train_predicted    (train_predicted),
       .addr_train_valid   (addr_train_valid),
       .addr_train_pc      (addr_train_pc),
       .addr_train_correct (addr_train_correct),
@@ -1258,6 +1261,8 @@ module ooe_lsu_tb;
           (addr_train_valid && (addr_train_pc !== pc_of(i) || addr_train_correct !== useful)))
         fail($sformatf("op %0d: predictor training %b/%b", i, addr_train_valid,
                        addr_train_correct));
+      if ((hit_train_valid || addr_train_valid) && train_predicted !== prog[i].predicted)
+        fail($sformatf("op %0d: training marks the load predicted %b", i, train_predicted));
       if (lap_train_valid) train_lap++;
       if (hit_train_valid) train_hit++;
       if (addr_train_valid) train_addr++;
