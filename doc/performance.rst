@@ -328,9 +328,14 @@ dropped entries from 595d3b4 on.
   end, over L2-model seeds 1 to 5. Its two load pcs came back to full
   confidence after three unspeculated loads and were speculated again at
   every throttle level, in bursts as long as the instances in flight. With
-  the rule the same walk replays 2.73% to 4.55% at the default build. These
-  figures are from a scratch copy of the walk run on the engine testbench,
-  and no perf program of that walk is in the tree.
+  the rule the same walk replays 2.73% to 4.55% at the default build and
+  3.80% to 5.05% at the high end. These figures are from a scratch copy of
+  the walk run on the engine testbench, and no perf program of that walk is
+  in the tree. ``make test-perf`` at the runner's seeds, with the rule and
+  on the commit before it, gives the same replay shares (``hash`` 0.03%,
+  ``pointer_chase`` 0.30% against 0.31%) and the same gains, except
+  ``stride`` at +4.65% against +3.96% and ``row_table`` at -0.07% against
+  -0.04%. The extra L2-model seeds were not run.
 - A renamed load with a stride address at full LAP stride confidence asks
   the data cache for a lead fill of the line 1 KiB to 2 KiB ahead, or two
   strides ahead for strides of 512 bytes and more (b90ac96). The lead

@@ -790,7 +790,7 @@ levels 1 and 2, and off the fill allowance, until one of its speculations has
 paid again, which can only happen at level 0. Without it, a pc whose loads
 keep the right address but whose predicted accesses deliver nothing, or whose
 hit-speculated loads miss every other time, is back at full confidence after
-three unspeculated loads, and every level speculates it again. The answers of
+three unspeculated loads, and levels 1 and 2 speculate it again. The answers of
 a lookup are taken at rename for every instance in flight, so each return to
 full confidence costs a burst of failed checks.
 
