@@ -314,6 +314,10 @@ Among the unit cases:
   ``wrong_check_drops_own_pc_only`` and
   ``predicted_access_shared_pcs_random`` (``test-lsu``) check the fill rule
   and the drop by LAP entry. Each fails on a copy without the change.
+- ``full_confidence_needs_a_paid_speculation`` (``test-governor``) checks
+  that only a speculation that paid takes a governor counter to 3 and that
+  the hit of a predicted load is not taken. It fails on a copy without the
+  rule.
 - ``predicted_own_read_waits_for_vector`` (``test-lsu``) and the LSU
   assertion ``predicted_data_after_base`` check that a predicted load
   announces its own read only with an empty vector (design review S2).
