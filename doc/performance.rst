@@ -315,8 +315,8 @@ dropped entries from 595d3b4 on.
   for its pc was full at rename (``fill_allow``). Below that the data cache
   answers a miss on a line that no MSHR holds with a retry and takes no MSHR
   (``load_no_fill``). A wrong prediction clears the confidence, so a pc
-  whose wrong access cost a fill starts no other fill until it is right
-  three times. The allowance is taken at rename, so two kinds of access can
+  whose wrong access cost a fill starts no other fill until a used
+  prediction of it is right again. The allowance is taken at rename, so two kinds of access can
   still start a fill after the clear: those of instances renamed in the
   cycle of the wrong check or the cycle after, and one sent in the wrong
   check's own DC1 cycle, which the drop does not reach.
@@ -327,6 +327,24 @@ dropped entries from 595d3b4 on.
   issue trains the governor as wrong, although its address matched. Such a
   prediction gains nothing over hit speculation, so the governor stops
   predicting its pc.
+- A governor counter reaches full confidence only through a speculation of
+  its own kind that paid, and the hit of a predicted load does not train the
+  hit table, because its read can hit on the line that its own access
+  brought in. Before this rule a walk over a list in address order (600
+  nodes 4,160 bytes apart, a hash loop before each walk so that every node
+  misses, L2 latency 16 to 32 cycles) replayed 4.80% to 6.45% of its issues
+  at the default build and 5.76% to 7.03% with every parameter at its high
+  end, over L2-model seeds 1 to 5. Its two load pcs came back to full
+  confidence after three unspeculated loads and were speculated again at
+  every throttle level, in bursts as long as the instances in flight. With
+  the rule the same walk replays 2.73% to 4.55% at the default build and
+  3.80% to 5.05% at the high end. These figures are from a scratch copy of
+  the walk run on the engine testbench, and no perf program of that walk is
+  in the tree. ``make test-perf`` at the runner's seeds, with the rule and
+  on the commit before it, gives the same replay shares (``hash`` 0.03%,
+  ``pointer_chase`` 0.30% against 0.31%) and the same gains, except
+  ``stride`` at +4.65% against +3.96% and ``row_table`` at -0.07% against
+  -0.04%. The extra L2-model seeds were not run.
 - A renamed load with a stride address at full LAP stride confidence asks
   the data cache for a lead fill of the line 1 KiB to 2 KiB ahead, or two
   strides ahead for strides of 512 bytes and more (b90ac96). The lead
