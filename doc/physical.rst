@@ -41,7 +41,9 @@ The configuration sets the following:
 We keep ``-noabc`` on ASAP7. The option only drops Yosys's technology-free ABC
 pass, which restructures the parallel-prefix adders that the flow's own
 operator mapping builds. Mapping to cells is still done by ABC against the
-slow-corner Liberty and the clock period. The fakeram macros have a single
+slow-corner Liberty, but with no clock target. The flow takes the period from
+the text of the constraint file, which gives it as ``$clock_period``, so
+``clock_period.txt`` is empty in every unit build. The fakeram macros have a single
 Liberty view, which both corners read, so the macro timing is the same at WC
 and BC.
 

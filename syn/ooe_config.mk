@@ -16,7 +16,7 @@ export SYNTH_HDL_FRONTEND = slang
 
 # Yosys's generic ABC pass runs before the Liberty mapping and restructures the
 # parallel-prefix adders of the operator mapping, so it is skipped. Cells are
-# still mapped by ABC against the slow-corner Liberty and the clock period.
+# still mapped by ABC against the slow-corner Liberty.
 export SYNTH_ARGS        = -noabc
 
 # An empty adder map keeps carry chains of full-adder cells out of the netlist.
