@@ -105,37 +105,40 @@ is chosen as follows:
 * The slack is shared in proportion to the two sides' delays, *T* = 3,125 ×
   *A* / (3,125 - *S*). Along a path through a unit the split then grows by
   at least the path's delay, so a unit with paths between its ports keeps a
-  share of the slack as well.
+  share of the slack as well. On a path with negative linked slack the
+  split falls inside the window that the path lacks, so both sides miss.
 * A unit that is placed once and instanced several times (the sixteen
   register-file slices and the two integer VIQ slices) takes the latest
   arrival and the earliest required time of its instances. Where the instances have no common window, a bit
   takes the tightest split for the unit's own side.
 * Bits of one port whose splits lie within 20 ps of each other share one
-  row at the middle of their range, which keeps the table to about 10,500
+  row at the middle of their range, which keeps the table to about 11,700
   rows. A unit can therefore miss its budgets before placement by up to
   10 ps at each end of a path between two of its ports.
 * A parent's port for a black-box pin (instance name, ``_``, pin name, as
   ``syn/ooe_own_logic.tcl`` makes it) takes the mirror of the child's row.
   A reduced-size unit takes the rows of its full-size unit.
-* A bit that nothing launches in the engine (a constant) is split at 0. A
-  bit that nothing captures is split at the end of the cycle on an output
-  (output delay 0) and halfway from its arrival to the end of the cycle on
-  an input.
+* An input bit that nothing launches in the engine (a constant) is split
+  at 0. An output bit of that kind is still driven by logic in the unit's
+  own run, so it keeps 625 ps of output delay, or more where the far side
+  needs it earlier. A bit that nothing captures is split at the end of the
+  cycle on an output (output delay 0) and halfway from its arrival to the
+  end of the cycle on an input.
 
 The engine's own ports keep 625 ps of input and output delay, because the
 Interface specification gives no budget of its own. A run outside the table
-(``lsu``, or a reduced-size run with ``SYN_PARAMS``) gets the same on every
-port.
+(a reduced-size run with ``SYN_PARAMS``) gets the same on every port.
 
 The generator reads the table back and checks, at every boundary bit of the
 linked engine, that both rows exist and that the driving side's output
 delay and the receiving side's input delay add up to no more than the
 cycle. It fails on any bit that breaks the rule. ``make synth-budgets`` on
-3fff686, on the netlist of section Engine timing, checked 57,170 boundary
-bits in 315 s and found none (every pair adds up to exactly 3,125 ps). No
-two instances of a unit lacked a common window, no linked slack was
-negative, and 3,636 bits had no timed path. The table in the tree
-(10,511 rows) is that run's.
+fd42b9e (with an edit of README.md alone, hence ``-dirty`` in the table's
+first line), on the linked netlist of section Engine timing, checked 64,708
+boundary bits and found none (every pair adds up to exactly 3,125 ps). 164
+bits lie on the failing paths of section Engine timing, whose linked slack
+is negative, and 4,497 bits had no timed path. The table in the tree
+(11,667 rows) is that run's.
 
 Every port delay is taken from the clock pin of one of the unit's
 edge-triggered flops (``-reference_pin``), and from the clock port in a unit
@@ -447,47 +450,50 @@ pass`` only when every unit is linked and no setup slack is negative.
 machine, and ``SYN_CORE_PARTIAL=1`` links a missing unit as an empty black
 box, which always fails.
 
-``make synth-core SYN_CORES=2`` on commit b7b3cb9 printed ``synth-core:
-pass, worst setup slack 194.9 ps`` and took 456 s on a machine shared with
-layouts and test builds. Its unit netlists were synthesized from an empty
-build folder on 04ca114, whose RTL is that of b7b3cb9, by ``make
-synth-<unit> SYN_CORES=1
-SYN_NETLIST_ONLY=1`` for the 35 units that the engine links, two units at a
-time (about 60 minutes). They are not the netlists of section Results after
-synthesis. Every black box of the top and of the units was linked to exactly
-one unit. The unit map that the link step writes was made again on 5bbc13e,
-which adds the store queue's three children (black boxes without parameters)
-to it, and the linked netlist of that commit is identical.
+``make synth-core SYN_CORES=2`` on commit fd42b9e printed ``synth-core:
+FAIL, worst setup slack -226.2 ps``. Its unit netlists were made by ``make
+synth-<unit> SYN_CORES=1 SYN_NETLIST_ONLY=1``, on fd42b9e for the units whose
+RTL changed after 04ca114 (``dcache``, ``lsu``, ``governor``, ``front``) and
+on 04ca114 for the others, whose RTL is the same. ``bypass`` was made on
+04ca114 as well. Every black box of the top and of the units was linked to
+exactly one unit. They are not the netlists of section Results after
+synthesis.
 
 =========================  =================
 figure                     engine
 =========================  =================
-cells                      1,388,710
-flops                      106,359
+cells                      1,390,583
+flops                      106,389
 macros                     68
-cell area                  183,522 um²
-worst setup slack          +194.9 ps
-failing endpoints          0
+cell area                  183,758 um²
+worst setup slack          -226.2 ps
+failing endpoints          22
 =========================  =================
 
-The report names 11 pairs of owners among the 5,000 worst endpoints. The
+The report names 10 pairs of owners among the 5,000 worst endpoints. The
 five with the least slack are these:
 
 =======  ===================================  ============================================
 slack    start                                end
 =======  ===================================  ============================================
-+194.9   retire ``flush_valid``               load queue access pick ``pick_idx``
-+239.8   load queue ``head_reg``              LAP ``record_stride_reg`` in the front end
-+244.1   store queue ``tail_reg``             tag pool ``tag_misspeculate``
-+306.1   retire ``flush_valid``               multiplier ``stage2_partial_reg``
-+330.3   retire ``flush_valid``               CSR ``misspeculate_count_reg``
+-226.2   retire ``flush_valid``               load queue access pick ``pick_idx``
+-4.9     retire ``flush_valid``               data-cache PLRU ``tree_reg``
++239.7   load queue ``head_reg``              LAP ``record_stride_reg`` in the front end
++245.5   store queue ``tail_reg``             tag pool ``tag_misspeculate``
++271.1   retire ``flush_valid``               multiplier ``stage2_partial_reg``
 =======  ===================================  ============================================
 
-The worst path (57 stages, arrival 2,922.2 ps) starts at the retire stage's
-``flush_valid``, passes the branch unit's kill logic in the integer cluster
-and the top's glue, and ends at the load queue's access pick. Every slack
-here is measured with no wire delay. OpenSTA reports no port whose width
-differs from its net.
+The worst path (arrival 3,343.3 ps) starts at the retire stage's
+``flush_valid`` and passes the branch unit's kill logic, the load-store
+unit, the bypass network and the load-store unit again on its way to the
+load queue's access pick. 442 ps of it is one AND2x2 in ``lsu`` that drives
+120 loads, most of them in ``bypass``. The load-store unit's pipes are now
+synthesized as their own unit, so their synthesis sees one port where the
+linked netlist has 120 loads, and no step before placement buffers a net
+that crosses a unit boundary. The same path had +194.9 ps on b7b3cb9, when
+the pipes and the bypass network were synthesized together in the top's
+glue. The path is not fixed in the RTL on this tree. Every slack here is
+measured with no wire delay.
 
 Budgeted unit timing
 --------------------
@@ -498,11 +504,14 @@ smaller than in section Results after synthesis. A path that crosses
 several units keeps only its own share on each side, and that share is
 small where the path arrives late in the cycle.
 
-We timed every unit that the engine links against the table made on 3fff686
-(commit 97e9225) with the timing step of ``make synth-<unit>``
-(``syn/ooe_sta.tcl`` on the unit's netlist, ``rst_n`` excluded), run on the
-netlists of section Engine timing. Seven units have negative setup slack
-before placement, and the next seven have less than 40 ps:
+We timed every unit that the engine linked on 04ca114 against an earlier
+table, made on 3fff686 from the linked netlist of b7b3cb9 (commit 97e9225),
+with the timing step of ``make synth-<unit>`` (``syn/ooe_sta.tcl`` on the
+unit's netlist, ``rst_n`` excluded). The table in the tree differs from it
+in the rule for constant outputs and in the rows of ``core``, ``bypass`` and
+``lsu``, and no unit has been timed against it. Against the earlier table,
+seven units have negative setup slack before placement, and the next seven
+have less than 40 ps:
 
 ================  ==========  ================================================================
 unit              slack ps    worst path
@@ -534,7 +543,7 @@ Three causes account for the misses:
 * The first row comes from the rule for a constant bit. An output that is
   constant in the engine only because of the unit's other inputs is still
   driven by logic in the unit's own run, and a split at 0 gives it an output
-  delay of the whole cycle. Such an output bit needs the usual 625 ps.
+  delay of the whole cycle. The table in the tree gives such a bit 625 ps.
 * The four misses with a late input (``tag_pool``, ``scoreboard``,
   ``rename``, ``commit``) are paths that arrive in the last 300 ps of the
   cycle, so the receiving side's share is a few picoseconds. The unit's own
@@ -756,9 +765,25 @@ took 22 minutes, the LAP checkpoint copies 12, the scoreboard 19, the
 ``rename`` 154.
 
 Every layout in the table was made and signed off with a flat 625 ps of
-input and output delay on every port, before the port budget table (section
-Constraints), so each must be signed off again against the table. None has
+input and output delay on every port and a hold budget of 50 ps in and 0 ps
+out, before the port budget table and the hold budget of section
+Constraints, and the databases of those runs are not kept. Each must be
+laid out or signed off again against the current constraints. None has
 been.
+
+``int_mul`` was laid out on 04ca114 with ``make pnr-int_mul SYN_CORES=2``
+(about 170 minutes on a machine shared with test and synthesis runs) under
+the current hold budget and a flat 625 ps of setup budget on every port,
+before the table existed. It passed every sign-off check then: a die of
+96.5 um on a side, 31,105 cells at 46%, setup +763.3 ps at WC and +1,675.2
+ps at BC, hold +47.0 ps and +33.2 ps, no router violation and no unrouted
+net. Signed off again on the same database against the table in this tree,
+it fails setup at WC by 294.0 ps. The table gives ``ex_src2`` 1,693.2 ps of
+input delay, because the operand arrives late from the bypass network, and
+the path from ``ex_src2[53]`` through the first multiplier stage to
+``stage2_partial_reg`` takes 1,707 ps in the layout. The other checks still
+pass (setup +46.7 ps at BC, hold as above). A layout made under the table
+was not run.
 
 Every unit in the table passes every sign-off check. The worst setup path of
 ``sq_forward`` at WC runs from ``search_word`` through the address compare,
@@ -766,8 +791,9 @@ the pick of the youngest older store and the data multiplexer to
 ``search_data``, and 250 ps of it is a chain of three buffers on one long
 net, because its die is sized for its pins.
 
-Fifteen of the 38 units of ``make pnr`` are placed. The other 23 have not
-been laid out to the end:
+No unit of ``make pnr`` is signed off against the current constraints.
+Sixteen of the 38 units have been laid out to the end under earlier ones
+(the fifteen of the table and ``int_mul``). The other 22 have not:
 
 * ``iq_mem_payload`` is a miss after two runs. Its first run stopped in the
   clock-tree step, at the resizer's buffer limit with 5,168 hold buffers and
@@ -796,7 +822,11 @@ been laid out to the end:
   clock defined and 192 s once the input delays were set.
 * The full-size load queue (103,169 cells) and its ordering check are not
   placed, because the load queue is placed at 16 entries.
-* The three matrices, the other two payloads, ``int_mul``,
+* ``iq_mem_matrix`` was taken into the detailed router on 04ca114, under
+  the same constraints as ``int_mul``, and stopped in its first pass (60%
+  done, 11,361 violations) to free memory for the engine timing run. It has
+  no failed run.
+* The other two matrices, the other two payloads,
   ``load_queue_16``, ``store_queue``, ``dcache_mshr``, ``dcache``, ``rob``,
   ``cgt``, ``lap``, ``governor``, ``store_set``, ``front``, ``bypass`` and
   ``lsu`` have not been run.

@@ -778,7 +778,8 @@ These targets have not run on the current RTL:
   its commit.
 - ``make test-gate`` as one run. ``gate-program`` and ``gate-reset`` ran
   one after the other on the netlist of b8e8a74.
-- Place and route of 23 of the 38 units (Physical build).
+- Place and route of any of the 38 units against the current constraints
+  (Physical build).
 - ``make test-flop-hold`` since e03f9f1. The plain registers of the lead
   fills were added to its list without a run.
 - ``make test-long``, ``make test-top-params-full``, ``make

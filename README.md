@@ -119,10 +119,19 @@ run unit by unit for ASAP7 at 3,125 ps from the one configuration
 The engine is far past the 40,000 cells that the specification places whole,
 so each unit of `syn/units.txt` is placed on its own, and a parent is laid out
 as its own logic with its children's instances turned into ports
-(`doc/physical.rst`). Every such unit is under 40,000 cells. The load queue
-and its ordering check are placed at 16 entries (`load_queue_16`,
-`lq_order_check_16`), and their full-size rows are synthesized for the engine
-timing only. Port delays are taken from the clock pin of one of the unit's
+(`doc/physical.rst`). Every such unit is under 40,000 cells. The engine's own
+logic (top level, register-file wrapper, sleep control and clock gate) is the
+unit `core`, and the bypass network (`bypass`) and the load-store unit's pipes
+and atomics (`lsu`) are units of their own. The load queue and its ordering
+check are placed at 16 entries (`load_queue_16`, `lq_order_check_16`), and
+their full-size rows are synthesized for the engine timing only.
+
+Every unit port has its own setup budget, taken from the linked engine timing
+by `make synth-budgets` and kept in the generated `syn/ooe_port_budget_table.tcl`,
+so that the two sides of each boundary add up to the 3,125 ps cycle. The
+engine's own ports keep 625 ps. `rst_n` arrives at 625 ps at the engine port
+and 375 ps later at each level of units below it. The hold budget is 25 ps at
+every boundary. Port delays are taken from the clock pin of one of the unit's
 flops, because the engine's clock tree is balanced.
 
 ## Measured results
