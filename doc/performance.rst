@@ -93,47 +93,44 @@ window. A group that ends early at a control op is the engine's own rule
 Results
 -------
 
-The figures in this note are from ``make test-perf PERF_SEEDS="101 202"`` on
-commit 62da9d5, whose RTL is that of ccf8ac9, unless they name another
-commit. Those of 62da9d5 predate the fill rule of predicted accesses and the
-drop by LAP entry, which came with 4ab445f. The same run on 4ab445f changed
-the gains of ``stride``, ``row_table`` and ``pool_list`` and the fills started
-by predicted accesses, and it left the gains of the other five programs and
-both replay shares as they were. Neither commit has the access pick of
-595d3b4. Every figure of ``two_array`` is from the same run on 04ca114.
+The figures of this section are from ``make test-perf PERF_SEEDS="101 202"``
+on commit ce24c08, and those of ``chase_ordered`` from the same target on
+03de47e, whose RTL is the same. The causes given for each program below were
+measured on the commits that they name.
 
 Ops per cycle are of the measured call, with speculation off and on by
 ``mspecctl``, at the seed that the runner derives from the test name. The
 mean gain and its spread are over that seed and L2-model seeds 101 and 202.
-For the rows of 4ab445f only the gains are given.
 
-====================  =======  =======  ========  =========  ========  ========  =======
-program               off      on       gain      mean gain  spread    6% gain   commit
-====================  =======  =======  ========  =========  ========  ========  =======
-``pool_list``                                     +20.95%              met       4ab445f
-``packed_records``    0.740    0.889    +20.19%   +20.19%    0.00%     met       62da9d5
-``two_array``         2.093    2.286    +9.19%    +9.19%     0.00%     met       04ca114
-``aos``               1.478    1.555    +5.21%    +5.21%     0.01%     missed    62da9d5
-``stride``                              +1.43%    -0.47%     3.76%     missed    4ab445f
-``row_table``                           -0.22%    +0.03%     0.46%     missed    4ab445f
-``array_sum``         3.311    3.313    +0.06%    +0.06%     0.00%     missed    62da9d5
-``indirect``          2.569    2.569    +0.01%    +0.00%     0.01%     missed    62da9d5
-====================  =======  =======  ========  =========  ========  ========  =======
+====================  =======  =======  ========  =========  ========  ==============
+program               off      on       gain      mean gain  spread    6% gain
+====================  =======  =======  ========  =========  ========  ==============
+``pool_list``         1.094    1.323    +20.93%   +20.95%    0.03%     met
+``packed_records``    0.740    0.889    +20.19%   +20.19%    0.00%     met
+``two_array``         2.093    2.286    +9.19%    +9.19%     0.00%     met
+``stride``            1.209    1.291    +6.79%    +6.25%     1.76%     missed at 202
+``aos``               1.478    1.555    +5.20%    +5.21%     0.01%     missed
+``indirect``          2.569    2.569    +0.01%    -0.00%     0.01%     missed
+``array_sum``         3.311    3.309    -0.04%    -0.01%     0.10%     missed
+``row_table``         1.775    1.774    -0.05%    -0.01%     0.09%     missed
+====================  =======  =======  ========  =========  ========  ==============
 
-Three of the eight programs meet the specification's 6% gain. Only
-``stride`` moves with the seed, because it is bound by line fills and so by
-the L2 model's latency.
+Three of the eight programs meet the specification's 6% gain at every seed.
+``stride`` meets it on the mean and at two seeds, and fails its own check at
+seed 202. Only ``stride`` moves with the seed, because it is bound by line
+fills and so by the L2 model's latency.
 
-The two programs of the replay limit run with speculation on only. Both meet
-the specification's limit of 6% replayed issues, with the same shares on
-4ab445f.
+The three programs of the replay limit run with speculation on only, and
+each meets the specification's limit of 6% replayed issues at all three
+seeds. The shares below are at the runner's seed.
 
-=======================  ========  ========  =======  ========
-program                  issues    replayed  share    6% limit
-=======================  ========  ========  =======  ========
-``hash``                 46,875    14        0.03%    met
-``pointer_chase``        32,732    103       0.31%    met
-=======================  ========  ========  =======  ========
+=====================  ========  ========  =======  ========
+program                issues    replayed  share    6% limit
+=====================  ========  ========  =======  ========
+``hash``               46,880    15        0.03%    met
+``pointer_chase``      32,709    97        0.30%    met
+``chase_ordered``      2,498     71        2.84%    met
+=====================  ========  ========  =======  ========
 
 A predicted load should reach the load bus no later than a hit-speculated
 one, or its prediction buys nothing. The mean cycles from rename to the
@@ -248,10 +245,8 @@ Shares are of the measured call's cycles, off then on.
   accesses started 203 fills on 4ab445f, where a fill needs full
   confidence. An access starts a fill only a few cycles ahead of the load's
   own issue, so a predicted access alone cannot shorten the walk. Lead
-  fills (b90ac96) start the fills 1 KiB ahead instead. ``make test-perf
-  PERF_SEEDS="101 202"`` on b90ac96 gives a mean gain of +5.11% with a
-  spread of 1.84%, and +6.25% (66,228 against 70,365 cycles) at the
-  runner's own seed, against -0.47% and +1.43% before. The loads of the
+  fills (b90ac96) start the fills 1 KiB ahead instead, which gives the
+  gains of section Results. On b90ac96 the loads of the
   measured call with speculation on allocate 2,211 MSHRs against 2,819
   with it off, for 3,861 and 3,844 line reads, so about 600 lines come in
   by lead fills, and a predicted load takes 99.79 cycles to the load bus.
@@ -263,9 +258,8 @@ Shares are of the measured call's cycles, off then on.
   26.4%). 41 predicted accesses missed and 214 hit checks failed.
   Predicted accesses started 3 fills on 4ab445f. Only one column load in
   eight misses, and the row-pointer loads hit, so lead fills are allowed
-  for few of its loads. ``make test-perf PERF_SEEDS="101 202"`` on b90ac96
-  gives a mean gain of -0.39% with a spread of 0.16% (+0.03% and 0.46%
-  before), with 668 line reads against 652 at the runner's seed.
+  for few of its loads. On b90ac96 it made 668 line reads against 652 at
+  the runner's seed.
 - ``array_sum`` dispatches four ops in every cycle but the 2,037 in which
   the stores of its fill loop fill the store queue, and its three ALU ports
   are each busy in 83% of the cycles in both settings. Its loads hit and are
@@ -339,12 +333,9 @@ dropped entries from 595d3b4 on.
   every throttle level, in bursts as long as the instances in flight. With
   the rule the same walk replays 2.73% to 4.55% at the default build and
   3.80% to 5.05% at the high end. These figures are from a scratch copy of
-  the walk run on the engine testbench, and no perf program of that walk is
-  in the tree. ``make test-perf`` at the runner's seeds, with the rule and
-  on the commit before it, gives the same replay shares (``hash`` 0.03%,
-  ``pointer_chase`` 0.30% against 0.31%) and the same gains, except
-  ``stride`` at +4.65% against +3.96% and ``row_table`` at -0.07% against
-  -0.04%. The extra L2-model seeds were not run.
+  the walk. The perf program of the same walk, ``perf_replay_chase_ordered``,
+  replayed 4.91% to 6.98% over eight L2-model seeds before the rule, and its
+  figures with the rule are in section Results.
 - A renamed load with a stride address at full LAP stride confidence asks
   the data cache for a lead fill of the line 1 KiB to 2 KiB ahead, or two
   strides ahead for strides of 512 bytes and more (b90ac96). The lead

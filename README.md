@@ -147,8 +147,8 @@ every other figure are in `doc/verification.rst`.
 | removal latency (limit 2 cycles) | worst 1 cycle in every one of the 146 runs of the three targets | `make test-top`, `make test-top-params`, `make test-perf` | be6ae6d |
 | selective recovery, checked on every misspeculate | 40,652 misspeculate events over 146 runs, no monitor error | same | be6ae6d |
 | dispatch bound (limit 16 cycles) | no wait past the bound; worst wait 2 cycles (MQ in `bound_mq_store`), integer queues at most 1 cycle; no cycle with issued rows with pending tags past a reserve cap | `make test-top` | be6ae6d |
-| replayed share of issues (limit 6%) | `hash` 0.03%, `pointer_chase` 0.31%, the same at three L2-model seeds | `make test-perf PERF_SEEDS="101 202"` | b90ac96 |
-| speedup with speculation on (limit +6%), mean of three L2-model seeds | met on 3 of 8: `pool_list` +20.95%, `packed_records` +20.19%, `two_array` +9.19% (spread 0.00%, on 04ca114); missed on `aos` +5.21%, `stride` +5.11% (spread 1.84%, +6.25% at the test's own seed), `array_sum` +0.06%, `indirect` 0.00%, `row_table` -0.39% | `make test-perf PERF_SEEDS="101 202"` | b90ac96, `two_array` 04ca114 |
+| replayed share of issues (limit 6%) | `hash` 0.03%, `pointer_chase` 0.30%, the same at three L2-model seeds; `chase_ordered` (a list walked in address order, every node a miss) 2.84%, under the limit at all three seeds | `make test-perf PERF_SEEDS="101 202"` | ce24c08, `chase_ordered` 03de47e |
+| speedup with speculation on (limit +6%), mean of three L2-model seeds | met at every seed on 3 of 8: `pool_list` +20.95%, `packed_records` +20.19%, `two_array` +9.19%; `stride` +6.25% on the mean (spread 1.76%, +6.79% at the test's own seed) but below the limit at seed 202; missed on `aos` +5.21%, `array_sum` -0.01%, `indirect` 0.00%, `row_table` -0.01% | `make test-perf PERF_SEEDS="101 202"` | ce24c08 |
 | flops holding with their enable low (limit 90%) | WFI 100.0%, miss stall 99.8%; 740 of 577,527 bits load without an enable, each register listed with its reason | `make test-flop-hold` | e03f9f1 |
 | parameter end points, each alone | 150 of 150 pass, fifteen programs at each of the ten end points | `make test-top-params-full` | 7800b27 |
 | long random programs, small-queue dispatch bound, ISA model | `test-long` 9 of 9; `test-top-bound-small` 9 pass, 3 listed XFAIL, no wait past the bound; `dv-model-selftest` 103 of 103 against Spike | `make test-long`, `make test-top-bound-small`, `make dv-model-selftest` | 7800b27 |
@@ -156,25 +156,25 @@ every other figure are in `doc/verification.rst`.
 | mutants (deliberate test bugs, each on a copy) | 31 of 31 run rows killed, each on the narrowest test that kills it after that test passed unmutated; M03 and M10 proved equivalent (`make mutant-eqy-m03`, `make mutant-eqy-m10`) | `make mutants` | be6ae6d |
 | formal proofs | 22 of 22: issue queue, MSHRs, a VIQ slice of 4 rows with 4 tags, the load-queue ordering check and rename, each property also run as SVA | `make formal` | be6ae6d |
 | replay protocol models | messages 6,866 states, pipeline 8,203 states, no error; 15 of 15 fault copies end in an error trace | `make model`, `make model-faults` | 6826260 |
-| engine timing at 3,125 ps, slow corner, every unit's netlist linked | pass: 1,388,132 cells, 68 macros, worst setup slack +145.9 ps, no failing endpoint | `make synth-core` | b8e8a74 |
-| place and route, one config and SDC, WC and BC | 15 of 35 units pass every sign-off check (every net routed, no router DRC violation, no negative setup or hold slack): tag pool, LAP checkpoint copies, LAP training, scoreboard, 16-entry ordering check, own logic of MQ, IQ0 and IQ1, register-file slice, branch unit, rename, `sq_forward`, `sq_drain_merge`, `sq_window`, `viq_int`; worst setup slack +69.3 ps (`sq_forward`, WC) | `make pnr-<unit>`, `make pnr-summary` | per unit in `doc/physical.rst` |
+| engine timing at 3,125 ps, slow corner, every unit's netlist linked | fail: 1,390,583 cells, 68 macros, worst setup slack -226.2 ps, 22 failing endpoints (Known issues) | `make synth-core` | fd42b9e |
+| unit port budgets from the linked engine timing | 64,708 boundary bits, the budgets of both sides add up to 3,125 ps at every one; 11,667 table rows | `make synth-budgets` | fd42b9e |
+| place and route, one config and SDC, WC and BC | no unit of the 38 is signed off against the current constraints. 16 were laid out to the end under earlier ones and passed every sign-off check then (every net routed, no router DRC violation, no negative setup or hold slack): tag pool, LAP checkpoint copies, LAP training, scoreboard, 16-entry ordering check, own logic of MQ, IQ0 and IQ1, register-file slice, branch unit, rename, `sq_forward`, `sq_drain_merge`, `sq_window`, `viq_int`, `int_mul`. `int_mul`, signed off again against the port budget table, fails setup at WC by 294.0 ps | `make pnr-<unit>`, `make pnr-summary` | per unit in `doc/physical.rst` |
 | gate-level program | `irq_mem_burst` (loads, stores, line fills, 8 interrupts, full-width divides) passes against the ISA model on the linked ASAP7 netlist, 69,164 cycles | `make gate-program` | b8e8a74 |
 | gate-level reset from X | every control output known in the 16 cycles after reset, on the same netlist (177 s, 13.3 GB) | `make gate-reset` | b8e8a74 |
 
 ## Known issues
 
-- The speedup target is met on three of the eight strided programs and
-  missed on five (`aos` +5.21%, `stride` +5.11%, `array_sum` +0.06%,
-  `indirect` 0.00%, `row_table` -0.39%, means of three L2-model seeds). The
-  limits are the same in both settings: the data cache's store path, which
-  takes a word at most every second cycle behind load reads (`aos` and the
-  fill loop of `array_sum`), group ends at branches (`indirect`), and line
-  fills (`stride`, `row_table`). `stride` passes at its own seed (+6.25%),
-  with lead fills started ahead of its loads, and misses on the mean
+- The speedup target is met at every seed on three of the eight strided
+  programs and missed on four (`aos` +5.21%, `array_sum` -0.01%, `indirect`
+  0.00%, `row_table` -0.01%, means of three L2-model seeds). `stride` meets
+  it on the mean (+6.25%) and at two of the three seeds, and misses it at
+  seed 202. The limits are the same in both settings: the data cache's store
+  path, which takes a word at most every second cycle behind load reads
+  (`aos` and the fill loop of `array_sum`), group ends at branches
+  (`indirect`), and line fills (`stride`, `row_table`)
   (`doc/performance.rst`).
-- Lead fills of killed loads can still start fills, only the youngest
-  renamed load can start one a cycle, and the data cache reports idle with
-  a lead still held in its request register.
+- Lead fills of killed loads can still start fills, and only the youngest
+  renamed load can start one a cycle.
 - The LAP has eight in-flight records. With all eight busy a new load pc is
   not counted (85% to 89% right in that phase of `make test-lap`). A kill
   that drops instances of a load holds its record until a newer instance
@@ -194,15 +194,35 @@ every other figure are in `doc/verification.rst`.
   with no wait past the bound. `bound_iq1_at_cap` brings IQ1 to its cap.
 - The registered predictor lookups cost a cycle for a memory op after an
   issue-queue stall. Its cost has no figure.
-- Place and route: 20 of the 35 units are not placed (`doc/physical.rst`).
-  `viq_mem` (best: +910.5 ps of setup slack on the global route's estimate)
-  and `iq_mem_payload` (hold met after the clock tree, stopped in the
-  router) are misses after two runs, `commit` and `int_cluster` were
-  stopped in their first runs to keep memory for older runs, and 16 units
-  have not been run. `viq_int`, the memory queue's own logic and the
-  register-file slice were laid out with port delays taken from the clock
-  port, and `viq_int` was not signed off again under the current
-  constraints.
+- Place and route: no unit is signed off against the current constraints,
+  the port budget table and the 25 ps hold budget (`doc/physical.rst`). The
+  fifteen units placed before them were signed off with 625 ps on every
+  port, and their databases are not kept. `int_mul`, laid out with a flat
+  625 ps, fails the table by 294.0 ps at WC (the late `ex_src2` from the
+  bypass network into the first multiplier stage). `viq_mem` (best: +910.5
+  ps of setup slack on the global route's estimate) and `iq_mem_payload`
+  (hold met after the clock tree, stopped in the router) are misses after
+  two runs. `commit`, `int_cluster` and `iq_mem_matrix` were stopped in
+  their first runs to free memory, `core` was taken only through its
+  floorplan, and 16 units have not been run.
+- Engine timing fails before placement by 226.2 ps (`make synth-core` on
+  fd42b9e). 442 ps of the worst path, from retire `flush_valid` to the load
+  queue's access pick, is one AND2x2 in `lsu` that drives 120 loads across
+  the unit boundary, because the load-store unit's pipes are synthesized
+  as a unit of their own and nothing before placement buffers a net that
+  leaves a unit. The path is not fixed in the RTL.
+- The port budget table in the tree was made from that linked timing, so
+  164 boundary bits on the failing paths lie outside their window, and no
+  unit has been timed against it. Against an earlier table seven units
+  missed their budgets before placement by 9.8 to 51.3 ps (`viq_int`
+  aside, whose cause is fixed in the generator).
+- `core` is almost all pass-through: 20,763 of its 22,872 cells buffer
+  connections that only cross the top between two units, and its 36,270
+  port bits make a die of 1.09 mm on a side whose floorplan alone took
+  59 minutes.
+- The flow reads the clock period from the text of the constraint file,
+  which gives it as a variable, so ABC maps every unit without a clock
+  target.
 - `gate-reset` peaks at 13.3 GB, so it cannot run beside layouts. The
   payload outputs (20 of them, such as `m_trace_pc` and `m_redirect_pc`)
   are unknown after reset until their valid is first high, as the
@@ -210,14 +230,21 @@ every other figure are in `doc/verification.rst`.
 - 740 flop bits in 143 registers load without an enable on e03f9f1, each
   listed with its reason in `dv/scripts/ooe_flop_hold_plain.txt`. The four
   plain registers of the lead fills (7 bits) were added to that list, and
-  `make test-flop-hold` has not run since.
+  `make test-flop-hold` has not run since, nor after the changes to the
+  sleep condition, the atomic sequencer's kill check and the governor's
+  training.
+- The ten `lr_first_after_reset` programs, an LR after power-on from random
+  flop values with every call and return mispredicted, pass with and
+  without the atomic sequencer's kill check. The hang is reproduced only by
+  the LSU unit case `atomic_capture_kill`.
 - A word-level netlist read by Yosys's slang front end fails store programs
   in Verilator 5.052 (a part-select with a negative start), so the flop-hold
   flow reads the RTL with `read_verilog`.
 - An `ORDER` flush clears an LR reservation, so an ordering flush between an
   LR and its SC makes the SC fail.
 - The data cache and its AXI interface run on the gated engine clock and stop
-  in WFI, after the cache is idle.
+  in WFI, after the cache is idle. From the cycle after a WFI retires until
+  its wake, `s_dispatch_ready` is low.
 - The data cache serializes fills, store writes, evictions and clean steps in
   one sequencer, and a full 64-bit divide takes about 70 cycles.
 - Predicted accesses and lead fills are sent to the L2 for any address the
