@@ -142,19 +142,19 @@ every other figure are in `doc/verification.rst`.
 
 | result | figure | make target | commit |
 |---|---|---|---|
-| whole CI run, clean clone, empty HOME | passes in 15 min 42 s on eight cores (`make ci`: test with coverage 935 s, mutants 417 s, formal 371 s, elab 125 s, lint 81 s, side by side), 118 CPU-minutes; 53,374 checks and runs pass, none fail | `.ci/run` (`make ci`) | be6ae6d |
-| top-level programs, default build | 120 of the 122 programs of group `top` pass, each checked against the ISA model and, where listed, Spike, with the port, flush and reserve-cap checkers; `bound_int_alu_no_reserve` and `bound_int_mul_no_reserve` are listed XFAIL (Known issues) | `make test-top` | be6ae6d |
-| removal latency (limit 2 cycles) | worst 1 cycle in every one of the 146 runs of the three targets | `make test-top`, `make test-top-params`, `make test-perf` | be6ae6d |
-| selective recovery, checked on every misspeculate | 40,652 misspeculate events over 146 runs, no monitor error | same | be6ae6d |
-| dispatch bound (limit 16 cycles) | no wait past the bound; worst wait 2 cycles (MQ in `bound_mq_store`), integer queues at most 1 cycle; no cycle with issued rows with pending tags past a reserve cap | `make test-top` | be6ae6d |
+| whole CI run, clean clone, empty HOME | 28 min 36 s on eight cores (`make ci`: test with coverage 1,703 s, mutants 880 s, formal 804 s, elab 248 s, lint 159 s, side by side), 217 CPU-minutes; 53,512 checks and runs pass. The coverage report failed on one cover point, which is now listed with its reason (Known issues), and the report passes on that run's data | `.ci/run` (`make ci`), `make coverage-report` | 6c072ed |
+| top-level programs, default build | 134 of the 136 programs of group `top` pass, each checked against the ISA model and, where listed, Spike, with the port, AXI, flush and reserve-cap checkers; `bound_int_alu_no_reserve` and `bound_int_mul_no_reserve` are listed XFAIL (Known issues) | `make test-top` | 6c072ed |
+| removal latency (limit 2 cycles) | worst 1 cycle in every one of the 163 runs of the three targets | `make test-top`, `make test-top-params`, `make test-perf` | 6c072ed |
+| selective recovery, checked on every misspeculate | 45,731 misspeculate events over 163 runs, no monitor error | same | 6c072ed |
+| dispatch bound (limit 16 cycles) | no wait past the bound; worst wait 2 cycles (MQ in `bound_mq_store`), integer queues at most 1 cycle; no cycle with issued rows with pending tags past a reserve cap | `make test-top` | 6c072ed |
 | replayed share of issues (limit 6%) | `hash` 0.03%, `pointer_chase` 0.30%, the same at three L2-model seeds; `chase_ordered` (a list walked in address order, every node a miss) 2.84%, under the limit at all three seeds | `make test-perf PERF_SEEDS="101 202"` | ce24c08, `chase_ordered` 03de47e |
 | speedup with speculation on (limit +6%), mean of three L2-model seeds | met at every seed on 3 of 8: `pool_list` +20.95%, `packed_records` +20.19%, `two_array` +9.19%; `stride` +6.25% on the mean (spread 1.76%, +6.79% at the test's own seed) but below the limit at seed 202; missed on `aos` +5.21%, `array_sum` -0.01%, `indirect` 0.00%, `row_table` -0.01% | `make test-perf PERF_SEEDS="101 202"` | ce24c08 |
 | flops holding with their enable low (limit 90%) | WFI 100.0%, miss stall 99.8%; 740 of 577,527 bits load without an enable, each register listed with its reason | `make test-flop-hold` | e03f9f1 |
 | parameter end points, each alone | 150 of 150 pass, fifteen programs at each of the ten end points | `make test-top-params-full` | 7800b27 |
 | long random programs, small-queue dispatch bound, ISA model | `test-long` 9 of 9; `test-top-bound-small` 9 pass, 3 listed XFAIL, no wait past the bound; `dv-model-selftest` 103 of 103 against Spike | `make test-long`, `make test-top-bound-small`, `make dv-model-selftest` | 7800b27 |
-| line and branch coverage (goal 90%), cover points | 1,027 of 1,028 line points and 1,687 of 1,688 branch points; 90 of 90 cover points hit | `make coverage-report` in `make ci` | be6ae6d |
-| mutants (deliberate test bugs, each on a copy) | 31 of 31 run rows killed, each on the narrowest test that kills it after that test passed unmutated; M03 and M10 proved equivalent (`make mutant-eqy-m03`, `make mutant-eqy-m10`) | `make mutants` | be6ae6d |
-| formal proofs | 22 of 22: issue queue, MSHRs, a VIQ slice of 4 rows with 4 tags, the load-queue ordering check and rename, each property also run as SVA | `make formal` | be6ae6d |
+| line and branch coverage (goal 90%), cover points | 1,027 of 1,028 line points and 1,691 of 1,692 branch points; 89 of 90 cover points hit, `speculation_throttle_level_2` listed (Known issues) | `make coverage-report` in `make ci` | 6c072ed |
+| mutants (deliberate test bugs, each on a copy) | 31 of 31 run rows killed, each on the narrowest test that kills it after that test passed unmutated; M03 and M10 proved equivalent (`make mutant-eqy-m03`, `make mutant-eqy-m10`) | `make mutants` | 6c072ed |
+| formal proofs | 22 of 22: issue queue, MSHRs, a VIQ slice of 4 rows with 4 tags, the load-queue ordering check and rename, each property also run as SVA | `make formal` | 6c072ed |
 | replay protocol models | messages 6,866 states, pipeline 8,203 states, no error; 15 of 15 fault copies end in an error trace | `make model`, `make model-faults` | 6826260 |
 | engine timing at 3,125 ps, slow corner, every unit's netlist linked | fail: 1,390,583 cells, 68 macros, worst setup slack -226.2 ps, 22 failing endpoints (Known issues) | `make synth-core` | fd42b9e |
 | unit port budgets from the linked engine timing | 64,708 boundary bits, the budgets of both sides add up to 3,125 ps at every one; 11,667 table rows | `make synth-budgets` | fd42b9e |
@@ -258,8 +258,13 @@ every other figure are in `doc/verification.rst`.
 - The pipeline Murphi model does not see tag clears in the DC1 cycle, so the
   RTL case in which a predicted load's last base tag clears in DC1 and its
   data is used there is not modelled.
-- `make ci` took 15 min 42 s and 118 CPU-minutes on eight cores. Its
-  two-core time was not measured on this tree. Half the CPU time, 59
-  minutes, is its lower bound on two cores, and the last two-core figure,
-  100 min 51 s with every other core busy, was of an earlier tree, close to
-  the 120-minute limit of a two-core CI machine.
+- The cover point `speculation_throttle_level_2` is hit by no program of
+  the CI sets since the governor's full-confidence rule, and is listed in
+  `dv/coverage/cover_known.txt`. No program yet keeps the reissue total
+  above `HIGH_WATER` for the two windows that level 2 needs.
+- The clean-clone `.ci/run` took 28 min 36 s and 217 CPU-minutes on eight
+  cores of this machine, against 118 CPU-minutes for an earlier tree on
+  another machine, with formal and mutants as slow in proportion. Its
+  two-core time was not measured. Half the CPU time, 109 minutes, is its
+  lower bound on two cores, near the 120-minute limit of a two-core CI
+  machine.
