@@ -220,6 +220,9 @@ every other figure are in `doc/verification.rst`.
   connections that only cross the top between two units, and its 36,270
   port bits make a die of 1.09 mm on a side whose floorplan alone took
   59 minutes.
+- The constraint file skips, without a message, a row of the port budget
+  table that names no port of the unit, so a renamed port falls back to
+  625 ps unnoticed.
 - The flow reads the clock period from the text of the constraint file,
   which gives it as a variable, so ABC maps every unit without a clock
   target.
