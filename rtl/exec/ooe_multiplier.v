@@ -41,7 +41,8 @@ module ooe_multiplier #(
 
   localparam TAG_W = 1 + `OOE_PREG_W + `OOE_ROB_IDX_W;  // dst valid, dst, rob
   localparam SEL_W = 2;  // high half, word
-  localparam PP_W = 32;
+  localparam ROWS = `OOE_XLEN;  // one partial product per bit of b
+  localparam TREE_LEVELS = 5;
 
   // 3:2 COMPRESSOR on 128-bit rows
   function automatic [255:0] csa;
@@ -101,32 +102,16 @@ module ooe_multiplier #(
     end
   end
 
-  // EXECUTE: operand signs and 16x16 partial products
+  // EXECUTE: operand capture
+  // The operands arrive late through the register-file read and the bypass network, so
+  // they are registered as they come and every partial product is made in M2.
   wire [`OOE_FUNC_W-1:0] func = ex_mop[`OOE_MOP_FUNC_MSB:`OOE_MOP_FUNC_LSB];
   wire a_signed = (func == `OOE_MUL_MULH) || (func == `OOE_MUL_MULHSU);
   wire b_signed = (func == `OOE_MUL_MULH);
-  wire a_negative = a_signed && ex_src1[63];
-  wire b_negative = b_signed && ex_src2[63];
 
-  // Signed operands are multiplied as unsigned, and the high half is corrected by subtracting
-  // the other operand for each negative one.
-  wire [`OOE_XLEN-1:0] correction = {`OOE_XLEN{1'b0}} - (a_negative ? ex_src2 : {`OOE_XLEN{1'b0}}) -
-                                    (b_negative ? ex_src1 : {`OOE_XLEN{1'b0}});
-
-  wire [16*PP_W-1:0] partial;
-
-  genvar i;
-  genvar j;
-  generate
-    for (i = 0; i < 4; i = i + 1) begin : g_a
-      for (j = 0; j < 4; j = j + 1) begin : g_b
-        assign partial[(4*j+i)*PP_W+:PP_W] = ex_src1[16*i+:16] * ex_src2[16*j+:16];
-      end
-    end
-  endgenerate
-
-  reg [16*PP_W-1:0] stage2_partial_reg;
-  reg [`OOE_XLEN-1:0] stage2_correction_reg;
+  reg [`OOE_XLEN-1:0] stage2_src1_reg;
+  reg [`OOE_XLEN-1:0] stage2_src2_reg;
+  reg [1:0] stage2_signed_reg;  // a signed, b signed
   reg [TAG_W-1:0] stage2_tag_reg;
   reg [SEL_W-1:0] stage2_sel_reg;
 
@@ -134,8 +119,9 @@ module ooe_multiplier #(
   // their wide enable stays off the kill and misspeculate path.
   always @(posedge clk) begin
     if (ex_issued) begin
-      stage2_partial_reg <= partial;
-      stage2_correction_reg <= correction;
+      stage2_src1_reg <= ex_src1;
+      stage2_src2_reg <= ex_src2;
+      stage2_signed_reg <= {a_signed, b_signed};
       stage2_tag_reg <= {
         ex_mop[`OOE_MOP_DST_VALID],
         ex_mop[`OOE_MOP_DST_MSB:`OOE_MOP_DST_LSB],
@@ -145,54 +131,57 @@ module ooe_multiplier #(
     end
   end
 
-  // M2: rows of a x b[31:0] and a x b[63:32]
-  // Within one 16-bit column of b, products of even and odd a chunks do not overlap, so they
-  // concatenate into two words and only one add per column is needed.
-  wire [127:0] column_even[0:3];
-  wire [127:0] column_odd [0:3];
+  // M2: partial products, carry-save tree and sign correction
+  wire a_negative = stage2_signed_reg[1] && stage2_src1_reg[63];
+  wire b_negative = stage2_signed_reg[0] && stage2_src2_reg[63];
 
+  // Signed operands are multiplied as unsigned, and the high half is corrected by subtracting
+  // the other operand for each negative one.
+  wire [`OOE_XLEN-1:0] correction = {`OOE_XLEN{1'b0}} -
+                                    (a_negative ? stage2_src2_reg : {`OOE_XLEN{1'b0}}) -
+                                    (b_negative ? stage2_src1_reg : {`OOE_XLEN{1'b0}});
+
+  // Rows of every tree level, level 0 first. Level k holds ROWS >> k rows from node
+  // 2*ROWS - (2*ROWS >> k) on, and five levels of 4:2 compressors leave two rows.
+  wire [127:0] tree[0:2*ROWS-3];
+
+  genvar i;
+  genvar j;
   generate
-    for (j = 0; j < 4; j = j + 1) begin : g_column
-      assign column_even[j] = {
-        64'b0, stage2_partial_reg[(4*j+2)*PP_W+:PP_W], stage2_partial_reg[(4*j+0)*PP_W+:PP_W]
-      } << (16 * j);
-      assign column_odd[j] = {
-        48'b0, stage2_partial_reg[(4*j+3)*PP_W+:PP_W], stage2_partial_reg[(4*j+1)*PP_W+:PP_W], 16'b0
-      } << (16 * j);
+    for (i = 0; i < ROWS; i = i + 1) begin : g_row
+      assign tree[i] = {64'b0, stage2_src1_reg & {`OOE_XLEN{stage2_src2_reg[i]}}} << i;
+    end
+
+    for (i = 0; i < TREE_LEVELS; i = i + 1) begin : g_level
+      for (j = 0; j < (ROWS >> i) / 4; j = j + 1) begin : g_compressor
+        localparam IN_NODE = 2 * ROWS - (2 * ROWS >> i) + 4 * j;
+        localparam OUT_NODE = 2 * ROWS - (ROWS >> i) + 2 * j;
+        wire [255:0] first = csa(tree[IN_NODE], tree[IN_NODE+1], tree[IN_NODE+2]);
+        wire [255:0] second = csa(first[127:0], first[255:128], tree[IN_NODE+3]);
+        assign tree[OUT_NODE]   = second[127:0];
+        assign tree[OUT_NODE+1] = second[255:128];
+      end
     end
   endgenerate
 
-  // low row: columns 0 and 1, high row: columns 2 and 3 (both still at full weight)
-  wire [255:0] low_csa1 = csa(column_even[0], column_odd[0], column_even[1]);
-  wire [255:0] low_csa2 = csa(low_csa1[127:0], low_csa1[255:128], column_odd[1]);
-  /* verilator lint_off UNUSEDSIGNAL */
-  // The low row is below 2^96 and the high row has no bits below 32.
-  wire [127:0] low_row = low_csa2[127:0] + low_csa2[255:128];
-  wire [255:0] high_csa1 = csa(column_even[2], column_odd[2], column_even[3]);
-  wire [255:0] high_csa2 = csa(high_csa1[127:0], high_csa1[255:128], column_odd[3]);
-  wire [127:0] high_row = high_csa2[127:0] + high_csa2[255:128];
-  /* verilator lint_on UNUSEDSIGNAL */
-
-  reg [95:0] stage3_low_reg;
-  reg [95:0] stage3_high_reg;  // bits 127:32 of the high row
+  reg [127:0] stage3_sum_reg;
+  reg [127:0] stage3_carry_reg;
   reg [`OOE_XLEN-1:0] stage3_correction_reg;
   reg [TAG_W-1:0] stage3_tag_reg;
   reg [SEL_W-1:0] stage3_sel_reg;
 
   always @(posedge clk) begin
     if (stage2_valid_reg) begin
-      stage3_low_reg <= low_row[95:0];
-      stage3_high_reg <= high_row[127:32];
-      stage3_correction_reg <= stage2_correction_reg;
+      stage3_sum_reg <= tree[2*ROWS-4];
+      stage3_carry_reg <= tree[2*ROWS-3];
+      stage3_correction_reg <= correction;
       stage3_tag_reg <= stage2_tag_reg;
       stage3_sel_reg <= stage2_sel_reg;
     end
   end
 
   // M3: final sum and result select
-  wire [255:0] final_csa = csa(
-      {32'b0, stage3_low_reg}, {stage3_high_reg, 32'b0}, {stage3_correction_reg, 64'b0}
-  );
+  wire [255:0] final_csa = csa(stage3_sum_reg, stage3_carry_reg, {stage3_correction_reg, 64'b0});
   wire [127:0] product = final_csa[127:0] + final_csa[255:128];
 
   reg [`OOE_XLEN-1:0] result;
