@@ -304,6 +304,21 @@ multiply and a divide wait. ``bound_iq1_at_cap`` fills IQ1 with held rows up
 to its cap of 22 and keeps a divide waiting there. The ``_no_reserve`` forms
 run with ``+spec_reserve=0``.
 
+``spec_governor_level_2`` takes the governor to throttle level 2 with loads
+whose hit speculation fails after it has paid. Groups of 12 load pcs are
+trained to hit counter 3 on warm lines and then read cold lines once, which
+reissues about three consumers of each load. Two groups fired at level 0
+close one window above ``HIGH_WATER``, and the groups still at counter 3
+close the next one above it at level 1. No counter shows the level, so the
+program runs four sentinel loads at counter 3, which level 1 hit-speculates
+and level 2 does not, and reads ``mhpmcounter6``, ``mhpmcounter10`` and
+``mcycle`` around them. It fails unless a probe throttled in every cycle
+without a hit-speculated load is followed by one that speculates the
+sentinels with no unthrottled cycle in between, and unless ``mhpmcounter3``
+and ``mhpmcounter4`` show a whole window and more than ``HIGH_WATER``
+reissues after its last level 0 probe. Its control flow depends on the
+counters, so Spike cannot follow it and the ISA model alone checks its ops.
+
 Among the unit cases:
 
 - ``store_meets_fill_tag_write_set37`` and ``_set6`` (``test-dcache``)
