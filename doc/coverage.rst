@@ -172,7 +172,7 @@ Line and branch coverage meet the 90% goal over all sets. The point not
 reached is one line and branch point in ``ooe_csr.v``. All 90 cover points
 were hit, and ``dv/coverage/cover_known.txt`` lists none.
 
-Two directed programs reach points that other programs did not:
+Three directed programs reach points that other programs did not:
 
 - ``write_error_csr_meet`` hits ``error_mooestatus_set_and_write`` by
   writing ``mooestatus`` back to back while an AXI write error is due.
@@ -182,6 +182,13 @@ Two directed programs reach points that other programs did not:
   watches the branch unit's registered kill (``kill_valid_reg``) in the cycle
   of a commit-time flush, ahead of the gate that drops the kill under the
   flush.
+- ``spec_governor_level_2`` hits ``speculation_throttle_level_2``. A
+  governor counter reaches 3 only through a speculation that paid, so no
+  other program keeps the reissue total above ``HIGH_WATER`` for the two
+  windows that level 2 needs. The point was listed as known from 6c072ed to
+  50b936f. On 3e3341e it counted 590 cycles in the coverage build of the
+  ``top`` set run with ``DV_JOBS="2 --only spec_governor_level_2"``, which is
+  not a full ``make coverage``.
 
 Cost of the counters
 --------------------

@@ -317,7 +317,9 @@ without a hit-speculated load is followed by one that speculates the
 sentinels with no unthrottled cycle in between, and unless ``mhpmcounter3``
 and ``mhpmcounter4`` show a whole window and more than ``HIGH_WATER``
 reissues after its last level 0 probe. Its control flow depends on the
-counters, so Spike cannot follow it and the ISA model alone checks its ops.
+counters, so Spike cannot follow it and the ISA model alone checks its ops. It
+is not in group ``params``, as no ``spec_*`` program is, and it passed once
+on the all-low and the all-high build on 3e3341e.
 
 Among the unit cases:
 

@@ -261,10 +261,10 @@ every other figure are in `doc/verification.rst`.
 - The pipeline Murphi model does not see tag clears in the DC1 cycle, so the
   RTL case in which a predicted load's last base tag clears in DC1 and its
   data is used there is not modelled.
-- The cover point `speculation_throttle_level_2` is hit by no program of
-  the CI sets since the governor's full-confidence rule, and is listed in
-  `dv/coverage/cover_known.txt`. No program yet keeps the reissue total
-  above `HIGH_WATER` for the two windows that level 2 needs.
+- The cover point `speculation_throttle_level_2` is hit only by
+  `spec_governor_level_2` since the governor's full-confidence rule (590
+  cycles at level 2 in a coverage run of that program alone on 3e3341e).
+  `make coverage` has not run with it.
 - The clean-clone `.ci/run` took 28 min 36 s and 217 CPU-minutes on eight
   cores of this machine, against 118 CPU-minutes for an earlier tree on
   another machine, with formal and mutants as slow in proportion. Its
