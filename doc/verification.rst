@@ -361,7 +361,8 @@ kill before reissue in one cycle           recovery monitor, ``ok_reissue_exact`
                                            any cycle, ``spec_kill_restore``,
                                            ``spec_branch_misspeculate``
 removed once or reissued, never both       ``ok_remove_once``, ``a_remove_reissue_exclusive``      ``formal``, ``test-top``
-no retire on an invalidated operand        ``ok_no_poison``, the ISA model                         ``formal``, ``test-top``
+no retire on an invalidated operand        ``ok_no_poison``, the ISA model,                        ``formal``, ``test-top``
+                                           ``a_read_squashed_dies``, ``a_ex_squashed_dies``
 no register or tag lost or duplicated      ``ok_partition``, ``ok_rat_injective``,                 ``formal``, ``test-top``
                                            ``ok_map_owned``, ``ok_owners``
 tag freed only once its holders resolve    ``ok_free_not_held``, ``a_no_freed_tag_held``           ``formal``, ``test-top``

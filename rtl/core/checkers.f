@@ -1,0 +1,1 @@
+rtl/core/ooe_core_checker.sv
