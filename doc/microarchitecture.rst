@@ -144,18 +144,32 @@ so the selects of an idle port stay low and its operands hold. Neither gate
 carries the cycle's kill, flush or misspeculate, because the execute compare
 of the load port lies on the path from the result buses to the load address.
 
-The bypass matches the integer buses on their forwarding valids
-(``wb_forward``), which are the held results before the cycle's kill, flush
+The bypass matches every result bus on its forwarding valid
+(``wb_forward``), which is the held result before the cycle's kill, flush
 and misspeculate. The register-file write and the completion use the
 qualified ``wb_valid``. A consumer that picks up a result squashed in the same
 cycle is squashed itself, because it is younger than the producer and holds
 every tag of the producer's vector. The MUL/DIV bus is steered by the held
 multiply result in the same way, and the divider never holds its slot in a
-cycle that a multiply owns. The load bus is forwarded on its qualified valid.
-The ALUs and the multiplier load their data registers on ``ex_issued``, the
-EX valid before the cycle's kill, and their valid bits on the qualified
-``ex_valid``. Both changes keep the recovery signals off the address of the
-load pipe and off the wide enables of the multiplier.
+cycle that a multiply owns. The ALUs and the multiplier load their data
+registers on ``ex_issued``, the EX valid before the cycle's kill, and their
+valid bits on the qualified ``ex_valid``. These rules keep the recovery
+signals off the address of the load pipe and off the wide enables of the
+multiplier.
+
+The load bus forwards on the result stage's write bit. Its qualified valid
+put the commit flush, the branch unit's kill and the bus compare in series
+ahead of the load address, and in the linked engine one gate drove that valid
+into about 120 loads. The one load whose consumers do not hold its vector is
+a predicted load, because they carry only its own tag. Its real data is
+written only when its vector is empty in DC1, and a replay of it is picked
+only with an empty vector, so no tag can kill that write in the result stage.
+A predicted access carries no vector. The bound checks are:
+
+- the LSU checker asserts that the load bus's two valids differ only by the
+  result stage's kill, and that a predicted load's forwarded data holds no tag;
+- the engine checker (``ooe_core_checker``) asserts on every port and bus that
+  an op that reads a squashed result in RR or EX is squashed in the same cycle.
 
 A load that owns a tag starts its counter at select, so its dependents are
 selected three cycles later, in the cycle of its DC1. A predicted load whose

@@ -328,6 +328,7 @@ module ooe_core #(
   wire [                4*`OOE_PREG_W-1:0] int_wb_preg;
   wire [                  4*`OOE_XLEN-1:0] int_wb_data;
   wire                                     load_wb_valid;
+  wire                                     load_wb_forward;
   wire [                  `OOE_PREG_W-1:0] load_wb_preg;
   wire [                    `OOE_XLEN-1:0] load_wb_data;
   wire [                  `OOE_NUM_WB-1:0] wb_valid;
@@ -962,7 +963,7 @@ module ooe_core #(
       .rf_read_en      (rf_issue_read_en),
       .rf_read_preg    (rf_issue_read_preg),
       .rf_read_data    (rf_read_data[`OOE_NUM_RF_READ*`OOE_XLEN-1:0]),
-      .wb_forward      ({load_wb_valid, int_wb_forward}),
+      .wb_forward      ({load_wb_forward, int_wb_forward}),
       .wb_preg         (wb_preg),
       .wb_data         (wb_data),
       .flush_valid     (flush_valid),
@@ -1100,6 +1101,7 @@ module ooe_core #(
       .kill_ckpt           (kill_ckpt),
       .resolve_mask        (resolve_mask),
       .wb_valid            (load_wb_valid),
+      .wb_forward          (load_wb_forward),
       .wb_preg             (load_wb_preg),
       .wb_data             (load_wb_data),
       .announce_valid      (load_announce_valid),

@@ -157,6 +157,7 @@ module ooe_load_pipe #(
 
     // RESULT BUS, ANNOUNCEMENT AND COMPLETION
     output wire                      wb_valid,
+    output wire                      wb_forward,      // before this cycle's kill, for the bypass
     output wire [   `OOE_PREG_W-1:0] wb_preg,
     output wire [     `OOE_XLEN-1:0] wb_data,
     output wire                      announce_valid,
@@ -728,6 +729,7 @@ module ooe_load_pipe #(
   wire wb_killed = wb_branch_killed || wb_vector_kill;
 
   assign wb_valid     = wb_write_reg && !wb_killed;
+  assign wb_forward   = wb_write_reg;
   assign wb_preg      = wb_preg_reg;
   assign wb_data      = wb_data_reg;
   assign cmpl_valid   = wb_valid_reg && !wb_killed;

@@ -55,6 +55,7 @@ module ooe_lsu #(
 
     // LOAD RESULT BUS AND ANNOUNCEMENT
     output wire                   wb_valid,
+    output wire                   wb_forward,      // before this cycle's kill, for the bypass
     output wire [`OOE_PREG_W-1:0] wb_preg,
     output wire [  `OOE_XLEN-1:0] wb_data,
     output wire                   announce_valid,
@@ -281,6 +282,7 @@ module ooe_lsu #(
       .report_pass        (report_pass),
       .report_tag         (report_tag),
       .wb_valid           (wb_valid),
+      .wb_forward         (wb_forward),
       .wb_preg            (wb_preg),
       .wb_data            (wb_data),
       .announce_valid     (announce_valid),

@@ -15,6 +15,7 @@ module ooe_lsu_checker (
     input wire                     kill_valid,
     input wire [`OOE_BRMASK_W-1:0] kill_mask,
     input wire                     wb_valid,
+    input wire                     wb_forward,
     input wire                     announce_valid,
     input wire                     dc_load_valid,
     input wire                     dc_load_dc1_hit,
@@ -81,10 +82,12 @@ module ooe_lsu_checker (
     input wire                     d1_skip,
     input wire                     d1_vector_empty,
     input wire                     report_valid,
+    input wire                     d2_valid,
     input wire                     d2_live,
     input wire                     d2_access,
     input wire                     update_valid,
     input wire                     wb_vector_kill,
+    input wire                     wb_tagged,             // the result stage's vector holds a tag
     input wire                     cmpl_valid,
 
     // FILL RULE AND ACCESS DROP
@@ -304,6 +307,36 @@ module ooe_lsu_checker (
   no_result_when_misspeculated :
   assert property (@(posedge clk) disable iff (!rst_n) wb_vector_kill |-> !wb_valid && !cmpl_valid);
 
+  // LOAD BUS FORWARDING
+  // The bypass takes the load bus before the result stage's kill, so the two
+  // valids may differ only by that kill.
+  forward_differs_by_kill :
+  assert property (@(posedge clk) disable iff (!rst_n)
+    wb_forward && !wb_valid |-> flush_valid || (kill_valid && (wb_br_mask & kill_mask) != 0) ||
+      wb_vector_kill);
+
+  result_is_forwarded :
+  assert property (@(posedge clk) disable iff (!rst_n) wb_valid |-> wb_forward);
+
+  // A consumer of a predicted load holds only the load's own tag, so the real
+  // data of its queue issue must reach the bus with no tag that could kill it there.
+  logic d2_predicted_reg;
+  logic wb_predicted_reg;
+
+  always_ff @(posedge clk) begin
+    if (!rst_n) begin
+      d2_predicted_reg <= 1'b0;
+      wb_predicted_reg <= 1'b0;
+    end else begin
+      d2_predicted_reg <= d1_valid && d1_queue && d1_predicted;
+      wb_predicted_reg <= d2_valid && d2_predicted_reg;
+    end
+  end
+
+  predicted_forward_untagged :
+  assert property (@(posedge clk) disable iff (!rst_n)
+    wb_forward && wb_predicted_reg |-> !wb_tagged);
+
   starve_slot_left_free :
   assert property (@(posedge clk) disable iff (!rst_n) starve_slot |-> !dc_load_valid);
 
@@ -338,6 +371,7 @@ bind ooe_lsu ooe_lsu_checker u_lsu_checker (
     .kill_valid         (kill_valid),
     .kill_mask          (kill_mask),
     .wb_valid           (wb_valid),
+    .wb_forward         (wb_forward),
     .announce_valid     (announce_valid),
     .dc_load_valid      (dc_load_valid),
     .dc_load_dc1_hit    (dc_load_dc1_hit),
@@ -396,10 +430,12 @@ bind ooe_lsu ooe_lsu_checker u_lsu_checker (
     .d1_skip            (u_load.u_load_pipe.d1_skip_reg),
     .d1_vector_empty    (u_load.u_load_pipe.d1_vector_empty),
     .report_valid       (report_valid),
+    .d2_valid           (u_load.u_load_pipe.d2_valid_reg),
     .d2_live            (u_load.u_load_pipe.d2_live),
     .d2_access          (u_load.u_load_pipe.d2_access_reg),
     .update_valid       (u_load.u_load_pipe.update_valid),
     .wb_vector_kill     (u_load.u_load_pipe.wb_vector_kill),
+    .wb_tagged          (|u_load.u_load_pipe.wb_vector_reg),
     .cmpl_valid         (cmpl_valid[0]),
     .dc_load_no_fill    (dc_load_no_fill),
     .access_fill_allow  (u_load.u_load_queue.access_fill_allow),

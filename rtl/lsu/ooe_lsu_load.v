@@ -56,6 +56,7 @@ module ooe_lsu_load #(
 
     // RESULT BUS, ANNOUNCEMENT AND COMPLETION
     output wire                      wb_valid,
+    output wire                      wb_forward,
     output wire [   `OOE_PREG_W-1:0] wb_preg,
     output wire [     `OOE_XLEN-1:0] wb_data,
     output wire                      announce_valid,
@@ -492,6 +493,7 @@ module ooe_lsu_load #(
       .dc_fill_mshr       (dc_fill_mshr),
       .dc_mshr_free       (dc_mshr_free),
       .wb_valid           (wb_valid),
+      .wb_forward         (wb_forward),
       .wb_preg            (wb_preg),
       .wb_data            (wb_data),
       .announce_valid     (announce_valid),

@@ -90,6 +90,7 @@ module ooe_lsu_order_tb;
   logic [11:0] kill_mask, resolve_mask;
   logic [3:0] kill_ckpt;
   wire wb_valid;
+  wire wb_forward;
   wire [7:0] wb_preg;
   wire [63:0] wb_data;
   wire announce_valid;
@@ -148,6 +149,7 @@ module ooe_lsu_order_tb;
       .kill_ckpt          (kill_ckpt),
       .resolve_mask       (resolve_mask),
       .wb_valid           (wb_valid),
+      .wb_forward         (wb_forward),
       .wb_preg            (wb_preg),
       .wb_data            (wb_data),
       .announce_valid     (announce_valid),

@@ -114,6 +114,7 @@ module ooe_lsu_tb;
   logic [11:0] kill_mask, resolve_mask;
   logic [3:0] kill_ckpt;
   wire wb_valid;
+  wire wb_forward;
   wire [7:0] wb_preg;
   wire [63:0] wb_data;
   wire announce_valid;
@@ -216,6 +217,7 @@ module ooe_lsu_tb;
       .kill_ckpt          (kill_ckpt),
       .resolve_mask       (resolve_mask),
       .wb_valid           (wb_valid),
+      .wb_forward         (wb_forward),
       .wb_preg            (wb_preg),
       .wb_data            (wb_data),
       .announce_valid     (announce_valid),
@@ -1062,6 +1064,16 @@ module ooe_lsu_tb;
     while (announce_at.size() > 0 && announce_at[0] < cycle - 2) begin
       void'(announce_at.pop_front());
       void'(announce_preg_at.pop_front());
+    end
+
+    // The bypass sees a result before the result stage's kill. A forwarded
+    // result that is not written must belong to a load that this cycle's
+    // recovery kills.
+    if (wb_valid && !wb_forward) fail($sformatf("load bus write of preg %0d not forwarded", wb_preg));
+    if (wb_forward && !wb_valid) begin
+      int i = preg_map[wb_preg];
+      if (prog[i].alloc && !prog[i].dead && prog[i].kill_cycle != cycle)
+        fail($sformatf("load bus forwarded preg %0d of op %0d, which nothing killed", wb_preg, i));
     end
 
     // result bus
@@ -2090,6 +2102,19 @@ module ooe_lsu_tb;
     run_test("misspeculate_kills_dc1_dc2");
   endtask
 
+  // Loads that hit are misspeculated in their result stage, where the bus is
+  // already forwarded and only the write, completion and wakeup are dropped.
+  task automatic test_result_stage_kill();
+    default_knobs();
+    for (int i = 0; i < 16; i++) begin
+      push_ld(`OOE_MEM_D, rand_addr(3, 1024));
+      prog[prog.size()-1].vector = 16'(1 << (8 + i % 8));
+      prog[prog.size()-1].kill_stage = 3;
+      push_ld(`OOE_MEM_W, rand_addr(2, 1024));
+    end
+    run_test("misspeculate_kills_result_stage");
+  endtask
+
   // A store that holds a tag covers younger loads, and the tag clears or misspeculates.
   task automatic test_tagged_store();
     default_knobs();
@@ -2177,7 +2202,7 @@ module ooe_lsu_tb;
   // EVENT COUNTS, each feature must be reached
   int count_forward, count_drain_wait, count_sta_wait, count_fill_wait, count_mshr_wait;
   int count_replay, count_merge, count_kill, count_flush, count_atomic, count_starve;
-  int count_sq_full, count_lq_full, count_order_mark;
+  int count_sq_full, count_lq_full, count_order_mark, count_kill_forwarded;
   always @(posedge clk) begin
     if (rst_n) begin
       if (u_dut.u_load.u_load_pipe.d1_valid_reg && u_dut.u_load.u_load_pipe.d1_forward) count_forward++;
@@ -2194,12 +2219,13 @@ module ooe_lsu_tb;
       if (sq_free_count == 0) count_sq_full++;
       if (lq_free_count == 0) count_lq_full++;
       if (order_flush_valid) count_order_mark++;
+      if (wb_forward && !wb_valid && !u_dut.u_load.u_load_pipe.wb_vector_kill) count_kill_forwarded++;
     end
   end
 
   // PREDICTED-LOAD EVENTS, each must be reached
   int count_access_deliver, count_access_empty, count_access_cancel, count_skip, count_check_fail;
-  int count_kill_dc1, count_kill_dc2, count_access_branch_kill;
+  int count_kill_dc1, count_kill_dc2, count_kill_result, count_access_branch_kill;
   int count_access_dropped;
   always @(posedge clk) begin
     if (rst_n) begin
@@ -2212,6 +2238,7 @@ module ooe_lsu_tb;
       if (u_dut.u_load.u_load_pipe.d2_valid_reg &&
           (u_dut.u_load.u_load_pipe.d2_vector_reg & tag_misspeculate) != 0)
         count_kill_dc2++;
+      if (wb_forward && u_dut.u_load.u_load_pipe.wb_vector_kill) count_kill_result++;
       if ((u_dut.u_load.u_load_pipe.d1_valid_reg && u_dut.u_load.u_load_pipe.d1_access_reg &&
            u_dut.u_load.u_load_pipe.d1_branch_killed) ||
           (u_dut.u_load.u_load_pipe.d2_valid_reg && u_dut.u_load.u_load_pipe.d2_access_reg &&
@@ -2221,7 +2248,7 @@ module ooe_lsu_tb;
   end
 
   task automatic check_predicted_events();
-    int counts[11] = '{
+    int counts[12] = '{
         count_access_deliver,
         count_access_empty,
         count_access_cancel,
@@ -2229,12 +2256,13 @@ module ooe_lsu_tb;
         count_check_fail,
         count_kill_dc1,
         count_kill_dc2,
+        count_kill_result,
         count_access_branch_kill,
         train_repeat,
         count_access_dropped,
         u_cache.no_fill_misses
     };
-    string names[11] = '{
+    string names[12] = '{
         "access delivered",
         "access empty",
         "access cancelled",
@@ -2242,6 +2270,7 @@ module ooe_lsu_tb;
         "check failed",
         "kill in DC1",
         "kill in DC2",
+        "kill in result stage",
         "access branch kill",
         "repeated training",
         "access dropped",
@@ -2262,7 +2291,7 @@ module ooe_lsu_tb;
   endtask
 
   task automatic check_events();
-    int counts[14] = '{
+    int counts[15] = '{
         count_forward,
         count_drain_wait,
         count_sta_wait,
@@ -2276,9 +2305,10 @@ module ooe_lsu_tb;
         count_starve,
         count_sq_full,
         count_lq_full,
-        count_order_mark
+        count_order_mark,
+        count_kill_forwarded
     };
-    string names[14] = '{
+    string names[15] = '{
         "forward",
         "drain wait",
         "store-set wait",
@@ -2292,7 +2322,8 @@ module ooe_lsu_tb;
         "starve slot",
         "store queue full",
         "load queue full",
-        "ordering mark"
+        "ordering mark",
+        "forwarded and killed"
     };
     int missing = 0;
     foreach (counts[i]) begin
@@ -2351,6 +2382,7 @@ module ooe_lsu_tb;
     test_predicted();
     test_access_rules();
     test_vector_kill();
+    test_result_stage_kill();
     test_tagged_store();
     test_training();
     for (int s = 0; s < randoms; s++) test_random(s);
