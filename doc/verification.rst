@@ -733,29 +733,30 @@ the RTL of ccf8ac9 or an older one.
      - ``model-faults``
      - 6826260
    * - ISA model against Spike
-     - 103 of 103 pass, 81 compared line by line, 118 s
+     - 109 of 109 pass, 84 compared line by line, 112 s of runs on two
+       jobs
      - ``dv-model-selftest``
-     - 7800b27
+     - 50b936f
    * - long random programs
-     - 9 of 9 pass, 7 also against Spike, 428 s
+     - 9 of 9 pass, 7 also against Spike, 507 s of runs on two jobs
      - ``test-long``
-     - 7800b27
+     - 50b936f
    * - small-build dispatch bound
      - 9 of 12 pass, the 3 others listed XFAIL, no wait past the bound,
        worst wait 2 cycles (MQ)
      - ``test-top-bound-small``
-     - 7800b27
+     - 50b936f
    * - each end point alone
-     - 150 of 150 pass, fifteen programs at each of ten end points, 140 of
-       them also against Spike
+     - 160 of 160 pass, sixteen programs at each of ten end points, 140 of
+       them also against Spike, 1,567 s of runs on two jobs
      - ``test-top-params-full``
-     - 7800b27
+     - 50b936f
    * - removal latency and recovery outside CI
-     - worst removal 1 cycle, 125,246 misspeculate events and no monitor
-       error in the 201 engine runs of the four targets above and
-       ``test-perf``
+     - worst removal 1 cycle, 109,452 misspeculate events and no monitor
+       error in the 181 engine runs of ``test-top-bound-small``,
+       ``test-top-params-full`` and ``test-long``
      - as above
-     - 7800b27
+     - 50b936f
    * - gate-level program
      - ``irq_mem_burst`` with its divides passes against the ISA model on
        the linked netlist of this commit (69,164 cycles, 113,129 ops, 8
@@ -782,9 +783,6 @@ These targets have not run on the current RTL:
   (Physical build).
 - ``make test-flop-hold`` since e03f9f1. The plain registers of the lead
   fills were added to its list without a run.
-- ``make test-long``, ``make test-top-params-full``, ``make
-  test-top-bound-small`` and ``make dv-model-selftest`` after the lead fills
-  (they ran on 7800b27).
 - A two-core ``.ci/run``.
 
 ``make model`` and ``make model-faults`` (6826260) read no RTL. Every unit
