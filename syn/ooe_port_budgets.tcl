@@ -163,9 +163,17 @@ proc net_loads {net} {
   return [dict get $::load_slacks $key]
 }
 
+# Each side of a boundary with slack to spare first keeps a fixed reserve, up
+# to half the slack, because placement adds a port buffer and wire on both
+# sides whatever their logic depth. A side whose logic before the boundary is
+# a few cells would otherwise get only a few picoseconds.
+set placement_reserve 75.0
+
 proc split_time {arrival required} {
   set arrival [expr {max($arrival, 0.0)}]
-  return [expr {$::cycle * $arrival / ($::cycle - $required + $arrival)}]
+  set slack [expr {$required - $arrival}]
+  set reserve [expr {min(max($slack / 2.0, 0.0), $::placement_reserve)}]
+  return [expr {$arrival + $reserve + ($slack - 2.0 * $reserve) * $arrival / ($::cycle - $slack)}]
 }
 
 # The window of each bit of a unit port: its latest arrival and earliest
@@ -232,8 +240,9 @@ dict for {path unit} $unit_at {
 }
 
 # SPLITS
-# The slack of a bit's window is shared between the two sides in proportion to
-# their delays, the arrival and the cycle less the required time. Along a path
+# After the reserve, the slack of a bit's window is shared between the two
+# sides in proportion to their delays, the arrival and the cycle less the
+# required time. Along a path
 # through a unit the split then grows by at least the path's delay, so a unit
 # with paths between its ports keeps its share as well. Where the instances of
 # a unit have no common window, the bit takes the tightest split for its own
