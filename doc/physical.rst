@@ -102,17 +102,21 @@ is chosen as follows:
   where *S* is the worst slack of the paths through it. A hierarchical pin
   has no timing vertex, so *A* is taken at the net's driver and *S* from the
   loads on the receiving side. There is no wire delay before placement.
-* The slack is shared in proportion to the two sides' delays, *T* = 3,125 ×
+* Where *S* is positive, each side first keeps a reserve *R* of up to
+  75 ps, at most *S* / 2, because placement adds a port buffer and wire on
+  both sides however few cells a side has. The rest is shared in
+  proportion to the two sides' delays, *T* = *A* + *R* + (*S* - 2 *R*) ×
   *A* / (3,125 - *S*). Along a path through a unit the split then grows by
   at least the path's delay, so a unit with paths between its ports keeps a
-  share of the slack as well. On a path with negative linked slack the
-  split falls inside the window that the path lacks, so both sides miss.
+  share of the slack as well. On a path with negative linked slack there is
+  no reserve, the split falls inside the window that the path lacks, and
+  both sides miss.
 * A unit that is placed once and instanced several times (the sixteen
   register-file slices and the two integer VIQ slices) takes the latest
   arrival and the earliest required time of its instances. Where the instances have no common window, a bit
   takes the tightest split for the unit's own side.
 * Bits of one port whose splits lie within 20 ps of each other share one
-  row at the middle of their range, which keeps the table to about 11,700
+  row at the middle of their range, which keeps the table to about 11,300
   rows. A unit can therefore miss its budgets before placement by up to
   10 ps at each end of a path between two of its ports.
 * A parent's port for a black-box pin (instance name, ``_``, pin name, as
@@ -133,12 +137,10 @@ The generator reads the table back and checks, at every boundary bit of the
 linked engine, that both rows exist and that the driving side's output
 delay and the receiving side's input delay add up to no more than the
 cycle. It fails on any bit that breaks the rule. ``make synth-budgets`` on
-fd42b9e (with an edit of README.md alone, hence ``-dirty`` in the table's
-first line), on the linked netlist of section Engine timing, checked 64,708
-boundary bits and found none (every pair adds up to exactly 3,125 ps). 164
-bits lie on the failing paths of section Engine timing, whose linked slack
-is negative, and 4,497 bits had no timed path. The table in the tree
-(11,667 rows) is that run's.
+3938305, on the linked netlist of section Engine timing, checked 64,709
+boundary bits and found none (every pair adds up to exactly 3,125 ps), and
+4,497 bits had no timed path. The table in the tree (11,325 rows) is that
+run's.
 
 Every port delay is taken from the clock pin of one of the unit's
 edge-triggered flops (``-reference_pin``), and from the clock port in a unit
@@ -450,113 +452,86 @@ pass`` only when every unit is linked and no setup slack is negative.
 machine, and ``SYN_CORE_PARTIAL=1`` links a missing unit as an empty black
 box, which always fails.
 
-``make synth-core SYN_CORES=2`` on commit fd42b9e printed ``synth-core:
-FAIL, worst setup slack -226.2 ps``. Its unit netlists were made by ``make
-synth-<unit> SYN_CORES=1 SYN_NETLIST_ONLY=1``, on fd42b9e for the units whose
-RTL changed after 04ca114 (``dcache``, ``lsu``, ``governor``, ``front``) and
-on 04ca114 for the others, whose RTL is the same. ``bypass`` was made on
-04ca114 as well. Every black box of the top and of the units was linked to
-exactly one unit. They are not the netlists of section Results after
-synthesis.
+``make synth-core SYN_CORES=2`` on commit f44c1f0 printed ``synth-core:
+pass, worst setup slack 166.4 ps``. Its unit netlists were made by ``make
+synth-<unit> SYN_CORES=1 SYN_NETLIST_ONLY=1``, on f44c1f0 for ``lsu`` and
+``int_mul``, on fd42b9e for ``dcache``, ``governor`` and ``front``, and on
+04ca114 for the others, whose RTL is the same as in this tree. Every black
+box of the top and of the units was linked to exactly one unit. They are
+not the netlists of section Results after synthesis.
 
 =========================  =================
 figure                     engine
 =========================  =================
-cells                      1,390,583
-flops                      106,389
+cells                      1,387,547
+flops                      105,996
 macros                     68
-cell area                  183,758 um²
-worst setup slack          -226.2 ps
-failing endpoints          22
+cell area                  183,404 um²
+worst setup slack          +166.4 ps
+failing endpoints          0
 =========================  =================
 
-The report names 10 pairs of owners among the 5,000 worst endpoints. The
+The report names 9 pairs of owners among the 5,000 worst endpoints. The
 five with the least slack are these:
 
 =======  ===================================  ============================================
 slack    start                                end
 =======  ===================================  ============================================
--226.2   retire ``flush_valid``               load queue access pick ``pick_idx``
--4.9     retire ``flush_valid``               data-cache PLRU ``tree_reg``
-+239.7   load queue ``head_reg``              LAP ``record_stride_reg`` in the front end
++166.4   multiplier ``out_present``           load queue access pick ``pick_idx``
++239.6   load queue ``head_reg``              LAP ``record_stride_reg`` in the front end
 +245.5   store queue ``tail_reg``             tag pool ``tag_misspeculate``
-+271.1   retire ``flush_valid``               multiplier ``stage2_partial_reg``
++365.9   retire ``flush_valid``               CSR ``misspeculate_count_reg``
++432.3   multiplier ``out_present``           data-cache tag RAM address
 =======  ===================================  ============================================
 
-The worst path (arrival 3,343.3 ps) starts at the retire stage's
-``flush_valid`` and passes the branch unit's kill logic, the load-store
-unit, the bypass network and the load-store unit again on its way to the
-load queue's access pick. 442 ps of it is one AND2x2 in ``lsu`` that drives
-120 loads, most of them in ``bypass``. The load-store unit's pipes are now
-synthesized as their own unit, so their synthesis sees one port where the
-linked netlist has 120 loads, and no step before placement buffers a net
-that crosses a unit boundary. The same path had +194.9 ps on b7b3cb9, when
-the pipes and the bypass network were synthesized together in the top's
-glue. The path is not fixed in the RTL on this tree. Every slack here is
-measured with no wire delay.
+The worst path (56 stages, arrival 2,950.7 ps) runs from the multiplier's
+held result through the bypass compare of the load port, the load address
+and the load queue's access pick. The retire flush used to reach the same
+end through the branch unit's kill and one AND2x2 in ``lsu`` that drove
+the load bus's qualified valid into 120 loads, most of them in
+``bypass`` (-226.2 ps on fd42b9e). The load bus now forwards on its
+result-stage write bit (Microarchitecture, Bypass), and the flush's worst
+path to the access pick has +288.1 ps. Every slack here is measured with no
+wire delay.
 
 Budgeted unit timing
 --------------------
 
 The budgets move slack from the units with room to spare to the units that
 a boundary path leans on, so a unit's own slack before placement is much
-smaller than in section Results after synthesis. A path that crosses
-several units keeps only its own share on each side, and that share is
-small where the path arrives late in the cycle.
+smaller than in section Results after synthesis.
 
-We timed every unit that the engine linked on 04ca114 against an earlier
-table, made on 3fff686 from the linked netlist of b7b3cb9 (commit 97e9225),
-with the timing step of ``make synth-<unit>`` (``syn/ooe_sta.tcl`` on the
-unit's netlist, ``rst_n`` excluded). The table in the tree differs from it
-in the rule for constant outputs and in the rows of ``core``, ``bypass`` and
-``lsu``, and no unit has been timed against it. Against the earlier table,
-seven units have negative setup slack before placement, and the next seven
-have less than 40 ps:
+We timed every unit that the engine links against the table in the tree
+(made on 3938305 from the linked netlist of section Engine timing) with the
+timing step of ``make synth-<unit>`` (``syn/ooe_sta.tcl`` on the unit's
+netlist, ``rst_n`` excluded), on the same netlists. Three units have
+negative setup slack before placement, and the next four have less than
+20 ps:
 
 ================  ==========  ================================================================
 unit              slack ps    worst path
 ================  ==========  ================================================================
-``viq_int``       -1,476.9    ``row_kill[19]`` to ``misspeculate_request[1]``, which is
-                              constant in the engine and was given 3,125 ps of output delay
-``tag_pool``      -51.3       ``verify_request[1]`` (input delay 2,833.8 ps) to
-                              ``tag_misspeculate_reg``
-``scoreboard``    -26.8       ``unavailable_pregs[152]`` (3,004.5 ps) to ``count_reg``
-``rename``        -17.6       ``head_after_pop[0]`` (3,091.4 ps) to a checkpoint ``head_reg``
-``commit``        -15.1       ``event_predict_pass_count[0]`` (2,814.1 ps) to a performance
-                              counter increment in the CSR file
-``int_cluster``   -10.8       ``ex_valid[4]`` (1,009.6 ps) to ``div_inhibit``
-``viq_mem``       -9.8        ``row_kill[19]`` (1,079.5 ps) to ``select_inhibit_rows[19]``
-``int_mul``       +5.5
-``governor``      +16.6
-``iq_int0``       +20.5
-``dcache``        +26.3
-``lap_checkpoints``  +29.5
-``int_branch``    +35.5
-``load_queue``    +39.6
+``int_cluster``   -23.5       ``ex_valid[4]`` to ``div_inhibit``, between two ports
+``viq_int``       -20.9       ``row_kill[6]`` to ``select_inhibit_rows[6]``, between two ports
+``viq_mem``       -11.6       ``row_kill[19]`` to ``select_inhibit_rows[19]``, between two ports
+``rename``        +3.1        ``pop_preg[0]`` to ``src1_preg[16]``, between two ports
+``iq_int0``       +3.8        ``select_inhibit_rows[18]`` to ``select_rows[19]``
+``sq_forward``    +17.4       ``entry_valid[5]`` to ``search_idx[0]``, between two ports
+``tag_pool``      +17.4       ``verify_request[1]`` to ``tag_misspeculate_reg``
 ================  ==========  ================================================================
 
-The other 21 units have +41.6 ps or more, from ``store_set`` to
-``sq_window`` (+1,385.8 ps). The register-file slice has +304.3 ps.
+The other 30 units have +19.0 ps or more, from ``iq_mem`` to ``sq_window``
+(+1,291.6 ps). Against the previous table, made without the placement
+reserve from the linked timing of fd42b9e, seven units were negative, the
+worst ``lsu`` at -141.6 ps on the flush path of section Engine timing.
 
-Three causes account for the misses:
-
-* The first row comes from the rule for a constant bit. An output that is
-  constant in the engine only because of the unit's other inputs is still
-  driven by logic in the unit's own run, and a split at 0 gives it an output
-  delay of the whole cycle. The table in the tree gives such a bit 625 ps.
-* The four misses with a late input (``tag_pool``, ``scoreboard``,
-  ``rename``, ``commit``) are paths that arrive in the last 300 ps of the
-  cycle, so the receiving side's share is a few picoseconds. The unit's own
-  run drives the input from a BUFx2 with its full load, where the linked
-  run has the real driver, and the difference is larger than the share.
-* The other two are paths between two ports of the unit, which can miss by
-  half of the 20 ps group tolerance at each end.
-
-Every slack here is measured with no wire delay, so none is a promise of the
-figures after placement. ``make synth-<unit>`` as a whole, which
-synthesizes the unit again because the constraint file is newer than its
-netlist, was not run for any unit, because layouts held the machine's
-memory.
+The three misses are paths between two ports of a unit. Each end of such a
+path takes the split of its own pin, and the bits of a port share one row
+within the group tolerance, so the unit's share can fall short by up to
+10 ps at each end. The unit's own run also drives each input from a BUFx2
+with the full load of the unit, where the linked run has the real driver.
+Every slack here is measured with no wire delay, so none is a promise of
+the figures after placement.
 
 Flop hold
 ---------
@@ -716,120 +691,65 @@ and its utilization target from ``pnr_unit.txt``, the die from
 ``signoff.rpt``. A unit with a missing file or figure is printed as NO
 REPORT and fails the script.
 
-The die is the placed size in microns, cells exclude fill and tap cells, and
-the target is the core utilization that the floorplan was sized for. Slacks
-are in ps, and the RTL column names the commit that was placed, as recorded
-with the run.
+The units below were laid out with ``make pnr-<unit> SYN_CORES=2``, two or
+three at a time on a machine shared with tests and synthesis, and signed off
+against the budget table in the tree by the sign-off step of the same target
+on the final database. The die is the placed size in microns, cells exclude
+fill and tap cells, and the target is the core utilization that the
+floorplan was sized for. Slacks are in ps. The RTL of each unit is that of
+this tree.
 
-=====================  ===========  =============  ======  ======  ====  ========  ========  =======  =======  ===  ========  =========
-make target            parameters   die um         cells   target  util  setup WC  setup BC  hold WC  hold BC  DRC  unrouted  RTL
-=====================  ===========  =============  ======  ======  ====  ========  ========  =======  =======  ===  ========  =========
-pnr-tag_pool           NUM_TAGS=16  34.5 x 34.5    3,106   45%     45%   +1,203.8  +1,658.7  +104.7   +51.5    0    0         fa8bf95
-pnr-lap_checkpoints                 39.7 x 39.7    4,052   45%     47%   +1,070.8  +1,520.8  +94.3    +51.6    0    0         e03f9f1
-pnr-scoreboard                      38.9 x 38.9    4,626   45%     49%   +1,872.6  +2,196.8  +67.0    +40.2    0    0         fa8bf95
-pnr-lq_order_check_16  DEPTH=16,    54.6 x 54.6    6,875   25%     30%   +1,081.1  +1,506.7  +103.1   +50.7    0    0         fa8bf95
-                       IDX_W=4
-pnr-iq_mem             DEPTH=20,    98.1 x 98.1    12,537  18%     18%   +382.2    +1,147.1  +56.6    +51.9    0    0         c4fb10c ¹
-                       2 ports
-pnr-iq_int0            DEPTH=24,    103.2 x 103.2  14,225  19%     19%   +354.1    +1,108.0  +56.6    +51.8    0    0         26ffcef
-                       2 ports
-pnr-regfile_slice      SLICE_W=4    83.3 x 83.3    25,026  45%     43%   +873.3    +1,359.9  +119.5   +58.2    0    0         c4fb10c ¹
-pnr-lap_train                       94.8 x 94.8    14,480  45%     48%   +1,074.7  +1,835.8  +104.3   +24.1    0    0         56d4ea4
-pnr-int_branch                      84.9 x 84.9    20,997  45%     47%   +734.5    +1,339.4  +77.3    +51.5    0    0         56d4ea4
-pnr-iq_int1            DEPTH=24,    116.7 x 116.7  15,731  16%     16%   +289.9    +1,152.5  +56.6    +51.8    0    0         56d4ea4
-                       3 ports
-pnr-rename                          84.2 x 84.2    18,739  45%     48%   +1,038.9  +1,473.3  +52.5    +52.2    0    0         56d4ea4
-pnr-sq_forward                      108.0 x 108.0  11,049  8%      11%   +69.3     +915.9    +244.8   +145.0   0    0         51c7718
-pnr-sq_drain_merge                  107.9 x 107.9  24,321  19%     21%   +121.4    +965.6    +251.2   +147.6   0    0         fd7de24
-pnr-sq_window                       115.5 x 115.5  26,444  18%     20%   +284.9    +1,066.2  +223.4   +130.1   0    0         27d22bd
-pnr-viq_int            DEPTH=24,    68.6 x 68.6    15,974  45%     47%   +855.8    +1,399.4  +40.6    +26.9    0    0         29c97c9 ²
-                       NUM_TAGS=16
-=====================  ===========  =============  ======  ======  ====  ========  ========  =======  =======  ===  ========  =========
+=====================  ===========  =============  ======  ======  ====  ========  ========  =======  =======  ===  ========
+make target            parameters   die um         cells   target  util  setup WC  setup BC  hold WC  hold BC  DRC  unrouted
+=====================  ===========  =============  ======  ======  ====  ========  ========  =======  =======  ===  ========
+pnr-tag_pool           NUM_TAGS=16  34.5 x 34.5    3,147   45%     45%   +11.6     +169.0    +75.1    +36.4    0    0
+pnr-scoreboard                      38.9 x 38.9    4,938   45%     54%   +12.2     +92.6     +40.9    +31.3    0    0
+pnr-lap_checkpoints                 39.7 x 39.7    4,078   45%     47%   +76.1     +156.2    +61.9    +42.6    0    0
+pnr-lap_train                       94.8 x 94.8    14,488  45%     48%   +79.6     +162.6    +101.3   +32.1    0    0
+pnr-sq_window                       115.5 x 115.5  26,485  18%     20%   +596.3    +1,335.3  +168.8   +79.1    0    0
+=====================  ===========  =============  ======  ======  ====  ========  ========  =======  =======  ===  ========
 
-¹ Laid out with the port delays taken from the clock port, and signed off
-with them taken from a flop's clock pin.
-``iq_mem``, ``iq_int0`` and ``iq_int1`` are the own logic of their queues,
-with the matrix and payload turned into ports.
+Every unit in the table passes every sign-off check. The tag pool,
+scoreboard, LAP training and ``sq_window`` were placed and routed under the
+previous table (made from the linked timing of fd42b9e) and the LAP
+checkpoint copies partly under each. The first sign-off of the tag pool and
+the scoreboard, against the previous table, failed setup at WC by 47.7 ps
+and 57.6 ps, on inputs that arrive in the last 150 ps of the cycle
+(``verify_request`` and ``unavailable_pregs``), whose share of the slack was
+a few picoseconds. The placement reserve of section Constraints gives each
+such input up to 75 ps, and the same databases pass against the table in
+the tree. The tag pool took 30 minutes, the scoreboard 30, the LAP
+checkpoint copies 20, the LAP training 105 and ``sq_window`` 107.
 
-² Laid out and signed off with the port delays taken from the clock port,
-before the constraint change, and not run again. The three store-queue
-children have no flops, so their constraints are the same under both.
+The other 33 units of ``make pnr`` are not signed off against the current
+constraints:
 
-The RTL of every unit in the table is unchanged in this tree, apart from
-comments, Verible formatting and the form of array declarations. Each was
-placed with ``SYN_CORES=2`` on a machine shared with other jobs: the tag pool
-took 22 minutes, the LAP checkpoint copies 12, the scoreboard 19, the
-16-entry ordering check 16, the own logic of MQ 103, of IQ0 73 and of IQ1
-77, a register-file slice 171 (152 of them in the detailed router),
-``sq_window`` 97, ``viq_int`` 107, ``lap_train`` 98, ``int_branch`` 111 and
-``rename`` 154.
+* ``int_mul`` (with the stage split of Microarchitecture, Integer cluster),
+  ``lq_order_check_16`` and ``sq_forward`` were in the detailed router when
+  the runs were stopped for the CI run.
+* ``iq_mem_payload`` and ``viq_mem`` are misses after two runs each, under
+  earlier constraints, and neither finished the detailed router. The first
+  run of ``iq_mem_payload`` stopped in the clock-tree step at the resizer's
+  buffer limit with -71 ps of hold slack, when port delays were taken from
+  the clock port. ``viq_mem`` reached +910.5 ps of setup and +26.6 ps of
+  hold slack on the global route's estimate and was stopped with 6,929
+  router violations left. The other two runs were stopped to keep memory
+  for older runs.
+* ``commit``, ``int_cluster`` and ``iq_mem_matrix`` were stopped in their
+  first runs, under earlier constraints, to free memory, and ``core`` was
+  taken only through its floorplan. None has a failed run.
+* ``regfile_slice``, the own logic of ``iq_int0``, ``iq_int1`` and
+  ``iq_mem``, ``int_branch``, ``rename``, ``sq_drain_merge`` and
+  ``viq_int`` passed every check under a flat 625 ps budget on every port
+  and a 50 ps hold budget. Their databases are not kept, and none has been
+  laid out again.
+* ``iq_int0_matrix``, ``iq_int1_matrix``, ``iq_int0_payload``,
+  ``iq_int1_payload``, ``load_queue_16``, ``store_queue``, ``dcache_mshr``,
+  ``dcache``, ``rob``, ``cgt``, ``lap``, ``governor``, ``store_set``,
+  ``front``, ``bypass`` and ``lsu`` have not been run.
 
-Every layout in the table was made and signed off with a flat 625 ps of
-input and output delay on every port and a hold budget of 50 ps in and 0 ps
-out, before the port budget table and the hold budget of section
-Constraints, and the databases of those runs are not kept. Each must be
-laid out or signed off again against the current constraints. None has
-been.
-
-``int_mul`` was laid out on 04ca114 with ``make pnr-int_mul SYN_CORES=2``
-(about 170 minutes on a machine shared with test and synthesis runs) under
-the current hold budget and a flat 625 ps of setup budget on every port,
-before the table existed. It passed every sign-off check then: a die of
-96.5 um on a side, 31,105 cells at 46%, setup +763.3 ps at WC and +1,675.2
-ps at BC, hold +47.0 ps and +33.2 ps, no router violation and no unrouted
-net. Signed off again on the same database against the table in this tree,
-it fails setup at WC by 294.0 ps. The table gives ``ex_src2`` 1,693.2 ps of
-input delay, because the operand arrives late from the bypass network, and
-the path from ``ex_src2[53]`` through the first multiplier stage to
-``stage2_partial_reg`` takes 1,707 ps in the layout. The other checks still
-pass (setup +46.7 ps at BC, hold as above). A layout made under the table
-was not run.
-
-Every unit in the table passes every sign-off check. The worst setup path of
-``sq_forward`` at WC runs from ``search_word`` through the address compare,
-the pick of the youngest older store and the data multiplexer to
-``search_data``, and 250 ps of it is a chain of three buffers on one long
-net, because its die is sized for its pins.
-
-No unit of ``make pnr`` is signed off against the current constraints.
-Sixteen of the 38 units have been laid out to the end under earlier ones
-(the fifteen of the table and ``int_mul``). The other 22 have not:
-
-* ``iq_mem_payload`` is a miss after two runs. Its first run stopped in the
-  clock-tree step, at the resizer's buffer limit with 5,168 hold buffers and
-  -71 ps of hold slack left, when port delays were taken from the clock
-  port. Its second run, with them taken from a flop's clock pin, found no hold
-  violation after the clock tree and was stopped in the detailed router to
-  keep the machine's memory for older runs.
-* ``make pnr-viq_mem`` (13,401 cells, 920 port bits) is a miss after two
-  runs. Its first run reached 46% utilization with no global-route overflow
-  and +910.5 ps of setup and +26.6 ps of hold slack on the global route's
-  estimate, and was stopped in the second pass of the detailed router with
-  6,929 violations left. A second run was lost in its detailed router and
-  left no report.
-* ``commit`` (own logic) reached the detailed router in its first run and
-  was stopped there, and ``int_cluster`` (own logic) was stopped in
-  placement, both to keep the machine's memory for older runs. Neither has
-  a failed run.
-* ``core`` (own logic) was taken into placement once on 04ca114, with
-  ``NUM_CORES=2``, to check its floorplan. The floorplan passed (22,872
-  cells, 0.15%, a die of 1,085.6 um on a side, 86,150 tap cells, and a
-  timing repair that found no setup violation) and took 59 minutes, the tap
-  cells 4 and the power grid 2. The run was stopped in its first global
-  placement, before pin placement, when the machine's available memory fell
-  under 4 GB (the run held 1.3 GB). Most of its time goes to timing updates.
-  On the synthesized netlist the first update took OpenSTA 3 s with only the
-  clock defined and 192 s once the input delays were set.
-* The full-size load queue (103,169 cells) and its ordering check are not
-  placed, because the load queue is placed at 16 entries.
-* ``iq_mem_matrix`` was taken into the detailed router on 04ca114, under
-  the same constraints as ``int_mul``, and stopped in its first pass (60%
-  done, 11,361 violations) to free memory for the engine timing run. It has
-  no failed run.
-* The other two matrices, the other two payloads,
-  ``load_queue_16``, ``store_queue``, ``dcache_mshr``, ``dcache``, ``rob``,
-  ``cgt``, ``lap``, ``governor``, ``store_set``, ``front``, ``bypass`` and
-  ``lsu`` have not been run.
+The full-size load queue and its ordering check are not placed, because the
+load queue is placed at 16 entries.
 
 Gate-level runs
 ---------------
@@ -908,22 +828,20 @@ Not run
 
 These were not run on the RTL of this tree:
 
-* ``make synth`` as a single run, and ``make synth-<unit>`` with its timing
-  run (the figures of section Results after synthesis are of 3c4932f and
-  older, except ``bypass``). The engine's unit netlists were made
-  netlist-only (section Engine timing), and section Budgeted unit timing ran
-  only the timing step on them.
-* The timing run of ``make synth-lsu``, which reads the netlists of the
-  full-size queues. Its netlist was made with ``SYN_NETLIST_ONLY=1``.
-* A layout or sign-off of any unit against the port budget table.
-* ``make pnr`` as a whole, and ``make pnr-<unit>`` to its end on any unit
-  but the fifteen of section Place and route.
-* A layout of any parent but the own logic of MQ, IQ0 and IQ1 beyond its
-  placement, except ``commit``, whose run was stopped in the detailed
-  router. ``rob`` and ``load_queue_16`` have no floorplan yet, and no
-  floorplan has been made at the utilizations of ``store_queue``, ``front``
-  and ``lsu``.
+* ``make synth`` as a single run, and ``make synth-<unit>`` with its
+  synthesis and timing run together (the figures of section Results after
+  synthesis are of 3c4932f and older, except ``bypass``). The engine's unit
+  netlists were made netlist-only (section Engine timing), and section
+  Budgeted unit timing ran only the timing step on them.
+* ``make pnr`` as a whole, and a layout or sign-off against the current
+  constraints of any unit but the five of section Place and route.
+* A layout of any parent beyond its placement, except the own logic of MQ,
+  IQ0 and IQ1 under earlier constraints and ``commit``, whose run was
+  stopped in the detailed router. ``rob`` and ``load_queue_16`` have no
+  floorplan yet.
 * Pin placement, placement, clock tree synthesis, routing and sign-off of
   ``core``. The tree builder's handling of ``gclk``, an output port on the
   gated side of the clock gate, has not been seen.
+* ``make gate-program`` and ``make gate-reset`` on the netlist of this tree
+  (section Gate-level runs gives those of b8e8a74).
 * A run without ``-noabc``, to measure its effect on ASAP7.
