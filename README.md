@@ -156,9 +156,9 @@ every other figure are in `doc/verification.rst`.
 | mutants (deliberate test bugs, each on a copy) | 31 of 31 run rows killed, each on the narrowest test that kills it after that test passed unmutated; M03 and M10 proved equivalent (`make mutant-eqy-m03`, `make mutant-eqy-m10`) | `make mutants` | 6c072ed |
 | formal proofs | 22 of 22: issue queue, MSHRs, a VIQ slice of 4 rows with 4 tags, the load-queue ordering check and rename, each property also run as SVA | `make formal` | 6c072ed |
 | replay protocol models | messages 6,866 states, pipeline 8,203 states, no error; 15 of 15 fault copies end in an error trace | `make model`, `make model-faults` | 6826260 |
-| engine timing at 3,125 ps, slow corner, every unit's netlist linked | fail: 1,390,583 cells, 68 macros, worst setup slack -226.2 ps, 22 failing endpoints (Known issues) | `make synth-core` | fd42b9e |
-| unit port budgets from the linked engine timing | 64,708 boundary bits, the budgets of both sides add up to 3,125 ps at every one; 11,667 table rows | `make synth-budgets` | fd42b9e |
-| place and route, one config and SDC, WC and BC | no unit of the 38 is signed off against the current constraints. 16 were laid out to the end under earlier ones and passed every sign-off check then (every net routed, no router DRC violation, no negative setup or hold slack): tag pool, LAP checkpoint copies, LAP training, scoreboard, 16-entry ordering check, own logic of MQ, IQ0 and IQ1, register-file slice, branch unit, rename, `sq_forward`, `sq_drain_merge`, `sq_window`, `viq_int`, `int_mul`. `int_mul`, signed off again against the port budget table, fails setup at WC by 294.0 ps | `make pnr-<unit>`, `make pnr-summary` | per unit in `doc/physical.rst` |
+| engine timing at 3,125 ps, slow corner, every unit's netlist linked | pass: 1,387,547 cells, 68 macros, worst setup slack +166.4 ps, no failing endpoint, no wire delay | `make synth-core` | f44c1f0 |
+| unit port budgets from the linked engine timing | 64,709 boundary bits, the budgets of both sides add up to 3,125 ps at every one; 11,325 table rows. Against them, 3 units miss before placement by 11.6 to 23.5 ps on paths between two of their ports (Known issues) | `make synth-budgets`, timing step of `make synth-<unit>` | 3938305 |
+| place and route, one config and SDC, WC and BC | 5 of the 38 units signed off against the current constraints, every net routed, no router DRC violation, no negative setup or hold slack: tag pool (+11.6 ps WC setup), scoreboard (+12.2), LAP checkpoint copies (+76.1), LAP training (+79.6), `sq_window` (+596.3). The other 33 are not (Known issues) | `make pnr-<unit>` | RTL of this tree, per unit in `doc/physical.rst` |
 | gate-level program | `irq_mem_burst` (loads, stores, line fills, 8 interrupts, full-width divides) passes against the ISA model on the linked ASAP7 netlist, 69,164 cycles | `make gate-program` | b8e8a74 |
 | gate-level reset from X | every control output known in the 16 cycles after reset, on the same netlist (177 s, 13.3 GB) | `make gate-reset` | b8e8a74 |
 
@@ -194,28 +194,24 @@ every other figure are in `doc/verification.rst`.
   with no wait past the bound. `bound_iq1_at_cap` brings IQ1 to its cap.
 - The registered predictor lookups cost a cycle for a memory op after an
   issue-queue stall. Its cost has no figure.
-- Place and route: no unit is signed off against the current constraints,
-  the port budget table and the 25 ps hold budget (`doc/physical.rst`). The
-  fifteen units placed before them were signed off with 625 ps on every
-  port, and their databases are not kept. `int_mul`, laid out with a flat
-  625 ps, fails the table by 294.0 ps at WC (the late `ex_src2` from the
-  bypass network into the first multiplier stage). `viq_mem` (best: +910.5
-  ps of setup slack on the global route's estimate) and `iq_mem_payload`
-  (hold met after the clock tree, stopped in the router) are misses after
-  two runs. `commit`, `int_cluster` and `iq_mem_matrix` were stopped in
-  their first runs to free memory, `core` was taken only through its
-  floorplan, and 16 units have not been run.
-- Engine timing fails before placement by 226.2 ps (`make synth-core` on
-  fd42b9e). 442 ps of the worst path, from retire `flush_valid` to the load
-  queue's access pick, is one AND2x2 in `lsu` that drives 120 loads across
-  the unit boundary, because the load-store unit's pipes are synthesized
-  as a unit of their own and nothing before placement buffers a net that
-  leaves a unit. The path is not fixed in the RTL.
-- The port budget table in the tree was made from that linked timing, so
-  164 boundary bits on the failing paths lie outside their window, and no
-  unit has been timed against it. Against an earlier table seven units
-  missed their budgets before placement by 9.8 to 51.3 ps (`viq_int`
-  aside, whose cause is fixed in the generator).
+- Place and route: 5 of the 38 units are signed off against the current
+  constraints, the port budget table and the 25 ps hold budget
+  (`doc/physical.rst`). `viq_mem` (best: +910.5 ps of setup slack on the
+  global route's estimate) and `iq_mem_payload` (hold met after the clock
+  tree, stopped in the router) are misses after two runs under earlier
+  constraints. `int_mul`, `lq_order_check_16` and `sq_forward` were stopped
+  in the detailed router, `commit`, `int_cluster` and `iq_mem_matrix` in
+  their first runs, `core` was taken only through its floorplan, eight units
+  were laid out only under a flat 625 ps budget, and 16 have not been run.
+- Against the port budget table, `int_cluster`, `viq_int` and `viq_mem`
+  miss their budgets before placement by 23.5, 20.9 and 11.6 ps, each on a
+  path between two of its ports, where each end takes its own pin's split
+  and a row covers bits within 20 ps of each other.
+- The engine timing passes before placement with +166.4 ps, and with no wire
+  delay. Its worst path runs from the multiplier's held result through the
+  bypass compare of the load port to the load queue's access pick, and
+  several pairs of units have under 500 ps, which placement will use up in
+  part.
 - `core` is almost all pass-through: 20,763 of its 22,872 cells buffer
   connections that only cross the top between two units, and its 36,270
   port bits make a die of 1.09 mm on a side whose floorplan alone took
