@@ -582,10 +582,15 @@ LAP's checkpoint copies into a child module, 595d3b4 leaves the entries that
 a wrong check drops out of the access pick, and b90ac96 adds the lead fills.
 7800b27 holds the first three and only reformats the RTL, and e03f9f1 and
 005c32a hold them too. b8e8a74 and every later commit hold all four, and
-the commits after b8e8a74 change only the form of array declarations,
-register names and comments. 595d3b4 lacks the change of 0a77364, and
-4ab445f lacks that of 0a77364 and 595d3b4. Every other commit below holds
-the RTL of ccf8ac9 or an older one.
+the commits from b8e8a74 to 50b936f change only the form of array
+declarations, register names and comments. 595d3b4 lacks the change of
+0a77364, and 4ab445f lacks that of 0a77364 and 595d3b4. Every other commit
+below holds the RTL of ccf8ac9 or an older one.
+
+Two later commits change the logic again: ad63f3d registers the multiplier's
+operands in EX and builds the whole array in M2, and e915912 feeds the load
+pipe's result-stage write bit to the bypass. f44c1f0 holds both, together
+with the bound checker of 03f67dd.
 
 .. list-table::
    :header-rows: 1
@@ -761,9 +766,10 @@ the RTL of ccf8ac9 or an older one.
      - 50b936f
    * - small-build dispatch bound
      - 9 of 12 pass, the 3 others listed XFAIL, no wait past the bound,
-       worst wait 2 cycles (MQ)
+       worst wait 2 cycles (MQ), worst removal 1 cycle, 68 misspeculate
+       events and no monitor error, 21 s of runs on two jobs
      - ``test-top-bound-small``
-     - 50b936f
+     - f44c1f0
    * - each end point alone
      - 160 of 160 pass, sixteen programs at each of ten end points, 140 of
        them also against Spike, 1,567 s of runs on two jobs

@@ -151,7 +151,9 @@ every other figure are in `doc/verification.rst`.
 | speedup with speculation on (limit +6%), mean of three L2-model seeds | met at every seed on 3 of 8: `pool_list` +20.95%, `packed_records` +20.19%, `two_array` +9.19%; `stride` +6.25% on the mean (spread 1.76%, +6.79% at the test's own seed) but below the limit at seed 202; missed on `aos` +5.21%, `array_sum` -0.01%, `indirect` 0.00%, `row_table` -0.01% | `make test-perf PERF_SEEDS="101 202"` | ce24c08 |
 | flops holding with their enable low (limit 90%) | WFI 100.0%, miss stall 99.8%; 740 of 577,527 bits load without an enable, each register listed with its reason | `make test-flop-hold` | e03f9f1 |
 | parameter end points, each alone | 150 of 150 pass, fifteen programs at each of the ten end points | `make test-top-params-full` | 7800b27 |
-| long random programs, small-queue dispatch bound, ISA model | `test-long` 9 of 9; `test-top-bound-small` 9 pass, 3 listed XFAIL, no wait past the bound; `dv-model-selftest` 103 of 103 against Spike | `make test-long`, `make test-top-bound-small`, `make dv-model-selftest` | 7800b27 |
+| dispatch bound on small queues (`INT_IQ_DEPTH` 16, `NUM_TAGS` 8) | 9 of 12 programs pass and 3 listed XFAIL, no wait past the bound, worst wait 2 cycles (MQ) | `make test-top-bound-small` | f44c1f0 |
+| long random programs | 9 of 9 pass | `make test-long` | 7800b27 |
+| ISA model alone against Spike | 109 of 109 pass, 84 compared line by line | `make dv-model-selftest` | 50b936f |
 | line and branch coverage (goal 90%), cover points | 1,027 of 1,028 line points and 1,691 of 1,692 branch points; 89 of 90 cover points hit, `speculation_throttle_level_2` listed (Known issues) | `make coverage-report` in `make ci` | 6c072ed |
 | mutants (deliberate test bugs, each on a copy) | 31 of 31 run rows killed, each on the narrowest test that kills it after that test passed unmutated; M03 and M10 proved equivalent (`make mutant-eqy-m03`, `make mutant-eqy-m10`) | `make mutants` | 6c072ed |
 | formal proofs | 22 of 22: issue queue, MSHRs, a VIQ slice of 4 rows with 4 tags, the load-queue ordering check and rename, each property also run as SVA | `make formal` | 6c072ed |
