@@ -761,9 +761,10 @@ with the bound checker of 03f67dd.
      - ``dv-model-selftest``
      - 50b936f
    * - long random programs
-     - 9 of 9 pass, 7 also against Spike, 507 s of runs on two jobs
+     - 9 of 9 pass, 7 also against Spike, worst removal 1 cycle, 22,419
+       misspeculate events and no monitor error, 527 s of runs on two jobs
      - ``test-long``
-     - 50b936f
+     - f44c1f0
    * - small-build dispatch bound
      - 9 of 12 pass, the 3 others listed XFAIL, no wait past the bound,
        worst wait 2 cycles (MQ), worst removal 1 cycle, 68 misspeculate

@@ -152,7 +152,7 @@ every other figure are in `doc/verification.rst`.
 | flops holding with their enable low (limit 90%) | WFI 100.0%, miss stall 99.8%; 740 of 577,527 bits load without an enable, each register listed with its reason | `make test-flop-hold` | e03f9f1 |
 | parameter end points, each alone | 150 of 150 pass, fifteen programs at each of the ten end points | `make test-top-params-full` | 7800b27 |
 | dispatch bound on small queues (`INT_IQ_DEPTH` 16, `NUM_TAGS` 8) | 9 of 12 programs pass and 3 listed XFAIL, no wait past the bound, worst wait 2 cycles (MQ) | `make test-top-bound-small` | f44c1f0 |
-| long random programs | 9 of 9 pass | `make test-long` | 7800b27 |
+| long random programs | 9 of 9 pass, 7 of them also against Spike | `make test-long` | f44c1f0 |
 | ISA model alone against Spike | 109 of 109 pass, 84 compared line by line | `make dv-model-selftest` | 50b936f |
 | line and branch coverage (goal 90%), cover points | 1,027 of 1,028 line points and 1,691 of 1,692 branch points; 89 of 90 cover points hit, `speculation_throttle_level_2` listed (Known issues) | `make coverage-report` in `make ci` | 6c072ed |
 | mutants (deliberate test bugs, each on a copy) | 31 of 31 run rows killed, each on the narrowest test that kills it after that test passed unmutated; M03 and M10 proved equivalent (`make mutant-eqy-m03`, `make mutant-eqy-m10`) | `make mutants` | 6c072ed |
