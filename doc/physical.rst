@@ -706,6 +706,8 @@ pnr-tag_pool           NUM_TAGS=16  34.5 x 34.5    3,147   45%     45%   +11.6  
 pnr-scoreboard                      38.9 x 38.9    4,938   45%     54%   +12.2     +92.6     +40.9    +31.3    0    0
 pnr-lap_checkpoints                 39.7 x 39.7    4,078   45%     47%   +76.1     +156.2    +61.9    +42.6    0    0
 pnr-lap_train                       94.8 x 94.8    14,488  45%     48%   +79.6     +162.6    +101.3   +32.1    0    0
+pnr-lq_order_check_16  DEPTH=16,    54.6 x 54.6    6,887   25%     30%   +8.9      +222.1    +88.1    +35.3    0    0
+                       IDX_W=4
 pnr-sq_window                       115.5 x 115.5  26,485  18%     20%   +596.3    +1,335.3  +168.8   +79.1    0    0
 =====================  ===========  =============  ======  ======  ====  ========  ========  =======  =======  ===  ========
 
@@ -718,15 +720,17 @@ and 57.6 ps, on inputs that arrive in the last 150 ps of the cycle
 (``verify_request`` and ``unavailable_pregs``), whose share of the slack was
 a few picoseconds. The placement reserve of section Constraints gives each
 such input up to 75 ps, and the same databases pass against the table in
-the tree. The tag pool took 30 minutes, the scoreboard 30, the LAP
-checkpoint copies 20, the LAP training 105 and ``sq_window`` 107.
+the tree. The 16-entry ordering check was laid out under the table in the
+tree. The tag pool took 30 minutes, the scoreboard 30, the LAP checkpoint
+copies 20, the 16-entry ordering check 33, the LAP training 105 and
+``sq_window`` 107.
 
-The other 33 units of ``make pnr`` are not signed off against the current
+The other 32 units of ``make pnr`` are not signed off against the current
 constraints:
 
-* ``int_mul`` (with the stage split of Microarchitecture, Integer cluster),
-  ``lq_order_check_16`` and ``sq_forward`` were in the detailed router when
-  the runs were stopped for the CI run.
+* ``int_mul`` (with the stage split of Microarchitecture, Integer cluster)
+  and ``sq_forward`` were in the detailed router when the runs were stopped
+  for the CI run.
 * ``iq_mem_payload`` and ``viq_mem`` are misses after two runs each, under
   earlier constraints, and neither finished the detailed router. The first
   run of ``iq_mem_payload`` stopped in the clock-tree step at the resizer's
@@ -834,7 +838,7 @@ These were not run on the RTL of this tree:
   netlists were made netlist-only (section Engine timing), and section
   Budgeted unit timing ran only the timing step on them.
 * ``make pnr`` as a whole, and a layout or sign-off against the current
-  constraints of any unit but the five of section Place and route.
+  constraints of any unit but the six of section Place and route.
 * A layout of any parent beyond its placement, except the own logic of MQ,
   IQ0 and IQ1 under earlier constraints and ``commit``, whose run was
   stopped in the detailed router. ``rob`` and ``load_queue_16`` have no

@@ -160,7 +160,7 @@ every other figure are in `doc/verification.rst`.
 | replay protocol models | messages 6,866 states, pipeline 8,203 states, no error; 15 of 15 fault copies end in an error trace | `make model`, `make model-faults` | 6826260 |
 | engine timing at 3,125 ps, slow corner, every unit's netlist linked | pass: 1,387,547 cells, 68 macros, worst setup slack +166.4 ps, no failing endpoint, no wire delay | `make synth-core` | f44c1f0 |
 | unit port budgets from the linked engine timing | 64,709 boundary bits, the budgets of both sides add up to 3,125 ps at every one; 11,325 table rows. Against them, 3 units miss before placement by 11.6 to 23.5 ps on paths between two of their ports (Known issues) | `make synth-budgets`, timing step of `make synth-<unit>` | 3938305 |
-| place and route, one config and SDC, WC and BC | 5 of the 38 units signed off against the current constraints, every net routed, no router DRC violation, no negative setup or hold slack: tag pool (+11.6 ps WC setup), scoreboard (+12.2), LAP checkpoint copies (+76.1), LAP training (+79.6), `sq_window` (+596.3). The other 33 are not (Known issues) | `make pnr-<unit>` | RTL of this tree, per unit in `doc/physical.rst` |
+| place and route, one config and SDC, WC and BC | 6 of the 38 units signed off against the current constraints, every net routed, no router DRC violation, no negative setup or hold slack: 16-entry ordering check (+8.9 ps WC setup), tag pool (+11.6), scoreboard (+12.2), LAP checkpoint copies (+76.1), LAP training (+79.6), `sq_window` (+596.3). The other 32 are not (Known issues) | `make pnr-<unit>` | RTL of this tree, per unit in `doc/physical.rst` |
 | gate-level program | `irq_mem_burst` (loads, stores, line fills, 8 interrupts, full-width divides) passes against the ISA model on the linked ASAP7 netlist, 69,164 cycles | `make gate-program` | b8e8a74 |
 | gate-level reset from X | every control output known in the 16 cycles after reset, on the same netlist (177 s, 13.3 GB) | `make gate-reset` | b8e8a74 |
 
@@ -196,13 +196,13 @@ every other figure are in `doc/verification.rst`.
   with no wait past the bound. `bound_iq1_at_cap` brings IQ1 to its cap.
 - The registered predictor lookups cost a cycle for a memory op after an
   issue-queue stall. Its cost has no figure.
-- Place and route: 5 of the 38 units are signed off against the current
+- Place and route: 6 of the 38 units are signed off against the current
   constraints, the port budget table and the 25 ps hold budget
   (`doc/physical.rst`). `viq_mem` (best: +910.5 ps of setup slack on the
   global route's estimate) and `iq_mem_payload` (hold met after the clock
   tree, stopped in the router) are misses after two runs under earlier
-  constraints. `int_mul`, `lq_order_check_16` and `sq_forward` were stopped
-  in the detailed router, `commit`, `int_cluster` and `iq_mem_matrix` in
+  constraints. `int_mul` and `sq_forward` were stopped in the detailed
+  router, `commit`, `int_cluster` and `iq_mem_matrix` in
   their first runs, `core` was taken only through its floorplan, eight units
   were laid out only under a flat 625 ps budget, and 16 have not been run.
 - Against the port budget table, `int_cluster`, `viq_int` and `viq_mem`
