@@ -207,7 +207,8 @@ pnr-summary:
 # that its synthesis run in the variant base keeps the instances that the
 # timing run reads. syn/ooe_own_logic.tcl turns each black-box instance into
 # ports of the parent after the flow's first Yosys step, and the stamp keeps
-# it from running twice on one checkpoint.
+# it from running twice on one checkpoint. A checkpoint made by an older
+# script has lost its boxes, so it is made again.
 pnr_variant = $(if $(call syn_blackboxes,$(1)),own,base)
 pnr_results = results/asap7/$(call syn_name,$(1))/$(call pnr_variant,$(1))
 pnr_flow = $(call syn_flow,$(call syn_name,$(1)),$(call syn_top,$(1)),$(call syn_lists,$(1)),$(call syn_params,$(1)),$(call syn_blackboxes,$(1))) \
@@ -239,6 +240,10 @@ pnr_utilization = $(or $(PNR_UTILIZATION),$(PNR_UTILIZATION_$(1)))
 PNR_CONFIG_UTILIZATION := $(shell sed -n 's/^export CORE_UTILIZATION *?= *//p' syn/ooe_config.mk)
 
 define pnr_own_logic
+cd $(SYN_BUILD)/$(call syn_name,$(1))/$(call pnr_results,$(1)) 2>/dev/null && \
+  for script in $(CURDIR)/syn/ooe_own_logic.tcl $(CURDIR)/syn/ooe_pass_through.py; do \
+    if [ own_logic.stamp -ot $$script ]; then rm -f 1_1_yosys_canonicalize.rtlil own_logic.stamp; fi; \
+  done || true
 $(call pnr_flow,$(1)) $(call pnr_results,$(1))/1_1_yosys_canonicalize.rtlil > $(SYN_BUILD)/$(call syn_name,$(1)).pnr.log 2>&1 \
   || { tail -n 30 $(SYN_BUILD)/$(call syn_name,$(1)).pnr.log; exit 1; }
 cd $(SYN_BUILD)/$(call syn_name,$(1))/$(call pnr_results,$(1)) && \
