@@ -24,7 +24,8 @@ set cycle [get_property [get_clocks clk] period]
 # Reset arrival at a unit's rst_n pin. The engine port gets the input delay
 # of every engine input, and each level of own logic above a unit has a fixed
 # share of the cycle to buffer the reset down to it.
-set reset_port_delay 625.0
+set engine_port_delay 625.0
+set reset_port_delay $engine_port_delay
 set reset_level_delay 375.0
 proc reset_arrival {depth} {
   return [expr {$::reset_port_delay + $depth * $::reset_level_delay}]
@@ -80,6 +81,7 @@ while {[llength $pending]} {
       set path [expr {$prefix eq "" ? $instance : "$prefix/$instance"}]
       dict lappend paths_of $unit $path
       dict set unit_at $path $unit
+      dict set place_of $path [list [expr {$parent eq "top" ? "core" : $parent}] $instance]
       dict set depth_at $path [llength [split $path /]]
     }
   }
@@ -168,6 +170,54 @@ proc split_time {arrival required} {
   return [expr {$::cycle * $arrival / ($::cycle - $required + $arrival)}]
 }
 
+# PASS-THROUGH NETS
+# A parent's own logic (syn/ooe_own_logic.tcl) gives no port to a net that
+# joins only black-box pins and ports of the parent. Such a net is followed
+# here through the buffers that synthesis puts on it, at the parent's level,
+# and is passing when no other cell of the parent is on it. A pin without a
+# net gets no port either.
+set component_of [dict create]
+set component_passes [dict create]
+set component_box_pins [dict create]
+set component_count 0
+proc net_component {net} {
+  set name [get_full_name $net]
+  if {[dict exists $::component_of $name]} {
+    return [dict get $::component_of $name]
+  }
+  set id [incr ::component_count]
+  dict set ::component_of $name $id
+  set own 0
+  set box_pins {}
+  set pending [list $net]
+  while {[llength $pending]} {
+    set pending [lassign $pending current]
+    foreach pin [get_pins -quiet -of_objects $current] {
+      set cell [get_cells -of_objects $pin]
+      if {[get_property $cell is_hierarchical]} {
+        set path [plain_name [get_full_name $cell]]
+        set pin_name [string range [plain_name [get_full_name $pin]] [string length $path/] end]
+        if {$pin_name ne "clk"} {
+          lappend box_pins [list $path $pin_name [get_property $pin direction]]
+        }
+      } elseif {[get_property $cell is_buffer]} {
+        foreach other [get_pins -of_objects $cell] {
+          set other_net [get_nets -quiet -of_objects $other]
+          if {[llength $other_net] && ![dict exists $::component_of [get_full_name $other_net]]} {
+            dict set ::component_of [get_full_name $other_net] $id
+            lappend pending $other_net
+          }
+        }
+      } else {
+        set own 1
+      }
+    }
+  }
+  dict set ::component_passes $id [expr {!$own && [llength $box_pins] > 0}]
+  dict set ::component_box_pins $id $box_pins
+  return $id
+}
+
 # The window of each bit of a unit port: its latest arrival and earliest
 # required time over every instance, and the tightest split of one instance.
 set windows [dict create]
@@ -190,10 +240,19 @@ dict for {path unit} $unit_at {
     set direction [expr {[get_property $pin direction] eq "input" ? "in" : "out"}]
     incr boundary_pins
     dict set directions $unit $port $direction
+    lassign [dict get $place_of $path] parent child
+    set net [get_nets -quiet -of_objects $pin]
+    if {![llength $net]} {
+      dict set pin_passing $parent $child $port $bit 1
+    } else {
+      set id [net_component $net]
+      if {[dict get $component_passes $id]} {
+        dict set pin_passing $parent $child $port $bit 1
+      }
+    }
     if {$port eq "rst_n"} {
       continue
     }
-    set net [get_nets -quiet -of_objects $pin]
     set arrival {}
     set required {}
     if {[llength $net]} {
@@ -228,6 +287,54 @@ dict for {path unit} $unit_at {
       }
     }
     dict set windows $unit $port $bit [list $late $early $tight]
+  }
+}
+
+# PARENT PORTS
+# A port of a parent (or of the engine, for core) on a passing net is left out
+# of the parent's own logic as well. Its row is still written, because the
+# parent's own timing run has the port, and is marked through.
+set engine_ports [dict create]
+set port_through [dict create]
+set component_ports [dict create]
+proc parent_port {unit port bit direction net} {
+  set id [net_component $net]
+  dict lappend ::component_ports $id [list $unit $port $bit $direction]
+  if {[dict get $::component_passes $id]} {
+    dict set ::port_through $unit $port $bit 1
+  }
+}
+foreach port [get_ports *] {
+  set name [get_full_name $port]
+  regexp {^(.*?)(?:\[([0-9]+)\])?$} $name -> base bit
+  if {$base eq "clk"} {
+    continue
+  }
+  set direction [expr {[get_property $port direction] eq "input" ? "in" : "out"}]
+  dict set engine_ports $base $bit $direction
+  set net [get_nets -quiet $name]
+  if {[llength $net]} {
+    parent_port core $base $bit $direction $net
+  }
+}
+foreach parent [lsort -unique [lmap row $map_rows {lindex $row 0}]] {
+  if {$parent eq "top"} {
+    continue
+  }
+  foreach path [dict get $paths_of $parent] {
+    set instance [get_cells -quiet $path]
+    if {![llength $instance]} {
+      set instance [get_cells [sta_name $path]]
+    }
+    foreach pin [get_pins -of_objects $instance] {
+      set name [string range [plain_name [get_full_name $pin]] [string length $path/] end]
+      regexp {^(.*?)(?:\[([0-9]+)\])?$} $name -> port bit
+      if {$port eq "clk" || [catch {[$pin term] net} net] || $net eq "NULL" || $net eq ""} {
+        continue
+      }
+      set direction [expr {[get_property $pin direction] eq "input" ? "in" : "out"}]
+      parent_port $parent $port $bit $direction $net
+    }
   }
 }
 
@@ -336,29 +443,109 @@ foreach {reduced full} $reduced_pairs {
   }
 }
 
+foreach {reduced full} $reduced_pairs {
+  foreach name {port_through pin_passing} {
+    if {[dict exists [set $name] $full]} {
+      dict set $name $reduced [dict get [set $name] $full]
+    }
+  }
+}
+
 proc delay_of {direction split} {
   return [format %.1f [expr {$direction eq "in" ? $split : $::cycle - $split}]]
+}
+
+proc port_bits {unit port} {
+  foreach {reduced full} $::reduced_pairs {
+    if {$unit eq $reduced} {
+      set unit $full
+    }
+  }
+  if {$port eq "rst_n"} {
+    return [list {}]
+  }
+  return [dict keys [dict get $::windows $unit $port]]
+}
+
+# The bits of a group (none for every bit of the port) that are in a set, and
+# the others.
+proc divide_bits {all_bits bits chosen} {
+  if {![llength $bits]} {
+    set bits $all_bits
+  }
+  set inside {}
+  set outside {}
+  foreach bit $bits {
+    if {[dict exists $chosen $bit]} {
+      lappend inside $bit
+    } else {
+      lappend outside $bit
+    }
+  }
+  return [list $inside $outside]
+}
+
+# A row for every bit of a port names no bits.
+proc row_bits {all_bits bits} {
+  if {[llength $bits] == [llength $all_bits]} {
+    return {}
+  }
+  return [lsort -integer $bits]
+}
+
+proc add_rows {unit direction port delay all_bits bits marked_bits} {
+  lassign [divide_bits $all_bits $bits $marked_bits] marked kept
+  if {[llength $kept]} {
+    dict lappend ::table $unit [list $direction $port $delay [row_bits $all_bits $kept]]
+  }
+  if {[llength $marked]} {
+    dict lappend ::table $unit [list $direction $port $delay [row_bits $all_bits $marked] through]
+  }
 }
 
 set table [dict create]
 dict for {unit ports} $splits {
   dict for {port entry} $ports {
     lassign $entry direction groups
+    set through {}
+    if {[dict exists $port_through $unit $port]} {
+      set through [dict get $port_through $unit $port]
+    }
     foreach group $groups {
       lassign $group split bits
-      dict lappend table $unit [list $direction $port [delay_of $direction $split] $bits]
+      add_rows $unit $direction $port [delay_of $direction $split] [port_bits $unit $port] $bits $through
     }
   }
 }
+
+# The engine's own ports keep a fifth of the cycle, and core names each.
+dict for {port bits} $engine_ports {
+  set through {}
+  if {[dict exists $port_through core $port]} {
+    set through [dict get $port_through core $port]
+  }
+  set direction [lindex [dict values $bits] 0]
+  add_rows core $direction $port [format %.1f $engine_port_delay] [dict keys $bits] {} $through
+}
+
+# A box pin on a passing net gets no port, so its parent has no row for it.
 dict for {parent children} $children_of {
   foreach child [lsort -unique $children] {
     lassign $child instance unit
     dict for {port entry} [dict get $splits $unit] {
       lassign $entry direction groups
+      set passing {}
+      if {[dict exists $pin_passing $parent $instance $port]} {
+        set passing [dict get $pin_passing $parent $instance $port]
+      }
       set mirror [expr {$direction eq "in" ? "out" : "in"}]
+      set all_bits [port_bits $unit $port]
       foreach group $groups {
         lassign $group split bits
-        dict lappend table $parent [list $mirror ${instance}_$port [delay_of $mirror $split] $bits]
+        set kept [lindex [divide_bits $all_bits $bits $passing] 1]
+        if {[llength $kept]} {
+          dict lappend table $parent [list $mirror ${instance}_$port [delay_of $mirror $split] [row_bits $all_bits $kept]]
+        }
       }
     }
   }
@@ -367,6 +554,7 @@ dict for {parent children} $children_of {
 set channel [open $::env(OOE_PORT_BUDGETS_OUT) w]
 puts $channel "# Generated by syn/ooe_port_budgets.tcl (make synth-budgets) on commit $::env(OOE_COMMIT)."
 puts $channel "# Unit, then direction, port, maximum delay in ps and the bits that it covers (none for every bit)."
+puts $channel "# A row marked through names a port that the unit's own logic leaves out."
 puts $channel "set port_budgets {"
 foreach unit [lsort [dict keys $table]] {
   puts $channel "  $unit {"
@@ -381,7 +569,8 @@ close $channel
 # SUM RULE
 # The written table is read back, and at every boundary bit of the linked
 # engine the driving side's output delay and the receiving side's input delay
-# must add up to no more than the cycle. A missing row fails as well.
+# must add up to no more than the cycle. A missing row fails as well, and so
+# does a parent's row for a pin on a passing net.
 unset -nocomplain port_budgets
 source $::env(OOE_PORT_BUDGETS_OUT)
 set written_table $port_budgets
@@ -407,6 +596,7 @@ proc written_budget {unit port bit} {
 }
 
 set checked 0
+set passing_bits 0
 set broken {}
 set worst_sum {}
 set outside 0
@@ -419,17 +609,25 @@ foreach row $map_rows {
     foreach bit $bits {
       set child_row [written_budget $unit $port $bit]
       set parent_row [written_budget $parent ${instance}_$port $bit]
-      if {$child_row eq "" || $parent_row eq "" || [lindex $child_row 0] eq [lindex $parent_row 0]} {
-        lappend broken [list $unit $port$bit $parent ${instance}_$port$bit missing]
-        continue
-      }
-      set sum [expr {[lindex $child_row 1] + [lindex $parent_row 1]}]
-      incr checked
-      if {$worst_sum eq "" || $sum > $worst_sum} {
-        set worst_sum $sum
-      }
-      if {$sum > $cycle + 0.05} {
-        lappend broken [list $unit $port$bit $parent ${instance}_$port$bit $sum]
+      if {[dict exists $pin_passing $parent $instance $port $bit]} {
+        incr passing_bits
+        if {$child_row eq "" || $parent_row ne ""} {
+          lappend broken [list $unit $port$bit $parent ${instance}_$port$bit [expr {$child_row eq "" ? "missing" : "passing"}]]
+          continue
+        }
+      } else {
+        if {$child_row eq "" || $parent_row eq "" || [lindex $child_row 0] eq [lindex $parent_row 0]} {
+          lappend broken [list $unit $port$bit $parent ${instance}_$port$bit missing]
+          continue
+        }
+        set sum [expr {[lindex $child_row 1] + [lindex $parent_row 1]}]
+        incr checked
+        if {$worst_sum eq "" || $sum > $worst_sum} {
+          set worst_sum $sum
+        }
+        if {$sum > $cycle + 0.05} {
+          lappend broken [list $unit $port$bit $parent ${instance}_$port$bit $sum]
+        }
       }
 
       # A split outside the bit's linked window leaves one side short.
@@ -451,6 +649,89 @@ foreach row $map_rows {
     }
   }
 }
+# PASS-THROUGH BOUNDARIES
+# A passing net has no port in between, so its driving side must be budgeted
+# to arrive no later than each receiving side expects. The arrival is the
+# cycle less the output delay of a child's pin or the input delay of the
+# parent's port, and the expected time is the input delay of a child's pin or
+# the cycle less the output delay of the parent's port. A net with an untimed
+# bit on it is not counted, and a late net is reported like a split outside
+# its window, because both come from the same windows.
+set passing_nets 0
+set passing_untimed 0
+set passing_late {}
+set worst_passing_gap {}
+proc budget_time {row} {
+  lassign $row direction delay
+  return [expr {$direction eq "out" ? $::cycle - $delay : $delay}]
+}
+proc timed {unit port bit} {
+  if {$unit eq "core" || $port eq "rst_n"} {
+    return 1
+  }
+  foreach {reduced full} $::reduced_pairs {
+    if {$unit eq $reduced} {
+      set unit $full
+    }
+  }
+  lassign [dict get $::windows $unit $port $bit] late early
+  return [expr {$late ne "" && $early ne ""}]
+}
+dict for {id passes} $component_passes {
+  if {!$passes} {
+    continue
+  }
+  set sides {}
+  foreach entry [dict get $component_box_pins $id] {
+    lassign $entry path name direction
+    regexp {^(.*?)(?:\[([0-9]+)\])?$} $name -> port bit
+    lappend sides child [dict get $unit_at $path] $port $bit [expr {$direction eq "output"}]
+  }
+  if {[dict exists $component_ports $id]} {
+    foreach entry [dict get $component_ports $id] {
+      lassign $entry unit port bit direction
+      lappend sides parent $unit $port $bit [expr {$direction eq "in"}]
+    }
+  }
+  set arrival {}
+  set expected {}
+  set untimed_side 0
+  set names {}
+  foreach {side unit port bit drives} $sides {
+    set row [written_budget $unit $port $bit]
+    if {$row eq ""} {
+      lappend broken [list $unit $port$bit - - missing]
+      continue
+    }
+    if {![timed $unit $port $bit]} {
+      set untimed_side 1
+    }
+    set time [budget_time $row]
+    if {$drives} {
+      set arrival [expr {$arrival eq "" ? $time : max($arrival, $time)}]
+      set names [linsert $names 0 $unit/$port$bit]
+    } else {
+      set expected [expr {$expected eq "" ? $time : min($expected, $time)}]
+      lappend names $unit/$port$bit
+    }
+  }
+  if {$arrival eq "" || $expected eq ""} {
+    continue
+  }
+  if {$untimed_side} {
+    incr passing_untimed
+    continue
+  }
+  incr passing_nets
+  set gap [expr {$arrival - $expected}]
+  if {$worst_passing_gap eq "" || $gap > $worst_passing_gap} {
+    set worst_passing_gap $gap
+  }
+  if {$gap > $group_tolerance} {
+    lappend passing_late [list $gap [lrange $names 0 1]]
+  }
+}
+
 foreach {reduced full} $reduced_pairs {
   if {[lsort [dict get $written_table $reduced]] ne [lsort [dict get $written_table $full]]} {
     lappend broken [list $reduced * $full * differs]
@@ -467,9 +748,18 @@ puts $channel "boundary_bits_outside_window $outside"
 puts $channel "worst_excess_outside_window_ps [format %.1f $worst_outside]"
 puts $channel "boundaries_checked $checked"
 puts $channel "worst_boundary_sum_ps [format %.1f $worst_sum]"
+puts $channel "passing_bits $passing_bits"
+puts $channel "passing_nets_checked $passing_nets"
+puts $channel "passing_nets_untimed $passing_untimed"
+puts $channel "passing_nets_late [llength $passing_late]"
+puts $channel "worst_passing_gap_ps [expr {$worst_passing_gap eq "" ? "-" : [format %.1f $worst_passing_gap]}]"
 puts $channel "sum_rule_failures [llength $broken]"
 foreach row $broken {
   puts $channel "broken $row"
+}
+foreach row [lrange [lsort -real -decreasing -index 0 $passing_late] 0 49] {
+  lassign $row gap names
+  puts $channel [format "late %8.1f %s" $gap [join $names " to "]]
 }
 foreach row [lsort -real -index 3 $conflicts] {
   lassign $row unit port direction late early
