@@ -111,7 +111,9 @@ $(addprefix synth-,$(SYN_UNIT_TARGETS)): synth-%:
 # the black boxes of the row core, every unit that sits directly under it or
 # its glue, and the timing run reads the units' own netlists under it, so
 # paths between units are timed on the real cells at both ends. The units must
-# have been synthesized first.
+# have been synthesized first. The timing run reads the constraints as unit
+# engine, which the budget table does not name, because the rows of core are
+# those of its own logic and every engine port keeps a fifth of the cycle.
 SYN_CORE := $(SYN_BUILD)/core
 SYN_CORE_NETLIST := $(SYN_CORE)/results/asap7/core/base/1_2_yosys.v
 SYN_CORE_LINKED := $(SYN_CORE)/ooe_core_linked.v
@@ -149,7 +151,7 @@ synth-core:
 	  $(if $(filter 1,$(SYN_CORE_PARTIAL)),--allow-missing) \
 	  || { echo "synth-core: FAIL, units not linked"; exit 1; }
 	OOE_LIBS="$(SYN_CELL_LIBS) $(SYN_MACRO_LIBS)" OOE_SDC=$(CURDIR)/syn/ooe_constraints.sdc OOE_PRE_PLACEMENT=1 \
-	  OOE_ROOT=$(CURDIR) OOE_UNIT=core OOE_LINKED_NETLIST=$(SYN_CORE_LINKED) OOE_UNIT_MAP=$(SYN_CORE_MAP) OOE_STA_REPORT=$(SYN_CORE)/sta.rpt \
+	  OOE_ROOT=$(CURDIR) OOE_UNIT=engine OOE_LINKED_NETLIST=$(SYN_CORE_LINKED) OOE_UNIT_MAP=$(SYN_CORE_MAP) OOE_STA_REPORT=$(SYN_CORE)/sta.rpt \
 	  OOE_PARTIAL=$(SYN_CORE_PARTIAL) $(STA) -no_init -no_splash -exit syn/ooe_core_sta.tcl \
 	  > $(SYN_BUILD)/core.sta.log 2>&1 || { tail -n 30 $(SYN_BUILD)/core.sta.log; echo "synth-core: FAIL, timing run"; exit 1; }
 	@syn/ooe_summary.sh $(SYN_BUILD) core

@@ -58,18 +58,64 @@ if {[info exists ::env(OOE_PORT_BUDGETS)]} {
 }
 source $budget_table
 
-# Port names made from a generate-block instance keep its brackets escaped.
+# Port names made from a generate-block instance keep its brackets escaped,
+# and a port that the own-logic step cut into bits has them in its name.
 proc budget_ports {name} {
   set ports [get_ports -quiet $name]
   if {![llength $ports] && [regexp {^(.*?)(\[[0-9]+\])?$} $name -> base bit]} {
     set ports [get_ports -quiet [string map {[ \\[ ] \\]} $base]$bit]
+    if {![llength $ports]} {
+      set ports [get_ports -quiet [string map {[ \\[ ] \\]} $name]]
+    }
   }
   return $ports
 }
 
-if {[dict exists $port_budgets $::env(OOE_UNIT)]} {
-  foreach row [dict get $port_budgets $::env(OOE_UNIT)] {
-    lassign $row direction port delay bits
+# A parent's row for a pin of a black box (instance, "_", pin) is timed
+# through the child wherever the netlist holds that instance, which is the
+# parent's own timing run. OpenSTA keeps the instance and its pins, and
+# OpenROAD links the child flat under the instance name.
+proc box_pin {name bits} {
+  set bit [expr {[llength $bits] ? "\[[lindex $bits 0]\]" : ""}]
+  set start 0
+  while {[set split [string first _ $name $start]] > 0} {
+    set instance [string range $name 0 [expr {$split - 1}]]
+    set pin [string range $name [expr {$split + 1}] end]
+    foreach candidate [list $instance [string map {[ \\[ ] \\]} $instance]] {
+      if {[llength [get_cells -quiet $candidate]] && ([llength [get_pins -quiet $candidate/$pin$bit]] \
+          || [llength [get_pins -quiet $candidate/$pin]])} {
+        return 1
+      }
+      if {![dict exists $::box_cells $candidate]} {
+        dict set ::box_cells $candidate [llength [get_cells -quiet $candidate/*]]
+      }
+      if {[dict get $::box_cells $candidate]} {
+        return 1
+      }
+    }
+    set start [expr {$split + 1}]
+  }
+  return 0
+}
+set box_cells [dict create]
+
+# A reduced-size unit takes the rows of its full-size unit, so a row can name
+# only bits past the end of a narrower port.
+proc port_exists {name} {
+  return [expr {[llength [budget_ports $name]] || [llength [get_ports -quiet [string map {[ \\[ ] \\]} $name]\\\[*\\\]]]}]
+}
+
+# Every row must name ports of the unit, except a row for a box pin in a
+# netlist that holds the box and a row marked through, whose port the
+# parent's own logic leaves out. Every data port must have a row. A unit that
+# the table does not name (a reduced-size run, or the whole engine) keeps a
+# fifth of the cycle on every port.
+set unit $::env(OOE_UNIT)
+if {[dict exists $port_budgets $unit]} {
+  set covered [dict create]
+  set unmatched {}
+  foreach row [dict get $port_budgets $unit] {
+    lassign $row direction port delay bits mark
     if {[llength $bits]} {
       set ports {}
       foreach bit $bits {
@@ -79,7 +125,13 @@ if {[dict exists $port_budgets $::env(OOE_UNIT)]} {
       set ports [budget_ports $port]
     }
     if {![llength $ports]} {
+      if {$mark ne "through" && ![box_pin $port $bits] && ![port_exists $port]} {
+        lappend unmatched $port
+      }
       continue
+    }
+    foreach object $ports {
+      dict set covered [get_full_name $object] 1
     }
     if {$direction eq "in"} {
       set_input_delay -max $delay -clock clk {*}$reference $ports
@@ -87,6 +139,21 @@ if {[dict exists $port_budgets $::env(OOE_UNIT)]} {
       set_output_delay -max $delay -clock clk {*}$reference $ports
     }
   }
+  if {[llength $unmatched]} {
+    set unmatched [lsort -unique $unmatched]
+    error "port budget rows of $unit name no port: [llength $unmatched] ports ([lrange $unmatched 0 9])"
+  }
+  set uncovered {}
+  foreach object [concat $data_inputs $data_outputs] {
+    if {![dict exists $covered [get_full_name $object]]} {
+      lappend uncovered [get_full_name $object]
+    }
+  }
+  if {[llength $uncovered]} {
+    error "no port budget row for [llength $uncovered] data port bits of $unit ([lrange $uncovered 0 9])"
+  }
+} else {
+  puts "ooe_constraints: no port budget rows for $unit, every data port keeps [format %.0f $input_max] ps"
 }
 
 # DRIVE AND LOAD
