@@ -94,7 +94,7 @@ on the engine netlist that ``make synth-core`` linked, and writes them to
 ``syn/ooe_port_budget_table.tcl``, which is committed. The constraint file
 reads the rows of the unit named by ``OOE_UNIT``. Every run that reads the
 file passes it: the flow's steps and the sign-off script take it from
-``mk/syn.mk``, and ``make synth-core`` gives ``core``. The split of a bit
+``mk/syn.mk``, and ``make synth-core`` gives ``engine``. The split of a bit
 is chosen as follows:
 
 * The window of a pin runs from its latest arrival *A*, counted from the
@@ -112,12 +112,19 @@ is chosen as follows:
   arrival and the earliest required time of its instances. Where the instances have no common window, a bit
   takes the tightest split for the unit's own side.
 * Bits of one port whose splits lie within 20 ps of each other share one
-  row at the middle of their range, which keeps the table to about 11,700
-  rows. A unit can therefore miss its budgets before placement by up to
+  row at the middle of their range, which keeps the table to a few
+  thousand rows. A unit can therefore miss its budgets before placement by up to
   10 ps at each end of a path between two of its ports.
 * A parent's port for a black-box pin (instance name, ``_``, pin name, as
   ``syn/ooe_own_logic.tcl`` makes it) takes the mirror of the child's row.
-  A reduced-size unit takes the rows of its full-size unit.
+  A pin on a pass-through net (section Units) becomes no port, so it has
+  no such row.
+* A port of a parent on a pass-through net keeps its row, because the
+  parent's own timing run has the port, and the row is marked ``through``.
+  The own logic leaves that port out.
+* ``core`` has a row for every engine port, at 625 ps (below), marked
+  ``through`` where the port is on a pass-through net.
+* A reduced-size unit takes the rows of its full-size unit.
 * An input bit that nothing launches in the engine (a constant) is split
   at 0. An output bit of that kind is still driven by logic in the unit's
   own run, so it keeps 625 ps of output delay, or more where the far side
@@ -126,8 +133,43 @@ is chosen as follows:
   end of the cycle on an input.
 
 The engine's own ports keep 625 ps of input and output delay, because the
-Interface specification gives no budget of its own. A run outside the table
-(a reduced-size run with ``SYN_PARAMS``) gets the same on every port.
+Interface specification gives no budget of its own. A unit that the table
+does not name gets the same on every port, and the constraint file prints a
+line that says so. Two runs do this on purpose: a reduced-size run with
+``SYN_PARAMS``, and the engine timing of ``make synth-core``, which reads
+the file as ``engine`` because the rows of ``core`` are those of its own
+logic.
+
+A run of a unit that the table names fails while reading the constraint
+file in two cases:
+
+* A row names no port of the unit. Two kinds of row are passed over: a
+  parent's row for a pin of a black box that the netlist holds (the
+  parent's own timing run links its children), and a row marked
+  ``through`` whose port the own logic has left out. A row whose bits all
+  lie past the end of a port that exists also passes, because a
+  reduced-size unit takes the rows of its full-size unit.
+* A data port has no row. Every port but ``clk`` and ``gclk`` is a data
+  port.
+
+Until this rule, a row that named no port was skipped without a message,
+and a port without a row kept the 625 ps that every data port is given
+before the rows are read, also without a message. OpenROAD links a child
+flat, so there a box-pin row is passed over when any cell sits under the
+instance name, and a misspelt pin is caught only in the own-logic runs.
+
+We checked the rule with the timing step of ``make synth-<unit>``
+(``syn/ooe_sta.tcl`` in OpenROAD) on the unit netlists of section Engine
+timing. ``scoreboard`` reads the file cleanly with the table in the tree
+and with a table made under the pass-through rule, and fails on a copy of
+the table with the port of one row renamed (``alloc_preg_renamed``) and on
+a copy with one row removed (bits 5 and 6 of ``alloc_preg``). ``iq_int0``
+and ``front``, whose timing runs link their children, read it cleanly with
+either table. The synthesized own logic of ``core``, ``iq_int0``,
+``iq_int1``, ``iq_mem``, ``int_cluster``, ``load_queue_16``,
+``store_queue`` and ``lsu`` reads it cleanly in OpenSTA with the table made
+under the rule (``core`` in OpenROAD as well), and ``core``, ``iq_int0``,
+``load_queue_16`` and ``lsu`` fail with the table in the tree.
 
 The generator reads the table back and checks, at every boundary bit of the
 linked engine, that both rows exist and that the driving side's output
@@ -138,7 +180,31 @@ first line), on the linked netlist of section Engine timing, checked 64,708
 boundary bits and found none (every pair adds up to exactly 3,125 ps). 164
 bits lie on the failing paths of section Engine timing, whose linked slack
 is negative, and 4,497 bits had no timed path. The table in the tree
-(11,667 rows) is that run's.
+(11,667 rows) is that run's, made before the pass-through rule.
+
+A pass-through net has no port between its children, so the generator also
+checks that its driving side is budgeted to arrive no later than each
+receiving side expects. The arrival is the cycle less the output delay of a
+child's pin, or the input delay of the parent's port, and the expected time
+is the input delay of a child's pin, or the cycle less the output delay of
+the parent's port. A net with an untimed bit is skipped. A net that arrives
+more than the group tolerance (20 ps) late is listed in the report and
+counted, like a split outside its window, and does not fail the run,
+because both come from the same linked windows.
+
+``make synth-budgets`` with the rule, on 50b936f with these script changes
+and the same linked netlist, passed and wrote 7,294 rows (4,197 of
+``core`` before, 498 now). The rows of the 27 units without black boxes
+are unchanged. It checked 25,466 boundary bits against a parent's port, all
+adding up to exactly 3,125 ps, and found 39,242 bits on pass-through nets.
+Of 19,538 timed pass-through nets, 31 arrive more than 20 ps late (worst
+50.6 ps). All but one have a pin of ``viq_int``, which is placed once for
+two VIQ slices whose windows differ, and the other is ``brk_kill_valid``
+from ``int_cluster`` to ``tag_pool`` (41.4 ps). The same gaps were there
+before as negative budgets of a feedthrough buffer in the parent. That
+table was not committed, so until ``make synth-budgets`` writes it again,
+every own-logic run of a parent fails the constraint file on the rows of
+its pass-through pins.
 
 Every port delay is taken from the clock pin of one of the unit's
 edge-triggered flops (``-reference_pin``), and from the clock port in a unit
@@ -251,25 +317,69 @@ variant ``base`` is the top that ``make synth-core`` synthesizes and links
 ``make pnr-core`` lays out its own logic. The load and store pipes and the
 atomic sequencer are the own logic of the load-store unit (``lsu``), whose
 queues are black boxes, and the bypass network is a unit of its own
-(``bypass``). Both were cut out of ``core``. With them inside, the engine's
-own logic came to 45,851 cells after ``syn/ooe_own_logic.tcl``, because every
-connection between two units passes through the top and takes a buffer
-there. 15,078 of those cells were buffers from an input port straight to an
-output port.
+(``bypass``). Both were cut out of ``core``.
 
-=====================  ========  ======  =========  ===================
-unit                   cells     flops   port bits  feedthrough buffers
-=====================  ========  ======  =========  ===================
-``core``, own logic    22,872    37      36,270     20,763
-``lsu``, own logic     11,489    1,105   5,085      1,579
-``bypass``             16,641    2,169   4,958      104
-=====================  ========  ======  =========  ===================
+A parent's own logic has a port for each connection of its black boxes that
+meets its own cells. A net of the parent that joins only black-box pins and
+ports of the parent, with no other cell on it, is a wire of the assembly
+one level up, and its timing is budgeted at the children's pins (section
+Constraints). Neither its box pins nor the parent's ports on it become
+ports of the own logic. Before this rule every box connection became a
+port, so every connection between two units crossed ``core`` as a pair of
+ports joined by a buffer. The gated clock ``gclk`` keeps its port, because
+the clock gate drives it.
 
-These figures are of the own-logic netlists that the layout reads, on the RTL
-of 04ca114, each synthesized with ``SYN_CORES=1`` or ``2``. Before the
-own-logic step, ``lsu`` is 9,713 cells. The flops of ``core`` are
-``sleep_reg`` and 36 top-level registers (``mq_predicted_rows_reg`` and
-``tag_predicted_reg``) on the gated clock.
+The own logic of every parent, before and after the rule, on the RTL of
+50b936f:
+
+==================  ==============  ==============  ==========  ==========  ============  ============
+unit, own logic     port bits       port bits       cells       cells       feedthrough   feedthrough
+                    before          after           before      after       before        after
+==================  ==============  ==============  ==========  ==========  ============  ============
+``core``            36,275          2,571           22,816      3,014       20,761        1,032
+``iq_int0``         3,396           1,256           15,640      14,534      1,107         1
+``iq_int1``         3,779           1,349           17,168      15,917      1,252         1
+``iq_mem``          3,260           1,120           13,283      12,177      1,107         1
+``int_cluster``     4,036           2,670           23,716      22,935      1,054         377
+``load_queue``      6,417           6,057           108,189     106,928     200           20
+``load_queue_16``   3,211           2,851           37,418      37,312      198           18
+``store_queue``     12,287          11,185          32,423      31,872      551           0
+``lsu``             5,087           2,495           11,754      10,453      1,579         278
+``dcache``          2,143           1,495           35,673      35,937      190           2
+``commit``          5,893           3,378           15,382      14,060      1,295         38
+``lap``             2,636           2,526           37,835      37,868      72            23
+``front``           5,803           4,669           33,084      32,528      641           85
+==================  ==============  ==============  ==========  ==========  ============  ============
+
+Port bits are counted with Yosys ``stat`` on the own-logic checkpoint
+(``1_1_yosys_canonicalize.rtlil`` after ``syn/ooe_own_logic.tcl``), and
+cells on the flow's synthesized netlist (``1_2_yosys.v`` in the variant
+``own``), made by the flow's synthesis step with ``SYN_CORES=2``. A
+feedthrough buffer runs from an input port straight to an output port. No
+layout was made. ``bypass`` has no black boxes and keeps its figures of
+04ca114 (16,641 cells, 2,169 flops, 4,958 port bits).
+
+The feedthrough buffers that remain are on nets that the own logic uses
+and that also reach several children. Every box pin on such a net keeps its
+port, so the input port drives the other children's output ports through a
+buffer (``u_mq_viq_row_vector`` alone accounts for 320 in ``core``). The
+flops of ``core`` are ``sleep_reg`` and 36 top-level registers
+(``mq_predicted_rows_reg`` and ``tag_predicted_reg``) on the gated clock.
+The cells of ``dcache`` and ``lap`` rise slightly after the rule, which we
+have not traced.
+
+We timed the synthesized own logic of ``core`` with OpenSTA at WC, without
+placement and with ``rst_n`` excluded. Against the table that
+``make synth-budgets`` wrote with the rule (section Constraints), it has
+415 failing endpoints and a worst setup slack of -389.1 ps (total
+-11,952 ps). The worst path runs from ``u_iq0_select_rows`` through a
+population count to ``u_commit_event_issue_count``, for which the budgets
+leave 303 ps. Most of the other failing endpoints are the remaining
+feedthrough buffers, whose budget is the gap between the two children's
+splits and so is zero or less. Before the rule, against the table in the
+tree, the worst slack was -2,542.4 ps (total -2,422,357 ps), on
+feedthrough buffers whose far side is constant in the engine and so has
+the whole cycle as output delay (``u_lsu_ex_src2[0]``).
 
 The LAP's sizes are fixed by ``rtl/include/ooe_lap_defs.vh`` rather than by
 parameters, so it has no reduced size. Its checkpoint copies sit in a child
@@ -294,10 +404,10 @@ stops them (error PPL-0024). ``mk/syn.mk`` gives each such unit a core
 utilization of its own (``PNR_UTILIZATION_<unit>``), chosen so that the die
 edge holds about a fifth more places than the unit has pins. The port bits
 below are counted on the flow's first Yosys checkpoint of the runs in
-section Results after synthesis. A parent's own logic has a port for every
-connection of its black boxes, so its bits are counted after
-``syn/ooe_own_logic.tcl`` has run on a copy of that checkpoint, and a parent
-can be pin-limited where the whole block is not.
+section Results after synthesis. A parent's bits and cell area are those of
+its own logic in the table above, and a parent can be pin-limited where the
+whole block is not. The own logic of IQ0, IQ1 and MQ is no longer
+pin-limited under the pass-through rule and takes the configured 45%.
 
 ==============================  =========  ===============  ===========
 unit                            port bits  cell area (um²)  utilization
@@ -305,38 +415,43 @@ unit                            port bits  cell area (um²)  utilization
 ``sq_forward``                  3,712      865              8%
 ``sq_drain_merge``              3,611      2,050            19%
 ``sq_window``                   3,857      2,236            18%
-``store_queue``, own logic      12,287     3,618            3%
+``store_queue``, own logic      11,185     4,111            4%
 ``lq_order_check``              5,013      1,811            8%
 ``lq_order_check_16``           1,807      641              25%
-``iq_int0``, own logic          3,396      1,781            19%
-``iq_int1``, own logic          3,779      1,935            16%
-``iq_mem``, own logic           3,260      1,506            18%
-``int_cluster``, own logic      4,036      2,504            18%
-``commit``, own logic           5,893      2,012            7%
-``front``, own logic            4,105      3,930            28%
+``int_cluster``, own logic      2,670      2,499            43%
+``commit``, own logic           3,378      2,013            21%
+``front``, own logic            4,669      4,010            22%
 ``bypass``                      4,958      2,429            12%
-``lsu``, own logic              5,085      1,372            6%
-``core``, own logic             36,270     1,755            0.15%
+``lsu``, own logic              2,495      1,287            26%
+``core``, own logic             2,571      303              5.7%
 ==============================  =========  ===============  ===========
 
-The area of ``lsu`` and ``core`` is that of the own-logic netlist, which the
-floorplan is sized from, because their feedthrough buffers are a large share
-of it. The die of ``core`` is 1,085.6 um on a side for 1,755 um² of cells,
-and almost all of its pins belong to connections that only pass through it.
+The floorplan is sized from the cell area of the netlist that the layout
+reads, which for a parent is its own logic. At 5.7% the die of ``core`` comes
+to about 76.9 um on a side for 303 um² of cells, with room for about 3,080
+pins. Under the earlier own-logic step it was 1,085.6 um on a side for
+1,755 um² at 0.15%, and almost all of its pins belonged to connections that
+only passed through it.
 
 A parent is laid out as its own logic alone, without its black boxes. The
 children are placed with the full power grid up to M6 and route on every
 layer up to M7, so an abstract of a child would block the parent's grid and
 routing above it. ``make pnr-<parent>`` runs the flow in its variant ``own``,
 and after the first Yosys step ``syn/ooe_own_logic.tcl`` removes every
-black-box instance with ``expose -evert`` and makes each of its connections a
-port of the parent (``u_matrix_grant_rows``). A black box below a submodule
-of the parent (a register-file slice in ``ooe_regfile``, the load queue in
-``ooe_lsu_load``) is brought up by flattening first, so its ports carry the
-flattened instance name (``u_regfile.g_slice[0].u_slice_read_data``). Note
-that the clock connection of each instance is dropped instead, so that no
-output port is driven by the clock tree. The exception is ``core``, whose
-children run on the gated clock that its clock gate makes. That net leaves
+black-box instance with ``expose -evert`` and makes each of its connections
+that meets the own logic a port of the parent (``u_matrix_grant_rows``).
+The own logic is flattened first, as synthesis would, so a black box below a
+submodule of the parent (the load queue in ``ooe_lsu_load``) carries the
+flattened instance name (``u_load.u_load_queue_access_addr``).
+``syn/ooe_pass_through.py`` finds the pass-through nets bit by bit, on a
+copy mapped to generic gates with undriven bits tied low, so that logic
+which synthesis removes (a field that nothing reads, a bit masked by a
+constant) keeps no port that the budget table has no row for. A port that
+keeps only some of its bits is cut into one port a bit
+(``u_front_insert_mop[161]``). Note that the clock connection of each
+instance is dropped instead, so that no output port is driven by the clock
+tree. The exception is ``core``, whose children run on the gated clock that
+its clock gate makes. That net leaves
 ``core`` as one output port, ``gclk``. Paths between a parent and its
 children are timed on real cells at both ends by ``make synth-core``.
 
@@ -812,10 +927,11 @@ Sixteen of the 38 units have been laid out to the end under earlier ones
   placement, both to keep the machine's memory for older runs. Neither has
   a failed run.
 * ``core`` (own logic) was taken into placement once on 04ca114, with
-  ``NUM_CORES=2``, to check its floorplan. The floorplan passed (22,872
-  cells, 0.15%, a die of 1,085.6 um on a side, 86,150 tap cells, and a
-  timing repair that found no setup violation) and took 59 minutes, the tap
-  cells 4 and the power grid 2. The run was stopped in its first global
+  ``NUM_CORES=2``, to check its floorplan, before the pass-through rule
+  of section Units. The floorplan passed (22,872 cells, 0.15%, a die of
+  1,085.6 um on a side, 86,150 tap cells, and a timing repair that found
+  no setup violation) and took 59 minutes, the tap cells 4 and the power
+  grid 2. The run was stopped in its first global
   placement, before pin placement, when the machine's available memory fell
   under 4 GB (the run held 1.3 GB). Most of its time goes to timing updates.
   On the synthesized netlist the first update took OpenSTA 3 s with only the
@@ -926,4 +1042,10 @@ These were not run on the RTL of this tree:
 * Pin placement, placement, clock tree synthesis, routing and sign-off of
   ``core``. The tree builder's handling of ``gclk``, an output port on the
   gated side of the clock gate, has not been seen.
+* Any flow step past synthesis on the own logic of a parent under the
+  pass-through rule, a floorplan at the new utilizations included, and
+  ``make synth-core`` with the changed constraint file.
+* A committed port budget table made under the pass-through rule. The
+  figures of section Constraints are of a table that was written and
+  compared, then discarded.
 * A run without ``-noabc``, to measure its effect on ASAP7.

@@ -226,18 +226,15 @@ pnr_flow = $(call syn_flow,$(call syn_name,$(1)),$(call syn_top,$(1)),$(call syn
 PNR_UTILIZATION_sq_forward := 8
 PNR_UTILIZATION_sq_drain_merge := 19
 PNR_UTILIZATION_sq_window := 18
-PNR_UTILIZATION_store_queue := 3
+PNR_UTILIZATION_store_queue := 4
 PNR_UTILIZATION_lq_order_check := 8
 PNR_UTILIZATION_lq_order_check_16 := 25
-PNR_UTILIZATION_iq_int0 := 19
-PNR_UTILIZATION_iq_int1 := 16
-PNR_UTILIZATION_iq_mem := 18
-PNR_UTILIZATION_int_cluster := 18
-PNR_UTILIZATION_commit := 7
-PNR_UTILIZATION_front := 28
+PNR_UTILIZATION_int_cluster := 43
+PNR_UTILIZATION_commit := 21
+PNR_UTILIZATION_front := 22
 PNR_UTILIZATION_bypass := 12
-PNR_UTILIZATION_lsu := 6
-PNR_UTILIZATION_core := 0.15
+PNR_UTILIZATION_lsu := 26
+PNR_UTILIZATION_core := 5.7
 pnr_utilization = $(or $(PNR_UTILIZATION),$(PNR_UTILIZATION_$(1)))
 PNR_CONFIG_UTILIZATION := $(shell sed -n 's/^export CORE_UTILIZATION *?= *//p' syn/ooe_config.mk)
 

@@ -118,11 +118,13 @@ run unit by unit for ASAP7 at 3,125 ps from the one configuration
 `syn/ooe_config.mk` and the one constraint file `syn/ooe_constraints.sdc`.
 The engine is far past the 40,000 cells that the specification places whole,
 so each unit of `syn/units.txt` is placed on its own, and a parent is laid out
-as its own logic with its children's instances turned into ports
-(`doc/physical.rst`). Every such unit is under 40,000 cells. The engine's own
-logic (top level, register-file wrapper, sleep control and clock gate) is the
-unit `core`, and the bypass network (`bypass`) and the load-store unit's pipes
-and atomics (`lsu`) are units of their own. The load queue and its ordering
+as its own logic, with a port for each connection of its children that meets
+that logic (`doc/physical.rst`). A connection that only passes between
+children or out of the parent is a wire of the assembly and gets no port.
+Every such unit is under 40,000 cells. The engine's own logic (top level,
+register-file wrapper, sleep control and clock gate) is the unit `core`, and
+the bypass network (`bypass`) and the load-store unit's pipes and atomics
+(`lsu`) are units of their own. The load queue and its ordering
 check are placed at 16 entries (`load_queue_16`, `lq_order_check_16`), and
 their full-size rows are synthesized for the engine timing only.
 
@@ -132,7 +134,8 @@ so that the two sides of each boundary add up to the 3,125 ps cycle. The
 engine's own ports keep 625 ps. `rst_n` arrives at 625 ps at the engine port
 and 375 ps later at each level of units below it. The hold budget is 25 ps at
 every boundary. Port delays are taken from the clock pin of one of the unit's
-flops, because the engine's clock tree is balanced.
+flops, because the engine's clock tree is balanced. A run fails when a row of
+the table names no port of its unit or a data port of the unit has no row.
 
 ## Measured results
 
@@ -216,13 +219,16 @@ every other figure are in `doc/verification.rst`.
   unit has been timed against it. Against an earlier table seven units
   missed their budgets before placement by 9.8 to 51.3 ps (`viq_int`
   aside, whose cause is fixed in the generator).
-- `core` is almost all pass-through: 20,763 of its 22,872 cells buffer
-  connections that only cross the top between two units, and its 36,270
-  port bits make a die of 1.09 mm on a side whose floorplan alone took
-  59 minutes.
-- The constraint file skips, without a message, a row of the port budget
-  table that names no port of the unit, so a renamed port falls back to
-  625 ps unnoticed.
+- The port budget table in the tree was made before the own-logic step
+  left out pass-through connections, so every own-logic run of a parent
+  (`make pnr-<parent>`, and `make pnr-core`) fails the constraint file on
+  rows of ports that no longer exist, until `make synth-budgets` writes the
+  table again on a fresh `make synth-core`.
+- Against a table made under that rule, the own logic of `core` misses its
+  budgets before placement at 415 endpoints, by up to 389.1 ps (a population
+  count from `u_iq0_select_rows` to `u_commit_event_issue_count`, given
+  303 ps). Most are the 1,032 feedthrough buffers left on nets that the own
+  logic also uses, whose budget is zero or less.
 - The flow reads the clock period from the text of the constraint file,
   which gives it as a variable, so ABC maps every unit without a clock
   target.
