@@ -111,7 +111,9 @@ $(addprefix synth-,$(SYN_UNIT_TARGETS)): synth-%:
 # the black boxes of the row core, every unit that sits directly under it or
 # its glue, and the timing run reads the units' own netlists under it, so
 # paths between units are timed on the real cells at both ends. The units must
-# have been synthesized first.
+# have been synthesized first. The timing run reads the constraints as unit
+# engine, which the budget table does not name, because the rows of core are
+# those of its own logic and every engine port keeps a fifth of the cycle.
 SYN_CORE := $(SYN_BUILD)/core
 SYN_CORE_NETLIST := $(SYN_CORE)/results/asap7/core/base/1_2_yosys.v
 SYN_CORE_LINKED := $(SYN_CORE)/ooe_core_linked.v
@@ -149,7 +151,7 @@ synth-core:
 	  $(if $(filter 1,$(SYN_CORE_PARTIAL)),--allow-missing) \
 	  || { echo "synth-core: FAIL, units not linked"; exit 1; }
 	OOE_LIBS="$(SYN_CELL_LIBS) $(SYN_MACRO_LIBS)" OOE_SDC=$(CURDIR)/syn/ooe_constraints.sdc OOE_PRE_PLACEMENT=1 \
-	  OOE_ROOT=$(CURDIR) OOE_UNIT=core OOE_LINKED_NETLIST=$(SYN_CORE_LINKED) OOE_UNIT_MAP=$(SYN_CORE_MAP) OOE_STA_REPORT=$(SYN_CORE)/sta.rpt \
+	  OOE_ROOT=$(CURDIR) OOE_UNIT=engine OOE_LINKED_NETLIST=$(SYN_CORE_LINKED) OOE_UNIT_MAP=$(SYN_CORE_MAP) OOE_STA_REPORT=$(SYN_CORE)/sta.rpt \
 	  OOE_PARTIAL=$(SYN_CORE_PARTIAL) $(STA) -no_init -no_splash -exit syn/ooe_core_sta.tcl \
 	  > $(SYN_BUILD)/core.sta.log 2>&1 || { tail -n 30 $(SYN_BUILD)/core.sta.log; echo "synth-core: FAIL, timing run"; exit 1; }
 	@syn/ooe_summary.sh $(SYN_BUILD) core
@@ -207,7 +209,8 @@ pnr-summary:
 # that its synthesis run in the variant base keeps the instances that the
 # timing run reads. syn/ooe_own_logic.tcl turns each black-box instance into
 # ports of the parent after the flow's first Yosys step, and the stamp keeps
-# it from running twice on one checkpoint.
+# it from running twice on one checkpoint. A checkpoint made by an older
+# script has lost its boxes, so it is made again.
 pnr_variant = $(if $(call syn_blackboxes,$(1)),own,base)
 pnr_results = results/asap7/$(call syn_name,$(1))/$(call pnr_variant,$(1))
 pnr_flow = $(call syn_flow,$(call syn_name,$(1)),$(call syn_top,$(1)),$(call syn_lists,$(1)),$(call syn_params,$(1)),$(call syn_blackboxes,$(1))) \
@@ -223,22 +226,23 @@ pnr_flow = $(call syn_flow,$(call syn_name,$(1)),$(call syn_top,$(1)),$(call syn
 PNR_UTILIZATION_sq_forward := 8
 PNR_UTILIZATION_sq_drain_merge := 19
 PNR_UTILIZATION_sq_window := 18
-PNR_UTILIZATION_store_queue := 3
+PNR_UTILIZATION_store_queue := 4
 PNR_UTILIZATION_lq_order_check := 8
 PNR_UTILIZATION_lq_order_check_16 := 25
-PNR_UTILIZATION_iq_int0 := 19
-PNR_UTILIZATION_iq_int1 := 16
-PNR_UTILIZATION_iq_mem := 18
-PNR_UTILIZATION_int_cluster := 18
-PNR_UTILIZATION_commit := 7
-PNR_UTILIZATION_front := 28
+PNR_UTILIZATION_int_cluster := 43
+PNR_UTILIZATION_commit := 21
+PNR_UTILIZATION_front := 22
 PNR_UTILIZATION_bypass := 12
-PNR_UTILIZATION_lsu := 6
-PNR_UTILIZATION_core := 0.15
+PNR_UTILIZATION_lsu := 26
+PNR_UTILIZATION_core := 5.7
 pnr_utilization = $(or $(PNR_UTILIZATION),$(PNR_UTILIZATION_$(1)))
 PNR_CONFIG_UTILIZATION := $(shell sed -n 's/^export CORE_UTILIZATION *?= *//p' syn/ooe_config.mk)
 
 define pnr_own_logic
+cd $(SYN_BUILD)/$(call syn_name,$(1))/$(call pnr_results,$(1)) 2>/dev/null && \
+  for script in $(CURDIR)/syn/ooe_own_logic.tcl $(CURDIR)/syn/ooe_pass_through.py; do \
+    if [ own_logic.stamp -ot $$script ]; then rm -f 1_1_yosys_canonicalize.rtlil own_logic.stamp; fi; \
+  done || true
 $(call pnr_flow,$(1)) $(call pnr_results,$(1))/1_1_yosys_canonicalize.rtlil > $(SYN_BUILD)/$(call syn_name,$(1)).pnr.log 2>&1 \
   || { tail -n 30 $(SYN_BUILD)/$(call syn_name,$(1)).pnr.log; exit 1; }
 cd $(SYN_BUILD)/$(call syn_name,$(1))/$(call pnr_results,$(1)) && \
