@@ -179,10 +179,10 @@ The generator reads the table back and checks, at every boundary bit of the
 linked engine, that both rows exist and that the driving side's output
 delay and the receiving side's input delay add up to no more than the
 cycle. It fails on any bit that breaks the rule. ``make synth-budgets`` on
-3938305, on the linked netlist of section Engine timing, checked 64,709
-boundary bits and found none (every pair adds up to exactly 3,125 ps), and
-4,497 bits had no timed path. The table in the tree (11,325 rows) is that
-run's.
+fc7bfab, on the linked netlist of section Engine timing, checked 25,466
+boundary bits against a parent's port and found none (every pair adds up to
+exactly 3,125 ps), and 4,497 of the 64,709 boundary pins had no timed path.
+The table in the tree (7,104 rows) is that run's.
 
 A pass-through net has no port between its children, so the generator also
 checks that its driving side is budgeted to arrive no later than each
@@ -192,7 +192,10 @@ is the input delay of a child's pin, or the cycle less the output delay of
 the parent's port. A net with an untimed bit is skipped. A net that arrives
 more than the group tolerance (20 ps) late is listed in the report and
 counted, like a split outside its window, and does not fail the run,
-because both come from the same linked windows.
+because both come from the same linked windows. The run on fc7bfab checked
+19,539 timed pass-through nets, and 35 arrive more than 20 ps late (worst
+64.1 ps). All but one have a pin of ``viq_int``, which is placed once for
+two VIQ slices whose windows differ.
 
 Every port delay is taken from the clock pin of one of the unit's
 edge-triggered flops (``-reference_pin``), and from the clock port in a unit
@@ -503,6 +506,10 @@ viq_mem            DEPTH=20, NUM_TAGS=16   12,616    760     0       1,529     +
 tag_pool           NUM_TAGS=16             3,387     261     0       418       +1,481.0   met
 =================  ======================  ========  ======  ======  ========  =========  ==========
 
+The ``int_mul`` row is of the multiplier before its stage split. With the
+split, ``make synth-int_mul SYN_CORES=1`` on the RTL of this tree gives
+28,469 cells and 645 flops.
+
 Every unit that ``make pnr`` places is under the specification's 40,000
 cells. The full-size load queue and ordering check are not placed. At 16
 entries the load queue's own logic is 34,809 cells, a third of its full
@@ -602,10 +609,14 @@ The budgets move slack from the units with room to spare to the units that
 a boundary path leans on, so a unit's own slack before placement is much
 smaller than in section Results after synthesis.
 
-We timed every unit that the engine links against the table in the tree
-(made on 3938305 from the linked netlist of section Engine timing) with the
-timing step of ``make synth-<unit>`` (``syn/ooe_sta.tcl`` on the unit's
-netlist, ``rst_n`` excluded), on the same netlists. Three units have
+We timed every unit that the engine links with the timing step of ``make
+synth-<unit>`` (``syn/ooe_sta.tcl`` on the unit's netlist, ``rst_n``
+excluded), on the netlists of section Engine timing, against a table made on
+3938305 from the same linked netlist with the placement reserve but before
+the pass-through rule. Its rows of the 27 units without black boxes are
+those of the table in the tree. A parent's rows then also covered its
+pass-through pins, and the parents were not timed again against the table in
+the tree. Three units have
 negative setup slack before placement, and the next four have less than
 20 ps:
 
@@ -807,6 +818,7 @@ pnr-tag_pool           NUM_TAGS=16  34.5 x 34.5    3,147   45%     45%   +11.6  
 pnr-scoreboard                      38.9 x 38.9    4,938   45%     54%   +12.2     +92.6     +40.9    +31.3    0    0
 pnr-lap_checkpoints                 39.7 x 39.7    4,078   45%     47%   +76.1     +156.2    +61.9    +42.6    0    0
 pnr-lap_train                       94.8 x 94.8    14,488  45%     48%   +79.6     +162.6    +101.3   +32.1    0    0
+pnr-int_mul            NUM_TAGS=16  91.9 x 91.9    27,594  45%     45%   +36.8     +114.8    +43.6    +29.6    0    0
 pnr-lq_order_check_16  DEPTH=16,    54.6 x 54.6    6,887   25%     30%   +8.9      +222.1    +88.1    +35.3    0    0
                        IDX_W=4
 pnr-sq_window                       115.5 x 115.5  26,485  18%     20%   +596.3    +1,335.3  +168.8   +79.1    0    0
@@ -821,17 +833,26 @@ and 57.6 ps, on inputs that arrive in the last 150 ps of the cycle
 (``verify_request`` and ``unavailable_pregs``), whose share of the slack was
 a few picoseconds. The placement reserve of section Constraints gives each
 such input up to 75 ps, and the same databases pass against the table in
-the tree. The 16-entry ordering check was laid out under the table in the
-tree. The tag pool took 30 minutes, the scoreboard 30, the LAP checkpoint
-copies 20, the 16-entry ordering check 33, the LAP training 105 and
-``sq_window`` 107.
+the tree. The 16-entry ordering check and ``int_mul`` were laid out under the
+table in the tree, ``int_mul`` with the stage split of Microarchitecture,
+Integer cluster, whose first stage only registers the operands. Its worst
+path at WC now runs from ``ex_src1`` (873.9 ps of input delay) to an output
+port, and the same unit laid out with its old first stage had failed the
+table by 294.0 ps on ``ex_src2``. The tag pool took 30 minutes, the scoreboard 30, the LAP checkpoint
+copies 20, the 16-entry ordering check 33, the LAP training 105,
+``sq_window`` 107 and ``int_mul`` 86.
 
-The other 32 units of ``make pnr`` are not signed off against the current
+The other 31 units of ``make pnr`` are not signed off against the current
 constraints:
 
-* ``int_mul`` (with the stage split of Microarchitecture, Integer cluster)
-  and ``sq_forward`` were in the detailed router when the runs were stopped
-  for the CI run.
+* ``sq_forward`` (11,273 cells, 108.0 um on a side at 11%) fails setup at
+  WC by 105.3 ps in its first run under the table and passes every other
+  check (+435.5 ps setup at BC, hold +193.4 ps and +93.7 ps, no router
+  violation). Its worst path runs between two ports, from ``entry_valid``
+  (735.0 ps of input delay) through the search to ``search_full``
+  (1,242.4 ps of output delay), and takes 1,231.8 ps of the 1,147.6 ps
+  left, because its die is sized for its 3,712 pins and the search spans
+  it. Before placement the unit has +17.4 ps.
 * ``iq_mem_payload`` and ``viq_mem`` are misses after two runs each, under
   earlier constraints, and neither finished the detailed router. The first
   run of ``iq_mem_payload`` stopped in the clock-tree step at the resizer's
@@ -939,7 +960,7 @@ These were not run on the RTL of this tree:
   netlists were made netlist-only (section Engine timing), and section
   Budgeted unit timing ran only the timing step on them.
 * ``make pnr`` as a whole, and a layout or sign-off against the current
-  constraints of any unit but the six of section Place and route.
+  constraints of any unit but the seven of section Place and route.
 * A layout of any parent beyond its placement, except the own logic of MQ,
   IQ0 and IQ1 under earlier constraints and ``commit``, whose run was
   stopped in the detailed router. ``rob`` and ``load_queue_16`` have no

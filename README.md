@@ -162,8 +162,8 @@ every other figure are in `doc/verification.rst`.
 | formal proofs | 22 of 22: issue queue, MSHRs, a VIQ slice of 4 rows with 4 tags, the load-queue ordering check and rename, each property also run as SVA | `make formal` | 6c072ed |
 | replay protocol models | messages 6,866 states, pipeline 8,203 states, no error; 15 of 15 fault copies end in an error trace | `make model`, `make model-faults` | 6826260 |
 | engine timing at 3,125 ps, slow corner, every unit's netlist linked | pass: 1,387,547 cells, 68 macros, worst setup slack +166.4 ps, no failing endpoint, no wire delay | `make synth-core` | f44c1f0 |
-| unit port budgets from the linked engine timing | 64,709 boundary bits, the budgets of both sides add up to 3,125 ps at every one; 11,325 table rows. Against them, 3 units miss before placement by 11.6 to 23.5 ps on paths between two of their ports (Known issues) | `make synth-budgets`, timing step of `make synth-<unit>` | 3938305 |
-| place and route, one config and SDC, WC and BC | 6 of the 38 units signed off against the current constraints, every net routed, no router DRC violation, no negative setup or hold slack: 16-entry ordering check (+8.9 ps WC setup), tag pool (+11.6), scoreboard (+12.2), LAP checkpoint copies (+76.1), LAP training (+79.6), `sq_window` (+596.3). The other 32 are not (Known issues) | `make pnr-<unit>` | RTL of this tree, per unit in `doc/physical.rst` |
+| unit port budgets from the linked engine timing | 25,466 boundary bits at a parent's port, the budgets of both sides add up to 3,125 ps at every one; 7,104 table rows; 35 of 19,539 pass-through nets arrive more than 20 ps after their receivers expect (worst 64.1 ps). Against the same rows, 3 units miss before placement by 11.6 to 23.5 ps on paths between two of their ports (Known issues) | `make synth-budgets`, timing step of `make synth-<unit>` | fc7bfab, unit timing 3938305 |
+| place and route, one config and SDC, WC and BC | 7 of the 38 units signed off against the current constraints, every net routed, no router DRC violation, no negative setup or hold slack: 16-entry ordering check (+8.9 ps WC setup), tag pool (+11.6), scoreboard (+12.2), `int_mul` (+36.8), LAP checkpoint copies (+76.1), LAP training (+79.6), `sq_window` (+596.3). `sq_forward` fails WC setup by 105.3 ps. The other 30 are not signed off (Known issues) | `make pnr-<unit>` | RTL of this tree, per unit in `doc/physical.rst` |
 | gate-level program | `irq_mem_burst` (loads, stores, line fills, 8 interrupts, full-width divides) passes against the ISA model on the linked ASAP7 netlist, 69,164 cycles | `make gate-program` | b8e8a74 |
 | gate-level reset from X | every control output known in the 16 cycles after reset, on the same netlist (177 s, 13.3 GB) | `make gate-reset` | b8e8a74 |
 
@@ -199,14 +199,15 @@ every other figure are in `doc/verification.rst`.
   with no wait past the bound. `bound_iq1_at_cap` brings IQ1 to its cap.
 - The registered predictor lookups cost a cycle for a memory op after an
   issue-queue stall. Its cost has no figure.
-- Place and route: 6 of the 38 units are signed off against the current
+- Place and route: 7 of the 38 units are signed off against the current
   constraints, the port budget table and the 25 ps hold budget
-  (`doc/physical.rst`). `viq_mem` (best: +910.5 ps of setup slack on the
-  global route's estimate) and `iq_mem_payload` (hold met after the clock
-  tree, stopped in the router) are misses after two runs under earlier
-  constraints. `int_mul` and `sq_forward` were stopped in the detailed
-  router, `commit`, `int_cluster` and `iq_mem_matrix` in
-  their first runs, `core` was taken only through its floorplan, eight units
+  (`doc/physical.rst`). `sq_forward` fails WC setup by 105.3 ps in its
+  first run, on a path between two ports across a die sized for its pins.
+  `viq_mem` (best: +910.5 ps of setup slack on the global route's
+  estimate) and `iq_mem_payload` (hold met after the clock tree, stopped in
+  the router) are misses after two runs under earlier constraints.
+  `commit`, `int_cluster` and `iq_mem_matrix` were stopped in their first
+  runs, `core` was taken only through its floorplan, eight units
   were laid out only under a flat 625 ps budget, and 16 have not been run.
 - Against the port budget table, `int_cluster`, `viq_int` and `viq_mem`
   miss their budgets before placement by 23.5, 20.9 and 11.6 ps, each on a
