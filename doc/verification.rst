@@ -773,15 +773,16 @@ with the bound checker of 03f67dd.
      - f44c1f0
    * - each end point alone
      - 160 of 160 pass, sixteen programs at each of ten end points, 140 of
-       them also against Spike, 1,567 s of runs on two jobs
+       them also against Spike, 1,658 s of runs on two jobs
      - ``test-top-params-full``
-     - 50b936f
+     - f44c1f0
    * - removal latency and recovery outside CI
      - worst removal 1 cycle, 109,452 misspeculate events and no monitor
        error in the 181 engine runs of ``test-top-bound-small``,
-       ``test-top-params-full`` and ``test-long``
+       ``test-top-params-full`` and ``test-long``, the same event count as
+       on 50b936f
      - as above
-     - 50b936f
+     - f44c1f0
    * - gate-level program
      - ``irq_mem_burst`` with its divides passes against the ISA model on
        the linked netlist of this commit (69,164 cycles, 113,129 ops, 8
