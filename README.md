@@ -145,8 +145,8 @@ every other figure are in `doc/verification.rst`.
 
 | result | figure | make target | commit |
 |---|---|---|---|
-| whole CI run, clean clone, empty HOME | 28 min 36 s on eight cores (`make ci`: test with coverage 1,703 s, mutants 880 s, formal 804 s, elab 248 s, lint 159 s, side by side), 217 CPU-minutes; 53,512 checks and runs pass. The coverage report failed on one cover point, which is now listed with its reason (Known issues), and the report passes on that run's data | `.ci/run` (`make ci`), `make coverage-report` | 6c072ed |
-| top-level programs, default build | 134 of the 136 programs of group `top` pass, each checked against the ISA model and, where listed, Spike, with the port, AXI, flush and reserve-cap checkers; `bound_int_alu_no_reserve` and `bound_int_mul_no_reserve` are listed XFAIL (Known issues) | `make test-top` | 6c072ed |
+| whole CI run, clean clone, empty HOME | 32 min 18 s on eight cores, with one test run of another tree beside it (`make ci`: test with coverage 1,922 s, mutants 973 s, formal 951 s, elab 316 s, lint 298 s, side by side); 53,515 checks and runs pass. CPU time not measured | `.ci/run` (`make ci`) | 32b35e2 |
+| top-level programs, default build | 135 of the 137 programs of group `top` pass, each checked against the ISA model and, where listed, Spike, with the port, AXI, flush and reserve-cap checkers; `bound_int_alu_no_reserve` and `bound_int_mul_no_reserve` are listed XFAIL (Known issues) | `make test-top` | 32b35e2 |
 | removal latency (limit 2 cycles) | worst 1 cycle in every one of the 163 runs of the three targets | `make test-top`, `make test-top-params`, `make test-perf` | 6c072ed |
 | selective recovery, checked on every misspeculate | 45,731 misspeculate events over 163 runs, no monitor error | same | 6c072ed |
 | dispatch bound (limit 16 cycles) | no wait past the bound; worst wait 2 cycles (MQ in `bound_mq_store`), integer queues at most 1 cycle; no cycle with issued rows with pending tags past a reserve cap | `make test-top` | 6c072ed |
@@ -157,9 +157,9 @@ every other figure are in `doc/verification.rst`.
 | dispatch bound on small queues (`INT_IQ_DEPTH` 16, `NUM_TAGS` 8) | 9 of 12 programs pass and 3 listed XFAIL, no wait past the bound, worst wait 2 cycles (MQ) | `make test-top-bound-small` | f44c1f0 |
 | long random programs | 9 of 9 pass, 7 of them also against Spike | `make test-long` | f44c1f0 |
 | ISA model alone against Spike | 109 of 109 pass, 84 compared line by line | `make dv-model-selftest` | 50b936f |
-| line and branch coverage (goal 90%), cover points | 1,027 of 1,028 line points and 1,691 of 1,692 branch points; 89 of 90 cover points hit, `speculation_throttle_level_2` listed (Known issues) | `make coverage-report` in `make ci` | 6c072ed |
-| mutants (deliberate test bugs, each on a copy) | 31 of 31 run rows killed, each on the narrowest test that kills it after that test passed unmutated; M03 and M10 proved equivalent (`make mutant-eqy-m03`, `make mutant-eqy-m10`) | `make mutants` | 6c072ed |
-| formal proofs | 22 of 22: issue queue, MSHRs, a VIQ slice of 4 rows with 4 tags, the load-queue ordering check and rename, each property also run as SVA | `make formal` | 6c072ed |
+| line and branch coverage (goal 90%), cover points | 1,027 of 1,028 line points and 1,691 of 1,692 branch points; 90 of 90 cover points hit (`speculation_throttle_level_2` by `spec_governor_level_2`) | `make coverage-report` in `make ci` | 32b35e2 |
+| mutants (deliberate test bugs, each on a copy) | 31 of 31 run rows killed, each on the narrowest test that kills it after that test passed unmutated; M03 and M10 proved equivalent (`make mutant-eqy-m03`, `make mutant-eqy-m10`) | `make mutants` | 32b35e2 |
+| formal proofs | 22 of 22: issue queue, MSHRs, a VIQ slice of 4 rows with 4 tags, the load-queue ordering check and rename, each property also run as SVA | `make formal` | 32b35e2 |
 | replay protocol models | messages 6,866 states, pipeline 8,203 states, no error; 15 of 15 fault copies end in an error trace | `make model`, `make model-faults` | 6826260 |
 | engine timing at 3,125 ps, slow corner, every unit's netlist linked | pass: 1,387,547 cells, 68 macros, worst setup slack +166.4 ps, no failing endpoint, no wire delay | `make synth-core` | f44c1f0 |
 | unit port budgets from the linked engine timing | 25,466 boundary bits at a parent's port, the budgets of both sides add up to 3,125 ps at every one; 7,104 table rows; 35 of 19,539 pass-through nets arrive more than 20 ps after their receivers expect (worst 64.1 ps). Against the same rows, 3 units miss before placement by 11.6 to 23.5 ps on paths between two of their ports (Known issues) | `make synth-budgets`, timing step of `make synth-<unit>` | fc7bfab, unit timing 3938305 |
@@ -262,13 +262,8 @@ every other figure are in `doc/verification.rst`.
 - The pipeline Murphi model does not see tag clears in the DC1 cycle, so the
   RTL case in which a predicted load's last base tag clears in DC1 and its
   data is used there is not modelled.
-- The cover point `speculation_throttle_level_2` is hit only by
-  `spec_governor_level_2` since the governor's full-confidence rule (590
-  cycles at level 2 in a coverage run of that program alone on 3e3341e).
-  `make coverage` has not run with it.
-- The clean-clone `.ci/run` took 28 min 36 s and 217 CPU-minutes on eight
-  cores of this machine, against 118 CPU-minutes for an earlier tree on
-  another machine, with formal and mutants as slow in proportion. Its
-  two-core time was not measured. Half the CPU time, 109 minutes, is its
-  lower bound on two cores, near the 120-minute limit of a two-core CI
-  machine.
+- The clean-clone `.ci/run` took 32 min 18 s on eight cores of this
+  machine with one other test run beside it, and 217 CPU-minutes on an
+  earlier tree. Its two-core time was not measured. Half of those
+  CPU-minutes, 109 minutes, is its lower bound on two cores, near the
+  120-minute limit of a two-core CI machine.
