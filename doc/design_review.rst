@@ -389,9 +389,8 @@ removed at a time, and each such run ends in an error trace.
        twelve rename-checkpoint gates.
      - low
      - The figures are stated with the RTL they were measured on.
-     - ``make test-flop-hold`` on e03f9f1, whose registers are those of the
-       current RTL, counts 1,049 clock gates, the twelve of the rename
-       checkpoints among them (Physical build, section Results of the
+     - ``make test-flop-hold`` on f44c1f0 counts 1,049 clock gates, the
+       twelve of the rename checkpoints among them (Physical build, section Results of the
        flop-hold count).
      - met
    * - T6

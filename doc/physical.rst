@@ -620,17 +620,21 @@ load's address comes from the previous load.
 Results of the flop-hold count
 ------------------------------
 
-``make test-flop-hold`` on e03f9f1, whose registers are those of this tree,
-counts 577,527 flop and memory bits, 577,526 of them on 1,049 clock gates:
-the engine gate, the twelve copy gates of the CGT checkpoints, the twelve of
-the rename checkpoints and the store-set predictor's 1,024 SSIT word gates.
-Only ``sleep_reg`` in ``ooe_sleep_ctrl`` runs on the free clock.
+``make test-flop-hold`` on f44c1f0 counts 577,276 flop and memory bits,
+577,275 of them on 1,049 clock gates: the engine gate, the twelve copy
+gates of the CGT checkpoints, the twelve of the rename checkpoints and the
+store-set predictor's 1,024 SSIT word gates. Only ``sleep_reg`` in
+``ooe_sleep_ctrl`` runs on the free clock.
+
+The run takes about 64 minutes on two jobs. Yosys needs 348 s and 2.3 GB,
+and Verilator's build of the netlist testbench 3,257 s and 1.8 GB, most of
+it in conversion.
 
 ==========  ========  ======  ==================  ============  =============  ======
 state       cycles    hold    by a stopped clock  by an enable  enables alone  result
 ==========  ========  ======  ==================  ============  =============  ======
-WFI         548       100.0%  100.0%              0.0%          97.1%          pass
-miss stall  442,014   99.8%   2.6%                97.1%         97.1%          pass
+WFI         562       100.0%  100.0%              0.0%          97.2%          pass
+miss stall  440,651   99.8%   2.6%                97.1%         97.1%          pass
 ==========  ========  ======  ==================  ============  =============  ======
 
 Both figures are above the specification's 90%, and the three runs pass
@@ -678,7 +682,7 @@ divider stage holds the mask of its own op with every resolve since its
 issue applied (``ooe_int_cluster_checker``), and every ROB bank read is held
 (``a_bank_read_held``).
 
-The probe finds 740 bits in 143 registers that load on the engine clock with
+The probe finds 747 bits in 147 registers that load on the engine clock with
 no enable, each listed with its reason in
 ``dv/scripts/ooe_flop_hold_plain.txt``. Most are stage valid bits, queue
 pointers and counts, and the issue queues' valid and issued bits, whose row

@@ -661,10 +661,10 @@ with the bound checker of 03f67dd.
      - ``test-perf`` with ``PERF_SEEDS="101 202"``
      - b90ac96
    * - flop hold (limit 90%)
-     - WFI 100.0%, miss stall 99.8%. 740 of 577,527 bits load without an
-       enable, each listed with its reason
+     - WFI 100.0%, miss stall 99.8%. 747 of 577,276 bits load without an
+       enable, each listed with its reason, and the three netlist runs pass
      - ``test-flop-hold``
-     - e03f9f1
+     - f44c1f0
    * - integer cluster
      - 27 pass, none fail
      - ``test-exec``
@@ -807,8 +807,6 @@ These targets have not run on the current RTL:
   one after the other on the netlist of b8e8a74.
 - Place and route of any of the 38 units against the current constraints
   (Physical build).
-- ``make test-flop-hold`` since e03f9f1. The plain registers of the lead
-  fills were added to its list without a run.
 - A two-core ``.ci/run``.
 
 ``make model`` and ``make model-faults`` (6826260) read no RTL. Every unit
