@@ -96,7 +96,9 @@ Results
 The figures of this section are from ``make test-perf PERF_SEEDS="101 202"``
 on commit ce24c08, and those of ``chase_ordered`` from the same target on
 03de47e, whose RTL is the same. The causes given for each program below were
-measured on the commits that they name.
+measured on the commits that they name. ``make test-perf`` at the runner's
+seed alone on f44c1f0 gives the same ops per cycle, gains and replayed
+shares at that seed as ce24c08.
 
 Ops per cycle are of the measured call, with speculation off and on by
 ``mspecctl``, at the seed that the runner derives from the test name. The

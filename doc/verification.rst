@@ -660,6 +660,16 @@ with the bound checker of 03f67dd.
        ``row_table`` +0.03%, and the others the same
      - ``test-perf`` with ``PERF_SEEDS="101 202"``
      - b90ac96
+   * - measured programs at the runner's seed
+     - 7 of 11 pass, the 4 others listed XFAIL. Speedup ``pool_list``
+       +20.93%, ``packed_records`` +20.19%, ``two_array`` +9.19%,
+       ``stride`` +6.79%, ``aos`` +5.20%, ``indirect`` +0.01%,
+       ``array_sum`` -0.04%, ``row_table`` -0.05%. Replayed share
+       ``hash`` 0.03%, ``pointer_chase`` 0.30%, ``chase_ordered`` 2.84%.
+       Every ops-per-cycle and replay figure is the same as at that seed
+       on ce24c08, 317 s of runs on two jobs
+     - ``test-perf``
+     - f44c1f0
    * - flop hold (limit 90%)
      - WFI 100.0%, miss stall 99.8%. 747 of 577,276 bits load without an
        enable, each listed with its reason, and the three netlist runs pass

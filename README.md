@@ -149,6 +149,7 @@ every other figure are in `doc/verification.rst`.
 | dispatch bound (limit 16 cycles) | no wait past the bound; worst wait 2 cycles (MQ in `bound_mq_store`), integer queues at most 1 cycle; no cycle with issued rows with pending tags past a reserve cap | `make test-top` | 6c072ed |
 | replayed share of issues (limit 6%) | `hash` 0.03%, `pointer_chase` 0.30%, the same at three L2-model seeds; `chase_ordered` (a list walked in address order, every node a miss) 2.84%, under the limit at all three seeds | `make test-perf PERF_SEEDS="101 202"` | ce24c08, `chase_ordered` 03de47e |
 | speedup with speculation on (limit +6%), mean of three L2-model seeds | met at every seed on 3 of 8: `pool_list` +20.95%, `packed_records` +20.19%, `two_array` +9.19%; `stride` +6.25% on the mean (spread 1.76%, +6.79% at the test's own seed) but below the limit at seed 202; missed on `aos` +5.21%, `array_sum` -0.01%, `indirect` 0.00%, `row_table` -0.01% | `make test-perf PERF_SEEDS="101 202"` | ce24c08 |
+| measured programs at the runner's seed alone | 7 of 11 pass and 4 listed XFAIL; every speedup and replayed share the same as at that seed on ce24c08 (`stride` +6.79%, `aos` +5.20%, `pointer_chase` 0.30%) | `make test-perf` | f44c1f0 |
 | flops holding with their enable low (limit 90%) | WFI 100.0%, miss stall 99.8%; 747 of 577,276 bits load without an enable, each register listed with its reason | `make test-flop-hold` | f44c1f0 |
 | parameter end points, each alone | 160 of 160 pass, sixteen programs at each of the ten end points, 140 of them also against Spike | `make test-top-params-full` | f44c1f0 |
 | dispatch bound on small queues (`INT_IQ_DEPTH` 16, `NUM_TAGS` 8) | 9 of 12 programs pass and 3 listed XFAIL, no wait past the bound, worst wait 2 cycles (MQ) | `make test-top-bound-small` | f44c1f0 |
