@@ -817,6 +817,8 @@ These targets have not run on the current RTL:
   one after the other on the netlist of b8e8a74.
 - Place and route of any of the 38 units against the current constraints
   (Physical build).
+- ``make test-perf PERF_SEEDS="101 202"``. On f44c1f0 only the runner's
+  seed ran, so the three-seed means are those of b90ac96 and ce24c08.
 - A two-core ``.ci/run``.
 
 ``make model`` and ``make model-faults`` (6826260) read no RTL. Every unit
