@@ -660,11 +660,21 @@ with the bound checker of 03f67dd.
        ``row_table`` +0.03%, and the others the same
      - ``test-perf`` with ``PERF_SEEDS="101 202"``
      - b90ac96
+   * - measured programs at the runner's seed
+     - 7 of 11 pass, the 4 others listed XFAIL. Speedup ``pool_list``
+       +20.93%, ``packed_records`` +20.19%, ``two_array`` +9.19%,
+       ``stride`` +6.79%, ``aos`` +5.20%, ``indirect`` +0.01%,
+       ``array_sum`` -0.04%, ``row_table`` -0.05%. Replayed share
+       ``hash`` 0.03%, ``pointer_chase`` 0.30%, ``chase_ordered`` 2.84%.
+       Every ops-per-cycle and replay figure is the same as at that seed
+       on ce24c08, 317 s of runs on two jobs
+     - ``test-perf``
+     - f44c1f0
    * - flop hold (limit 90%)
-     - WFI 100.0%, miss stall 99.8%. 740 of 577,527 bits load without an
-       enable, each listed with its reason
+     - WFI 100.0%, miss stall 99.8%. 747 of 577,276 bits load without an
+       enable, each listed with its reason, and the three netlist runs pass
      - ``test-flop-hold``
-     - e03f9f1
+     - f44c1f0
    * - integer cluster
      - 27 pass, none fail
      - ``test-exec``
@@ -807,8 +817,8 @@ These targets have not run on the current RTL:
   one after the other on the netlist of b8e8a74.
 - Place and route of any of the 38 units against the current constraints
   (Physical build).
-- ``make test-flop-hold`` since e03f9f1. The plain registers of the lead
-  fills were added to its list without a run.
+- ``make test-perf PERF_SEEDS="101 202"``. On f44c1f0 only the runner's
+  seed ran, so the three-seed means are those of b90ac96 and ce24c08.
 - A two-core ``.ci/run``.
 
 ``make model`` and ``make model-faults`` (6826260) read no RTL. Every unit
