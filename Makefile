@@ -90,6 +90,7 @@ help:
 	@echo "make ci      lint, elab, test with coverage, formal and mutants in parallel, then the coverage report (JOBS=$(JOBS))"
 	@echo "make test    unit and top-level tests, and the parameter end points (use make -j)"
 	@echo "make coverage  make test with coverage in its own build folder, and the report"
+	@echo "make test-perf-params  replay programs at the all-low and all-high builds (outside CI)"
 	@echo "make mutants one-line RTL faults against the tests of the units listed in dv/mutants/ci_units.txt"
 	@echo "make model   Murphi models of the replay protocol (outside CI)"
 

@@ -19,6 +19,15 @@ test-perf: dv-tb-try dv-programs
 	for seed in $(PERF_SEEDS); do $(DV_RUN) --mode top --group perf --seed $$seed || status=1; done; \
 	$(PERF_REPORT) || status=1; exit $$status
 
+# REPLAY PROGRAMS AT THE PARAMETER ENDS
+# Group perf-params on the all-low and the all-high build, outside make test,
+# because its runs take several CPU-minutes. Each program still fails when the
+# specification's replay limit is missed.
+.PHONY: test-perf-params
+
+test-perf-params: dv-ends-try dv-programs
+	$(DV_RUN) --mode top --group perf-params --params "$(DV_PARAM_ENDS)"
+
 # PROGRAM SOURCES that the pattern rule does not name
 PERF_KERNELS := $(patsubst dv/tests/cases/perf_replay_%.S,%,$(wildcard dv/tests/cases/perf_replay_*.S)) \
 	$(patsubst dv/tests/cases/perf_speedup_%.S,%,$(wildcard dv/tests/cases/perf_speedup_*.S))

@@ -244,7 +244,9 @@ def main():
     parser.add_argument("seed_runs", nargs="*", help="folders of the runs with other seeds")
     args = parser.parse_args()
 
-    folders = sorted(glob.glob(os.path.join(args.runs, "perf_*")))
+    # runs of the parameter-end builds (name@set) belong to make test-perf-params
+    folders = [folder for folder in sorted(glob.glob(os.path.join(args.runs, "perf_*")))
+               if "@" not in os.path.basename(folder)]
     if not folders:
         print(f"perf: no runs in {args.runs}")
         return 1

@@ -140,14 +140,18 @@ def run_checks(test, args, binary, variant, name, cpu):
     open(log, "w").close()
     program = os.path.join(args.build, "progs", test["program"])
     trace = os.path.join(folder, "commits.log")
-    seed = zlib.crc32(name.encode()) % 100000 + 1 if args.seed is None else args.seed
+    # An entry's own +seed=N replaces the seed derived from its name, and --seed replaces both.
+    plusargs = [p for p in test["plusargs"] if not p.startswith("+seed=")]
+    fixed = [int(p.split("=", 1)[1]) for p in test["plusargs"] if p.startswith("+seed=")]
+    seed = zlib.crc32(name.encode()) % 100000 + 1 if not fixed else fixed[-1]
+    seed = seed if args.seed is None else args.seed
 
     if args.mode == "model":
         command = [binary, f"+image={program}.hex", f"+commit_log={trace}"]
     else:
         command = [binary, f"+image={program}.hex", f"+commit_log={trace}",
                    f"+seed={seed}", "+verilator+rand+reset+2", f"+verilator+seed+{seed}"]
-        command += test["plusargs"]
+        command += plusargs
     for path in (binary, f"{program}.hex"):
         if not os.path.isfile(path):
             return name, False, f"missing {path}", ""

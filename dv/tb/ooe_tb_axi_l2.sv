@@ -58,6 +58,8 @@ module ooe_tb_axi_l2 #(
   // MODES
   int unsigned latency_min;
   int unsigned latency_max;
+  int unsigned write_latency_min;  // write responses, the read range unless given
+  int unsigned write_latency_max;
   int unsigned ready_percent;  // chance of each ready being high
   int unsigned error_permille;  // random error responses per transaction
   bit          log_transfers;
@@ -67,6 +69,8 @@ module ooe_tb_axi_l2 #(
   initial begin
     if (!$value$plusargs("l2_lat_min=%d", latency_min)) latency_min = 2;
     if (!$value$plusargs("l2_lat_max=%d", latency_max)) latency_max = 40;
+    if (!$value$plusargs("l2_write_lat_min=%d", write_latency_min)) write_latency_min = latency_min;
+    if (!$value$plusargs("l2_write_lat_max=%d", write_latency_max)) write_latency_max = latency_max;
     if (!$value$plusargs("l2_ready=%d", ready_percent)) ready_percent = 70;
     if (!$value$plusargs("l2_error_rate=%d", error_permille)) error_permille = 0;
     if (!$value$plusargs("l2_error_line=%h", error_line)) error_line = '1;
@@ -86,6 +90,10 @@ module ooe_tb_axi_l2 #(
 
   function automatic int latency();
     return int'(latency_min + ($urandom % (latency_max - latency_min + 1)));
+  endfunction
+
+  function automatic int write_latency();
+    return int'(write_latency_min + ($urandom % (write_latency_max - write_latency_min + 1)));
   endfunction
 
   function automatic bit random_ready();
@@ -242,7 +250,7 @@ module ooe_tb_axi_l2 #(
         write = writes_waiting_data.pop_front();
         commit_write(write);
         if (write.error) l2_write_errors++;
-        write.ready_cycle = tb_cycle + latency();
+        write.ready_cycle = tb_cycle + write_latency();
         writes_done.push_back(write);
       end
 
