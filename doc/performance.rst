@@ -94,8 +94,9 @@ Results
 -------
 
 The figures of this section are from ``make test-perf PERF_SEEDS="101 202"``
-on commit ce24c08, and those of ``chase_ordered`` from the same target on
-03de47e, whose RTL is the same. The causes given for each program below were
+on commit ce24c08, and those of ``chase_ordered`` from ``make test-perf`` at
+the runner's seed on 8970411, whose RTL is the same and whose
+``chase_ordered`` measures the second of two walks. The causes given for each program below were
 measured on the commits that they name. ``make test-perf`` at the runner's
 seed alone on f44c1f0 gives the same ops per cycle, gains and replayed
 shares at that seed as ce24c08.
@@ -122,16 +123,18 @@ Three of the eight programs meet the specification's 6% gain at every seed.
 seed 202. Only ``stride`` moves with the seed, because it is bound by line
 fills and so by the L2 model's latency.
 
-The three programs of the replay limit run with speculation on only, and
-each meets the specification's limit of 6% replayed issues at all three
-seeds. The shares below are at the runner's seed.
+The three programs of the replay limit run with speculation on only. At the
+default build ``hash`` and ``pointer_chase`` meet the specification's limit of
+6% replayed issues at all three seeds, and ``chase_ordered`` at the runner's
+seed and at L2-model seeds 1 to 14. The shares below are at the runner's
+seed.
 
 =====================  ========  ========  =======  ========
 program                issues    replayed  share    6% limit
 =====================  ========  ========  =======  ========
 ``hash``               46,880    15        0.03%    met
 ``pointer_chase``      32,709    97        0.30%    met
-``chase_ordered``      2,498     71        2.84%    met
+``chase_ordered``      2,642     84        3.18%    met
 =====================  ========  ========  =======  ========
 
 A predicted load should reach the load bus no later than a hit-speculated
@@ -204,6 +207,43 @@ program               LAP wrong (off)   LAP wrong (on)    predictions wrong
 
 The last column counts the verifying issues that found a used prediction
 wrong.
+
+Replay at the parameter ends
+~~~~~~~~~~~~~~~~~~~~~~~~~~~~
+
+``chase_ordered`` walks its list twice, with 500 probes of a 2 MiB hash table
+between the calls, and the counters bracket the second call. The probes evict
+the nodes of the first call, so no node of the measured call is in the cache
+when it starts (393 to 418 line reads in the call for its 401 lines). Its L2
+model answers reads after 16 to 32 cycles and writes after 4 to 12.
+``make test-perf-params`` runs the three
+replay programs on the all-low and the all-high build, and ``chase_ordered``
+also at five fixed L2-model seeds (4, 8, 32, 40 and 41) from the top of its
+spread at the all-high build.
+
+We ran the measured call of ``chase_ordered`` at many L2-model seeds with the
+runner's ``--seed`` (``ooe_run_tests.py --mode top --group perf --only
+perf_replay_chase_ordered --seed N``, with ``--params high`` or ``--params
+low`` for the ends) on 8970411:
+
+=============  ==========  =======  =======  =======  ========================
+build          seeds       lowest   median   highest  above the 6% limit
+=============  ==========  =======  =======  =======  ========================
+default        1 to 14     2.40%    3.58%    5.55%    none
+all-low        1 to 8      2.76%    3.93%    5.33%    none
+all-high       1 to 48     2.48%    4.20%    6.37%    seed 4 (6.37%, 172 of
+                                                      2,701), seed 32 (6.04%,
+                                                      164 of 2,713)
+=============  ==========  =======  =======  =======  ========================
+
+Three more high-end seeds are above 5.2% (8, 40 and 41). The
+specification's limit is therefore missed at the all-high build, and the two
+seeds are listed as known issues. At seed 4 all 322 used address predictions are right, and
+each of the 137 misspeculated tags is a failed hit check, of a predicted
+load whose own read missed or of one of the 45 hit-speculated loads. No tag
+is free in 121 cycles of that call. At the same seeds ``pointer_chase``
+replays 0.31% (seeds 1 to 3) at the high end and 0.33% (seeds 1 and 2) at
+the low end, and ``hash`` 0.03% and 0.02% (seeds 1 and 2).
 
 What limits each program
 ------------------------
@@ -335,9 +375,10 @@ dropped entries from 595d3b4 on.
   every throttle level, in bursts as long as the instances in flight. With
   the rule the same walk replays 2.73% to 4.55% at the default build and
   3.80% to 5.05% at the high end. These figures are from a scratch copy of
-  the walk. The perf program of the same walk, ``perf_replay_chase_ordered``,
-  replayed 4.91% to 6.98% over eight L2-model seeds before the rule, and its
-  figures with the rule are in section Results.
+  the walk. The perf program of the same walk, ``perf_replay_chase_ordered``, in
+  its earlier form with a single measured walk, replayed 4.91% to 6.98%
+  over eight L2-model seeds before the rule. Its present figures are in
+  section Results.
 - A renamed load with a stride address at full LAP stride confidence asks
   the data cache for a lead fill of the line 1 KiB to 2 KiB ahead, or two
   strides ahead for strides of 512 bytes and more (b90ac96). The lead
@@ -353,6 +394,9 @@ Not done
 
 - The specification's 6% gain is missed on ``aos``, ``stride``,
   ``row_table``, ``array_sum`` and ``indirect``.
+- The specification's 6% replay limit is missed by ``chase_ordered`` at the
+  all-high build at two of 48 L2-model seeds (section Replay at the
+  parameter ends).
 - In the five programs that miss, a predicted load runs as a hit-speculated
   load, because its access is seldom sent before its select. A faster
   predicted-load path cannot give those programs the specification's gain.

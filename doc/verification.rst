@@ -19,7 +19,8 @@ Testbench
 with ``-G``), drives a 100 MHz clock and an active-low reset, and binds the
 port checkers and the RTL's own checkers into the core. Every run starts from
 a random initial state (``--x-initial unique``, ``+verilator+rand+reset+2``
-and a seed derived from the test name) with assertions on.
+and a seed derived from the test name, or fixed by the entry's own ``+seed``)
+with assertions on.
 
 ==============================  ====================================================
 file (``dv/tb``)                contents
@@ -59,7 +60,9 @@ and a test fails if none were.
 
 The L2 model holds a 16 MiB image at 0x8000_0000 and gives every ready a
 random probability (``+l2_ready``) and every burst a random latency
-(``+l2_lat_min``, ``+l2_lat_max``). Reads return out of order across IDs with
+(``+l2_lat_min``, ``+l2_lat_max``). Write responses take the same range
+unless ``+l2_write_lat_min`` and ``+l2_write_lat_max`` give them their own.
+Reads return out of order across IDs with
 beats interleaved, and write data may come before, with or after its address.
 An access outside the image gets DECERR, and ``+l2_error_line``,
 ``+l2_write_error_line`` and a random rate give SLVERR. The model checks:
@@ -220,6 +223,8 @@ make target                   what it runs and checks                           
                               ``NUM_MSHRS`` 4) and the all-high build (192, 32, 32, 32, 16)
 ``test-perf``                 the ``perf_*`` programs, each against its limit, then the       yes
                               figures and cycle accounting (Performance)
+``test-perf-params``          group ``perf-params``, the replay programs, on the all-low and  no
+                              the all-high build, each against its limit
 ``test-top-params-full``      groups ``params`` and ``params-full`` at each of the ten end    no
                               points alone. It must pass before a release
 ``test-top-bound-small``      group ``bound-small`` at ``INT_IQ_DEPTH`` 16, ``NUM_TAGS`` 8    no
@@ -360,8 +365,8 @@ Spike commit log matches the trace         ``ooe_compare_spike.py`` on every pro
 removal within 2 cycles                    removal monitor on every slice, ``ok_remove_progress``  ``test-top``, ``test-viq``,
                                                                                                    ``formal``
 selective recovery, exact on every event   recovery monitor on every slice, ``ok_reissue_exact``   same
-replayed issues at most 6%                 ``mhpmcounter4`` against ``mhpmcounter3`` around the    ``test-perf``
-                                           kernels of ``perf_replay_*``
+replayed issues at most 6%                 ``mhpmcounter4`` against ``mhpmcounter3`` around the    ``test-perf``,
+                                           kernels of ``perf_replay_*``                            ``test-perf-params``
 speedup of at least 6%                     ``perf_speedup_*`` with both ``mspecctl`` disable bits  ``test-perf``
                                            set, then clear
 90% of flops hold in WFI and a miss stall  enables on the word-level netlist                       ``test-flop-hold``
@@ -670,6 +675,24 @@ with the bound checker of 03f67dd.
        on ce24c08, 317 s of runs on two jobs
      - ``test-perf``
      - f44c1f0
+   * - measured programs at the runner's seed, ``chase_ordered`` with two
+       walks
+     - 7 of 11 pass, the same 4 listed XFAIL. ``chase_ordered`` replays
+       3.18% (84 of 2,642 issues) of its second walk, and every other
+       figure is the same as on f44c1f0. 200 s of runs on two jobs, 375
+       CPU-seconds
+     - ``test-perf``
+     - 8970411
+   * - replay programs at the parameter ends (limit 6%)
+     - 14 of 16 pass, the 2 others listed XFAIL. At the all-high build
+       ``chase_ordered`` replays 2.56% at the runner's seed, and 6.37%,
+       5.65%, 6.04%, 5.30% and 5.42% at seeds 4, 8, 32, 40 and 41, so
+       seeds 4 and 32 miss the limit. At the all-low build it replays
+       3.22% to 4.27% at the same six entries. ``pointer_chase`` 0.31% and
+       0.33%, ``hash`` 0.03% and 0.01% at the high and the low end. 316 s
+       of runs on two jobs, 512 CPU-seconds
+     - ``test-perf-params``
+     - 8970411
    * - flop hold (limit 90%)
      - WFI 100.0%, miss stall 99.8%. 747 of 577,276 bits load without an
        enable, each listed with its reason, and the three netlist runs pass
