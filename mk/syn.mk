@@ -166,8 +166,9 @@ synth-core:
 # PORT BUDGETS
 # The table of unit port budgets is made from the engine netlist that
 # synth-core linked, and is committed. The target never links the engine
-# itself, and it fails if the netlist is missing or a boundary's two budgets
-# add up to more than the cycle.
+# itself, and it fails if the netlist is missing, a boundary's two budgets
+# add up to more than the cycle, or a driving side is budgeted to arrive
+# later than a receiving side on its net expects.
 SYN_BUDGETS := syn/ooe_port_budget_table.tcl
 SYN_BUDGET_REPORT := $(SYN_CORE)/budgets.rpt
 
@@ -182,7 +183,10 @@ synth-budgets:
 	  $(STA) -no_init -no_splash -exit syn/ooe_port_budgets.tcl > $(SYN_BUILD)/budgets.log 2>&1 \
 	  || { tail -n 30 $(SYN_BUILD)/budgets.log; rm -f $(SYN_BUDGETS).new; echo "synth-budgets: FAIL"; exit 1; }
 	@mv $(SYN_BUDGETS).new $(SYN_BUDGETS)
-	@echo "synth-budgets: pass, $$(awk '$$1 == "boundaries_checked" { print $$2 }' $(SYN_BUDGET_REPORT)) boundaries within the cycle"
+	@awk '{ value[$$1] = $$2 } END { split("boundaries_checked passing_pairs_checked feedthrough_pairs_checked window_misses", keys, " "); \
+	  for (i in keys) if (!(keys[i] in value)) { print "synth-budgets: FAIL, no " keys[i] " in $(SYN_BUDGET_REPORT)"; exit 1 } \
+	  printf "synth-budgets: pass, %d boundaries within the cycle, %d pass-through and %d feedthrough pairs in order, %d bits missing their linked window\n", \
+	  value["boundaries_checked"], value["passing_pairs_checked"], value["feedthrough_pairs_checked"], value["window_misses"] }' $(SYN_BUDGET_REPORT)
 
 # ---------------------------------------------------------------------------
 # PLACE AND ROUTE

@@ -171,6 +171,10 @@ proc net_loads {net} {
 # a few cells would otherwise get only a few picoseconds.
 set placement_reserve 75.0
 
+# A feedthrough of a parent keeps less, because a path can cross several of
+# them and each takes its reserve from the same slack.
+set feedthrough_reserve 30.0
+
 proc split_time {arrival required} {
   set arrival [expr {max($arrival, 0.0)}]
   set slack [expr {$required - $arrival}]
@@ -186,7 +190,6 @@ proc split_time {arrival required} {
 # net gets no port either.
 set component_of [dict create]
 set component_passes [dict create]
-set component_box_pins [dict create]
 set component_count 0
 proc net_component {net} {
   set name [get_full_name $net]
@@ -222,13 +225,33 @@ proc net_component {net} {
     }
   }
   dict set ::component_passes $id [expr {!$own && [llength $box_pins] > 0}]
-  dict set ::component_box_pins $id $box_pins
   return $id
 }
 
-# The window of each bit of a unit port: its latest arrival and earliest
-# required time over every instance, and the tightest split of one instance.
-set windows [dict create]
+# The window of each pin: the latest arrival on its net and the earliest
+# required time of its loads on the receiving side. Each pin is also a side of
+# its net's component (a driver for an output, a receiver for an input).
+proc pin_window {path direction net} {
+  set prefix $path/
+  set prefix_length [string length $prefix]
+  set arrival [worst_arrival [sta::net_driver_pins $net]]
+  set slack {}
+  foreach {load load_slack} [net_loads $net] {
+    set inside [string equal -length $prefix_length $prefix $load]
+    if {$load_slack ne "" && $inside == ($direction eq "in") && ($slack eq "" || $load_slack < $slack)} {
+      set slack $load_slack
+    }
+  }
+  set required {}
+  if {$arrival ne "" && $slack ne ""} {
+    set required [expr {$arrival + $slack}]
+  }
+  return [list $arrival $required]
+}
+
+set linked_pins {}
+set pin_nets {}
+set sides [dict create]
 set boundary_pins 0
 dict for {path unit} $unit_at {
   set instance [get_cells -quiet $path]
@@ -250,6 +273,7 @@ dict for {path unit} $unit_at {
     dict set directions $unit $port $direction
     lassign [dict get $place_of $path] parent child
     set net [get_nets -quiet -of_objects $pin]
+    set id {}
     if {![llength $net]} {
       dict set pin_passing $parent $child $port $bit 1
     } else {
@@ -258,43 +282,19 @@ dict for {path unit} $unit_at {
         dict set pin_passing $parent $child $port $bit 1
       }
     }
-    if {$port eq "rst_n"} {
-      continue
+    lassign {{} {}} arrival required
+    if {[llength $net] && $port ne "rst_n"} {
+      lassign [pin_window $path $direction $net] arrival required
     }
-    set arrival {}
-    set required {}
-    if {[llength $net]} {
-      set arrival [worst_arrival [sta::net_driver_pins $net]]
-      set slack {}
-      foreach {load load_slack} [net_loads $net] {
-        set inside [string equal -length $prefix_length $prefix $load]
-        if {$load_slack ne "" && $inside == ($direction eq "in") && ($slack eq "" || $load_slack < $slack)} {
-          set slack $load_slack
-        }
-      }
-      if {$arrival ne "" && $slack ne ""} {
-        set required [expr {$arrival + $slack}]
-      }
+    if {$port ne "rst_n"} {
+      lappend pin_nets [list $path $unit $port $bit $direction $net]
     }
-    set late {}
-    set early {}
-    set tight {}
-    if {[dict exists $windows $unit $port $bit]} {
-      lassign [dict get $windows $unit $port $bit] late early tight
+    if {$id ne ""} {
+      dict lappend sides $id [list $path $unit $port $bit [expr {$direction eq "out"}] $arrival $required $net]
     }
-    if {$arrival ne "" && ($late eq "" || $arrival > $late)} {
-      set late $arrival
+    if {$port ne "rst_n"} {
+      lappend linked_pins [list $path $unit $port $bit $direction $arrival $required]
     }
-    if {$required ne "" && ($early eq "" || $required < $early)} {
-      set early $required
-    }
-    if {$arrival ne "" && $required ne ""} {
-      set split [split_time $arrival $required]
-      if {$tight eq "" || ($direction eq "in" ? $split > $tight : $split < $tight)} {
-        set tight $split
-      }
-    }
-    dict set windows $unit $port $bit [list $late $early $tight]
   }
 }
 
@@ -304,13 +304,16 @@ dict for {path unit} $unit_at {
 # parent's own timing run has the port, and is marked through.
 set engine_ports [dict create]
 set port_through [dict create]
-set component_ports [dict create]
 proc parent_port {unit port bit direction net} {
   set id [net_component $net]
-  dict lappend ::component_ports $id [list $unit $port $bit $direction]
   if {[dict get $::component_passes $id]} {
     dict set ::port_through $unit $port $bit 1
   }
+  set arrival {}
+  if {$port ne "rst_n"} {
+    set arrival [worst_arrival [sta::net_driver_pins $net]]
+  }
+  dict lappend ::sides $id [list - $unit $port $bit [expr {$direction eq "in"}] $arrival {} $net]
 }
 foreach port [get_ports *] {
   set name [get_full_name $port]
@@ -346,6 +349,216 @@ foreach parent [lsort -unique [lmap row $map_rows {lindex $row 0}]] {
   }
 }
 
+# BOUNDARY PAIRS
+# Every driving side of a component and every receiving side on it form a
+# pair, whose budgets must keep the driver's arrival no later than the
+# receiver expects. On a passing net nothing of the parent lies in between.
+# On any other net the parent's own logic joins the pair's two ports with a
+# feedthrough (buffers only), and the receiver must expect the bit no earlier
+# than the driver's arrival plus the buffers' linked delay. Such a pair also
+# gets a reserve for the parent, a third of the window's slack up to the
+# feedthrough reserve, because placement adds a port buffer and wire on both
+# of the parent's ports. The reserve is annotated as wire delay in front of the
+# receiving side's loads and the engine is timed again, so that every window
+# along the paths through the feedthrough gives up its share of it.
+set pairs {}
+set pin_shift [dict create]
+set port_shift [dict create]
+set annotations {}
+proc side_key {side} {
+  lassign $side path unit port bit
+  return [list $unit $port $bit]
+}
+# The required time of a port of a parent on its receiving side is that of
+# its own pin one level up, and an engine output is required at the cycle less
+# its output delay.
+set port_required [dict create]
+foreach entry $linked_pins {
+  lassign $entry path unit port bit direction late early
+  if {$early ne ""} {
+    set key [list $unit $port $bit]
+    if {![dict exists $port_required $key] || $early < [dict get $port_required $key]} {
+      dict set port_required $key $early
+    }
+  }
+}
+proc side_required {side} {
+  lassign $side path unit port bit drives arrival required
+  if {$path ne "-"} {
+    return $required
+  }
+  if {$unit eq "core"} {
+    return [expr {$::cycle - $::engine_port_delay}]
+  }
+  set key [list $unit $port $bit]
+  return [expr {[dict exists $::port_required $key] ? [dict get $::port_required $key] : ""}]
+}
+
+set feedthrough_pairs 0
+set passing_pairs 0
+dict for {id entries} $sides {
+  set drivers {}
+  set receivers {}
+  foreach side $entries {
+    if {[lindex $side 4]} {
+      lappend drivers $side
+    } else {
+      lappend receivers $side
+    }
+  }
+  if {![llength $drivers] || ![llength $receivers]} {
+    continue
+  }
+  set passes [dict get $component_passes $id]
+  set latest {}
+  set earliest {}
+  set longest 0.0
+  set known 1
+  foreach driver $drivers {
+    set arrival [lindex $driver 5]
+    if {$arrival eq ""} {
+      set known 0
+    } elseif {$latest eq "" || $arrival > $latest} {
+      set latest $arrival
+    }
+  }
+  foreach receiver $receivers {
+    set required [side_required $receiver]
+    if {$required eq ""} {
+      set known 0
+    } elseif {$earliest eq "" || $required < $earliest} {
+      set earliest $required
+    }
+  }
+  set component_pairs {}
+  foreach driver $drivers {
+    foreach receiver $receivers {
+      set delay 0.0
+      if {!$passes && [lindex $driver 5] ne "" && [lindex $receiver 5] ne ""} {
+        set delay [expr {max([lindex $receiver 5] - [lindex $driver 5], 0.0)}]
+      }
+      set longest [expr {max($longest, $delay)}]
+      lappend component_pairs [list [side_key $driver] [side_key $receiver] $delay]
+    }
+  }
+  set reserve 0.0
+  if {!$passes} {
+    set reserve $feedthrough_reserve
+    if {$known} {
+      set reserve [expr {min(max(($earliest - $latest - $longest) / 3.0, 0.0), $feedthrough_reserve)}]
+    }
+    foreach receiver $receivers {
+      lassign $receiver path unit port bit
+      if {$unit ne "core" && $port ne "rst_n"} {
+        lappend annotations [list $receiver $reserve]
+      }
+    }
+  }
+  foreach pair $component_pairs {
+    lassign $pair driver receiver delay
+    if {$driver eq $receiver} {
+      continue
+    }
+    set kind [expr {$passes ? "passing" : "feedthrough"}]
+    incr ${kind}_pairs
+    lappend pairs [list $driver $receiver [expr {$delay + $reserve}] $delay $kind]
+  }
+}
+
+# A receiving pin's loads are those inside its unit, and a parent's output
+# port's loads are those outside the parent. The pin's window then starts and
+# ends the reserve later than its net's driver and loads show.
+set unannotated {}
+foreach entry $annotations {
+  lassign $entry receiver reserve
+  lassign $receiver path unit port bit drives arrival required net
+  if {$path eq "-"} {
+    set prefix [lindex [dict get $paths_of $unit] 0]/
+    set inside 0
+    dict set port_shift [list $unit $port $bit] $reserve
+  } else {
+    set prefix $path/
+    set inside 1
+    dict set pin_shift [list $path $port $bit] $reserve
+  }
+  if {$reserve <= 0.0} {
+    continue
+  }
+  set loads {}
+  foreach load [sta::net_load_pins $net] {
+    if {[string equal -length [string length $prefix] $prefix [plain_name [get_full_name $load]]] == $inside} {
+      lappend loads $load
+    }
+  }
+  set drivers [sta::net_driver_pins $net]
+  if {[llength $loads] && [llength $drivers]} {
+    if {[catch {set_assigned_delay -net -max -from $drivers -to $loads $reserve} message]} {
+      lappend unannotated [list {*}[side_key $receiver] $message]
+    }
+  }
+}
+set load_slacks [dict create]
+set pin_windows {}
+foreach entry $pin_nets {
+  lassign $entry path unit port bit direction net
+  set window {{} {}}
+  if {[llength $net]} {
+    set window [pin_window $path $direction $net]
+  }
+  lappend pin_windows [list $path $unit $port $bit $direction {*}$window]
+}
+
+# WINDOWS
+# The window of each bit of a unit port: its latest arrival and earliest
+# required time over every instance, and the tightest split of one instance.
+set linked_windows [dict create]
+foreach entry $linked_pins {
+  lassign $entry path unit port bit direction arrival required
+  if {$arrival ne "" && $required ne ""} {
+    lassign {{} {}} low high
+    if {[dict exists $linked_windows $unit $port $bit]} {
+      lassign [dict get $linked_windows $unit $port $bit] low high
+    }
+    dict set linked_windows $unit $port $bit [list [expr {$low eq "" ? $arrival : max($low, $arrival)}] \
+      [expr {$high eq "" ? $required : min($high, $required)}]]
+  }
+}
+set windows [dict create]
+foreach entry $pin_windows {
+  lassign $entry path unit port bit direction arrival required
+  set shift 0.0
+  foreach {name key} [list pin_shift [list $path $port $bit] port_shift [list $unit $port $bit]] {
+    if {[dict exists [set $name] $key]} {
+      set shift [expr {max($shift, [dict get [set $name] $key])}]
+    }
+  }
+  if {$arrival ne ""} {
+    set arrival [expr {$arrival + $shift}]
+  }
+  if {$required ne ""} {
+    set required [expr {$required + $shift}]
+  }
+  set late {}
+  set early {}
+  set tight {}
+  if {[dict exists $windows $unit $port $bit]} {
+    lassign [dict get $windows $unit $port $bit] late early tight
+  }
+  if {$arrival ne "" && ($late eq "" || $arrival > $late)} {
+    set late $arrival
+  }
+  if {$required ne "" && ($early eq "" || $required < $early)} {
+    set early $required
+  }
+  if {$arrival ne "" && $required ne ""} {
+    set split [split_time $arrival $required]
+    if {$tight eq "" || ($direction eq "in" ? $split > $tight : $split < $tight)} {
+      set tight $split
+    }
+  }
+  dict set windows $unit $port $bit [list $late $early $tight]
+}
+
 # SPLITS
 # After the reserve, the slack of a bit's window is shared between the two
 # sides in proportion to their delays, the arrival and the cycle less the
@@ -354,8 +567,10 @@ foreach parent [lsort -unique [lmap row $map_rows {lindex $row 0}]] {
 # with paths between its ports keeps its share as well. Where the instances of
 # a unit have no common window, the bit takes the tightest split for its own
 # side (latest for an input, earliest for an output).
-set splits [dict create]
+set preferred [dict create]
+set group_values [dict create]
 set conflicts {}
+set missed [dict create]
 set untimed 0
 dict for {unit ports} $directions {
   set depth 0
@@ -364,7 +579,7 @@ dict for {unit ports} $directions {
   }
   dict for {port direction} $ports {
     if {$port eq "rst_n"} {
-      dict set splits $unit $port [list $direction [list [list [format %.1f [reset_arrival $depth]] {}]]]
+      dict set preferred [list $unit $port {}] [format %.1f [reset_arrival $depth]]
       continue
     }
     set bit_splits {}
@@ -376,6 +591,7 @@ dict for {unit ports} $directions {
         } else {
           set split $tight
           lappend conflicts [list $unit $port$bit $direction $late $early]
+          dict set missed [list $unit $port $bit] 1
         }
       } elseif {$late eq ""} {
         incr untimed
@@ -391,19 +607,18 @@ dict for {unit ports} $directions {
       lappend bit_splits [list $bit $split]
     }
 
-    # Bits whose splits lie within the group tolerance share one row at the
-    # middle of their range, and a port of one group names no bits.
-    if {[llength $bit_splits] == 1 && [lindex $bit_splits 0 0] eq ""} {
-      set split [lindex $bit_splits 0 1]
-      dict set splits $unit $port [list $direction [list [list [format %.1f $split] {}]]]
-      continue
-    }
-    set groups {}
+    # Bits whose splits lie within the group tolerance share one value at the
+    # middle of their range, which keeps the table small.
     set members {}
+    set values {}
     foreach entry [lsort -real -index 1 $bit_splits] {
       lassign $entry bit split
       if {[llength $members] && $split - $first > $group_tolerance} {
-        lappend groups [list [format %.1f [expr {($first + $last) / 2.0}]] [lsort -integer $members]]
+        set value [format %.1f [expr {($first + $last) / 2.0}]]
+        lappend values $value
+        foreach member $members {
+          dict set preferred [list $unit $port $member] $value
+        }
         set members {}
       }
       if {![llength $members]} {
@@ -412,9 +627,216 @@ dict for {unit ports} $directions {
       lappend members $bit
       set last $split
     }
-    lappend groups [list [format %.1f [expr {($first + $last) / 2.0}]] [lsort -integer $members]]
-    if {[llength $groups] == 1} {
-      set groups [list [list [lindex $groups 0 0] {}]]
+    set value [format %.1f [expr {($first + $last) / 2.0}]]
+    lappend values $value
+    foreach member $members {
+      dict set preferred [list $unit $port $member] $value
+    }
+    dict set group_values [list $unit $port] $values
+  }
+}
+
+# SOLVE
+# The bits on boundary pairs are set in order from driver to receiver. A bit
+# keeps its grouped split where its pairs allow it. A driver is pulled down
+# where a receiver's window needs it earlier, and a receiver is pushed up to
+# its drivers' arrival plus each pair's share, or plus the linked delay alone
+# where its window leaves no room. A moved bit takes a group value of its port
+# within half the tolerance where one fits. Engine ports and rst_n are fixed.
+# A bit whose window cannot hold a split that keeps its pairs consistent is a
+# miss of the linked timing and is listed.
+set infinity 1e30
+proc grid_up {value} {
+  return [expr {ceil($value * 10.0 - 1e-6) / 10.0}]
+}
+proc grid_down {value} {
+  return [expr {floor($value * 10.0 + 1e-6) / 10.0}]
+}
+proc fixed_value {key} {
+  lassign $key unit port bit
+  if {$unit eq "core"} {
+    set direction [dict get $::engine_ports $port $bit]
+    return [expr {$direction eq "in" ? $::engine_port_delay : $::cycle - $::engine_port_delay}]
+  }
+  if {$port eq "rst_n"} {
+    return [dict get $::preferred $key]
+  }
+  return {}
+}
+proc own_window {key} {
+  lassign $key unit port bit
+  set late -$::infinity
+  set early $::infinity
+  if {[dict exists $::windows $unit $port $bit]} {
+    lassign [dict get $::windows $unit $port $bit] low high
+    if {$low ne ""} {
+      set late $low
+    }
+    if {$high ne ""} {
+      set early $high
+    }
+  }
+  return [list $late $early]
+}
+
+set into [dict create]
+set from [dict create]
+set waiting [dict create]
+foreach pair $pairs {
+  lassign $pair driver receiver share delay
+  dict lappend into $receiver [list $driver $share $delay]
+  dict lappend from $driver [list $receiver $share $delay]
+  dict incr waiting $receiver
+  if {![dict exists $waiting $driver]} {
+    dict set waiting $driver 0
+  }
+}
+set order {}
+set ready {}
+dict for {key count} $waiting {
+  if {!$count} {
+    lappend ready $key
+  }
+}
+while {[llength $ready]} {
+  set ready [lassign $ready key]
+  lappend order $key
+  if {[dict exists $from $key]} {
+    foreach edge [dict get $from $key] {
+      set receiver [lindex $edge 0]
+      dict incr waiting $receiver -1
+      if {![dict get $waiting $receiver]} {
+        lappend ready $receiver
+      }
+    }
+  }
+}
+if {[llength $order] != [dict size $waiting]} {
+  error "boundary pairs form a loop through [expr {[dict size $waiting] - [llength $order]}] bits"
+}
+
+# Bounds from the windows (soft) and from the fixed bits (hard), carried
+# forward and backward along the pairs.
+foreach key $order {
+  set fixed [fixed_value $key]
+  lassign [own_window $key] late early
+  set low [expr {$fixed ne "" ? $fixed : $late}]
+  set hard_low [expr {$fixed ne "" ? $fixed : -$infinity}]
+  if {[dict exists $into $key]} {
+    foreach edge [dict get $into $key] {
+      lassign $edge driver share delay
+      set low [expr {max($low, [dict get $soft_low $driver] + $share)}]
+      set hard_low [expr {max($hard_low, [dict get $fixed_low $driver] + $delay)}]
+    }
+  }
+  dict set soft_low $key [expr {$fixed ne "" ? $fixed : $low}]
+  dict set fixed_low $key $hard_low
+}
+# A driver that nothing launches in the engine is a constant there, and is
+# most often tied off in its own unit as well, while its receivers' logic
+# from the pin is real. Such a driver is therefore pulled down to its
+# receivers' splits rather than pushing them up. So is an output that comes
+# back into its own unit (store_match_id to merge_id in the MSHR file),
+# because the loads inside the unit do not count for the output's window.
+set constant_pairs 0
+set loop_pairs 0
+foreach key [lreverse $order] {
+  set fixed [fixed_value $key]
+  lassign [own_window $key] late early
+  set high [expr {$fixed ne "" ? $fixed : $early}]
+  set hard_high [expr {$fixed ne "" ? $fixed : $infinity}]
+  if {[dict exists $from $key]} {
+    foreach edge [dict get $from $key] {
+      lassign $edge receiver share delay
+      set high [expr {min($high, [dict get $soft_high $receiver] - $share)}]
+      set loop [expr {[lindex $receiver 0] eq [lindex $key 0]}]
+      if {$fixed eq "" && ($late <= -$infinity || $loop)} {
+        incr [expr {$loop ? "loop_pairs" : "constant_pairs"}]
+        if {[dict exists $preferred $receiver] && [fixed_value $receiver] eq ""} {
+          set high [expr {min($high, max([dict get $preferred $receiver] - $share, 0.0))}]
+        }
+      }
+      set hard_high [expr {min($hard_high, [dict get $fixed_high $receiver] - $delay)}]
+    }
+  }
+  dict set soft_high $key [expr {$fixed ne "" ? $fixed : $high}]
+  dict set fixed_high $key $hard_high
+}
+
+proc snap {key value low high} {
+  lassign $key unit port bit
+  set best $value
+  set distance [expr {$::group_tolerance / 2.0}]
+  foreach candidate [dict get $::group_values [list $unit $port]] {
+    if {$candidate >= $low - 1e-6 && $candidate <= $high + 1e-6 && abs($candidate - $value) <= $distance} {
+      set best $candidate
+      set distance [expr {abs($candidate - $value)}]
+    }
+  }
+  return $best
+}
+
+set final [dict create]
+set moved 0
+set misses {}
+set impossible {}
+foreach key $order {
+  set fixed [fixed_value $key]
+  if {$fixed ne ""} {
+    dict set final $key $fixed
+    continue
+  }
+  set need -$infinity
+  set need_hard [dict get $fixed_low $key]
+  if {[dict exists $into $key]} {
+    foreach edge [dict get $into $key] {
+      lassign $edge driver share delay
+      set need [expr {max($need, [dict get $final $driver] + $share)}]
+      set need_hard [expr {max($need_hard, [dict get $final $driver] + $delay)}]
+    }
+  }
+  set need_hard [grid_up $need_hard]
+  set hard_high [grid_down [dict get $fixed_high $key]]
+  if {$need_hard > $hard_high} {
+    lappend impossible [list {*}$key $need_hard $hard_high]
+  }
+  set feasible [expr {[dict get $soft_low $key] <= [dict get $soft_high $key]}]
+  set high $hard_high
+  if {$feasible} {
+    set high [expr {min($high, [grid_down [dict get $soft_high $key]])}]
+  }
+  set low [expr {max($need_hard, min([grid_up $need], $high))}]
+  set value [dict get $preferred $key]
+  if {$value > $high} {
+    set value [snap $key $high $low $high]
+  } elseif {$value < $low} {
+    set value [snap $key $low $low $high]
+  }
+  set value [expr {max($value, $need_hard)}]
+  if {$value != [dict get $preferred $key]} {
+    incr moved
+  }
+  dict set final $key $value
+  if {!$feasible} {
+    lassign [own_window $key] late early
+    lappend misses [list {*}$key $late $early $value]
+    dict set missed $key 1
+  }
+}
+
+# The split of every bit, grouped by value for the table.
+set splits [dict create]
+dict for {unit ports} $directions {
+  dict for {port direction} $ports {
+    set bits_of [dict create]
+    foreach bit [expr {$port eq "rst_n" ? [list {}] : [dict keys [dict get $windows $unit $port]]}] {
+      set key [list $unit $port $bit]
+      set value [expr {[dict exists $final $key] ? [dict get $final $key] : [dict get $preferred $key]}]
+      dict lappend bits_of [format %.1f $value] $bit
+    }
+    set groups {}
+    dict for {value bits} $bits_of {
+      lappend groups [list $value [expr {[dict size $bits_of] == 1 ? {} : [lsort -integer $bits]}]]
     }
     dict set splits $unit $port [list $direction $groups]
   }
@@ -640,8 +1062,8 @@ foreach row $map_rows {
       }
 
       # A split outside the bit's linked window leaves one side short.
-      if {$port ne "rst_n"} {
-        lassign [dict get $windows $unit $port $bit] late early
+      if {$port ne "rst_n" && [dict exists $linked_windows $unit $port $bit]} {
+        lassign [dict get $linked_windows $unit $port $bit] late early
         set split [expr {$direction eq "in" ? [lindex $child_row 1] : $cycle - [lindex $child_row 1]}]
         set excess 0.0
         if {$late ne "" && $split < $late} {
@@ -658,87 +1080,65 @@ foreach row $map_rows {
     }
   }
 }
-# PASS-THROUGH BOUNDARIES
-# A passing net has no port in between, so its driving side must be budgeted
-# to arrive no later than each receiving side expects. The arrival is the
-# cycle less the output delay of a child's pin or the input delay of the
-# parent's port, and the expected time is the input delay of a child's pin or
-# the cycle less the output delay of the parent's port. A net with an untimed
-# bit on it is not counted, and a late net is reported like a split outside
-# its window, because both come from the same windows.
-set passing_nets 0
-set passing_untimed 0
-set passing_late {}
-set worst_passing_gap {}
+# BOUNDARY PAIRS
+# Every pair is checked on the written rows. The driver's arrival is the cycle
+# less the output delay of a child's pin or the input delay of a parent's
+# port, and the receiver's expected time is the input delay of a child's pin
+# or the cycle less the output delay of a parent's port. On a passing net the
+# receiver must expect the bit no earlier than it arrives, and across a
+# feedthrough of the parent no earlier than its arrival plus the linked delay
+# of the buffers. Values are written to 0.1 ps, so a pair fails by 0.1 ps or
+# more. The share that the parent keeps for placement is reported.
 proc budget_time {row} {
   lassign $row direction delay
   return [expr {$direction eq "out" ? $::cycle - $delay : $delay}]
 }
-proc timed {unit port bit} {
-  if {$unit eq "core" || $port eq "rst_n"} {
-    return 1
-  }
-  foreach {reduced full} $::reduced_pairs {
-    if {$unit eq $reduced} {
-      set unit $full
-    }
-  }
-  lassign [dict get $::windows $unit $port $bit] late early
-  return [expr {$late ne "" && $early ne ""}]
+proc pair_name {key} {
+  lassign $key unit port bit
+  return $unit/$port[expr {$bit eq "" ? "" : "\[$bit\]"}]
 }
-dict for {id passes} $component_passes {
-  if {!$passes} {
-    continue
-  }
-  set sides {}
-  foreach entry [dict get $component_box_pins $id] {
-    lassign $entry path name direction
-    regexp {^(.*?)(?:\[([0-9]+)\])?$} $name -> port bit
-    lappend sides child [dict get $unit_at $path] $port $bit [expr {$direction eq "output"}]
-  }
-  if {[dict exists $component_ports $id]} {
-    foreach entry [dict get $component_ports $id] {
-      lassign $entry unit port bit direction
-      lappend sides parent $unit $port $bit [expr {$direction eq "in"}]
-    }
-  }
-  set arrival {}
-  set expected {}
-  set untimed_side 0
-  set names {}
-  foreach {side unit port bit drives} $sides {
-    set row [written_budget $unit $port $bit]
+set pair_failures {}
+set worst_pair_margin [dict create passing {} feedthrough {}]
+set short_feedthroughs 0
+set least_parent_share {}
+foreach pair $pairs {
+  lassign $pair driver receiver share delay kind
+  set times {}
+  foreach key [list $driver $receiver] {
+    set row [written_budget {*}$key]
     if {$row eq ""} {
-      lappend broken [list $unit $port$bit - - missing]
-      continue
+      lappend broken [list {*}$key - - missing]
+      break
     }
-    if {![timed $unit $port $bit]} {
-      set untimed_side 1
-    }
-    set time [budget_time $row]
-    if {$drives} {
-      set arrival [expr {$arrival eq "" ? $time : max($arrival, $time)}]
-      set names [linsert $names 0 $unit/$port$bit]
-    } else {
-      set expected [expr {$expected eq "" ? $time : min($expected, $time)}]
-      lappend names $unit/$port$bit
-    }
+    lappend times [budget_time $row]
   }
-  if {$arrival eq "" || $expected eq ""} {
+  if {[llength $times] != 2} {
     continue
   }
-  if {$untimed_side} {
-    incr passing_untimed
-    continue
+  lassign $times arrival expected
+  set margin [expr {$expected - $arrival - $delay}]
+  set worst [dict get $worst_pair_margin $kind]
+  if {$worst eq "" || $margin < $worst} {
+    dict set worst_pair_margin $kind $margin
   }
-  incr passing_nets
-  set gap [expr {$arrival - $expected}]
-  if {$worst_passing_gap eq "" || $gap > $worst_passing_gap} {
-    set worst_passing_gap $gap
+  if {$margin < -0.05} {
+    lappend pair_failures [list $margin [pair_name $driver] [pair_name $receiver] $kind]
   }
-  if {$gap > $group_tolerance} {
-    lappend passing_late [list $gap [lrange $names 0 1]]
+  if {$kind eq "feedthrough"} {
+    set parent_share [expr {$expected - $arrival - $delay}]
+    if {$least_parent_share eq "" || $parent_share < $least_parent_share} {
+      set least_parent_share $parent_share
+    }
+    if {$parent_share < $share - $delay - 0.05} {
+      incr short_feedthroughs
+    }
   }
+}
+foreach entry $unannotated {
+  lappend broken [list {*}[lrange $entry 0 2] - "reserve not annotated: [lindex $entry 3]"]
+}
+foreach entry $impossible {
+  lappend broken [list {*}[lrange $entry 0 2] - [format "no split between %.1f and %.1f" {*}[lrange $entry 3 4]]]
 }
 
 foreach {reduced full} $reduced_pairs {
@@ -758,17 +1158,36 @@ puts $channel "worst_excess_outside_window_ps [format %.1f $worst_outside]"
 puts $channel "boundaries_checked $checked"
 puts $channel "worst_boundary_sum_ps [format %.1f $worst_sum]"
 puts $channel "passing_bits $passing_bits"
-puts $channel "passing_nets_checked $passing_nets"
-puts $channel "passing_nets_untimed $passing_untimed"
-puts $channel "passing_nets_late [llength $passing_late]"
-puts $channel "worst_passing_gap_ps [expr {$worst_passing_gap eq "" ? "-" : [format %.1f $worst_passing_gap]}]"
+puts $channel "passing_pairs_checked $passing_pairs"
+puts $channel "feedthrough_pairs_checked $feedthrough_pairs"
+foreach kind {passing feedthrough} {
+  set margin [dict get $worst_pair_margin $kind]
+  puts $channel "worst_${kind}_margin_ps [expr {$margin eq "" ? "-" : [format %.1f $margin]}]"
+}
+puts $channel "least_feedthrough_share_ps [expr {$least_parent_share eq "" ? "-" : [format %.1f $least_parent_share]}]"
+puts $channel "feedthroughs_short_of_reserve $short_feedthroughs"
+puts $channel "reserves_annotated [expr {[llength $annotations] - [llength $unannotated]}]"
+puts $channel "pairs_from_constant_drivers $constant_pairs"
+puts $channel "pairs_back_into_own_unit $loop_pairs"
+puts $channel "pair_failures [llength $pair_failures]"
+puts $channel "bits_moved_for_pairs $moved"
+puts $channel "bits_without_consistent_split [llength $misses]"
+puts $channel "window_misses [dict size $missed]"
 puts $channel "sum_rule_failures [llength $broken]"
 foreach row $broken {
   puts $channel "broken $row"
 }
-foreach row [lrange [lsort -real -decreasing -index 0 $passing_late] 0 49] {
-  lassign $row gap names
-  puts $channel [format "late %8.1f %s" $gap [join $names " to "]]
+foreach row [lsort -real -index 0 $pair_failures] {
+  lassign $row margin driver receiver kind
+  puts $channel [format "late %8.1f %s to %s (%s)" [expr {-$margin}] $driver $receiver $kind]
+}
+foreach row [lsort -real -index 5 $misses] {
+  lassign $row unit port bit late early value
+  set shown {}
+  foreach time [list $late $early] {
+    lappend shown [expr {abs($time) >= $infinity ? "-" : [format %.1f $time]}]
+  }
+  puts $channel [format "miss %-18s %-40s arrival %8s required %8s split %8.1f" $unit $port[expr {$bit eq "" ? "" : "\[$bit\]"}] {*}$shown $value]
 }
 foreach row [lsort -real -index 3 $conflicts] {
   lassign $row unit port direction late early
@@ -776,7 +1195,7 @@ foreach row [lsort -real -index 3 $conflicts] {
 }
 close $channel
 file delete $empty_table
-puts [exec cat $::env(OOE_BUDGET_REPORT) | head -8]
-if {[llength $broken] || $checked == 0} {
+puts [exec grep -v {^\(broken\|late\|miss\|conflict\) } $::env(OOE_BUDGET_REPORT)]
+if {[llength $broken] || [llength $pair_failures] || $checked == 0 || $passing_pairs == 0} {
   exit 1
 }
