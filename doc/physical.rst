@@ -82,26 +82,47 @@ input drive                  BUFx2                 every data input
 output load                  2 fF                  every output
 ===========================  ====================  ==============================================
 
-Every boundary between two units is a pin of a black box in its parent, and
-the parent is laid out as its own logic with a port for that pin. The pin
-gets one split time *T* for each bit. The receiving side's input delay is *T*
-and the driving side's output delay is the cycle less *T*, so the two
-budgets of a boundary add up to exactly the cycle. A path that crosses the
-boundary is signed off on each side with only its own share.
+Every boundary between two units is a pin of a black box in its parent. Where
+the parent's own logic uses the pin's net, the parent is laid out with a port
+for that pin, and the pin gets one split time *T* for each bit. The
+receiving side's input delay is *T* and the driving side's output delay is
+the cycle less *T*, so the two budgets of a boundary add up to exactly the
+cycle. A path that crosses the boundary is signed off on each side with only
+its own share.
+
+Two kinds of net need more than that:
+
+* A pass-through net (section Units) joins only black-box pins and ports of
+  the parent, so it has no port in between. Its driving pin and each
+  receiving pin form a pair, and the receiver's split must be no earlier
+  than the driver's. The driving unit's output budget and the receiving
+  unit's input budget then add up to no more than the cycle.
+* A net that the own logic uses and that also reaches another child
+  through buffers only is a feedthrough of the own logic, from the port of
+  the driving pin to the port of the receiving pin. On such a pair the
+  receiver's split must be later than the driver's by at least the linked
+  delay of the buffers, so that the parent's own run meets the
+  feedthrough. The parent also keeps a reserve there (below).
+
+A parent's port on either kind of net is a side of the pair, and so is an
+engine port at its fixed 625 ps.
 
 ``make synth-budgets`` computes the splits (``syn/ooe_port_budgets.tcl``)
 on the engine netlist that ``make synth-core`` linked, and writes them to
 ``syn/ooe_port_budget_table.tcl``, which is committed. The constraint file
 reads the rows of the unit named by ``OOE_UNIT``. Every run that reads the
 file passes it: the flow's steps and the sign-off script take it from
-``mk/syn.mk``, and ``make synth-core`` gives ``engine``. The split of a bit
-is chosen as follows:
+``mk/syn.mk``, and ``make synth-core`` gives ``engine``. After a change to
+the RTL, ``make synth-<unit> SYN_NETLIST_ONLY=1`` for each changed unit,
+``make synth-core`` and ``make synth-budgets`` make the table again. The
+split of a bit is chosen as follows:
 
 * The window of a pin runs from its latest arrival *A*, counted from the
   launching edge through the driving side, to its required time *A* + *S*,
   where *S* is the worst slack of the paths through it. A hierarchical pin
   has no timing vertex, so *A* is taken at the net's driver and *S* from the
-  loads on the receiving side. There is no wire delay before placement.
+  loads on the receiving side. There is no wire delay before placement,
+  except the feedthrough reserve below.
 * Where *S* is positive, each side first keeps a reserve *R* of up to
   75 ps, at most *S* / 2, because placement adds a port buffer and wire on
   both sides however few cells a side has. The rest is shared in
@@ -111,30 +132,57 @@ is chosen as follows:
   share of the slack as well. On a path with negative linked slack there is
   no reserve, the split falls inside the window that the path lacks, and
   both sides miss.
+* Across a feedthrough the parent keeps a reserve of a third of the slack
+  that is left after the buffers' delay, up to 30 ps, because placement
+  adds a port buffer and wire at both of its ports. It is smaller than a
+  unit's reserve because a path can cross several feedthroughs, and each
+  takes its reserve from the same slack. The reserve is
+  annotated as wire delay in front of the receiving side's loads
+  (``set_assigned_delay -net``), and the engine is timed again before the
+  windows are taken. Every pin on a path through the feedthrough then
+  gives up its share of the reserve, not only the two pins beside it.
 * A unit that is placed once and instanced several times (the sixteen
   register-file slices and the two integer VIQ slices) takes the latest
-  arrival and the earliest required time of its instances. Where the instances have no common window, a bit
-  takes the tightest split for the unit's own side.
+  arrival and the earliest required time of its instances. Where the
+  instances have no common window, a bit takes the tightest split for the
+  unit's own side.
 * Bits of one port whose splits lie within 20 ps of each other share one
-  row at the middle of their range, which keeps the table to a few
-  thousand rows. A unit can therefore miss its budgets before placement by up to
-  10 ps at each end of a path between two of its ports.
+  value at the middle of their range, which keeps the table to a few
+  thousand rows. A unit can therefore miss its budgets before placement by
+  up to 10 ps at each end of a path between two of its ports.
+* The bits on pairs are then set in order from driver to receiver. A bit
+  keeps its grouped split where its pairs allow it. A driver is moved
+  earlier where a receiver's window needs it, and a receiver is moved later
+  to its driver's split plus the pair's delay and reserve, or plus the delay
+  alone where its window has no room. A moved bit takes the value of
+  another group of its port where one lies within 10 ps. Engine ports and
+  ``rst_n`` are fixed.
+* A driver that nothing launches in the engine (a constant) is moved down
+  to its receivers' splits instead, because such a bit is most often tied
+  off in its own unit as well, while the receiver's logic from the pin is
+  real. So is an output that comes back into its own unit through the
+  parent (``store_match_id`` to ``merge_id`` in the MSHR file), because
+  the output's window does not count the loads inside its own unit.
+* A bit whose window holds no split that keeps its pairs in order, or whose
+  instances have no common window, is a miss of the linked timing. It gets
+  the split that keeps its pairs in order, the report
+  (``build/syn/core/budgets.rpt``) lists it, and ``make synth-budgets``
+  prints the count.
 * A parent's port for a black-box pin (instance name, ``_``, pin name, as
   ``syn/ooe_own_logic.tcl`` makes it) takes the mirror of the child's row.
-  A pin on a pass-through net (section Units) becomes no port, so it has
-  no such row.
+  A pin on a pass-through net becomes no port, so it has no such row.
 * A port of a parent on a pass-through net keeps its row, because the
   parent's own timing run has the port, and the row is marked ``through``.
   The own logic leaves that port out.
 * ``core`` has a row for every engine port, at 625 ps (below), marked
   ``through`` where the port is on a pass-through net.
 * A reduced-size unit takes the rows of its full-size unit.
-* An input bit that nothing launches in the engine (a constant) is split
-  at 0. An output bit of that kind is still driven by logic in the unit's
-  own run, so it keeps 625 ps of output delay, or more where the far side
-  needs it earlier. A bit that nothing captures is split at the end of the
-  cycle on an output (output delay 0) and halfway from its arrival to the
-  end of the cycle on an input.
+* An input bit that nothing launches in the engine is split at 0. An
+  output bit of that kind is still driven by logic in the unit's own run,
+  so off a pair it keeps 625 ps of output delay, or more where the far side
+  needs it earlier. A bit that nothing captures is split at the end of the cycle on
+  an output (output delay 0) and halfway from its arrival to the end of the
+  cycle on an input.
 
 The engine's own ports keep 625 ps of input and output delay, because the
 Interface specification gives no budget of its own. A unit that the table
@@ -156,46 +204,49 @@ file in two cases:
 * A data port has no row. Every port but ``clk`` and ``gclk`` is a data
   port.
 
-Until this rule, a row that named no port was skipped without a message,
-and a port without a row kept the 625 ps that every data port is given
-before the rows are read, also without a message. OpenROAD links a child
-flat, so there a box-pin row is passed over when any cell sits under the
-instance name, and a misspelt pin is caught only in the own-logic runs.
+OpenROAD links a child flat, so there a box-pin row is passed over when any
+cell sits under the instance name, and a misspelt pin is caught only in the
+own-logic runs. We checked both cases on ``scoreboard`` with a copy of the
+table that renames the port of one row and a copy that drops one row.
 
-We checked the rule with the timing step of ``make synth-<unit>``
-(``syn/ooe_sta.tcl`` in OpenROAD) on the unit netlists of section Engine
-timing. ``scoreboard`` reads the file cleanly with the table in the tree
-and with a table made under the pass-through rule, and fails on a copy of
-the table with the port of one row renamed (``alloc_preg_renamed``) and on
-a copy with one row removed (bits 5 and 6 of ``alloc_preg``). ``iq_int0``
-and ``front``, whose timing runs link their children, read it cleanly with
-either table. The synthesized own logic of ``core``, ``iq_int0``,
-``iq_int1``, ``iq_mem``, ``int_cluster``, ``load_queue_16``,
-``store_queue`` and ``lsu`` reads it cleanly in OpenSTA with the table made
-under the rule (``core`` in OpenROAD as well), and ``core``, ``iq_int0``,
-``load_queue_16`` and ``lsu`` fail with the table in the tree.
+The generator reads the table back and checks every boundary bit of the
+linked engine:
 
-The generator reads the table back and checks, at every boundary bit of the
-linked engine, that both rows exist and that the driving side's output
-delay and the receiving side's input delay add up to no more than the
-cycle. It fails on any bit that breaks the rule. ``make synth-budgets`` on
-fc7bfab, on the linked netlist of section Engine timing, checked 25,466
-boundary bits against a parent's port and found none (every pair adds up to
-exactly 3,125 ps), and 4,497 of the 64,709 boundary pins had no timed path.
-The table in the tree (7,104 rows) is that run's.
+* At a parent's port the two rows must exist and add up to no more than
+  the cycle.
+* On every pair the driver's budgeted arrival (the cycle less a child's
+  output delay, or a parent's input delay), plus the linked buffer delay
+  across a feedthrough, must be no later than the receiver's expected time
+  (a child's input delay, or the cycle less a parent's output delay).
+* A parent must have no row for a pin on a pass-through net.
 
-A pass-through net has no port between its children, so the generator also
-checks that its driving side is budgeted to arrive no later than each
-receiving side expects. The arrival is the cycle less the output delay of a
-child's pin, or the input delay of the parent's port, and the expected time
-is the input delay of a child's pin, or the cycle less the output delay of
-the parent's port. A net with an untimed bit is skipped. A net that arrives
-more than the group tolerance (20 ps) late is listed in the report and
-counted, like a split outside its window, and does not fail the run,
-because both come from the same linked windows. The run on fc7bfab checked
-19,539 timed pass-through nets, and 35 arrive more than 20 ps late (worst
-64.1 ps). All but one have a pin of ``viq_int``, which is placed once for
-two VIQ slices whose windows differ.
+Rows are written to 0.1 ps, so a pair out of order by 0.1 ps fails, and
+any failing bit fails ``make synth-budgets``. A miss of the linked timing
+does not fail it. A copy of the generator that moved one pass-through
+receiver and one feedthrough receiver 0.1 ps early failed with both pairs
+listed.
+
+``make synth-budgets`` on e7747f3, on the linked netlist of section Engine
+timing, wrote the table in the tree:
+
+======================================  ===============================================
+figure                                  value
+======================================  ===============================================
+boundary pins                           64,709
+unit port bits without a timed path     4,497
+bits at a parent's port                 25,466, both rows adding up to 3,125 ps
+bits on pass-through nets               39,243
+pass-through pairs                      27,951, none out of order
+feedthrough pairs                       1,858, each with 30.0 ps beyond its buffers
+pairs from a constant driver            940
+pairs back into the driver's own unit   47
+bits moved off their grouped split      3,877
+misses of the linked timing             0
+table rows                              7,228
+======================================  ===============================================
+
+The 1,858 feedthrough pairs are as many as the feedthrough buffers that the
+table of section Units counts in the parents that the engine links.
 
 Every port delay is taken from the clock pin of one of the unit's
 edge-triggered flops (``-reference_pin``), and from the clock port in a unit
@@ -359,18 +410,17 @@ flops of ``core`` are ``sleep_reg`` and 36 top-level registers
 The cells of ``dcache`` and ``lap`` rise slightly after the rule, which we
 have not traced.
 
-We timed the synthesized own logic of ``core`` with OpenSTA at WC, without
-placement and with ``rst_n`` excluded. Against the table that
-``make synth-budgets`` wrote with the rule (section Constraints), it has
-415 failing endpoints and a worst setup slack of -389.1 ps (total
--11,952 ps). The worst path runs from ``u_iq0_select_rows`` through a
-population count to ``u_commit_event_issue_count``, for which the budgets
-leave 303 ps. Most of the other failing endpoints are the remaining
-feedthrough buffers, whose budget is the gap between the two children's
-splits and so is zero or less. Before the rule, against the table in the
-tree, the worst slack was -2,542.4 ps (total -2,422,357 ps), on
-feedthrough buffers whose far side is constant in the engine and so has
-the whole cycle as output delay (``u_lsu_ex_src2[0]``).
+We timed the synthesized own logic of ``core`` (variant ``own``, made by
+the flow's synthesis step as ``make pnr-core`` makes it, on 6cf1676) with
+OpenSTA at WC, without placement and with ``rst_n`` excluded. Against the
+table in the tree it has 272 failing endpoints and a worst setup slack of
+-414.6 ps (total -5,706 ps). The worst path runs from
+``u_iq0_select_rows`` through a population count to
+``u_commit_event_issue_count``. Of the failing endpoints, 102 are reached through buffers alone, by up to
+-30.9 ps, and most of the others are bits that nothing captures or
+launches in the engine, whose far side is split at the end of the cycle
+(``u_iq1_viq_unavailable_pregs[0]`` through an OR3 to
+``u_scoreboard_unavailable_pregs[0]``, -346.4 ps).
 
 The LAP's sizes are fixed by ``rtl/include/ooe_lap_defs.vh`` rather than by
 parameters, so it has no reduced size. Its checkpoint copies sit in a child
@@ -560,11 +610,10 @@ pass`` only when every unit is linked and no setup slack is negative.
 machine, and ``SYN_CORE_PARTIAL=1`` links a missing unit as an empty black
 box, which always fails.
 
-``make synth-core SYN_CORES=2`` on commit f44c1f0 printed ``synth-core:
+``make synth-core SYN_CORES=2`` on commit 6762d7c printed ``synth-core:
 pass, worst setup slack 166.4 ps``. Its unit netlists were made by ``make
-synth-<unit> SYN_CORES=1 SYN_NETLIST_ONLY=1``, on f44c1f0 for ``lsu`` and
-``int_mul``, on fd42b9e for ``dcache``, ``governor`` and ``front``, and on
-04ca114 for the others, whose RTL is the same as in this tree. Every black
+synth-<unit> SYN_CORES=1 SYN_NETLIST_ONLY=1`` on 6cf1676, whose RTL is the
+same as in this tree. Every black
 box of the top and of the units was linked to exactly one unit. They are
 not the netlists of section Results after synthesis.
 
@@ -609,41 +658,47 @@ The budgets move slack from the units with room to spare to the units that
 a boundary path leans on, so a unit's own slack before placement is much
 smaller than in section Results after synthesis.
 
-We timed every unit that the engine links with the timing step of ``make
-synth-<unit>`` (``syn/ooe_sta.tcl`` on the unit's netlist, ``rst_n``
-excluded), on the netlists of section Engine timing, against a table made on
-3938305 from the same linked netlist with the placement reserve but before
-the pass-through rule. Its rows of the 27 units without black boxes are
-those of the table in the tree. A parent's rows then also covered its
-pass-through pins, and the parents were not timed again against the table in
-the tree. Three units have
-negative setup slack before placement, and the next four have less than
-20 ps:
+We timed all 38 units of ``syn/units.txt`` but ``core`` with the timing step
+of ``make synth-<unit> SYN_CORES=1`` (``syn/ooe_sta.tcl`` on the unit's
+netlist, ``rst_n`` excluded, a parent with its children linked), two at a
+time, on the netlists of section Engine timing and against the table in the
+tree. Five units have negative setup slack before placement, and the next
+three have less than 20 ps:
 
 ================  ==========  ================================================================
 unit              slack ps    worst path
 ================  ==========  ================================================================
-``int_cluster``   -23.5       ``ex_valid[4]`` to ``div_inhibit``, between two ports
-``viq_int``       -20.9       ``row_kill[6]`` to ``select_inhibit_rows[6]``, between two ports
-``viq_mem``       -11.6       ``row_kill[19]`` to ``select_inhibit_rows[19]``, between two ports
+``viq_int``       -52.6       ``row_kill[15]`` to ``select_inhibit_rows[15]``, between two ports
+``int_cluster``   -27.9       ``ex_valid[4]`` to ``div_inhibit``, between two ports
+``viq_mem``       -12.4       ``row_kill[9]`` to ``select_inhibit_rows[9]``, between two ports
+``iq_int1``       -9.2        ``select_inhibit_rows[10]`` to ``select_rows[15]``
+``iq_int0``       -6.9        ``select_inhibit_rows[10]`` to ``select_rows[19]``
 ``rename``        +3.1        ``pop_preg[0]`` to ``src1_preg[16]``, between two ports
-``iq_int0``       +3.8        ``select_inhibit_rows[18]`` to ``select_rows[19]``
-``sq_forward``    +17.4       ``entry_valid[5]`` to ``search_idx[0]``, between two ports
-``tag_pool``      +17.4       ``verify_request[1]`` to ``tag_misspeculate_reg``
+``iq_mem``        +3.5        ``select_inhibit_rows[11]`` to ``select_rows[12]``
+``sq_forward``    +8.4        ``entry_valid[5]`` to ``search_idx[0]``, between two ports
 ================  ==========  ================================================================
 
-The other 30 units have +19.0 ps or more, from ``iq_mem`` to ``sq_window``
-(+1,291.6 ps). Against the previous table, made without the placement
-reserve from the linked timing of fd42b9e, seven units were negative, the
-worst ``lsu`` at -141.6 ps on the flush path of section Engine timing.
+The other 30 units have +14.4 ps or more, from ``tag_pool`` to
+``sq_window`` (+1,291.6 ps).
 
-The three misses are paths between two ports of a unit. Each end of such a
-path takes the split of its own pin, and the bits of a port share one row
-within the group tolerance, so the unit's share can fall short by up to
-10 ps at each end. The unit's own run also drives each input from a BUFx2
-with the full load of the unit, where the linked run has the real driver.
-Every slack here is measured with no wire delay, so none is a promise of
-the figures after placement.
+Every miss is a short path between two ports of a unit, and each end of
+it takes the split of its own pin. The VIQ slices lose most, for three
+reasons:
+
+* ``viq_int`` is placed once for IQ0 and IQ1, and its ``row_kill`` input
+  must be expected no earlier than the later of the two issue queues
+  drives it.
+* ``row_kill`` and ``select_inhibit_rows`` pass through ``core``, but
+  the paths through them go on across feedthroughs of ``core`` (the issue
+  queues' ``select_rows`` reach the slices through one), whose reserves
+  move the windows of every pin along them.
+* The unit's own run drives each input from a BUFx2 with the full load of
+  the unit, where the linked run has the real driver.
+
+Bits of one port share a row within the group tolerance as well, so a
+share can fall short by up to 10 ps at each end. Every slack here is
+measured with no wire delay, so none is a promise of the figures after
+placement.
 
 Flop hold
 ---------

@@ -130,7 +130,10 @@ their full-size rows are synthesized for the engine timing only.
 
 Every unit port has its own setup budget, taken from the linked engine timing
 by `make synth-budgets` and kept in the generated `syn/ooe_port_budget_table.tcl`,
-so that the two sides of each boundary add up to the 3,125 ps cycle. The
+so that the two sides of each boundary add up to the 3,125 ps cycle. On a net
+that passes a parent without a port, the driving unit is budgeted to deliver
+no later than each receiving unit expects, and a feedthrough of a parent's
+own logic keeps the buffers' delay and a reserve of up to 30 ps. The
 engine's own ports keep 625 ps. `rst_n` arrives at 625 ps at the engine port
 and 375 ps later at each level of units below it. The hold budget is 25 ps at
 every boundary. Port delays are taken from the clock pin of one of the unit's
@@ -162,8 +165,8 @@ every other figure are in `doc/verification.rst`.
 | mutants (deliberate test bugs, each on a copy) | 31 of 31 run rows killed, each on the narrowest test that kills it after that test passed unmutated; M03 and M10 proved equivalent (`make mutant-eqy-m03`, `make mutant-eqy-m10`) | `make mutants` | 32b35e2 |
 | formal proofs | 22 of 22: issue queue, MSHRs, a VIQ slice of 4 rows with 4 tags, the load-queue ordering check and rename, each property also run as SVA | `make formal` | 32b35e2 |
 | replay protocol models | messages 6,866 states, pipeline 8,203 states, no error; 15 of 15 fault copies end in an error trace | `make model`, `make model-faults` | 6826260 |
-| engine timing at 3,125 ps, slow corner, every unit's netlist linked | pass: 1,387,547 cells, 68 macros, worst setup slack +166.4 ps, no failing endpoint, no wire delay | `make synth-core` | f44c1f0 |
-| unit port budgets from the linked engine timing | 25,466 boundary bits at a parent's port, the budgets of both sides add up to 3,125 ps at every one; 7,104 table rows; 35 of 19,539 pass-through nets arrive more than 20 ps after their receivers expect (worst 64.1 ps). Against the same rows, 3 units miss before placement by 11.6 to 23.5 ps on paths between two of their ports (Known issues) | `make synth-budgets`, timing step of `make synth-<unit>` | fc7bfab, unit timing 3938305 |
+| engine timing at 3,125 ps, slow corner, every unit's netlist linked | pass: 1,387,547 cells, 68 macros, worst setup slack +166.4 ps, no failing endpoint, no wire delay | `make synth-core` | 6762d7c |
+| unit port budgets from the linked engine timing | 25,466 boundary bits at a parent's port, the budgets of both sides add up to 3,125 ps at every one; 27,951 pass-through pairs and 1,858 feedthrough pairs in order; 0 misses; 7,228 table rows. Against the same rows, 5 units miss before placement by 6.9 to 52.6 ps on paths between two of their ports (Known issues) | `make synth-budgets`, timing step of `make synth-<unit>` | e7747f3 on unit netlists of 6cf1676 |
 | place and route, one config and SDC, WC and BC | 7 of the 38 units signed off against the current constraints, every net routed, no router DRC violation, no negative setup or hold slack: 16-entry ordering check (+8.9 ps WC setup), tag pool (+11.6), scoreboard (+12.2), `int_mul` (+36.8), LAP checkpoint copies (+76.1), LAP training (+79.6), `sq_window` (+596.3). `sq_forward` fails WC setup by 105.3 ps. The other 30 are not signed off (Known issues) | `make pnr-<unit>` | RTL of this tree, per unit in `doc/physical.rst` |
 | gate-level program | `irq_mem_burst` (loads, stores, line fills, 8 interrupts, full-width divides) passes against the ISA model on the linked ASAP7 netlist, 69,164 cycles | `make gate-program` | b8e8a74 |
 | gate-level reset from X | every control output known in the 16 cycles after reset, on the same netlist (177 s, 13.3 GB) | `make gate-reset` | b8e8a74 |
@@ -210,21 +213,23 @@ every other figure are in `doc/verification.rst`.
   `commit`, `int_cluster` and `iq_mem_matrix` were stopped in their first
   runs, `core` was taken only through its floorplan, eight units
   were laid out only under a flat 625 ps budget, and 16 have not been run.
-- Against the port budget table, `int_cluster`, `viq_int` and `viq_mem`
-  miss their budgets before placement by 23.5, 20.9 and 11.6 ps, each on a
-  path between two of its ports, where each end takes its own pin's split
-  and a row covers bits within 20 ps of each other.
+- Against the port budget table, `viq_int`, `int_cluster`, `viq_mem`,
+  `iq_int1` and `iq_int0` miss their budgets before placement by 52.6,
+  27.9, 12.4, 9.2 and 6.9 ps, each on a path between two of its ports,
+  where each end takes its own pin's split and a row covers bits within
+  20 ps of each other. `viq_int` is placed once for two slices and must
+  expect `row_kill` when the later issue queue drives it.
 - The engine timing passes before placement with +166.4 ps, and with no wire
   delay. Its worst path runs from the multiplier's held result through the
   bypass compare of the load port to the load queue's access pick, and
   several pairs of units have under 500 ps, which placement will use up in
   part.
-- Against a table made under the pass-through rule but without the
-  placement reserve, the own logic of `core` misses its budgets before
-  placement at 415 endpoints, by up to 389.1 ps (a population
-  count from `u_iq0_select_rows` to `u_commit_event_issue_count`, given
-  303 ps). Most are the 1,032 feedthrough buffers left on nets that the own
-  logic also uses, whose budget is zero or less.
+- Against the port budget table, the own logic of `core` misses its
+  budgets before placement at 272 endpoints, by up to 414.6 ps (a
+  population count from `u_iq0_select_rows` to
+  `u_commit_event_issue_count`). 102 of them are feedthrough buffers, by
+  up to 30.9 ps, and most others are bits that nothing launches or
+  captures in the engine.
 - The flow reads the clock period from the text of the constraint file,
   which gives it as a variable, so ABC maps every unit without a clock
   target.
