@@ -448,12 +448,15 @@ below are counted on the flow's first Yosys checkpoint of the runs in
 section Results after synthesis. A parent's bits and cell area are those of
 its own logic in the table above, and a parent can be pin-limited where the
 whole block is not. The own logic of IQ0, IQ1 and MQ is no longer
-pin-limited under the pass-through rule and takes the configured 45%.
+pin-limited under the pass-through rule and takes the configured 45%. The
+units of ``PNR_PIN_PAIRS_UNITS`` place pins on M6 and M7 as well as on M4
+and M5, so an edge holds twice the pins and the utilization of the table
+is about four times the one that a single pair needs.
 
 ==============================  =========  ===============  ===========
 unit                            port bits  cell area (um²)  utilization
 ==============================  =========  ===============  ===========
-``sq_forward``                  3,712      865              8%
+``sq_forward``                  3,712      865              30%, pins on two layer pairs
 ``sq_drain_merge``              3,611      2,050            19%
 ``sq_window``                   3,857      2,236            18%
 ``store_queue``, own logic      11,185     4,111            4%
@@ -462,7 +465,7 @@ unit                            port bits  cell area (um²)  utilization
 ``int_cluster``, own logic      2,670      2,499            43%
 ``commit``, own logic           3,378      2,013            21%
 ``front``, own logic            4,669      4,010            22%
-``bypass``                      4,958      2,429            12%
+``bypass``                      4,958      2,429            40%, pins on two layer pairs
 ``lsu``, own logic              2,495      1,287            26%
 ``core``, own logic             2,571      303              5.7%
 ==============================  =========  ===============  ===========
@@ -862,13 +865,49 @@ and its utilization target from ``pnr_unit.txt``, the die from
 ``signoff.rpt``. A unit with a missing file or figure is printed as NO
 REPORT and fails the script.
 
-The units below were laid out with ``make pnr-<unit> SYN_CORES=2``, two or
-three at a time on a machine shared with tests and synthesis, and signed off
-against the budget table in the tree by the sign-off step of the same target
-on the final database. The die is the placed size in microns, cells exclude
-fill and tap cells, and the target is the core utilization that the
-floorplan was sized for. Slacks are in ps. The RTL of each unit is that of
-this tree.
+Layouts are made with ``make pnr-<unit> SYN_CORES=2``, two or three at a
+time on a machine shared with tests and synthesis. The die is the placed
+size in microns, cells exclude fill and tap cells, and the target is the
+core utilization that the floorplan was sized for. Slacks are in ps, and
+the RTL of each unit is that of this tree.
+
+The units below were placed and routed under the table made on fc7bfab
+and signed off against the table in the tree, by the sign-off step of the
+same target run again on the final database with ``OOE_PORT_BUDGETS``
+naming the new table.
+
+=====================  ==========================  =============  ======  ======  ====  ========  ========  =======  =======  ===  ========
+make target            parameters                  die um         cells   target  util  setup WC  setup BC  hold WC  hold BC  DRC  unrouted
+=====================  ==========================  =============  ======  ======  ====  ========  ========  =======  =======  ===  ========
+pnr-regfile_slice      SLICE_W=4                   83.3 x 83.3    25,124  45%     43%   +29.4     +382.1    +113.0   +57.9    0    0
+pnr-sq_forward                                     57.7 x 57.7    11,085  30%     39%   -50.8     +463.7    +202.5   +97.9    0    0
+pnr-viq_int            DEPTH=24, NUM_TAGS=16       68.6 x 68.6    15,687  45%     47%   -92.4     -8.2      +60.2    +38.5    0    0
+pnr-iq_mem             DEPTH=20, NUM_PORTS=2       62.0 x 62.0    12,085  45%     47%   -168.6    -55.8     +73.7    +34.3    0    0
+=====================  ==========================  =============  ======  ======  ====  ========  ========  =======  =======  ===  ========
+
+Each failing path runs between two ports of the unit and is combinational
+across it, so it gets only the share of the cycle that its two rows leave
+(about 60 ps to 100 ps), and placement adds its port buffers and wire:
+
+* ``viq_int`` from ``row_kill`` (1,158.2 ps of input delay) to
+  ``select_inhibit_rows`` (1,888.5 ps of output delay);
+* the own logic of ``iq_mem`` from ``select_inhibit_rows`` (1,276.0 ps) to
+  the matrix pin ``u_matrix_row_eligible`` (1,814.4 ps), the next step of
+  the same chain from the VIQ slice into the issue queue's select;
+* ``sq_forward`` from ``entry_valid`` (728.1 ps) through the search to
+  ``search_full`` (1,261.5 ps). This is its second run. Its first, with
+  pins on M4 and M5 only, had a die of 108.0 um at 11% and failed by
+  105.3 ps under the table of fc7bfab, where the second run failed by
+  38.6 ps under the same table. ``sq_forward`` and ``bypass`` therefore
+  place pins on M6 and M7 as well (``PNR_PIN_PAIRS_UNITS`` in
+  ``mk/syn.mk``), which halves the die's side.
+
+A fix of these paths needs a register on the boundary or less logic
+between the two ports, in the RTL.
+
+The units below were laid out and signed off under the table made on
+fc7bfab. Their databases are not kept, so they have not been signed off
+against the table in the tree.
 
 =====================  ===========  =============  ======  ======  ====  ========  ========  =======  =======  ===  ========
 make target            parameters   die um         cells   target  util  setup WC  setup BC  hold WC  hold BC  DRC  unrouted
@@ -883,55 +922,25 @@ pnr-lq_order_check_16  DEPTH=16,    54.6 x 54.6    6,887   25%     30%   +8.9   
 pnr-sq_window                       115.5 x 115.5  26,485  18%     20%   +596.3    +1,335.3  +168.8   +79.1    0    0
 =====================  ===========  =============  ======  ======  ====  ========  ========  =======  =======  ===  ========
 
-Every unit in the table passes every sign-off check. The tag pool,
-scoreboard, LAP training and ``sq_window`` were placed and routed under the
-previous table (made from the linked timing of fd42b9e) and the LAP
-checkpoint copies partly under each. The first sign-off of the tag pool and
-the scoreboard, against the previous table, failed setup at WC by 47.7 ps
-and 57.6 ps, on inputs that arrive in the last 150 ps of the cycle
-(``verify_request`` and ``unavailable_pregs``), whose share of the slack was
-a few picoseconds. The placement reserve of section Constraints gives each
-such input up to 75 ps, and the same databases pass against the table in
-the tree. The 16-entry ordering check and ``int_mul`` were laid out under the
-table in the tree, ``int_mul`` with the stage split of Microarchitecture,
-Integer cluster, whose first stage only registers the operands. Its worst
-path at WC now runs from ``ex_src1`` (873.9 ps of input delay) to an output
-port, and the same unit laid out with its old first stage had failed the
-table by 294.0 ps on ``ex_src2``. The tag pool took 30 minutes, the scoreboard 30, the LAP checkpoint
-copies 20, the 16-entry ordering check 33, the LAP training 105,
-``sq_window`` 107 and ``int_mul`` 86.
-
-The other 31 units of ``make pnr`` are not signed off against the current
+The other units of ``make pnr`` have no sign-off under the current
 constraints:
 
-* ``sq_forward`` (11,273 cells, 108.0 um on a side at 11%) fails setup at
-  WC by 105.3 ps in its first run under the table and passes every other
-  check (+435.5 ps setup at BC, hold +193.4 ps and +93.7 ps, no router
-  violation). Its worst path runs between two ports, from ``entry_valid``
-  (735.0 ps of input delay) through the search to ``search_full``
-  (1,242.4 ps of output delay), and takes 1,231.8 ps of the 1,147.6 ps
-  left, because its die is sized for its 3,712 pins and the search spans
-  it. Before placement the unit has +17.4 ps.
 * ``iq_mem_payload`` and ``viq_mem`` are misses after two runs each, under
-  earlier constraints, and neither finished the detailed router. The first
-  run of ``iq_mem_payload`` stopped in the clock-tree step at the resizer's
-  buffer limit with -71 ps of hold slack, when port delays were taken from
-  the clock port. ``viq_mem`` reached +910.5 ps of setup and +26.6 ps of
-  hold slack on the global route's estimate and was stopped with 6,929
-  router violations left. The other two runs were stopped to keep memory
-  for older runs.
-* ``commit``, ``int_cluster`` and ``iq_mem_matrix`` were stopped in their
-  first runs, under earlier constraints, to free memory, and ``core`` was
-  taken only through its floorplan. None has a failed run.
-* ``regfile_slice``, the own logic of ``iq_int0``, ``iq_int1`` and
-  ``iq_mem``, ``int_branch``, ``rename``, ``sq_drain_merge`` and
-  ``viq_int`` passed every check under a flat 625 ps budget on every port
-  and a 50 ps hold budget. Their databases are not kept, and none has been
-  laid out again.
+  earlier constraints, and neither finished the detailed router.
+  ``viq_mem`` reached +910.5 ps of setup and +26.6 ps of hold slack on the
+  global route's estimate and was stopped with 6,929 router violations
+  left.
+* ``bypass``, ``iq_int0`` and ``iq_int1`` (own logic) were stopped in the
+  detailed router, and ``commit``, ``int_cluster`` and ``iq_mem_matrix``
+  in earlier runs under earlier constraints. ``core`` was taken only
+  through its floorplan. None of them has a failed run.
+* ``int_branch``, ``rename`` and ``sq_drain_merge`` passed every check
+  under a flat 625 ps budget on every port, and have not been laid out
+  under the table.
 * ``iq_int0_matrix``, ``iq_int1_matrix``, ``iq_int0_payload``,
   ``iq_int1_payload``, ``load_queue_16``, ``store_queue``, ``dcache_mshr``,
   ``dcache``, ``rob``, ``cgt``, ``lap``, ``governor``, ``store_set``,
-  ``front``, ``bypass`` and ``lsu`` have not been run.
+  ``front`` and ``lsu`` have not been run.
 
 The full-size load queue and its ordering check are not placed, because the
 load queue is placed at 16 entries.

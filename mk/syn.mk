@@ -218,7 +218,8 @@ pnr-summary:
 pnr_variant = $(if $(call syn_blackboxes,$(1)),own,base)
 pnr_results = results/asap7/$(call syn_name,$(1))/$(call pnr_variant,$(1))
 pnr_flow = $(call syn_flow,$(call syn_name,$(1)),$(call syn_top,$(1)),$(call syn_lists,$(1)),$(call syn_params,$(1)),$(call syn_blackboxes,$(1))) \
-  $(call syn_front,$(1)) FLOW_VARIANT=$(call pnr_variant,$(1)) $(if $(call pnr_utilization,$(1)),CORE_UTILIZATION=$(call pnr_utilization,$(1)))
+  $(call syn_front,$(1)) FLOW_VARIANT=$(call pnr_variant,$(1)) $(if $(call pnr_utilization,$(1)),CORE_UTILIZATION=$(call pnr_utilization,$(1))) \
+  $(if $(filter $(1),$(PNR_PIN_PAIRS_UNITS)),IO_PLACER_H="M4 M6" IO_PLACER_V="M5 M7")
 
 # PIN-LIMITED UNITS
 # The pin placer puts about ten pins on each micron of die edge (two tracks
@@ -227,7 +228,13 @@ pnr_flow = $(call syn_flow,$(call syn_name,$(1)),$(call syn_top,$(1)),$(call syn
 # about a fifth larger than its pins need. PNR_UTILIZATION on the command line
 # overrides it. A floorplan made at another value must be deleted first,
 # because the flow does not track the setting.
-PNR_UTILIZATION_sq_forward := 8
+#
+# The units of PNR_PIN_PAIRS_UNITS place pins on M6 and M7 as well, which
+# doubles the pins that an edge holds and halves the die's side. sq_forward
+# was placed both ways (doc/physical.rst), and its worst path between two
+# ports, which spans the die, lost 66.7 ps less to wire on the smaller die.
+PNR_PIN_PAIRS_UNITS := sq_forward bypass
+PNR_UTILIZATION_sq_forward := 30
 PNR_UTILIZATION_sq_drain_merge := 19
 PNR_UTILIZATION_sq_window := 18
 PNR_UTILIZATION_store_queue := 4
@@ -236,7 +243,7 @@ PNR_UTILIZATION_lq_order_check_16 := 25
 PNR_UTILIZATION_int_cluster := 43
 PNR_UTILIZATION_commit := 21
 PNR_UTILIZATION_front := 22
-PNR_UTILIZATION_bypass := 12
+PNR_UTILIZATION_bypass := 40
 PNR_UTILIZATION_lsu := 26
 PNR_UTILIZATION_core := 5.7
 pnr_utilization = $(or $(PNR_UTILIZATION),$(PNR_UTILIZATION_$(1)))

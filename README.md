@@ -169,7 +169,7 @@ every other figure are in `doc/verification.rst`.
 | replay protocol models | messages 6,866 states, pipeline 8,203 states, no error; 15 of 15 fault copies end in an error trace | `make model`, `make model-faults` | 6826260 |
 | engine timing at 3,125 ps, slow corner, every unit's netlist linked | pass: 1,387,547 cells, 68 macros, worst setup slack +166.4 ps, no failing endpoint, no wire delay | `make synth-core` | 6762d7c |
 | unit port budgets from the linked engine timing | 25,466 boundary bits at a parent's port, the budgets of both sides add up to 3,125 ps at every one; 27,951 pass-through pairs and 1,858 feedthrough pairs in order; 0 misses; 7,228 table rows. Against the same rows, 5 units miss before placement by 6.9 to 52.6 ps on paths between two of their ports (Known issues) | `make synth-budgets`, timing step of `make synth-<unit>` | e7747f3 on unit netlists of 6cf1676 |
-| place and route, one config and SDC, WC and BC | 7 of the 38 units signed off against the current constraints, every net routed, no router DRC violation, no negative setup or hold slack: 16-entry ordering check (+8.9 ps WC setup), tag pool (+11.6), scoreboard (+12.2), `int_mul` (+36.8), LAP checkpoint copies (+76.1), LAP training (+79.6), `sq_window` (+596.3). `sq_forward` fails WC setup by 105.3 ps. The other 30 are not signed off (Known issues) | `make pnr-<unit>` | RTL of this tree, per unit in `doc/physical.rst` |
+| place and route, one config and SDC, WC and BC | against the table in the tree: `regfile_slice` passes every check (+29.4 ps WC setup, every net routed, no router DRC violation); `sq_forward` (-50.8 ps, second run), `viq_int` (-92.4) and `iq_mem` own logic (-168.6) fail WC setup on paths between two ports. Under the previous table (fc7bfab), databases not kept: 16-entry ordering check (+8.9), tag pool (+11.6), scoreboard (+12.2), `int_mul` (+36.8), LAP checkpoint copies (+76.1), LAP training (+79.6), `sq_window` (+596.3) pass every check. The other 27 units have no sign-off (Known issues) | `make pnr-<unit>`, sign-off step again with the table in the tree | RTL of this tree, per unit in `doc/physical.rst` |
 | gate-level program | `irq_mem_burst` (loads, stores, line fills, 8 interrupts, full-width divides) passes against the ISA model on the linked ASAP7 netlist, 69,164 cycles | `make gate-program` | b8e8a74 |
 | gate-level reset from X | every control output known in the 16 cycles after reset, on the same netlist (177 s, 13.3 GB) | `make gate-reset` | b8e8a74 |
 
@@ -209,16 +209,20 @@ every other figure are in `doc/verification.rst`.
   with no wait past the bound. `bound_iq1_at_cap` brings IQ1 to its cap.
 - The registered predictor lookups cost a cycle for a memory op after an
   issue-queue stall. Its cost has no figure.
-- Place and route: 7 of the 38 units are signed off against the current
-  constraints, the port budget table and the 25 ps hold budget
-  (`doc/physical.rst`). `sq_forward` fails WC setup by 105.3 ps in its
-  first run, on a path between two ports across a die sized for its pins.
-  `viq_mem` (best: +910.5 ps of setup slack on the global route's
-  estimate) and `iq_mem_payload` (hold met after the clock tree, stopped in
-  the router) are misses after two runs under earlier constraints.
-  `commit`, `int_cluster` and `iq_mem_matrix` were stopped in their first
-  runs, `core` was taken only through its floorplan, eight units
-  were laid out only under a flat 625 ps budget, and 16 have not been run.
+- Place and route: 1 of the 38 units (`regfile_slice`) is signed off
+  against the table in the tree, and 7 more against the previous table,
+  whose databases are not kept (`doc/physical.rst`). `sq_forward` is a
+  miss after two runs (best -38.6 ps WC setup under the previous table,
+  -50.8 ps under the table in the tree), and `viq_int` (-92.4 ps) and the
+  own logic of `iq_mem` (-168.6 ps) fail WC setup in their first runs,
+  each on a combinational path between two ports (`row_kill` to
+  `select_inhibit_rows`, then on into the matrix's `row_eligible`), which
+  needs an RTL change. `viq_mem` (best +910.5 ps on the global route's
+  estimate) and `iq_mem_payload` are misses after two runs under earlier
+  constraints. `bypass`, `iq_int0`, `iq_int1`, `commit`, `int_cluster` and
+  `iq_mem_matrix` were stopped in their runs, `core` was taken only
+  through its floorplan, and 18 units have not been laid out under the
+  table.
 - Against the port budget table, `viq_int`, `int_cluster`, `viq_mem`,
   `iq_int1` and `iq_int0` miss their budgets before placement by 52.6,
   27.9, 12.4, 9.2 and 6.9 ps, each on a path between two of its ports,
