@@ -882,6 +882,7 @@ make target            parameters                  die um         cells   target
 pnr-regfile_slice      SLICE_W=4                   83.3 x 83.3    25,124  45%     43%   +29.4     +382.1    +113.0   +57.9    0    0
 pnr-sq_forward                                     57.7 x 57.7    11,085  30%     39%   -50.8     +463.7    +202.5   +97.9    0    0
 pnr-viq_int            DEPTH=24, NUM_TAGS=16       68.6 x 68.6    15,687  45%     47%   -92.4     -8.2      +60.2    +38.5    0    0
+pnr-iq_int0            DEPTH=24, NUM_PORTS=2       67.0 x 67.0    14,327  45%     47%   -134.7    -54.7     +73.2    +34.5    0    0
 pnr-iq_mem             DEPTH=20, NUM_PORTS=2       62.0 x 62.0    12,085  45%     47%   -168.6    -55.8     +73.7    +34.3    0    0
 =====================  ==========================  =============  ======  ======  ====  ========  ========  =======  =======  ===  ========
 
@@ -893,7 +894,8 @@ across it, so it gets only the share of the cycle that its two rows leave
   ``select_inhibit_rows`` (1,888.5 ps of output delay);
 * the own logic of ``iq_mem`` from ``select_inhibit_rows`` (1,276.0 ps) to
   the matrix pin ``u_matrix_row_eligible`` (1,814.4 ps), the next step of
-  the same chain from the VIQ slice into the issue queue's select;
+  the same chain from the VIQ slice into the issue queue's select, and the
+  same path in ``iq_int0`` (1,281.5 ps and 1,833.5 ps);
 * ``sq_forward`` from ``entry_valid`` (728.1 ps) through the search to
   ``search_full`` (1,261.5 ps). This is its second run. Its first, with
   pins on M4 and M5 only, had a die of 108.0 um at 11% and failed by
@@ -930,7 +932,7 @@ constraints:
   ``viq_mem`` reached +910.5 ps of setup and +26.6 ps of hold slack on the
   global route's estimate and was stopped with 6,929 router violations
   left.
-* ``bypass``, ``iq_int0`` and ``iq_int1`` (own logic) were stopped in the
+* ``bypass`` and ``iq_int1`` (own logic) were stopped in the
   detailed router, and ``commit``, ``int_cluster`` and ``iq_mem_matrix``
   in earlier runs under earlier constraints. ``core`` was taken only
   through its floorplan. None of them has a failed run.

@@ -169,7 +169,7 @@ every other figure are in `doc/verification.rst`.
 | replay protocol models | messages 6,866 states, pipeline 8,203 states, no error; 15 of 15 fault copies end in an error trace | `make model`, `make model-faults` | 6826260 |
 | engine timing at 3,125 ps, slow corner, every unit's netlist linked | pass: 1,387,547 cells, 68 macros, worst setup slack +166.4 ps, no failing endpoint, no wire delay | `make synth-core` | 6762d7c |
 | unit port budgets from the linked engine timing | 25,466 boundary bits at a parent's port, the budgets of both sides add up to 3,125 ps at every one; 27,951 pass-through pairs and 1,858 feedthrough pairs in order; 0 misses; 7,228 table rows. Against the same rows, 5 units miss before placement by 6.9 to 52.6 ps on paths between two of their ports (Known issues) | `make synth-budgets`, timing step of `make synth-<unit>` | e7747f3 on unit netlists of 6cf1676 |
-| place and route, one config and SDC, WC and BC | against the table in the tree: `regfile_slice` passes every check (+29.4 ps WC setup, every net routed, no router DRC violation); `sq_forward` (-50.8 ps, second run), `viq_int` (-92.4) and `iq_mem` own logic (-168.6) fail WC setup on paths between two ports. Under the previous table (fc7bfab), databases not kept: 16-entry ordering check (+8.9), tag pool (+11.6), scoreboard (+12.2), `int_mul` (+36.8), LAP checkpoint copies (+76.1), LAP training (+79.6), `sq_window` (+596.3) pass every check. The other 27 units have no sign-off (Known issues) | `make pnr-<unit>`, sign-off step again with the table in the tree | RTL of this tree, per unit in `doc/physical.rst` |
+| place and route, one config and SDC, WC and BC | against the table in the tree: `regfile_slice` passes every check (+29.4 ps WC setup, every net routed, no router DRC violation); `sq_forward` (-50.8 ps, second run), `viq_int` (-92.4), and the own logic of `iq_int0` (-134.7) and `iq_mem` (-168.6) fail WC setup on paths between two ports. Under the previous table (fc7bfab), databases not kept: 16-entry ordering check (+8.9), tag pool (+11.6), scoreboard (+12.2), `int_mul` (+36.8), LAP checkpoint copies (+76.1), LAP training (+79.6), `sq_window` (+596.3) pass every check. The other 26 units have no sign-off (Known issues) | `make pnr-<unit>`, sign-off step again with the table in the tree | RTL of this tree, per unit in `doc/physical.rst` |
 | gate-level program | `irq_mem_burst` (loads, stores, line fills, 8 interrupts, full-width divides) passes against the ISA model on the linked ASAP7 netlist, 69,164 cycles | `make gate-program` | b8e8a74 |
 | gate-level reset from X | every control output known in the 16 cycles after reset, on the same netlist (177 s, 13.3 GB) | `make gate-reset` | b8e8a74 |
 
@@ -214,12 +214,13 @@ every other figure are in `doc/verification.rst`.
   whose databases are not kept (`doc/physical.rst`). `sq_forward` is a
   miss after two runs (best -38.6 ps WC setup under the previous table,
   -50.8 ps under the table in the tree), and `viq_int` (-92.4 ps) and the
-  own logic of `iq_mem` (-168.6 ps) fail WC setup in their first runs,
+  own logic of `iq_int0` (-134.7 ps) and `iq_mem` (-168.6 ps) fail WC
+  setup in their first runs,
   each on a combinational path between two ports (`row_kill` to
   `select_inhibit_rows`, then on into the matrix's `row_eligible`), which
   needs an RTL change. `viq_mem` (best +910.5 ps on the global route's
   estimate) and `iq_mem_payload` are misses after two runs under earlier
-  constraints. `bypass`, `iq_int0`, `iq_int1`, `commit`, `int_cluster` and
+  constraints. `bypass`, `iq_int1`, `commit`, `int_cluster` and
   `iq_mem_matrix` were stopped in their runs, `core` was taken only
   through its floorplan, and 18 units have not been laid out under the
   table.
