@@ -148,7 +148,7 @@ every other figure are in `doc/verification.rst`.
 
 | result | figure | make target | commit |
 |---|---|---|---|
-| whole CI run, clean clone, empty HOME | 32 min 18 s on eight cores, with one test run of another tree beside it (`make ci`: test with coverage 1,922 s, mutants 973 s, formal 951 s, elab 316 s, lint 298 s, side by side); 53,515 checks and runs pass. CPU time not measured | `.ci/run` (`make ci`) | 32b35e2 |
+| whole CI run, clean clone, empty HOME | 14 min 27 s on eight cores, 108 CPU-minutes (`make ci`: test with coverage 857 s, mutants 445 s, formal 357 s, elab 109 s, lint 98 s, side by side); 53,515 checks and runs pass | `.ci/run` (`make ci`) | 3d48861 |
 | top-level programs, default build | 135 of the 137 programs of group `top` pass, each checked against the ISA model and, where listed, Spike, with the port, AXI, flush and reserve-cap checkers; `bound_int_alu_no_reserve` and `bound_int_mul_no_reserve` are listed XFAIL (Known issues) | `make test-top` | 32b35e2 |
 | removal latency (limit 2 cycles) | worst 1 cycle in every one of the 163 runs of the three targets | `make test-top`, `make test-top-params`, `make test-perf` | 6c072ed |
 | selective recovery, checked on every misspeculate | 45,731 misspeculate events over 163 runs, no monitor error | same | 6c072ed |
