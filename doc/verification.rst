@@ -838,8 +838,8 @@ These targets have not run on the current RTL:
   its commit.
 - ``make test-gate`` as one run. ``gate-program`` and ``gate-reset`` ran
   one after the other on the netlist of b8e8a74.
-- Place and route of any of the 38 units against the current constraints
-  (Physical build).
+- Place and route against the current constraints of every unit but those
+  that Physical build lists as run against the table in the tree.
 - ``make test-perf PERF_SEEDS="101 202"``. On f44c1f0 only the runner's
   seed ran, so the three-seed means are those of b90ac96 and ce24c08.
 - A two-core ``.ci/run``.

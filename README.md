@@ -275,8 +275,3 @@ every other figure are in `doc/verification.rst`.
 - The pipeline Murphi model does not see tag clears in the DC1 cycle, so the
   RTL case in which a predicted load's last base tag clears in DC1 and its
   data is used there is not modelled.
-- The clean-clone `.ci/run` took 32 min 18 s on eight cores of this
-  machine with one other test run beside it, and 217 CPU-minutes on an
-  earlier tree. Its two-core time was not measured. Half of those
-  CPU-minutes, 109 minutes, is its lower bound on two cores, near the
-  120-minute limit of a two-core CI machine.
