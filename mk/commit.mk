@@ -49,8 +49,10 @@ lint-commit:
 	slang -Irtl/include rtl/common/ooe_sleep_ctrl.v --top ooe_sleep_ctrl
 
 COMMIT_ELAB_RTL := $(shell cat rtl/common/common.f rtl/commit/commit.f | sort -u)
+COMMIT_ELAB_CHECK := proc; check -assert; select -assert-none t:\$$dlatch t:\$$adlatch t:\$$dlatchsr t:\$$sr; \
+	select -assert-none a:init
 
 elab-commit:
 	mkdir -p $(COMMIT_BUILD)
-	TMPDIR=/tmp yosys -q -l $(COMMIT_BUILD)/elab.log -p "read_verilog -sv -Irtl/include $(COMMIT_ELAB_RTL); hierarchy -check -top ooe_commit; proc; check -assert"
-	TMPDIR=/tmp yosys -q -p "read_verilog -sv -Irtl/include rtl/common/ooe_sleep_ctrl.v; hierarchy -check -top ooe_sleep_ctrl; proc; check -assert"
+	TMPDIR=/tmp yosys -q -l $(COMMIT_BUILD)/elab.log -p "read_verilog -sv -Irtl/include $(COMMIT_ELAB_RTL); hierarchy -check -top ooe_commit; $(COMMIT_ELAB_CHECK)"
+	TMPDIR=/tmp yosys -q -p "read_verilog -sv -Irtl/include rtl/common/ooe_sleep_ctrl.v; hierarchy -check -top ooe_sleep_ctrl; $(COMMIT_ELAB_CHECK)"

@@ -92,4 +92,5 @@ lint-dcache:
 	slang -Irtl/include $(DCACHE_RTL) $(DCACHE_CHECKERS) --top ooe_dcache
 
 elab-dcache:
-	TMPDIR=/tmp yosys -q -p 'read_verilog -sv -Irtl/include $(DCACHE_RTL); hierarchy -top ooe_dcache; proc; check -assert'
+	TMPDIR=/tmp yosys -q -p "read_verilog -sv -Irtl/include $(DCACHE_RTL); hierarchy -top ooe_dcache; proc; check -assert; \
+	  select -assert-none t:\$$dlatch t:\$$adlatch t:\$$dlatchsr t:\$$sr; select -assert-none a:init"

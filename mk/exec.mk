@@ -42,6 +42,10 @@ lint-exec:
 	verilator --lint-only -Wall -Irtl/include $(EXEC_RTL) $(EXEC_CHECKERS) --top-module ooe_int_cluster
 	slang -Irtl/include $(EXEC_RTL) $(EXEC_CHECKERS) --top ooe_int_cluster
 
+# The branch unit's loop index is shared by several processes and read by none
+# once the loops are unrolled, so its unused drivers are removed before the check.
 elab-exec:
 	@mkdir -p $(EXEC_BUILD)
-	TMPDIR=/tmp yosys -q -l $(EXEC_BUILD)/yosys.log -p 'read_verilog -sv -Irtl/include $(EXEC_RTL); hierarchy -top ooe_int_cluster; proc; check -assert; select -assert-none t:$$dlatch t:$$adlatch t:$$dlatchsr'
+	TMPDIR=/tmp yosys -q -l $(EXEC_BUILD)/yosys.log -p "read_verilog -sv -Irtl/include $(EXEC_RTL); \
+	  hierarchy -top ooe_int_cluster; proc; opt_clean; check -assert; \
+	  select -assert-none t:\$$dlatch t:\$$adlatch t:\$$dlatchsr t:\$$sr; select -assert-none a:init"

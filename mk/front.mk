@@ -12,7 +12,9 @@ FRONT_VFLAGS := --binary --timing --assert --timescale 1ns/1ps -j 1 -Wno-fatal -
 	-Wno-UNUSED -Irtl/include --top-module ooe_front_tb $(UNIT_OPT_FLAGS)
 FRONT_PREDICT_VFLAGS := $(filter-out --top-module ooe_front_tb,$(FRONT_VFLAGS)) --top-module ooe_front_predict_tb
 
-FRONT_ELAB_SCRIPT := read_slang -Irtl/include $(FRONT_RTL) --top ooe_front; hierarchy -top ooe_front; \
+# The clock gate's latch is its one intended latch, so the wrapper is read as a black box.
+FRONT_ELAB_SCRIPT := read_slang -Irtl/include $(FRONT_RTL) --top ooe_front --blackboxed-module ooe_clock_gate; \
+	hierarchy -top ooe_front; \
 	proc; check -assert; select -assert-none t:$$dlatch t:$$adlatch t:$$dlatchsr t:$$sr; \
 	select -assert-none a:init
 
@@ -56,6 +58,5 @@ lint-front:
 elab-front:
 	@mkdir -p $(FRONT_BUILD)
 	TMPDIR=/tmp $(YOSYS) -l $(FRONT_BUILD)/elab.log -p '$(FRONT_ELAB_SCRIPT)' > /dev/null
-	@! grep -E "^Warning: Latch inferred" $(FRONT_BUILD)/elab.log
 
 UNIT_TEST_TARGETS += test-front

@@ -93,14 +93,16 @@ lint-issue:
 	  $(VERILATOR) --lint-only -Wall -Irtl/include $(ISSUE_RTL) $(ISSUE_CHECKERS) --top-module $$top; \
 	  $(SLANG) -q -Irtl/include $(ISSUE_RTL) --top $$top; \
 	  TMPDIR=/tmp $(YOSYS) -q -l $(ISSUE_BUILD)/elab_$$top.log \
-	    -p "read_verilog -sv -Irtl/include $(ISSUE_RTL); hierarchy -top $$top; proc; check -assert"; \
+	    -p "read_verilog -sv -Irtl/include $(ISSUE_RTL); hierarchy -top $$top; proc; check -assert; \
+	        select -assert-none t:\$$dlatch t:\$$adlatch t:\$$dlatchsr t:\$$sr; select -assert-none a:init"; \
 	  echo "lint clean: $$top"; \
 	done; \
 	for top in $(REGFILE_TOPS); do \
 	  $(VERILATOR) --lint-only -Wall -Irtl/include $(REGFILE_RTL) $(REGFILE_CHECKERS) --top-module $$top; \
 	  $(SLANG) -q -Irtl/include $(REGFILE_RTL) --top $$top; \
 	  TMPDIR=/tmp $(YOSYS) -q -l $(ISSUE_BUILD)/elab_$$top.log \
-	    -p "read_verilog -sv -Irtl/include $(REGFILE_RTL); hierarchy -top $$top; proc; check -assert"; \
+	    -p "read_verilog -sv -Irtl/include $(REGFILE_RTL); hierarchy -top $$top; proc; check -assert; \
+	        select -assert-none t:\$$dlatch t:\$$adlatch t:\$$dlatchsr t:\$$sr; select -assert-none a:init"; \
 	  echo "lint clean: $$top"; \
 	done
 

@@ -39,8 +39,8 @@ lint-viq:
 	done; \
 	for top in ooe_tag_pool ooe_viq; do \
 	  TMPDIR=/tmp $(YOSYS) -q -l $(VIQ_BUILD)/elab_$$top.log \
-	    -p "read_verilog -sv -Irtl/include $(VIQ_RTL); hierarchy -top $$top; proc; check -assert"; \
-	  ! grep -q "Latch inferred" $(VIQ_BUILD)/elab_$$top.log; \
+	    -p "read_verilog -sv -Irtl/include $(VIQ_RTL); hierarchy -top $$top; proc; check -assert; \
+	        select -assert-none t:\$$dlatch t:\$$adlatch t:\$$dlatchsr t:\$$sr; select -assert-none a:init"; \
 	  echo "elab clean: $$top"; \
 	done
 
