@@ -122,6 +122,12 @@ module ooe_issue_queue_checker #(
   ))
   else $error("grant of a row that is not waiting, or two grants on one port");
 
+  // The VIQ inhibit leaves out this cycle's kill and relies on this.
+  a_no_killed_select :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      (select_rows & (row_killed | {DEPTH{flush_valid}})) == '0)
+  else $error("row killed or flushed this cycle was selected");
+
 endmodule
 
 bind ooe_issue_queue ooe_issue_queue_checker #(

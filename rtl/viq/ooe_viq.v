@@ -104,6 +104,9 @@ module ooe_viq #(
   // A row sees the broadcasts only while it is valid, and its own tag only
   // while that tag is unresolved, because an invalid row keeps the vector it
   // was killed with and would otherwise follow every broadcast.
+  // The inhibit leaves out row_kill to keep the late branch kill off the
+  // path into the queue's select. The queue drops a row that is killed this
+  // cycle from its own request, so the selected rows do not change.
   reg [DEPTH*NUM_TAGS-1:0] clear_terms;  // held columns that clear
   reg [DEPTH*NUM_TAGS-1:0] invalidate_terms;  // held columns that misspeculate
   reg [DEPTH-1:0] live;
@@ -128,7 +131,7 @@ module ooe_viq #(
       invalidate[row] = |invalidate_terms[row*NUM_TAGS+:NUM_TAGS];
       remove[row] = live[row] && issued_reg[row] && vector_empty[row] && !own_valid_reg[row];
       reissue[row] = live[row] && issued_reg[row] && invalidate[row];
-      inhibit[row] = live[row] && invalidate[row];
+      inhibit[row] = valid_reg[row] && invalidate[row];
       pending[row] = valid_reg[row] && !vector_empty[row];
       cleared_empty[row] = ~|(vector_reg[row*NUM_TAGS+:NUM_TAGS] &
           ~clear_terms[row*NUM_TAGS+:NUM_TAGS]);
