@@ -215,11 +215,13 @@ package ooe_viq_model_pkg;
 
       for (int r = 0; r < DEPTH; r++) begin
         if (valid_reg[r] && vector_reg[r] != '0) pending_rows[r] = 1'b1;
+
+        // a row killed this cycle is still inhibited
+        if (valid_reg[r] && |(vector_reg[r] & tag_misspeculate)) select_inhibit_rows[r] = 1'b1;
         if (!live[r]) continue;
 
         // misspeculate
         if (|(vector_reg[r] & tag_misspeculate)) begin
-          select_inhibit_rows[r] = 1'b1;
           if (issued_reg[r]) begin
             reissue_rows[r] = 1'b1;
             if (dst_valid_reg[r]) unavailable_pregs[dst_preg_reg[r]] = 1'b1;

@@ -317,6 +317,7 @@ module ooe_viq_tb;
   longint killed_broadcasts;
   longint inserts_on_clear;
   longint waiting_rows_inhibited;
+  longint killed_rows_inhibited;
 
   function automatic void clear_corner_cases();
     memorized_checks = 0;
@@ -326,6 +327,7 @@ module ooe_viq_tb;
     killed_broadcasts = 0;
     inserts_on_clear = 0;
     waiting_rows_inhibited = 0;
+    killed_rows_inhibited = 0;
     branch_verifies = 0;
     branch_reissues = 0;
   endfunction
@@ -341,6 +343,7 @@ module ooe_viq_tb;
     for (int s = 0; s < SLOTS; s++)
       if (model.insert_valid[s] && |(model.insert_vector[s] & model.tag_clear)) inserts_on_clear++;
     if (|(model.select_inhibit_rows & ~model.issued_reg)) waiting_rows_inhibited++;
+    if (|(model.select_inhibit_rows & model.row_kill)) killed_rows_inhibited++;
   endfunction
 
   task automatic slice_step();
@@ -1178,10 +1181,10 @@ module ooe_viq_tb;
     $display("%s: %0d cycles, %0d inserts, %0d selects, %0d reports, %0d kills, %0d flushes, %0d untagged loads",
              test_name, RANDOM_CYCLES, random_inserts, random_selects, random_reports, random_kills,
              random_flushes, random_untagged_loads);
-    $display("%s: %0d memorized checks, %0d memorized verifies, %0d reports dropped by the slice, %0d kills with a misspeculate, %0d broadcasts dropped by a kill, %0d inserts on a clearing tag, %0d cycles with a waiting row inhibited, %0d branches verified, %0d branches reissued",
+    $display("%s: %0d memorized checks, %0d memorized verifies, %0d reports dropped by the slice, %0d kills with a misspeculate, %0d broadcasts dropped by a kill, %0d inserts on a clearing tag, %0d cycles with a waiting row inhibited, %0d cycles with a killed row inhibited, %0d branches verified, %0d branches reissued",
              test_name, memorized_checks, memorized_verifies, dropped_reports, kills_with_misspeculate,
-             killed_broadcasts, inserts_on_clear, waiting_rows_inhibited, branch_verifies,
-             branch_reissues);
+             killed_broadcasts, inserts_on_clear, waiting_rows_inhibited, killed_rows_inhibited,
+             branch_verifies, branch_reissues);
     finish_test();
   endtask
 
