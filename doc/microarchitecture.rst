@@ -96,8 +96,9 @@ Wakeup and select
 -----------------
 
 A queue row holds one dependence bit per physical register for each source,
-and it requests when it is valid, its no-request bit is clear, and every
-register it depends on is ready in the scoreboard. Select is per port and takes
+and it requests when it is valid, its no-request bit is clear, it is not
+killed or flushed in the cycle, and every register it depends on is ready in
+the scoreboard. Select is per port and takes
 the oldest requesting row bound to that port, using an age matrix. Selection
 sets the row's no-request bit, and a reissue clears it. A row is freed only by
 a remove. Remove, reissue and the select inhibit come from the queue's VIQ
@@ -928,15 +929,21 @@ field                  bits       meaning
 Verify and invalidate. Each row ANDs its vector with ``tag_misspeculate``
 and reduces it (invalidate) and reduces its vector alone (empty). Both inputs
 come from flops of the tag pool, and every output to the queue is a row flop
-ANDed with one of these reductions and with ``row_kill``:
+ANDed with one of these reductions:
 
-- ``remove_rows``: valid, issued, empty vector and no own tag;
-- ``reissue_rows``: valid, issued and invalidated;
+- ``remove_rows``: valid, not killed, issued, empty vector and no own tag;
+- ``reissue_rows``: valid, not killed, issued and invalidated;
 - ``select_inhibit_rows``: valid and invalidated;
 - ``pending_rows``: valid and not empty.
 
 A report from the load-store unit never reaches these outputs, so the queue's
-select loop sees only early signals.
+select loop sees only early signals. The branch kill is late, because the
+queue derives ``row_kill`` from ``kill_mask`` in the same cycle, so it is
+kept off ``select_inhibit_rows``. A killed row does not request in its own
+queue, so the rows that the queue selects are the same as with a gated
+inhibit. ``remove_rows`` and ``reissue_rows`` keep the kill, because the
+replay counts and the row checks read them as events of surviving rows, and
+in the queue they reach only row flops.
 
 Decision logic. A report is compared with the own tag of every row. It acts
 only on a valid, issued row with an unresolved own tag that is neither killed

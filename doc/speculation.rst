@@ -187,8 +187,7 @@ Row rules, for a row that is valid and not killed in the cycle:
 - Issue. ``select_rows`` sets the issued bit at the end of the cycle.
 - Reissue. An issued row whose vector holds a ``tag_misspeculate`` column
   raises ``reissue_rows``, clears its issued and memorization bits, and puts
-  its destination into ``unavailable_pregs``. ``select_inhibit_rows`` is
-  raised for every valid row holding such a column, issued or not.
+  its destination into ``unavailable_pregs``.
 - Remove. An issued row whose vector is empty and whose own tag is resolved
   (or which owns none) raises ``remove_rows``. The vector and own-tag state
   are those at the start of the cycle, so the row is removed in the cycle
@@ -223,6 +222,9 @@ Reports and the memorization bit:
 
 Other outputs:
 
+- ``select_inhibit_rows`` is raised for every valid row whose vector holds
+  a ``tag_misspeculate`` column, issued or not, and killed in the cycle or
+  not. The queue never selects a row that it kills in the same cycle.
 - ``pending_rows`` is the row state at the start of the cycle and is not
   gated by ``row_kill``.
 - ``unavailable_pregs`` has bit *p* set for each reissued row and for the row
