@@ -931,19 +931,19 @@ and reduces it (invalidate) and reduces its vector alone (empty). Both inputs
 come from flops of the tag pool, and every output to the queue is a row flop
 ANDed with one of these reductions:
 
-- ``remove_rows``: valid, not killed, issued, empty vector and no own tag;
-- ``reissue_rows``: valid, not killed, issued and invalidated;
+- ``remove_rows``: valid, issued, empty vector and no own tag, and not killed;
+- ``reissue_rows``: valid, issued and invalidated, and not killed;
 - ``select_inhibit_rows``: valid and invalidated;
 - ``pending_rows``: valid and not empty.
 
 A report from the load-store unit never reaches these outputs, so the queue's
-select loop sees only early signals. The branch kill is late, because the
-queue derives ``row_kill`` from ``kill_mask`` in the same cycle, so it is
-kept off ``select_inhibit_rows``. A killed row does not request in its own
-queue, so the rows that the queue selects are the same as with a gated
-inhibit. ``remove_rows`` and ``reissue_rows`` keep the kill, because the
-replay counts and the row checks read them as events of surviving rows, and
-in the queue they reach only row flops.
+select loop sees only early signals. The kill is left out of
+``select_inhibit_rows`` because ``row_kill`` comes from the queue's late
+``kill_mask`` compare in the same cycle and would put that compare on the
+select path. The queue drops a killed row from its own request, so it selects
+the same rows. ``remove_rows`` and ``reissue_rows`` keep the kill, because
+the replay counts and the checkers read them as events of surviving rows. In
+the queue they reach only row flops.
 
 Decision logic. A report is compared with the own tag of every row. It acts
 only on a valid, issued row with an unresolved own tag that is neither killed
