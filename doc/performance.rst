@@ -231,7 +231,7 @@ build          seeds       lowest   median   highest  above the 6% limit
 =============  ==========  =======  =======  =======  ========================
 default        1 to 14     2.40%    3.58%    5.55%    none
 all-low        1 to 8      2.76%    3.93%    5.33%    none
-all-high       1 to 48     2.48%    4.20%    6.37%    seed 4 (6.37%, 172 of
+all-high       1 to 48     2.48%    4.19%    6.37%    seed 4 (6.37%, 172 of
                                                       2,701), seed 32 (6.04%,
                                                       164 of 2,713)
 =============  ==========  =======  =======  =======  ========================

@@ -154,7 +154,7 @@ every other figure are in `doc/verification.rst`.
 | selective recovery, checked on every misspeculate | 45,731 misspeculate events over 163 runs, no monitor error | same | 6c072ed |
 | dispatch bound (limit 16 cycles) | no wait past the bound; worst wait 2 cycles (MQ in `bound_mq_store`), integer queues at most 1 cycle; no cycle with issued rows with pending tags past a reserve cap | `make test-top` | 6c072ed |
 | replayed share of issues (limit 6%) | `hash` 0.03%, `pointer_chase` 0.30%, the same at three L2-model seeds | `make test-perf PERF_SEEDS="101 202"` | ce24c08 |
-| replayed share of `chase_ordered` (limit 6%), a list walked twice in address order, the second walk measured with every node a miss | default build 3.18% at the runner's seed; 2.40% to 5.55% over L2-model seeds 1 to 14; all-low build 2.76% to 5.33% over seeds 1 to 8; all-high build 2.48% to 6.37% (median 4.20%) over seeds 1 to 48, above the limit at seeds 4 (6.37%) and 32 (6.04%), listed XFAIL (Known issues) | `make test-perf`, `make test-perf-params`, the seed sweeps with the runner's `--seed` | 8970411 |
+| replayed share of `chase_ordered` (limit 6%), a list walked twice in address order, the second walk measured with every node a miss | default build 3.18% at the runner's seed; 2.40% to 5.55% over L2-model seeds 1 to 14; all-low build 2.76% to 5.33% over seeds 1 to 8; all-high build 2.48% to 6.37% (median 4.19%) over seeds 1 to 48, above the limit at seeds 4 (6.37%) and 32 (6.04%), listed XFAIL (Known issues) | `make test-perf`, `make test-perf-params`, the seed sweeps with the runner's `--seed` | 8970411 |
 | replay programs at the parameter ends | 14 of 16 pass and 2 listed XFAIL (`chase_ordered` at seeds 4 and 32 on the all-high build); `pointer_chase` 0.31% and 0.33%, `hash` 0.03% and 0.01% at the high and low end | `make test-perf-params` | 8970411 |
 | speedup with speculation on (limit +6%), mean of three L2-model seeds | met at every seed on 3 of 8: `pool_list` +20.95%, `packed_records` +20.19%, `two_array` +9.19%; `stride` +6.25% on the mean (spread 1.76%, +6.79% at the test's own seed) but below the limit at seed 202; missed on `aos` +5.21%, `array_sum` -0.01%, `indirect` 0.00%, `row_table` -0.01% | `make test-perf PERF_SEEDS="101 202"` | ce24c08 |
 | measured programs at the runner's seed alone | 7 of 11 pass and 4 listed XFAIL; every speedup and replayed share the same as at that seed on ce24c08 (`stride` +6.79%, `aos` +5.20%, `pointer_chase` 0.30%) | `make test-perf` | f44c1f0 |
