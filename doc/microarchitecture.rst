@@ -214,7 +214,7 @@ EX, ``ex_vector``               register of ``ooe_bypass``, one per port, aligne
 WB of ALU0 to ALU2              one register per ALU
 M2, M3 and result stage         one register per multiplier stage
 divider                         one register for the whole divide
-divide without a destination    one register per entry of its two-entry queue
+divide without a destination    one register per entry of its three-entry queue
 AG, DC1, DC2 and result stage   one register per stage in ``ooe_load_pipe``
 load queue                      one register per entry
 store completion stage          one register in ``ooe_store_pipe``
@@ -473,10 +473,19 @@ another unit gives its valid already qualified by the cycle's kill and flush,
 and its branch mask already cleared by the cycle's resolve mask. A killed op
 writes no register, raises no wakeup or announcement and sends no completion.
 
+IQ1 selects no divide while ``div_inhibit`` is high. The cluster raises it
+from the cycle after the select of a divide with a destination through the
+cycle in which the divider drives that result on the MUL/DIV bus, or until the
+divide is abandoned. It is also high while the queue of divides to x0
+described below holds an op. It is driven from registers only, because the EX
+valid of P4 arrives too late to reach IQ1's select in the same cycle.
+
 A divide that writes x0 has no destination, so it raises no select toward the
-scoreboard and never enters the divider. It completes through a two-entry
-queue that uses the MUL/DIV completion slot when neither unit needs it, and
-``div_inhibit`` stays high while that queue holds an op.
+scoreboard and never enters the divider. It completes through a three-entry
+queue that uses the MUL/DIV completion slot when neither unit needs it. Such a
+divide raises ``div_inhibit`` only from the cycle after its EX, when it sits in
+the queue, so divides selected in three consecutive cycles can all reach the
+queue before the inhibit holds IQ1. The queue has three entries for that case.
 
 The branch unit sits in ALU0 and resolves in EX. It compares the computed next
 pc with the predicted one kept in its 12-entry table, which dispatch writes

@@ -5,8 +5,8 @@ module ooe_cover_int_cluster #(
     input logic                rst_n,
     input logic [         2:0] alu_valid_reg,
     input logic [NUM_TAGS-1:0] alu_vector_reg  [3],
-    input logic [         1:0] skip_valid_reg,
-    input logic [NUM_TAGS-1:0] skip_vector_reg [2],
+    input logic [         2:0] skip_valid_reg,
+    input logic [NUM_TAGS-1:0] skip_vector_reg [3],
     input logic [NUM_TAGS-1:0] tag_misspeculate
 );
 
@@ -18,7 +18,7 @@ module ooe_cover_int_cluster #(
       if (alu_valid_reg[alu] && (alu_vector_reg[alu] & tag_misspeculate) != '0) alu_killed = 1'b1;
     end
     skip_killed = 1'b0;
-    for (int entry = 0; entry < 2; entry++) begin
+    for (int entry = 0; entry < 3; entry++) begin
       if (skip_valid_reg[entry] && (skip_vector_reg[entry] & tag_misspeculate) != '0)
         skip_killed = 1'b1;
     end

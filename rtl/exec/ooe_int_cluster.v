@@ -337,96 +337,100 @@ module ooe_int_cluster #(
 
   // DIVIDES WITHOUT A DESTINATION
   // A divide to x0 gets no select report from the issue queue, so another divide can be
-  // selected right behind it. It skips the divider and completes from a two-entry queue when
-  // the port is free, and div_inhibit is held while the queue is in use.
+  // selected right behind it. It skips the divider and completes from a small queue when the
+  // port is free, and div_inhibit is held while the queue is in use. The inhibit comes from
+  // the queue's valid bits alone, because ex_valid[4] settles too late to feed IQ1's select in
+  // the same cycle. Three divides selected in a row can then reach the queue before the
+  // inhibit rises, so it has three entries.
+  localparam SKIP_DEPTH = 3;
+  localparam SKIP_COUNT_W = 2;
+
   wire skip_enter = ex_valid[PORT_DIV] && !mop[PORT_DIV][`OOE_MOP_DST_VALID];
-  reg [1:0] skip_valid_reg;
-  reg [1:0] skip_valid_next;
-  reg [`OOE_ROB_IDX_W-1:0] skip_rob_reg[0:1];
-  reg [`OOE_ROB_IDX_W-1:0] skip_rob_next[0:1];
-  reg [`OOE_BRMASK_W-1:0] skip_mask_reg[0:1];
-  reg [`OOE_BRMASK_W-1:0] skip_mask_next[0:1];
-  reg [NUM_TAGS-1:0] skip_vector_reg[0:1];
-  reg [NUM_TAGS-1:0] skip_vector_next[0:1];
-  wire [1:0] skip_live;
+  reg [SKIP_DEPTH-1:0] skip_valid_reg;
+  reg [SKIP_DEPTH-1:0] skip_valid_next;
+  reg [`OOE_ROB_IDX_W-1:0] skip_rob_reg[0:SKIP_DEPTH-1];
+  reg [`OOE_ROB_IDX_W-1:0] skip_rob_next[0:SKIP_DEPTH-1];
+  reg [`OOE_BRMASK_W-1:0] skip_mask_reg[0:SKIP_DEPTH-1];
+  reg [`OOE_BRMASK_W-1:0] skip_mask_next[0:SKIP_DEPTH-1];
+  reg [NUM_TAGS-1:0] skip_vector_reg[0:SKIP_DEPTH-1];
+  reg [NUM_TAGS-1:0] skip_vector_next[0:SKIP_DEPTH-1];
+  reg [SKIP_COUNT_W-1:0] skip_kept;
+  wire [SKIP_DEPTH-1:0] skip_live;
   wire skip_take;
   wire [`OOE_ROB_IDX_W-1:0] enter_rob = mop[PORT_DIV][`OOE_MOP_ROB_MSB:`OOE_MOP_ROB_LSB];
   wire [`OOE_BRMASK_W-1:0] enter_mask = br_mask[PORT_DIV] & ~resolve_mask;
 
-  assign skip_live[0] = skip_valid_reg[0] && !flush_valid &&
-                        !(kill_valid && |(skip_mask_reg[0] & kill_mask)) &&
-                        !(|(skip_vector_reg[0] & tag_misspeculate));
-  assign skip_live[1] = skip_valid_reg[1] && !flush_valid &&
-                        !(kill_valid && |(skip_mask_reg[1] & kill_mask)) &&
-                        !(|(skip_vector_reg[1] & tag_misspeculate));
+  genvar entry;
+  generate
+    for (entry = 0; entry < SKIP_DEPTH; entry = entry + 1) begin : g_skip_live
+      assign skip_live[entry] = skip_valid_reg[entry] && !flush_valid &&
+                                !(kill_valid && |(skip_mask_reg[entry] & kill_mask)) &&
+                                !(|(skip_vector_reg[entry] & tag_misspeculate));
+    end
+  endgenerate
+
   assign skip_take = skip_live[0] && !mul_out_valid && !div_out_valid;
 
-  // surviving entries move to the head, the new one goes behind them
+  // surviving entries move to the head in order, the new one goes behind them
+  integer source;
   always @(*) begin
-    skip_valid_next = 2'b00;
-    skip_rob_next[0] = skip_rob_reg[0];
-    skip_rob_next[1] = skip_rob_reg[1];
-    skip_mask_next[0] = skip_mask_reg[0] & ~resolve_mask;
-    skip_mask_next[1] = skip_mask_reg[1] & ~resolve_mask;
-    skip_vector_next[0] = skip_vector_reg[0] & ~tag_clear;
-    skip_vector_next[1] = skip_vector_reg[1] & ~tag_clear;
-    if (skip_live[0] && !skip_take) begin
-      skip_valid_next[0] = 1'b1;
-      if (skip_live[1]) begin
-        skip_valid_next[1] = 1'b1;
-      end else if (skip_enter) begin
-        skip_valid_next[1]  = 1'b1;
-        skip_rob_next[1]    = enter_rob;
-        skip_mask_next[1]   = enter_mask;
-        skip_vector_next[1] = vector[PORT_DIV];
+    skip_valid_next = {SKIP_DEPTH{1'b0}};
+    skip_kept = {SKIP_COUNT_W{1'b0}};
+    for (source = 0; source < SKIP_DEPTH; source = source + 1) begin
+      skip_rob_next[source] = skip_rob_reg[source];
+      skip_mask_next[source] = skip_mask_reg[source] & ~resolve_mask;
+      skip_vector_next[source] = skip_vector_reg[source] & ~tag_clear;
+    end
+    for (source = 0; source < SKIP_DEPTH; source = source + 1) begin
+      if (skip_live[source] && !((source == 0) && skip_take)) begin
+        skip_valid_next[skip_kept] = 1'b1;
+        skip_rob_next[skip_kept] = skip_rob_reg[source];
+        skip_mask_next[skip_kept] = skip_mask_reg[source] & ~resolve_mask;
+        skip_vector_next[skip_kept] = skip_vector_reg[source] & ~tag_clear;
+        skip_kept = skip_kept + 1'b1;
       end
-    end else if (skip_live[1]) begin
-      skip_valid_next[0]  = 1'b1;
-      skip_rob_next[0]    = skip_rob_reg[1];
-      skip_mask_next[0]   = skip_mask_reg[1] & ~resolve_mask;
-      skip_vector_next[0] = skip_vector_reg[1] & ~tag_clear;
-      if (skip_enter) begin
-        skip_valid_next[1]  = 1'b1;
-        skip_rob_next[1]    = enter_rob;
-        skip_mask_next[1]   = enter_mask;
-        skip_vector_next[1] = vector[PORT_DIV];
-      end
-    end else if (skip_enter) begin
-      skip_valid_next[0]  = 1'b1;
-      skip_rob_next[0]    = enter_rob;
-      skip_mask_next[0]   = enter_mask;
-      skip_vector_next[0] = vector[PORT_DIV];
+    end
+    if (skip_enter) begin
+      skip_valid_next[skip_kept] = 1'b1;
+      skip_rob_next[skip_kept] = enter_rob;
+      skip_mask_next[skip_kept] = enter_mask;
+      skip_vector_next[skip_kept] = vector[PORT_DIV];
     end
   end
 
+  integer slot;
   always @(posedge clk) begin
     if (!rst_n) begin
-      skip_valid_reg   <= 2'b00;
-      skip_mask_reg[0] <= {`OOE_BRMASK_W{1'b0}};
-      skip_mask_reg[1] <= {`OOE_BRMASK_W{1'b0}};
+      skip_valid_reg <= {SKIP_DEPTH{1'b0}};
+      for (slot = 0; slot < SKIP_DEPTH; slot = slot + 1) begin
+        skip_mask_reg[slot] <= {`OOE_BRMASK_W{1'b0}};
+      end
     end else begin
       skip_valid_reg <= skip_valid_next;
       if (skip_enter || (|skip_valid_reg)) begin
-        skip_mask_reg[0] <= skip_mask_next[0];
-        skip_mask_reg[1] <= skip_mask_next[1];
+        for (slot = 0; slot < SKIP_DEPTH; slot = slot + 1) begin
+          skip_mask_reg[slot] <= skip_mask_next[slot];
+        end
       end
     end
   end
 
   always @(posedge clk) begin
-    skip_rob_reg[0] <= skip_rob_next[0];
-    skip_rob_reg[1] <= skip_rob_next[1];
+    for (slot = 0; slot < SKIP_DEPTH; slot = slot + 1) begin
+      skip_rob_reg[slot] <= skip_rob_next[slot];
+    end
   end
 
   // queue vectors load only while an entry is taken
   always @(posedge clk) begin
     if (skip_enter || (|skip_valid_reg)) begin
-      skip_vector_reg[0] <= skip_vector_next[0];
-      skip_vector_reg[1] <= skip_vector_next[1];
+      for (slot = 0; slot < SKIP_DEPTH; slot = slot + 1) begin
+        skip_vector_reg[slot] <= skip_vector_next[slot];
+      end
     end
   end
 
-  assign div_inhibit = divider_inhibit || skip_enter || (|skip_valid_reg);
+  assign div_inhibit = divider_inhibit || (|skip_valid_reg);
 
   // MUL/DIV BUS, the multiplier always has the slot
   // The bus is steered by the held results, never by this cycle's squash. The

@@ -28,7 +28,7 @@ module ooe_int_cluster_checker #(
     input logic                       div_inhibit,
     input logic                       div_announce_valid,
     input logic                       skip_enter,
-    input logic [                1:0] skip_valid,
+    input logic [                2:0] skip_valid,
     input logic                       skip_take,
     input logic [  `OOE_BRMASK_W-1:0] skip_head_mask,
     input logic                       branch_fire,
@@ -54,7 +54,7 @@ module ooe_int_cluster_checker #(
     input logic [  NUM_TAGS-1:0] div_vector,
     input logic                  div_slot1,
     input logic                  div_slot2,
-    input logic [2*NUM_TAGS-1:0] skip_vector
+    input logic [3*NUM_TAGS-1:0] skip_vector
 );
 
   default clocking @(posedge clk);
@@ -232,7 +232,7 @@ module ooe_int_cluster_checker #(
   else $error("divide without a destination completes holding a misspeculated tag");
 
   generate
-    for (port = 0; port < 2; port = port + 1) begin : g_skip_vector
+    for (port = 0; port < 3; port = port + 1) begin : g_skip_vector
       a_skip_owned :
       assert property (skip_valid[port] |-> !stale(skip_vector[port*NUM_TAGS+:NUM_TAGS]))
       else $error("divide queue entry %0d holds a free tag", port);
@@ -337,5 +337,5 @@ bind ooe_int_cluster ooe_int_cluster_checker #(
     .div_vector        (u_divider.vector_reg),
     .div_slot1         (u_divider.slot1_reg),
     .div_slot2         (u_divider.slot2_reg),
-    .skip_vector       ({skip_vector_reg[1], skip_vector_reg[0]})
+    .skip_vector       ({skip_vector_reg[2], skip_vector_reg[1], skip_vector_reg[0]})
 );

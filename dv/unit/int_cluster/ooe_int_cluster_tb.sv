@@ -308,7 +308,7 @@ module ooe_int_cluster_tb;
   // coverage of the corner events
   int cov_div_by_zero, cov_div_overflow, cov_div_killed, cov_div_deferred, cov_mispredict;
   int cov_predicted, cov_misaligned, cov_csr_illegal, cov_flush, cov_word_div, cov_reset;
-  int cov_div_no_dst, cov_div_behind_no_dst;
+  int cov_div_no_dst, cov_div_behind_no_dst, cov_div_third_no_dst;
 
   // misspeculate kills per unit and stage, and ops that went on after a verify
   int cov_spec_alu, cov_spec_mul[3], cov_spec_div_running, cov_spec_div_announced;
@@ -659,9 +659,8 @@ module ooe_int_cluster_tb;
     end
 
     // Divider: present the op selected two cycles ago, then maybe select another. The select
-    // is reported only for a divide with a destination, as the issue queue does. div_inhibit
-    // holds it back, and raw_valid[4] stands in for the part of div_inhibit that follows this
-    // cycle's execute input, which has not settled yet at this point.
+    // is reported only for a divide with a destination, as the issue queue does, and
+    // div_inhibit alone holds it back.
     raw_vector[4] = '0;
     if (div_rr_valid[1]) begin
       raw_valid[4]  = 1'b1;
@@ -678,7 +677,7 @@ module ooe_int_cluster_tb;
     div_rr_src2[1]   = div_rr_src2[0];
     div_rr_vector[1] = div_rr_vector[0];
     div_rr_valid[0] = 1'b0;
-    if (!div_inhibit && !raw_valid[4] && !flush_valid && p_div > 0 &&
+    if (!div_inhibit && !flush_valid && p_div > 0 &&
         (div_queue_a.size() > 0 || $urandom_range(
             0, 99
         ) < p_div)) begin
@@ -705,6 +704,9 @@ module ooe_int_cluster_tb;
       if (no_dst) div_rr_mop[0][`OOE_MOP_DST_VALID] = 1'b0;
       div_select_valid = div_rr_mop[0][`OOE_MOP_DST_VALID];
       if (div_rr_valid[1] && !div_rr_mop[1][`OOE_MOP_DST_VALID]) cov_div_behind_no_dst++;
+      if (no_dst && raw_valid[4] && !raw_mop[4][`OOE_MOP_DST_VALID] && div_rr_valid[1] &&
+          !div_rr_mop[1][`OOE_MOP_DST_VALID])
+        cov_div_third_no_dst++;
       div_rr_valid[0] = 1'b1;
       div_rr_mask[0]  = random_mask();
       div_rr_src1[0]  = a;
@@ -1270,6 +1272,22 @@ module ooe_int_cluster_tb;
       drain();
     end
 
+    // three divides to x0 in a row, then one with a destination, so the queue fills
+    for (int mul = 0; mul <= 90; mul += 45) begin
+      for (int i = 0; i < 20; i++) begin
+        for (int k = 0; k < 4; k++) begin
+          div_queue_func.push_back((k == 3) ? `OOE_DIV_DIV : `OOE_DIV_REMU);
+          div_queue_word.push_back(k == 1);
+          div_queue_no_dst.push_back(k != 3);
+          div_queue_a.push_back(64'hffff_ffff_0000_0007 + 64'(k));
+          div_queue_b.push_back(64'd5 + 64'(i));
+        end
+      end
+      set_mode(0, mul, 100, 0, 0, 0, 0, 0);
+      while (div_queue_a.size() > 0) run_cycles(1);
+      drain();
+    end
+
     // branches with right and wrong predictions, no other traffic
     set_mode(0, 0, 0, 60, 0, 50, 0, 0);
     run_cycles(4000);
@@ -1331,6 +1349,7 @@ module ooe_int_cluster_tb;
     check(G_BUS, cov_div_deferred > 0, "divider never yielded to the multiplier");
     check(G_BUS, cov_div_no_dst > 0 && cov_div_behind_no_dst > 0,
           "no divide selected right behind a divide to x0");
+    check(G_BUS, cov_div_third_no_dst > 0, "no three divides to x0 selected in a row");
     check(G_BRANCH, cov_mispredict > 0 && cov_predicted > 0 && cov_misaligned > 0,
           "branch outcomes not all seen");
     check(G_CSR, cov_csr_illegal > 0, "no illegal CSR access");
@@ -1346,8 +1365,8 @@ module ooe_int_cluster_tb;
 
     $display("coverage: div_by_zero %0d overflow %0d word %0d killed %0d deferred %0d",
              cov_div_by_zero, cov_div_overflow, cov_word_div, cov_div_killed, cov_div_deferred);
-    $display("coverage: div_no_dst %0d div_behind_no_dst %0d", cov_div_no_dst,
-             cov_div_behind_no_dst);
+    $display("coverage: div_no_dst %0d div_behind_no_dst %0d div_third_no_dst %0d",
+             cov_div_no_dst, cov_div_behind_no_dst, cov_div_third_no_dst);
     $display("coverage: predicted %0d mispredicted %0d misaligned %0d csr_illegal %0d flush %0d",
              cov_predicted, cov_mispredict, cov_misaligned, cov_csr_illegal, cov_flush);
     $display(
