@@ -79,7 +79,7 @@ module ooe_commit #(
     input  wire fill_error_event,
 
     // COUNTER EVENTS
-    input wire [2:0] event_issue_count,
+    input wire [2:0] event_issue_count,         // issued ports, the selects of the cycle before
     input wire [7:0] event_reissue_count,
     input wire [5:0] event_misspeculate_count,
     input wire [2:0] event_hit_spec_count,

@@ -38,7 +38,7 @@ module ooe_csr (
     input wire                 fill_error_event,
 
     // COUNTER EVENTS, counts of this cycle
-    input wire [2:0] event_issue_count,
+    input wire [2:0] event_issue_count,         // issued ports, the selects of the cycle before
     input wire [7:0] event_reissue_count,
     input wire [5:0] event_misspeculate_count,
     input wire [2:0] event_hit_spec_count,
@@ -435,9 +435,10 @@ module ooe_csr (
   // EVENT STAGE
   // ---------------------------------------------------------------------------
   // Event counts are registered before the counter adders, so the popcounts
-  // of the select and reissue rows stay off the adder path. A counter
-  // therefore counts an event one cycle after it happens.
-  reg [2:0] issue_count_reg;
+  // of the reissue rows and tags stay off the adder path. A counter therefore
+  // counts an event one cycle after it happens. The issue count is taken from
+  // the issue queues' issue registers, a cycle after the select, so it goes
+  // to its adder directly.
   reg [7:0] reissue_count_reg;
   reg [5:0] misspeculate_count_reg;
   reg [2:0] hit_spec_count_reg;
@@ -447,18 +448,17 @@ module ooe_csr (
   reg throttled_reg;
   reg miss_stall_reg;
 
-  wire                   event_any = (event_issue_count != 3'd0) | (event_reissue_count != 8'd0) |
+  wire                   event_any = (event_reissue_count != 8'd0) |
       (event_misspeculate_count != 6'd0) | (event_hit_spec_count != 3'd0) |
       (event_predicted_count != 3'd0) | (event_predict_pass_count != 2'd0) | event_order_flush |
       (event_throttle_level != 2'd0) | event_miss_stall;
-  wire                   event_held = (issue_count_reg != 3'd0) | (reissue_count_reg != 8'd0) |
+  wire                   event_held = (reissue_count_reg != 8'd0) |
       (misspeculate_count_reg != 6'd0) | (hit_spec_count_reg != 3'd0) |
       (predicted_count_reg != 3'd0) | (predict_pass_count_reg != 2'd0) | order_flush_reg |
       throttled_reg | miss_stall_reg;
 
   always @(posedge clk) begin
     if (!rst_n) begin
-      issue_count_reg        <= 3'd0;
       reissue_count_reg      <= 8'd0;
       misspeculate_count_reg <= 6'd0;
       hit_spec_count_reg     <= 3'd0;
@@ -468,7 +468,6 @@ module ooe_csr (
       throttled_reg          <= 1'b0;
       miss_stall_reg         <= 1'b0;
     end else if (event_any | event_held) begin
-      issue_count_reg        <= event_issue_count;
       reissue_count_reg      <= event_reissue_count;
       misspeculate_count_reg <= event_misspeculate_count;
       hit_spec_count_reg     <= event_hit_spec_count;
@@ -498,7 +497,7 @@ module ooe_csr (
     misspeculate_count_reg,
     reissue_count_reg,
     5'd0,
-    issue_count_reg
+    event_issue_count
   };
 
   // ---------------------------------------------------------------------------

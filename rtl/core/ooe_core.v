@@ -1257,21 +1257,29 @@ module ooe_core #(
   reg [5:0] event_misspeculate_count;
   reg [2:0] event_hit_spec_count;
   reg [2:0] event_predicted_count;
+  integer event_port;
   integer event_row;
   integer event_tag;
   integer event_slot;
 
+  // Issues are counted from the issue registers, which keeps the select rows
+  // off this path. A row is bound to one port, so the ports issued in a cycle
+  // are the rows selected in the cycle before, and the CSR block does not
+  // register this count again.
   always @(*) begin
-    event_issue_count   = 3'd0;
+    event_issue_count = 3'd0;
+    for (event_port = 0; event_port < `OOE_NUM_PORTS; event_port = event_port + 1) begin
+      event_issue_count = event_issue_count + {2'd0, issue_issued[event_port]};
+    end
+  end
+
+  always @(*) begin
     event_reissue_count = 8'd0;
     for (event_row = 0; event_row < INT_IQ_DEPTH; event_row = event_row + 1) begin
-      event_issue_count   = event_issue_count + {2'd0, iq0_select_rows[event_row]} +
-          {2'd0, iq1_select_rows[event_row]};
       event_reissue_count = event_reissue_count + {7'd0, iq0_reissue_rows[event_row]} +
           {7'd0, iq1_reissue_rows[event_row]};
     end
     for (event_row = 0; event_row < MEM_IQ_DEPTH; event_row = event_row + 1) begin
-      event_issue_count   = event_issue_count + {2'd0, mq_select_rows[event_row]};
       event_reissue_count = event_reissue_count + {7'd0, mq_reissue_rows[event_row]};
     end
   end

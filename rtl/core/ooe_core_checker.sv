@@ -1,7 +1,9 @@
-// Bound assertions of the engine top: result buses squashed under a bypass.
+// Bound assertions of the engine top: squashed result buses and the issue count.
 `include "ooe_defs.vh"
 
-module ooe_core_checker (
+module ooe_core_checker #(
+    parameter int SELECT_ROWS = 68
+) (
     input wire clk,
     input wire rst_n,
 
@@ -13,7 +15,11 @@ module ooe_core_checker (
     input wire [            `OOE_NUM_PORTS-1:0] issue_valid,
     input wire [            `OOE_NUM_PORTS-1:0] ex_valid,
     input wire [`OOE_NUM_PORTS*`OOE_NUM_WB-1:0] read_select,
-    input wire [`OOE_NUM_PORTS*`OOE_NUM_WB-1:0] ex_select
+    input wire [`OOE_NUM_PORTS*`OOE_NUM_WB-1:0] ex_select,
+
+    // ISSUE COUNT, selected rows of the three queues and issued ports
+    input wire [      SELECT_ROWS-1:0] select_rows,
+    input wire [`OOE_NUM_PORTS-1:0] issue_issued
 );
 
   localparam int BUSES = `OOE_NUM_WB;
@@ -42,9 +48,18 @@ module ooe_core_checker (
   assert property (@(posedge clk) disable iff (!rst_n) (wb_valid & ~wb_forward) == '0)
   else $error("result bus written without its forwarding valid");
 
+  // The issue counter counts issued ports in place of the rows selected a
+  // cycle earlier, which holds while every row is bound to one port.
+  a_issued_follow_selects :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      $past(rst_n) |-> $countones(issue_issued) == $past($countones(select_rows)))
+  else $error("issued ports differ from the rows selected the cycle before");
+
 endmodule
 
-bind ooe_core ooe_core_checker u_core_checker (
+bind ooe_core ooe_core_checker #(
+    .SELECT_ROWS(2 * INT_IQ_DEPTH + MEM_IQ_DEPTH)
+) u_core_checker (
     .clk(gclk),
     .rst_n(rst_n),
     .wb_forward(u_bypass.wb_forward),
@@ -68,5 +83,7 @@ bind ooe_core ooe_core_checker u_core_checker (
       u_bypass.g_port[2].ex_select1 | u_bypass.g_port[2].g_src2.ex_select2,
       u_bypass.g_port[1].ex_select1 | u_bypass.g_port[1].g_src2.ex_select2,
       u_bypass.g_port[0].ex_select1 | u_bypass.g_port[0].g_src2.ex_select2
-    })
+    }),
+    .select_rows({mq_select_rows, iq1_select_rows, iq0_select_rows}),
+    .issue_issued(issue_issued)
 );
