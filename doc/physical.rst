@@ -226,7 +226,7 @@ does not fail it. A copy of the generator that moved one pass-through
 receiver and one feedthrough receiver 0.1 ps early failed with both pairs
 listed.
 
-``make synth-budgets`` on e7747f3, on the linked netlist of section Engine
+``make synth-budgets`` on cd5a4cd, on the linked netlist of section Engine
 timing, wrote the table in the tree:
 
 ======================================  ===============================================
@@ -234,18 +234,18 @@ figure                                  value
 ======================================  ===============================================
 boundary pins                           64,709
 unit port bits without a timed path     4,497
-bits at a parent's port                 25,466, both rows adding up to 3,125 ps
-bits on pass-through nets               39,243
-pass-through pairs                      27,951, none out of order
-feedthrough pairs                       1,858, each with 30.0 ps beyond its buffers
+bits at a parent's port                 25,384, both rows adding up to 3,125 ps
+bits on pass-through nets               39,325
+pass-through pairs                      27,992, none out of order
+feedthrough pairs                       1,817, each with 30.0 ps beyond its buffers
 pairs from a constant driver            940
 pairs back into the driver's own unit   47
-bits moved off their grouped split      3,877
+bits moved off their grouped split      3,569
 misses of the linked timing             0
-table rows                              7,228
+table rows                              7,216
 ======================================  ===============================================
 
-The 1,858 feedthrough pairs are as many as the feedthrough buffers that the
+The 1,817 feedthrough pairs are as many as the feedthrough buffers that the
 table of section Units counts in the parents that the engine links.
 
 Every port delay is taken from the clock pin of one of the unit's
@@ -613,35 +613,35 @@ pass`` only when every unit is linked and no setup slack is negative.
 machine, and ``SYN_CORE_PARTIAL=1`` links a missing unit as an empty black
 box, which always fails.
 
-``make synth-core SYN_CORES=2`` on commit 6762d7c printed ``synth-core:
+``make synth-core SYN_CORES=2`` on commit cd5a4cd printed ``synth-core:
 pass, worst setup slack 166.4 ps``. Its unit netlists were made by ``make
-synth-<unit> SYN_CORES=1 SYN_NETLIST_ONLY=1`` on 6cf1676, whose RTL is the
-same as in this tree. Every black
+synth-<unit> SYN_CORES=1 SYN_NETLIST_ONLY=1`` on the RTL of cd5a4cd, which
+is that of this tree. Every black
 box of the top and of the units was linked to exactly one unit. They are
 not the netlists of section Results after synthesis.
 
 =========================  =================
 figure                     engine
 =========================  =================
-cells                      1,387,547
-flops                      105,996
+cells                      1,387,908
+flops                      106,030
 macros                     68
-cell area                  183,404 um²
+cell area                  183,444 um²
 worst setup slack          +166.4 ps
 failing endpoints          0
 =========================  =================
 
-The report names 9 pairs of owners among the 5,000 worst endpoints. The
+The report names 8 pairs of owners among the 5,000 worst endpoints. The
 five with the least slack are these:
 
 =======  ===================================  ============================================
 slack    start                                end
 =======  ===================================  ============================================
 +166.4   multiplier ``out_present``           load queue access pick ``pick_idx``
-+239.6   load queue ``head_reg``              LAP ``record_stride_reg`` in the front end
-+245.5   store queue ``tail_reg``             tag pool ``tag_misspeculate``
-+365.9   retire ``flush_valid``               CSR ``misspeculate_count_reg``
++239.7   load queue ``head_reg``              LAP ``record_stride_reg`` in the front end
++356.1   store queue ``tail_reg``             tag pool ``tag_misspeculate``
 +432.3   multiplier ``out_present``           data-cache tag RAM address
++446.8   store queue ``tail_reg``             scoreboard ``count_reg``
 =======  ===================================  ============================================
 
 The worst path (56 stages, arrival 2,950.7 ps) runs from the multiplier's
@@ -664,37 +664,39 @@ smaller than in section Results after synthesis.
 We timed all 38 units of ``syn/units.txt`` but ``core`` with the timing step
 of ``make synth-<unit> SYN_CORES=1`` (``syn/ooe_sta.tcl`` on the unit's
 netlist, ``rst_n`` excluded, a parent with its children linked), two at a
-time, on the netlists of section Engine timing and against the table in the
-tree. Five units have negative setup slack before placement, and the next
-three have less than 20 ps:
+time, on the unit netlists of 6cf1676 and against the table made on e7747f3,
+the one before the table in the tree. Five units had negative setup slack
+before placement. Three of them were changed in the RTL since, and were timed
+again the same way against that table:
 
-================  ==========  ================================================================
-unit              slack ps    worst path
-================  ==========  ================================================================
-``viq_int``       -52.6       ``row_kill[15]`` to ``select_inhibit_rows[15]``, between two ports
-``int_cluster``   -27.9       ``ex_valid[4]`` to ``div_inhibit``, between two ports
-``viq_mem``       -12.4       ``row_kill[9]`` to ``select_inhibit_rows[9]``, between two ports
-``iq_int1``       -9.2        ``select_inhibit_rows[10]`` to ``select_rows[15]``
-``iq_int0``       -6.9        ``select_inhibit_rows[10]`` to ``select_rows[19]``
-``rename``        +3.1        ``pop_preg[0]`` to ``src1_preg[16]``, between two ports
-``iq_mem``        +3.5        ``select_inhibit_rows[11]`` to ``select_rows[12]``
-``sq_forward``    +8.4        ``entry_valid[5]`` to ``search_idx[0]``, between two ports
-================  ==========  ================================================================
+================  ==========  ==========  ================================================================
+unit              e7747f3     RTL now     worst path, RTL now
+================  ==========  ==========  ================================================================
+``viq_int``       -52.6       +75.6       ``select_rows[3]`` to ``own_valid_reg[3]``
+``int_cluster``   -27.9       +29.4       ``ex_valid[0]`` to ``csr_req_valid``, between two ports
+``viq_mem``       -12.4       +66.4       ``select_rows[10]`` to ``issued_reg[10]``
+``iq_int1``       -9.2        -9.2        ``select_inhibit_rows[10]`` to ``select_rows[15]``
+``iq_int0``       -6.9        -6.9        ``select_inhibit_rows[10]`` to ``select_rows[19]``
+================  ==========  ==========  ================================================================
 
-The other 30 units have +14.4 ps or more, from ``tag_pool`` to
-``sq_window`` (+1,291.6 ps).
+The other 33 units had +3.1 ps (``rename``) or more. The VIQ slices' select
+inhibit no longer reads the branch kill (Microarchitecture, Verification
+issue queue), so the slice drives ``select_inhibit_rows`` from its own flops
+and the tag pool's about 600 ps earlier than before. The divider's inhibit
+comes from the cluster's flops alone. The issue queues did not change, and
+against the old table they still expect ``select_inhibit_rows`` as late as
+the old slices drove it. The table in the tree gives them the earlier
+arrival. No unit has been timed before placement against the table in the
+tree.
 
-Every miss is a short path between two ports of a unit, and each end of
-it takes the split of its own pin. The VIQ slices lose most, for three
-reasons:
+Each miss above was a short path between two ports of a unit, where each
+end takes the split of its own pin:
 
 * ``viq_int`` is placed once for IQ0 and IQ1, and its ``row_kill`` input
   must be expected no earlier than the later of the two issue queues
   drives it.
-* ``row_kill`` and ``select_inhibit_rows`` pass through ``core``, but
-  the paths through them go on across feedthroughs of ``core`` (the issue
-  queues' ``select_rows`` reach the slices through one), whose reserves
-  move the windows of every pin along them.
+* Paths through pins that pass through ``core`` go on across feedthroughs of
+  ``core``, whose reserves move the windows of every pin along them.
 * The unit's own run drives each input from a BUFx2 with the full load of
   the unit, where the linked run has the real driver.
 
@@ -871,78 +873,62 @@ size in microns, cells exclude fill and tap cells, and the target is the
 core utilization that the floorplan was sized for. Slacks are in ps, and
 the RTL of each unit is that of this tree.
 
-The units below were placed and routed under the table made on fc7bfab
-and signed off against the table in the tree, by the sign-off step of the
-same target run again on the final database with ``OOE_PORT_BUDGETS``
-naming the new table.
+The units below were placed and routed under the table made on e7747f3
+(1e04dfb), whose RTL of these units is that of this tree, and signed off
+against the table in the tree by the sign-off step of the same target run
+again on the final database with ``OOE_PORT_BUDGETS`` naming the new table.
 
 =====================  ==========================  =============  ======  ======  ====  ========  ========  =======  =======  ===  ========
 make target            parameters                  die um         cells   target  util  setup WC  setup BC  hold WC  hold BC  DRC  unrouted
 =====================  ==========================  =============  ======  ======  ====  ========  ========  =======  =======  ===  ========
-pnr-regfile_slice      SLICE_W=4                   83.3 x 83.3    25,124  45%     43%   +29.4     +382.1    +113.0   +57.9    0    0
-pnr-sq_forward                                     57.7 x 57.7    11,085  30%     39%   -50.8     +463.7    +202.5   +97.9    0    0
-pnr-viq_int            DEPTH=24, NUM_TAGS=16       68.6 x 68.6    15,687  45%     47%   -92.4     -8.2      +60.2    +38.5    0    0
-pnr-iq_int0            DEPTH=24, NUM_PORTS=2       67.0 x 67.0    14,327  45%     47%   -134.7    -54.7     +73.2    +34.5    0    0
-pnr-iq_mem             DEPTH=20, NUM_PORTS=2       62.0 x 62.0    12,085  45%     47%   -168.6    -55.8     +73.7    +34.3    0    0
+pnr-lap_checkpoints                                39.7 x 39.7    4,075   45%     47%   +60.2     +150.6    +73.0    +48.5    0    0
+pnr-lq_order_check_16  DEPTH=16, IDX_W=4           54.6 x 54.6    6,893   25%     30%   +2.8      +219.0    +80.7    +37.3    0    0
+pnr-int_branch                                     84.9 x 84.9    21,108  45%     47%   +11.2     +103.1    +47.9    +33.9    0    0
+pnr-lap_train                                      94.8 x 94.8    14,480  45%     48%   +82.8     +165.7    +92.6    +12.0    0    0
+pnr-rename                                         84.2 x 84.2    18,942  45%     48%   +5.2      +61.1     +21.7    +24.3    0    0
+pnr-sq_drain_merge                                 107.9 x 107.9  24,308  19%     21%   +311.0    +778.2    +209.7   +96.9    0    0
+pnr-int_mul            NUM_TAGS=16                 91.9 x 91.9    27,599  45%     45%   +9.1      +111.9    +43.6    +30.5    0    0
+pnr-sq_window                                      115.5 x 115.5  26,459  18%     20%   +461.7    +1,330.7  +166.6   +78.5    0    0
+pnr-scoreboard                                     38.9 x 38.9    4,749   45%     50%   +10.3     +96.6     +48.1    +35.5    0    0
+pnr-tag_pool           NUM_TAGS=16                 34.5 x 34.5    3,133   45%     45%   -45.5     +169.4    +78.6    +37.4    0    0
 =====================  ==========================  =============  ======  ======  ====  ========  ========  =======  =======  ===  ========
 
-Each failing path runs between two ports of the unit and is combinational
-across it, so it gets only the share of the cycle that its two rows leave
-(about 60 ps to 100 ps), and placement adds its port buffers and wire:
+Nine units pass every check. ``tag_pool`` fails WC setup from the input
+``verify_request[5]`` into the flop of ``tag_misspeculate``. The table
+splits each boundary's slack in proportion to the delay on each side, and
+the tag pool's side of this boundary is one gate, so it is expected very
+late and has no room for its input buffer and wire. Under the table before
+(e7747f3) it failed by 0.8 ps and ``scoreboard`` by 11.7 ps, both on an
+input into a flop. A fix needs a share of each boundary's slack for the
+placement of each side, in ``syn/ooe_port_budgets.tcl``.
 
-* ``viq_int`` from ``row_kill`` (1,158.2 ps of input delay) to
-  ``select_inhibit_rows`` (1,888.5 ps of output delay);
-* the own logic of ``iq_mem`` from ``select_inhibit_rows`` (1,276.0 ps) to
-  the matrix pin ``u_matrix_row_eligible`` (1,814.4 ps), the next step of
-  the same chain from the VIQ slice into the issue queue's select, and the
-  same path in ``iq_int0`` (1,281.5 ps and 1,833.5 ps);
-* ``sq_forward`` from ``entry_valid`` (728.1 ps) through the search to
-  ``search_full`` (1,261.5 ps). This is its second run. Its first, with
-  pins on M4 and M5 only, had a die of 108.0 um at 11% and failed by
-  105.3 ps under the table of fc7bfab, where the second run failed by
-  38.6 ps under the same table. ``sq_forward`` and ``bypass`` therefore
-  place pins on M6 and M7 as well (``PNR_PIN_PAIRS_UNITS`` in
+The other units of ``make pnr`` have no sign-off against the table in the
+tree:
+
+* ``regfile_slice`` passed every check against the table of e7747f3
+  (+29.4 ps WC setup, 83.3 um, 25,124 cells). Its database is not kept.
+* ``viq_int``, ``cgt``, and the own logic of ``iq_int0`` and ``iq_mem``
+  were stopped in the detailed router. They were placed and globally routed
+  under the table of e7747f3. On the global route's estimate against that
+  table, ``viq_int`` had +18.6 ps of WC setup slack (its first run, before
+  the select inhibit left out the kill, failed by 92.4 ps), ``cgt``
+  -32.0 ps, and ``iq_int0`` -139.7 ps and ``iq_mem`` -166.9 ps on the
+  select-inhibit input, which that table expects as late as the old VIQ
+  slices drove it.
+* ``sq_forward`` is a miss after two runs (best -38.6 ps WC setup under
+  the table of fc7bfab, -50.8 ps under that of e7747f3), from
+  ``entry_valid`` (728.1 ps) through the search to ``search_full``. It
+  places pins on M6 and M7 as well (``PNR_PIN_PAIRS_UNITS`` in
   ``mk/syn.mk``), which halves the die's side.
-
-A fix of these paths needs a register on the boundary or less logic
-between the two ports, in the RTL.
-
-The units below were laid out and signed off under the table made on
-fc7bfab. Their databases are not kept, so they have not been signed off
-against the table in the tree.
-
-=====================  ===========  =============  ======  ======  ====  ========  ========  =======  =======  ===  ========
-make target            parameters   die um         cells   target  util  setup WC  setup BC  hold WC  hold BC  DRC  unrouted
-=====================  ===========  =============  ======  ======  ====  ========  ========  =======  =======  ===  ========
-pnr-tag_pool           NUM_TAGS=16  34.5 x 34.5    3,147   45%     45%   +11.6     +169.0    +75.1    +36.4    0    0
-pnr-scoreboard                      38.9 x 38.9    4,938   45%     54%   +12.2     +92.6     +40.9    +31.3    0    0
-pnr-lap_checkpoints                 39.7 x 39.7    4,078   45%     47%   +76.1     +156.2    +61.9    +42.6    0    0
-pnr-lap_train                       94.8 x 94.8    14,488  45%     48%   +79.6     +162.6    +101.3   +32.1    0    0
-pnr-int_mul            NUM_TAGS=16  91.9 x 91.9    27,594  45%     45%   +36.8     +114.8    +43.6    +29.6    0    0
-pnr-lq_order_check_16  DEPTH=16,    54.6 x 54.6    6,887   25%     30%   +8.9      +222.1    +88.1    +35.3    0    0
-                       IDX_W=4
-pnr-sq_window                       115.5 x 115.5  26,485  18%     20%   +596.3    +1,335.3  +168.8   +79.1    0    0
-=====================  ===========  =============  ======  ======  ====  ========  ========  =======  =======  ===  ========
-
-The other units of ``make pnr`` have no sign-off under the current
-constraints:
-
 * ``iq_mem_payload`` and ``viq_mem`` are misses after two runs each, under
   earlier constraints, and neither finished the detailed router.
-  ``viq_mem`` reached +910.5 ps of setup and +26.6 ps of hold slack on the
-  global route's estimate and was stopped with 6,929 router violations
-  left.
-* ``bypass`` and ``iq_int1`` (own logic) were stopped in the
-  detailed router, and ``commit``, ``int_cluster`` and ``iq_mem_matrix``
-  in earlier runs under earlier constraints. ``core`` was taken only
-  through its floorplan. None of them has a failed run.
-* ``int_branch``, ``rename`` and ``sq_drain_merge`` passed every check
-  under a flat 625 ps budget on every port, and have not been laid out
-  under the table.
+* ``bypass``, ``iq_int1`` (own logic), ``commit``, ``int_cluster`` and
+  ``iq_mem_matrix`` were stopped in earlier runs under earlier
+  constraints, and ``core`` was taken only through its floorplan.
 * ``iq_int0_matrix``, ``iq_int1_matrix``, ``iq_int0_payload``,
   ``iq_int1_payload``, ``load_queue_16``, ``store_queue``, ``dcache_mshr``,
-  ``dcache``, ``rob``, ``cgt``, ``lap``, ``governor``, ``store_set``,
-  ``front`` and ``lsu`` have not been run.
+  ``dcache``, ``rob``, ``lap``, ``governor``, ``store_set``, ``front`` and
+  ``lsu`` have not been run.
 
 The full-size load queue and its ordering check are not placed, because the
 load queue is placed at 16 entries.
@@ -1030,10 +1016,14 @@ These were not run on the RTL of this tree:
   netlists were made netlist-only (section Engine timing), and section
   Budgeted unit timing ran only the timing step on them.
 * ``make pnr`` as a whole, and a layout or sign-off against the current
-  constraints of any unit but the seven of section Place and route.
-* A layout of any parent beyond its placement, except the own logic of MQ,
-  IQ0 and IQ1 under earlier constraints and ``commit``, whose run was
-  stopped in the detailed router. ``rob`` and ``load_queue_16`` have no
+  constraints of any unit but the ten of the first table of section Place
+  and route.
+* Timing before placement of any unit against the table in the tree.
+* A layout of any parent beyond its placement, except the own logic of
+  ``iq_int0`` and ``iq_mem``, whose first runs failed WC setup under the
+  table of e7747f3 (-134.7 ps and -168.6 ps on the select-inhibit input,
+  databases not kept), and ``commit``, whose run was stopped in the
+  detailed router. ``rob`` and ``load_queue_16`` have no
   floorplan yet.
 * Pin placement, placement, clock tree synthesis, routing and sign-off of
   ``core``. The tree builder's handling of ``gclk``, an output port on the

@@ -167,9 +167,9 @@ every other figure are in `doc/verification.rst`.
 | mutants (deliberate test bugs, each on a copy) | 31 of 31 run rows killed, each on the narrowest test that kills it after that test passed unmutated; M03 and M10 proved equivalent (`make mutant-eqy-m03`, `make mutant-eqy-m10`) | `make mutants` | 32b35e2 |
 | formal proofs | 22 of 22: issue queue, MSHRs, a VIQ slice of 4 rows with 4 tags, the load-queue ordering check and rename, each property also run as SVA | `make formal` | 32b35e2 |
 | replay protocol models | messages 6,866 states, pipeline 8,203 states, no error; 15 of 15 fault copies end in an error trace | `make model`, `make model-faults` | 6826260 |
-| engine timing at 3,125 ps, slow corner, every unit's netlist linked | pass: 1,387,547 cells, 68 macros, worst setup slack +166.4 ps, no failing endpoint, no wire delay | `make synth-core` | 6762d7c |
-| unit port budgets from the linked engine timing | 25,466 boundary bits at a parent's port, the budgets of both sides add up to 3,125 ps at every one; 27,951 pass-through pairs and 1,858 feedthrough pairs in order; 0 misses; 7,228 table rows. Against the same rows, 5 units miss before placement by 6.9 to 52.6 ps on paths between two of their ports (Known issues) | `make synth-budgets`, timing step of `make synth-<unit>` | e7747f3 on unit netlists of 6cf1676 |
-| place and route, one config and SDC, WC and BC | against the table in the tree: `regfile_slice` passes every check (+29.4 ps WC setup, every net routed, no router DRC violation); `sq_forward` (-50.8 ps, second run), `viq_int` (-92.4), and the own logic of `iq_int0` (-134.7) and `iq_mem` (-168.6) fail WC setup on paths between two ports. Under the previous table (fc7bfab), databases not kept: 16-entry ordering check (+8.9), tag pool (+11.6), scoreboard (+12.2), `int_mul` (+36.8), LAP checkpoint copies (+76.1), LAP training (+79.6), `sq_window` (+596.3) pass every check. The other 26 units have no sign-off (Known issues) | `make pnr-<unit>`, sign-off step again with the table in the tree | RTL of this tree, per unit in `doc/physical.rst` |
+| engine timing at 3,125 ps, slow corner, every unit's netlist linked | pass: 1,387,908 cells, 68 macros, worst setup slack +166.4 ps, no failing endpoint, no wire delay | `make synth-core` | cd5a4cd |
+| unit port budgets from the linked engine timing | 25,384 boundary bits at a parent's port, the budgets of both sides add up to 3,125 ps at every one; 27,992 pass-through pairs and 1,817 feedthrough pairs in order; 0 misses; 7,216 table rows. No unit has been timed before placement against this table | `make synth-budgets` | cd5a4cd |
+| place and route, one config and SDC, WC and BC | against the table in the tree, each unit placed under the one before it: 9 pass every check (every net routed, no router DRC violation): `sq_drain_merge` (+311.0 ps WC setup), `sq_window` (+461.7), LAP training (+82.8), LAP checkpoint copies (+60.2), `int_branch` (+11.2), scoreboard (+10.3), `int_mul` (+9.1), `rename` (+5.2), 16-entry ordering check (+2.8); the tag pool fails WC setup (-45.5) on an input into a flop. The other 28 units have no sign-off (Known issues) | `make pnr-<unit>`, sign-off step again with the table in the tree | RTL of this tree, per unit in `doc/physical.rst` |
 | gate-level program | `irq_mem_burst` (loads, stores, line fills, 8 interrupts, full-width divides) passes against the ISA model on the linked ASAP7 netlist, 69,164 cycles | `make gate-program` | b8e8a74 |
 | gate-level reset from X | every control output known in the 16 cycles after reset, on the same netlist (177 s, 13.3 GB) | `make gate-reset` | b8e8a74 |
 
@@ -209,38 +209,30 @@ every other figure are in `doc/verification.rst`.
   with no wait past the bound. `bound_iq1_at_cap` brings IQ1 to its cap.
 - The registered predictor lookups cost a cycle for a memory op after an
   issue-queue stall. Its cost has no figure.
-- Place and route: 1 of the 38 units (`regfile_slice`) is signed off
-  against the table in the tree, and 7 more against the previous table,
-  whose databases are not kept (`doc/physical.rst`). `sq_forward` is a
-  miss after two runs (best -38.6 ps WC setup under the previous table,
-  -50.8 ps under the table in the tree), and `viq_int` (-92.4 ps) and the
-  own logic of `iq_int0` (-134.7 ps) and `iq_mem` (-168.6 ps) fail WC
-  setup in their first runs,
-  each on a combinational path between two ports (`row_kill` to
-  `select_inhibit_rows`, then on into the matrix's `row_eligible`), which
-  needs an RTL change. `viq_mem` (best +910.5 ps on the global route's
-  estimate) and `iq_mem_payload` are misses after two runs under earlier
-  constraints. `bypass`, `iq_int1`, `commit`, `int_cluster` and
-  `iq_mem_matrix` were stopped in their runs, `core` was taken only
-  through its floorplan, and 18 units have not been laid out under the
-  table.
-- Against the port budget table, `viq_int`, `int_cluster`, `viq_mem`,
-  `iq_int1` and `iq_int0` miss their budgets before placement by 52.6,
-  27.9, 12.4, 9.2 and 6.9 ps, each on a path between two of its ports,
-  where each end takes its own pin's split and a row covers bits within
-  20 ps of each other. `viq_int` is placed once for two slices and must
-  expect `row_kill` when the later issue queue drives it.
+- Place and route: 9 of the 38 units are signed off against the table in
+  the tree (`doc/physical.rst`). The tag pool fails WC setup by 45.5 ps
+  on an input into a flop, because the table shares each boundary's slack
+  in proportion to each side's delay and leaves its one-gate side no room
+  for placement. `viq_int`, `cgt` and the own logic of `iq_int0` and
+  `iq_mem` were stopped in the detailed router. `regfile_slice` passed
+  under the table before this one and its database is not kept.
+  `sq_forward` (best -38.6 ps), `viq_mem` and `iq_mem_payload` are misses
+  after two runs under earlier tables. `bypass`, `iq_int1`, `commit`,
+  `int_cluster` and `iq_mem_matrix` were stopped in runs under earlier
+  tables, `core` was taken only through its floorplan, and 14 units have
+  not been laid out.
 - The engine timing passes before placement with +166.4 ps, and with no wire
   delay. Its worst path runs from the multiplier's held result through the
   bypass compare of the load port to the load queue's access pick, and
   several pairs of units have under 500 ps, which placement will use up in
   part.
-- Against the port budget table, the own logic of `core` misses its
-  budgets before placement at 272 endpoints, by up to 414.6 ps (a
-  population count from `u_iq0_select_rows` to
-  `u_commit_event_issue_count`). 102 of them are feedthrough buffers, by
-  up to 30.9 ps, and most others are bits that nothing launches or
-  captures in the engine.
+- Against the table before the one in the tree, the own logic of `core`
+  missed its budgets before placement at 272 endpoints, by up to 414.6 ps.
+  The worst, a population count of the select rows into the issue
+  counter, is now counted from the issue registers. 102 were feedthrough
+  buffers, by up to 30.9 ps, and most others are bits that nothing
+  launches or captures in the engine, whose far side is split at the end
+  of the cycle. It has not been timed against the table in the tree.
 - The flow reads the clock period from the text of the constraint file,
   which gives it as a variable, so ABC maps every unit without a clock
   target.
