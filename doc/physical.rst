@@ -894,13 +894,12 @@ pnr-tag_pool           NUM_TAGS=16                 34.5 x 34.5    3,133   45%   
 =====================  ==========================  =============  ======  ======  ====  ========  ========  =======  =======  ===  ========
 
 Nine units pass every check. ``tag_pool`` fails WC setup from the input
-``verify_request[5]`` into the flop of ``tag_misspeculate``. The table
-splits each boundary's slack in proportion to the delay on each side, and
-the tag pool's side of this boundary is one gate, so it is expected very
-late and has no room for its input buffer and wire. Under the table before
-(e7747f3) it failed by 0.8 ps and ``scoreboard`` by 11.7 ps, both on an
-input into a flop. A fix needs a share of each boundary's slack for the
-placement of each side, in ``syn/ooe_port_budgets.tcl``.
+``verify_request[5]`` into the flop of ``tag_misspeculate``, on a side of
+the boundary that is one gate deep, so its budget is little more than the
+per-side floor of the split, and the placed input buffer and wire take
+more. Under the table before (e7747f3) it failed by 0.8 ps and
+``scoreboard`` by 11.7 ps, both on an input into a flop. We have not traced
+it further.
 
 The other units of ``make pnr`` have no sign-off against the table in the
 tree:

@@ -148,8 +148,8 @@ every other figure are in `doc/verification.rst`.
 
 | result | figure | make target | commit |
 |---|---|---|---|
-| whole CI run, clean clone, empty HOME | 14 min 27 s on eight cores, 108 CPU-minutes (`make ci`: test with coverage 857 s, mutants 445 s, formal 357 s, elab 109 s, lint 98 s, side by side); 53,515 checks and runs pass | `.ci/run` (`make ci`) | 3d48861 |
-| top-level programs, default build | 135 of the 137 programs of group `top` pass, each checked against the ISA model and, where listed, Spike, with the port, AXI, flush and reserve-cap checkers; `bound_int_alu_no_reserve` and `bound_int_mul_no_reserve` are listed XFAIL (Known issues) | `make test-top` | 32b35e2 |
+| whole CI run, clean clone, empty HOME | 20 min 38 s on eight cores beside one synthesis job (`make ci`: test with coverage 1,231 s, mutants 578 s, formal 555 s, elab 162 s, lint 109 s, side by side); 53,515 checks and runs pass | `.ci/run` (`make ci`) | 7f66db2 |
+| top-level programs, default build | 135 of the 137 programs of group `top` pass, each checked against the ISA model and, where listed, Spike, with the port, AXI, flush and reserve-cap checkers; `bound_int_alu_no_reserve` and `bound_int_mul_no_reserve` are listed XFAIL (Known issues) | `make test-top` | 7f66db2 |
 | removal latency (limit 2 cycles) | worst 1 cycle in every one of the 163 runs of the three targets | `make test-top`, `make test-top-params`, `make test-perf` | 6c072ed |
 | selective recovery, checked on every misspeculate | 45,731 misspeculate events over 163 runs, no monitor error | same | 6c072ed |
 | dispatch bound (limit 16 cycles) | no wait past the bound; worst wait 2 cycles (MQ in `bound_mq_store`), integer queues at most 1 cycle; no cycle with issued rows with pending tags past a reserve cap | `make test-top` | 6c072ed |
@@ -163,9 +163,9 @@ every other figure are in `doc/verification.rst`.
 | dispatch bound on small queues (`INT_IQ_DEPTH` 16, `NUM_TAGS` 8) | 9 of 12 programs pass and 3 listed XFAIL, no wait past the bound, worst wait 2 cycles (MQ) | `make test-top-bound-small` | f44c1f0 |
 | long random programs | 9 of 9 pass, 7 of them also against Spike | `make test-long` | f44c1f0 |
 | ISA model alone against Spike | 109 of 109 pass, 84 compared line by line | `make dv-model-selftest` | 50b936f |
-| line and branch coverage (goal 90%), cover points | 1,027 of 1,028 line points and 1,691 of 1,692 branch points; 90 of 90 cover points hit (`speculation_throttle_level_2` by `spec_governor_level_2`) | `make coverage-report` in `make ci` | 32b35e2 |
-| mutants (deliberate test bugs, each on a copy) | 31 of 31 run rows killed, each on the narrowest test that kills it after that test passed unmutated; M03 and M10 proved equivalent (`make mutant-eqy-m03`, `make mutant-eqy-m10`) | `make mutants` | 32b35e2 |
-| formal proofs | 22 of 22: issue queue, MSHRs, a VIQ slice of 4 rows with 4 tags, the load-queue ordering check and rename, each property also run as SVA | `make formal` | 32b35e2 |
+| line and branch coverage (goal 90%), cover points | 1,032 of 1,033 line points and 1,686 of 1,687 branch points; 90 of 90 cover points hit | `make coverage-report` in `make ci` | 7f66db2 |
+| mutants (deliberate test bugs, each on a copy) | 31 of 31 run rows killed, each on the narrowest test that kills it after that test passed unmutated; M03 and M10 proved equivalent (`make mutant-eqy-m03`, `make mutant-eqy-m10`) | `make mutants` | 7f66db2 |
+| formal proofs | 22 of 22: issue queue, MSHRs, a VIQ slice of 4 rows with 4 tags, the load-queue ordering check and rename, each property also run as SVA | `make formal` | 7f66db2 |
 | replay protocol models | messages 6,866 states, pipeline 8,203 states, no error; 15 of 15 fault copies end in an error trace | `make model`, `make model-faults` | 6826260 |
 | engine timing at 3,125 ps, slow corner, every unit's netlist linked | pass: 1,387,908 cells, 68 macros, worst setup slack +166.4 ps, no failing endpoint, no wire delay | `make synth-core` | cd5a4cd |
 | unit port budgets from the linked engine timing | 25,384 boundary bits at a parent's port, the budgets of both sides add up to 3,125 ps at every one; 27,992 pass-through pairs and 1,817 feedthrough pairs in order; 0 misses; 7,216 table rows. No unit has been timed before placement against this table | `make synth-budgets` | cd5a4cd |
@@ -211,9 +211,8 @@ every other figure are in `doc/verification.rst`.
   issue-queue stall. Its cost has no figure.
 - Place and route: 9 of the 38 units are signed off against the table in
   the tree (`doc/physical.rst`). The tag pool fails WC setup by 45.5 ps
-  on an input into a flop, because the table shares each boundary's slack
-  in proportion to each side's delay and leaves its one-gate side no room
-  for placement. `viq_int`, `cgt` and the own logic of `iq_int0` and
+  on an input into a flop, whose budget leaves less than its input buffer
+  and wire take after placement (not traced further). `viq_int`, `cgt` and the own logic of `iq_int0` and
   `iq_mem` were stopped in the detailed router. `regfile_slice` passed
   under the table before this one and its database is not kept.
   `sq_forward` (best -38.6 ps), `viq_mem` and `iq_mem_payload` are misses
