@@ -187,7 +187,7 @@ module ooe_tag_pool #(
   // ---------------------------------------------------------------------------
   reg  [SLOTS*TAG_W-1:0] pick_reset;
   wire                   pool_enable;
-  wire                   broadcast_enable;
+  wire [   NUM_TAGS-1:0] broadcast_enable;
 
   always @* begin
     for (slot = 0; slot < SLOTS; slot = slot + 1) begin
@@ -195,8 +195,11 @@ module ooe_tag_pool #(
     end
   end
 
+  // A broadcast bit loads only while it is set or its own tag is requested.
+  // The requests arrive late in the cycle, so no OR over every tag sits in
+  // front of the enables.
   assign pool_enable      = (owned_next != owned_reg);
-  assign broadcast_enable = (clear_reg != {NUM_TAGS{1'b0}}) || (clear_next != {NUM_TAGS{1'b0}});
+  assign broadcast_enable = clear_reg | verify_request | misspeculate_request;
 
   always @(posedge clk) begin
     if (!rst_n) begin
@@ -210,22 +213,24 @@ module ooe_tag_pool #(
     end
   end
 
-  always @(posedge clk) begin
-    if (!rst_n) begin
-      clear_reg        <= {NUM_TAGS{1'b0}};
-      misspeculate_reg <= {NUM_TAGS{1'b0}};
-    end else if (broadcast_enable) begin
-      clear_reg        <= clear_next;
-      misspeculate_reg <= misspeculate_next;
-    end
-  end
-
-  genvar mask_tag;
+  genvar tag_index;
   generate
-    for (mask_tag = 0; mask_tag < NUM_TAGS; mask_tag = mask_tag + 1) begin : g_owner_mask
+    for (tag_index = 0; tag_index < NUM_TAGS; tag_index = tag_index + 1) begin : g_broadcast
       always @(posedge clk) begin
-        if (mask_write[mask_tag]) begin
-          owner_mask_reg[mask_tag*MASK_W+:MASK_W] <= owner_mask_next[mask_tag*MASK_W+:MASK_W];
+        if (!rst_n) begin
+          clear_reg[tag_index]        <= 1'b0;
+          misspeculate_reg[tag_index] <= 1'b0;
+        end else if (broadcast_enable[tag_index]) begin
+          clear_reg[tag_index]        <= clear_next[tag_index];
+          misspeculate_reg[tag_index] <= misspeculate_next[tag_index];
+        end
+      end
+    end
+
+    for (tag_index = 0; tag_index < NUM_TAGS; tag_index = tag_index + 1) begin : g_owner_mask
+      always @(posedge clk) begin
+        if (mask_write[tag_index]) begin
+          owner_mask_reg[tag_index*MASK_W+:MASK_W] <= owner_mask_next[tag_index*MASK_W+:MASK_W];
         end
       end
     end
