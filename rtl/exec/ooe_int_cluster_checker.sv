@@ -15,7 +15,7 @@ module ooe_int_cluster_checker #(
     input logic [                3:0] cmpl_valid,
     input logic [3*`OOE_BRMASK_W-1:0] alu_mask,
     input logic [5*`OOE_BRMASK_W-1:0] ex_br_mask,
-    input logic [3*`OOE_BRMASK_W-1:0] mul_mask,        // M2, M3, result
+    input logic [2*`OOE_BRMASK_W-1:0] mul_mask,        // M2, M3
     input logic                       div_start,
     input logic                       mul_out_valid,
     input logic                       mul_out_raw,
@@ -34,8 +34,6 @@ module ooe_int_cluster_checker #(
     input logic                       branch_fire,
     input logic                       branch_fire_at_execute,
     input logic [    `OOE_CKPT_W-1:0] branch_ckpt,
-    input logic                       branch_execute,
-    input logic                       branch_verified_now,
     input logic                       branch_fire_verified,
     input logic [  `OOE_NUM_CKPT-1:0] branch_resolved,
     input logic                       brk_kill_valid,
@@ -296,8 +294,7 @@ bind ooe_int_cluster ooe_int_cluster_checker #(
     .cmpl_valid(cmpl_valid),
     .alu_mask({alu_mask_reg[2], alu_mask_reg[1], alu_mask_reg[0]}),
     .ex_br_mask(ex_br_mask),
-    .mul_mask({u_multiplier.out_mask_reg, u_multiplier.stage3_mask_reg,
-               u_multiplier.stage2_mask_reg}),
+    .mul_mask({u_multiplier.stage3_mask_reg, u_multiplier.stage2_mask_reg}),
     .div_start(!u_divider.active && u_divider.ex_valid),
     .mul_out_valid(mul_out_valid),
     .mul_out_raw(u_multiplier.out_valid_reg),
@@ -316,8 +313,6 @@ bind ooe_int_cluster ooe_int_cluster_checker #(
     .branch_fire       (u_branch.fire),
     .branch_fire_at_execute(u_branch.ex_fire),
     .branch_ckpt       (u_branch.fire_ckpt),
-    .branch_execute    (u_branch.ex_valid),
-    .branch_verified_now(u_branch.verified_now),
     .branch_fire_verified(u_branch.verified_reg[u_branch.fire_ckpt] ||
                           u_branch.branch_verified[u_branch.fire_ckpt]),
     .branch_resolved   (u_branch.fired_reg),
