@@ -569,10 +569,12 @@ Not covered
   write to its row fails 2,180 checks of ``test-commit`` at ``ROB_DEPTH``
   64, but it also fails the tests without kills, so the kill stream is not
   shown to find the T4 case by itself.
-- At ``INT_IQ_DEPTH`` 16 ``bound_iq1_div_no_reserve`` never sees IQ1 full.
-  Its 24 multiplies a step overflow IQ0, so dispatch waits on a multiply
-  until the pointer returns, and the ALU ops reach IQ1 only after their tag
-  has verified. The program is sized for 24 rows.
+- At ``INT_IQ_DEPTH`` 16 ``bound_iq1_div_no_reserve`` never sees IQ1 full of
+  issued rows. Its 24 multiplies a step overflow IQ0, so dispatch waits on a
+  multiply until the pointer returns, and the ALU ops reach IQ1 only after
+  their tag has verified. IQ1 does fill with valid rows, but few of them are
+  issued. The program is sized for 24 rows, and its entry in
+  ``dv/known_issues.txt`` gives the figures of its run.
 
 Results
 -------
