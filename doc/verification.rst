@@ -216,6 +216,15 @@ make target                   what it runs and checks                           
                               Verible format of the RTL, and the static rules
 ``elab``                      Yosys reads the whole design and finds no latch, loop,          yes
                               undriven or multiply driven net, then the rule queries
+``elab-commit``               Yosys reads ``ooe_commit``, then ``ooe_sleep_ctrl`` alone, and  no
+                              makes the latch, loop, net and initial-value checks of
+                              ``elab`` without the rule queries
+``elab-dcache``               the same checks on ``ooe_dcache``                               no
+``elab-exec``                 the same checks on ``ooe_int_cluster``, after an ``opt_clean``  no
+                              that drops the branch unit's unused loop-index drivers
+``elab-front``                the same checks on ``ooe_front`` with the predictors and the    no
+                              collapsed graph table, read by slang with the clock gate as a
+                              black box
 ``test-top``                  group ``top`` at the default build, with the ISA model, the     yes
                               checkers and monitors above, and Spike where listed
 ``test-top-params``           group ``params`` on the all-low build (``ROB_DEPTH`` 64,        yes
