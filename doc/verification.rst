@@ -216,6 +216,15 @@ make target                   what it runs and checks                           
                               Verible format of the RTL, and the static rules
 ``elab``                      Yosys reads the whole design and finds no latch, loop,          yes
                               undriven or multiply driven net, then the rule queries
+``elab-commit``               Yosys reads ``ooe_commit``, then ``ooe_sleep_ctrl`` alone, and  no
+                              makes the latch, loop, net and initial-value checks of
+                              ``elab`` without the rule queries
+``elab-dcache``               the same checks on ``ooe_dcache``                               no
+``elab-exec``                 the same checks on ``ooe_int_cluster``, after an ``opt_clean``  no
+                              that drops the branch unit's unused loop-index drivers
+``elab-front``                the same checks on ``ooe_front`` with the predictors and the    no
+                              collapsed graph table, read by slang with the clock gate as a
+                              black box
 ``test-top``                  group ``top`` at the default build, with the ISA model, the     yes
                               checkers and monitors above, and Spike where listed
 ``test-top-params``           group ``params`` on the all-low build (``ROB_DEPTH`` 64,        yes
@@ -569,10 +578,12 @@ Not covered
   write to its row fails 2,180 checks of ``test-commit`` at ``ROB_DEPTH``
   64, but it also fails the tests without kills, so the kill stream is not
   shown to find the T4 case by itself.
-- At ``INT_IQ_DEPTH`` 16 ``bound_iq1_div_no_reserve`` never sees IQ1 full.
-  Its 24 multiplies a step overflow IQ0, so dispatch waits on a multiply
-  until the pointer returns, and the ALU ops reach IQ1 only after their tag
-  has verified. The program is sized for 24 rows.
+- At ``INT_IQ_DEPTH`` 16 ``bound_iq1_div_no_reserve`` never sees IQ1 full of
+  issued rows. Its 24 multiplies a step overflow IQ0, so dispatch waits on a
+  multiply until the pointer returns, and the ALU ops reach IQ1 only after
+  their tag has verified. IQ1 does fill with valid rows, but few of them are
+  issued. The program is sized for 24 rows, and its entry in
+  ``dv/known_issues.txt`` gives the figures of its run.
 
 Results
 -------
