@@ -597,6 +597,12 @@ operands in EX and builds the whole array in M2, and e915912 feeds the load
 pipe's result-stage write bit to the bypass. f44c1f0 holds both, together
 with the bound checker of 03f67dd.
 
+Four commits after f44c1f0 move logic off select paths without a change of
+behaviour intended: aee4a5e keeps the branch kill off the VIQ's select
+inhibit, 83559f4 drives the divider inhibit from registers only, a0e1def
+counts issues from the issue registers, and 009bdcb gives the tag pool's
+broadcast registers per-tag enables. 1fdf151 holds all four.
+
 .. list-table::
    :header-rows: 1
    :widths: 22 50 18 10
@@ -648,41 +654,39 @@ with the bound checker of 03f67dd.
      - ``test-top``
      - eb185ee
    * - parameter ends together
-     - 14 of 14 pass, group ``params`` on the all-low and the all-high build
+     - 16 of 16 pass, the eight programs of group ``params`` on the all-low
+       and the all-high build, 12 of the runs also against Spike. Worst
+       removal 1 cycle, 6,172 misspeculate events and no monitor error, no
+       dispatch-bound episode. 216 s of runs on one job
      - ``test-top-params``
-     - 4ab445f
-   * - replayed issues (limit 6%)
-     - ``hash`` 0.03%, ``pointer_chase`` 0.31%, the same at all three seeds
-       and the same as on 7800b27
+     - 1fdf151
+   * - replayed issues (limit 6%), at the runner's seed and L2-model seeds
+       101 and 202
+     - ``hash`` 0.03% at all three. ``pointer_chase`` 0.30%, 0.29% and
+       0.30%. ``chase_ordered`` 3.18%, 4.27% and 3.72%
      - ``test-perf`` with ``PERF_SEEDS="101 202"``
-     - b90ac96
+     - 1fdf151
    * - speedup (limit 6%), mean of three L2-model seeds
-     - met by ``pool_list`` +20.95%, ``packed_records`` +20.19% and
-       ``two_array`` +9.19%. Missed by ``aos`` +5.21%, ``array_sum``
-       +0.06%, ``indirect`` 0.00%, ``stride`` +5.11% (spread 1.84%, +6.25%
-       at the test's own seed) and ``row_table`` -0.39% (spread 0.16%). On
-       7800b27, before the lead fills, ``stride`` gave -0.47% and
-       ``row_table`` +0.03%, and the others the same
+     - met at every seed by ``pool_list`` +20.95%, ``packed_records``
+       +20.19% and ``two_array`` +9.19%. ``stride`` +6.25% on the mean
+       (spread 1.76%) with +6.79% at the runner's seed and +6.86% at seed
+       101, but +5.10% at seed 202, which is listed XFAIL. Missed by
+       ``aos`` +5.21%, ``array_sum`` -0.01%, ``indirect`` 0.00% and
+       ``row_table`` -0.01%. 20 of 33 runs pass and 13 are listed XFAIL,
+       1,216 s of runs on one job
      - ``test-perf`` with ``PERF_SEEDS="101 202"``
-     - b90ac96
+     - 1fdf151
    * - measured programs at the runner's seed
      - 7 of 11 pass, the 4 others listed XFAIL. Speedup ``pool_list``
        +20.93%, ``packed_records`` +20.19%, ``two_array`` +9.19%,
        ``stride`` +6.79%, ``aos`` +5.20%, ``indirect`` +0.01%,
        ``array_sum`` -0.04%, ``row_table`` -0.05%. Replayed share
-       ``hash`` 0.03%, ``pointer_chase`` 0.30%, ``chase_ordered`` 2.84%.
-       Every ops-per-cycle and replay figure is the same as at that seed
-       on ce24c08, 317 s of runs on two jobs
+       ``hash`` 0.03%, ``pointer_chase`` 0.30%, and ``chase_ordered``
+       3.18% (84 of 2,642 issues) of its second walk. Worst removal 1
+       cycle, 7,284 misspeculate events and no monitor error, no
+       dispatch-bound episode. 416 s of runs on one job
      - ``test-perf``
-     - f44c1f0
-   * - measured programs at the runner's seed, ``chase_ordered`` with two
-       walks
-     - 7 of 11 pass, the same 4 listed XFAIL. ``chase_ordered`` replays
-       3.18% (84 of 2,642 issues) of its second walk, and every other
-       figure is the same as on f44c1f0. 200 s of runs on two jobs, 375
-       CPU-seconds
-     - ``test-perf``
-     - 8970411
+     - 1fdf151
    * - replay programs at the parameter ends (limit 6%)
      - 14 of 16 pass, the 2 others listed XFAIL. At the all-high build
        ``chase_ordered`` replays 2.56% at the runner's seed, and 6.37%,
@@ -795,9 +799,10 @@ with the bound checker of 03f67dd.
      - 50b936f
    * - long random programs
      - 9 of 9 pass, 7 also against Spike, worst removal 1 cycle, 22,419
-       misspeculate events and no monitor error, 527 s of runs on two jobs
+       misspeculate events and no monitor error, no dispatch-bound episode,
+       769 s of runs on one job
      - ``test-long``
-     - f44c1f0
+     - 1fdf151
    * - small-build dispatch bound
      - 9 of 12 pass, the 3 others listed XFAIL, no wait past the bound,
        worst wait 2 cycles (MQ), worst removal 1 cycle, 68 misspeculate
@@ -828,6 +833,13 @@ with the bound checker of 03f67dd.
      - ``gate-reset``
      - b8e8a74
 
+``make test-flop-hold`` fails on 1fdf151 before its netlist runs, so its
+row above is still that of f44c1f0. The probe finds 772 bits in 148
+register groups without an enable, and one of them,
+``u_int_cluster.skip_rob_reg`` (24 bits, the ROB indices of the three-entry
+queue of divides to x0), is not listed in
+``dv/scripts/ooe_flop_hold_plain.txt``.
+
 Not run
 -------
 
@@ -840,13 +852,11 @@ These targets have not run on the current RTL:
   one after the other on the netlist of b8e8a74.
 - Place and route against the current constraints of every unit but those
   that Physical build lists as run against the table in the tree.
-- ``make test-perf PERF_SEEDS="101 202"``. On f44c1f0 only the runner's
-  seed ran, so the three-seed means are those of b90ac96 and ce24c08.
 - A two-core ``.ci/run``.
 
 ``make model`` and ``make model-faults`` (6826260) read no RTL. Every unit
 target, ``test-top`` and ``test-top-params`` passed in ``make ci`` on be6ae6d, but the counts above
 for ``test-top`` (tag exhaustion, branch port, IQ1 at its cap),
-``test-top-params``, ``test-commit``, ``test-lsu``, ``test-governor``,
+``test-commit``, ``test-lsu``, ``test-governor``,
 ``test-front``, ``test-lap`` and ``test-lsu-order`` were taken on the older
 commits named in the table.
