@@ -817,9 +817,9 @@ broadcast registers per-tag enables. 1fdf151 holds all four.
    * - small-build dispatch bound
      - 9 of 12 pass, the 3 others listed XFAIL, no wait past the bound,
        worst wait 2 cycles (MQ), worst removal 1 cycle, 68 misspeculate
-       events and no monitor error, 21 s of runs on two jobs
+       events and no monitor error, 37 s of runs on one job
      - ``test-top-bound-small``
-     - f44c1f0
+     - fabfa4c
    * - each end point alone
      - 160 of 160 pass, sixteen programs at each of ten end points, 140 of
        them also against Spike, 1,658 s of runs on two jobs

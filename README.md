@@ -153,15 +153,15 @@ every other figure are in `doc/verification.rst`.
 | removal latency (limit 2 cycles) | worst 1 cycle in every one of the 163 runs of the three targets | `make test-top`, `make test-top-params`, `make test-perf` | 6c072ed |
 | selective recovery, checked on every misspeculate | 45,731 misspeculate events over 163 runs, no monitor error | same | 6c072ed |
 | dispatch bound (limit 16 cycles) | no wait past the bound; worst wait 2 cycles (MQ in `bound_mq_store`), integer queues at most 1 cycle; no cycle with issued rows with pending tags past a reserve cap | `make test-top` | 6c072ed |
-| replayed share of issues (limit 6%) | `hash` 0.03%, `pointer_chase` 0.30%, the same at three L2-model seeds | `make test-perf PERF_SEEDS="101 202"` | ce24c08 |
+| replayed share of issues (limit 6%) | `hash` 0.03% at the runner's seed and at L2-model seeds 101 and 202, `pointer_chase` 0.30%, 0.29% and 0.30% | `make test-perf PERF_SEEDS="101 202"` | 1fdf151 |
 | replayed share of `chase_ordered` (limit 6%), a list walked twice in address order, the second walk measured with every node a miss | default build 3.18% at the runner's seed; 2.40% to 5.55% over L2-model seeds 1 to 14; all-low build 2.76% to 5.33% over seeds 1 to 8; all-high build 2.48% to 6.37% (median 4.19%) over seeds 1 to 48, above the limit at seeds 4 (6.37%) and 32 (6.04%), listed XFAIL (Known issues) | `make test-perf`, `make test-perf-params`, the seed sweeps with the runner's `--seed` | 8970411 |
 | replay programs at the parameter ends | 14 of 16 pass and 2 listed XFAIL (`chase_ordered` at seeds 4 and 32 on the all-high build); `pointer_chase` 0.31% and 0.33%, `hash` 0.03% and 0.01% at the high and low end | `make test-perf-params` | 8970411 |
-| speedup with speculation on (limit +6%), mean of three L2-model seeds | met at every seed on 3 of 8: `pool_list` +20.95%, `packed_records` +20.19%, `two_array` +9.19%; `stride` +6.25% on the mean (spread 1.76%, +6.79% at the test's own seed) but below the limit at seed 202; missed on `aos` +5.21%, `array_sum` -0.01%, `indirect` 0.00%, `row_table` -0.01% | `make test-perf PERF_SEEDS="101 202"` | ce24c08 |
-| measured programs at the runner's seed alone | 7 of 11 pass and 4 listed XFAIL; every speedup and replayed share the same as at that seed on ce24c08 (`stride` +6.79%, `aos` +5.20%, `pointer_chase` 0.30%) | `make test-perf` | f44c1f0 |
+| speedup with speculation on (limit +6%), mean of three L2-model seeds | met at every seed on 3 of 8: `pool_list` +20.95%, `packed_records` +20.19%, `two_array` +9.19%; `stride` +6.25% on the mean (spread 1.76%, +6.79% at the test's own seed, +6.86% at seed 101) but +5.10%, below the limit, at seed 202; missed on `aos` +5.21%, `array_sum` -0.01%, `indirect` 0.00%, `row_table` -0.01% | `make test-perf PERF_SEEDS="101 202"` | 1fdf151 |
+| measured programs at the runner's seed alone | 7 of 11 pass and 4 listed XFAIL; speedup `pool_list` +20.93%, `packed_records` +20.19%, `two_array` +9.19%, `stride` +6.79%, `aos` +5.20%, `indirect` +0.01%, `array_sum` -0.04%, `row_table` -0.05%; replayed share `hash` 0.03%, `pointer_chase` 0.30%, `chase_ordered` 3.18% | `make test-perf` | 1fdf151 |
 | flops holding with their enable low (limit 90%) | WFI 100.0%, miss stall 99.8%; 747 of 577,276 bits load without an enable, each register listed with its reason | `make test-flop-hold` | f44c1f0 |
 | parameter end points, each alone | 160 of 160 pass, sixteen programs at each of the ten end points, 140 of them also against Spike | `make test-top-params-full` | f44c1f0 |
-| dispatch bound on small queues (`INT_IQ_DEPTH` 16, `NUM_TAGS` 8) | 9 of 12 programs pass and 3 listed XFAIL, no wait past the bound, worst wait 2 cycles (MQ) | `make test-top-bound-small` | f44c1f0 |
-| long random programs | 9 of 9 pass, 7 of them also against Spike | `make test-long` | f44c1f0 |
+| dispatch bound on small queues (`INT_IQ_DEPTH` 16, `NUM_TAGS` 8) | 9 of 12 programs pass and 3 listed XFAIL, no wait past the bound, worst wait 2 cycles (MQ) | `make test-top-bound-small` | fabfa4c |
+| long random programs | 9 of 9 pass, 7 of them also against Spike | `make test-long` | 1fdf151 |
 | ISA model alone against Spike | 109 of 109 pass, 84 compared line by line | `make dv-model-selftest` | 50b936f |
 | line and branch coverage (goal 90%), cover points | 1,032 of 1,033 line points and 1,686 of 1,687 branch points; 90 of 90 cover points hit | `make coverage-report` in `make ci` | 7f66db2 |
 | mutants (deliberate test bugs, each on a copy) | 31 of 31 run rows killed, each on the narrowest test that kills it after that test passed unmutated; M03 and M10 proved equivalent (`make mutant-eqy-m03`, `make mutant-eqy-m10`) | `make mutants` | 7f66db2 |
