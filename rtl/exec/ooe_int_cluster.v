@@ -415,16 +415,11 @@ module ooe_int_cluster #(
     end
   end
 
-  always @(posedge clk) begin
-    for (slot = 0; slot < SKIP_DEPTH; slot = slot + 1) begin
-      skip_rob_reg[slot] <= skip_rob_next[slot];
-    end
-  end
-
-  // queue vectors load only while an entry is taken
+  // queue payload loads only while an entry is taken
   always @(posedge clk) begin
     if (skip_enter || (|skip_valid_reg)) begin
       for (slot = 0; slot < SKIP_DEPTH; slot = slot + 1) begin
+        skip_rob_reg[slot]    <= skip_rob_next[slot];
         skip_vector_reg[slot] <= skip_vector_next[slot];
       end
     end
