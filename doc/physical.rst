@@ -767,8 +767,8 @@ load's address comes from the previous load.
 Results of the flop-hold count
 ------------------------------
 
-``make test-flop-hold`` on f44c1f0 counts 577,276 flop and memory bits,
-577,275 of them on 1,049 clock gates: the engine gate, the twelve copy
+``make test-flop-hold`` on 845cf69 counts 577,310 flop and memory bits,
+577,309 of them on 1,049 clock gates: the engine gate, the twelve copy
 gates of the CGT checkpoints, the twelve of the rename checkpoints and the
 store-set predictor's 1,024 SSIT word gates. Only ``sleep_reg`` in
 ``ooe_sleep_ctrl`` runs on the free clock.
@@ -829,7 +829,7 @@ divider stage holds the mask of its own op with every resolve since its
 issue applied (``ooe_int_cluster_checker``), and every ROB bank read is held
 (``a_bank_read_held``).
 
-The probe finds 747 bits in 147 registers that load on the engine clock with
+The probe finds 748 bits in 147 registers that load on the engine clock with
 no enable, each listed with its reason in
 ``dv/scripts/ooe_flop_hold_plain.txt``. Most are stage valid bits, queue
 pointers and counts, and the issue queues' valid and issued bits, whose row

@@ -612,7 +612,9 @@ Four commits after f44c1f0 move logic off select paths without a change of
 behaviour intended: aee4a5e keeps the branch kill off the VIQ's select
 inhibit, 83559f4 drives the divider inhibit from registers only, a0e1def
 counts issues from the issue registers, and 009bdcb gives the tag pool's
-broadcast registers per-tag enables. 1fdf151 holds all four.
+broadcast registers per-tag enables. 1fdf151 holds all four. 845cf69 then loads the ROB indices of
+the divide-to-x0 queue under the queue's enable, which also changes no
+register value.
 
 .. list-table::
    :header-rows: 1
@@ -709,10 +711,10 @@ broadcast registers per-tag enables. 1fdf151 holds all four.
      - ``test-perf-params``
      - 8970411
    * - flop hold (limit 90%)
-     - WFI 100.0%, miss stall 99.8%. 747 of 577,276 bits load without an
+     - WFI 100.0%, miss stall 99.8%. 748 of 577,310 bits load without an
        enable, each listed with its reason, and the three netlist runs pass
      - ``test-flop-hold``
-     - f44c1f0
+     - 845cf69
    * - integer cluster
      - 27 pass, none fail
      - ``test-exec``
@@ -843,13 +845,6 @@ broadcast registers per-tag enables. 1fdf151 holds all four.
        13.3 GB
      - ``gate-reset``
      - b8e8a74
-
-``make test-flop-hold`` fails on 1fdf151 before its netlist runs, so its
-row above is still that of f44c1f0. The probe finds 772 bits in 148
-register groups without an enable, and one of them,
-``u_int_cluster.skip_rob_reg`` (24 bits, the ROB indices of the three-entry
-queue of divides to x0), is not listed in
-``dv/scripts/ooe_flop_hold_plain.txt``.
 
 Not run
 -------

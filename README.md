@@ -158,7 +158,7 @@ every other figure are in `doc/verification.rst`.
 | replay programs at the parameter ends | 14 of 16 pass and 2 listed XFAIL (`chase_ordered` at seeds 4 and 32 on the all-high build); `pointer_chase` 0.31% and 0.33%, `hash` 0.03% and 0.01% at the high and low end | `make test-perf-params` | 8970411 |
 | speedup with speculation on (limit +6%), mean of three L2-model seeds | met at every seed on 3 of 8: `pool_list` +20.95%, `packed_records` +20.19%, `two_array` +9.19%; `stride` +6.25% on the mean (spread 1.76%, +6.79% at the test's own seed, +6.86% at seed 101) but +5.10%, below the limit, at seed 202; missed on `aos` +5.21%, `array_sum` -0.01%, `indirect` 0.00%, `row_table` -0.01% | `make test-perf PERF_SEEDS="101 202"` | 1fdf151 |
 | measured programs at the runner's seed alone | 7 of 11 pass and 4 listed XFAIL; speedup `pool_list` +20.93%, `packed_records` +20.19%, `two_array` +9.19%, `stride` +6.79%, `aos` +5.20%, `indirect` +0.01%, `array_sum` -0.04%, `row_table` -0.05%; replayed share `hash` 0.03%, `pointer_chase` 0.30%, `chase_ordered` 3.18% | `make test-perf` | 1fdf151 |
-| flops holding with their enable low (limit 90%) | WFI 100.0%, miss stall 99.8%; 747 of 577,276 bits load without an enable, each register listed with its reason | `make test-flop-hold` | f44c1f0 |
+| flops holding with their enable low (limit 90%) | WFI 100.0%, miss stall 99.8%; 748 of 577,310 bits load without an enable, each register listed with its reason | `make test-flop-hold` | 845cf69 |
 | parameter end points, each alone | 160 of 160 pass, sixteen programs at each of the ten end points, 140 of them also against Spike | `make test-top-params-full` | f44c1f0 |
 | dispatch bound on small queues (`INT_IQ_DEPTH` 16, `NUM_TAGS` 8) | 9 of 12 programs pass and 3 listed XFAIL, no wait past the bound, worst wait 2 cycles (MQ) | `make test-top-bound-small` | fabfa4c |
 | long random programs | 9 of 9 pass, 7 of them also against Spike | `make test-long` | 1fdf151 |
@@ -239,7 +239,7 @@ every other figure are in `doc/verification.rst`.
   payload outputs (20 of them, such as `m_trace_pc` and `m_redirect_pc`)
   are unknown after reset until their valid is first high, as the
   interface specification allows.
-- 747 flop bits in 147 registers load without an enable on f44c1f0, each
+- 748 flop bits in 147 registers load without an enable on 845cf69, each
   listed with its reason in `dv/scripts/ooe_flop_hold_plain.txt`.
 - The ten `lr_first_after_reset` programs, an LR after power-on from random
   flop values with every call and return mispredicted, pass with and
