@@ -413,14 +413,16 @@ have not traced.
 We timed the synthesized own logic of ``core`` (variant ``own``, made by
 the flow's synthesis step as ``make pnr-core`` makes it, on 6cf1676) with
 OpenSTA at WC, without placement and with ``rst_n`` excluded. Against the
-table in the tree it has 272 failing endpoints and a worst setup slack of
--414.6 ps (total -5,706 ps). The worst path runs from
-``u_iq0_select_rows`` through a population count to
-``u_commit_event_issue_count``. Of the failing endpoints, 102 are reached through buffers alone, by up to
--30.9 ps, and most of the others are bits that nothing captures or
-launches in the engine, whose far side is split at the end of the cycle
-(``u_iq1_viq_unavailable_pregs[0]`` through an OR3 to
-``u_scoreboard_unavailable_pregs[0]``, -346.4 ps).
+table made on e7747f3, the one before the table in the tree, it had 272
+failing endpoints and a worst setup slack of -414.6 ps (total -5,706 ps).
+The worst path ran from ``u_iq0_select_rows`` through a population count
+to ``u_commit_event_issue_count``, which the issue counter no longer
+reads. Of the failing endpoints, 102 were reached through buffers alone,
+by up to -30.9 ps, and most of the others were bits that nothing captures
+or launches in the engine, whose far side is split at the end of the
+cycle (``u_iq1_viq_unavailable_pregs[0]`` through an OR3 to
+``u_scoreboard_unavailable_pregs[0]``, -346.4 ps). Its layout against the
+table in the tree is in section Place and route.
 
 The LAP's sizes are fixed by ``rtl/include/ooe_lap_defs.vh`` rather than by
 parameters, so it has no reduced size. Its checkpoint copies sit in a child
@@ -686,8 +688,8 @@ and the tag pool's about 600 ps earlier than before. The divider's inhibit
 comes from the cluster's flops alone. The issue queues did not change, and
 against the old table they still expect ``select_inhibit_rows`` as late as
 the old slices drove it. The table in the tree gives them the earlier
-arrival. No unit has been timed before placement against the table in the
-tree.
+arrival. Of the units, only the tag pool has been timed before placement
+against the table in the tree (section Place and route).
 
 Each miss above was a short path between two ports of a unit, where each
 end takes the split of its own pin:
@@ -867,16 +869,34 @@ and its utilization target from ``pnr_unit.txt``, the die from
 ``signoff.rpt``. A unit with a missing file or figure is printed as NO
 REPORT and fails the script.
 
-Layouts are made with ``make pnr-<unit> SYN_CORES=2``, two or three at a
-time on a machine shared with tests and synthesis. The die is the placed
-size in microns, cells exclude fill and tap cells, and the target is the
-core utilization that the floorplan was sized for. Slacks are in ps, and
-the RTL of each unit is that of this tree.
+Layouts are made with ``make pnr-<unit> SYN_CORES=2``, three or four at a
+time on a machine shared with tests. The die is the placed size in
+microns, cells exclude fill and tap cells, and the target is the core
+utilization that the floorplan was sized for. Slacks are in ps, and the
+RTL of each unit is that of this tree.
+
+The units below were placed, routed and signed off against the table in
+the tree:
+
+=====================  ==========================  =============  ======  ======  ====  ========  ========  =======  =======  ===  ========
+make target            parameters                  die um         cells   target  util  setup WC  setup BC  hold WC  hold BC  DRC  unrouted
+=====================  ==========================  =============  ======  ======  ====  ========  ========  =======  =======  ===  ========
+pnr-tag_pool           NUM_TAGS=16                 34.6 x 34.6    3,346   45%     46%   +72.9     +172.4    +70.8    +37.4    0    0
+pnr-regfile_slice      SLICE_W=4                   83.3 x 83.3    25,082  45%     43%   +29.4     +393.0    +116.2   +58.1    0    0
+pnr-core                                           75.0 x 75.0    4,555   5.7%    10%   -411.8    -344.6    +20.0    +20.2    0    0
+pnr-lsu                NUM_TAGS=16                 74.5 x 74.5    11,797  26%     30%   -55.3     -12.1     +44.6    +24.4    0    0
+pnr-iq_mem             DEPTH=20, NUM_PORTS=2       62.0 x 62.0    12,052  45%     47%   -83.8     +66.4     +74.8    +36.0    0    0
+pnr-viq_mem            DEPTH=20, NUM_TAGS=16       62.7 x 62.7    13,196  45%     48%   -55.5     +42.8     +70.1    +36.2    0    0
+pnr-viq_int            DEPTH=24, NUM_TAGS=16       68.2 x 68.2    15,481  45%     47%   -136.0    -27.9     +62.4    +41.0    0    0
+pnr-bypass             NUM_TAGS=16                 81.9 x 81.9    20,027  40%     46%   -69.6     +96.0     +48.9    +30.8    0    0
+pnr-commit             ROB_DEPTH=128               103.4 x 103.4  16,247  21%     23%   -76.8     -9.5      +46.6    +23.5    0    0
+=====================  ==========================  =============  ======  ======  ====  ========  ========  =======  =======  ===  ========
 
 The units below were placed and routed under the table made on e7747f3
 (1e04dfb), whose RTL of these units is that of this tree, and signed off
 against the table in the tree by the sign-off step of the same target run
 again on the final database with ``OOE_PORT_BUDGETS`` naming the new table.
+Their databases are not kept.
 
 =====================  ==========================  =============  ======  ======  ====  ========  ========  =======  =======  ===  ========
 make target            parameters                  die um         cells   target  util  setup WC  setup BC  hold WC  hold BC  DRC  unrouted
@@ -890,44 +910,71 @@ pnr-sq_drain_merge                                 107.9 x 107.9  24,308  19%   
 pnr-int_mul            NUM_TAGS=16                 91.9 x 91.9    27,599  45%     45%   +9.1      +111.9    +43.6    +30.5    0    0
 pnr-sq_window                                      115.5 x 115.5  26,459  18%     20%   +461.7    +1,330.7  +166.6   +78.5    0    0
 pnr-scoreboard                                     38.9 x 38.9    4,749   45%     50%   +10.3     +96.6     +48.1    +35.5    0    0
-pnr-tag_pool           NUM_TAGS=16                 34.5 x 34.5    3,133   45%     45%   -45.5     +169.4    +78.6    +37.4    0    0
 =====================  ==========================  =============  ======  ======  ====  ========  ========  =======  =======  ===  ========
 
-Nine units pass every check. ``tag_pool`` fails WC setup from the input
-``verify_request[5]`` into the flop of ``tag_misspeculate``, on a side of
-the boundary that is one gate deep, so its budget is little more than the
-per-side floor of the split, and the placed input buffer and wire take
-more. Under the table before (e7747f3) it failed by 0.8 ps and
-``scoreboard`` by 11.7 ps, both on an input into a flop. We have not traced
-it further.
+Eleven units pass every check. The tag pool failed by 45.5 ps on an input
+into a flop before its broadcast registers took per-tag enables, and
+``make synth-tag_pool SYN_CORES=1`` on 009bdcb gives it +134.1 ps before
+placement against the table in the tree.
 
-The other units of ``make pnr`` have no sign-off against the table in the
-tree:
+Seven units fail WC setup, and every failing endpoint of each is a path
+from an input port to an output port. We listed them with OpenSTA on the
+final database, with the sign-off step's constraints and parasitics:
 
-* ``regfile_slice`` passed every check against the table of e7747f3
-  (+29.4 ps WC setup, 83.3 um, 25,124 cells). Its database is not kept.
-* ``viq_int``, ``cgt``, and the own logic of ``iq_int0`` and ``iq_mem``
-  were stopped in the detailed router. They were placed and globally routed
-  under the table of e7747f3. On the global route's estimate against that
-  table, ``viq_int`` had +18.6 ps of WC setup slack (its first run, before
-  the select inhibit left out the kill, failed by 92.4 ps), ``cgt``
-  -32.0 ps, and ``iq_int0`` -139.7 ps and ``iq_mem`` -166.9 ps on the
-  select-inhibit input, which that table expects as late as the old VIQ
-  slices drove it.
-* ``sq_forward`` is a miss after two runs (best -38.6 ps WC setup under
-  the table of fc7bfab, -50.8 ps under that of e7747f3), from
-  ``entry_valid`` (728.1 ps) through the search to ``search_full``. It
-  places pins on M6 and M7 as well (``PNR_PIN_PAIRS_UNITS`` in
-  ``mk/syn.mk``), which halves the die's side.
-* ``iq_mem_payload`` and ``viq_mem`` are misses after two runs each, under
-  earlier constraints, and neither finished the detailed router.
-* ``bypass``, ``iq_int1`` (own logic), ``commit``, ``int_cluster`` and
-  ``iq_mem_matrix`` were stopped in earlier runs under earlier
-  constraints, and ``core`` was taken only through its floorplan.
-* ``iq_int0_matrix``, ``iq_int1_matrix``, ``iq_int0_payload``,
-  ``iq_int1_payload``, ``load_queue_16``, ``store_queue``, ``dcache_mshr``,
-  ``dcache``, ``rob``, ``lap``, ``governor``, ``store_set``, ``front`` and
-  ``lsu`` have not been run.
+===============  ===========  ================================================================
+unit             endpoints    worst path
+===============  ===========  ================================================================
+``core``         416          ``u_iq1_viq_unavailable_pregs[0]`` to ``u_scoreboard_unavailable_pregs[0]``
+``lsu``          39           ``issue_own_valid`` to ``u_load.u_load_queue_issue_own_valid``
+``iq_mem``       3            ``u_matrix_grant_rows[31]`` to ``select_valid[1]``
+``viq_mem``      39           ``row_kill[7]`` to ``reissue_rows[7]``
+``viq_int``      21           ``row_kill[2]`` to ``reissue_rows[2]``
+``bypass``       6            ``kill_mask[4]`` to ``ex_valid[5]``
+``commit``       26           ``u_rob_head_entry[524]`` to ``commit_rd[19]``
+===============  ===========  ================================================================
+
+The table gives a path between two ports of a unit the linked delay of its
+cells and a share of the path's slack in proportion to that delay. It
+keeps nothing for the input and output buffers that the flow places at
+the two ports (60 ps to 80 ps in these runs) or for the wire between the
+two pins, and a feedthrough keeps 30 ps beyond its buffers. The units at
+the two ends of the same path keep up to 75 ps each. The worst path of
+``core`` starts at a bit that nothing captures in the engine, which the table
+splits at the end of the cycle, and its other failing endpoints are the OR of the three VIQ
+slices' outputs into the scoreboard and the tag pool, by 30 ps to 166 ps.
+``lsu`` fails only on feedthroughs into the load queue. A run of
+``core`` with the flow's port buffering off (``DONT_BUFFER_PORTS=1`` in the
+environment, not in the configuration) still failed by 366.6 ps at 355
+endpoints, because its die is sized for its pins and its paths run from
+pin to pin across it. Meeting these paths needs an allowance in the budget
+generator for every unit that a path crosses and a new table, after which
+every unit is laid out again.
+
+These runs were stopped in the detailed router, and the global route's
+estimate of WC setup slack is all that was read:
+
+* ``governor``, -1,168.5 ps from ``rst_n`` to ``addr_allow[0]``. The
+  governor holds its answers low while ``rst_n`` is low (Speculation
+  units, Reset), and the reset reaches it at 1,375 ps, while the table
+  expects ``addr_allow`` by 339.6 ps. The runs before placement make
+  ``rst_n`` a false path, so the table's window for these outputs comes
+  from their flops alone. The store-set predictor holds its valid outputs
+  low in reset in the same way and has not been laid out.
+* ``rob``, +1.4 ps on ``order_rob[6]`` into a flop.
+* ``iq_int0`` and ``iq_int1`` (own logic), -35.4 ps and -57.8 ps, from
+  the matrix's grant rows to ``select_valid``, the same kind of path as in
+  ``iq_mem``.
+
+``sq_forward`` is a miss after two runs (best -38.6 ps WC setup under the
+table of fc7bfab, -50.8 ps under that of e7747f3), from ``entry_valid``
+(728.1 ps) through the search to ``search_full``. It places pins on M6 and
+M7 as well (``PNR_PIN_PAIRS_UNITS`` in ``mk/syn.mk``), which halves the
+die's side. ``cgt``, ``store_set``, ``dcache_mshr``, ``dcache``, ``lap``,
+``front``, ``store_queue``, ``load_queue_16``, ``int_cluster``,
+``iq_int0_matrix``, ``iq_int1_matrix``, ``iq_mem_matrix``,
+``iq_int0_payload``, ``iq_int1_payload`` and ``iq_mem_payload`` have not
+been laid out against the table in the tree. ``iq_mem_payload`` stopped in
+the detailed router in two runs under earlier constraints.
 
 The full-size load queue and its ordering check are not placed, because the
 load queue is placed at 16 entries.

@@ -168,8 +168,8 @@ every other figure are in `doc/verification.rst`.
 | formal proofs | 22 of 22: issue queue, MSHRs, a VIQ slice of 4 rows with 4 tags, the load-queue ordering check and rename, each property also run as SVA | `make formal` | 7f66db2 |
 | replay protocol models | messages 6,866 states, pipeline 8,203 states, no error; 15 of 15 fault copies end in an error trace | `make model`, `make model-faults` | 6826260 |
 | engine timing at 3,125 ps, slow corner, every unit's netlist linked | pass: 1,387,908 cells, 68 macros, worst setup slack +166.4 ps, no failing endpoint, no wire delay | `make synth-core` | cd5a4cd |
-| unit port budgets from the linked engine timing | 25,384 boundary bits at a parent's port, the budgets of both sides add up to 3,125 ps at every one; 27,992 pass-through pairs and 1,817 feedthrough pairs in order; 0 misses; 7,216 table rows. No unit has been timed before placement against this table | `make synth-budgets` | cd5a4cd |
-| place and route, one config and SDC, WC and BC | against the table in the tree, each unit placed under the one before it: 9 pass every check (every net routed, no router DRC violation): `sq_drain_merge` (+311.0 ps WC setup), `sq_window` (+461.7), LAP training (+82.8), LAP checkpoint copies (+60.2), `int_branch` (+11.2), scoreboard (+10.3), `int_mul` (+9.1), `rename` (+5.2), 16-entry ordering check (+2.8); the tag pool fails WC setup (-45.5) on an input into a flop. The other 28 units have no sign-off (Known issues) | `make pnr-<unit>`, sign-off step again with the table in the tree | RTL of this tree, per unit in `doc/physical.rst` |
+| unit port budgets from the linked engine timing | 25,384 boundary bits at a parent's port, the budgets of both sides add up to 3,125 ps at every one; 27,992 pass-through pairs and 1,817 feedthrough pairs in order; 0 misses; 7,216 table rows. Before placement only the tag pool has been timed against this table (+134.1 ps on 009bdcb) | `make synth-budgets` | cd5a4cd |
+| place and route, one config and SDC, WC and BC | against the table in the tree, 11 of 38 units pass every check (every net routed, no router DRC violation): `sq_window` (+461.7 ps WC setup), `sq_drain_merge` (+311.0), LAP training (+82.8), tag pool (+72.9), LAP checkpoint copies (+60.2), `regfile_slice` (+29.4), `int_branch` (+11.2), scoreboard (+10.3), `int_mul` (+9.1), `rename` (+5.2), 16-entry ordering check (+2.8), the tag pool and `regfile_slice` placed under this table, the other nine under the table before it; 7 fail WC setup on paths between two ports: `core` (-411.8), `viq_int` (-136.0), `iq_mem` (-83.8), `commit` (-76.8), `bypass` (-69.6), `viq_mem` (-55.5), `lsu` (-55.3). The other 20 have no sign-off (Known issues) | `make pnr-<unit>`; the nine earlier ones signed off again with the table in the tree | RTL of this tree, per unit in `doc/physical.rst` |
 | gate-level program | `irq_mem_burst` (loads, stores, line fills, 8 interrupts, full-width divides) passes against the ISA model on the linked ASAP7 netlist, 69,164 cycles | `make gate-program` | b8e8a74 |
 | gate-level reset from X | every control output known in the 16 cycles after reset, on the same netlist (177 s, 13.3 GB) | `make gate-reset` | b8e8a74 |
 
@@ -209,29 +209,29 @@ every other figure are in `doc/verification.rst`.
   with no wait past the bound. `bound_iq1_at_cap` brings IQ1 to its cap.
 - The registered predictor lookups cost a cycle for a memory op after an
   issue-queue stall. Its cost has no figure.
-- Place and route: 9 of the 38 units are signed off against the table in
-  the tree (`doc/physical.rst`). The tag pool fails WC setup by 45.5 ps
-  on an input into a flop, whose budget leaves less than its input buffer
-  and wire take after placement (not traced further). `viq_int`, `cgt` and the own logic of `iq_int0` and
-  `iq_mem` were stopped in the detailed router. `regfile_slice` passed
-  under the table before this one and its database is not kept.
-  `sq_forward` (best -38.6 ps), `viq_mem` and `iq_mem_payload` are misses
-  after two runs under earlier tables. `bypass`, `iq_int1`, `commit`,
-  `int_cluster` and `iq_mem_matrix` were stopped in runs under earlier
-  tables, `core` was taken only through its floorplan, and 14 units have
-  not been laid out.
+- Place and route: 11 of the 38 units pass against the table in the
+  tree (`doc/physical.rst`). Seven fail WC setup by 55.3 ps to 411.8 ps,
+  each only on paths between two of its ports (`core`, `viq_int`,
+  `iq_mem`, `commit`, `bypass`, `viq_mem`, `lsu`). The table gives such a
+  path the delay of its cells and a share of its slack, with nothing for
+  the two port buffers and the wire between the pins, and a feedthrough 30
+  ps beyond its buffers. Meeting them needs a per-unit allowance in the
+  budget generator and a new table, and then every unit laid out again.
+  `governor`, `rob`, `iq_int0` and `iq_int1` were stopped in the detailed
+  router (global-route estimates -1,168.5, +1.4, -35.4 and -57.8 ps).
+  `sq_forward` is a miss after two runs under earlier tables (best
+  -38.6 ps), and 15 units have not been laid out against this table.
+- The governor holds its answers low while `rst_n` is low, so its
+  `addr_allow` output depends on a reset that reaches it at 1,375 ps,
+  while the table expects the output at 339.6 ps (-1,168.5 ps on the
+  global route). The runs before placement make `rst_n` a false path,
+  which hid this path from the budgets. The store-set predictor's valid
+  outputs are held low in reset the same way.
 - The engine timing passes before placement with +166.4 ps, and with no wire
   delay. Its worst path runs from the multiplier's held result through the
   bypass compare of the load port to the load queue's access pick, and
   several pairs of units have under 500 ps, which placement will use up in
   part.
-- Against the table before the one in the tree, the own logic of `core`
-  missed its budgets before placement at 272 endpoints, by up to 414.6 ps.
-  The worst, a population count of the select rows into the issue
-  counter, is now counted from the issue registers. 102 were feedthrough
-  buffers, by up to 30.9 ps, and most others are bits that nothing
-  launches or captures in the engine, whose far side is split at the end
-  of the cycle. It has not been timed against the table in the tree.
 - The flow reads the clock period from the text of the constraint file,
   which gives it as a variable, so ABC maps every unit without a clock
   target.
