@@ -142,30 +142,29 @@ Results
 -------
 
 The figures are from ``make coverage-report`` in one clean-clone
-``.ci/run`` (``make ci``) on eight cores on e03f9f1, in which every set's test
-target passed and every run wrote its data. e03f9f1 holds the logic of the
-current RTL, which 7800b27 only reformats.
+``.ci/run`` (``make ci``) on eight cores on 752bb7d, in which every set's
+test target passed and every run wrote its data.
 
 ===========  ===============  =======  ================  =======
 set          lines            %        branches          %
 ===========  ===============  =======  ================  =======
-top          1010 of 1013     99.7     1653 of 1661      99.5
-top-params   953 of 1013      94.1     1515 of 1661      91.2
-perf         928 of 1013      91.6     1467 of 1661      88.3
+top          1028 of 1031     99.7     1682 of 1687      99.7
+top-params   976 of 1031      94.7     1553 of 1687      92.1
+perf         949 of 1031      92.0     1500 of 1687      88.9
 commit       142 of 147       96.6     195 of 209        93.3
-dcache       130 of 131       99.2     291 of 292        99.7
-exec         105 of 107       98.1     252 of 255        98.8
-front        250 of 266       94.0     373 of 417        89.4
+dcache       136 of 137       99.3     299 of 300        99.7
+exec         106 of 108       98.1     247 of 250        98.8
+front        259 of 275       94.2     387 of 440        88.0
 issue        99 of 100        99.0     72 of 73          98.6
 load-wakeup  86 of 87         98.9     55 of 57          96.5
 lsu          207 of 210       98.6     367 of 373        98.4
 lsu-order    205 of 210       97.6     354 of 373        94.9
 cgt          13 of 13         100.0    23 of 23          100.0
-lap          81 of 81         100.0    169 of 169        100.0
+lap          81 of 81         100.0    171 of 171        100.0
 store-set    40 of 40         100.0    54 of 54          100.0
-governor     19 of 19         100.0    34 of 34          100.0
+governor     19 of 19         100.0    38 of 38          100.0
 viq          36 of 36         100.0    39 of 39          100.0
-all          1012 of 1013     99.9     1660 of 1661      99.9
+all          1030 of 1031     99.9     1686 of 1687      99.9
 ===========  ===============  =======  ================  =======
 
 Line and branch coverage meet the 90% goal over all sets. The point not
